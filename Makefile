@@ -1,0 +1,162 @@
+# Fumaria-TDEC build and test
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+.DEFAULT_GOAL := help
+
+BUILD ?= build
+
+# Builds
+BUILDS := large small
+TOP_large := ftd_large
+TOP_small := ftd_small
+FLIST_large := rtl/ftd_large.f
+FLIST_small := rtl/ftd_small.f
+MEMORY_LIMIT_large := 2600000
+MEMORY_LIMIT_small := 1250000
+
+# Tools
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+STA ?= sta
+PYTHON ?= python3
+export TMPDIR := /tmp
+
+# Checkers, with the bind file last
+SVA_FILES := $(filter-out rtl/sva/ftd_bind.sv,$(wildcard rtl/sva/*.sv)) rtl/sva/ftd_bind.sv
+
+# Lint options
+# Verilog files are read as Verilog-2005, checker and testbench files as SystemVerilog.
+VERILATOR_LANGUAGE := --default-language 1364-2005 +1800-2017ext+sv
+LINT_WAIVERS := syn/lint/verilator.vlt
+LINT_SVA_WAIVERS := syn/lint/verilator_sva.vlt
+SLANG_FLAGS := -Irtl/include --map-keyword-version "1364-2005+$(CURDIR)/rtl/**/*.v" -Wextra -Werror
+
+# Options for unit testbenches
+VERILATOR_TB_FLAGS := --binary --timing --assert -Wall -j 0 \
+  --x-assign unique --x-initial unique $(VERILATOR_LANGUAGE) -Irtl/include \
+  $(LINT_WAIVERS) $(LINT_SVA_WAIVERS)
+SIM_FLAGS := +verilator+rand+reset+2
+
+# Module timed by synth-acs
+ACS_TOP ?= ftd_siso_acs
+ACS_PARAMS ?=
+CLOCK_PERIOD_PS := 3000
+
+UNIT_TESTS :=
+TOP_TESTS :=
+
+include $(wildcard dv/unit/*/unit.mk)
+include $(wildcard dv/harness/harness.mk)
+
+.PHONY: help lint elab test test-unit synth synth-acs clean \
+  $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS)) \
+  $(addprefix check-top-,$(BUILDS))
+
+help:
+	@echo "Targets:"
+	@echo "  lint       Verilator -Wall and slang on both builds, with and without checkers"
+	@echo "  elab       Yosys elaboration of both builds, failing on latches, loops and bad drivers"
+	@echo "  test       unit tests (UNIT_TESTS), then top-level tests (TOP_TESTS)"
+	@echo "  test-unit  unit tests only"
+	@echo "  synth      ASAP7 synthesis of both builds with cells per unit and the memory report"
+	@echo "  synth-acs  synthesis and slow-corner timing of ACS_TOP alone (now $(ACS_TOP))"
+	@echo "  clean      remove $(BUILD)"
+	@echo "Variables: BUILD=$(BUILD) ACS_TOP=$(ACS_TOP) ACS_PARAMS=$(ACS_PARAMS)"
+	@echo "Unit tests: $(UNIT_TESTS)"
+	@echo "Top-level tests: $(TOP_TESTS)"
+
+# Every target that reads a build first checks that its top exists
+$(addprefix check-top-,$(BUILDS)): check-top-%:
+	@if [ ! -f rtl/top/$(TOP_$*).v ]; then \
+	  echo "ERROR: build $*: top module file rtl/top/$(TOP_$*).v is missing"; exit 1; fi
+	@if ! grep -qx "rtl/top/$(TOP_$*).v" $(FLIST_$*); then \
+	  echo "ERROR: build $*: $(FLIST_$*) does not list rtl/top/$(TOP_$*).v"; exit 1; fi
+
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%: check-top-%
+	@mkdir -p $(BUILD)/lint
+	@echo "lint $*: verilator"
+	$(VERILATOR) --lint-only -Wall $(VERILATOR_LANGUAGE) -Irtl/include $(LINT_WAIVERS) \
+	  -f $(FLIST_$*) --top-module $(TOP_$*) 2>&1 | tee $(BUILD)/lint/$*_verilator.log
+	@echo "lint $*: verilator with checkers"
+	$(VERILATOR) --lint-only -Wall $(VERILATOR_LANGUAGE) -Irtl/include $(LINT_WAIVERS) \
+	  $(LINT_SVA_WAIVERS) -f $(FLIST_$*) $(SVA_FILES) --top-module $(TOP_$*) 2>&1 \
+	  | tee $(BUILD)/lint/$*_verilator_sva.log
+	@echo "lint $*: slang"
+	$(SLANG) $(SLANG_FLAGS) -f $(FLIST_$*) --top $(TOP_$*) 2>&1 | tee $(BUILD)/lint/$*_slang.log
+	@echo "lint $*: slang with checkers"
+	$(SLANG) $(SLANG_FLAGS) -f $(FLIST_$*) $(SVA_FILES) --top $(TOP_$*) 2>&1 \
+	  | tee $(BUILD)/lint/$*_slang_sva.log
+	@echo "lint $*: PASS"
+
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%: check-top-%
+	@mkdir -p $(BUILD)/elab
+	@echo "elab $*: yosys"
+	ELAB_NAME=$* ELAB_TOP=$(TOP_$*) ELAB_FLIST=$(FLIST_$*) \
+	  $(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
+
+# Run a list of test targets, count the results and fail on any failure
+define run_tests
+	@passed=0; failed=0; failures=""; \
+	for target in $(1); do \
+	  echo "=== $$target"; \
+	  if $(MAKE) --no-print-directory $$target; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); failures="$$failures $$target"; \
+	  fi; \
+	done; \
+	if [ -z "$(strip $(1))" ]; then \
+	  echo "ERROR: no tests registered"; failed=$$((failed + 1)); fi; \
+	if [ -n "$(2)" ] && [ -z "$(strip $(TOP_TESTS))" ]; then \
+	  echo "ERROR: no top-level tests, dv/harness/harness.mk is missing or adds none"; \
+	  failed=$$((failed + 1)); failures="$$failures top-level"; fi; \
+	if [ $$failed -ne 0 ]; then echo "failed:$$failures"; fi; \
+	echo "test: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+endef
+
+test:
+	$(call run_tests,$(UNIT_TESTS) $(TOP_TESTS),top)
+
+test-unit:
+	$(call run_tests,$(UNIT_TESTS),)
+
+synth: $(addprefix synth-,$(BUILDS))
+
+$(addprefix synth-,$(BUILDS)): synth-%: check-top-%
+	@if [ -z "$$FLOW_HOME" ]; then echo "ERROR: FLOW_HOME must point at the OpenROAD flow"; exit 1; fi
+	@mkdir -p $(BUILD)/synth/$*
+	@echo "synth $*: yosys, log in $(BUILD)/synth/$*/yosys.log"
+	SYNTH_TOP=$(TOP_$*) SYNTH_OUT=$(BUILD)/synth/$* SYNTH_SOURCES="-f $(FLIST_$*)" \
+	  SYNTH_MEMORY_LIST=$(BUILD)/synth/$*/memories.tsv SYNTH_FLATTEN=0 \
+	  $(YOSYS) -q -l $(BUILD)/synth/$*/yosys.log -c syn/synth.tcl
+	$(PYTHON) syn/report.py --build $* --top $(TOP_$*) --stat $(BUILD)/synth/$*/cells.json \
+	  --memories $(BUILD)/synth/$*/memories.tsv --limit $(MEMORY_LIMIT_$*) \
+	  | tee $(BUILD)/synth/$*/report.txt
+
+synth-acs:
+	@if [ -z "$$FLOW_HOME" ]; then echo "ERROR: FLOW_HOME must point at the OpenROAD flow"; exit 1; fi
+	@mkdir -p $(BUILD)/synth/acs
+	@echo "synth-acs: yosys on $(ACS_TOP)"
+	SYNTH_TOP=$(ACS_TOP) SYNTH_OUT=$(BUILD)/synth/acs SYNTH_MEMORY_LIST= SYNTH_FLATTEN=1 \
+	  SYNTH_SOURCES="-f $(FLIST_large) $(ACS_PARAMS)" \
+	  $(YOSYS) -q -l $(BUILD)/synth/acs/yosys.log -c syn/synth.tcl
+	@grep -m1 "Chip area" $(BUILD)/synth/acs/cells.txt
+	@echo "synth-acs: OpenSTA at $(CLOCK_PERIOD_PS) ps, slow corner"
+	STA_TOP=$(ACS_TOP) STA_NETLIST=$(BUILD)/synth/acs/netlist.v STA_PERIOD=$(CLOCK_PERIOD_PS) \
+	  $(STA) -no_init -exit syn/sta.tcl > $(BUILD)/synth/acs/timing.txt 2>&1
+	@slack=$$(awk '/^worst slack max/ {print $$NF}' $(BUILD)/synth/acs/timing.txt); \
+	if [ -z "$$slack" ]; then \
+	  echo "synth-acs: FAIL, no slack in $(BUILD)/synth/acs/timing.txt"; exit 1; fi; \
+	echo "synth-acs $(ACS_TOP): worst setup slack $$slack ps"; \
+	if [ "$${slack#-}" != "$$slack" ]; then echo "synth-acs: FAIL, negative slack"; exit 1; fi; \
+	echo "synth-acs: PASS"
+
+clean:
+	rm -rf -- "$(BUILD)"

@@ -1,0 +1,311 @@
+// RAM wrapper testbench
+
+module tb_ftd_ram;
+
+  localparam int SP_LANES = 7;
+  localparam int TP_LANES = 9;
+  localparam int WATCHDOG_CYCLES = 100000;
+
+  logic clk;
+  logic sp_done[SP_LANES];
+  int unsigned sp_errors[SP_LANES];
+  int unsigned sp_reads[SP_LANES];
+  int unsigned sp_holds[SP_LANES];
+  logic tp_done[TP_LANES];
+  int unsigned tp_errors[TP_LANES];
+  int unsigned tp_reads[TP_LANES];
+  int unsigned tp_holds[TP_LANES];
+  int unsigned tp_collisions[TP_LANES];
+  int unsigned cycle;
+
+  // Channel RAM
+  tb_ram_sp_lane #(
+      .WIDTH(48),
+      .DEPTH(6690),
+      .ADDR_WIDTH(13)
+  ) u_sp0 (
+      .clk(clk),
+      .done(sp_done[0]),
+      .errors(sp_errors[0]),
+      .reads_checked(sp_reads[0]),
+      .holds_checked(sp_holds[0])
+  );
+
+  // Permutation RAM
+  tb_ram_sp_lane #(
+      .WIDTH(120),
+      .DEPTH(1115),
+      .ADDR_WIDTH(11)
+  ) u_sp1 (
+      .clk(clk),
+      .done(sp_done[1]),
+      .errors(sp_errors[1]),
+      .reads_checked(sp_reads[1]),
+      .holds_checked(sp_holds[1])
+  );
+
+  // Deep 39-bit
+  tb_ram_sp_lane #(
+      .WIDTH(39),
+      .DEPTH(2053),
+      .ADDR_WIDTH(12)
+  ) u_sp2 (
+      .clk(clk),
+      .done(sp_done[2]),
+      .errors(sp_errors[2]),
+      .reads_checked(sp_reads[2]),
+      .holds_checked(sp_holds[2])
+  );
+
+  // Narrow 30-bit
+  tb_ram_sp_lane #(
+      .WIDTH(30),
+      .DEPTH(300),
+      .ADDR_WIDTH(9)
+  ) u_sp3 (
+      .clk(clk),
+      .done(sp_done[3]),
+      .errors(sp_errors[3]),
+      .reads_checked(sp_reads[3]),
+      .holds_checked(sp_holds[3])
+  );
+
+  // Just over flop limit
+  tb_ram_sp_lane #(
+      .WIDTH(8),
+      .DEPTH(513),
+      .ADDR_WIDTH(10)
+  ) u_sp4 (
+      .clk(clk),
+      .done(sp_done[4]),
+      .errors(sp_errors[4]),
+      .reads_checked(sp_reads[4]),
+      .holds_checked(sp_holds[4])
+  );
+
+  // At flop limit
+  tb_ram_sp_lane #(
+      .WIDTH(8),
+      .DEPTH(512),
+      .ADDR_WIDTH(9)
+  ) u_sp5 (
+      .clk(clk),
+      .done(sp_done[5]),
+      .errors(sp_errors[5]),
+      .reads_checked(sp_reads[5]),
+      .holds_checked(sp_holds[5])
+  );
+
+  // Flops
+  tb_ram_sp_lane #(
+      .WIDTH(39),
+      .DEPTH(100),
+      .ADDR_WIDTH(7)
+  ) u_sp6 (
+      .clk(clk),
+      .done(sp_done[6]),
+      .errors(sp_errors[6]),
+      .reads_checked(sp_reads[6]),
+      .holds_checked(sp_holds[6])
+  );
+
+  // Ring
+  tb_ram_1r1w_lane #(
+      .WIDTH(48),
+      .DEPTH(13690),
+      .ADDR_WIDTH(14)
+  ) u_tp0 (
+      .clk(clk),
+      .done(tp_done[0]),
+      .errors(tp_errors[0]),
+      .reads_checked(tp_reads[0]),
+      .holds_checked(tp_holds[0]),
+      .collisions(tp_collisions[0])
+  );
+
+  // Extrinsic RAM
+  tb_ram_1r1w_lane #(
+      .WIDTH(7),
+      .DEPTH(8920),
+      .ADDR_WIDTH(14)
+  ) u_tp1 (
+      .clk(clk),
+      .done(tp_done[1]),
+      .errors(tp_errors[1]),
+      .reads_checked(tp_reads[1]),
+      .holds_checked(tp_holds[1]),
+      .collisions(tp_collisions[1])
+  );
+
+  // Decision RAM
+  tb_ram_1r1w_lane #(
+      .WIDTH(32),
+      .DEPTH(558),
+      .ADDR_WIDTH(10)
+  ) u_tp2 (
+      .clk(clk),
+      .done(tp_done[2]),
+      .errors(tp_errors[2]),
+      .reads_checked(tp_reads[2]),
+      .holds_checked(tp_holds[2]),
+      .collisions(tp_collisions[2])
+  );
+
+  // Alpha buffer
+  tb_ram_1r1w_lane #(
+      .WIDTH(192),
+      .DEPTH(64),
+      .ADDR_WIDTH(6)
+  ) u_tp3 (
+      .clk(clk),
+      .done(tp_done[3]),
+      .errors(tp_errors[3]),
+      .reads_checked(tp_reads[3]),
+      .holds_checked(tp_holds[3]),
+      .collisions(tp_collisions[3])
+  );
+
+  // Seed store
+  tb_ram_1r1w_lane #(
+      .WIDTH(64),
+      .DEPTH(278),
+      .ADDR_WIDTH(9)
+  ) u_tp4 (
+      .clk(clk),
+      .done(tp_done[4]),
+      .errors(tp_errors[4]),
+      .reads_checked(tp_reads[4]),
+      .holds_checked(tp_holds[4]),
+      .collisions(tp_collisions[4])
+  );
+
+  // Shallow wide
+  tb_ram_1r1w_lane #(
+      .WIDTH(138),
+      .DEPTH(32),
+      .ADDR_WIDTH(5)
+  ) u_tp5 (
+      .clk(clk),
+      .done(tp_done[5]),
+      .errors(tp_errors[5]),
+      .reads_checked(tp_reads[5]),
+      .holds_checked(tp_holds[5]),
+      .collisions(tp_collisions[5])
+  );
+
+  // One macro
+  tb_ram_1r1w_lane #(
+      .WIDTH(46),
+      .DEPTH(100),
+      .ADDR_WIDTH(7)
+  ) u_tp6 (
+      .clk(clk),
+      .done(tp_done[6]),
+      .errors(tp_errors[6]),
+      .reads_checked(tp_reads[6]),
+      .holds_checked(tp_holds[6]),
+      .collisions(tp_collisions[6])
+  );
+
+  // Fold by eight
+  tb_ram_1r1w_lane #(
+      .WIDTH(5),
+      .DEPTH(1000),
+      .ADDR_WIDTH(10)
+  ) u_tp7 (
+      .clk(clk),
+      .done(tp_done[7]),
+      .errors(tp_errors[7]),
+      .reads_checked(tp_reads[7]),
+      .holds_checked(tp_holds[7]),
+      .collisions(tp_collisions[7])
+  );
+
+  // Input buffer bank
+  tb_ram_1r1w_lane #(
+      .WIDTH(39),
+      .DEPTH(64),
+      .ADDR_WIDTH(6)
+  ) u_tp8 (
+      .clk(clk),
+      .done(tp_done[8]),
+      .errors(tp_errors[8]),
+      .reads_checked(tp_reads[8]),
+      .holds_checked(tp_holds[8]),
+      .collisions(tp_collisions[8])
+  );
+
+  // Clock
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Watchdog
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > WATCHDOG_CYCLES) begin
+        $fatal(1, "tb_ftd_ram: watchdog expired after %0d cycles", cycle);
+      end
+    end
+  end
+
+  // Count finished lanes
+  function automatic int lanes_done();
+    int total;
+    total = 0;
+    for (int lane = 0; lane < SP_LANES; lane++) begin
+      total += int'(sp_done[lane]);
+    end
+    for (int lane = 0; lane < TP_LANES; lane++) begin
+      total += int'(tp_done[lane]);
+    end
+    return total;
+  endfunction
+
+  initial begin
+    int unsigned failed;
+    int finished;
+
+`ifdef FTD_ASAP7_MACROS
+    $display("tb_ftd_ram: wrappers built on macro models");
+`else
+    $display("tb_ftd_ram: wrappers built on behavioral arrays");
+`endif
+
+    finished = 0;
+    while (finished < SP_LANES + TP_LANES) begin
+      repeat (5000) @(posedge clk);
+      finished = lanes_done();
+      $display("tb_ftd_ram: cycle %0d, %0d of %0d lanes finished", cycle, finished,
+               SP_LANES + TP_LANES);
+    end
+
+    failed = 0;
+    for (int lane = 0; lane < SP_LANES; lane++) begin
+      $display("tb_ftd_ram: single-port lane %0d reads %0d holds %0d errors %0d", lane,
+               sp_reads[lane], sp_holds[lane], sp_errors[lane]);
+      if (sp_errors[lane] != 0 || sp_reads[lane] < 1000 || sp_holds[lane] < 1000) begin
+        failed++;
+      end
+    end
+    for (int lane = 0; lane < TP_LANES; lane++) begin
+      $display("tb_ftd_ram: 1R1W lane %0d reads %0d holds %0d collisions %0d errors %0d", lane,
+               tp_reads[lane], tp_holds[lane], tp_collisions[lane], tp_errors[lane]);
+      if (tp_errors[lane] != 0 || tp_reads[lane] < 1000 || tp_holds[lane] < 1000 ||
+          tp_collisions[lane] < 100) begin
+        failed++;
+      end
+    end
+
+    if (failed != 0) begin
+      $fatal(1, "tb_ftd_ram: FAIL, %0d of %0d lanes", failed, SP_LANES + TP_LANES);
+    end
+    $display("tb_ftd_ram: PASS, %0d lanes, %0d cycles", SP_LANES + TP_LANES, cycle);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,150 @@
+// Single-port RAM traffic lane
+
+module tb_ram_sp_lane #(
+    parameter int WIDTH = 8,
+    parameter int DEPTH = 256,
+    parameter int ADDR_WIDTH = 8,
+    parameter int RANDOM_CYCLES = 20000
+) (
+    input logic clk,
+    output logic done,
+    output int unsigned errors,
+    output int unsigned reads_checked,
+    output int unsigned holds_checked
+);
+
+  logic en;
+  logic we;
+  logic [ADDR_WIDTH-1:0] addr;
+  logic [WIDTH-1:0] wdata;
+  logic [WIDTH-1:0] rdata;
+  logic [WIDTH-1:0] model[DEPTH];
+  bit written[DEPTH];
+  logic [WIDTH-1:0] expected;
+  bit expected_known;
+  bit read_last_cycle;
+
+  ftd_ram_sp #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH),
+      .ADDR_WIDTH(ADDR_WIDTH)
+  ) u_dut (
+      .clk(clk),
+      .en(en),
+      .we(we),
+      .addr(addr),
+      .wdata(wdata),
+      .rdata(rdata)
+  );
+
+  // Draw a random word of any width
+  function automatic logic [WIDTH-1:0] random_word();
+    logic [WIDTH-1:0] word;
+    word = '0;
+    for (int i = 0; i < WIDTH; i += 32) begin
+      word = (word << 32) | WIDTH'($urandom);
+    end
+    return word;
+  endfunction
+
+  // Draw an address, often from a few hot words
+  function automatic logic [ADDR_WIDTH-1:0] random_addr();
+    if ($urandom_range(1) == 0) begin
+      return ADDR_WIDTH'($urandom_range(DEPTH - 1));
+    end
+    return ADDR_WIDTH'($urandom_range(3));
+  endfunction
+
+  // Report a mismatch
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= 10) begin
+      $display("ERROR %m at %0t: %s", $time, what);
+    end
+  endtask
+
+  // Check rdata against the model, then apply this cycle's access
+  task automatic check_and_apply();
+    if (expected_known) begin
+      if (rdata !== expected) begin
+        fail($sformatf("rdata %h, expected %h", rdata, expected));
+      end else if (read_last_cycle) begin
+        reads_checked++;
+      end else begin
+        holds_checked++;
+      end
+    end
+
+    read_last_cycle = en && !we;
+    if (en && !we) begin
+      expected_known = written[addr];
+      expected = model[addr];
+    end
+    if (en && we) begin
+      model[addr]   = wdata;
+      written[addr] = 1'b1;
+    end
+  endtask
+
+  // Drive one access for the next edge
+  task automatic drive(input bit enable, input bit write, input logic [ADDR_WIDTH-1:0] where);
+    en <= enable;
+    we <= write;
+    addr <= where;
+    wdata <= random_word();
+  endtask
+
+  initial begin
+    done = 1'b0;
+    errors = 0;
+    reads_checked = 0;
+    holds_checked = 0;
+    expected_known = 1'b0;
+    read_last_cycle = 1'b0;
+    en = 1'b0;
+    we = 1'b0;
+    addr = '0;
+    wdata = '0;
+
+    // Fill every word, with idle cycles
+    for (int word = 0; word < DEPTH;) begin
+      @(posedge clk);
+      check_and_apply();
+      if ($urandom_range(9) == 0) begin
+        drive(1'b0, $urandom_range(1) == 1, random_addr());
+      end else begin
+        drive(1'b1, 1'b1, ADDR_WIDTH'(word));
+        word++;
+      end
+    end
+
+    // Mix reads, writes and idle cycles
+    for (int i = 0; i < RANDOM_CYCLES; i++) begin
+      int unsigned pick;
+      @(posedge clk);
+      check_and_apply();
+      pick = $urandom_range(9);
+      drive(pick < 8, pick < 4, random_addr());
+    end
+
+    // Read every word back
+    for (int word = 0; word < DEPTH;) begin
+      @(posedge clk);
+      check_and_apply();
+      if ($urandom_range(3) == 0) begin
+        drive(1'b0, 1'b0, random_addr());
+      end else begin
+        drive(1'b1, 1'b0, ADDR_WIDTH'(word));
+        word++;
+      end
+    end
+
+    repeat (2) begin
+      @(posedge clk);
+      check_and_apply();
+      drive(1'b0, 1'b0, '0);
+    end
+    done = 1'b1;
+  end
+
+endmodule
