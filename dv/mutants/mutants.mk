@@ -1,0 +1,10 @@
+# Mutation campaign
+
+MUTANTS ?=
+
+.PHONY: mutants
+
+# Run every row that is not pending, or the rows named in MUTANTS
+mutants:
+	@echo "mutants: rows from dv/mutants/table.tsv"
+	BUILD=$(BUILD) MAKE=$(MAKE) bash dv/mutants/run.sh $(MUTANTS)
