@@ -78,7 +78,7 @@ and R is reset to ``S`` masked to L bits at the first symbol of every
 codeword. For each codeword symbol, in order:
 
 * ``out = R[0]``;
-* ``fb = parity(R & T)``;
+* ``fb = parity(R & T)``, where taps at or above bit L have no effect;
 * ``R = (R >> 1) | (fb << (L - 1))``.
 
 The receiver negates the LLR of every codeword symbol whose ``out`` is 1.
@@ -263,7 +263,8 @@ State metrics
 
 State metrics are 12-bit values taken modulo 4096. The difference of two
 metrics, reduced to a signed 12-bit value, is exact while their spread is
-under 2048, which the profile checks guarantee.
+under 2048. The profile checks keep the difference of any two max*
+candidates (metric plus branch metric) under 2048, which covers the spread.
 
 The max* operation of two candidates ``x0`` and ``x1`` (both 12-bit modulo):
 
@@ -274,7 +275,8 @@ The max* operation of two candidates ``x0`` and ``x1`` (both 12-bit modulo):
   ``corr[m >> 2]``, otherwise 0;
 * the result is ``(sel + correction) mod 4096``.
 
-In the small build (max-log) the correction is always 0. In the large build
+In the small build (max-log) the correction is always 0, in the recursions
+and in the lambda trees alike. In the large build
 ``corr[0..7]`` is the profile's correction table, each entry from 0 to 15; the
 reset default is 5, 3, 2, 1, 1, 1, 0, 0 (the rounded value of ``8*ln(1 +
 exp(-m/8))`` at the middle of each index's range), matching the reset gain
@@ -389,7 +391,8 @@ through a CRC register of width w (16 or 32), most significant bit first:
 ``f = R[w-1] XOR b``, ``R = (R << 1) mod 2^w``, and ``R = R XOR poly`` when
 ``f = 1``. R starts at the profile's initial value. The CRC passes when R is
 0 after all N bits, that is when the last w information bits hold the CRC of
-the others.
+the others. With the CRC disabled it never passes, so the CRC and combined
+modes then run to the bound.
 
 The stopping decision is taken at two points. At the end of a
 constituent-2 half in iteration i, the following constituent-1 half is made
@@ -415,7 +418,8 @@ The bound is ``min(iteration maximum, cap)``, latched when the frame is
 assigned to an engine, where cap is the budget table's cap for the ring fill
 at that moment (the maximum when the table is disabled or no entry applies).
 A budget stop is pending when, at the decision point, the budget table's cap
-for the current ring fill is at or below i.
+for the current ring fill is below the frame's bound and at or below i. A cap
+equal to the bound is the limit, not a budget stop.
 
 Frame results
 -------------

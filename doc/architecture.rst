@@ -248,7 +248,7 @@ ftd_siso_in_valid / _ready     1      Handshake
 ftd_siso_in_apri               7      a-priori x_k (zero in half 0)
 ftd_siso_in_rs                 6      Systematic LLR (zero for constituent 2)
 ftd_siso_in_r1, _r2, _r3       6      Parity LLRs, zero when punctured
-ftd_siso_in_tx                 4      {sys, p1, p2, p3} transmitted (constituent 1 only)
+ftd_siso_in_tx                 4      {sys, p1, p2, p3} transmitted (constituent 1), 0 in constituent 2
 ftd_siso_in_addr               14     Extrinsic address, k or pi(k)
 =============================  =====  ==========================================
 
@@ -278,8 +278,14 @@ ftd_siso_out_last              1      Last step of the half
 ``ftd_llr_xw_addr``, ``ftd_llr_xw_data``), ``ftd_llr_half_done`` after the
 last extrinsic write and, in constituent-1 halves, after the CRC and the
 channel-error count are final, ``ftd_llr_min_abs`` (14 bits),
-``ftd_llr_crc_pass`` and ``ftd_llr_errors``. The decision bank to write is
-``ftd_seq_dec_bank``.
+``ftd_llr_crc_pass`` and ``ftd_llr_errors``, which are valid with
+``ftd_llr_half_done`` only. ``ftd_llr_crc_pass`` is 0 when the CRC is off. The
+constituent, its labels and the decision bank (``ftd_seq_dec_bank``) are
+sampled at ``ftd_seq_half_start`` and held through the half. The transmitted
+flags used by the re-encoder are rebuilt in natural order from the puncture
+masks, which keeps the reorder buffer at five bits per step. The sequencer
+drives ``ftd_eng_abandoned`` once a flagged permutation entry has been met,
+and the output stage then drops its remaining extrinsic writes.
 
 Permutation table (``ftd_pi``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

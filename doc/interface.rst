@@ -160,7 +160,9 @@ repeat: the next record always starts at the sequence number after the last
 one covered.
 
 A frame record is six header words followed by ``ceil(N/32)`` payload words.
-A frame abandoned for a table error is a frame record with no payload. A
+A frame abandoned for a table error is a frame record with no payload, the
+iteration in which the error was found, CRC result "not checked" and a
+channel-error count of 0. A
 drop record is six header words covering one or more consecutive dropped
 frames. ``m_axis_tlast`` is set on the last word of each record.
 
@@ -176,7 +178,7 @@ Word   Bits     Field
 3      31:0     Frame time, bits 63:32
 4      31:24    Iterations; 0 in a drop record
 4      23:16    Bound; 0 in a drop record
-4      15:0     Channel-error count, saturating at 65535; 0 in a drop record
+4      15:0     Channel-error count (at most 4N); 0 in a drop record
 5      31:16    SNR estimate (8.8); 0 in a drop record
 5      15:8     Slip, signed; 0 in a drop record
 5      7:2      0

@@ -1,0 +1,1216 @@
+// Engine model self-test
+
+#include <algorithm>
+#include <chrono>
+#include <climits>
+#include <cstdarg>
+#include <cstdio>
+#include <cstdlib>
+#include <string>
+#include <vector>
+
+#include "ftd_channel.h"
+#include "ftd_code.h"
+#include "ftd_engine_model.h"
+#include "ftd_float_model.h"
+
+using namespace ftd;
+
+namespace {
+
+std::string cases_dir = "dv/tests/cases";
+int failures = 0;
+int checks = 0;
+int group_failures = 0;
+
+void check(bool condition, const char* format, ...) {
+  ++checks;
+  if (condition) return;
+  ++failures;
+  ++group_failures;
+  if (group_failures > 20) return;
+  std::va_list args;
+  va_start(args, format);
+  std::fprintf(stdout, "  FAIL: ");
+  std::vfprintf(stdout, format, args);
+  std::fprintf(stdout, "\n");
+  va_end(args);
+}
+
+void begin(const char* name) {
+  group_failures = 0;
+  std::printf("[model] %s\n", name);
+  std::fflush(stdout);
+}
+
+void end(const char* name) {
+  std::printf("[model] %s: %s\n", name, group_failures == 0 ? "ok" : "FAILED");
+  std::fflush(stdout);
+}
+
+Profile load(const std::string& file) {
+  Profile profile;
+  std::string error;
+  if (!read_profile(cases_dir + "/" + file, profile, error)) {
+    std::printf("  FAIL: %s\n", error.c_str());
+    ++failures;
+    ++group_failures;
+    std::printf("[model] SUMMARY: FAIL (profile %s not readable)\n", file.c_str());
+    std::exit(1);
+  }
+  return profile;
+}
+
+// Independent pieces written from the arithmetic chapter
+
+int bit_of(int value, int index) { return (value >> index) & 1; }
+
+// Shift register with explicit delay cells d[1..4]
+struct DirectEncoder {
+  int d[5] = {0, 0, 0, 0, 0};
+  int g[4][5];
+
+  explicit DirectEncoder(const Polys& polys) {
+    for (int k = 0; k < 4; ++k) {
+      for (int i = 0; i < 5; ++i) g[k][i] = bit_of(polys.g[k], i);
+    }
+  }
+  void set_state(int state) {
+    for (int i = 1; i <= 4; ++i) d[i] = bit_of(state, i - 1);
+  }
+  int state() const { return d[1] | d[2] << 1 | d[3] << 2 | d[4] << 3; }
+  int feedback() const {
+    int value = 0;
+    for (int i = 1; i <= 4; ++i) value ^= g[0][i] & d[i];
+    return value;
+  }
+  // Returns {a, p1, p2, p3} and shifts
+  void step(int u, int out[4]) {
+    int a = u ^ feedback();
+    out[0] = a;
+    for (int k = 1; k <= 3; ++k) {
+      int value = g[k][0] & a;
+      for (int i = 1; i <= 4; ++i) value ^= g[k][i] & d[i];
+      out[k] = value;
+    }
+    for (int i = 4; i > 1; --i) d[i] = d[i - 1];
+    d[1] = a;
+  }
+};
+
+int ref_maxstar(int x0, int x1, const EngineParams& params, bool modulo) {
+  int d = x0 - x1;
+  if (modulo) {
+    d = ((d % 4096) + 4096) % 4096;
+    if (d >= 2048) d -= 4096;
+  }
+  int pick = d < 0 ? x1 : x0;
+  int magnitude = d < 0 ? ~d : d;
+  int correction = params.logmap && magnitude < 32 ? params.corr[magnitude / 4] : 0;
+  int result = pick + correction;
+  return modulo ? ((result % 4096) + 4096) % 4096 : result;
+}
+
+int ref_gamma(const EngineParams& params, int constituent, int s, int a, int a_sum,
+              const int r[3]) {
+  uint8_t label = params.labels[constituent][2 * s + a];
+  int sign_u = bit_of(label, 3) ? -1 : 1;
+  int sign_p1 = bit_of(label, 2) ? -1 : 1;
+  int sign_p2 = bit_of(label, 1) ? -1 : 1;
+  int sign_p3 = bit_of(label, 0) ? -1 : 1;
+  return sign_u * a_sum + sign_p1 * r[0] + sign_p2 * r[1] + sign_p3 * r[2];
+}
+
+int relative(int value, int base) {
+  int d = ((value - base) % 4096 + 4096) % 4096;
+  return d >= 2048 ? d - 4096 : d;
+}
+
+MetricVector ref_beta_step(const EngineParams& params, int constituent, const StepInput& in,
+                           const MetricVector& beta) {
+  int a_sum = in.apri + (constituent == 0 ? in.rs : 0);
+  MetricVector prev;
+  for (int s = 0; s < 16; ++s) {
+    int j = s % 8;
+    int x0 = beta[2 * j] + ref_gamma(params, constituent, s, 0, a_sum, in.r);
+    int x1 = beta[2 * j + 1] + ref_gamma(params, constituent, s, 1, a_sum, in.r);
+    prev[s] = static_cast<uint16_t>(ref_maxstar(x0, x1, params, true));
+  }
+  return prev;
+}
+
+SeedVector ref_seed(const MetricVector& beta) {
+  int b[16];
+  int best = -100000;
+  for (int s = 0; s < 16; ++s) {
+    b[s] = relative(beta[s], beta[0]);
+    best = std::max(best, b[s]);
+  }
+  SeedVector seed;
+  for (int s = 0; s < 16; ++s) {
+    int level = (best - b[s]) / 16;
+    seed[s] = static_cast<uint8_t>(level > 15 ? 15 : level);
+  }
+  return seed;
+}
+
+StepOutput ref_llr(const EngineParams& params, int constituent, const MetricVector& alpha,
+                   const MetricVector& beta, const StepInput& in) {
+  int a_sum = in.apri + (constituent == 0 ? in.rs : 0);
+  std::vector<int> level[2];
+  for (int s = 0; s < 16; ++s) {
+    for (int a = 0; a < 2; ++a) {
+      int u = bit_of(params.labels[constituent][2 * s + a], 3);
+      int next = (2 * s + a) % 16;
+      level[u].push_back(relative(alpha[s], alpha[0]) +
+                         ref_gamma(params, constituent, s, a, a_sum, in.r) +
+                         relative(beta[next], beta[0]));
+    }
+  }
+  StepOutput out;
+  for (int u = 0; u < 2; ++u) {
+    while (level[u].size() > 1) {
+      std::vector<int> upper;
+      for (size_t i = 0; i + 1 < level[u].size(); i += 2) {
+        upper.push_back(ref_maxstar(level[u][i], level[u][i + 1], params, false));
+      }
+      level[u] = upper;
+    }
+    out.lambda[u] = level[u][0];
+  }
+  out.delta = out.lambda[0] - out.lambda[1];
+  out.llr = out.delta >= 0 ? out.delta / 2 : -((-out.delta) / 2);
+  out.hard = out.delta > 0 ? 0 : 1;
+  auto clip = [&](int value) {
+    return value > params.kappa ? params.kappa : value < -params.kappa ? -params.kappa : value;
+  };
+  auto three_quarters = [](int value) {
+    int magnitude = (3 * (value < 0 ? -value : value) + 2) / 4;
+    return value < 0 ? -magnitude : magnitude;
+  };
+  if (params.logmap) {
+    out.extrinsic = clip(out.llr - in.apri);
+  } else if (constituent == 0) {
+    out.extrinsic = clip(in.rs + three_quarters(out.llr - in.apri - in.rs));
+  } else {
+    out.extrinsic = clip(three_quarters(out.llr - in.apri));
+  }
+  return out;
+}
+
+// CRC register by polynomial division: (init * x^N + M(x) * x^w) mod G(x)
+uint32_t ref_crc_division(uint32_t poly, uint32_t init, int width,
+                          const std::vector<uint8_t>& bits) {
+  size_t n = bits.size();
+  std::vector<uint8_t> dividend(n + width, 0);
+  for (size_t i = 0; i < n; ++i) dividend[i] = bits[i];
+  for (int i = 0; i < width; ++i) dividend[i] ^= bit_of(init, width - 1 - i);
+  std::vector<uint8_t> divisor(width + 1);
+  divisor[0] = 1;
+  for (int i = 0; i < width; ++i) divisor[1 + i] = bit_of(poly, width - 1 - i);
+  for (size_t i = 0; i < n; ++i) {
+    if (!dividend[i]) continue;
+    for (int j = 0; j <= width; ++j) dividend[i + j] ^= divisor[j];
+  }
+  uint32_t reg = 0;
+  for (int i = 0; i < width; ++i) reg = (reg << 1) | dividend[n + i];
+  return reg;
+}
+
+std::vector<int> noiseless_llr(const Profile& profile, const std::vector<uint8_t>& codeword,
+                               int magnitude) {
+  std::vector<uint8_t> sent = codeword;
+  randomize_bits(profile, sent);
+  std::vector<int> llr(sent.size());
+  for (size_t i = 0; i < sent.size(); ++i) llr[i] = sent[i] ? -magnitude : magnitude;
+  return llr;
+}
+
+std::vector<double> to_double(const std::vector<int>& llr, double scale) {
+  std::vector<double> values(llr.size());
+  for (size_t i = 0; i < llr.size(); ++i) values[i] = scale * llr[i];
+  return values;
+}
+
+int count_errors(const std::vector<uint8_t>& a, const std::vector<uint8_t>& b) {
+  if (a.size() != b.size()) return INT_MAX;
+  int errors = 0;
+  for (size_t i = 0; i < a.size(); ++i) errors += a[i] != b[i];
+  return errors;
+}
+
+const char* build_name(bool logmap) { return logmap ? "large" : "small"; }
+
+// Tests
+
+void test_labels() {
+  begin("labels and encoder");
+  std::vector<Polys> sets;
+  for (const char* file : {"profile_r13_n1784.txt", "profile_r13_n1000.txt"}) {
+    Profile profile = load(file);
+    sets.push_back(profile.poly[0]);
+    sets.push_back(profile.poly[1]);
+  }
+  Rng rng(77);
+  for (int i = 0; i < 30; ++i) {
+    Polys polys;
+    polys.g[0] = static_cast<uint8_t>(rng.below(32) | 1);
+    for (int k = 1; k < 4; ++k) polys.g[k] = static_cast<uint8_t>(rng.below(32));
+    sets.push_back(polys);
+  }
+
+  // Every branch against the shift register
+  for (const Polys& polys : sets) {
+    uint8_t labels[32];
+    derive_labels(polys, labels);
+    DirectEncoder encoder(polys);
+    for (int s = 0; s < 16; ++s) {
+      for (int u = 0; u < 2; ++u) {
+        encoder.set_state(s);
+        int out[4];
+        encoder.step(u, out);
+        int a = out[0];
+        int expected = u << 3 | out[1] << 2 | out[2] << 1 | out[3];
+        check(labels[2 * s + a] == expected, "label (%d,%d) of polys %02x: %x, expected %x", s,
+              a, polys.g[0], labels[2 * s + a], expected);
+        check(encoder.state() == ((2 * s + a) & 15), "next state of (%d,%d)", s, a);
+      }
+    }
+  }
+
+  // Whole blocks against the shift register, termination included
+  Profile profile = load("profile_r13_n1000.txt");
+  std::vector<uint16_t> pi = make_perm(profile);
+  for (int trial = 0; trial < 3; ++trial) {
+    std::vector<uint8_t> bits = random_block(profile, rng);
+    EncodedBlock block = encode_block(profile, pi, bits);
+    DirectEncoder first(profile.poly[0]);
+    DirectEncoder second(profile.poly[1]);
+    bool same = true;
+    for (int k = 0; k < profile.n; ++k) {
+      int out_a[4];
+      int out_b[4];
+      first.step(bits[k], out_a);
+      second.step(bits[pi[k]], out_b);
+      same &= block.regular[0][k] == bits[k];
+      for (int j = 0; j < 3; ++j) {
+        same &= block.regular[1 + j][k] == out_a[1 + j];
+        same &= block.regular[4 + j][k] == out_b[1 + j];
+      }
+    }
+    for (int t = 0; t < 4; ++t) {
+      int u_a = first.feedback();
+      int u_b = second.feedback();
+      int out_a[4];
+      int out_b[4];
+      first.step(u_a, out_a);
+      second.step(u_b, out_b);
+      check(out_a[0] == 0 && out_b[0] == 0, "tail register input not 0");
+      same &= block.tail[t][0] == u_a && block.tail[t][4] == u_b;
+      for (int j = 0; j < 3; ++j) {
+        same &= block.tail[t][1 + j] == out_a[1 + j];
+        same &= block.tail[t][5 + j] == out_b[1 + j];
+      }
+    }
+    check(same, "encoded block differs from the shift register");
+    check(first.state() == 0 && second.state() == 0, "encoders not terminated in state 0");
+    check(block.end_state[0] == 0 && block.end_state[1] == 0, "end state not 0");
+    std::vector<uint8_t> codeword = puncture(profile, block);
+    check(static_cast<int>(codeword.size()) == profile.cw_len(), "codeword length %zu != C %d",
+          codeword.size(), profile.cw_len());
+  }
+
+  // Codeword lengths of the rate profiles
+  struct Length {
+    const char* file;
+    int expected;
+  };
+  for (Length length : {Length{"profile_r12_n1784.txt", 2 * 1788},
+                        Length{"profile_r13_n1784.txt", 3 * 1788},
+                        Length{"profile_r14_n1784.txt", 4 * 1788},
+                        Length{"profile_r16_n1784.txt", 6 * 1788}}) {
+    Profile rate = load(length.file);
+    check(rate.cw_len() == length.expected, "%s: C = %d, expected %d", length.file,
+          rate.cw_len(), length.expected);
+  }
+  Profile r13 = load("profile_r13_n1784.txt");
+  check(r13.frame_len() == 5460, "r13_n1784: B = %d, expected 5460", r13.frame_len());
+  end("labels and encoder");
+}
+
+void test_derandomizer() {
+  begin("derandomizer");
+
+  // Published pseudo-randomizer output, x^8 + x^7 + x^5 + x^3 + 1 from all ones
+  const uint8_t expected[8] = {0xff, 0x48, 0x0e, 0xc0, 0x9a, 0x0d, 0x70, 0xbc};
+  std::vector<uint8_t> sequence = derand_sequence(8, 0xa9, 0xff, 600);
+  for (int byte = 0; byte < 8; ++byte) {
+    int value = 0;
+    for (int b = 0; b < 8; ++b) value = value << 1 | sequence[8 * byte + b];
+    check(value == expected[byte], "byte %d: %02x, expected %02x", byte, value, expected[byte]);
+  }
+  for (int i = 0; i + 255 < 600; ++i) {
+    if (sequence[i] != sequence[i + 255]) {
+      check(false, "sequence period is not 255 at %d", i);
+      break;
+    }
+  }
+  bool shorter = false;
+  for (int period = 1; period < 255 && !shorter; ++period) {
+    bool repeats = true;
+    for (int i = 0; i + period < 600 && repeats; ++i) repeats = sequence[i] == sequence[i + period];
+    shorter = repeats;
+  }
+  check(!shorter, "sequence repeats before 255");
+
+  // Length 24 register, seed masked to L bits
+  std::vector<uint8_t> long_seq = derand_sequence(24, 0x000087, 0xfffffff, 48);
+  std::vector<uint8_t> masked = derand_sequence(24, 0x000087, 0xffffff, 48);
+  check(long_seq == masked, "seed not masked to L bits");
+
+  // Randomized codeword through the engine split returns the codeword
+  Profile profile = load("profile_r13_n1000.txt");
+  EngineParams params = engine_params(profile, true, make_perm(profile));
+  Rng rng(5);
+  std::vector<uint8_t> bits = random_block(profile, rng);
+  std::vector<uint8_t> codeword = encode_codeword(profile, params.pi, bits);
+  std::vector<int> llr = noiseless_llr(profile, codeword, 9);
+  FrameInput input = split_frame(params, llr);
+  int wrong = 0;
+  for (size_t i = 0; i < codeword.size(); ++i) {
+    wrong += (input.derandomized[i] < 0 ? 1 : 0) != codeword[i];
+  }
+  check(wrong == 0, "%d symbols wrong after derandomizing", wrong);
+  int flipped = 0;
+  for (size_t i = 0; i < codeword.size(); ++i) flipped += (llr[i] < 0) != codeword[i];
+  check(flipped > static_cast<int>(codeword.size()) / 3, "randomizer flipped only %d", flipped);
+
+  // Applying the sequence twice is the identity
+  std::vector<uint8_t> twice = codeword;
+  randomize_bits(profile, twice);
+  randomize_bits(profile, twice);
+  check(twice == codeword, "randomizing twice is not the identity");
+  end("derandomizer");
+}
+
+void test_depuncturing() {
+  begin("depuncturing and tail split");
+  Rng rng(41);
+  for (const char* file :
+       {"profile_r12_n1784.txt", "profile_r13_n1784.txt", "profile_r14_n1784.txt",
+        "profile_r16_n1784.txt", "profile_r13_n1000.txt"}) {
+    Profile profile = load(file);
+    std::vector<uint16_t> pi = make_perm(profile);
+    EngineParams params = engine_params(profile, true, pi);
+    std::vector<uint8_t> bits = random_block(profile, rng);
+    EncodedBlock block = encode_block(profile, pi, bits);
+    std::vector<int> llr = noiseless_llr(profile, puncture(profile, block), 7);
+    FrameInput input = split_frame(params, llr);
+
+    // Sign of every value against the encoder output, zero where punctured
+    auto expect = [](bool sent, int bit) { return sent ? (bit ? -7 : 7) : 0; };
+    int wrong = 0;
+    for (int k = 0; k < profile.n; ++k) {
+      int mask = profile.punct_mask[k % profile.punct_period];
+      const StepInput& first = input.steps[0][k];
+      const StepInput& second = input.steps[1][k];
+      wrong += first.rs != expect(bit_of(mask, 0), block.regular[0][k]);
+      wrong += second.rs != 0;
+      for (int j = 0; j < 3; ++j) {
+        wrong += first.r[j] != expect(bit_of(mask, 1 + j), block.regular[1 + j][k]);
+        wrong += second.r[j] != expect(bit_of(mask, 4 + j), block.regular[4 + j][k]);
+      }
+      int tx = bit_of(mask, 0) << 3 | bit_of(mask, 1) << 2 | bit_of(mask, 2) << 1 | bit_of(mask, 3);
+      wrong += first.tx != tx || second.tx != 0;
+      wrong += first.addr != k || second.addr != pi[k];
+    }
+    for (int t = 0; t < 4; ++t) {
+      for (int j = 0; j < 8; ++j) {
+        wrong += input.tail[j / 4][t][j % 4] != expect(bit_of(profile.tail_mask, j), block.tail[t][j]);
+      }
+    }
+    std::array<int, 32> fields = tail_fields(input);
+    for (int c = 0; c < 2; ++c) {
+      for (int t = 0; t < 4; ++t) {
+        for (int v = 0; v < 4; ++v) wrong += fields[(4 * c + t) * 4 + v] != input.tail[c][t][v];
+      }
+    }
+    check(wrong == 0, "%s: %d values wrong", file, wrong);
+  }
+  end("depuncturing and tail split");
+}
+
+void test_crc() {
+  begin("CRC");
+  std::vector<uint8_t> message = {'1', '2', '3', '4', '5', '6', '7', '8', '9'};
+  std::vector<uint8_t> message_bits;
+  for (uint8_t byte : message) {
+    for (int b = 7; b >= 0; --b) message_bits.push_back(static_cast<uint8_t>(bit_of(byte, b)));
+  }
+
+  // Catalogue check values of three non-reflected CRCs
+  struct Known {
+    const char* name;
+    uint32_t poly;
+    uint32_t init;
+    int width;
+    uint32_t check_value;
+  };
+  for (Known known : {Known{"CRC-16/CCITT-FALSE", 0x1021, 0xffff, 16, 0x29b1},
+                      Known{"CRC-16/XMODEM", 0x1021, 0x0000, 16, 0x31c3},
+                      Known{"CRC-32/MPEG-2", 0x04c11db7, 0xffffffff, 32, 0x0376e6e7}}) {
+    uint32_t bitwise = crc_bits(known.poly, known.init, known.width, message_bits,
+                                message_bits.size());
+    uint32_t table = crc_bytes_table(known.poly, known.init, known.width, message);
+    uint32_t division = ref_crc_division(known.poly, known.init, known.width, message_bits);
+    check(bitwise == known.check_value, "%s bitwise %08x", known.name, bitwise);
+    check(table == known.check_value, "%s table %08x", known.name, table);
+    check(division == known.check_value, "%s division %08x", known.name, division);
+  }
+
+  // Random messages, polynomials and initial values
+  Rng rng(16);
+  for (int trial = 0; trial < 200; ++trial) {
+    int width = trial % 2 ? 32 : 16;
+    uint32_t mask = width == 32 ? 0xffffffffu : 0xffffu;
+    uint32_t poly = static_cast<uint32_t>(rng.next()) & mask;
+    uint32_t init = static_cast<uint32_t>(rng.next()) & mask;
+    std::vector<uint8_t> bytes(1 + rng.below(64));
+    for (auto& byte : bytes) byte = static_cast<uint8_t>(rng.next());
+    std::vector<uint8_t> bits;
+    for (uint8_t byte : bytes) {
+      for (int b = 7; b >= 0; --b) bits.push_back(static_cast<uint8_t>(bit_of(byte, b)));
+    }
+    uint32_t bitwise = crc_bits(poly, init, width, bits, bits.size());
+    check(bitwise == crc_bytes_table(poly, init, width, bytes), "table differs, trial %d", trial);
+    check(bitwise == ref_crc_division(poly, init, width, bits), "division differs, trial %d",
+          trial);
+  }
+
+  // Appended CRC leaves the register at 0
+  for (const char* file : {"profile_r13_n1000.txt", "profile_r13_n8920.txt"}) {
+    Profile profile = load(file);
+    EngineParams params = engine_params(profile, true, make_perm(profile));
+    for (int trial = 0; trial < 5; ++trial) {
+      std::vector<uint8_t> bits = random_block(profile, rng);
+      check(crc_register(params, bits) == 0, "%s: appended CRC does not check", file);
+      check(ref_crc_division(profile.crc_poly, profile.crc_init, profile.crc_width(), bits) == 0,
+            "%s: division of the block is not 0", file);
+      bits[rng.below(profile.n)] ^= 1;
+      check(crc_register(params, bits) != 0, "%s: single error not detected", file);
+    }
+  }
+  end("CRC");
+}
+
+void test_channel_and_registers() {
+  begin("channel and ingress scaling");
+
+  // Normal draws
+  AwgnChannel channel(5);
+  double sum = 0.0;
+  double squares = 0.0;
+  const int draws = 200000;
+  for (int i = 0; i < draws; ++i) {
+    double value = channel.gaussian();
+    sum += value;
+    squares += value * value;
+  }
+  double mean = sum / draws;
+  double variance = squares / draws - mean * mean;
+  check(mean > -0.01 && mean < 0.01, "gaussian mean %.4f", mean);
+  check(variance > 0.98 && variance < 1.02, "gaussian variance %.4f", variance);
+  double sigma = ebn0_to_sigma(0.0, 0.5);
+  check(sigma > 0.9999 && sigma < 1.0001, "sigma at 0 dB, rate 1/2: %.5f", sigma);
+
+  // Amplitude, saturation, slips and polarity
+  check(to_symbol(1.0, 20, 127) == 20 && to_symbol(-9.0, 20, 127) == -127 &&
+            to_symbol(0.024, 20, 127) == 0 && to_symbol(0.026, 20, 127) == 1,
+        "symbol scaling");
+  std::vector<int> stream(100);
+  for (int i = 0; i < 100; ++i) stream[i] = i;
+  Rng rng(3);
+  for (int slip : {-3, -2, -1, 1, 2, 3}) {
+    std::vector<int> slipped = stream;
+    slip_symbols(slipped, 40, slip, rng, 20);
+    bool same_tail = slipped.back() == 99 && slipped[39] == 39;
+    check(static_cast<int>(slipped.size()) == 100 + slip && same_tail,
+          "slip %d: length %zu", slip, slipped.size());
+    if (slip < 0) check(slipped[40] == 40 - slip, "deleted symbols");
+    if (slip > 0) check(slipped[40 + slip] == 40, "inserted symbols");
+  }
+  std::vector<int> flipped = stream;
+  flip_polarity(flipped, 50);
+  check(flipped[49] == 49 && flipped[50] == -50 && flipped[99] == -99, "polarity flip");
+
+  // Marker statistics and gain for a hand-worked marker
+  std::vector<uint8_t> marker = {0, 1, 1, 0};
+  std::vector<int> symbols = {10, -10, -10, 10};
+  MarkerStats stats = marker_stats(symbols, 0, marker);
+  check(stats.correlation == 40 && stats.energy == 400, "noiseless marker statistics");
+  check(marker_gain(stats, 4, 128) == 65535 && marker_snr(stats, 4) == 65535, "D = 0");
+  symbols = {12, -8, -10, 10};
+  stats = marker_stats(symbols, 0, marker);
+  // c = 40, e = 408, D = 4 * 408 - 1600 = 32
+  check(stats.correlation == 40 && stats.energy == 408, "noisy marker statistics");
+  check(marker_gain(stats, 4, 8) == 8 * 40 * 4 * 256 / 32, "gain %d", marker_gain(stats, 4, 8));
+  check(marker_gain(stats, 4, 128) == 65535, "gain not limited to 65535");
+  check(marker_snr(stats, 4) == 256 * 1600 / 32, "SNR %d", marker_snr(stats, 4));
+  flipped = {-12, 8, 10, -10};
+  check(marker_gain(marker_stats(flipped, 0, marker), 4, 128) == marker_gain(stats, 4, 128),
+        "gain independent of polarity");
+
+  end("channel and ingress scaling");
+}
+
+void test_permutations() {
+  begin("permutations");
+  for (int n : {256, 1000, 1784, 8920}) {
+    check(is_permutation(perm_random(n, 3), n), "random permutation of %d", n);
+  }
+  for (int n : {1784, 3568, 7136, 8920}) {
+    std::vector<uint16_t> pi = perm_ccsds(n);
+    check(is_permutation(pi, n), "algorithmic permutation of %d", n);
+  }
+  check(perm_ccsds(1000).empty(), "algorithmic permutation accepted N = 1000");
+  end("permutations");
+}
+
+// Noiseless round trip through both builds and the floating-point decoder
+void test_round_trip() {
+  begin("noiseless round trip");
+  Rng rng(2024);
+  for (const char* file :
+       {"profile_r12_n1784.txt", "profile_r13_n1784.txt", "profile_r14_n1784.txt",
+        "profile_r16_n1784.txt", "profile_r13_n1000.txt", "profile_r13_n8920.txt"}) {
+    Profile profile = load(file);
+    std::vector<uint16_t> pi = make_perm(profile);
+    check(is_permutation(pi, profile.n), "%s: permutation", file);
+    std::vector<uint8_t> bits = random_block(profile, rng);
+    std::vector<uint8_t> codeword = encode_codeword(profile, pi, bits);
+    std::vector<int> llr = noiseless_llr(profile, codeword, 12);
+    int iterations = profile.n > 4000 ? 2 : 4;
+
+    for (bool logmap : {true, false}) {
+      EngineParams params = engine_params(profile, logmap, pi);
+      EngineOptions options;
+      options.bound = iterations;
+      EngineResult result = decode_frame(params, llr, options);
+      int errors = count_errors(result.bits, bits);
+      check(errors == 0, "%s %s: %d bit errors", file, build_name(logmap), errors);
+      check(result.errors == 0, "%s %s: channel-error count %d", file, build_name(logmap),
+            result.errors);
+      if (profile.crc_en) {
+        check(result.crc_result == kCrcPass, "%s %s: CRC result %d", file, build_name(logmap),
+              result.crc_result);
+      } else {
+        check(result.crc_result == kCrcNone, "%s %s: CRC result %d with CRC off", file,
+              build_name(logmap), result.crc_result);
+      }
+      if (profile.stop_mode == kStopFixed) {
+        check(result.iterations == iterations && result.reason == kReasonLimit,
+              "%s %s: %d iterations, reason %d", file, build_name(logmap), result.iterations,
+              result.reason);
+      } else {
+        int expected_reason = profile.stop_mode == kStopCrc ? kReasonCrc : kReasonS2;
+        check(result.iterations <= 2 && result.reason == expected_reason,
+              "%s %s: %d iterations, reason %d", file, build_name(logmap), result.iterations,
+              result.reason);
+      }
+      check(result.spread_violations == 0 && result.max_spread < 2048, "%s %s: spread %d", file,
+            build_name(logmap), result.max_spread);
+      std::printf("  %-22s %s: %d bit errors, %d iterations, reason %d, CRC %d, spread %d\n",
+                  file, build_name(logmap), errors, result.iterations, result.reason,
+                  result.crc_result, result.max_spread);
+    }
+
+    EngineParams params = engine_params(profile, true, pi);
+    FloatOptions float_options;
+    float_options.iterations = iterations;
+    FloatResult reference = float_decode(params, to_double(llr, 0.25), float_options);
+    int errors = count_errors(reference.bits, bits);
+    check(errors == 0, "%s float: %d bit errors", file, errors);
+    if (profile.crc_en) check(reference.crc_pass, "%s float: CRC fails", file);
+    std::printf("  %-22s float: %d bit errors\n", file, errors);
+  }
+  end("noiseless round trip");
+}
+
+// Trace of every half against the independent recursions
+void verify_trace(const EngineParams& params, const EngineResult& result,
+                  const FrameInput& input, const char* label) {
+  int n = params.n;
+  int v = params.acq_len;
+  std::vector<int> ram(n, 0);
+  const HalfTrace* previous[2] = {nullptr, nullptr};
+
+  for (const HalfTrace& half : result.trace) {
+    int c = half.constituent;
+    check(c == (half.h % 2 == 0 ? 1 : 0), "%s: half %d constituent", label, half.h);
+    check(static_cast<int>(half.steps.size()) == n, "%s: half %d has %zu steps", label, half.h,
+          half.steps.size());
+    check(half.first == (previous[c] == nullptr) && half.iteration == half.h / 2 + 1,
+          "%s: half %d first flag or iteration", label, half.h);
+
+    // Inputs and a-priori values
+    for (int k = 0; k < n; ++k) {
+      const StepInput& in = half.steps[k].in;
+      const StepInput& source = input.steps[c][k];
+      int expected_apri = half.h == 0 ? 0 : ram[source.addr];
+      bool same = in.apri == expected_apri && in.rs == source.rs && in.r[0] == source.r[0] &&
+                  in.r[1] == source.r[1] && in.r[2] == source.r[2] && in.tx == source.tx &&
+                  in.addr == (c == 0 ? k : params.pi[k]) && half.steps[k].k == k;
+      if (!same) {
+        check(false, "%s: half %d step %d inputs", label, half.h, k);
+        break;
+      }
+    }
+
+    // Forward recursion
+    MetricVector alpha;
+    for (int s = 0; s < 16; ++s) alpha[s] = static_cast<uint16_t>(s == 0 ? 0 : 4096 - 384);
+    for (int k = 0; k < n; ++k) {
+      if (half.steps[k].alpha != alpha) {
+        check(false, "%s: half %d alpha_%d", label, half.h, k);
+        break;
+      }
+      const StepInput& in = half.steps[k].in;
+      int a_sum = in.apri + (c == 0 ? in.rs : 0);
+      MetricVector next;
+      for (int j = 0; j < 8; ++j) {
+        for (int a = 0; a < 2; ++a) {
+          int x0 = alpha[j] + ref_gamma(params, c, j, a, a_sum, in.r);
+          int x1 = alpha[j + 8] + ref_gamma(params, c, j + 8, a, a_sum, in.r);
+          next[2 * j + a] = static_cast<uint16_t>(ref_maxstar(x0, x1, params, true));
+        }
+      }
+      alpha = next;
+    }
+
+    // Windows, start vectors and seeds
+    int windows = (n + 63) / 64;
+    check(static_cast<int>(half.windows.size()) == windows, "%s: half %d window count", label,
+          half.h);
+    int window_errors = 0;
+    for (int w = 0; w < windows && w < static_cast<int>(half.windows.size()); ++w) {
+      const WindowTrace& window = half.windows[w];
+      int first_k = 64 * w;
+      int last_k = std::min(64 * w + 63, n - 1);
+      int start = std::min(64 * (w + 1) + v, n);
+      window_errors += window.start_pos != start;
+
+      MetricVector expected_start;
+      if (start == n) {
+        expected_start = result.beta_n[c];
+      } else if (previous[c] == nullptr) {
+        expected_start.fill(0);
+      } else {
+        bool found = false;
+        for (const WindowTrace& writer : previous[c]->windows) {
+          if (writer.seed_stored && writer.seed_window == w) {
+            found = true;
+            window_errors += writer.seed_pos != start;
+            for (int s = 0; s < 16; ++s) {
+              expected_start[s] = static_cast<uint16_t>((4096 - 16 * writer.seed[s]) % 4096);
+            }
+          }
+        }
+        if (!found) {
+          check(false, "%s: half %d window %d has no seed from the previous half", label,
+                half.h, w);
+          continue;
+        }
+      }
+      window_errors += window.start != expected_start;
+
+      // Backward from the start vector
+      MetricVector beta = window.start;
+      int seed_pos = first_k + v % 64;
+      int seed_window = w - 1 - v / 64;
+      bool seed_expected = seed_window >= 0 && (v % 64 == 0 || seed_pos <= last_k);
+      window_errors += window.seed_stored != seed_expected;
+      for (int position = start - 1; position >= first_k; --position) {
+        if (position <= last_k && half.steps[position].beta != beta) {
+          ++window_errors;
+          break;
+        }
+        beta = ref_beta_step(params, c, half.steps[position].in, beta);
+        if (seed_expected && position == seed_pos) {
+          window_errors += window.seed_pos != seed_pos || window.seed_window != seed_window ||
+                           window.seed != ref_seed(beta);
+        }
+      }
+    }
+    check(window_errors == 0, "%s: half %d has %d window errors", label, half.h, window_errors);
+
+    // Lambda, decisions and extrinsic
+    int step_errors = 0;
+    int min_abs = INT_MAX;
+    for (int k = 0; k < n; ++k) {
+      const StepTrace& step = half.steps[k];
+      StepOutput expected = ref_llr(params, c, step.alpha, step.beta, step.in);
+      step_errors += expected.lambda[0] != step.out.lambda[0] ||
+                     expected.lambda[1] != step.out.lambda[1] ||
+                     expected.llr != step.out.llr || expected.hard != step.out.hard ||
+                     expected.extrinsic != step.out.extrinsic;
+      min_abs = std::min(min_abs, std::abs(expected.llr));
+    }
+    check(step_errors == 0, "%s: half %d has %d step output errors", label, half.h, step_errors);
+    check(half.min_abs_llr == min_abs, "%s: half %d minL %d, expected %d", label, half.h,
+          half.min_abs_llr, min_abs);
+    if (c == 1) check(half.s2_met == (min_abs >= params.theta), "%s: half %d S2", label, half.h);
+
+    // CRC and channel errors of constituent-1 halves
+    if (c == 0) {
+      std::vector<uint8_t> hard(n);
+      for (int k = 0; k < n; ++k) hard[k] = static_cast<uint8_t>(half.steps[k].out.hard);
+      uint32_t reg = ref_crc_division(params.crc_poly, params.crc_init, params.crc_wide ? 32 : 16,
+                                      hard);
+      check(half.crc_reg == reg, "%s: half %d CRC register %x, expected %x", label, half.h,
+            half.crc_reg, reg);
+    }
+
+    for (int k = 0; k < n; ++k) ram[half.steps[k].in.addr] = half.steps[k].out.extrinsic;
+    previous[c] = &half;
+  }
+}
+
+// Channel errors by the encoder: constituent-1 outputs of the regular part
+int expected_channel_errors(const Profile& profile, const std::vector<uint16_t>& pi,
+                            const std::vector<uint8_t>& bits,
+                            const std::vector<int>& derandomized) {
+  std::vector<uint8_t> reencoded = encode_codeword(profile, pi, bits);
+  int position = 0;
+  int errors = 0;
+  for (int k = 0; k < profile.n; ++k) {
+    uint8_t mask = profile.punct_mask[k % profile.punct_period];
+    for (int j = 0; j < 7; ++j) {
+      if (!bit_of(mask, j)) continue;
+      int received = derandomized[position] < 0;
+      if (j < 4 && received != reencoded[position]) ++errors;
+      ++position;
+    }
+  }
+  return errors;
+}
+
+void test_channel_errors() {
+  begin("channel-error count on every puncture pattern");
+  for (const char* file : {"profile_r12_n1784.txt", "profile_r13_n1784.txt",
+                           "profile_r14_n1784.txt", "profile_r16_n1784.txt"}) {
+    Profile profile = load(file);
+    std::vector<uint16_t> pi = make_perm(profile);
+    Rng rng(7);
+    std::vector<uint8_t> bits = random_block(profile, rng);
+    AwgnChannel channel(8);
+    ReceivedFrame frame = receive_frame(profile, encode_codeword(profile, pi, bits), channel,
+                                        ebn0_to_sigma(0.0, profile.rate()), 20, 127);
+    for (bool logmap : {true, false}) {
+      EngineParams params = engine_params(profile, logmap, pi);
+      EngineOptions options;
+      options.bound = 1;
+      EngineResult result = decode_frame(params, frame.llr, options);
+      FrameInput input = split_frame(params, frame.llr);
+      int expected = expected_channel_errors(profile, pi, result.bits, input.derandomized);
+      check(result.errors == expected, "%s %s: %d channel errors, expected %d", file,
+            build_name(logmap), result.errors, expected);
+      int from_steps = channel_errors_from_steps(params, result.bits, input.steps[0]);
+      check(from_steps == expected, "%s %s: %d channel errors from the step stream", file,
+            build_name(logmap), from_steps);
+      std::printf("  %-22s %s: %d channel errors\n", file, build_name(logmap), result.errors);
+    }
+  }
+  end("channel-error count on every puncture pattern");
+}
+
+void test_windows() {
+  begin("windowed schedule, seeds and lambda against independent recursions");
+  Profile base = load("profile_r13_n1000.txt");
+  std::vector<uint16_t> pi = make_perm(base);
+  Rng rng(64);
+  for (int v : {0, 64, 80, 128, 17, 127}) {
+    for (bool logmap : {true, false}) {
+      Profile profile = base;
+      profile.acq_len = v;
+      profile.stop_mode = kStopFixed;
+      EngineParams params = engine_params(profile, logmap, pi);
+      std::vector<uint8_t> bits = random_block(profile, rng);
+      std::vector<uint8_t> codeword = encode_codeword(profile, pi, bits);
+      AwgnChannel channel(1000 + v);
+      ReceivedFrame frame =
+          receive_frame(profile, codeword, channel, ebn0_to_sigma(0.6, profile.rate()), 20, 127);
+      EngineOptions options;
+      options.bound = 3;
+      options.trace = true;
+      EngineResult result = decode_frame(params, frame.llr, options);
+      FrameInput input = split_frame(params, frame.llr);
+      char label[64];
+      std::snprintf(label, sizeof label, "V=%d %s", v, build_name(logmap));
+      check(static_cast<int>(result.trace.size()) == 6, "%s: %zu halves traced", label,
+            result.trace.size());
+      verify_trace(params, result, input, label);
+
+      // Termination against the encoder run from every state
+      for (int c = 0; c < 2; ++c) {
+        for (int s = 0; s < 16; ++s) {
+          int state = s;
+          int sum = 0;
+          for (int t = 0; t < 4; ++t) {
+            int u = rsc_tail_input(profile.poly[c], state);
+            RscOutput out = rsc_step(profile.poly[c], state, u);
+            check(out.a == 0, "tail step with a = 1");
+            sum += (u ? -1 : 1) * input.tail[c][t][0];
+            for (int j = 0; j < 3; ++j) sum += (out.p[j] ? -1 : 1) * input.tail[c][t][1 + j];
+            state = out.next;
+          }
+          check(result.beta_n[c][s] == ((sum % 4096) + 4096) % 4096, "%s: beta_N(%d) of %d",
+                label, s, c);
+        }
+      }
+
+      int expected_errors = expected_channel_errors(profile, pi, result.bits, input.derandomized);
+      check(result.errors == expected_errors, "%s: channel errors %d, expected %d", label,
+            result.errors, expected_errors);
+      std::printf("  %-12s %d bit errors after 3 iterations, %d channel errors, spread %d\n",
+                  label, count_errors(result.bits, bits), result.errors, result.max_spread);
+    }
+  }
+  end("windowed schedule, seeds and lambda against independent recursions");
+}
+
+void test_saturated() {
+  begin("saturated inputs, kappa 63");
+  Profile base = load("profile_r13_n1000.txt");
+  std::vector<uint16_t> pi = make_perm(base);
+  Rng rng(63);
+  int worst = 0;
+  for (bool logmap : {true, false}) {
+    for (int table = 0; table < 2; ++table) {
+      for (int v : {0, 128}) {
+        Profile profile = base;
+        profile.kappa = 63;
+        profile.acq_len = v;
+        profile.stop_mode = kStopFixed;
+        if (table == 1) std::fill(profile.corr, profile.corr + 8, 15);
+        EngineParams params = engine_params(profile, logmap, pi);
+        EngineOptions options;
+        options.bound = 6;
+        options.check_spread = false;
+
+        // Codeword at full scale, then random signs at full scale
+        std::vector<uint8_t> bits = random_block(profile, rng);
+        std::vector<int> llr = noiseless_llr(profile, encode_codeword(profile, pi, bits), 31);
+        EngineResult result = decode_frame(params, llr, options);
+        check(result.spread_violations == 0, "codeword: %ld spread violations",
+              result.spread_violations);
+        check(count_errors(result.bits, bits) == 0, "saturated codeword decoded wrongly");
+        worst = std::max(worst, result.max_spread);
+        for (int& value : llr) value = rng.bit() ? 31 : -31;
+        result = decode_frame(params, llr, options);
+        check(result.spread_violations == 0, "random signs: %ld spread violations",
+              result.spread_violations);
+        worst = std::max(worst, result.max_spread);
+      }
+
+      // Random step streams over the whole input range
+      Profile profile = base;
+      profile.kappa = 63;
+      if (table == 1) std::fill(profile.corr, profile.corr + 8, 15);
+      EngineParams params = engine_params(profile, logmap, pi);
+      MetricVector beta_n;
+      int tail[4][4];
+      for (auto& row : tail) {
+        for (int& value : row) value = rng.bit() ? 31 : -31;
+      }
+      for (int c = 0; c < 2; ++c) {
+        beta_n = termination(params, c, tail);
+        SeedStore seeds;
+        for (int half = 0; half < 4; ++half) {
+          std::vector<StepInput> steps(profile.n);
+          for (int k = 0; k < profile.n; ++k) {
+            int extreme = rng.below(4) != 0;
+            auto pick = [&](int limit) {
+              return extreme ? (rng.bit() ? limit : -limit)
+                             : static_cast<int>(rng.below(2 * limit + 1)) - limit;
+            };
+            steps[k].apri = pick(63);
+            steps[k].rs = c == 0 ? pick(31) : 0;
+            for (int& value : steps[k].r) value = pick(31);
+            steps[k].addr = static_cast<uint16_t>(k);
+          }
+          SeedStore stored;
+          HalfSums sums =
+              run_half(params, c, half == 0, steps, beta_n, seeds, stored, nullptr, false);
+          seeds = stored;
+          check(sums.spread_violations == 0, "random stream: %ld spread violations",
+                sums.spread_violations);
+          worst = std::max(worst, sums.max_spread);
+        }
+      }
+    }
+  }
+  check(worst < 2048, "largest spread %d", worst);
+  std::printf("  largest state-metric spread seen: %d (limit 2047)\n", worst);
+  end("saturated inputs, kappa 63");
+}
+
+void test_stopping() {
+  begin("stopping rules and precedence");
+  Profile base = load("profile_r13_n1000.txt");
+  std::vector<uint16_t> pi = make_perm(base);
+  Rng rng(99);
+  std::vector<uint8_t> bits = random_block(base, rng);
+  std::vector<int> clean = noiseless_llr(base, encode_codeword(base, pi, bits), 20);
+
+  // Same block with a wrong CRC field, still a valid codeword
+  std::vector<uint8_t> bad_bits = bits;
+  bad_bits[base.n - 1] ^= 1;
+  std::vector<int> bad = noiseless_llr(base, encode_codeword(base, pi, bad_bits), 20);
+
+  // minL of the first two constituent-2 halves, checked by the trace test
+  int first_min[2];
+  int second_min[2];
+  for (bool logmap : {true, false}) {
+    Profile profile = base;
+    profile.stop_mode = kStopFixed;
+    EngineParams params = engine_params(profile, logmap, pi);
+    EngineOptions options;
+    options.bound = 2;
+    options.trace = true;
+    EngineResult result = decode_frame(params, clean, options);
+    verify_trace(params, result, split_frame(params, clean), build_name(logmap));
+    first_min[logmap] = result.trace[0].min_abs_llr;
+    second_min[logmap] = result.trace[2].min_abs_llr;
+    std::printf("  %s: minL %d in half 0, %d in half 2\n", build_name(logmap),
+                first_min[logmap], second_min[logmap]);
+    check(second_min[logmap] > first_min[logmap], "%s: minL does not grow",
+          build_name(logmap));
+  }
+  const int kThetaFirst = -1;
+  const int kThetaSecond = -2;
+
+  struct Case {
+    const char* name;
+    int mode;
+    int theta;
+    int bound;
+    int budget_from;
+    bool bad_crc;
+    bool crc_en;
+    int iterations;
+    int reason;
+    int crc_result;
+  };
+  const Case cases[] = {
+      {"fixed runs its bound", kStopFixed, 0, 3, 0, false, true, 3, kReasonLimit, kCrcPass},
+      {"S2 at the first evaluation", kStopS2, kThetaFirst, 8, 0, false, true, 1, kReasonS2,
+       kCrcPass},
+      {"S2 at the second evaluation", kStopS2, kThetaSecond, 8, 0, false, true, 2, kReasonS2,
+       kCrcPass},
+      {"S2 before limit", kStopS2, kThetaFirst, 1, 0, false, true, 1, kReasonS2, kCrcPass},
+      {"S2 before budget", kStopS2, kThetaSecond, 8, 2, false, true, 2, kReasonS2, kCrcPass},
+      {"S2 never met", kStopS2, 4095, 2, 0, false, true, 2, kReasonLimit, kCrcPass},
+      {"CRC at once", kStopCrc, 0, 8, 0, false, true, 1, kReasonCrc, kCrcPass},
+      {"CRC before limit", kStopCrc, 0, 1, 0, false, true, 1, kReasonCrc, kCrcPass},
+      {"CRC failing runs to limit", kStopCrc, 0, 3, 0, true, true, 3, kReasonLimit, kCrcFail},
+      {"CRC failing, budget", kStopCrc, 0, 8, 2, true, true, 2, kReasonBudget, kCrcFail},
+      {"budget before limit", kStopCrc, 0, 2, 2, true, true, 2, kReasonBudget, kCrcFail},
+      {"budget in fixed mode", kStopFixed, 0, 8, 4, false, true, 4, kReasonBudget, kCrcPass},
+      {"combined at once", kStopCombined, kThetaFirst, 8, 0, false, true, 1, kReasonCombined,
+       kCrcPass},
+      {"combined after S2", kStopCombined, kThetaSecond, 8, 0, false, true, 2, kReasonCombined,
+       kCrcPass},
+      {"combined before limit", kStopCombined, kThetaFirst, 1, 0, false, true, 1,
+       kReasonCombined, kCrcPass},
+      {"combined without S2", kStopCombined, 4095, 3, 0, false, true, 3, kReasonLimit, kCrcPass},
+      {"combined failing CRC", kStopCombined, kThetaFirst, 2, 0, true, true, 2, kReasonLimit,
+       kCrcFail},
+      {"CRC mode with CRC off", kStopCrc, 0, 2, 0, false, false, 2, kReasonLimit, kCrcNone},
+  };
+  for (const Case& test : cases) {
+    Profile profile = base;
+    profile.stop_mode = test.mode;
+    profile.crc_en = test.crc_en;
+    for (bool logmap : {true, false}) {
+      profile.theta = test.theta == kThetaFirst    ? first_min[logmap]
+                      : test.theta == kThetaSecond ? first_min[logmap] + 1
+                                                   : test.theta;
+      EngineParams params = engine_params(profile, logmap, pi);
+      EngineOptions options;
+      options.bound = test.bound;
+      options.budget_from = test.budget_from;
+      options.trace = true;
+      EngineResult result = decode_frame(params, test.bad_crc ? bad : clean, options);
+      check(result.iterations == test.iterations && result.reason == test.reason &&
+                result.crc_result == test.crc_result && result.halves == 2 * test.iterations,
+            "%s %s: iterations %d reason %d CRC %d halves %d, expected %d %d %d", test.name,
+            build_name(logmap), result.iterations, result.reason, result.crc_result,
+            result.halves, test.iterations, test.reason, test.crc_result);
+      check(count_errors(result.bits, test.bad_crc ? bad_bits : bits) == 0, "%s: decisions",
+            test.name);
+    }
+  }
+
+  // Budget hook asked once per constituent-2 half, with its iteration
+  Profile profile = base;
+  profile.stop_mode = kStopFixed;
+  EngineParams params = engine_params(profile, true, pi);
+  EngineOptions options;
+  options.bound = 5;
+  std::vector<int> asked;
+  options.budget_pending = [&](int iteration) {
+    asked.push_back(iteration);
+    return iteration == 3;
+  };
+  EngineResult result = decode_frame(params, clean, options);
+  check(asked == std::vector<int>({1, 2, 3}), "budget hook asked %zu times", asked.size());
+  check(result.iterations == 3 && result.reason == kReasonBudget, "hook stop: %d %d",
+        result.iterations, result.reason);
+
+  // Budget table helper
+  profile.iter_max = 10;
+  profile.budget[0] = {6, 1000};
+  profile.budget[1] = {3, 5000};
+  profile.budget[2] = {0, 0};
+  check(budget_cap(profile, 999) == 10 && !budget_pending(profile, 999, 10, 10),
+        "cap below every threshold");
+  check(budget_cap(profile, 1000) == 6 && frame_bound(profile, 1000) == 6, "cap at threshold");
+  check(budget_cap(profile, 7000) == 3 && budget_pending(profile, 7000, 3, 10) &&
+            !budget_pending(profile, 7000, 2, 10),
+        "smallest cap applies");
+  check(!budget_pending(profile, 7000, 3, 3) && !budget_pending(profile, 1000, 6, 6),
+        "cap equal to the bound is the limit");
+  profile.iter_max = 4;
+  check(budget_cap(profile, 1000) == 6 && frame_bound(profile, 1000) == 4 &&
+            !budget_pending(profile, 1000, 4, 4),
+        "cap above the iteration maximum");
+  end("stopping rules and precedence");
+}
+
+void test_high_snr() {
+  begin("fixed-point against floating-point at high SNR");
+  Profile profile = load("profile_r13_n1784.txt");
+  std::vector<uint16_t> pi = make_perm(profile);
+  double ebn0 = 2.0;
+  int frames = 30;
+  double sigma = ebn0_to_sigma(ebn0, profile.rate());
+  int frame_errors[3] = {0, 0, 0};
+  long bit_errors[3] = {0, 0, 0};
+  Rng rng(1784);
+  AwgnChannel channel(31);
+  for (int frame_index = 0; frame_index < frames; ++frame_index) {
+    std::vector<uint8_t> bits = random_block(profile, rng);
+    std::vector<uint8_t> codeword = encode_codeword(profile, pi, bits);
+    ReceivedFrame frame = receive_frame(profile, codeword, channel, sigma, 20, 127);
+    for (int model = 0; model < 2; ++model) {
+      EngineParams params = engine_params(profile, model == 0, pi);
+      EngineOptions options;
+      options.bound = 6;
+      EngineResult result = decode_frame(params, frame.llr, options);
+      int errors = count_errors(result.bits, bits);
+      bit_errors[model] += errors;
+      frame_errors[model] += errors != 0;
+    }
+    EngineParams params = engine_params(profile, true, pi);
+    FloatOptions float_options;
+    float_options.iterations = 6;
+    FloatResult reference = float_decode(params, frame.exact_llr, float_options);
+    int errors = count_errors(reference.bits, bits);
+    bit_errors[2] += errors;
+    frame_errors[2] += errors != 0;
+  }
+  const char* names[3] = {"large", "small", "float"};
+  for (int model = 0; model < 3; ++model) {
+    std::printf("  Eb/N0 %.1f dB, %d frames, 6 iterations, %s: %d frame errors, %ld bit errors\n",
+                ebn0, frames, names[model], frame_errors[model], bit_errors[model]);
+    check(frame_errors[model] == 0, "%s: %d frame errors", names[model], frame_errors[model]);
+  }
+  end("fixed-point against floating-point at high SNR");
+}
+
+void test_units() {
+  begin("arithmetic building blocks");
+  EngineParams params;
+  params.logmap = true;
+
+  // max* over every 12-bit pair class
+  int mismatches = 0;
+  for (int x0 = 0; x0 < 4096; x0 += 7) {
+    for (int x1 = 0; x1 < 4096; x1 += 5) {
+      mismatches += maxstar12(x0, x1, params) != ref_maxstar(x0, x1, params, true);
+    }
+  }
+  check(mismatches == 0, "maxstar12 differs in %d cases", mismatches);
+  check(maxstar12(100, 100, params) == 105, "equal inputs take corr[0]");
+  check(maxstar12(100, 101, params) == 106, "d = -1 takes corr[0] on x1");
+  check(maxstar12(131, 100, params) == 131, "d = 31 takes corr[7]");
+  check(maxstar12(132, 100, params) == 132, "d = 32 takes no correction");
+  check(maxstar12(4090, 10, params) == 10 + 1, "wrap: 4090 is below 10 (d = -16, corr[3])");
+  params.logmap = false;
+  check(maxstar12(100, 100, params) == 100, "max-log has no correction");
+
+  // Seeds
+  MetricVector beta;
+  for (int s = 0; s < 16; ++s) beta[s] = static_cast<uint16_t>((4000 + 37 * s) % 4096);
+  SeedVector seed = seed_from_metrics(beta);
+  check(seed == ref_seed(beta), "seed differs from the reference");
+  check(seed[15] == 0 && seed[0] == 15, "seed extremes");
+  MetricVector restored = metrics_from_seed(seed);
+  check(restored[15] == 0 && restored[0] == 4096 - 240, "seed restore");
+
+  // Three quarters, rounded half away from zero
+  const int inputs[] = {0, 1, 2, 3, 4, 5, 6, -1, -2, -3, -6, 63, -63};
+  const int outputs[] = {0, 1, 2, 2, 3, 4, 5, -1, -2, -2, -5, 47, -47};
+  for (size_t i = 0; i < sizeof inputs / sizeof inputs[0]; ++i) {
+    check(scale_three_quarters(inputs[i]) == outputs[i], "t(%d) = %d, expected %d", inputs[i],
+          scale_three_quarters(inputs[i]), outputs[i]);
+  }
+
+  // Quantizer symmetry and saturation
+  for (int y = -128; y < 128; ++y) {
+    check(quantize(y, 4096) == std::max(-31, std::min(31, y)), "quantize(%d, 4096)", y);
+    if (y > -128) check(quantize(-y, 1234) == -quantize(y, 1234), "quantize symmetry %d", y);
+  }
+  check(quantize(1, 2048) == 1 && quantize(1, 2047) == 0, "quantizer rounding");
+
+  // Decision words
+  std::vector<uint8_t> decisions(40, 0);
+  decisions[0] = 1;
+  decisions[31] = 1;
+  decisions[33] = 1;
+  std::vector<uint32_t> words = pack_decisions(decisions);
+  check(words.size() == 2 && words[0] == 0x80000001u && words[1] == 0x40000000u,
+        "decision packing");
+
+  // Output order
+  std::vector<int> order = output_order(130);
+  check(order.size() == 130 && order[0] == 63 && order[63] == 0 && order[64] == 127 &&
+            order[128] == 129 && order[129] == 128,
+        "output order");
+  end("arithmetic building blocks");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  if (argc > 1) cases_dir = argv[1];
+  auto started = std::chrono::steady_clock::now();
+  test_units();
+  test_labels();
+  test_derandomizer();
+  test_depuncturing();
+  test_crc();
+  test_permutations();
+  test_channel_and_registers();
+  test_round_trip();
+  test_windows();
+  test_channel_errors();
+  test_saturated();
+  test_stopping();
+  test_high_snr();
+  double seconds =
+      std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
+  std::printf("[model] SUMMARY: %s (%d checks, %d failed, %.1f s)\n",
+              failures == 0 ? "PASS" : "FAIL", checks, failures, seconds);
+  return failures == 0 ? 0 : 1;
+}
