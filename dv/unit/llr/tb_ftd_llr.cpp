@@ -1,0 +1,555 @@
+// Output stage testbench
+
+#include <verilated.h>
+
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vftd_llr.h"
+#include "ftd_channel.h"
+#include "ftd_code.h"
+#include "ftd_engine_model.h"
+
+#ifndef FTD_LOGMAP
+#error "FTD_LOGMAP must match the LOGMAP parameter of the build"
+#endif
+
+namespace {
+
+constexpr int kDecWords = 279;
+constexpr int kDecWordBits = 32;
+constexpr int kMetricBits = 12;
+constexpr int kDoneTimeout = 1000;
+constexpr uint64_t kWatchdogCycles = 2000000;
+constexpr int kMaxReports = 12;
+
+struct CaseSpec {
+  const char* name;
+  const char* profile;  // file in the profile folder
+  int n;                // 0 keeps the profile's N
+  int kappa;            // 0 keeps the profile's kappa
+  int crc;              // 0 off, 16 or 32
+  bool crc_fail;        // one information bit flipped after the CRC is appended
+  bool saturated;       // every LLR at +-31, a few of them with the wrong sign
+  double ebn0;
+  int iterations;
+  int gap_percent;      // chance of an idle cycle ahead of a step
+  bool reset_mid;       // reset in the middle of half 1, then run it again
+  uint64_t seed;
+};
+
+// Cases run in both builds
+const CaseSpec kCases[] = {
+    {"r12_n1784_crc16_pass", "profile_r12_n1784.txt", 0, 0, 16, false, false, 2.5, 2, 0, false,
+     101},
+    {"r13_n1000_crc16_fail_derand", "profile_r13_n1000.txt", 0, 0, 16, true, false, 2.0, 2, 5,
+     false, 102},
+    {"r13_n8920_crc32_pass", "profile_r13_n8920.txt", 0, 0, 32, false, false, 3.0, 2, 0, false,
+     103},
+    {"r14_n700_kappa1_sat_crc32_fail", "profile_r14_n1784.txt", 700, 1, 32, true, true, 0.0, 2, 0,
+     false, 104},
+    {"r16_n1784_kappa63_sat", "profile_r16_n1784.txt", 0, 63, 0, false, true, 0.0, 2, 20, false,
+     105},
+    {"r13_n1784_low_snr_reset", "profile_r13_n1784.txt", 0, 63, 16, false, false, 0.3, 2, 10,
+     true, 106},
+    {"r12_n257_single_step_window", "profile_r12_n1784.txt", 257, 20, 16, false, false, 3.0, 2, 0,
+     false, 107},
+    {"r16_n320_whole_windows", "profile_r16_n1784.txt", 320, 63, 32, false, false, -0.5, 2, 30,
+     false, 108},
+};
+
+// Failure accounting
+struct Score {
+  long checks = 0;
+  long failures = 0;
+  int reports = 0;
+
+  void fail(const std::string& message) {
+    ++failures;
+    if (reports < kMaxReports) {
+      std::printf("  FAIL: %s\n", message.c_str());
+      ++reports;
+    } else if (reports == kMaxReports) {
+      std::printf("  FAIL: further failures not shown\n");
+      ++reports;
+    }
+  }
+
+  void expect(bool condition, const std::string& message) {
+    ++checks;
+    if (!condition) fail(message);
+  }
+};
+
+std::string format(const char* pattern, ...) __attribute__((format(printf, 1, 2)));
+std::string format(const char* pattern, ...) {
+  char text[512];
+  va_list args;
+  va_start(args, pattern);
+  std::vsnprintf(text, sizeof text, pattern, args);
+  va_end(args);
+  return text;
+}
+
+int sign_extend(uint32_t value, int bits) {
+  uint32_t mask = 1u << (bits - 1);
+  return static_cast<int>((value ^ mask) - mask);
+}
+
+template <std::size_t Words>
+void set_field(VlWide<Words>& wide, int lsb, int bits, uint32_t value) {
+  for (int i = 0; i < bits; ++i) {
+    int position = lsb + i;
+    uint32_t& word = wide[position / 32];
+    uint32_t bit = 1u << (position % 32);
+    word = ((value >> i) & 1) ? (word | bit) : (word & ~bit);
+  }
+}
+
+class Bench {
+ public:
+  Bench(VerilatedContext* context, Score& score, uint64_t seed)
+      : context_(context), top_(new Vftd_llr{context}), score_(score), rng_(seed) {}
+
+  ~Bench() { top_->final(); }
+
+  uint64_t cycles() const { return cycle_; }
+
+  // Profile bus of the case
+  void configure(const ftd::EngineParams& params) {
+    params_ = params;
+    top_->ftd_csr_n = params.n;
+    for (int b = 0; b < ftd::kBranches; ++b) {
+      set_field(top_->ftd_csr_labels_a, 4 * b, 4, params.labels[0][b]);
+      set_field(top_->ftd_csr_labels_b, 4 * b, 4, params.labels[1][b]);
+    }
+    uint32_t corr = 0;
+    for (int i = 0; i < 8; ++i) corr |= static_cast<uint32_t>(params.corr[i]) << (4 * i);
+    top_->ftd_csr_corr = corr;
+    top_->ftd_csr_kappa = params.kappa;
+    uint32_t masks = 0;
+    for (int p = 0; p < 4; ++p) masks |= static_cast<uint32_t>(params.punct_mask[p] & 0x7f) << (7 * p);
+    top_->ftd_csr_punct_masks = masks;
+    top_->ftd_csr_punct_period = params.punct_period - 1;
+    top_->ftd_csr_crc_en = params.crc_en;
+    top_->ftd_csr_crc_wide = params.crc_wide;
+    top_->ftd_csr_crc_poly = params.crc_poly;
+    top_->ftd_csr_crc_init = params.crc_init;
+    bank_valid_[0] = bank_valid_[1] = false;
+  }
+
+  // Reset with random contents everywhere
+  void reset(int cycles) {
+    top_->rst_n = 0;
+    top_->ftd_eng_abandoned = 0;
+    drive_idle();
+    top_->clk = 0;
+    top_->eval();
+    for (int i = 0; i < cycles; ++i) {
+      tick();
+      score_.expect(!top_->ftd_llr_xw_valid && !top_->ftd_llr_half_done,
+                    "output active during reset");
+    }
+    top_->rst_n = 1;
+  }
+
+  // One half from the model's trace, optionally cut by a reset part way
+  void run_half(const ftd::HalfTrace& half, bool reset_mid) {
+    bool c2 = half.constituent == 1;
+    int n = params_.n;
+    int bank = static_cast<int>(rng_.below(2));
+    std::vector<int> order = ftd::output_order(n);
+
+    if (reset_mid) {
+      ignore_writes_ = true;
+      start_half(c2, bank);
+      size_t cut = order.size() * 2 / 5;
+      for (size_t i = 0; i < cut; ++i) feed_step(half, order[i], false);
+      std::printf("  half %d: reset after %zu of %d steps\n", half.h, cut, n);
+      apply_reset_mid_half();
+      ignore_writes_ = false;
+    }
+
+    // Expected extrinsic per address
+    expected_.assign(n, 0);
+    written_.assign(n, 0);
+    writes_ = 0;
+    half_open_ = true;
+    for (int k = 0; k < n; ++k) expected_[half.steps[k].in.addr] = half.steps[k].out.extrinsic;
+
+    start_half(c2, bank);
+    for (size_t i = 0; i < order.size(); ++i) {
+      while (static_cast<int>(rng_.below(100)) < gap_percent_) idle_cycle();
+      feed_step(half, order[i], i + 1 == order.size());
+    }
+    drive_idle();
+
+    // Wait for the end of the half
+    int waited = 0;
+    done_seen_ = false;
+    while (!done_seen_ && waited < kDoneTimeout) {
+      tick();
+      ++waited;
+    }
+    score_.expect(done_seen_, format("half %d: no half done within %d cycles", half.h,
+                                     kDoneTimeout));
+    half_open_ = false;
+
+    // Results valid with the pulse
+    score_.expect(done_writes_ == n,
+                  format("half %d: %d extrinsic writes before half done, expected %d", half.h,
+                         done_writes_, n));
+    score_.expect(done_min_abs_ == half.min_abs_llr,
+                  format("half %d: min_abs %d, model %d", half.h, done_min_abs_,
+                         half.min_abs_llr));
+    if (!c2) {
+      score_.expect(done_crc_pass_ == (half.crc_pass ? 1 : 0),
+                    format("half %d: crc_pass %d, model %d", half.h, done_crc_pass_,
+                           half.crc_pass ? 1 : 0));
+      score_.expect(done_errors_ == half.errors,
+                    format("half %d: errors %d, model %d", half.h, done_errors_, half.errors));
+
+      // Expected bank contents
+      bank_bits_[bank].assign(n, 0);
+      for (int k = 0; k < n; ++k) bank_bits_[bank][k] = static_cast<uint8_t>(half.steps[k].out.hard);
+      bank_valid_[bank] = true;
+      check_banks(half.h);
+    }
+    std::printf("  half %d (%s, bank %d): %d writes, min_abs %d%s\n", half.h,
+                c2 ? "constituent 2" : "constituent 1", bank, writes_, done_min_abs_,
+                c2 ? "" : format(", crc %s, errors %d",
+                                 !params_.crc_en ? "off" : done_crc_pass_ ? "pass" : "fail",
+                                 done_errors_).c_str());
+
+    // Random spacing before the next half, often none
+    int spacing = static_cast<int>(rng_.below(4));
+    for (int i = 0; i < spacing; ++i) idle_cycle();
+  }
+
+  void set_gap_percent(int percent) { gap_percent_ = percent; }
+
+ private:
+  void start_half(bool c2, int bank) {
+    drive_idle();
+    top_->ftd_seq_half_start = 1;
+    top_->ftd_seq_half_c2 = c2;
+    top_->ftd_seq_dec_bank = bank;
+    top_->ftd_eng_abandoned = 0;
+    tick();
+    top_->ftd_seq_half_start = 0;
+  }
+
+  // Reset in mid-traffic, then start again in the first cycle after it
+  void apply_reset_mid_half() {
+    drive_idle();
+    top_->rst_n = 0;
+    top_->eval();
+    score_.expect(!top_->ftd_llr_xw_valid && !top_->ftd_llr_half_done,
+                  "outputs not cleared by asynchronous reset");
+    for (int i = 0; i < 3; ++i) {
+      tick();
+      score_.expect(!top_->ftd_llr_xw_valid && !top_->ftd_llr_half_done,
+                    "output active during reset");
+    }
+    top_->rst_n = 1;
+    bank_valid_[0] = bank_valid_[1] = false;
+  }
+
+  void feed_step(const ftd::HalfTrace& half, int k, bool last) {
+    const ftd::StepTrace& step = half.steps[k];
+    top_->ftd_siso_out_valid = 1;
+    top_->ftd_siso_out_k = k;
+    for (int s = 0; s < ftd::kStates; ++s) {
+      set_field(top_->ftd_siso_out_alpha, kMetricBits * s, kMetricBits, step.alpha[s]);
+      set_field(top_->ftd_siso_out_beta, kMetricBits * s, kMetricBits, step.beta[s]);
+    }
+    top_->ftd_siso_out_apri = static_cast<uint32_t>(step.in.apri) & 0x7f;
+    top_->ftd_siso_out_rs = static_cast<uint32_t>(step.in.rs) & 0x3f;
+    top_->ftd_siso_out_r1 = static_cast<uint32_t>(step.in.r[0]) & 0x3f;
+    top_->ftd_siso_out_r2 = static_cast<uint32_t>(step.in.r[1]) & 0x3f;
+    top_->ftd_siso_out_r3 = static_cast<uint32_t>(step.in.r[2]) & 0x3f;
+    top_->ftd_siso_out_tx = step.in.tx;
+    top_->ftd_siso_out_addr = step.in.addr;
+    top_->ftd_siso_out_last = last;
+    drive_read_port_random();
+    tick();
+  }
+
+  // Garbage on every data input while no step is valid
+  void drive_idle() {
+    top_->ftd_siso_out_valid = 0;
+    top_->ftd_siso_out_k = rng_.below(1u << 14);
+    for (int s = 0; s < ftd::kStates; ++s) {
+      set_field(top_->ftd_siso_out_alpha, kMetricBits * s, kMetricBits, rng_.below(4096));
+      set_field(top_->ftd_siso_out_beta, kMetricBits * s, kMetricBits, rng_.below(4096));
+    }
+    top_->ftd_siso_out_apri = rng_.below(128);
+    top_->ftd_siso_out_rs = rng_.below(64);
+    top_->ftd_siso_out_r1 = rng_.below(64);
+    top_->ftd_siso_out_r2 = rng_.below(64);
+    top_->ftd_siso_out_r3 = rng_.below(64);
+    top_->ftd_siso_out_tx = rng_.below(16);
+    top_->ftd_siso_out_addr = rng_.below(1u << 14);
+    top_->ftd_siso_out_last = rng_.below(2);
+    drive_read_port_random();
+  }
+
+  void idle_cycle() {
+    drive_idle();
+    tick();
+  }
+
+  // The output unit may read either bank at any time
+  void drive_read_port_random() {
+    top_->ftd_out_dec_addr = rng_.below(1024);
+    top_->ftd_out_dec_bank = rng_.below(2);
+  }
+
+  // Read back both banks through the output port
+  void check_banks(int h) {
+    int n = params_.n;
+    int words = (n + kDecWordBits - 1) / kDecWordBits;
+    drive_idle();
+    for (int bank = 0; bank < 2; ++bank) {
+      if (!bank_valid_[bank]) continue;
+      int wrong = 0;
+      for (int j = 0; j < words; ++j) {
+        top_->ftd_out_dec_addr = j;
+        top_->ftd_out_dec_bank = bank;
+        tick();
+        uint32_t word = top_->ftd_eng_dec_data;
+        for (int i = 0; i < kDecWordBits && kDecWordBits * j + i < n; ++i) {
+          int expected = bank_bits_[bank][kDecWordBits * j + i];
+          int actual = (word >> (kDecWordBits - 1 - i)) & 1;
+          ++score_.checks;
+          if (actual != expected) {
+            ++wrong;
+            if (wrong == 1) {
+              score_.fail(format("half %d: bank %d decision %d is %d, model %d", h, bank,
+                                 kDecWordBits * j + i, actual, expected));
+            }
+          }
+        }
+      }
+      if (wrong > 1) score_.fail(format("half %d: bank %d has %d wrong decisions", h, bank, wrong));
+    }
+  }
+
+  void tick() {
+    top_->clk = 0;
+    top_->eval();
+    top_->clk = 1;
+    top_->eval();
+    ++cycle_;
+    if (context_->gotError()) {
+      score_.fail(format("assertion failed near cycle %llu",
+                         static_cast<unsigned long long>(cycle_)));
+      context_->gotError(false);
+    }
+    if (cycle_ > kWatchdogCycles) {
+      std::printf("FAIL: watchdog expired after %llu cycles\n",
+                  static_cast<unsigned long long>(cycle_));
+      std::exit(1);
+    }
+    monitor();
+  }
+
+  // Check every extrinsic write against the model
+  void monitor() {
+    if (!top_->rst_n || ignore_writes_) return;
+    if (top_->ftd_llr_xw_valid) {
+      int addr = top_->ftd_llr_xw_addr;
+      int value = sign_extend(top_->ftd_llr_xw_data, 7);
+      if (!half_open_) {
+        score_.fail(format("extrinsic write to %d outside a half", addr));
+      } else if (addr >= params_.n) {
+        score_.fail(format("extrinsic write to %d, N is %d", addr, params_.n));
+      } else {
+        ++score_.checks;
+        if (written_[addr]) score_.fail(format("extrinsic address %d written twice", addr));
+        if (value != expected_[addr]) {
+          score_.fail(format("extrinsic at %d is %d, model %d", addr, value, expected_[addr]));
+        }
+        written_[addr] = 1;
+        ++writes_;
+      }
+    }
+    if (top_->ftd_llr_half_done) {
+      if (!half_open_ || done_seen_) score_.fail("unexpected half done");
+      done_seen_ = true;
+      done_writes_ = writes_;
+      done_min_abs_ = top_->ftd_llr_min_abs;
+      done_crc_pass_ = top_->ftd_llr_crc_pass;
+      done_errors_ = top_->ftd_llr_errors;
+    }
+  }
+
+  VerilatedContext* context_;
+  std::unique_ptr<Vftd_llr> top_;
+  Score& score_;
+  ftd::Rng rng_;
+  ftd::EngineParams params_;
+  uint64_t cycle_ = 0;
+  int gap_percent_ = 0;
+
+  std::vector<int> expected_;
+  std::vector<uint8_t> written_;
+  int writes_ = 0;
+  bool half_open_ = false;
+  bool ignore_writes_ = false;
+  bool done_seen_ = false;
+  int done_writes_ = 0;
+  int done_min_abs_ = 0;
+  int done_crc_pass_ = 0;
+  int done_errors_ = 0;
+
+  std::vector<uint8_t> bank_bits_[2];
+  bool bank_valid_[2] = {false, false};
+};
+
+// Codeword LLRs of the case as the copy bus carries them
+std::vector<int> make_llrs(const CaseSpec& spec, const ftd::Profile& profile,
+                           const std::vector<uint8_t>& codeword, ftd::Rng& rng) {
+  if (spec.saturated) {
+    std::vector<uint8_t> sent = ftd::frame_bits(profile, codeword);
+    std::vector<int> llr;
+    for (size_t i = profile.marker.size(); i < sent.size(); ++i) {
+      int value = sent[i] ? -31 : 31;
+      if (rng.below(100) < 4) value = -value;
+      llr.push_back(value);
+    }
+    return llr;
+  }
+  ftd::AwgnChannel channel(spec.seed * 7919);
+  double sigma = ftd::ebn0_to_sigma(spec.ebn0, profile.rate());
+  ftd::ReceivedFrame frame = ftd::receive_frame(profile, codeword, channel, sigma, 32.0, 127);
+  return frame.llr;
+}
+
+bool run_case(const CaseSpec& spec, const std::string& folder, VerilatedContext* context,
+              Score& total, long& halves) {
+  Score score;
+  std::string error;
+  ftd::Profile profile;
+  if (!ftd::read_profile(folder + "/" + spec.profile, profile, error)) {
+    std::printf("  FAIL: %s\n", error.c_str());
+    return false;
+  }
+  if (spec.n) {
+    profile.n = spec.n;
+    profile.perm = "random";
+    profile.perm_seed = spec.seed;
+  }
+  if (spec.kappa) profile.kappa = spec.kappa;
+  profile.crc_en = spec.crc != 0;
+  if (spec.crc == 16 && profile.crc_poly == 0) {
+    profile.crc_poly = 0x1021;
+    profile.crc_init = 0xffff;
+  }
+  if (spec.crc == 32) {
+    profile.crc_wide = true;
+    profile.crc_poly = 0x04c11db7;
+    profile.crc_init = 0xffffffff;
+  }
+  std::string problem = ftd::check_profile(profile);
+  if (!problem.empty()) {
+    std::printf("  FAIL: profile refused: %s\n", problem.c_str());
+    return false;
+  }
+
+  // Frame through the model
+  ftd::Rng rng(spec.seed);
+  std::vector<uint16_t> pi = ftd::make_perm(profile);
+  std::vector<uint8_t> bits = ftd::random_block(profile, rng);
+  if (spec.crc_fail) bits[rng.below(profile.n - profile.crc_width())] ^= 1;
+  std::vector<uint8_t> codeword = ftd::encode_codeword(profile, pi, bits);
+  std::vector<int> llr = make_llrs(spec, profile, codeword, rng);
+  ftd::EngineParams params = ftd::engine_params(profile, FTD_LOGMAP != 0, pi);
+  ftd::EngineOptions options;
+  options.bound = spec.iterations;
+  options.trace = true;
+  ftd::EngineResult result = ftd::decode_frame(params, llr, options);
+  std::printf("  model: N %d, rate %.3f, kappa %d, crc %d, %d halves, crc result %d, errors %d\n",
+              profile.n, profile.rate(), profile.kappa, spec.crc, result.halves,
+              result.crc_result, result.errors);
+  if (spec.crc_fail && result.crc_result != ftd::kCrcFail) {
+    score.fail("case meant to fail its CRC passes in the model");
+  }
+  if (spec.crc && !spec.crc_fail && spec.ebn0 >= 1.5 && result.crc_result != ftd::kCrcPass) {
+    score.fail("case meant to pass its CRC fails in the model");
+  }
+
+  // Same frame through the RTL, one half at a time
+  Bench bench(context, score, spec.seed ^ 0x5eed);
+  bench.configure(params);
+  bench.set_gap_percent(spec.gap_percent);
+  bench.reset(4);
+  for (const ftd::HalfTrace& half : result.trace) {
+    bench.run_half(half, spec.reset_mid && half.h == 1);
+    ++halves;
+  }
+  std::printf("  %ld checks, %ld failures, %llu cycles\n", score.checks, score.failures,
+              static_cast<unsigned long long>(bench.cycles()));
+  total.checks += score.checks;
+  total.failures += score.failures;
+  return score.failures == 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::string folder = "dv/tests/cases";
+  std::string only;
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; ++i) {
+    if (!std::strcmp(argv[i], "--profiles") && i + 1 < argc) {
+      folder = argv[++i];
+    } else if (!std::strcmp(argv[i], "--case") && i + 1 < argc) {
+      only = argv[++i];
+    } else if (!std::strcmp(argv[i], "--seed") && i + 1 < argc) {
+      seed = std::strtoull(argv[++i], nullptr, 0);
+    } else if (argv[i][0] != '+') {
+      std::printf("usage: %s [--profiles DIR] [--case NAME] [--seed S]\n", argv[0]);
+      return 2;
+    }
+  }
+
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->fatalOnError(false);
+  context->randReset(2);
+  context->randSeed(static_cast<int>(seed));
+
+  const char* build = FTD_LOGMAP ? "logmap" : "maxlog";
+  Score total;
+  long halves = 0;
+  int passed = 0;
+  int failed = 0;
+  for (const CaseSpec& spec : kCases) {
+    if (!only.empty() && only != spec.name) continue;
+    std::printf("llr %s: case %s\n", build, spec.name);
+    std::fflush(stdout);
+    if (run_case(spec, folder, context.get(), total, halves)) {
+      ++passed;
+    } else {
+      ++failed;
+      std::printf("  case %s FAILED\n", spec.name);
+    }
+    std::fflush(stdout);
+  }
+
+  if (passed + failed == 0) {
+    std::printf("FAIL: llr %s: no case selected\n", build);
+    return 1;
+  }
+  std::printf("%s: llr %s: %d of %d cases passed, %ld halves, %ld checks, %ld failures\n",
+              failed ? "FAIL" : "PASS", build, passed, passed + failed, halves, total.checks,
+              total.failures);
+  return failed ? 1 : 0;
+}
