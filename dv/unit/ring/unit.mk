@@ -1,0 +1,34 @@
+# Ring and scheduler
+
+RING_BUILD := $(BUILD)/unit/ring
+RING_RTL := rtl/common/ftd_fifo.v rtl/common/ftd_ram_1r1w.v rtl/ring/ftd_ring.v rtl/ring/ftd_ring_copy.v \
+  rtl/ctl/ftd_ctl_sched.v
+RING_SVA := rtl/sva/ftd_fifo_sva.sv rtl/sva/ftd_ram_sva.sv rtl/sva/ftd_plumb_sva.sv rtl/sva/ftd_bind.sv
+RING_TB := dv/unit/ring/tb_ftd_ring.sv
+
+# Each unit uses only part of the shared constants in the include files
+RING_WAIVERS := -Wno-UNUSEDPARAM
+
+UNIT_TESTS += test-ring-large test-ring-small
+
+.PHONY: test-ring-large test-ring-small
+
+# Large build: four engines, two symbols per beat
+test-ring-large:
+	@mkdir -p $(RING_BUILD)
+	@echo "test-ring-large: build"
+	$(VERILATOR) $(VERILATOR_TB_FLAGS) $(RING_WAIVERS) -GENGINES=4 -GLANES=2 -Mdir $(RING_BUILD)/large \
+	  --top-module tb_ftd_ring $(RING_RTL) $(RING_SVA) $(RING_TB) > $(RING_BUILD)/large-build.log 2>&1 \
+	  || { cat $(RING_BUILD)/large-build.log; exit 1; }
+	@echo "test-ring-large: run"
+	$(RING_BUILD)/large/Vtb_ftd_ring $(SIM_FLAGS) +verilator+seed+21 +seed=21 | tee $(RING_BUILD)/large.log
+
+# Small build: one engine, one symbol per beat
+test-ring-small:
+	@mkdir -p $(RING_BUILD)
+	@echo "test-ring-small: build"
+	$(VERILATOR) $(VERILATOR_TB_FLAGS) $(RING_WAIVERS) -GENGINES=1 -GLANES=1 -Mdir $(RING_BUILD)/small \
+	  --top-module tb_ftd_ring $(RING_RTL) $(RING_SVA) $(RING_TB) > $(RING_BUILD)/small-build.log 2>&1 \
+	  || { cat $(RING_BUILD)/small-build.log; exit 1; }
+	@echo "test-ring-small: run"
+	$(RING_BUILD)/small/Vtb_ftd_ring $(SIM_FLAGS) +verilator+seed+22 +seed=22 | tee $(RING_BUILD)/small.log

@@ -1,0 +1,440 @@
+// Staging ring
+
+module ftd_ring #(
+    parameter ENGINES = 4,
+    parameter LANES   = 2
+) (
+    clk,
+    rst_n,
+    ftd_in_llr_valid,
+    ftd_in_llr_data,
+    ftd_in_llr_index,
+    ftd_sync_desc_valid,
+    ftd_sync_desc_start,
+    ftd_sync_desc_time,
+    ftd_sync_desc_snr,
+    ftd_sync_desc_slip,
+    ftd_sync_desc_flags,
+    ftd_csr_cw_len,
+    ftd_ctl_assign,
+    ftd_ctl_assign_engine,
+    ftd_ring_head_ready,
+    ftd_ring_head_time,
+    ftd_ring_head_snr,
+    ftd_ring_head_slip,
+    ftd_ring_head_flags,
+    ftd_ring_drop_valid,
+    ftd_ring_drop_time,
+    ftd_ring_copy_valid,
+    ftd_ring_copy_data,
+    ftd_ring_copy_first,
+    ftd_ring_copy_last,
+    ftd_ring_copy_engine,
+    ftd_ring_fill,
+    ftd_ring_idle
+);
+
+  `include "ftd_defs.vh"
+  `include "ftd_plumb_defs.vh"
+
+  localparam integer SLOTS = FTD_RING_LANES / LANES;
+  localparam integer BEAT_W = LANES * FTD_LLR_W;
+  localparam integer PACK_W = FTD_RING_WORD_W - BEAT_W;
+  localparam integer LAST_SLOT_INT = FTD_RING_LANES - LANES;
+  localparam integer LAST_WORD_INT = FTD_RING_WORDS - 1;
+  localparam integer LAST_POS_INT = FTD_RING_LAP - LANES;
+  localparam integer AHEAD_INT = FTD_RING_LAP - FTD_RING_AHEAD;
+  localparam integer WORD_AHEAD_INT = FTD_RING_WORD_LAP - FTD_RING_WORD_AHEAD;
+  localparam integer FILL_MAX_INT = (1 << FTD_FILL_W) - 1;
+  localparam [FTD_RING_LANE_W-1:0] LAST_SLOT_LANE = LAST_SLOT_INT[FTD_RING_LANE_W-1:0];
+  localparam [FTD_RING_LANE_W-1:0] LANE_STEP = LANES[FTD_RING_LANE_W-1:0];
+  localparam [FTD_RING_ADDR_W-1:0] LAST_WORD = LAST_WORD_INT[FTD_RING_ADDR_W-1:0];
+  localparam [FTD_RING_ADDR_W-1:0] RING_WORDS_ADDR = FTD_RING_WORDS[FTD_RING_ADDR_W-1:0];
+  localparam [FTD_RING_POS_W-1:0] LAST_POS = LAST_POS_INT[FTD_RING_POS_W-1:0];
+  localparam [FTD_RING_POS_W-1:0] POS_STEP = LANES[FTD_RING_POS_W-1:0];
+  localparam [FTD_RING_POS_W-1:0] LAP = FTD_RING_LAP[FTD_RING_POS_W-1:0];
+  localparam [FTD_RING_POS_W-1:0] AHEAD_DIST = AHEAD_INT[FTD_RING_POS_W-1:0];
+  localparam [FTD_RING_POS_W-1:0] GUARD_DIST = FTD_RING_GUARD_DIST[FTD_RING_POS_W-1:0];
+  localparam [FTD_RING_DELTA_W-1:0] INDEX_STEP = LANES[FTD_RING_DELTA_W-1:0];
+  localparam signed [FTD_RING_DELTA_W+1:0] LAP_WIDE = FTD_RING_LAP[FTD_RING_DELTA_W+1:0];
+  localparam [FTD_RING_WORD_POS_W-1:0] WORD_LAP = FTD_RING_WORD_LAP[FTD_RING_WORD_POS_W-1:0];
+  localparam [FTD_RING_WORD_POS_W-1:0] WORD_AHEAD_DIST = WORD_AHEAD_INT[FTD_RING_WORD_POS_W-1:0];
+  localparam [FTD_RING_WORD_POS_W-1:0] FILL_MAX = FILL_MAX_INT[FTD_RING_WORD_POS_W-1:0];
+  localparam [FTD_RING_WORD_POS_W-1:0] RING_WORDS = FTD_RING_WORDS[FTD_RING_WORD_POS_W-1:0];
+  localparam integer START_LSB = FTD_DESC_CTX_W;
+  localparam integer TIME_LSB = FTD_SNR_W + FTD_DESC_SLIP_W + FTD_DESC_FLAGS_W;
+  localparam integer SNR_LSB = FTD_DESC_SLIP_W + FTD_DESC_FLAGS_W;
+  localparam integer SLIP_LSB = FTD_DESC_FLAGS_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire ftd_in_llr_valid;
+  input wire [BEAT_W-1:0] ftd_in_llr_data;
+  input wire [FTD_SYMIDX_W-1:0] ftd_in_llr_index;
+  input wire ftd_sync_desc_valid;
+  input wire [FTD_SYMIDX_W-1:0] ftd_sync_desc_start;
+  input wire [FTD_TIME_W-1:0] ftd_sync_desc_time;
+  input wire [FTD_SNR_W-1:0] ftd_sync_desc_snr;
+  input wire [FTD_SLIP_W-1:0] ftd_sync_desc_slip;
+  input wire [FTD_FLAGS_W-1:0] ftd_sync_desc_flags;
+  input wire [FTD_CW_W-1:0] ftd_csr_cw_len;
+  input wire ftd_ctl_assign;
+  input wire [ENGINES-1:0] ftd_ctl_assign_engine;
+  output wire ftd_ring_head_ready;
+  output wire [FTD_TIME_W-1:0] ftd_ring_head_time;
+  output wire [FTD_SNR_W-1:0] ftd_ring_head_snr;
+  output wire [FTD_SLIP_W-1:0] ftd_ring_head_slip;
+  output wire [FTD_FLAGS_W-1:0] ftd_ring_head_flags;
+  output reg ftd_ring_drop_valid;
+  output reg [FTD_TIME_W-1:0] ftd_ring_drop_time;
+  output wire ftd_ring_copy_valid;
+  output wire [FTD_RING_WORD_W-1:0] ftd_ring_copy_data;
+  output wire ftd_ring_copy_first;
+  output wire ftd_ring_copy_last;
+  output wire [ENGINES-1:0] ftd_ring_copy_engine;
+  output reg [FTD_FILL_W-1:0] ftd_ring_fill;
+  output wire ftd_ring_idle;
+
+  // Write position
+  reg [FTD_RING_LANE_W-1:0] write_lane;
+  reg [FTD_RING_ADDR_W-1:0] write_word;
+  reg [FTD_RING_POS_W-1:0] write_pos;
+  reg [FTD_RING_DELTA_W-1:0] write_index;
+  reg [PACK_W-1:0] pack;
+  wire word_done;
+  wire [2*(FTD_SYMIDX_W-FTD_RING_DELTA_W)+FTD_SLIP_W-FTD_DESC_SLIP_W+FTD_FLAGS_W-FTD_DESC_FLAGS_W-1:0] unused_desc_bits;
+
+  // Descriptor intake
+  reg desc_valid_s1;
+  reg [FTD_RING_DELTA_W-1:0] desc_delta_s1;
+  reg [FTD_RING_POS_W-1:0] desc_pos_s1;
+  reg [FTD_DESC_CTX_W-1:0] desc_ctx_s1;
+  reg push_valid;
+  reg push_recent;
+  reg [FTD_DESC_W-1:0] push_entry;
+  wire push_ready;
+  wire signed [FTD_RING_DELTA_W+1:0] desc_pos_wide;
+  wire signed [FTD_RING_DELTA_W+1:0] desc_delta_wide;
+  wire signed [FTD_RING_DELTA_W+1:0] start_raw;
+  reg [FTD_RING_POS_W-1:0] start_pos;
+
+  // Queue head
+  wire head_valid;
+  wire [FTD_DESC_W-1:0] head_entry;
+  wire [FTD_DESC_COUNT_W-1:0] queue_count;
+  wire [FTD_RING_POS_W-1:0] head_start;
+  reg [FTD_RING_POS_W-1:0] head_start_s1;
+  reg head_present_s1;
+  reg head_ok_s1;
+  reg head_ok_s2;
+  reg head_ready_s2;
+  reg head_guard_s2;
+
+  // Head distances
+  wire signed [FTD_RING_POS_W:0] write_wide;
+  wire signed [FTD_RING_POS_W:0] commit_wide;
+  wire signed [FTD_RING_POS_W:0] head_wide;
+  wire signed [FTD_RING_POS_W:0] write_diff;
+  wire signed [FTD_RING_POS_W:0] commit_diff;
+  wire [FTD_RING_POS_W-1:0] write_dist;
+  wire [FTD_RING_POS_W-1:0] commit_dist;
+  wire [FTD_RING_POS_W-1:0] commit_pos;
+  wire [FTD_RING_POS_W-1:0] cw_len_pos;
+
+  // Pops
+  wire guard_drop;
+  wire full_drop;
+  wire drop;
+  wire pop;
+
+  // Copy
+  wire copy_busy;
+  reg [FTD_RING_WORD_POS_W-1:0] copy_word_pos;
+  wire [FTD_RING_WORD_POS_W-1:0] head_word_pos;
+  wire [FTD_RING_ADDR_W-1:0] head_word;
+  wire ram_re;
+  wire [FTD_RING_ADDR_W-1:0] ram_raddr;
+  wire [FTD_RING_WORD_W-1:0] ram_rdata;
+
+  // Fill
+  wire [FTD_RING_WORD_POS_W-1:0] oldest_word_pos;
+  wire oldest_present;
+  wire signed [FTD_RING_WORD_POS_W:0] write_word_wide;
+  wire signed [FTD_RING_WORD_POS_W:0] oldest_word_wide;
+  wire signed [FTD_RING_WORD_POS_W:0] word_diff;
+  wire [FTD_RING_WORD_POS_W-1:0] word_dist;
+
+  // Place each beat in its lanes
+  assign word_done = ftd_in_llr_valid && (write_lane == LAST_SLOT_LANE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_lane  <= {FTD_RING_LANE_W{1'b0}};
+      write_word  <= {FTD_RING_ADDR_W{1'b0}};
+      write_pos   <= {FTD_RING_POS_W{1'b0}};
+      write_index <= {FTD_RING_DELTA_W{1'b0}};
+    end else if (ftd_in_llr_valid) begin
+      write_lane  <= word_done ? {FTD_RING_LANE_W{1'b0}} : write_lane + LANE_STEP;
+      write_pos   <= (write_pos == LAST_POS) ? {FTD_RING_POS_W{1'b0}} : write_pos + POS_STEP;
+      write_index <= ftd_in_llr_index[FTD_RING_DELTA_W-1:0] + INDEX_STEP;
+      if (word_done) begin
+        write_word <= (write_word == LAST_WORD) ? {FTD_RING_ADDR_W{1'b0}} : write_word + 1'b1;
+      end
+    end
+  end
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < SLOTS - 1; slot = slot + 1) begin : g_pack
+      localparam integer SLOT_LANE_INT = slot * LANES;
+      localparam [FTD_RING_LANE_W-1:0] SLOT_LANE = SLOT_LANE_INT[FTD_RING_LANE_W-1:0];
+
+      always @(posedge clk) begin
+        if (ftd_in_llr_valid && (write_lane == SLOT_LANE)) begin
+          pack[slot*BEAT_W+:BEAT_W] <= ftd_in_llr_data;
+        end
+      end
+    end
+  endgenerate
+
+  // Ring store
+  ftd_ram_1r1w #(
+      .WIDTH(FTD_RING_WORD_W),
+      .DEPTH(FTD_RING_WORDS),
+      .ADDR_WIDTH(FTD_RING_ADDR_W)
+  ) u_ram (
+      .clk(clk),
+      .re(ram_re),
+      .raddr(ram_raddr),
+      .rdata(ram_rdata),
+      .we(word_done),
+      .waddr(write_word),
+      .wdata({ftd_in_llr_data, pack})
+  );
+
+  // Measure the start against the write index
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_valid_s1 <= 1'b0;
+    end else begin
+      desc_valid_s1 <= ftd_sync_desc_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ftd_sync_desc_valid) begin
+      desc_delta_s1 <= write_index - ftd_sync_desc_start[FTD_RING_DELTA_W-1:0];
+      desc_pos_s1 <= write_pos;
+      desc_ctx_s1 <= {
+        ftd_sync_desc_time,
+        ftd_sync_desc_snr,
+        ftd_sync_desc_slip[FTD_DESC_SLIP_W-1:0],
+        ftd_sync_desc_flags[FTD_DESC_FLAGS_W-1:0]
+      };
+    end
+  end
+
+  // Keep only what the stored fields need
+  // Start and write index are within a frame of each other, the slip is
+  // within 16 and flags past the fifth are 0.
+  assign unused_desc_bits = {
+    ftd_in_llr_index[FTD_SYMIDX_W-1:FTD_RING_DELTA_W],
+    ftd_sync_desc_start[FTD_SYMIDX_W-1:FTD_RING_DELTA_W],
+    ftd_sync_desc_slip[FTD_SLIP_W-1:FTD_DESC_SLIP_W],
+    ftd_sync_desc_flags[FTD_FLAGS_W-1:FTD_DESC_FLAGS_W]
+  };
+
+  // Convert the start to a ring position
+  assign desc_pos_wide = {3'b000, desc_pos_s1};
+  assign desc_delta_wide = {{2{desc_delta_s1[FTD_RING_DELTA_W-1]}}, desc_delta_s1};
+  assign start_raw = desc_pos_wide - desc_delta_wide;
+
+  always @(*) begin
+    if (start_raw < 0) begin
+      start_pos = start_raw[FTD_RING_POS_W-1:0] + LAP;
+    end else if (start_raw >= LAP_WIDE) begin
+      start_pos = start_raw[FTD_RING_POS_W-1:0] - LAP;
+    end else begin
+      start_pos = start_raw[FTD_RING_POS_W-1:0];
+    end
+  end
+
+  // Hold the entry until the queue takes it
+  // A full queue drops its head in the same cycle, so the entry waits at
+  // most one cycle, far less than the shortest frame.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_valid <= 1'b0;
+    end else if (desc_valid_s1) begin
+      push_valid <= 1'b1;
+    end else if (push_ready) begin
+      push_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (desc_valid_s1) begin
+      push_entry <= {start_pos, desc_ctx_s1};
+    end
+  end
+
+  // Waiting frames in sequence order
+  ftd_fifo #(
+      .WIDTH(FTD_DESC_W),
+      .DEPTH(FTD_DESC_DEPTH),
+      .COUNT_WIDTH(FTD_DESC_COUNT_W)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(push_valid),
+      .in_ready(push_ready),
+      .in_data(push_entry),
+      .out_valid(head_valid),
+      .out_ready(pop),
+      .out_data(head_entry),
+      .count(queue_count)
+  );
+
+  assign head_start = head_entry[START_LSB+:FTD_RING_POS_W];
+  assign ftd_ring_head_time = head_entry[TIME_LSB+:FTD_TIME_W];
+  assign ftd_ring_head_snr = head_entry[SNR_LSB+:FTD_SNR_W];
+  assign ftd_ring_head_slip = {
+    {(FTD_SLIP_W - FTD_DESC_SLIP_W) {head_entry[SLIP_LSB+FTD_DESC_SLIP_W-1]}},
+    head_entry[SLIP_LSB+:FTD_DESC_SLIP_W]
+  };
+  assign ftd_ring_head_flags = {
+    {(FTD_FLAGS_W - FTD_DESC_FLAGS_W) {1'b0}}, head_entry[0+:FTD_DESC_FLAGS_W]
+  };
+
+  // Sample the head start
+  // The head status is two cycles behind the queue, so it is trusted only
+  // when the head has not changed in between.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_present_s1 <= 1'b0;
+      head_ok_s1 <= 1'b0;
+      head_ok_s2 <= 1'b0;
+    end else begin
+      head_present_s1 <= head_valid;
+      head_ok_s1 <= head_valid && !pop;
+      head_ok_s2 <= head_ok_s1 && !pop;
+    end
+  end
+
+  always @(posedge clk) begin
+    head_start_s1 <= head_start;
+  end
+
+  // Measure the head against the write and commit positions
+  assign commit_pos = {write_pos[FTD_RING_POS_W-1:FTD_RING_LANE_W], {FTD_RING_LANE_W{1'b0}}};
+  assign write_wide = {1'b0, write_pos};
+  assign commit_wide = {1'b0, commit_pos};
+  assign head_wide = {1'b0, head_start_s1};
+  assign write_diff = write_wide - head_wide;
+  assign commit_diff = commit_wide - head_wide;
+  assign write_dist = (write_diff < 0) ? write_diff[FTD_RING_POS_W-1:0] + LAP :
+      write_diff[FTD_RING_POS_W-1:0];
+  assign commit_dist = (commit_diff < 0) ? commit_diff[FTD_RING_POS_W-1:0] + LAP :
+      commit_diff[FTD_RING_POS_W-1:0];
+  assign cw_len_pos = {{(FTD_RING_POS_W - FTD_CW_W) {1'b0}}, ftd_csr_cw_len};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_ready_s2 <= 1'b0;
+      head_guard_s2 <= 1'b0;
+    end else begin
+      head_ready_s2 <= (commit_dist < AHEAD_DIST) && (commit_dist >= cw_len_pos);
+      head_guard_s2 <= (write_dist < AHEAD_DIST) && (write_dist >= GUARD_DIST);
+    end
+  end
+
+  // Drop or hand out the head
+  assign ftd_ring_head_ready = head_ok_s2 && head_ready_s2 && !head_guard_s2 && !copy_busy;
+  assign guard_drop = head_ok_s2 && head_guard_s2;
+  assign full_drop = push_valid && !push_ready && !guard_drop && !ftd_ctl_assign;
+  assign drop = guard_drop || full_drop;
+  assign pop = drop || ftd_ctl_assign;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ftd_ring_drop_valid <= 1'b0;
+    end else begin
+      ftd_ring_drop_valid <= drop;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (drop) begin
+      ftd_ring_drop_time <= ftd_ring_head_time;
+    end
+  end
+
+  // Start the copy at the head word
+  assign head_word_pos = head_start[FTD_RING_POS_W-1:FTD_RING_LANE_W];
+  assign head_word = (head_word_pos >= RING_WORDS) ? head_word_pos[FTD_RING_ADDR_W-1:0] - RING_WORDS_ADDR :
+      head_word_pos[FTD_RING_ADDR_W-1:0];
+
+  always @(posedge clk) begin
+    if (ftd_ctl_assign) begin
+      copy_word_pos <= head_word_pos;
+    end
+  end
+
+  ftd_ring_copy #(
+      .ENGINES(ENGINES)
+  ) u_copy (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ftd_csr_cw_len(ftd_csr_cw_len),
+      .start(ftd_ctl_assign),
+      .start_word(head_word),
+      .start_lane(head_start[FTD_RING_LANE_W-1:0]),
+      .start_invert(head_entry[FTD_FLAG_INVERTED]),
+      .start_engine(ftd_ctl_assign_engine),
+      .busy(copy_busy),
+      .ram_re(ram_re),
+      .ram_raddr(ram_raddr),
+      .ram_rdata(ram_rdata),
+      .ftd_ring_copy_valid(ftd_ring_copy_valid),
+      .ftd_ring_copy_data(ftd_ring_copy_data),
+      .ftd_ring_copy_first(ftd_ring_copy_first),
+      .ftd_ring_copy_last(ftd_ring_copy_last),
+      .ftd_ring_copy_engine(ftd_ring_copy_engine)
+  );
+
+  // Measure the fill from the oldest frame
+  // A frame counts from the cycle after its descriptor arrives, so the entry
+  // stays in view until the sampled head catches up with the queue.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_recent <= 1'b0;
+    end else begin
+      push_recent <= push_valid && push_ready;
+    end
+  end
+
+  assign oldest_present = copy_busy || head_present_s1 || push_valid || push_recent;
+  assign oldest_word_pos = copy_busy ? copy_word_pos :
+      head_present_s1 ? head_start_s1[FTD_RING_POS_W-1:FTD_RING_LANE_W] :
+      push_entry[START_LSB+FTD_RING_LANE_W+:FTD_RING_WORD_POS_W];
+  assign write_word_wide = {1'b0, write_pos[FTD_RING_POS_W-1:FTD_RING_LANE_W]};
+  assign oldest_word_wide = {1'b0, oldest_word_pos};
+  assign word_diff = write_word_wide - oldest_word_wide;
+  assign word_dist = (word_diff < 0) ? word_diff[FTD_RING_WORD_POS_W-1:0] + WORD_LAP :
+      word_diff[FTD_RING_WORD_POS_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ftd_ring_fill <= {FTD_FILL_W{1'b0}};
+    end else if (!oldest_present || (word_dist >= WORD_AHEAD_DIST)) begin
+      ftd_ring_fill <= {FTD_FILL_W{1'b0}};
+    end else if (word_dist > FILL_MAX) begin
+      ftd_ring_fill <= {FTD_FILL_W{1'b1}};
+    end else begin
+      ftd_ring_fill <= word_dist[FTD_FILL_W-1:0];
+    end
+  end
+
+  assign ftd_ring_idle = (queue_count == {FTD_DESC_COUNT_W{1'b0}}) && !push_valid && !desc_valid_s1 && !copy_busy && !ftd_ring_drop_valid;
+
+endmodule

@@ -1,0 +1,376 @@
+// Frame plumbing checker
+
+// Either half of the checks can be switched off for a unit testbench, which
+// leaves the inputs of that half unread.
+/* verilator lint_off UNUSEDSIGNAL */
+module ftd_plumb_sva #(
+    parameter int ENGINES = 4,
+    parameter int LANES = 2,
+    parameter bit RING_CHECKS = 1,
+    parameter bit OUT_CHECKS = 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Ring, scheduler and profile
+    input logic ftd_in_llr_valid,
+    input logic [31:0] ftd_in_llr_index,
+    input logic ftd_sync_desc_valid,
+    input logic [31:0] ftd_sync_desc_start,
+    input logic [31:0] ftd_sync_desc_seq,
+    input logic [7:0] ftd_sync_desc_slip,
+    input logic [7:0] ftd_sync_desc_flags,
+    input logic [15:0] ftd_csr_cw_len,
+    input logic [13:0] ftd_csr_n,
+    input logic [5:0] ftd_csr_iter_max,
+    input logic [ENGINES-1:0] ftd_eng_free,
+    input logic ftd_ctl_assign,
+    input logic [ENGINES-1:0] ftd_ctl_assign_engine,
+    input logic [5:0] ftd_ctl_bound,
+    input logic ftd_ctl_ctx_valid,
+    input logic [ENGINES-1:0] ftd_ctl_ctx_engine,
+    input logic ftd_ctl_ctx_bank,
+    input logic ftd_ring_drop_valid,
+    input logic ftd_ring_copy_valid,
+    input logic ftd_ring_copy_first,
+    input logic ftd_ring_copy_last,
+    input logic [ENGINES-1:0] ftd_ring_copy_engine,
+    input logic ftd_ring_idle,
+
+    // Ring queue internals
+    input logic ring_stage_valid,
+    input logic ring_push_valid,
+    input logic ring_push_ready,
+    input logic ring_head_valid,
+    input logic ring_pop,
+
+    // Output and engines
+    input logic [ENGINES-1:0] ftd_eng_done,
+    input logic [ENGINES-1:0] ftd_eng_done_bank,
+    input logic [ENGINES-1:0] ftd_out_release,
+    input logic [ENGINES-1:0] ftd_out_release_bank,
+    input logic m_axis_tvalid,
+    input logic m_axis_tready,
+    input logic [31:0] m_axis_tdata,
+    input logic m_axis_tlast,
+    input logic ftd_out_idle,
+
+    // Output queue internals
+    input logic out_token_push,
+    input logic out_token_ready,
+    input logic out_run_push,
+    input logic out_run_ready,
+    input logic out_run_pop,
+    input logic out_run_valid,
+    input logic out_egress_push,
+    input logic out_egress_ready,
+    input logic [2*ENGINES-1:0] out_slot_ctx_valid,
+    input logic [2*ENGINES-1:0] out_slot_done
+);
+
+  localparam int RING_SYMBOLS = 109520;
+  localparam int GUARD_DIST = RING_SYMBOLS - 512;
+  localparam int COPY_SLACK = 64;
+  localparam int AHEAD = 4096;
+  localparam int DELTA_MAX = 1 << 17;
+  localparam int HDR_WORDS = 6;
+  localparam int REASON_TABLE = 5;
+  localparam int REASON_DROPPED = 6;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Ring bookkeeping
+  logic [31:0] written;
+  logic [63:0] accepted;
+  logic [63:0] handed;
+  int unsigned start_queue[$];
+  logic [31:0] head_start;
+  logic head_known;
+  logic signed [31:0] head_age;
+  logic signed [31:0] desc_delta;
+  logic signed [31:0] cw_len;
+  logic signed [7:0] desc_slip;
+  logic push_blocked;
+  logic guard_pop;
+  logic assign_onehot;
+  logic copy_onehot;
+  logic ctx_onehot;
+  logic copying;
+  logic [ENGINES-1:0] copy_engine;
+  logic [ENGINES-1:0] receiving;
+
+  // Output bookkeeping
+  logic [63:0] covered;
+  logic [31:0] expected_seq;
+  logic [8:0] word_index;
+  logic [8:0] record_words;
+  logic record_is_drop;
+  logic egress_beat;
+  logic [32:0] egress_word;
+  logic [8:0] frame_words;
+  logic [2*ENGINES-1:0] ctx_slots;
+  logic [2*ENGINES-1:0] done_slots;
+  logic [2*ENGINES-1:0] release_slots;
+  logic [31:0] record_cover;
+
+  // Count symbols written and frames accepted
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written  <= '0;
+      accepted <= '0;
+      handed   <= '0;
+      start_queue.delete();
+    end else begin
+      if (ftd_in_llr_valid) begin
+        written <= ftd_in_llr_index + LANES;
+      end
+      if (ftd_ctl_ctx_valid || ftd_ring_drop_valid) begin
+        handed <= handed + 64'd1;
+      end
+      if (ftd_sync_desc_valid) begin
+        accepted <= accepted + 64'd1;
+        start_queue.push_back(ftd_sync_desc_start);
+      end
+      if (RING_CHECKS && ring_pop && (start_queue.size() > 0)) begin
+        void'(start_queue.pop_front());
+      end
+    end
+  end
+
+  always_comb begin
+    head_known = start_queue.size() > 0;
+    head_start = head_known ? start_queue[0] : '0;
+  end
+
+  assign head_age = written - head_start;
+  assign desc_delta = written - ftd_sync_desc_start;
+  assign cw_len = {16'd0, ftd_csr_cw_len};
+  assign desc_slip = ftd_sync_desc_slip;
+  assign push_blocked = ring_push_valid && !ring_push_ready;
+  assign guard_pop = ring_pop && !ftd_ctl_assign && !push_blocked;
+  assign assign_onehot = $onehot(ftd_ctl_assign_engine);
+  assign copy_onehot = $onehot(ftd_ring_copy_engine);
+  assign ctx_onehot = $onehot(ftd_ctl_ctx_engine);
+
+  // Track the copy bus
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copying <= 1'b0;
+      copy_engine <= '0;
+      receiving <= '0;
+    end else begin
+      receiving <= (receiving | (ftd_ctl_assign ? ftd_ctl_assign_engine : '0)) &
+          ~((ftd_ring_copy_valid && ftd_ring_copy_last) ? ftd_ring_copy_engine : '0);
+      if (ftd_ring_copy_valid && ftd_ring_copy_first) begin
+        copying <= !ftd_ring_copy_last;
+        copy_engine <= ftd_ring_copy_engine;
+      end else if (ftd_ring_copy_valid && ftd_ring_copy_last) begin
+        copying <= 1'b0;
+      end
+    end
+  end
+
+  // Parse the egress stream
+  assign egress_beat = m_axis_tvalid && m_axis_tready;
+  assign egress_word = {m_axis_tlast, m_axis_tdata};
+  assign frame_words = 9'(({18'd0, ftd_csr_n} + 32'd31) >> 5);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_index <= '0;
+      record_words <= 9'(HDR_WORDS);
+      record_is_drop <= 1'b0;
+      expected_seq <= '0;
+      record_cover <= '0;
+      covered <= '0;
+    end else if (egress_beat) begin
+      word_index <= m_axis_tlast ? '0 : word_index + 9'd1;
+      if (word_index == 0) begin
+        record_is_drop <= m_axis_tdata[31:28] == 4'd2;
+        if ((m_axis_tdata[31:28] == 4'd1) && (m_axis_tdata[27:24] != 4'(REASON_TABLE))) begin
+          record_words <= 9'(HDR_WORDS) + frame_words;
+        end else begin
+          record_words <= 9'(HDR_WORDS);
+        end
+        record_cover <= (m_axis_tdata[31:28] == 4'd2) ? 32'(m_axis_tdata[15:0]) : 32'd1;
+        covered <= covered + ((m_axis_tdata[31:28] == 4'd2) ? 64'(m_axis_tdata[15:0]) : 64'd1);
+      end
+      if (word_index == 1) begin
+        expected_seq <= expected_seq + record_cover;
+      end
+    end
+  end
+
+  // Queue slots touched this cycle
+  always_comb begin
+    ctx_slots = '0;
+    done_slots = '0;
+    release_slots = '0;
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      ctx_slots[2*engine+int'(ftd_ctl_ctx_bank)] = ftd_ctl_ctx_valid && ftd_ctl_ctx_engine[engine];
+      done_slots[2*engine+int'(ftd_eng_done_bank[engine])] = ftd_eng_done[engine];
+      release_slots[2*engine+int'(ftd_out_release_bank[engine])] = ftd_out_release[engine];
+    end
+  end
+
+  generate
+    if (RING_CHECKS) begin : g_ring
+
+      // Symbols reach the ring in order, none skipped
+      a_llr_index_in_order :
+      assert property (ftd_in_llr_valid |-> ftd_in_llr_index == written);
+
+      // Descriptor queue never overflows or underflows
+      a_push_stage_free :
+      assert property (ring_stage_valid |-> !push_blocked);
+
+      a_pop_has_head :
+      assert property (ring_pop |-> ring_head_valid && head_known);
+
+      a_desc_seq_in_order :
+      assert property (ftd_sync_desc_valid |-> ftd_sync_desc_seq == accepted[31:0]);
+
+      a_desc_start_near_write :
+      assert property (ftd_sync_desc_valid |-> (desc_delta > -AHEAD) && (desc_delta < DELTA_MAX));
+
+      a_desc_fields :
+      assert property (ftd_sync_desc_valid |->
+          (desc_slip >= -8'sd16) && (desc_slip <= 8'sd16) && (ftd_sync_desc_flags[7:5] == 3'b000));
+
+      // A frame is copied only once ready and before it is overwritten
+      a_copy_after_last_symbol :
+      assert property (ftd_ctl_assign |-> head_age >= cw_len);
+
+      a_copy_before_guard :
+      assert property (ftd_ctl_assign |-> head_age <= GUARD_DIST + COPY_SLACK);
+
+      a_guard_drop_not_early :
+      assert property (guard_pop |-> head_age >= GUARD_DIST);
+
+      // Assignment goes to one free engine, one copy at a time
+      a_assign_one_free_engine :
+      assert property (ftd_ctl_assign |-> assign_onehot && ((ftd_ctl_assign_engine & ~ftd_eng_free) == '0));
+
+      a_assign_engine_not_receiving :
+      assert property (ftd_ctl_assign |-> (ftd_ctl_assign_engine & receiving) == '0);
+
+      a_assign_idle_bus :
+      assert property (ftd_ctl_assign |-> !copying || (ftd_ring_copy_valid && ftd_ring_copy_last));
+
+      a_copy_engine_onehot :
+      assert property (ftd_ring_copy_valid |-> copy_onehot);
+
+      a_copy_first_when_idle :
+      assert property (ftd_ring_copy_valid && ftd_ring_copy_first |-> !copying);
+
+      a_copy_continues :
+      assert property (copying |->
+          ftd_ring_copy_valid && !ftd_ring_copy_first && (ftd_ring_copy_engine == copy_engine));
+
+      a_copy_flags_with_valid :
+      assert property (!ftd_ring_copy_valid |-> !ftd_ring_copy_first && !ftd_ring_copy_last);
+
+      a_bound_in_range :
+      assert property (ftd_ring_copy_valid && ftd_ring_copy_first |->
+          (ftd_ctl_bound >= 6'd1) && (ftd_ctl_bound <= ftd_csr_iter_max));
+
+      // Hand-offs to the output never collide
+      a_one_handoff :
+      assert property (!(ftd_ctl_ctx_valid && ftd_ring_drop_valid));
+
+      a_ring_idle_all_handed :
+      assert property (ftd_ring_idle && !ftd_sync_desc_valid |-> handed == accepted);
+
+      a_handed_not_ahead :
+      assert property (handed <= accepted);
+
+      c_guard_drop :
+      cover property (guard_pop);
+
+      c_full_drop :
+      cover property (ring_pop && push_blocked);
+    end
+
+    if (OUT_CHECKS) begin : g_out
+
+      // Token, run and egress queues never overflow
+      a_token_room :
+      assert property (out_token_push |-> out_token_ready);
+
+      a_run_room :
+      assert property (out_run_push |-> out_run_ready);
+
+      a_egress_room :
+      assert property (out_egress_push |-> out_egress_ready);
+
+      a_run_pop_has_run :
+      assert property (out_run_pop |-> out_run_valid);
+
+      // Bank contexts and results pair up
+      a_ctx_into_empty_bank :
+      assert property (ftd_ctl_ctx_valid |-> ctx_onehot && ((ctx_slots & out_slot_ctx_valid) == '0));
+
+      a_done_for_held_frame :
+      assert property ((done_slots & ~(out_slot_ctx_valid & ~out_slot_done)) == '0);
+
+      a_release_after_start :
+      assert property ((release_slots & out_slot_ctx_valid) == '0);
+
+      // Egress holds under backpressure
+      a_egress_stable :
+      assert property (m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(egress_word));
+
+      a_egress_known :
+      assert property (m_axis_tvalid |-> !$isunknown({m_axis_tdata, m_axis_tlast}));
+
+      // Records leave in sequence order with no gap or repeat
+      a_record_type :
+      assert property (egress_beat && (word_index == 0) |->
+          ((m_axis_tdata[31:28] == 4'd1) && (m_axis_tdata[27:24] != 4'(REASON_DROPPED))) ||
+          ((m_axis_tdata[31:28] == 4'd2) && (m_axis_tdata[27:24] == 4'(REASON_DROPPED)) &&
+           (m_axis_tdata[23:16] == 8'd0) && (m_axis_tdata[15:0] != 16'd0)));
+
+      a_record_seq :
+      assert property (egress_beat && (word_index == 1) |-> m_axis_tdata == expected_seq);
+
+      a_record_length :
+      assert property (egress_beat |->
+          m_axis_tlast == ((word_index != 0) && (word_index == record_words - 9'd1)));
+
+      a_frame_header_n :
+      assert property (egress_beat && (word_index == 0) && (m_axis_tdata[31:28] == 4'd1) |->
+          m_axis_tdata[15:0] == {2'b00, ftd_csr_n});
+
+      a_drop_header_empty :
+      assert property (egress_beat && record_is_drop && (word_index >= 4) && (word_index < 6) |->
+          m_axis_tdata == 32'd0);
+
+      a_frame_within_bound :
+      assert property (egress_beat && !record_is_drop && (word_index == 4) |->
+          m_axis_tdata[31:24] <= m_axis_tdata[23:16]);
+
+      a_frame_word5_reserved :
+      assert property (egress_beat && !record_is_drop && (word_index == 5) |->
+          (m_axis_tdata[7:2] == 6'd0) && (m_axis_tdata[1:0] != 2'd3));
+
+      // Every frame handed over leaves exactly once
+      a_covered_not_ahead :
+      assert property (covered <= handed + 64'(ftd_ctl_ctx_valid || ftd_ring_drop_valid));
+
+      a_out_idle_all_left :
+      assert property (ftd_out_idle && !ftd_ctl_ctx_valid && !ftd_ring_drop_valid |-> covered == handed);
+
+      c_drop_coalesced :
+      cover property (egress_beat && (word_index == 0) && (m_axis_tdata[31:28] == 4'd2) &&
+          (m_axis_tdata[15:0] > 16'd1));
+
+      c_backpressure :
+      cover property (m_axis_tvalid && !m_axis_tready);
+    end
+  endgenerate
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
