@@ -1,0 +1,709 @@
+// Register file
+
+module ftd_csr #(
+    parameter ENGINES = 4,
+    parameter LANES   = 2,
+    parameter LOGMAP  = 1
+) (
+    clk,
+    rst_n,
+    s_axil_awvalid,
+    s_axil_awready,
+    s_axil_awaddr,
+    s_axil_awprot,
+    s_axil_wvalid,
+    s_axil_wready,
+    s_axil_wdata,
+    s_axil_wstrb,
+    s_axil_bvalid,
+    s_axil_bready,
+    s_axil_bresp,
+    s_axil_arvalid,
+    s_axil_arready,
+    s_axil_araddr,
+    s_axil_arprot,
+    s_axil_rvalid,
+    s_axil_rready,
+    s_axil_rdata,
+    s_axil_rresp,
+    irq,
+    ftd_in_symbols,
+    ftd_sync_idle,
+    ftd_sync_state,
+    ftd_sync_polarity,
+    ftd_sync_next_seq,
+    ftd_sync_lock,
+    ftd_sync_loss,
+    ftd_sync_miss,
+    ftd_sync_slip,
+    ftd_ring_fill,
+    ftd_ring_idle,
+    ftd_eng_idle,
+    ftd_out_seq,
+    ftd_out_frame_left,
+    ftd_out_frame_iter,
+    ftd_out_crc_fail,
+    ftd_out_drop_left,
+    ftd_out_drop_count,
+    ftd_out_idle,
+    ftd_pi_rd_done,
+    ftd_pi_rd_data,
+    ftd_pi_rd_flags,
+    ftd_pi_busy,
+    ftd_pi_ecc_corr,
+    ftd_pi_ecc_uncorr,
+    ftd_csr_pi_load_valid,
+    ftd_csr_pi_load_index,
+    ftd_csr_pi_load_data,
+    ftd_csr_pi_commit,
+    ftd_csr_pi_inject,
+    ftd_csr_pi_rd_valid,
+    ftd_csr_pi_rd_index,
+    ftd_csr_profile_valid,
+    ftd_csr_apply,
+    ftd_csr_accept,
+    ftd_csr_n,
+    ftd_csr_labels_a,
+    ftd_csr_labels_b,
+    ftd_csr_punct_masks,
+    ftd_csr_punct_period,
+    ftd_csr_tail_mask,
+    ftd_csr_cw_len,
+    ftd_csr_reg_len,
+    ftd_csr_frame_len,
+    ftd_csr_marker,
+    ftd_csr_marker_len,
+    ftd_csr_derand_en,
+    ftd_csr_derand_taps,
+    ftd_csr_derand_seed,
+    ftd_csr_derand_len,
+    ftd_csr_kappa,
+    ftd_csr_acq_len,
+    ftd_csr_stop_mode,
+    ftd_csr_iter_max,
+    ftd_csr_theta,
+    ftd_csr_crc_en,
+    ftd_csr_crc_wide,
+    ftd_csr_crc_poly,
+    ftd_csr_crc_init,
+    ftd_csr_corr,
+    ftd_csr_conf_count,
+    ftd_csr_miss_limit,
+    ftd_csr_acq_thresh,
+    ftd_csr_track_thresh,
+    ftd_csr_gain_scale,
+    ftd_csr_gain_fixed,
+    ftd_csr_gain_default,
+    ftd_csr_budget
+);
+
+  `include "ftd_defs.vh"
+  `include "ftd_eng_defs.vh"
+  `include "ftd_front_defs.vh"
+  `include "ftd_plumb_defs.vh"
+  `include "ftd_regs.vh"
+
+  localparam integer BUDGET_W = FTD_BUDGET_ENTRIES * (FTD_ITER_W + FTD_FILL_W);
+  localparam integer ACQ_THRESH_W = FTD_ACC_W;
+  localparam integer TRACK_THRESH_W = FTD_MAG_W;
+  localparam integer SYNC_STATE_W = FTD_STATUS_SYNC_STATE_W;
+  localparam integer PI_ENTRIES = FTD_PI_WORDS * FTD_PI_PER_WORD;
+  localparam integer BUSY_W = FTD_STATUS_ENGINE_BUSY_W;
+  localparam integer STAT_INDEX_W = 4;
+  localparam integer STATE_W = 2;
+
+  localparam [FTD_N_W-1:0] PI_END = PI_ENTRIES[FTD_N_W-1:0];
+  localparam [FTD_PI_SLOT_W-1:0] SLOT_LAST = {FTD_PI_SLOT_W{1'b1}};
+  localparam [FTD_CSR_RESP_W-1:0] RESP_OKAY = FTD_RESP_OKAY[FTD_CSR_RESP_W-1:0];
+  localparam [FTD_CSR_RESP_W-1:0] RESP_SLVERR = FTD_RESP_SLVERR[FTD_CSR_RESP_W-1:0];
+  localparam [FTD_APPLY_ERR_W-1:0] APPLY_OK = FTD_APPLY_OK[FTD_APPLY_ERR_W-1:0];
+  localparam [FTD_CSR_STRB_W-1:0] STRB_ALL = {FTD_CSR_STRB_W{1'b1}};
+  localparam integer STAT_LAST_INT = FTD_STATS - 1;
+  localparam [STAT_INDEX_W-1:0] STAT_LAST = STAT_LAST_INT[STAT_INDEX_W-1:0];
+
+  // Write and read channel states
+  localparam [STATE_W-1:0] W_IDLE = 2'd0;
+  localparam [STATE_W-1:0] W_APPLY = 2'd1;
+  localparam [STATE_W-1:0] W_RESP = 2'd2;
+  localparam [STATE_W-1:0] R_IDLE = 2'd0;
+  localparam [STATE_W-1:0] R_DECODE = 2'd1;
+  localparam [STATE_W-1:0] R_TABLE = 2'd2;
+  localparam [STATE_W-1:0] R_RESP = 2'd3;
+
+  localparam [FTD_CSR_DATA_W-1:0] BUILD_VALUE = {
+    FTD_BUILD_VERSION[FTD_BUILD_VERSION_W-1:0],
+    7'b0000000,
+    LOGMAP != 0,
+    2'b00,
+    LANES[FTD_BUILD_LANES_W-1:0],
+    ENGINES[FTD_BUILD_ENGINES_W-1:0]
+  };
+
+  input wire clk;
+  input wire rst_n;
+  input wire s_axil_awvalid;
+  output wire s_axil_awready;
+  input wire [FTD_CSR_ADDR_W-1:0] s_axil_awaddr;
+  input wire [FTD_CSR_PROT_W-1:0] s_axil_awprot;
+  input wire s_axil_wvalid;
+  output wire s_axil_wready;
+  input wire [FTD_CSR_DATA_W-1:0] s_axil_wdata;
+  input wire [FTD_CSR_STRB_W-1:0] s_axil_wstrb;
+  output wire s_axil_bvalid;
+  input wire s_axil_bready;
+  output reg [FTD_CSR_RESP_W-1:0] s_axil_bresp;
+  input wire s_axil_arvalid;
+  output wire s_axil_arready;
+  input wire [FTD_CSR_ADDR_W-1:0] s_axil_araddr;
+  input wire [FTD_CSR_PROT_W-1:0] s_axil_arprot;
+  output wire s_axil_rvalid;
+  input wire s_axil_rready;
+  output reg [FTD_CSR_DATA_W-1:0] s_axil_rdata;
+  output reg [FTD_CSR_RESP_W-1:0] s_axil_rresp;
+  output wire irq;
+  input wire [FTD_SYMIDX_W-1:0] ftd_in_symbols;
+  input wire ftd_sync_idle;
+  input wire [SYNC_STATE_W-1:0] ftd_sync_state;
+  input wire ftd_sync_polarity;
+  input wire [FTD_SEQ_W-1:0] ftd_sync_next_seq;
+  input wire ftd_sync_lock;
+  input wire ftd_sync_loss;
+  input wire ftd_sync_miss;
+  input wire ftd_sync_slip;
+  input wire [FTD_FILL_W-1:0] ftd_ring_fill;
+  input wire ftd_ring_idle;
+  input wire [ENGINES-1:0] ftd_eng_idle;
+  input wire [FTD_SEQ_W-1:0] ftd_out_seq;
+  input wire ftd_out_frame_left;
+  input wire [FTD_ITER_W-1:0] ftd_out_frame_iter;
+  input wire ftd_out_crc_fail;
+  input wire ftd_out_drop_left;
+  input wire [FTD_DROP_COUNT_W-1:0] ftd_out_drop_count;
+  input wire ftd_out_idle;
+  input wire ftd_pi_rd_done;
+  input wire [FTD_PI_ENTRY_W-1:0] ftd_pi_rd_data;
+  input wire [FTD_PI_FLAGS_W-1:0] ftd_pi_rd_flags;
+  input wire ftd_pi_busy;
+  input wire ftd_pi_ecc_corr;
+  input wire ftd_pi_ecc_uncorr;
+  output reg ftd_csr_pi_load_valid;
+  output reg [FTD_N_W-1:0] ftd_csr_pi_load_index;
+  output reg [FTD_PI_ENTRY_W-1:0] ftd_csr_pi_load_data;
+  output reg ftd_csr_pi_commit;
+  output reg [FTD_PI_INJECT_W-1:0] ftd_csr_pi_inject;
+  output reg ftd_csr_pi_rd_valid;
+  output reg [FTD_N_W-1:0] ftd_csr_pi_rd_index;
+  output wire ftd_csr_profile_valid;
+  output wire ftd_csr_apply;
+  output wire ftd_csr_accept;
+  output wire [FTD_N_W-1:0] ftd_csr_n;
+  output wire [FTD_LABELS_W-1:0] ftd_csr_labels_a;
+  output wire [FTD_LABELS_W-1:0] ftd_csr_labels_b;
+  output wire [FTD_BM_MASKS_W-1:0] ftd_csr_punct_masks;
+  output wire [FTD_PUNCT_PERIOD_W-1:0] ftd_csr_punct_period;
+  output wire [FTD_OUTS_TAIL-1:0] ftd_csr_tail_mask;
+  output wire [FTD_CW_W-1:0] ftd_csr_cw_len;
+  output wire [FTD_CW_W-1:0] ftd_csr_reg_len;
+  output wire [FTD_CW_W-1:0] ftd_csr_frame_len;
+  output wire [FTD_MARKER_MAX-1:0] ftd_csr_marker;
+  output wire [FTD_MARKER_LEN_W-1:0] ftd_csr_marker_len;
+  output wire ftd_csr_derand_en;
+  output wire [FTD_LFSR_W-1:0] ftd_csr_derand_taps;
+  output wire [FTD_LFSR_W-1:0] ftd_csr_derand_seed;
+  output wire [FTD_LFSR_LEN_W-1:0] ftd_csr_derand_len;
+  output wire [FTD_KAPPA_W-1:0] ftd_csr_kappa;
+  output wire [FTD_ACQ_W-1:0] ftd_csr_acq_len;
+  output wire [FTD_DEC_STOP_W-1:0] ftd_csr_stop_mode;
+  output wire [FTD_ITER_W-1:0] ftd_csr_iter_max;
+  output wire [FTD_THETA_W-1:0] ftd_csr_theta;
+  output wire ftd_csr_crc_en;
+  output wire ftd_csr_crc_wide;
+  output wire [FTD_CRC_W-1:0] ftd_csr_crc_poly;
+  output wire [FTD_CRC_W-1:0] ftd_csr_crc_init;
+  output wire [FTD_CORR_TABLE_W-1:0] ftd_csr_corr;
+  output wire [FTD_CONF_W-1:0] ftd_csr_conf_count;
+  output wire [FTD_MISS_W-1:0] ftd_csr_miss_limit;
+  output wire [ACQ_THRESH_W-1:0] ftd_csr_acq_thresh;
+  output wire [TRACK_THRESH_W-1:0] ftd_csr_track_thresh;
+  output wire [FTD_GAIN_SCALE_W-1:0] ftd_csr_gain_scale;
+  output wire ftd_csr_gain_fixed;
+  output wire [FTD_GAIN_W-1:0] ftd_csr_gain_default;
+  output wire [BUDGET_W-1:0] ftd_csr_budget;
+
+  // Write channel
+  reg [STATE_W-1:0] write_state;
+  reg aw_held;
+  reg [FTD_CSR_ADDR_W-1:0] aw_addr_held;
+  reg w_held;
+  reg [FTD_CSR_DATA_W-1:0] w_data_held;
+  reg [FTD_CSR_STRB_W-1:0] w_strb_held;
+  wire unused_prot;
+  wire aw_present;
+  wire w_present;
+  wire write_fire;
+  wire [FTD_CSR_ADDR_W-1:0] write_addr;
+  wire [FTD_CSR_DATA_W-1:0] write_data;
+  wire [FTD_CSR_STRB_W-1:0] write_strb;
+  wire write_whole;
+  wire write_mapped;
+  wire write_en;
+  wire write_refused;
+  wire table_write;
+
+  // Read channel
+  reg [STATE_W-1:0] read_state;
+  reg [FTD_CSR_ADDR_W-1:0] read_addr;
+  reg [FTD_CSR_DATA_W-1:0] read_word;
+  reg read_hit;
+  wire [FTD_CSR_DATA_W-1:0] profile_word;
+  wire profile_hit;
+  wire read_stall;
+  wire table_read;
+
+  // Control and status
+  reg ctrl_quiesce;
+  reg quiesce_pending;
+  reg quiesce_written;
+  reg profile_valid;
+  reg applied_table;
+  reg table_loaded;
+  reg [FTD_APPLY_ERR_W-1:0] apply_err;
+  reg accept_prev;
+  reg idle_prev;
+  reg idle_settled;
+  reg quiesced_prev;
+  wire all_idle;
+  wire quiesced;
+  wire [BUSY_W-1:0] engine_busy;
+  wire [FTD_CSR_DATA_W-1:0] status_word;
+  wire apply_start;
+  wire apply_done;
+  wire [FTD_APPLY_ERR_W-1:0] apply_error;
+  wire stats_clear;
+
+  // Permutation table
+  reg [FTD_N_W-1:0] pi_addr;
+  reg [FTD_PI_INJECT_W-1:0] pi_inject;
+  wire pi_addr_in_range;
+  wire pi_word_written;
+
+  // Interrupt and statistics
+  reg [FTD_IRQ_W-1:0] irq_status;
+  reg [FTD_IRQ_W-1:0] irq_enable;
+  wire [FTD_IRQ_W-1:0] irq_events;
+  wire [FTD_STATS*FTD_STAT_W-1:0] counters;
+
+  // Accept one write at a time
+  // The readies are gated by the reset itself, so they are low in reset and
+  // an access held through reset is taken in the first cycle after it.
+  assign s_axil_awready = rst_n && (write_state == W_IDLE) && !aw_held;
+  assign s_axil_wready = rst_n && (write_state == W_IDLE) && !w_held;
+  assign s_axil_bvalid = write_state == W_RESP;
+
+  assign unused_prot = ^{s_axil_awprot, s_axil_arprot};
+  assign aw_present = aw_held || (s_axil_awvalid && s_axil_awready);
+  assign w_present = w_held || (s_axil_wvalid && s_axil_wready);
+  assign write_fire = (write_state == W_IDLE) && aw_present && w_present;
+  assign write_addr = aw_held ? aw_addr_held : s_axil_awaddr;
+  assign write_data = w_held ? w_data_held : s_axil_wdata;
+  assign write_strb = w_held ? w_strb_held : s_axil_wstrb;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_held <= 1'b0;
+      w_held  <= 1'b0;
+    end else begin
+      aw_held <= aw_present && !write_fire;
+      w_held  <= w_present && !write_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_axil_awvalid && s_axil_awready) aw_addr_held <= s_axil_awaddr;
+    if (s_axil_wvalid && s_axil_wready) begin
+      w_data_held <= s_axil_wdata;
+      w_strb_held <= s_axil_wstrb;
+    end
+  end
+
+  // Decode the write
+  assign write_whole = write_strb == STRB_ALL;
+  assign write_mapped = mapped(write_addr);
+  assign table_write = (write_addr == FTD_REG_PI_ADDR) || (write_addr == FTD_REG_PI_DATA) ||
+      (write_addr == FTD_REG_PI_COMMIT);
+  assign write_refused = !write_whole || !write_mapped || (table_write && !quiesced) ||
+      ((write_addr == FTD_REG_PI_DATA) && !pi_addr_in_range);
+  assign write_en = write_fire && !write_refused;
+
+  assign apply_start = write_en && (write_addr == FTD_REG_CTRL) && write_data[FTD_CTRL_APPLY];
+  assign stats_clear = write_en && (write_addr == FTD_REG_CTRL) && write_data[FTD_CTRL_STATS_CLEAR];
+
+  // Answer at once, or after the apply has finished
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_state  <= W_IDLE;
+      s_axil_bresp <= RESP_OKAY;
+    end else begin
+      case (write_state)
+        W_IDLE: begin
+          if (write_fire) begin
+            write_state  <= apply_start ? W_APPLY : W_RESP;
+            s_axil_bresp <= write_refused ? RESP_SLVERR : RESP_OKAY;
+          end
+        end
+
+        W_APPLY: begin
+          if (apply_done) begin
+            write_state  <= W_RESP;
+            s_axil_bresp <= (apply_error == APPLY_OK) ? RESP_OKAY : RESP_SLVERR;
+          end
+        end
+
+        default: begin
+          if (s_axil_bready) write_state <= W_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Control register
+  // The QUIESCE bit of a write that also applies is taken only after the
+  // apply pulse, so the profile never changes while frames can be accepted.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_quiesce <= 1'b1;
+      quiesce_written <= 1'b1;
+      quiesce_pending <= 1'b0;
+    end else begin
+      if (write_en && (write_addr == FTD_REG_CTRL)) begin
+        quiesce_written <= write_data[FTD_CTRL_QUIESCE];
+        if (!write_data[FTD_CTRL_APPLY]) ctrl_quiesce <= write_data[FTD_CTRL_QUIESCE];
+      end
+      quiesce_pending <= (write_state == W_APPLY) && apply_done;
+      if (quiesce_pending) ctrl_quiesce <= quiesce_written;
+    end
+  end
+
+  // Apply result and table state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apply_err <= APPLY_OK;
+      profile_valid <= 1'b0;
+      applied_table <= 1'b0;
+      table_loaded <= 1'b0;
+    end else begin
+      if ((write_state == W_APPLY) && apply_done) begin
+        apply_err <= apply_error;
+        if (apply_error == APPLY_OK) begin
+          profile_valid <= 1'b1;
+          applied_table <= 1'b1;
+        end
+      end
+
+      if (write_en && ((write_addr == FTD_REG_PI_ADDR) || (write_addr == FTD_REG_PI_DATA))) begin
+        table_loaded  <= 1'b0;
+        applied_table <= 1'b0;
+      end else if (write_en && (write_addr == FTD_REG_PI_COMMIT)) begin
+        table_loaded <= 1'b1;
+      end
+    end
+  end
+
+  assign ftd_csr_profile_valid = profile_valid && applied_table;
+  assign ftd_csr_accept = applied_table && !ctrl_quiesce;
+
+  // Quiesce detection
+  // A synchronizer decision is not a frame in flight unless it can be
+  // accepted, and accept reaches the descriptor one cycle later.
+  assign all_idle = ftd_ring_idle && (&ftd_eng_idle) && ftd_out_idle &&
+      (ftd_sync_idle || !(ftd_csr_accept || accept_prev));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_prev <= 1'b0;
+      idle_prev <= 1'b1;
+      idle_settled <= 1'b1;
+      quiesced_prev <= 1'b1;
+    end else begin
+      accept_prev <= ftd_csr_accept;
+      idle_prev <= all_idle;
+      idle_settled <= all_idle && idle_prev;
+      quiesced_prev <= quiesced;
+    end
+  end
+
+  assign quiesced = ctrl_quiesce && idle_settled;
+
+  // Permutation table port
+  assign pi_addr_in_range = pi_addr < PI_END;
+  assign pi_word_written = write_en && (((write_addr == FTD_REG_PI_DATA) &&
+      (pi_addr[FTD_PI_SLOT_W-1:0] == SLOT_LAST)) || (write_addr == FTD_REG_PI_COMMIT));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pi_addr <= {FTD_N_W{1'b0}};
+      pi_inject <= {FTD_PI_INJECT_W{1'b0}};
+      ftd_csr_pi_load_valid <= 1'b0;
+      ftd_csr_pi_commit <= 1'b0;
+      ftd_csr_pi_inject <= {FTD_PI_INJECT_W{1'b0}};
+    end else begin
+      if (write_en && (write_addr == FTD_REG_PI_ADDR)) pi_addr <= write_data[FTD_N_W-1:0];
+      if (write_en && (write_addr == FTD_REG_PI_DATA)) pi_addr <= pi_addr + 1'b1;
+
+      // Clear the injection when its word is written
+      // The copy on the port lags a cycle, so that word still sees it.
+      if (write_en && (write_addr == FTD_REG_PI_INJECT)) begin
+        pi_inject <= write_data[FTD_PI_INJECT_W-1:0] & FTD_PI_INJECT_MASK[FTD_PI_INJECT_W-1:0];
+      end else if (pi_word_written) begin
+        pi_inject <= {FTD_PI_INJECT_W{1'b0}};
+      end
+      ftd_csr_pi_inject <= pi_inject;
+
+      ftd_csr_pi_load_valid <= write_en && (write_addr == FTD_REG_PI_DATA);
+      ftd_csr_pi_commit <= write_en && (write_addr == FTD_REG_PI_COMMIT);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (write_en && (write_addr == FTD_REG_PI_DATA)) begin
+      ftd_csr_pi_load_index <= pi_addr;
+      ftd_csr_pi_load_data  <= write_data[FTD_PI_ENTRY_W-1:0];
+    end
+  end
+
+  // Interrupt
+  assign irq_events[FTD_IRQ_FRAME] = ftd_out_frame_left;
+  assign irq_events[FTD_IRQ_DROP] = ftd_out_drop_left;
+  assign irq_events[FTD_IRQ_ECC_CORR] = ftd_pi_ecc_corr;
+  assign irq_events[FTD_IRQ_ECC_UNCORR] = ftd_pi_ecc_uncorr;
+  assign irq_events[FTD_IRQ_LOCK] = ftd_sync_lock;
+  assign irq_events[FTD_IRQ_LOSS] = ftd_sync_loss;
+  assign irq_events[FTD_IRQ_QUIESCED] = quiesced && !quiesced_prev;
+  assign irq_events[FTD_IRQ_CRC_FAIL] = ftd_out_crc_fail;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status <= {FTD_IRQ_W{1'b0}};
+      irq_enable <= {FTD_IRQ_W{1'b0}};
+    end else begin
+      if (write_en && (write_addr == FTD_REG_IRQ_STATUS)) begin
+        irq_status <= (irq_status & ~write_data[FTD_IRQ_W-1:0]) | irq_events;
+      end else begin
+        irq_status <= irq_status | irq_events;
+      end
+      if (write_en && (write_addr == FTD_REG_IRQ_ENABLE)) irq_enable <= write_data[FTD_IRQ_W-1:0];
+    end
+  end
+
+  assign irq = |(irq_status & irq_enable);
+
+  // Statistics
+  ftd_csr_stats u_stats (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(stats_clear),
+      .ftd_out_frame_left(ftd_out_frame_left),
+      .ftd_out_frame_iter(ftd_out_frame_iter),
+      .ftd_out_crc_fail(ftd_out_crc_fail),
+      .ftd_out_drop_left(ftd_out_drop_left),
+      .ftd_out_drop_count(ftd_out_drop_count),
+      .ftd_pi_ecc_corr(ftd_pi_ecc_corr),
+      .ftd_pi_ecc_uncorr(ftd_pi_ecc_uncorr),
+      .ftd_sync_lock(ftd_sync_lock),
+      .ftd_sync_loss(ftd_sync_loss),
+      .ftd_sync_miss(ftd_sync_miss),
+      .ftd_sync_slip(ftd_sync_slip),
+      .counters(counters)
+  );
+
+  // Shadow and active profile
+  ftd_csr_profile u_profile (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write_en(write_en),
+      .write_addr(write_addr),
+      .write_data(write_data),
+      .read_addr(read_addr),
+      .read_data(profile_word),
+      .read_hit(profile_hit),
+      .apply_start(apply_start),
+      .quiesced(quiesced),
+      .table_loaded(table_loaded),
+      .apply_done(apply_done),
+      .apply_error(apply_error),
+      .ftd_csr_apply(ftd_csr_apply),
+      .ftd_csr_n(ftd_csr_n),
+      .ftd_csr_labels_a(ftd_csr_labels_a),
+      .ftd_csr_labels_b(ftd_csr_labels_b),
+      .ftd_csr_punct_masks(ftd_csr_punct_masks),
+      .ftd_csr_punct_period(ftd_csr_punct_period),
+      .ftd_csr_tail_mask(ftd_csr_tail_mask),
+      .ftd_csr_cw_len(ftd_csr_cw_len),
+      .ftd_csr_reg_len(ftd_csr_reg_len),
+      .ftd_csr_frame_len(ftd_csr_frame_len),
+      .ftd_csr_marker(ftd_csr_marker),
+      .ftd_csr_marker_len(ftd_csr_marker_len),
+      .ftd_csr_derand_en(ftd_csr_derand_en),
+      .ftd_csr_derand_taps(ftd_csr_derand_taps),
+      .ftd_csr_derand_seed(ftd_csr_derand_seed),
+      .ftd_csr_derand_len(ftd_csr_derand_len),
+      .ftd_csr_kappa(ftd_csr_kappa),
+      .ftd_csr_acq_len(ftd_csr_acq_len),
+      .ftd_csr_stop_mode(ftd_csr_stop_mode),
+      .ftd_csr_iter_max(ftd_csr_iter_max),
+      .ftd_csr_theta(ftd_csr_theta),
+      .ftd_csr_crc_en(ftd_csr_crc_en),
+      .ftd_csr_crc_wide(ftd_csr_crc_wide),
+      .ftd_csr_crc_poly(ftd_csr_crc_poly),
+      .ftd_csr_crc_init(ftd_csr_crc_init),
+      .ftd_csr_corr(ftd_csr_corr),
+      .ftd_csr_conf_count(ftd_csr_conf_count),
+      .ftd_csr_miss_limit(ftd_csr_miss_limit),
+      .ftd_csr_acq_thresh(ftd_csr_acq_thresh),
+      .ftd_csr_track_thresh(ftd_csr_track_thresh),
+      .ftd_csr_gain_scale(ftd_csr_gain_scale),
+      .ftd_csr_gain_fixed(ftd_csr_gain_fixed),
+      .ftd_csr_gain_default(ftd_csr_gain_default),
+      .ftd_csr_budget(ftd_csr_budget)
+  );
+
+  // Status word
+  generate
+    if (ENGINES >= BUSY_W) begin : g_busy_all
+      assign engine_busy = ~ftd_eng_idle[BUSY_W-1:0];
+    end else begin : g_busy_pad
+      assign engine_busy = {{(BUSY_W - ENGINES) {1'b0}}, ~ftd_eng_idle};
+    end
+  endgenerate
+
+  assign status_word = {
+    {(FTD_CSR_DATA_W - FTD_STATUS_ENGINE_BUSY_LSB - BUSY_W) {1'b0}},
+    engine_busy,
+    {(FTD_STATUS_ENGINE_BUSY_LSB - FTD_STATUS_POLARITY - 1) {1'b0}},
+    ftd_sync_polarity,
+    ftd_sync_state,
+    apply_err,
+    1'b0,
+    table_loaded,
+    profile_valid,
+    quiesced
+  };
+
+  // Select the read data
+  // Reads wait while an apply runs, so a read taken with the apply write
+  // returns the result of the apply.
+  assign read_stall = (write_state == W_APPLY) || quiesce_pending;
+  assign table_read = (read_addr == FTD_REG_PI_DATA) && quiesced && pi_addr_in_range;
+
+  always @(*) begin
+    read_word = {FTD_CSR_DATA_W{1'b0}};
+    read_hit  = 1'b1;
+    case (read_addr)
+      FTD_REG_ID: read_word = FTD_ID_VALUE;
+      FTD_REG_BUILD: read_word = BUILD_VALUE;
+      FTD_REG_CTRL: read_word[FTD_CTRL_QUIESCE] = ctrl_quiesce;
+      FTD_REG_STATUS: read_word = status_word;
+      FTD_REG_IRQ_STATUS: read_word[FTD_IRQ_W-1:0] = irq_status;
+      FTD_REG_IRQ_ENABLE: read_word[FTD_IRQ_W-1:0] = irq_enable;
+      FTD_REG_RING_FILL: read_word[FTD_RING_FILL_W-1:0] = ftd_ring_fill;
+      FTD_REG_NEXT_SEQ: read_word = ftd_sync_next_seq;
+      FTD_REG_OUT_SEQ: read_word = ftd_out_seq;
+      FTD_REG_SYMBOLS: read_word = ftd_in_symbols;
+      FTD_REG_PI_ADDR: read_word[FTD_N_W-1:0] = pi_addr;
+      FTD_REG_PI_DATA: read_hit = 1'b0;
+      FTD_REG_PI_COMMIT: read_word = {FTD_CSR_DATA_W{1'b0}};
+      FTD_REG_PI_INJECT: read_word[FTD_PI_INJECT_W-1:0] = pi_inject;
+      default: begin
+        if ((read_addr >= FTD_REG_STAT_FRAMES) && (read_addr <= FTD_REG_STAT_ITERATIONS) &&
+            (read_addr[1:0] == 2'b00)) begin
+          read_word = counters[stat_index(read_addr[2+:STAT_INDEX_W])*FTD_STAT_W+:FTD_STAT_W];
+        end else begin
+          read_word = profile_word;
+          read_hit  = profile_hit;
+        end
+      end
+    endcase
+  end
+
+  function [STAT_INDEX_W-1:0] stat_index;
+    input [STAT_INDEX_W-1:0] word;
+    begin
+      stat_index = word - FTD_REG_STAT_FRAMES[2+:STAT_INDEX_W];
+      if (stat_index > STAT_LAST) stat_index = STAT_LAST;
+    end
+  endfunction
+
+  // Address map
+  function mapped;
+    input [FTD_CSR_ADDR_W-1:0] address;
+    begin
+      mapped = (address[1:0] == 2'b00) && ((address <= FTD_REG_SYMBOLS) ||
+          ((address >= FTD_REG_PROF_N) && (address <= FTD_REG_PROF_BUDGET3)) ||
+          ((address >= FTD_REG_PI_ADDR) && (address <= FTD_REG_PI_INJECT)) ||
+          ((address >= FTD_REG_STAT_FRAMES) && (address <= FTD_REG_STAT_ITERATIONS)));
+    end
+  endfunction
+
+  // Answer the read from the registers, or from the table once its word is read
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_state <= R_IDLE;
+      read_addr <= {FTD_CSR_ADDR_W{1'b0}};
+      s_axil_rdata <= {FTD_CSR_DATA_W{1'b0}};
+      s_axil_rresp <= RESP_OKAY;
+      ftd_csr_pi_rd_valid <= 1'b0;
+    end else begin
+      ftd_csr_pi_rd_valid <= 1'b0;
+      case (read_state)
+        R_IDLE: begin
+          if (s_axil_arvalid && s_axil_arready) begin
+            read_addr  <= s_axil_araddr;
+            read_state <= R_DECODE;
+          end
+        end
+
+        R_DECODE: begin
+          if (!read_stall) begin
+            if (table_read) begin
+              if (!ftd_pi_busy) begin
+                ftd_csr_pi_rd_valid <= 1'b1;
+                read_state <= R_TABLE;
+              end
+            end else begin
+              s_axil_rdata <= read_hit ? read_word : {FTD_CSR_DATA_W{1'b0}};
+              s_axil_rresp <= read_hit ? RESP_OKAY : RESP_SLVERR;
+              read_state   <= R_RESP;
+            end
+          end
+        end
+
+        R_TABLE: begin
+          if (ftd_pi_rd_done) begin
+            s_axil_rdata <= {
+              ftd_pi_rd_flags[FTD_PI_FLAG_UNCORR],
+              ftd_pi_rd_flags[FTD_PI_FLAG_CORR],
+              {(FTD_PI_DATA_CORRECTED - FTD_PI_ENTRY_W) {1'b0}},
+              ftd_pi_rd_data
+            };
+            s_axil_rresp <= RESP_OKAY;
+            read_state <= R_RESP;
+          end
+        end
+
+        default: begin
+          if (s_axil_rready) read_state <= R_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if ((read_state == R_DECODE) && !read_stall && table_read && !ftd_pi_busy) begin
+      ftd_csr_pi_rd_index <= pi_addr;
+    end
+  end
+
+  assign s_axil_arready = rst_n && (read_state == R_IDLE);
+  assign s_axil_rvalid  = read_state == R_RESP;
+
+endmodule
