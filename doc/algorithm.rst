@@ -164,11 +164,10 @@ Acquisition divides the stream into search
 intervals of B offsets, interval n holding ``j0 + n*B .. j0 + (n+1)*B - 1``.
 
 * In interval 0, the eight strongest offsets by ``|c_j|`` are kept, each
-  with ``acc = c_j`` (signed), its energy, and the time of its last symbol
-  ``j + F - 1``.
+  with ``acc = c_j`` (signed) and the time of its last symbol ``j + F - 1``.
 * In interval n = 1 .. n_conf - 1 (n_conf is the confirmation count, 1 to 4),
   each kept candidate at offset l adds ``c_{l + n*B}`` to its ``acc``, and
-  its energy and time are replaced by those of offset ``l + n*B``.
+  its time is replaced by that of offset ``l + n*B``.
 * After the last confirming interval (that is, once offset
   ``j0 + n_conf*B - 1`` has been correlated) the winner is the candidate with
   the largest ``|acc|``, ties to the smaller original offset. If ``|acc|`` is
@@ -199,7 +198,8 @@ M0 and this marker M1, and issues its descriptor (unless the marker caused a
 loss of lock, or the block is quiescing, in which case the frame is not
 accepted and gets no sequence number). The first frame after acquisition is
 the one after the winning marker. Let ``s0``, ``s1`` be the strengths of the
-two markers (``|c|`` when located, 0 when predicted).
+two markers: ``|c|`` when located in tracking, ``|acc|`` for the winner of an
+acquisition, and 0 when predicted.
 
 * ``slip = M1 - M0 - B`` (from -16 to 16).
 * If ``s0 >= s1`` the codeword is taken left-justified, starting at ``M0 + F``.

@@ -12,13 +12,25 @@ registers and the active code profile.
 The two builds are one RTL tree. ``ftd_top`` has three parameters, and the
 wrappers ``ftd_large`` and ``ftd_small`` set them.
 
-============  =======  =======  ======
-Parameter     Large    Small    Use
-============  =======  =======  ======
-``ENGINES``   4        1        Engines instanced
-``LANES``     2        1        Symbols per ingress beat
-``LOGMAP``    1        0        Correction table in every max*
-============  =======  =======  ======
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Large
+     - Small
+     - Use
+   * - ``ENGINES``
+     - 4
+     - 1
+     - Engines instanced
+   * - ``LANES``
+     - 2
+     - 1
+     - Symbols per ingress beat
+   * - ``LOGMAP``
+     - 1
+     - 0
+     - Correction table in every max*
 
 The small build also scales extrinsics by 3/4, as the arithmetic chapter
 states. The arithmetic of every unit is given in the arithmetic chapter, and
@@ -27,20 +39,42 @@ the ports and registers in the interface chapter.
 Units
 -----
 
-=============  =========================  ===============================================
-Unit           Instances                  Job
-=============  =========================  ===============================================
-ftd_in         1                          Beat capture, symbol index, 192-symbol line shared as correlator taps and delay line, gain divider, quantizer, time per symbol
-ftd_sync       1                          Two-offset correlator, acquisition with eight candidates, flywheel tracking, polarity, slip choice, descriptors
-ftd_ring       1                          LLR ring, descriptor queue, overwrite guard, copy-out with realignment and polarity
-ftd_ctl        1 scheduler, 1 per engine  Scheduler (frame to engine, drops, bound, budget cap) and half-iteration sequencer
-ftd_bm         1 per engine               Channel RAM write path (derandomizing, tail split), depunctured step stream
-ftd_siso       1 per engine               Termination init, input buffer, forward, backward and two acquisition units, alpha buffer, seed store
-ftd_llr        1 per engine               Lambda trees, extrinsic, S2 minimum, reorder, CRC, re-encoder, decision RAM
-ftd_pi         1 shared, slice per engine Permutation RAM with SECDED, load port, prefetch FIFOs, extrinsic RAMs
-ftd_out        1                          In-order release, drop coalescing, header, egress
-ftd_csr        1                          AXI4-Lite registers, shadow profile and apply, labels, quiesce, statistics, interrupt
-=============  =========================  ===============================================
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Job
+   * - ftd_in
+     - 1
+     - Beat capture, symbol index, 192-symbol line shared as correlator taps and delay line, gain divider, quantizer, time per symbol
+   * - ftd_sync
+     - 1
+     - Two-offset correlator, acquisition with eight candidates, flywheel tracking, polarity, slip choice, descriptors
+   * - ftd_ring
+     - 1
+     - LLR ring, descriptor queue, overwrite guard, copy-out with realignment and polarity
+   * - ftd_ctl
+     - 1 scheduler, 1 per engine
+     - Scheduler (frame to engine, drops, bound, budget cap) and half-iteration sequencer
+   * - ftd_bm
+     - 1 per engine
+     - Channel RAM write path (derandomizing, tail split), depunctured step stream
+   * - ftd_siso
+     - 1 per engine
+     - Termination init, input buffer, forward, backward and two acquisition units, alpha buffer, seed store
+   * - ftd_llr
+     - 1 per engine
+     - Lambda trees, extrinsic, S2 minimum, reorder, CRC, re-encoder, decision RAM
+   * - ftd_pi
+     - 1 shared, slice per engine Permutation RAM with SECDED, load port, prefetch FIFOs, extrinsic RAMs
+     -  
+   * - ftd_out
+     - 1
+     - In-order release, drop coalescing, header, egress
+   * - ftd_csr
+     - 1
+     - AXI4-Lite registers, shadow profile and apply, labels, quiesce, statistics, interrupt
 
 ``ftd_engine`` holds one engine's ``ftd_ctl`` sequencer, ``ftd_bm``,
 ``ftd_siso``, ``ftd_llr``, its channel RAM and its slice of ``ftd_pi``
@@ -51,11 +85,12 @@ Frame path
 
 ``ftd_in`` keeps the last 192 raw symbols in one shift line that advances on
 every beat. The correlator reads all of it, and the quantizer reads it at a
-fixed depth of 160 symbols. That depth covers the tracking window (the marker
-is known 31 symbols after the codeword starts, at worst) plus the correlator
-pipeline and the 20-cycle divider at two symbols per cycle, so the gain of a
-marker reaches the quantizer before the marker's first codeword symbol does.
-The line is sized by the marker, not by the delay, so it costs no extra bits.
+fixed depth of 112 symbols. A marker is located at worst 29 symbols after its
+codeword has started, and the correlator pipeline and the two-quotient divider
+add their latency at two symbols per cycle, so a depth of 83 would do. At 112,
+at most two gain switches and one apply can be waiting at once, and a
+three-entry switch queue holds them. The line is sized by the marker, not by
+the delay, so it costs no extra bits.
 
 ``ftd_sync`` computes two correlations per cycle with the shared sub-sums of
 a two-parallel filter and keeps a running sum of squares. It reports every
@@ -133,124 +168,292 @@ Profile bus (``ftd_csr`` to all units)
 The active profile is stable between applies. It changes only while the block
 is quiesced.
 
-=============================  =====  ==========================================
-Signal                         Width  Meaning
-=============================  =====  ==========================================
-ftd_csr_profile_valid          1      A profile has been applied and a table loaded
-ftd_csr_apply                  1      One-cycle pulse when a profile takes effect
-ftd_csr_accept                 1      New frames may be accepted (valid and not quiescing)
-ftd_csr_n                      14     N
-ftd_csr_labels_a, _b           128    Branch labels, branch (s, a) at ``[4*(2s+a) +: 4]`` as {u, p1, p2, p3}
-ftd_csr_punct_masks            28     Phase p mask at ``[7p +: 7]``
-ftd_csr_punct_period           2      P - 1
-ftd_csr_tail_mask              8      Tail mask
-ftd_csr_cw_len                 16     C
-ftd_csr_reg_len                16     Length of the regular part
-ftd_csr_frame_len              16     B = F + C
-ftd_csr_marker                 192    Marker bit i at bit i
-ftd_csr_marker_len             8      F
-ftd_csr_derand_en              1      Derandomizer enable
-ftd_csr_derand_taps, _seed     24     Taps T and seed S
-ftd_csr_derand_len             5      L
-ftd_csr_kappa                  6      kappa
-ftd_csr_acq_len                8      V
-ftd_csr_stop_mode              2      Stopping mode
-ftd_csr_iter_max               6      Iteration maximum
-ftd_csr_theta                  12     theta
-ftd_csr_crc_en, _wide          1      CRC enable, 32-bit width
-ftd_csr_crc_poly, _init        32     CRC polynomial and initial value
-ftd_csr_corr                   32     Correction entry i at ``[4i +: 4]``
-ftd_csr_conf_count             3      Confirmation count
-ftd_csr_miss_limit             4      Miss limit
-ftd_csr_acq_thresh             18     Acquisition threshold
-ftd_csr_track_thresh           15     Tracking threshold
-ftd_csr_gain_scale             8      K
-ftd_csr_gain_fixed             1      Fixed gain
-ftd_csr_gain_default           16     Default gain
-ftd_csr_budget                 80     Entry i at ``[20i +: 20]`` as {cap[5:0], fill threshold[13:0]}
-=============================  =====  ==========================================
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ftd_csr_profile_valid
+     - 1
+     - A profile has been applied and a table loaded
+   * - ftd_csr_apply
+     - 1
+     - One-cycle pulse when a profile takes effect
+   * - ftd_csr_accept
+     - 1
+     - New frames may be accepted (valid and not quiescing)
+   * - ftd_csr_n
+     - 14
+     - N
+   * - ftd_csr_labels_a, _b
+     - 128
+     - Branch labels, branch (s, a) at ``[4*(2s+a) +: 4]`` as {u, p1, p2, p3}
+   * - ftd_csr_punct_masks
+     - 28
+     - Phase p mask at ``[7p +: 7]``
+   * - ftd_csr_punct_period
+     - 2
+     - P - 1
+   * - ftd_csr_tail_mask
+     - 8
+     - Tail mask
+   * - ftd_csr_cw_len
+     - 16
+     - C
+   * - ftd_csr_reg_len
+     - 16
+     - Length of the regular part
+   * - ftd_csr_frame_len
+     - 16
+     - B = F + C
+   * - ftd_csr_marker
+     - 192
+     - Marker bit i at bit i
+   * - ftd_csr_marker_len
+     - 8
+     - F
+   * - ftd_csr_derand_en
+     - 1
+     - Derandomizer enable
+   * - ftd_csr_derand_taps, _seed
+     - 24
+     - Taps T and seed S
+   * - ftd_csr_derand_len
+     - 5
+     - L
+   * - ftd_csr_kappa
+     - 6
+     - kappa
+   * - ftd_csr_acq_len
+     - 8
+     - V
+   * - ftd_csr_stop_mode
+     - 2
+     - Stopping mode
+   * - ftd_csr_iter_max
+     - 6
+     - Iteration maximum
+   * - ftd_csr_theta
+     - 12
+     - theta
+   * - ftd_csr_crc_en, _wide
+     - 1
+     - CRC enable, 32-bit width
+   * - ftd_csr_crc_poly, _init
+     - 32
+     - CRC polynomial and initial value
+   * - ftd_csr_corr
+     - 32
+     - Correction entry i at ``[4i +: 4]``
+   * - ftd_csr_conf_count
+     - 3
+     - Confirmation count
+   * - ftd_csr_miss_limit
+     - 4
+     - Miss limit
+   * - ftd_csr_acq_thresh
+     - 18
+     - Acquisition threshold
+   * - ftd_csr_track_thresh
+     - 15
+     - Tracking threshold
+   * - ftd_csr_gain_scale
+     - 8
+     - K
+   * - ftd_csr_gain_fixed
+     - 1
+     - Fixed gain
+   * - ftd_csr_gain_default
+     - 16
+     - Default gain
+   * - ftd_csr_budget
+     - 80
+     - Entry i at ``[20i +: 20]`` as {cap[5:0], fill threshold[13:0]}
 
 Ingress to synchronizer and ring
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Both units are built together, so their interface stays inside the pair.
+Both units are built together, so their interface stays inside the pair
+(the shift line ``ftd_in_line``, the captured beat ``ftd_in_cap_*``, the
+marker reports ``ftd_sync_report_*`` and the estimate ``ftd_in_snr``).
 ``ftd_in`` gives the ring ``ftd_in_llr_valid``, ``ftd_in_llr_data``
 (``LANES`` x 6 bits, lowest index in the low bits) and
 ``ftd_in_llr_index`` (32-bit index of the lowest symbol).
 
+For the register file, ``ftd_sync`` drives ``ftd_sync_next_seq``,
+``ftd_sync_state``, ``ftd_sync_polarity`` and the one-cycle pulses
+``ftd_sync_lock``, ``ftd_sync_loss``, ``ftd_sync_miss`` and
+``ftd_sync_slip`` (accepted frames only), and ``ftd_in`` drives
+``ftd_in_symbols``. ``ftd_sync_idle`` is low from a frame decision until the
+cycle after its descriptor.
+
 Synchronizer to ring
 ~~~~~~~~~~~~~~~~~~~~
 
-=============================  =====  ==========================================
-Signal                         Width  Meaning
-=============================  =====  ==========================================
-ftd_sync_desc_valid            1      One-cycle pulse per accepted frame
-ftd_sync_desc_start            32     Symbol index of the first codeword symbol
-ftd_sync_desc_seq              32     Sequence number
-ftd_sync_desc_time             64     Frame time
-ftd_sync_desc_snr              16     SNR estimate
-ftd_sync_desc_slip             8      Slip, signed
-ftd_sync_desc_flags            8      Header flags, polarity in bit 0
-ftd_sync_idle                  1      No descriptor is in flight
-=============================  =====  ==========================================
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ftd_sync_desc_valid
+     - 1
+     - One-cycle pulse per accepted frame
+   * - ftd_sync_desc_start
+     - 32
+     - Symbol index of the first codeword symbol
+   * - ftd_sync_desc_seq
+     - 32
+     - Sequence number
+   * - ftd_sync_desc_time
+     - 64
+     - Frame time
+   * - ftd_sync_desc_snr
+     - 16
+     - SNR estimate
+   * - ftd_sync_desc_slip
+     - 8
+     - Slip, signed
+   * - ftd_sync_desc_flags
+     - 8
+     - Header flags, polarity in bit 0
+   * - ftd_sync_idle
+     - 1
+     - No descriptor is in flight
 
 Copy bus (ring to engines) and scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-==============================  =======  ==========================================
-Signal                          Width    Meaning
-==============================  =======  ==========================================
-ftd_ring_copy_valid             1        Copy word valid
-ftd_ring_copy_data              48       Codeword symbols 8j .. 8j+7, lane i at ``[6i +: 6]``, polarity applied
-ftd_ring_copy_first             1        Word 0 of a frame
-ftd_ring_copy_last              1        Last word of a frame
-ftd_ring_copy_engine            ENGINES  One-hot target engine
-ftd_ctl_bound                   6        Latched bound, valid with the first word
-ftd_ctl_cap                     6        Budget cap for the current ring fill (iteration maximum when none)
-ftd_eng_free                    ENGINES  Engine e may take a frame
-ftd_eng_idle                    ENGINES  Engine e holds no frame at all
-==============================  =======  ==========================================
+.. list-table::
+   :header-rows: 1
 
-The engine takes one word per cycle, with no backpressure.
+   * - Signal
+     - Width
+     - Meaning
+   * - ftd_ring_copy_valid
+     - 1
+     - Copy word valid
+   * - ftd_ring_copy_data
+     - 48
+     - Codeword symbols 8j .. 8j+7, lane i at ``[6i +: 6]``, polarity applied
+   * - ftd_ring_copy_first
+     - 1
+     - Word 0 of a frame
+   * - ftd_ring_copy_last
+     - 1
+     - Last word of a frame
+   * - ftd_ring_copy_engine
+     - ENGINES
+     - One-hot target engine
+   * - ftd_ctl_bound
+     - 6
+     - Latched bound, valid with the first word
+   * - ftd_ctl_cap
+     - 6
+     - Budget cap for the current ring fill (iteration maximum when none)
+   * - ftd_eng_free
+     - ENGINES
+     - Engine e may take a frame
+   * - ftd_eng_idle
+     - ENGINES
+     - Engine e holds no frame at all
+
+The engine takes one word per cycle, with no backpressure. The ring also
+drives ``ftd_ring_head_ready`` and the head's context (``ftd_ring_head_time``,
+``_snr``, ``_slip``, ``_flags``), ``ftd_ring_drop_valid`` with
+``ftd_ring_drop_time``, ``ftd_ring_fill`` and ``ftd_ring_idle``. The
+scheduler drives ``ftd_ctl_assign`` and ``ftd_ctl_assign_engine``, and hands
+the frame context to the output stage on ``ftd_ctl_ctx_valid`` with
+``_engine``, ``_bank``, ``_time``, ``_snr``, ``_slip`` and ``_flags``. The
+output stage counts sequence numbers itself, because frames reach it in
+sequence order. An engine must lower ``ftd_eng_free`` after each assignment.
+The engine-to-output signals below are vectors with one slice per engine.
 
 Engine to output
 ~~~~~~~~~~~~~~~~
 
-==============================  =====  ==========================================
-Signal                          Width  Meaning
-==============================  =====  ==========================================
-ftd_eng_done                    1      One-cycle pulse when a frame finishes
-ftd_eng_done_bank               1      Decision bank holding it
-ftd_eng_done_iter               6      Iterations
-ftd_eng_done_bound              6      Bound
-ftd_eng_done_reason             4      Stop reason
-ftd_eng_done_crc                2      CRC result
-ftd_eng_done_errors             16     Channel-error count, saturating
-ftd_eng_next_bank               1      Bank the next assigned frame will use
-ftd_out_release                 1      Pulse: the bank given by ftd_out_release_bank is empty again
-ftd_out_release_bank            1      Bank released
-ftd_out_dec_addr                10     Decision word address
-ftd_out_dec_bank                1      Bank read
-ftd_eng_dec_data                32     Decision word, one cycle after the address
-==============================  =====  ==========================================
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ftd_eng_done
+     - 1
+     - One-cycle pulse when a frame finishes
+   * - ftd_eng_done_bank
+     - 1
+     - Decision bank holding it
+   * - ftd_eng_done_iter
+     - 6
+     - Iterations
+   * - ftd_eng_done_bound
+     - 6
+     - Bound
+   * - ftd_eng_done_reason
+     - 4
+     - Stop reason
+   * - ftd_eng_done_crc
+     - 2
+     - CRC result
+   * - ftd_eng_done_errors
+     - 16
+     - Channel-error count, saturating
+   * - ftd_eng_next_bank
+     - 1
+     - Bank the next assigned frame will use
+   * - ftd_out_release
+     - 1
+     - Pulse: the bank given by ftd_out_release_bank is empty again
+   * - ftd_out_release_bank
+     - 1
+     - Bank released
+   * - ftd_out_dec_addr
+     - 10
+     - Decision word address
+   * - ftd_out_dec_bank
+     - 1
+     - Bank read
+   * - ftd_eng_dec_data
+     - 32
+     - Decision word, one cycle after the address
 
 Decision word j holds decisions 32j .. 32j+31, decision 32j + i at bit 31 - i.
+For the register file, the output stage drives ``ftd_out_seq``,
+``ftd_out_idle`` and the one-cycle pulses ``ftd_out_frame_left`` (with
+``ftd_out_frame_iter``), ``ftd_out_crc_fail`` and ``ftd_out_drop_left``
+(with ``ftd_out_drop_count``).
 
 Inside the engine
 ~~~~~~~~~~~~~~~~~
 
 Step stream into ``ftd_siso``, steps of a half in ascending order:
 
-=============================  =====  ==========================================
-Signal                         Width  Meaning
-=============================  =====  ==========================================
-ftd_siso_in_valid / _ready     1      Handshake
-ftd_siso_in_apri               7      a-priori x_k (zero in half 0)
-ftd_siso_in_rs                 6      Systematic LLR (zero for constituent 2)
-ftd_siso_in_r1, _r2, _r3       6      Parity LLRs, zero when punctured
-ftd_siso_in_tx                 4      {sys, p1, p2, p3} transmitted (constituent 1), 0 in constituent 2
-ftd_siso_in_addr               14     Extrinsic address, k or pi(k)
-=============================  =====  ==========================================
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ftd_siso_in_valid / _ready
+     - 1
+     - Handshake
+   * - ftd_siso_in_apri
+     - 7
+     - a-priori x_k (zero in half 0)
+   * - ftd_siso_in_rs
+     - 6
+     - Systematic LLR (zero for constituent 2)
+   * - ftd_siso_in_r1, _r2, _r3
+     - 6
+     - Parity LLRs, zero when punctured
+   * - ftd_siso_in_tx
+     - 4
+     - {sys, p1, p2, p3} transmitted (constituent 1), 0 in constituent 2
+   * - ftd_siso_in_addr
+     - 14
+     - Extrinsic address, k or pi(k)
 
 Half control, from the sequencer: ``ftd_seq_half_start`` (pulse),
 ``ftd_seq_half_c2``, ``ftd_seq_half_first`` (first half of this constituent in
@@ -263,16 +466,30 @@ tail step t of constituent c (0 = constituent 1) at
 Core to ``ftd_llr``, one step per cycle with no backpressure, steps in
 descending order within each window and windows in ascending order:
 
-=============================  =====  ==========================================
-Signal                         Width  Meaning
-=============================  =====  ==========================================
-ftd_siso_out_valid             1      Step valid
-ftd_siso_out_k                 14     Step index
-ftd_siso_out_alpha             192    alpha_k(s) at ``[12s +: 12]``, modulo
-ftd_siso_out_beta              192    beta_{k+1}(s) at ``[12s +: 12]``, modulo
-ftd_siso_out_apri ... _addr    --     The step's inputs as stored
-ftd_siso_out_last              1      Last step of the half
-=============================  =====  ==========================================
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ftd_siso_out_valid
+     - 1
+     - Step valid
+   * - ftd_siso_out_k
+     - 14
+     - Step index
+   * - ftd_siso_out_alpha
+     - 192
+     - alpha_k(s) at ``[12s +: 12]``, modulo
+   * - ftd_siso_out_beta
+     - 192
+     - beta_{k+1}(s) at ``[12s +: 12]``, modulo
+   * - ftd_siso_out_apri ... _addr
+     - as in
+     - The step's inputs as stored
+   * - ftd_siso_out_last
+     - 1
+     - Last step of the half
 
 ``ftd_llr`` outputs the extrinsic write (``ftd_llr_xw_valid``,
 ``ftd_llr_xw_addr``, ``ftd_llr_xw_data``), ``ftd_llr_half_done`` after the
@@ -290,27 +507,63 @@ and the output stage then drops its remaining extrinsic writes.
 Permutation table (``ftd_pi``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-============================  ======  ==========================================
-Signal                        Width   Meaning
-============================  ======  ==========================================
-ftd_csr_pi_load_valid         1       Store entry (only while quiesced)
-ftd_csr_pi_load_index         14      Entry index
-ftd_csr_pi_load_data          14      Entry value
-ftd_csr_pi_commit             1       Write the partly filled word
-ftd_csr_pi_inject             18      Error injection for the next word written
-ftd_csr_pi_rd_valid           1       Read request (only while quiesced)
-ftd_csr_pi_rd_index           14      Entry index to read
-ftd_pi_rd_done                1       Read data valid
-ftd_pi_rd_data                14      Entry, corrected
-ftd_pi_rd_flags               2       {uncorrectable, corrected}
-ftd_pi_busy                   1       A load or commit is in progress
-ftd_seq_pi_restart            1/eng   Restart the engine's stream at pi(0)
-ftd_seq_pi_flush              1/eng   Discard the engine's stream
-ftd_pi_addr_valid / _ready    1/eng   Engine's stream handshake
-ftd_pi_addr_data              14/eng  pi(k)
-ftd_pi_addr_err               1/eng   Entry came from an uncorrectable word
-ftd_pi_ecc_corr, _uncorr      1       One-cycle event pulses
-============================  ======  ==========================================
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ftd_csr_pi_load_valid
+     - 1
+     - Store entry (only while quiesced)
+   * - ftd_csr_pi_load_index
+     - 14
+     - Entry index
+   * - ftd_csr_pi_load_data
+     - 14
+     - Entry value
+   * - ftd_csr_pi_commit
+     - 1
+     - Write the partly filled word
+   * - ftd_csr_pi_inject
+     - 18
+     - Error injection for the next word written
+   * - ftd_csr_pi_rd_valid
+     - 1
+     - Read request (only while quiesced)
+   * - ftd_csr_pi_rd_index
+     - 14
+     - Entry index to read
+   * - ftd_pi_rd_done
+     - 1
+     - Read data valid
+   * - ftd_pi_rd_data
+     - 14
+     - Entry, corrected
+   * - ftd_pi_rd_flags
+     - 2
+     - {uncorrectable, corrected}
+   * - ftd_pi_busy
+     - 1
+     - A load or commit is in progress
+   * - ftd_seq_pi_restart
+     - 1/eng
+     - Restart the engine's stream at pi(0)
+   * - ftd_seq_pi_flush
+     - 1/eng
+     - Discard the engine's stream
+   * - ftd_pi_addr_valid / _ready
+     - 1/eng
+     - Engine's stream handshake
+   * - ftd_pi_addr_data
+     - 14/eng
+     - pi(k)
+   * - ftd_pi_addr_err
+     - 1/eng
+     - Entry came from an uncorrectable word
+   * - ftd_pi_ecc_corr, _uncorr
+     - 1
+     - One-cycle event pulses
 
 Memory
 ------
@@ -318,21 +571,57 @@ Memory
 Every storage array of 512 bits or more is counted, in flops or in a macro.
 Mbit means 10^6 bits.
 
-=======================================  =========  =====  =====
-Store                                    Bits       Large  Small
-=======================================  =========  =====  =====
-Ring, 13,690 x 48                        657,120    1      1
-Descriptor queue, 32 entries             about 5,300 1     1
-Permutation RAM, 1,115 x 120             133,800    1      1
-Ingress line, 192 x 8                    1,536      1      1
-Channel RAM, 6,690 x 48                  321,120    4      1
-Extrinsic RAM, 8,920 x 7                 62,440     4      1
-Decision RAM, 2 x 279 x 32               17,856     4      1
-Input buffer, 6 x 64 x 39                14,976     4      1
-Alpha buffer, 64 x 192                   12,288     4      1
-Seed store, 2 x 139 x 64                 17,792     4      1
-Reorder buffer, 128 x 5                  640        4      1
-=======================================  =========  =====  =====
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Bits
+     - Large
+     - Small
+   * - Ring, 13,690 x 48
+     - 657,120
+     - 1
+     - 1
+   * - Descriptor queue, 32 x 109
+     - 3,488
+     - 1
+     - 1
+   * - Permutation RAM, 1,115 x 120
+     - 133,800
+     - 1
+     - 1
+   * - Ingress line, 192 x 8
+     - 1,536
+     - 1
+     - 1
+   * - Channel RAM, 6,690 x 48
+     - 321,120
+     - 4
+     - 1
+   * - Extrinsic RAM, 8,920 x 7
+     - 62,440
+     - 4
+     - 1
+   * - Decision RAM, 2 x 279 x 32
+     - 17,856
+     - 4
+     - 1
+   * - Input buffer, 6 x 64 x 39
+     - 14,976
+     - 4
+     - 1
+   * - Alpha buffer, 64 x 192
+     - 12,288
+     - 4
+     - 1
+   * - Seed store, 2 x 139 x 64
+     - 17,792
+     - 4
+     - 1
+   * - Reorder buffer, 128 x 5
+     - 640
+     - 4
+     - 1
 
 ``make synth`` reports every array with its bits and gives both totals
 against the limits of 2.6 Mbit and 1.25 Mbit.

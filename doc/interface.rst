@@ -134,22 +134,46 @@ block. Then load, apply, and clear ``CTRL.QUIESCE``.
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
-=======================================================  ==================================================
-Case                                                     Outcome
-=======================================================  ==================================================
-Write of a profile register while not quiesced           Taken into the shadow register; no effect until the next apply
-``CTRL.APPLY`` while not quiesced                        Refused, SLVERR, ``APPLY_ERR`` = 1; the active profile is unchanged
-``CTRL.APPLY`` with an invalid profile                   Refused, SLVERR, ``APPLY_ERR`` gives the first failed check
-``CTRL.APPLY`` without a committed table                 Refused, SLVERR, ``APPLY_ERR`` = 2
-Register write during an apply                           Cannot happen: the apply completes before its write response
-``PI_DATA``, ``PI_COMMIT`` or ``PI_ADDR`` write while not quiesced    Ignored, SLVERR
-``PI_DATA`` read while not quiesced                      Returns 0, SLVERR
-Quiesce requested during a copy or a decode              The frame finishes and is released; ``QUIESCED`` follows
-Quiesce cleared before ``QUIESCED`` was reached          Acceptance resumes; nothing is lost
-A frame closes in the same cycle as ``QUIESCE`` is set   Order free: the frame is either accepted or not, and if accepted it is released before ``QUIESCED``
-``STATS_CLEAR`` in the same cycle as a counted event     The event is lost; the counter reads 0
-``IRQ_STATUS`` write-1-to-clear with a new event          The new event wins; the bit stays set
-=======================================================  ==================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - Write of a profile register while not quiesced
+     - Taken into the shadow register; no effect until the next apply
+   * - ``CTRL.APPLY`` while not quiesced
+     - Refused, SLVERR, ``APPLY_ERR`` = 1; the active profile is unchanged
+   * - ``CTRL.APPLY`` with an invalid profile
+     - Refused, SLVERR, ``APPLY_ERR`` gives the first failed check
+   * - ``CTRL.APPLY`` without a committed table
+     - Refused, SLVERR, ``APPLY_ERR`` = 2
+   * - Register write during an apply
+     - Cannot happen: the apply completes before its write response
+   * - ``PI_DATA``, ``PI_COMMIT`` or ``PI_ADDR`` write while not quiesced
+     - Ignored, SLVERR
+   * - ``PI_DATA`` read while not quiesced
+     - Returns 0, SLVERR
+   * - ``PI_DATA`` write or read with ``PI_ADDR`` at or past 8,920
+     - Ignored (read returns 0), SLVERR, ``PI_ADDR`` does not advance
+   * - ``CTRL`` write with ``APPLY`` and a new ``QUIESCE`` value
+     - The apply is judged with the old ``QUIESCE`` value, and the new value takes effect one cycle after it
+   * - Read taken during an apply
+     - Answered after the apply, with its result
+   * - Write to a read-only register
+     - Ignored, OKAY
+   * - Quiesce requested during a copy or a decode
+     - The frame finishes and is released; ``QUIESCED`` follows
+   * - Quiesce cleared before ``QUIESCED`` was reached
+     - Acceptance resumes; nothing is lost
+   * - A frame closes in the same cycle as ``QUIESCE`` is set
+     - Order free: the frame is either accepted or not, and if accepted it is released before ``QUIESCED``
+   * - Apply while a synchronizer decision is in flight
+     - The decision is discarded (a lock, loss or miss about 20 cycles old may go uncounted); no frame from before the apply is accepted
+   * - ``STATS_CLEAR`` in the same cycle as a counted event
+     - The event is lost; the counter reads 0
+   * - ``IRQ_STATUS`` write-1-to-clear with a new event
+     - The new event wins; the bit stays set
 
 Records
 -------
@@ -224,9 +248,21 @@ waiting queue is dropped when
   512) since the frame's first codeword symbol, and its copy has not begun;
 * or the queue holds 32 frames and another frame is accepted.
 
-``RING_FILL`` reads the number of ring words between the first symbol of the
-oldest frame that is waiting or being copied and the write position, and 0
-when there is none. The budget table compares the same number.
+``RING_FILL`` reads the write word index minus the word index of the first
+symbol of the oldest frame that is waiting or being copied, 0 when there is
+none, saturating at 16,383. It lags the ingress by about three cycles. The
+budget table compares the same number.
+
+The ring is written from the ingress delay line, which holds 112 symbols, and
+a ring word is written once all eight of its symbols have arrived. A frame
+therefore becomes ready only after about 120 more symbols have arrived behind
+its last codeword symbol. The ingress must keep running (the link's idle
+pattern is enough) for the last frame of a pass to be decoded and for
+``STATUS.QUIESCED`` to be reached.
+
+A drop record covers at most 65,535 frames, and up to ``2 x ENGINES + 2``
+drop records can wait behind the frame the egress is sending. An egress stall
+that outlasts that many drops in a row is outside what the block supports.
 
 Iteration budget
 ----------------
@@ -300,7 +336,7 @@ Code   Check that failed
 8      Correction table entry over 15
 9      Confirmation count outside 1 to 4, or miss limit of 0
 10     Derandomizer length outside 1 to 24 while enabled
-11     CRC width 16 with a polynomial or initial value over 16 bits
+11     CRC width 16 with a polynomial or initial value over 16 bits, whether or not the CRC is enabled
 =====  ==============================================================
 
 Code profile
@@ -349,7 +385,7 @@ Offset  Register    Type  Reset   Fields
 0x100   PI_ADDR     RW    0       [13:0] entry index
 0x104   PI_DATA     RW    --      Write: [13:0] pi(PI_ADDR), then PI_ADDR increments. Read: [13:0] pi(PI_ADDR) corrected, [30] corrected, [31] uncorrectable
 0x108   PI_COMMIT   WO    --      Any write stores the partly filled word and sets TABLE_LOADED
-0x10C   PI_INJECT   RW    0       [6:0] bit a, [14:8] bit b, [16] enable a, [17] enable b; inverts those bits of the next 120-bit word written, then clears
+0x10C   PI_INJECT   RW    0       [6:0] bit a, [14:8] bit b, [16] enable a, [17] enable b; inverts those bits of the next 120-bit word written; cleared by that write and by every ``PI_COMMIT``
 ======  ==========  ====  ======  ==========================================================
 
 Entries are stored eight to a word with SECDED. A word is written when its

@@ -1,5 +1,8 @@
 // Fumaria-TDEC shared definitions
 
+// Every module includes this file whole and uses only some of it.
+/* verilator lint_off UNUSEDPARAM */
+
 // Symbols and LLRs
 localparam integer FTD_SYM_W = 8;
 localparam integer FTD_LLR_W = 6;
@@ -141,3 +144,5 @@ localparam integer FTD_OUT_W = 32;
 localparam integer FTD_HDR_WORDS = 6;
 localparam integer FTD_REC_FRAME = 1;
 localparam integer FTD_REC_DROP = 2;
+
+/* verilator lint_on UNUSEDPARAM */

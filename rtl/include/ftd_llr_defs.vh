@@ -1,5 +1,8 @@
 // Output stage definitions
 
+// Every module includes this file whole and uses only some of it.
+/* verilator lint_off UNUSEDPARAM */
+
 // Trellis state and label fields
 localparam integer FTD_STATES_W = 4;
 localparam integer FTD_LABEL_U = 3;
@@ -45,3 +48,5 @@ localparam integer FTD_CRC16_W = 16;
 localparam integer FTD_DEC_BIT_W = 5;
 localparam integer FTD_DEC_BANKS = 2;
 localparam integer FTD_LLR_DEC_RAM_ADDR_W = FTD_N_W - FTD_DEC_BIT_W;
+
+/* verilator lint_on UNUSEDPARAM */

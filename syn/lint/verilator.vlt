@@ -1,1 +1,2 @@
 `verilator_config
+
