@@ -1,0 +1,95 @@
+// Channel memory testbench top
+
+module tb_bm_top (
+    input logic clk,
+    input logic rst_n,
+    input logic apply,
+    input logic [13:0] n,
+    input logic [27:0] punct_masks,
+    input logic [1:0] punct_period,
+    input logic [7:0] tail_mask,
+    input logic [15:0] reg_len,
+    input logic derand_en,
+    input logic [23:0] derand_taps,
+    input logic [23:0] derand_seed,
+    input logic [4:0] derand_len,
+    input logic copy_valid,
+    input logic [47:0] copy_data,
+    input logic copy_first,
+    input logic copy_last,
+    input logic copy_engine,
+    output logic load_done,
+    output logic [191:0] tail,
+    input logic half_start,
+    input logic half_c2,
+    output logic step_valid,
+    input logic step_ready,
+    output logic [5:0] step_rs,
+    output logic [5:0] step_r1,
+    output logic [5:0] step_r2,
+    output logic [5:0] step_r3,
+    output logic [3:0] step_tx,
+    output logic [13:0] step_k,
+    output logic step_last,
+    output logic busy
+);
+
+  logic ch_en;
+  logic ch_we;
+  logic [12:0] ch_addr;
+  logic [47:0] ch_wdata;
+  logic [47:0] ch_rdata;
+
+  ftd_bm u_bm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ftd_csr_apply(apply),
+      .ftd_csr_n(n),
+      .ftd_csr_punct_masks(punct_masks),
+      .ftd_csr_punct_period(punct_period),
+      .ftd_csr_tail_mask(tail_mask),
+      .ftd_csr_reg_len(reg_len),
+      .ftd_csr_derand_en(derand_en),
+      .ftd_csr_derand_taps(derand_taps),
+      .ftd_csr_derand_seed(derand_seed),
+      .ftd_csr_derand_len(derand_len),
+      .ftd_ring_copy_valid(copy_valid),
+      .ftd_ring_copy_data(copy_data),
+      .ftd_ring_copy_first(copy_first),
+      .ftd_ring_copy_last(copy_last),
+      .ftd_ring_copy_engine(copy_engine),
+      .ftd_bm_load_done(load_done),
+      .ftd_bm_tail(tail),
+      .ftd_seq_half_start(half_start),
+      .ftd_seq_half_c2(half_c2),
+      .ftd_bm_ch_en(ch_en),
+      .ftd_bm_ch_we(ch_we),
+      .ftd_bm_ch_addr(ch_addr),
+      .ftd_bm_ch_wdata(ch_wdata),
+      .ftd_eng_ch_rdata(ch_rdata),
+      .ftd_bm_step_valid(step_valid),
+      .ftd_bm_step_ready(step_ready),
+      .ftd_bm_step_rs(step_rs),
+      .ftd_bm_step_r1(step_r1),
+      .ftd_bm_step_r2(step_r2),
+      .ftd_bm_step_r3(step_r3),
+      .ftd_bm_step_tx(step_tx),
+      .ftd_bm_step_k(step_k),
+      .ftd_bm_step_last(step_last),
+      .ftd_bm_busy(busy)
+  );
+
+  ftd_ram_sp #(
+      .WIDTH(48),
+      .DEPTH(6690),
+      .ADDR_WIDTH(13)
+  ) u_channel (
+      .clk(clk),
+      .en(ch_en),
+      .we(ch_we),
+      .addr(ch_addr),
+      .wdata(ch_wdata),
+      .rdata(ch_rdata)
+  );
+
+endmodule

@@ -1,0 +1,566 @@
+// Engine harness
+
+#include <verilated.h>
+
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vtb_engine_top.h"
+#include "ftd_channel.h"
+#include "ftd_code.h"
+#include "ftd_engine_model.h"
+
+#ifndef FTD_LOGMAP
+#error "FTD_LOGMAP must match the LOGMAP parameter of the build"
+#endif
+
+namespace {
+
+constexpr long kWatchdogCycles = 60'000'000;
+constexpr int kReasonTable = 5;
+constexpr int kCrcNone = 0;
+constexpr int kMaxReports = 20;
+
+struct CaseSpec {
+  const char* name;
+  const char* profile;  // file in the profile folder
+  int n;                // 0 keeps the profile's N
+  int stop_mode;        // -1 keeps the profile's mode
+  int theta;
+  int crc;              // -1 keeps the profile's CRC, else 0, 16 or 32
+  int bound;            // latched bound, also the cap at assignment
+  int cap_after;        // 0, or the cap set once the copy is done (budget stop)
+  double ebn0;
+  int frames;
+  bool derand;
+  bool table_error;     // double error injected into permutation word 0
+  bool reset_mid;       // reset in the middle of the first frame, then run it again
+  int hold_release;     // frames kept unreleased before the oldest is released
+  uint64_t seed;
+};
+
+const CaseSpec kCases[] = {
+    {"r13_n1784_fixed", "profile_r13_n1784.txt", 0, 0, 0, -1, 3, 0, 0.8, 3, false, false, false, 1,
+     201},
+    {"r13_n1792_s2", "profile_r13_n1784.txt", 1792, 1, 60, 0, 8, 0, 2.0, 3, false, false, false, 0,
+     202},
+    {"r12_n1784_crc16", "profile_r12_n1784.txt", 0, 2, 0, 16, 6, 0, 2.2, 3, false, false, false, 1,
+     203},
+    {"r16_n256_combined_derand", "profile_r16_n1784.txt", 256, 3, 30, 32, 8, 0, 0.5, 4, true, false,
+     false, 1, 204},
+    {"r14_n1000_s2_budget", "profile_r14_n1784.txt", 1000, 1, 4000, 0, 8, 3, 1.0, 2, true, false,
+     false, 0, 205},
+    {"r13_n8920_fixed", "profile_r13_n8920.txt", 0, 0, 0, -1, 2, 0, 1.0, 1, false, false, false, 0,
+     206},
+    {"r13_n600_table_error", "profile_r13_n1784.txt", 600, 0, 0, 0, 4, 0, 1.0, 2, false, true, false,
+     0, 207},
+    {"r12_n700_fixed_reset", "profile_r12_n1784.txt", 700, 0, 0, 16, 3, 0, 1.5, 2, true, false, true,
+     0, 208},
+    {"r13_n1000_s2_first", "profile_r13_n1784.txt", 1000, 1, 0, 0, 6, 0, 1.0, 2, false, false, false,
+     1, 209},
+    {"r16_n1000_crc_first", "profile_r16_n1784.txt", 1000, 2, 0, 16, 6, 0, 4.0, 2, false, false,
+     false, 0, 210},
+    {"r12_n512_s2_budget_tie", "profile_r12_n1784.txt", 512, 1, 0, 0, 8, 1, 1.0, 2, false, false,
+     false, 0, 211},
+};
+
+struct Score {
+  long checks = 0;
+  long failures = 0;
+  int reports = 0;
+
+  void check(bool ok, const std::string& message) {
+    ++checks;
+    if (ok) return;
+    ++failures;
+    if (reports < kMaxReports) {
+      std::printf("  FAIL: %s\n", message.c_str());
+      ++reports;
+    }
+  }
+};
+
+// Expected record of one frame, from the model or, for a table error, from the specification
+struct Expect {
+  bool table_error = false;
+  ftd::EngineResult result;
+  int bound = 0;
+  int n = 0;
+  long copy_cycle = 0;
+};
+
+struct Done {
+  int bank = 0;
+  int iter = 0;
+  int bound = 0;
+  int reason = 0;
+  int crc = 0;
+  int errors = 0;
+  long cycle = 0;
+};
+
+class Bench {
+ public:
+  Bench(VerilatedContext* context, Score& score) : score_(score) {
+    top_ = std::make_unique<Vtb_engine_top>(context);
+    // Assert reset with an edge, so the asynchronous reset acts before the first clock
+    top_->clk = 0;
+    top_->rst_n = 1;
+    idle_inputs();
+    top_->eval();
+    top_->rst_n = 0;
+    top_->eval();
+  }
+
+  long cycle() const { return cycle_; }
+  Vtb_engine_top* top() { return top_.get(); }
+
+  void tick() {
+    top_->clk = 0;
+    top_->eval();
+    top_->clk = 1;
+    top_->eval();
+    ++cycle_;
+    if (top_->done) {
+      Done done;
+      done.bank = top_->done_bank;
+      done.iter = top_->done_iter;
+      done.bound = top_->done_bound;
+      done.reason = top_->done_reason;
+      done.crc = top_->done_crc;
+      done.errors = top_->done_errors;
+      done.cycle = cycle_;
+      dones_.push_back(done);
+    }
+    if (cycle_ > kWatchdogCycles) {
+      std::printf("FAIL tb_engine: watchdog after %ld cycles\n", cycle_);
+      std::exit(1);
+    }
+  }
+
+  void idle_inputs() {
+    top_->apply = 0;
+    top_->pi_load_valid = 0;
+    top_->pi_commit = 0;
+    top_->pi_inject = 0;
+    top_->copy_valid = 0;
+    top_->copy_first = 0;
+    top_->copy_last = 0;
+    top_->copy_engine = 0;
+    top_->release_valid = 0;
+    top_->release_bank = 0;
+    top_->dec_addr = 0;
+    top_->dec_bank = 0;
+  }
+
+  void reset(int cycles) {
+    top_->rst_n = 0;
+    idle_inputs();
+    for (int i = 0; i < cycles; ++i) {
+      tick();
+      score_.check(!top_->free && !top_->done, "engine offered or finished a frame in reset");
+    }
+    top_->rst_n = 1;
+    dones_.clear();
+  }
+
+  // Profile bus as ftd_csr drives it
+  void configure(const ftd::Profile& profile, const ftd::EngineParams& params) {
+    Vtb_engine_top* t = top_.get();
+    t->n = params.n;
+    for (int w = 0; w < 4; ++w) {
+      uint32_t a = 0;
+      uint32_t b = 0;
+      for (int i = 0; i < 8; ++i) {
+        a |= static_cast<uint32_t>(params.labels[0][8 * w + i] & 0xf) << (4 * i);
+        b |= static_cast<uint32_t>(params.labels[1][8 * w + i] & 0xf) << (4 * i);
+      }
+      t->labels_a[w] = a;
+      t->labels_b[w] = b;
+    }
+    uint32_t masks = 0;
+    for (int p = 0; p < 4; ++p) masks |= static_cast<uint32_t>(params.punct_mask[p] & 0x7f) << (7 * p);
+    t->punct_masks = masks;
+    t->punct_period = params.punct_period - 1;
+    t->tail_mask = params.tail_mask;
+    t->reg_len = profile.reg_len();
+    t->derand_en = params.derand_en;
+    t->derand_taps = params.derand_taps & 0xffffff;
+    t->derand_seed = params.derand_seed & 0xffffff;
+    t->derand_len = params.derand_len;
+    t->kappa = params.kappa;
+    t->acq_len = params.acq_len;
+    t->stop_mode = params.stop_mode;
+    t->theta = params.theta;
+    t->crc_en = params.crc_en;
+    t->crc_wide = params.crc_wide;
+    t->crc_poly = params.crc_poly;
+    t->crc_init = params.crc_init;
+    uint32_t corr = 0;
+    for (int i = 0; i < 8; ++i) corr |= static_cast<uint32_t>(params.corr[i] & 0xf) << (4 * i);
+    t->corr = corr;
+  }
+
+  void apply() {
+    top_->apply = 1;
+    tick();
+    top_->apply = 0;
+    for (int i = 0; i < 40; ++i) tick();
+  }
+
+  // Load the table entry by entry, with a double error in one word when asked
+  void load_table(const std::vector<uint16_t>& pi, int error_word) {
+    int n = static_cast<int>(pi.size());
+    for (int i = 0; i < n; ++i) {
+      top_->pi_load_valid = 1;
+      top_->pi_load_index = i;
+      top_->pi_load_data = pi[i];
+      top_->pi_inject = (i / 8 == error_word) ? ((3u << 16) | (50u << 8) | 3u) : 0u;
+      tick();
+    }
+    top_->pi_load_valid = 0;
+    if (n % 8 != 0) {
+      top_->pi_commit = 1;
+      tick();
+      top_->pi_commit = 0;
+    }
+    top_->pi_inject = 0;
+    for (int i = 0; i < 4; ++i) tick();
+  }
+
+  bool wait_free(long limit) {
+    for (long i = 0; i < limit; ++i) {
+      top_->eval();
+      if (top_->free) return true;
+      tick();
+    }
+    return false;
+  }
+
+  // Copy one frame, one word per cycle, the bound with the first word
+  void copy(const std::vector<int>& llr, int bound, int cap) {
+    int words = static_cast<int>((llr.size() + 7) / 8);
+    top_->bound = bound;
+    top_->cap = cap;
+    for (int j = 0; j < words; ++j) {
+      uint64_t word = 0;
+      for (int i = 0; i < 8; ++i) {
+        size_t index = static_cast<size_t>(8 * j + i);
+        int value = index < llr.size() ? llr[index] : 0;
+        word |= static_cast<uint64_t>(value & 0x3f) << (6 * i);
+      }
+      top_->copy_valid = 1;
+      top_->copy_engine = 1;
+      top_->copy_first = (j == 0);
+      top_->copy_last = (j == words - 1);
+      top_->copy_data = word;
+      tick();
+      if (j == 0) score_.check(!top_->free, "engine still free after the first copy word");
+    }
+    top_->copy_valid = 0;
+    top_->copy_engine = 0;
+    top_->copy_first = 0;
+    top_->copy_last = 0;
+  }
+
+  std::vector<uint8_t> read_decisions(int bank, int n) {
+    std::vector<uint8_t> bits(n);
+    int words = (n + 31) / 32;
+    for (int j = 0; j < words; ++j) {
+      top_->dec_addr = j;
+      top_->dec_bank = bank;
+      tick();
+      uint32_t word = top_->dec_data;
+      for (int i = 0; i < 32 && 32 * j + i < n; ++i) bits[32 * j + i] = (word >> (31 - i)) & 1;
+    }
+    return bits;
+  }
+
+  void release(int bank) {
+    top_->release_valid = 1;
+    top_->release_bank = bank;
+    tick();
+    top_->release_valid = 0;
+  }
+
+  std::deque<Done>& dones() { return dones_; }
+
+ private:
+  std::unique_ptr<Vtb_engine_top> top_;
+  Score& score_;
+  long cycle_ = 0;
+  std::deque<Done> dones_;
+};
+
+ftd::Profile case_profile(const CaseSpec& spec, const std::string& folder, std::string& error) {
+  ftd::Profile profile;
+  if (!ftd::read_profile(folder + "/" + spec.profile, profile, error)) return profile;
+  if (spec.n) {
+    profile.n = spec.n;
+    profile.perm = "random";
+    profile.perm_seed = spec.seed;
+  }
+  if (spec.stop_mode >= 0) profile.stop_mode = spec.stop_mode;
+  profile.theta = spec.theta;
+  if (spec.crc >= 0) {
+    profile.crc_en = spec.crc != 0;
+    profile.crc_wide = spec.crc == 32;
+    profile.crc_poly = spec.crc == 32 ? 0x04c11db7u : 0x1021u;
+    profile.crc_init = spec.crc == 32 ? 0xffffffffu : 0xffffu;
+  }
+  profile.iter_max = spec.bound;
+  if (spec.derand) {
+    profile.derand_en = true;
+    profile.derand_len = 13;
+    profile.derand_taps = 0x1b5b;
+    profile.derand_seed = 0x0abc;
+  }
+  error = ftd::check_profile(profile);
+  return profile;
+}
+
+// Compare one record and its decisions with the expectation
+void check_record(Bench& bench, Score& score, const Expect& want, const Done& got,
+                  const std::string& label) {
+  if (want.table_error) {
+    score.check(got.reason == kReasonTable,
+                label + ": stop reason " + std::to_string(got.reason) + ", expected table error");
+    score.check(got.crc == kCrcNone, label + ": CRC result given for an abandoned frame");
+    score.check(got.bound == want.bound, label + ": bound " + std::to_string(got.bound));
+    score.check(got.iter >= 1 && got.iter <= want.bound,
+                label + ": iterations " + std::to_string(got.iter) + " outside the bound");
+    return;
+  }
+  const ftd::EngineResult& r = want.result;
+  score.check(got.iter == r.iterations, label + ": iterations " + std::to_string(got.iter) +
+                                            ", model " + std::to_string(r.iterations));
+  score.check(got.reason == r.reason, label + ": stop reason " + std::to_string(got.reason) +
+                                          ", model " + std::to_string(r.reason));
+  score.check(got.crc == r.crc_result, label + ": CRC result " + std::to_string(got.crc) +
+                                           ", model " + std::to_string(r.crc_result));
+  score.check(got.errors == r.errors, label + ": channel errors " + std::to_string(got.errors) +
+                                          ", model " + std::to_string(r.errors));
+  score.check(got.bound == want.bound, label + ": bound " + std::to_string(got.bound) +
+                                           ", expected " + std::to_string(want.bound));
+  std::vector<uint8_t> bits = bench.read_decisions(got.bank, want.n);
+  int wrong = 0;
+  int first_wrong = -1;
+  for (int k = 0; k < want.n; ++k) {
+    if (bits[k] != r.bits[k]) {
+      if (first_wrong < 0) first_wrong = k;
+      ++wrong;
+    }
+  }
+  score.check(wrong == 0, label + ": " + std::to_string(wrong) + " decisions differ, first at " +
+                              std::to_string(first_wrong));
+}
+
+bool run_case(const CaseSpec& spec, const std::string& folder, VerilatedContext* context,
+              Score& total) {
+  Score score;
+  std::string error;
+  ftd::Profile profile = case_profile(spec, folder, error);
+  if (!error.empty()) {
+    std::printf("  FAIL: profile: %s\n", error.c_str());
+    ++total.failures;
+    return false;
+  }
+  std::vector<uint16_t> pi = ftd::make_perm(profile);
+  ftd::EngineParams params = ftd::engine_params(profile, FTD_LOGMAP != 0, pi);
+  ftd::Rng rng(spec.seed);
+  ftd::AwgnChannel channel(spec.seed * 7919);
+  double sigma = ftd::ebn0_to_sigma(spec.ebn0, profile.rate());
+
+  Bench bench(context, score);
+  bench.reset(4);
+  bench.configure(profile, params);
+  // A bad word in the middle of the table stops the first half part way
+  bench.load_table(pi, spec.table_error ? profile.n / 16 : -1);
+  bench.apply();
+
+  // Frames and their expectations
+  std::vector<std::vector<int>> frames;
+  std::vector<Expect> expects;
+  for (int f = 0; f < spec.frames; ++f) {
+    std::vector<uint8_t> bits = ftd::random_block(profile, rng);
+    std::vector<uint8_t> codeword = ftd::encode_codeword(profile, pi, bits);
+    ftd::ReceivedFrame received =
+        ftd::receive_frame(profile, codeword, channel, sigma, 32.0, 127);
+    Expect want;
+    want.n = profile.n;
+    want.bound = spec.bound;
+    want.table_error = spec.table_error && f == 0;
+    if (!want.table_error) {
+      ftd::EngineOptions options;
+      options.bound = spec.bound;
+      if (spec.cap_after) {
+        int cap = spec.cap_after;
+        int bound = spec.bound;
+        options.budget_pending = [cap, bound](int i) { return cap < bound && cap <= i; };
+      }
+      want.result = ftd::decode_frame(params, received.llr, options);
+    }
+    frames.push_back(received.llr);
+    expects.push_back(want);
+  }
+
+  // Reset in the middle of the first frame, then start over
+  if (spec.reset_mid) {
+    bench.wait_free(1000);
+    bench.copy(frames[0], spec.bound, spec.bound);
+    int wait = profile.n * 2 + static_cast<int>(rng.below(profile.n));
+    for (int i = 0; i < wait; ++i) bench.tick();
+    bench.reset(3);
+    Vtb_engine_top* t = bench.top();
+    t->eval();
+    score.check(t->idle && !t->done, "engine not idle in the first cycle after reset");
+    bench.tick();
+    score.check(t->free, "engine not free one cycle after reset");
+    std::printf("  [%ld] reset under a frame, reloading\n", bench.cycle());
+    bench.load_table(pi, -1);
+    bench.apply();
+  }
+
+  // Run the frames, holding some decision banks before releasing them
+  std::deque<int> held;
+  std::deque<int> held_frame;
+  size_t checked = 0;
+  long long half_overhead = 0;
+  long long halves = 0;
+  for (int f = 0; f < spec.frames; ++f) {
+    if (f == 1 && spec.table_error) {
+      // The table is repaired before the next frame, as software would
+      bench.load_table(pi, -1);
+    }
+    bool free = bench.wait_free(400L * profile.n * spec.bound + 100000);
+    score.check(free, "engine never became free for frame " + std::to_string(f));
+    if (!free) break;
+    score.check(static_cast<int>(bench.top()->next_bank) == (f & 1),
+                "next bank " + std::to_string(bench.top()->next_bank) + " for frame " +
+                    std::to_string(f));
+    expects[f].copy_cycle = bench.cycle();
+    bench.copy(frames[f], spec.bound, spec.bound);
+    if (spec.cap_after) bench.top()->cap = spec.cap_after;
+
+    // Read a held bank again while this frame decodes into the other one
+    if (!held.empty() && !expects[held_frame.front()].table_error) {
+      for (int i = 0; i < profile.n; ++i) bench.tick();
+      const Expect& old = expects[held_frame.front()];
+      std::vector<uint8_t> bits = bench.read_decisions(held.front(), old.n);
+      score.check(bits == old.result.bits, std::string(spec.name) + " frame " +
+                                               std::to_string(held_frame.front()) +
+                                               ": held decisions changed during the next frame");
+    }
+
+    // Wait for this frame's record
+    long limit = bench.cycle() + 400L * profile.n * spec.bound + 100000;
+    while (bench.dones().empty() && bench.cycle() < limit) bench.tick();
+    if (bench.dones().empty()) {
+      score.check(false, "frame " + std::to_string(f) + " never finished");
+      break;
+    }
+    Done got = bench.dones().front();
+    bench.dones().pop_front();
+    std::string label = std::string(spec.name) + " frame " + std::to_string(f);
+    check_record(bench, score, expects[f], got, label);
+    score.check(got.bank == (f & 1), label + ": bank " + std::to_string(got.bank));
+    ++checked;
+    int frame_halves = expects[f].table_error ? 1 : expects[f].result.halves;
+    long frame_cycles = got.cycle - expects[f].copy_cycle;
+    long copy_cycles = (static_cast<long>(frames[f].size()) + 7) / 8;
+    if (!expects[f].table_error) {
+      half_overhead += (frame_cycles - copy_cycles) - static_cast<long long>(frame_halves) * profile.n;
+      halves += frame_halves;
+    }
+    std::printf("  [%ld] frame %d: %d iterations, reason %d, CRC %d, errors %d, %ld cycles\n",
+                bench.cycle(), f, got.iter, got.reason, got.crc, got.errors, frame_cycles);
+
+    // Both banks full: the engine must not take a frame
+    held.push_back(got.bank);
+    held_frame.push_back(f);
+    if (static_cast<int>(held.size()) > spec.hold_release) {
+      if (held.size() == 2) {
+        for (int i = 0; i < 3; ++i) bench.tick();
+        score.check(!bench.top()->free, "engine free with both decision banks full");
+      }
+      bench.release(held.front());
+      held.pop_front();
+      held_frame.pop_front();
+    }
+  }
+  while (!held.empty()) {
+    bench.release(held.front());
+    held.pop_front();
+    held_frame.pop_front();
+  }
+  for (int i = 0; i < 4; ++i) bench.tick();
+  score.check(bench.top()->idle, "engine not idle after every bank was released");
+  score.check(bench.dones().empty(), "unexpected extra record");
+  score.check(checked == static_cast<size_t>(spec.frames), "not every frame was checked");
+
+  if (halves > 0) {
+    std::printf("  %lld cycles per half beyond N\n", half_overhead / halves);
+  }
+  bench.top()->final();
+  std::printf("  %ld checks, %ld failures, %ld cycles\n", score.checks, score.failures,
+              bench.cycle());
+  total.checks += score.checks;
+  total.failures += score.failures;
+  return score.failures == 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->randReset(2);
+  std::string folder = "dv/tests/cases";
+  std::string only;
+  std::string skip;
+  for (int i = 1; i < argc; ++i) {
+    if (!std::strcmp(argv[i], "--profiles") && i + 1 < argc) {
+      folder = argv[++i];
+    } else if (!std::strcmp(argv[i], "--case") && i + 1 < argc) {
+      only = argv[++i];
+    } else if (!std::strcmp(argv[i], "--skip") && i + 1 < argc) {
+      skip = argv[++i];
+    } else if (argv[i][0] != '+') {
+      std::printf("usage: %s [--profiles DIR] [--case NAME] [--skip NAME]\n", argv[0]);
+      return 2;
+    }
+  }
+
+  const char* build = FTD_LOGMAP ? "log-MAP" : "max-log";
+  std::printf("tb_engine: %s build\n", build);
+  Score total;
+  int passed = 0;
+  int failed = 0;
+  for (const CaseSpec& spec : kCases) {
+    if (!only.empty() && only != spec.name) continue;
+    if (skip == spec.name) continue;
+    std::printf("case %s\n", spec.name);
+    if (run_case(spec, folder, context.get(), total)) {
+      ++passed;
+    } else {
+      ++failed;
+    }
+  }
+  if (passed + failed == 0) {
+    std::printf("FAIL tb_engine (%s): no case ran\n", build);
+    return 1;
+  }
+  if (failed == 0) {
+    std::printf("PASS tb_engine (%s): %d cases, %ld checks\n", build, passed, total.checks);
+    return 0;
+  }
+  std::printf("FAIL tb_engine (%s): %d of %d cases failed, %ld failed checks\n", build, failed,
+              passed + failed, total.failures);
+  return 1;
+}

@@ -1,0 +1,482 @@
+// Decoding engine
+
+module ftd_engine #(
+    parameter LOGMAP = 1
+) (
+    clk,
+    rst_n,
+    ftd_csr_apply,
+    ftd_csr_n,
+    ftd_csr_labels_a,
+    ftd_csr_labels_b,
+    ftd_csr_punct_masks,
+    ftd_csr_punct_period,
+    ftd_csr_tail_mask,
+    ftd_csr_reg_len,
+    ftd_csr_derand_en,
+    ftd_csr_derand_taps,
+    ftd_csr_derand_seed,
+    ftd_csr_derand_len,
+    ftd_csr_kappa,
+    ftd_csr_acq_len,
+    ftd_csr_stop_mode,
+    ftd_csr_theta,
+    ftd_csr_crc_en,
+    ftd_csr_crc_wide,
+    ftd_csr_crc_poly,
+    ftd_csr_crc_init,
+    ftd_csr_corr,
+    ftd_ring_copy_valid,
+    ftd_ring_copy_data,
+    ftd_ring_copy_first,
+    ftd_ring_copy_last,
+    ftd_ring_copy_engine,
+    ftd_ctl_bound,
+    ftd_ctl_cap,
+    ftd_pi_addr_valid,
+    ftd_pi_addr_ready,
+    ftd_pi_addr_data,
+    ftd_pi_addr_err,
+    ftd_seq_pi_restart,
+    ftd_seq_pi_flush,
+    ftd_eng_done,
+    ftd_eng_done_bank,
+    ftd_eng_done_iter,
+    ftd_eng_done_bound,
+    ftd_eng_done_reason,
+    ftd_eng_done_crc,
+    ftd_eng_done_errors,
+    ftd_eng_next_bank,
+    ftd_out_release,
+    ftd_out_release_bank,
+    ftd_out_dec_addr,
+    ftd_out_dec_bank,
+    ftd_eng_dec_data,
+    ftd_eng_free,
+    ftd_eng_idle
+);
+
+  `include "ftd_defs.vh"
+  `include "ftd_eng_defs.vh"
+
+  localparam [FTD_ENG_JOIN_COUNT_W:0] JOIN_DEPTH = FTD_ENG_JOIN_DEPTH[FTD_ENG_JOIN_COUNT_W:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire ftd_csr_apply;
+  input wire [FTD_N_W-1:0] ftd_csr_n;
+  input wire [FTD_LABELS_W-1:0] ftd_csr_labels_a;
+  input wire [FTD_LABELS_W-1:0] ftd_csr_labels_b;
+  input wire [FTD_BM_MASKS_W-1:0] ftd_csr_punct_masks;
+  input wire [FTD_BM_PERIOD_W-1:0] ftd_csr_punct_period;
+  input wire [FTD_OUTS_TAIL-1:0] ftd_csr_tail_mask;
+  input wire [FTD_CW_W-1:0] ftd_csr_reg_len;
+  input wire ftd_csr_derand_en;
+  input wire [FTD_LFSR_W-1:0] ftd_csr_derand_taps;
+  input wire [FTD_LFSR_W-1:0] ftd_csr_derand_seed;
+  input wire [FTD_LFSR_LEN_W-1:0] ftd_csr_derand_len;
+  input wire [FTD_KAPPA_W-1:0] ftd_csr_kappa;
+  input wire [FTD_ACQ_W-1:0] ftd_csr_acq_len;
+  input wire [1:0] ftd_csr_stop_mode;
+  input wire [FTD_THETA_W-1:0] ftd_csr_theta;
+  input wire ftd_csr_crc_en;
+  input wire ftd_csr_crc_wide;
+  input wire [FTD_CRC_W-1:0] ftd_csr_crc_poly;
+  input wire [FTD_CRC_W-1:0] ftd_csr_crc_init;
+  input wire [FTD_CORR_TABLE_W-1:0] ftd_csr_corr;
+  input wire ftd_ring_copy_valid;
+  input wire [FTD_RING_WORD_W-1:0] ftd_ring_copy_data;
+  input wire ftd_ring_copy_first;
+  input wire ftd_ring_copy_last;
+  input wire ftd_ring_copy_engine;
+  input wire [FTD_ITER_W-1:0] ftd_ctl_bound;
+  input wire [FTD_ITER_W-1:0] ftd_ctl_cap;
+  input wire ftd_pi_addr_valid;
+  output wire ftd_pi_addr_ready;
+  input wire [FTD_PI_ENTRY_W-1:0] ftd_pi_addr_data;
+  input wire ftd_pi_addr_err;
+  output wire ftd_seq_pi_restart;
+  output wire ftd_seq_pi_flush;
+  output wire ftd_eng_done;
+  output wire ftd_eng_done_bank;
+  output wire [FTD_ITER_W-1:0] ftd_eng_done_iter;
+  output wire [FTD_ITER_W-1:0] ftd_eng_done_bound;
+  output wire [FTD_REASON_W-1:0] ftd_eng_done_reason;
+  output wire [FTD_CRCRES_W-1:0] ftd_eng_done_crc;
+  output wire [FTD_SEQ_ERR_W-1:0] ftd_eng_done_errors;
+  output wire ftd_eng_next_bank;
+  input wire ftd_out_release;
+  input wire ftd_out_release_bank;
+  input wire [FTD_DEC_ADDR_W-1:0] ftd_out_dec_addr;
+  input wire ftd_out_dec_bank;
+  output wire [FTD_DEC_WORD_W-1:0] ftd_eng_dec_data;
+  output wire ftd_eng_free;
+  output wire ftd_eng_idle;
+
+  // Sequencer controls
+  wire ftd_seq_term_start;
+  wire ftd_seq_half_start;
+  wire ftd_seq_half_c2;
+  wire ftd_seq_half_first;
+  wire ftd_seq_dec_bank;
+  wire [FTD_ITER_W-1:0] ftd_seq_iter;
+  wire [FTD_ITER_W-1:0] ftd_seq_bound;
+  wire ftd_eng_table_err;
+
+  // Channel memory
+  wire ftd_bm_load_done;
+  wire [FTD_BM_TAIL_W-1:0] ftd_bm_tail;
+  wire ftd_bm_ch_en;
+  wire ftd_bm_ch_we;
+  wire [FTD_CH_ADDR_W-1:0] ftd_bm_ch_addr;
+  wire [FTD_RING_WORD_W-1:0] ftd_bm_ch_wdata;
+  wire [FTD_RING_WORD_W-1:0] ftd_eng_ch_rdata;
+  wire ftd_bm_step_valid;
+  wire ftd_bm_step_ready;
+  wire [FTD_LLR_W-1:0] ftd_bm_step_rs;
+  wire [FTD_LLR_W-1:0] ftd_bm_step_r1;
+  wire [FTD_LLR_W-1:0] ftd_bm_step_r2;
+  wire [FTD_LLR_W-1:0] ftd_bm_step_r3;
+  wire [FTD_BM_TX_W-1:0] ftd_bm_step_tx;
+  wire [FTD_N_W-1:0] ftd_bm_step_k;
+  wire ftd_bm_step_last;
+  wire ftd_bm_busy;
+
+  // Step join
+  reg ftd_eng_abandoned;
+  reg ftd_eng_join_valid_s1;
+  reg ftd_eng_join_zero_s1;
+  reg [FTD_LLR_W-1:0] ftd_eng_join_rs_s1;
+  reg [FTD_LLR_W-1:0] ftd_eng_join_r1_s1;
+  reg [FTD_LLR_W-1:0] ftd_eng_join_r2_s1;
+  reg [FTD_LLR_W-1:0] ftd_eng_join_r3_s1;
+  reg [FTD_BM_TX_W-1:0] ftd_eng_join_tx_s1;
+  reg [FTD_N_W-1:0] ftd_eng_join_addr_s1;
+  wire ftd_eng_pi_needed;
+  wire ftd_eng_pi_bad;
+  wire ftd_eng_dummy;
+  wire ftd_eng_credit;
+  wire ftd_eng_issue;
+  wire [FTD_N_W-1:0] ftd_eng_join_addr;
+  wire [FTD_EXT_W-1:0] ftd_eng_join_apri_s1;
+  wire [FTD_ENG_JOIN_COUNT_W-1:0] ftd_eng_join_count;
+  wire ftd_eng_join_in_ready;
+  wire [FTD_ENG_STEP_W-1:0] ftd_eng_join_out;
+
+  // Extrinsic RAM ports
+  wire ftd_eng_xr_valid;
+  wire [FTD_N_W-1:0] ftd_eng_xr_addr;
+  wire [FTD_EXT_W-1:0] ftd_pi_xr_data;
+  wire ftd_eng_xw_valid;
+
+  // Core and output stage
+  wire ftd_siso_in_valid;
+  wire ftd_siso_in_ready;
+  wire [FTD_EXT_W-1:0] ftd_siso_in_apri;
+  wire [FTD_LLR_W-1:0] ftd_siso_in_rs;
+  wire [FTD_LLR_W-1:0] ftd_siso_in_r1;
+  wire [FTD_LLR_W-1:0] ftd_siso_in_r2;
+  wire [FTD_LLR_W-1:0] ftd_siso_in_r3;
+  wire [FTD_BM_TX_W-1:0] ftd_siso_in_tx;
+  wire [FTD_N_W-1:0] ftd_siso_in_addr;
+  wire ftd_siso_term_done;
+  wire ftd_siso_half_done;
+  wire ftd_siso_out_valid;
+  wire [FTD_N_W-1:0] ftd_siso_out_k;
+  wire [FTD_SM_VEC_W-1:0] ftd_siso_out_alpha;
+  wire [FTD_SM_VEC_W-1:0] ftd_siso_out_beta;
+  wire [FTD_EXT_W-1:0] ftd_siso_out_apri;
+  wire [FTD_LLR_W-1:0] ftd_siso_out_rs;
+  wire [FTD_LLR_W-1:0] ftd_siso_out_r1;
+  wire [FTD_LLR_W-1:0] ftd_siso_out_r2;
+  wire [FTD_LLR_W-1:0] ftd_siso_out_r3;
+  wire [FTD_BM_TX_W-1:0] ftd_siso_out_tx;
+  wire [FTD_N_W-1:0] ftd_siso_out_addr;
+  wire ftd_siso_out_last;
+  wire ftd_llr_xw_valid;
+  wire [FTD_N_W-1:0] ftd_llr_xw_addr;
+  wire [FTD_EXT_W-1:0] ftd_llr_xw_data;
+  wire ftd_llr_half_done;
+  wire [FTD_SEQ_MIN_W-1:0] ftd_llr_min_abs;
+  wire ftd_llr_crc_pass;
+  wire [FTD_SEQ_ERR_W-1:0] ftd_llr_errors;
+  wire unused_engine;
+
+  // Sequencer
+  ftd_ctl_seq u_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ftd_csr_stop_mode(ftd_csr_stop_mode),
+      .ftd_csr_theta(ftd_csr_theta),
+      .ftd_csr_crc_en(ftd_csr_crc_en),
+      .ftd_ring_copy_valid(ftd_ring_copy_valid),
+      .ftd_ring_copy_first(ftd_ring_copy_first),
+      .ftd_ring_copy_engine(ftd_ring_copy_engine),
+      .ftd_ctl_bound(ftd_ctl_bound),
+      .ftd_ctl_cap(ftd_ctl_cap),
+      .ftd_bm_load_done(ftd_bm_load_done),
+      .ftd_seq_term_start(ftd_seq_term_start),
+      .ftd_siso_term_done(ftd_siso_term_done),
+      .ftd_seq_half_start(ftd_seq_half_start),
+      .ftd_seq_half_c2(ftd_seq_half_c2),
+      .ftd_seq_half_first(ftd_seq_half_first),
+      .ftd_seq_dec_bank(ftd_seq_dec_bank),
+      .ftd_seq_iter(ftd_seq_iter),
+      .ftd_seq_bound(ftd_seq_bound),
+      .ftd_llr_half_done(ftd_llr_half_done),
+      .ftd_llr_min_abs(ftd_llr_min_abs),
+      .ftd_llr_crc_pass(ftd_llr_crc_pass),
+      .ftd_llr_errors(ftd_llr_errors),
+      .ftd_eng_table_err(ftd_eng_table_err),
+      .ftd_seq_pi_restart(ftd_seq_pi_restart),
+      .ftd_seq_pi_flush(ftd_seq_pi_flush),
+      .ftd_eng_done(ftd_eng_done),
+      .ftd_eng_done_bank(ftd_eng_done_bank),
+      .ftd_eng_done_iter(ftd_eng_done_iter),
+      .ftd_eng_done_bound(ftd_eng_done_bound),
+      .ftd_eng_done_reason(ftd_eng_done_reason),
+      .ftd_eng_done_crc(ftd_eng_done_crc),
+      .ftd_eng_done_errors(ftd_eng_done_errors),
+      .ftd_eng_next_bank(ftd_eng_next_bank),
+      .ftd_out_release(ftd_out_release),
+      .ftd_out_release_bank(ftd_out_release_bank),
+      .ftd_eng_free(ftd_eng_free),
+      .ftd_eng_idle(ftd_eng_idle)
+  );
+
+  // Channel memory write and step stream
+  ftd_bm u_bm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ftd_csr_apply(ftd_csr_apply),
+      .ftd_csr_n(ftd_csr_n),
+      .ftd_csr_punct_masks(ftd_csr_punct_masks),
+      .ftd_csr_punct_period(ftd_csr_punct_period),
+      .ftd_csr_tail_mask(ftd_csr_tail_mask),
+      .ftd_csr_reg_len(ftd_csr_reg_len),
+      .ftd_csr_derand_en(ftd_csr_derand_en),
+      .ftd_csr_derand_taps(ftd_csr_derand_taps),
+      .ftd_csr_derand_seed(ftd_csr_derand_seed),
+      .ftd_csr_derand_len(ftd_csr_derand_len),
+      .ftd_ring_copy_valid(ftd_ring_copy_valid),
+      .ftd_ring_copy_data(ftd_ring_copy_data),
+      .ftd_ring_copy_first(ftd_ring_copy_first),
+      .ftd_ring_copy_last(ftd_ring_copy_last),
+      .ftd_ring_copy_engine(ftd_ring_copy_engine),
+      .ftd_bm_load_done(ftd_bm_load_done),
+      .ftd_bm_tail(ftd_bm_tail),
+      .ftd_seq_half_start(ftd_seq_half_start),
+      .ftd_seq_half_c2(ftd_seq_half_c2),
+      .ftd_bm_ch_en(ftd_bm_ch_en),
+      .ftd_bm_ch_we(ftd_bm_ch_we),
+      .ftd_bm_ch_addr(ftd_bm_ch_addr),
+      .ftd_bm_ch_wdata(ftd_bm_ch_wdata),
+      .ftd_eng_ch_rdata(ftd_eng_ch_rdata),
+      .ftd_bm_step_valid(ftd_bm_step_valid),
+      .ftd_bm_step_ready(ftd_bm_step_ready),
+      .ftd_bm_step_rs(ftd_bm_step_rs),
+      .ftd_bm_step_r1(ftd_bm_step_r1),
+      .ftd_bm_step_r2(ftd_bm_step_r2),
+      .ftd_bm_step_r3(ftd_bm_step_r3),
+      .ftd_bm_step_tx(ftd_bm_step_tx),
+      .ftd_bm_step_k(ftd_bm_step_k),
+      .ftd_bm_step_last(ftd_bm_step_last),
+      .ftd_bm_busy(ftd_bm_busy)
+  );
+
+  ftd_ram_sp #(
+      .WIDTH(FTD_RING_WORD_W),
+      .DEPTH(FTD_CH_WORDS),
+      .ADDR_WIDTH(FTD_CH_ADDR_W)
+  ) u_channel (
+      .clk(clk),
+      .en(ftd_bm_ch_en),
+      .we(ftd_bm_ch_we),
+      .addr(ftd_bm_ch_addr),
+      .wdata(ftd_bm_ch_wdata),
+      .rdata(ftd_eng_ch_rdata)
+  );
+
+  // Pair each step with its address
+  // After an entry from an uncorrectable word the half is run out on its
+  // own step index with a zero a-priori and no extrinsic access, so the core
+  // and the output stage drain normally and the frame is then abandoned.
+  assign ftd_eng_pi_needed = ftd_seq_half_c2 && !ftd_eng_abandoned;
+  assign ftd_eng_pi_bad = ftd_eng_pi_needed && ftd_pi_addr_valid && ftd_pi_addr_err;
+  assign ftd_eng_dummy = ftd_seq_half_c2 && (ftd_eng_abandoned || ftd_pi_addr_err);
+  assign ftd_eng_credit = ({1'b0, ftd_eng_join_count} + {{FTD_ENG_JOIN_COUNT_W{1'b0}}, ftd_eng_join_valid_s1}) <
+      JOIN_DEPTH;
+  assign ftd_eng_issue = ftd_bm_step_valid && (!ftd_eng_pi_needed || ftd_pi_addr_valid) && ftd_eng_credit;
+  assign ftd_bm_step_ready = ftd_eng_issue;
+  assign ftd_pi_addr_ready = ftd_eng_issue && ftd_eng_pi_needed && !ftd_pi_addr_err;
+  assign ftd_eng_join_addr = (ftd_seq_half_c2 && !ftd_eng_dummy) ? ftd_pi_addr_data : ftd_bm_step_k;
+  assign ftd_eng_table_err = ftd_eng_issue && ftd_eng_pi_bad;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ftd_eng_abandoned <= 1'b0;
+    end else if (ftd_seq_half_start) begin
+      ftd_eng_abandoned <= 1'b0;
+    end else if (ftd_eng_issue && ftd_eng_pi_bad) begin
+      ftd_eng_abandoned <= 1'b1;
+    end
+  end
+
+  // Read the a-priori value
+  assign ftd_eng_xr_valid = ftd_eng_issue && !ftd_eng_dummy;
+  assign ftd_eng_xr_addr  = ftd_eng_join_addr;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ftd_eng_join_valid_s1 <= 1'b0;
+    end else begin
+      ftd_eng_join_valid_s1 <= ftd_eng_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ftd_eng_issue) begin
+      ftd_eng_join_zero_s1 <= (ftd_seq_half_c2 && ftd_seq_half_first) || ftd_eng_dummy;
+      ftd_eng_join_rs_s1   <= ftd_bm_step_rs;
+      ftd_eng_join_r1_s1   <= ftd_bm_step_r1;
+      ftd_eng_join_r2_s1   <= ftd_bm_step_r2;
+      ftd_eng_join_r3_s1   <= ftd_bm_step_r3;
+      ftd_eng_join_tx_s1   <= ftd_bm_step_tx;
+      ftd_eng_join_addr_s1 <= ftd_eng_join_addr;
+    end
+  end
+
+  // Zero the a-priori in the first half, whatever the RAM holds
+  assign ftd_eng_join_apri_s1 = ftd_eng_join_zero_s1 ? {FTD_EXT_W{1'b0}} : ftd_pi_xr_data;
+
+  ftd_fifo #(
+      .WIDTH(FTD_ENG_STEP_W),
+      .DEPTH(FTD_ENG_JOIN_DEPTH),
+      .COUNT_WIDTH(FTD_ENG_JOIN_COUNT_W)
+  ) u_join (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(ftd_eng_join_valid_s1),
+      .in_ready(ftd_eng_join_in_ready),
+      .in_data({
+        ftd_eng_join_apri_s1,
+        ftd_eng_join_rs_s1,
+        ftd_eng_join_r1_s1,
+        ftd_eng_join_r2_s1,
+        ftd_eng_join_r3_s1,
+        ftd_eng_join_tx_s1,
+        ftd_eng_join_addr_s1
+      }),
+      .out_valid(ftd_siso_in_valid),
+      .out_ready(ftd_siso_in_ready),
+      .out_data(ftd_eng_join_out),
+      .count(ftd_eng_join_count)
+  );
+
+  assign {ftd_siso_in_apri, ftd_siso_in_rs, ftd_siso_in_r1, ftd_siso_in_r2, ftd_siso_in_r3, ftd_siso_in_tx,
+          ftd_siso_in_addr} = ftd_eng_join_out;
+
+  // Output stage drops the writes of an abandoned frame
+  assign ftd_eng_xw_valid = ftd_llr_xw_valid;
+
+  ftd_pi_xram u_xram (
+      .clk(clk),
+      .ftd_eng_xr_valid(ftd_eng_xr_valid),
+      .ftd_eng_xr_addr(ftd_eng_xr_addr),
+      .ftd_pi_xr_data(ftd_pi_xr_data),
+      .ftd_eng_xw_valid(ftd_eng_xw_valid),
+      .ftd_llr_xw_addr(ftd_llr_xw_addr),
+      .ftd_llr_xw_data(ftd_llr_xw_data)
+  );
+
+  // Recursion core
+  ftd_siso #(
+      .LOGMAP(LOGMAP)
+  ) u_siso (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ftd_csr_n(ftd_csr_n),
+      .ftd_csr_labels_a(ftd_csr_labels_a),
+      .ftd_csr_labels_b(ftd_csr_labels_b),
+      .ftd_csr_corr(ftd_csr_corr),
+      .ftd_csr_acq_len(ftd_csr_acq_len),
+      .ftd_seq_term_start(ftd_seq_term_start),
+      .ftd_bm_tail(ftd_bm_tail),
+      .ftd_siso_term_done(ftd_siso_term_done),
+      .ftd_seq_half_start(ftd_seq_half_start),
+      .ftd_seq_half_c2(ftd_seq_half_c2),
+      .ftd_seq_half_first(ftd_seq_half_first),
+      .ftd_siso_in_valid(ftd_siso_in_valid),
+      .ftd_siso_in_ready(ftd_siso_in_ready),
+      .ftd_siso_in_apri(ftd_siso_in_apri),
+      .ftd_siso_in_rs(ftd_siso_in_rs),
+      .ftd_siso_in_r1(ftd_siso_in_r1),
+      .ftd_siso_in_r2(ftd_siso_in_r2),
+      .ftd_siso_in_r3(ftd_siso_in_r3),
+      .ftd_siso_in_tx(ftd_siso_in_tx),
+      .ftd_siso_in_addr(ftd_siso_in_addr),
+      .ftd_siso_half_done(ftd_siso_half_done),
+      .ftd_siso_out_valid(ftd_siso_out_valid),
+      .ftd_siso_out_k(ftd_siso_out_k),
+      .ftd_siso_out_alpha(ftd_siso_out_alpha),
+      .ftd_siso_out_beta(ftd_siso_out_beta),
+      .ftd_siso_out_apri(ftd_siso_out_apri),
+      .ftd_siso_out_rs(ftd_siso_out_rs),
+      .ftd_siso_out_r1(ftd_siso_out_r1),
+      .ftd_siso_out_r2(ftd_siso_out_r2),
+      .ftd_siso_out_r3(ftd_siso_out_r3),
+      .ftd_siso_out_tx(ftd_siso_out_tx),
+      .ftd_siso_out_addr(ftd_siso_out_addr),
+      .ftd_siso_out_last(ftd_siso_out_last)
+  );
+
+  // Lambda, extrinsic, stopping sums and decisions
+  ftd_llr #(
+      .LOGMAP(LOGMAP)
+  ) u_llr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ftd_csr_n(ftd_csr_n),
+      .ftd_csr_labels_a(ftd_csr_labels_a),
+      .ftd_csr_labels_b(ftd_csr_labels_b),
+      .ftd_csr_corr(ftd_csr_corr),
+      .ftd_csr_kappa(ftd_csr_kappa),
+      .ftd_csr_punct_masks(ftd_csr_punct_masks),
+      .ftd_csr_punct_period(ftd_csr_punct_period),
+      .ftd_csr_crc_en(ftd_csr_crc_en),
+      .ftd_csr_crc_wide(ftd_csr_crc_wide),
+      .ftd_csr_crc_poly(ftd_csr_crc_poly),
+      .ftd_csr_crc_init(ftd_csr_crc_init),
+      .ftd_seq_half_start(ftd_seq_half_start),
+      .ftd_seq_half_c2(ftd_seq_half_c2),
+      .ftd_seq_dec_bank(ftd_seq_dec_bank),
+      .ftd_eng_abandoned(ftd_eng_abandoned),
+      .ftd_siso_out_valid(ftd_siso_out_valid),
+      .ftd_siso_out_k(ftd_siso_out_k),
+      .ftd_siso_out_alpha(ftd_siso_out_alpha),
+      .ftd_siso_out_beta(ftd_siso_out_beta),
+      .ftd_siso_out_apri(ftd_siso_out_apri),
+      .ftd_siso_out_rs(ftd_siso_out_rs),
+      .ftd_siso_out_r1(ftd_siso_out_r1),
+      .ftd_siso_out_r2(ftd_siso_out_r2),
+      .ftd_siso_out_r3(ftd_siso_out_r3),
+      .ftd_siso_out_tx(ftd_siso_out_tx),
+      .ftd_siso_out_addr(ftd_siso_out_addr),
+      .ftd_siso_out_last(ftd_siso_out_last),
+      .ftd_llr_xw_valid(ftd_llr_xw_valid),
+      .ftd_llr_xw_addr(ftd_llr_xw_addr),
+      .ftd_llr_xw_data(ftd_llr_xw_data),
+      .ftd_llr_half_done(ftd_llr_half_done),
+      .ftd_llr_min_abs(ftd_llr_min_abs),
+      .ftd_llr_crc_pass(ftd_llr_crc_pass),
+      .ftd_llr_errors(ftd_llr_errors),
+      .ftd_out_dec_addr(ftd_out_dec_addr),
+      .ftd_out_dec_bank(ftd_out_dec_bank),
+      .ftd_eng_dec_data(ftd_eng_dec_data)
+  );
+
+  // Status the shell itself does not use
+  assign unused_engine = ^{ftd_bm_step_last, ftd_bm_busy, ftd_siso_half_done, ftd_eng_join_in_ready,
+                           ftd_seq_iter, ftd_seq_bound};
+
+endmodule

@@ -1,0 +1,287 @@
+// Engine and sequencer checker
+
+module ftd_eng_sva (
+    clk,
+    rst_n,
+    ftd_csr_n,
+    ftd_ring_copy_valid,
+    ftd_ring_copy_first,
+    ftd_ring_copy_engine,
+    ftd_eng_free,
+    ftd_seq_term_start,
+    ftd_siso_term_done,
+    ftd_seq_half_start,
+    ftd_seq_half_c2,
+    ftd_seq_half_first,
+    ftd_seq_iter,
+    ftd_seq_bound,
+    ftd_llr_half_done,
+    ftd_eng_table_err,
+    ftd_eng_done,
+    ftd_eng_done_iter,
+    ftd_eng_done_bound,
+    ftd_eng_done_reason,
+    ftd_eng_xr_valid,
+    ftd_eng_xr_addr,
+    ftd_eng_xw_valid,
+    ftd_llr_xw_addr,
+    ftd_eng_join_valid_s1,
+    ftd_eng_join_in_ready,
+    ftd_bm_busy,
+    ftd_bm_step_valid,
+    ftd_bm_step_ready,
+    ftd_bm_step_k,
+    ftd_bm_step_last,
+    ftd_pi_addr_valid,
+    ftd_pi_addr_ready,
+    ftd_pi_addr_err
+);
+
+  `include "ftd_defs.vh"
+  `include "ftd_eng_defs.vh"
+
+  localparam logic [FTD_REASON_W-1:0] REASON_TABLE = FTD_REASON_TABLE[FTD_REASON_W-1:0];
+
+  input logic clk;
+  input logic rst_n;
+  input logic [FTD_N_W-1:0] ftd_csr_n;
+  input logic ftd_ring_copy_valid;
+  input logic ftd_ring_copy_first;
+  input logic ftd_ring_copy_engine;
+  input logic ftd_eng_free;
+  input logic ftd_seq_term_start;
+  input logic ftd_siso_term_done;
+  input logic ftd_seq_half_start;
+  input logic ftd_seq_half_c2;
+  input logic ftd_seq_half_first;
+  input logic [FTD_ITER_W-1:0] ftd_seq_iter;
+  input logic [FTD_ITER_W-1:0] ftd_seq_bound;
+  input logic ftd_llr_half_done;
+  input logic ftd_eng_table_err;
+  input logic ftd_eng_done;
+  input logic [FTD_ITER_W-1:0] ftd_eng_done_iter;
+  input logic [FTD_ITER_W-1:0] ftd_eng_done_bound;
+  input logic [FTD_REASON_W-1:0] ftd_eng_done_reason;
+  input logic ftd_eng_xr_valid;
+  input logic [FTD_N_W-1:0] ftd_eng_xr_addr;
+  input logic ftd_eng_xw_valid;
+  input logic [FTD_N_W-1:0] ftd_llr_xw_addr;
+  input logic ftd_eng_join_valid_s1;
+  input logic ftd_eng_join_in_ready;
+  input logic ftd_bm_busy;
+  input logic ftd_bm_step_valid;
+  input logic ftd_bm_step_ready;
+  input logic [FTD_N_W-1:0] ftd_bm_step_k;
+  input logic ftd_bm_step_last;
+  input logic ftd_pi_addr_valid;
+  input logic ftd_pi_addr_ready;
+  input logic ftd_pi_addr_err;
+
+  // Frame and half tracking
+  logic frame_open;
+  logic term_running;
+  logic half_running;
+  logic any_half;
+  logic last_c2;
+  logic abandoned;
+  logic [FTD_N_W:0] reads;
+  logic [FTD_N_W:0] writes;
+  logic read_seen[FTD_N_MAX];
+  logic write_seen[FTD_N_MAX];
+  logic assign_frame;
+
+  assign assign_frame = ftd_ring_copy_valid && ftd_ring_copy_engine && ftd_ring_copy_first;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_open <= 1'b0;
+      term_running <= 1'b0;
+      half_running <= 1'b0;
+      any_half <= 1'b0;
+      last_c2 <= 1'b0;
+      abandoned <= 1'b0;
+    end else begin
+      if (assign_frame) begin
+        frame_open <= 1'b1;
+        any_half   <= 1'b0;
+        abandoned  <= 1'b0;
+      end
+      if (ftd_seq_term_start) term_running <= 1'b1;
+      if (ftd_siso_term_done) term_running <= 1'b0;
+      if (ftd_seq_half_start) begin
+        half_running <= 1'b1;
+        any_half <= 1'b1;
+        last_c2 <= ftd_seq_half_c2;
+        abandoned <= 1'b0;
+      end else if (ftd_llr_half_done) begin
+        half_running <= 1'b0;
+      end
+      if (ftd_eng_table_err) abandoned <= 1'b1;
+      if (ftd_eng_done) frame_open <= 1'b0;
+    end
+  end
+
+  // Extrinsic accesses of the running half
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads  <= '0;
+      writes <= '0;
+      for (int address = 0; address < FTD_N_MAX; address++) begin
+        read_seen[address]  <= 1'b0;
+        write_seen[address] <= 1'b0;
+      end
+    end else if (ftd_seq_half_start) begin
+      reads  <= '0;
+      writes <= '0;
+      for (int address = 0; address < FTD_N_MAX; address++) begin
+        read_seen[address]  <= 1'b0;
+        write_seen[address] <= 1'b0;
+      end
+    end else begin
+      if (ftd_eng_xr_valid) begin
+        reads <= reads + 1'b1;
+        read_seen[ftd_eng_xr_addr] <= 1'b1;
+      end
+      if (ftd_eng_xw_valid) begin
+        writes <= writes + 1'b1;
+        write_seen[ftd_llr_xw_addr] <= 1'b1;
+      end
+    end
+  end
+
+  // Frames are only given to a free engine
+  a_assign_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n) assign_frame |-> ftd_eng_free);
+
+  a_no_copy_during_halves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_ring_copy_valid && ftd_ring_copy_engine |-> !half_running && !term_running);
+
+  // Iterations stay within the latched bound
+  a_half_within_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_seq_half_start |-> ftd_seq_iter >= 1 && ftd_seq_iter <= ftd_seq_bound);
+
+  a_done_within_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_eng_done |-> ftd_eng_done_iter <= ftd_eng_done_bound);
+
+  // Halves alternate, constituent 2 first and constituent 1 last
+  a_first_half_c2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_seq_half_start && !any_half |-> ftd_seq_half_c2 && ftd_seq_half_first);
+
+  a_halves_alternate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_seq_half_start && any_half |-> ftd_seq_half_c2 != last_c2);
+
+  a_first_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_seq_half_start |-> ftd_seq_half_first == (ftd_seq_iter == 1));
+
+  a_last_half_c1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_eng_done && ftd_eng_done_reason != REASON_TABLE |-> any_half && !last_c2);
+
+  a_table_error_in_c2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_eng_done && ftd_eng_done_reason == REASON_TABLE |-> abandoned && last_c2);
+
+  // Each step waits for the previous one
+  a_half_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_seq_half_start |-> frame_open && !half_running && !term_running);
+
+  a_term_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_seq_term_start |-> frame_open && !any_half && !half_running);
+
+  a_done_after_half :
+  assert property (@(posedge clk) disable iff (!rst_n) ftd_eng_done |-> !half_running && any_half);
+
+  // Extrinsic addresses: read once, then written once, per half
+  a_read_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_eng_xr_valid && !ftd_seq_half_start |-> half_running && !read_seen[ftd_eng_xr_addr]);
+
+  a_write_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_eng_xw_valid |-> read_seen[ftd_llr_xw_addr] && !write_seen[ftd_llr_xw_addr]);
+
+  a_read_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_eng_xr_valid |-> ftd_eng_xr_addr < ftd_csr_n);
+
+  a_every_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_llr_half_done && !abandoned |-> reads == {1'b0, ftd_csr_n} &&
+      (writes + (FTD_N_W + 1)'(ftd_eng_xw_valid)) == {1'b0, ftd_csr_n});
+
+  // A flagged entry is never taken as an address
+  a_flagged_not_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_pi_addr_valid && ftd_pi_addr_err |-> !ftd_pi_addr_ready);
+
+  // The step stream of a half ends at step N - 1 and is over before the next half
+  a_last_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_bm_step_valid && ftd_bm_step_last |-> ftd_bm_step_k == ftd_csr_n - 1'b1);
+
+  a_steps_in_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_bm_step_valid && ftd_bm_step_ready |-> half_running);
+
+  a_half_starts_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) ftd_seq_half_start |-> !ftd_bm_busy);
+
+  // The join never overruns its FIFO
+  a_join_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ftd_eng_join_valid_s1 |-> ftd_eng_join_in_ready);
+
+  // Coverage
+  c_table_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ftd_eng_done && ftd_eng_done_reason == REASON_TABLE);
+
+  c_early_stop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ftd_eng_done && ftd_eng_done_iter < ftd_eng_done_bound);
+
+endmodule
+
+bind ftd_engine ftd_eng_sva u_eng_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ftd_csr_n(ftd_csr_n),
+    .ftd_ring_copy_valid(ftd_ring_copy_valid),
+    .ftd_ring_copy_first(ftd_ring_copy_first),
+    .ftd_ring_copy_engine(ftd_ring_copy_engine),
+    .ftd_eng_free(ftd_eng_free),
+    .ftd_seq_term_start(ftd_seq_term_start),
+    .ftd_siso_term_done(ftd_siso_term_done),
+    .ftd_seq_half_start(ftd_seq_half_start),
+    .ftd_seq_half_c2(ftd_seq_half_c2),
+    .ftd_seq_half_first(ftd_seq_half_first),
+    .ftd_seq_iter(ftd_seq_iter),
+    .ftd_seq_bound(ftd_seq_bound),
+    .ftd_llr_half_done(ftd_llr_half_done),
+    .ftd_eng_table_err(ftd_eng_table_err),
+    .ftd_eng_done(ftd_eng_done),
+    .ftd_eng_done_iter(ftd_eng_done_iter),
+    .ftd_eng_done_bound(ftd_eng_done_bound),
+    .ftd_eng_done_reason(ftd_eng_done_reason),
+    .ftd_eng_xr_valid(ftd_eng_xr_valid),
+    .ftd_eng_xr_addr(ftd_eng_xr_addr),
+    .ftd_eng_xw_valid(ftd_eng_xw_valid),
+    .ftd_llr_xw_addr(ftd_llr_xw_addr),
+    .ftd_eng_join_valid_s1(ftd_eng_join_valid_s1),
+    .ftd_eng_join_in_ready(ftd_eng_join_in_ready),
+    .ftd_bm_busy(ftd_bm_busy),
+    .ftd_bm_step_valid(ftd_bm_step_valid),
+    .ftd_bm_step_ready(ftd_bm_step_ready),
+    .ftd_bm_step_k(ftd_bm_step_k),
+    .ftd_bm_step_last(ftd_bm_step_last),
+    .ftd_pi_addr_valid(ftd_pi_addr_valid),
+    .ftd_pi_addr_ready(ftd_pi_addr_ready),
+    .ftd_pi_addr_err(ftd_pi_addr_err)
+);

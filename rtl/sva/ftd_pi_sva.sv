@@ -1,0 +1,144 @@
+// Permutation prefetch checker
+
+module ftd_pi_sva (
+    clk,
+    rst_n,
+    last_word,
+    last_slot,
+    restart,
+    flush,
+    fetch_request,
+    fetch_grant,
+    fetch_word,
+    return_any,
+    push,
+    pop,
+    count,
+    inflight,
+    addr_valid,
+    addr_ready,
+    addr_data,
+    addr_err
+);
+
+  `include "ftd_defs.vh"
+  `include "ftd_eng_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [FTD_PI_ADDR_W-1:0] last_word;
+  input logic [FTD_PI_SLOT_W-1:0] last_slot;
+  input logic restart;
+  input logic flush;
+  input logic fetch_request;
+  input logic fetch_grant;
+  input logic [FTD_PI_ADDR_W-1:0] fetch_word;
+  input logic return_any;
+  input logic push;
+  input logic pop;
+  input logic [FTD_PI_FIFO_COUNT_W-1:0] count;
+  input logic [FTD_PI_INFLIGHT_W-1:0] inflight;
+  input logic addr_valid;
+  input logic addr_ready;
+  input logic [FTD_PI_ENTRY_W-1:0] addr_data;
+  input logic addr_err;
+
+  logic [FTD_N_W:0] taken;
+  logic [FTD_N_W:0] stream_length;
+
+  assign stream_length = {last_word, last_slot} + 1'b1;
+
+  // Entries handed out since the last restart
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken <= '0;
+    end else if (restart || flush) begin
+      taken <= '0;
+    end else if (addr_valid && addr_ready) begin
+      taken <= taken + 1'b1;
+    end
+  end
+
+  // FIFO occupancy
+  a_count_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= FTD_PI_FIFO_WORDS);
+
+  a_room_for_inflight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(count) + 32'(inflight) <= FTD_PI_FIFO_WORDS);
+
+  a_push_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push && !pop |-> 32'(count) < FTD_PI_FIFO_WORDS);
+
+  a_pop_has_word :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> count != 0);
+
+  a_return_was_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) return_any |-> inflight != 0);
+
+  // Fetches stay inside the table
+  a_fetch_in_table :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_request |-> fetch_word <= last_word);
+
+  a_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_grant |-> fetch_request);
+
+  // Stream handshake
+  a_entry_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      addr_valid && !addr_ready && !restart && !flush |=> addr_valid && $stable(
+      addr_data
+  ) && $stable(
+      addr_err
+  ));
+
+  a_no_entry_past_n :
+  assert property (@(posedge clk) disable iff (!rst_n) addr_valid |-> taken < stream_length);
+
+  a_flush_empties :
+  assert property (@(posedge clk) disable iff (!rst_n) restart || flush |=> !addr_valid);
+
+  a_flagged_entry_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) addr_valid && addr_err |-> addr_data == '0);
+
+  a_controls_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({fetch_request, addr_valid}));
+
+  a_entry_known :
+  assert property (@(posedge clk) disable iff (!rst_n) addr_valid |-> !$isunknown(
+      {addr_data, addr_err}
+  ));
+
+  // Coverage
+  c_full :
+  cover property (@(posedge clk) disable iff (!rst_n) 32'(count) == FTD_PI_FIFO_WORDS);
+
+  c_restart_with_inflight :
+  cover property (@(posedge clk) disable iff (!rst_n) restart && inflight != 0);
+
+  c_flagged_entry :
+  cover property (@(posedge clk) disable iff (!rst_n) addr_valid && addr_ready && addr_err);
+
+endmodule
+
+bind ftd_pi_stream ftd_pi_sva u_pi_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .last_word(last_word),
+    .last_slot(last_slot),
+    .restart(restart),
+    .flush(flush),
+    .fetch_request(fetch_request),
+    .fetch_grant(fetch_grant),
+    .fetch_word(fetch_word),
+    .return_any(return_any),
+    .push(push),
+    .pop(pop),
+    .count(count),
+    .inflight(inflight),
+    .addr_valid(addr_valid),
+    .addr_ready(addr_ready),
+    .addr_data(addr_data),
+    .addr_err(addr_err)
+);
