@@ -39,16 +39,16 @@ VERILATOR_TB_FLAGS := --binary --timing --assert -Wall -j 0 \
   $(LINT_WAIVERS) $(LINT_SVA_WAIVERS)
 SIM_FLAGS := +verilator+rand+reset+2
 
-# Module timed by synth-acs
-ACS_TOP ?= ftd_siso_acs
-ACS_PARAMS ?=
-CLOCK_PERIOD_PS := 3000
+# Recursion unit timed by synth-acs
+ACS_TOP ?= ftd_siso_unit
+ACS_LOGMAP ?= 1
 
 UNIT_TESTS :=
 TOP_TESTS :=
 
 include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/harness/harness.mk)
+include dv/mutants/mutants.mk
 
 .PHONY: help lint elab test test-unit synth synth-acs clean \
   $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS)) \
@@ -61,9 +61,10 @@ help:
 	@echo "  test       unit tests (UNIT_TESTS), then top-level tests (TOP_TESTS)"
 	@echo "  test-unit  unit tests only"
 	@echo "  synth      ASAP7 synthesis of both builds with cells per unit and the memory report"
-	@echo "  synth-acs  synthesis and slow-corner timing of ACS_TOP alone (now $(ACS_TOP))"
+	@echo "  synth-acs  synthesis and slow-corner timing of one recursion unit and its ACS loop"
+	@echo "  mutants    deliberate one-line bugs on copies of the RTL, each run against its test"
 	@echo "  clean      remove $(BUILD)"
-	@echo "Variables: BUILD=$(BUILD) ACS_TOP=$(ACS_TOP) ACS_PARAMS=$(ACS_PARAMS)"
+	@echo "Variables: BUILD=$(BUILD) ACS_TOP=$(ACS_TOP) ACS_LOGMAP=$(ACS_LOGMAP)"
 	@echo "Unit tests: $(UNIT_TESTS)"
 	@echo "Top-level tests: $(TOP_TESTS)"
 
@@ -141,22 +142,8 @@ $(addprefix synth-,$(BUILDS)): synth-%: check-top-%
 	  | tee $(BUILD)/synth/$*/report.txt
 
 synth-acs:
-	@if [ -z "$$FLOW_HOME" ]; then echo "ERROR: FLOW_HOME must point at the OpenROAD flow"; exit 1; fi
 	@mkdir -p $(BUILD)/synth/acs
-	@echo "synth-acs: yosys on $(ACS_TOP)"
-	SYNTH_TOP=$(ACS_TOP) SYNTH_OUT=$(BUILD)/synth/acs SYNTH_MEMORY_LIST= SYNTH_FLATTEN=1 \
-	  SYNTH_SOURCES="-f $(FLIST_large) $(ACS_PARAMS)" \
-	  $(YOSYS) -q -l $(BUILD)/synth/acs/yosys.log -c syn/synth.tcl
-	@grep -m1 "Chip area" $(BUILD)/synth/acs/cells.txt
-	@echo "synth-acs: OpenSTA at $(CLOCK_PERIOD_PS) ps, slow corner"
-	STA_TOP=$(ACS_TOP) STA_NETLIST=$(BUILD)/synth/acs/netlist.v STA_PERIOD=$(CLOCK_PERIOD_PS) \
-	  $(STA) -no_init -exit syn/sta.tcl > $(BUILD)/synth/acs/timing.txt 2>&1
-	@slack=$$(awk '/^worst slack max/ {print $$NF}' $(BUILD)/synth/acs/timing.txt); \
-	if [ -z "$$slack" ]; then \
-	  echo "synth-acs: FAIL, no slack in $(BUILD)/synth/acs/timing.txt"; exit 1; fi; \
-	echo "synth-acs $(ACS_TOP): worst setup slack $$slack ps"; \
-	if [ "$${slack#-}" != "$$slack" ]; then echo "synth-acs: FAIL, negative slack"; exit 1; fi; \
-	echo "synth-acs: PASS"
+	ACS_TOP=$(ACS_TOP) ACS_LOGMAP=$(ACS_LOGMAP) ACS_OUT=$(BUILD)/synth/acs sh syn/acs/run.sh
 
 clean:
 	rm -rf -- "$(BUILD)"

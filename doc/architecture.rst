@@ -463,8 +463,21 @@ come from ``ftd_bm_tail`` (192 bits): value v (0 = rs, 1 .. 3 = r1 .. r3) of
 tail step t of constituent c (0 = constituent 1) at
 ``[6*((4c + t)*4 + v) +: 6]``.
 
+The core takes ``ftd_seq_half_start`` and ``ftd_seq_term_start`` only while
+it is idle, and ``ftd_bm_tail`` and the profile must stay stable from
+``ftd_seq_term_start`` to ``ftd_siso_term_done``. Step k is held in input
+buffer bank ``floor(k/64) mod 6``. In any cycle the backward, forward and the
+two acquisition readers work in windows w, w + 1, w + 2 and w + 4, so they
+always read four different banks. The first backward step waits 2V cycles (one
+when V is 0), so no entry is read before it is written or after it is
+overwritten. A half lasts exactly ``N + max(2V, 1) + 70`` cycles from
+``ftd_seq_half_start`` to ``ftd_siso_half_done``, and the output stage adds
+its own latency before ``ftd_llr_half_done``.
+
 Core to ``ftd_llr``, one step per cycle with no backpressure, steps in
-descending order within each window and windows in ascending order:
+descending order within each window and windows in ascending order. In
+constituent-2 halves the core returns ``rs`` and ``tx`` as 0, and in
+constituent-1 halves it returns ``addr`` as k:
 
 .. list-table::
    :header-rows: 1
