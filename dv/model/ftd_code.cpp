@@ -345,7 +345,7 @@ int apply_error(const Profile& profile) {
   }
   if (profile.conf_count < 1 || profile.conf_count > 4 || profile.miss_limit < 1) return 9;
   if (profile.derand_en && (profile.derand_len < 1 || profile.derand_len > 24)) return 10;
-  if (profile.crc_en && !profile.crc_wide &&
+  if (!profile.crc_wide &&
       (profile.crc_poly > 0xffff || profile.crc_init > 0xffff))
     return 11;
   return 0;

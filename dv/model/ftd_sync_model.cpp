@@ -1,0 +1,372 @@
+// Ingress and synchronizer model
+
+#include "ftd_sync_model.h"
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdlib>
+
+#include "ftd_code.h"
+
+namespace ftd {
+
+namespace {
+
+constexpr int kTrackHalf = 16;
+constexpr int kCandidates = 8;
+constexpr int kLlrMax = 31;
+constexpr int kResetGain = 4096;
+constexpr uint32_t kSaturated16 = 65535;
+
+}  // namespace
+
+SyncParams sync_params(const Profile& profile) {
+  SyncParams params;
+  params.marker_len = profile.marker_len;
+  params.marker.assign(profile.marker_len, 0);
+  for (int i = 0; i < profile.marker_len && i < static_cast<int>(profile.marker.size()); ++i)
+    params.marker[i] = profile.marker[i] & 1;
+  params.cw_len = profile.cw_len();
+  params.frame_len = profile.frame_len();
+  params.conf_count = profile.conf_count;
+  params.miss_limit = profile.miss_limit;
+  params.acq_thresh = profile.acq_thresh;
+  params.track_thresh = profile.track_thresh;
+  params.gain_scale = profile.gain_scale;
+  params.gain_fixed = profile.gain_fixed;
+  params.gain_default = profile.gain_default;
+  return params;
+}
+
+SyncModel::SyncModel(const SyncOptions& options) : options_(options) { reset(); }
+
+void SyncModel::reset() {
+  params_ = SyncParams();
+  active_ = false;
+  accept_ = false;
+  state_ = kSyncIdle;
+  polarity_ = false;
+  symbol_.clear();
+  time_.clear();
+  energy_prefix_.assign(1, 0);
+  gain_steps_.assign(1, GainStep{0, static_cast<uint16_t>(kResetGain)});
+  acq_j0_ = 0;
+  acq_interval_ = 0;
+  candidates_.clear();
+  predicted_ = 0;
+  miss_count_ = 0;
+  last_marker_ = MarkerEvent();
+  first_after_acq_ = false;
+  last_snr_ = 0;
+  markers_.clear();
+  attempts_.clear();
+  frames_.clear();
+  next_seq_ = 0;
+  locks_ = 0;
+  losses_ = 0;
+  misses_ = 0;
+  slips_ = 0;
+}
+
+void SyncModel::apply(const SyncParams& params) {
+  params_ = params;
+  active_ = true;
+  polarity_ = false;
+  miss_count_ = 0;
+  last_snr_ = 0;
+
+  // Default gain from the next symbol on
+  uint64_t from = symbols();
+  while (!gain_steps_.empty() && gain_steps_.back().from >= from) gain_steps_.pop_back();
+  gain_steps_.push_back(GainStep{from, static_cast<uint16_t>(params.gain_default)});
+
+  start_acquisition(from);
+}
+
+void SyncModel::set_accept(bool accept) { accept_ = accept; }
+
+void SyncModel::push_beat(const int8_t* symbols, int count, uint64_t time) {
+  for (int lane = 0; lane < count; ++lane) {
+    int8_t y = symbols[lane];
+    symbol_.push_back(y);
+    time_.push_back(time);
+    energy_prefix_.push_back(energy_prefix_.back() + static_cast<int64_t>(y) * y);
+
+    // Offset whose last symbol just arrived
+    uint64_t last = symbol_.size() - 1;
+    if (active_ && last + 1 >= static_cast<uint64_t>(params_.marker_len))
+      process_offset(last + 1 - params_.marker_len);
+  }
+}
+
+uint16_t SyncModel::gain_at(uint64_t index) const {
+  auto it = std::upper_bound(gain_steps_.begin(), gain_steps_.end(), index,
+                             [](uint64_t value, const GainStep& step) { return value < step.from; });
+  if (it == gain_steps_.begin()) return static_cast<uint16_t>(kResetGain);
+  return (it - 1)->gain;
+}
+
+int SyncModel::llr_at(uint64_t index) const { return quantize(symbol_[index], gain_at(index)); }
+
+int32_t SyncModel::correlation(uint64_t offset) const {
+  int32_t sum = 0;
+  const int8_t* y = &symbol_[offset];
+  for (int i = 0; i < params_.marker_len; ++i) sum += params_.marker[i] ? -y[i] : y[i];
+  return sum;
+}
+
+uint32_t SyncModel::energy(uint64_t offset) const {
+  return static_cast<uint32_t>(energy_prefix_[offset + params_.marker_len] -
+                               energy_prefix_[offset]);
+}
+
+int SyncModel::quantize(int symbol, int gain) {
+  int64_t product = static_cast<int64_t>(symbol) * gain;
+  int64_t magnitude = (std::llabs(product) + 2048) >> 12;
+  int level = static_cast<int>(std::min<int64_t>(magnitude, kLlrMax));
+  if (symbol < 0) return -level;
+  if (symbol > 0) return level;
+  return 0;
+}
+
+uint16_t SyncModel::gain_from_stats(int32_t corr, uint32_t energy, int marker_len,
+                                    int gain_scale) {
+  int64_t magnitude = std::llabs(static_cast<int64_t>(corr));
+  int64_t spread = static_cast<int64_t>(marker_len) * energy - magnitude * magnitude;
+  if (spread <= 0) return kSaturated16;
+  int64_t gain = static_cast<int64_t>(gain_scale) * magnitude * marker_len * 256 / spread;
+  return static_cast<uint16_t>(std::min<int64_t>(gain, kSaturated16));
+}
+
+uint16_t SyncModel::snr_from_stats(int32_t corr, uint32_t energy, int marker_len) {
+  int64_t magnitude = std::llabs(static_cast<int64_t>(corr));
+  int64_t spread = static_cast<int64_t>(marker_len) * energy - magnitude * magnitude;
+  if (spread <= 0) return kSaturated16;
+  int64_t snr = 256 * magnitude * magnitude / spread;
+  return static_cast<uint16_t>(std::min<int64_t>(snr, kSaturated16));
+}
+
+bool SyncModel::stronger(int64_t magnitude_a, uint64_t offset_a, int64_t magnitude_b,
+                         uint64_t offset_b) {
+  if (magnitude_a != magnitude_b) return magnitude_a > magnitude_b;
+  return offset_a < offset_b;
+}
+
+uint64_t SyncModel::next_decision() const {
+  const uint64_t tail = kTrackHalf + params_.marker_len - 1;
+  if (state_ == kSyncLocked) return predicted_ + tail;
+  if (state_ == kSyncAcquiring)
+    return acq_j0_ + static_cast<uint64_t>(params_.conf_count) * params_.frame_len + tail;
+  return UINT64_MAX;
+}
+
+void SyncModel::start_acquisition(uint64_t j0) {
+  state_ = kSyncAcquiring;
+  acq_j0_ = j0;
+  acq_interval_ = 0;
+  candidates_.clear();
+}
+
+void SyncModel::process_offset(uint64_t offset) {
+  if (state_ == kSyncAcquiring) {
+    if (offset >= acq_j0_) acquire_offset(offset);
+  } else if (state_ == kSyncLocked) {
+    if (offset == predicted_ + kTrackHalf) track_decide();
+  }
+}
+
+void SyncModel::acquire_offset(uint64_t offset) {
+  const uint64_t period = params_.frame_len;
+  uint64_t interval = (offset - acq_j0_) / period;
+  int32_t corr = correlation(offset);
+  uint32_t power = energy(offset);
+
+  // Keep the eight strongest of interval 0
+  if (interval == 0) {
+    Candidate entry;
+    entry.origin = offset;
+    entry.acc = corr;
+    entry.last_corr = corr;
+    entry.energy = power;
+    auto position = std::find_if(candidates_.begin(), candidates_.end(), [&](const Candidate& kept) {
+      return stronger(std::abs(corr), offset, std::abs(kept.acc), kept.origin);
+    });
+    if (position != candidates_.end() || candidates_.size() < kCandidates) {
+      candidates_.insert(position, entry);
+      if (candidates_.size() > kCandidates) candidates_.pop_back();
+    }
+  } else {
+    // Confirm each candidate one period on
+    for (Candidate& kept : candidates_) {
+      if (kept.origin + interval * period == offset) {
+        kept.acc += corr;
+        kept.last_corr = corr;
+        kept.energy = power;
+      }
+    }
+  }
+
+  uint64_t last_offset = acq_j0_ + static_cast<uint64_t>(params_.conf_count) * period - 1;
+  if (offset != last_offset) return;
+
+  // Pick the winner of the attempt
+  AcqAttempt attempt;
+  attempt.j0 = acq_j0_;
+  attempt.decided_at = offset + params_.marker_len - 1;
+  attempt.kept = static_cast<int>(candidates_.size());
+  for (size_t i = 0; i < candidates_.size(); ++i) attempt.candidates[i] = candidates_[i].origin;
+  const Candidate* winner = nullptr;
+  for (const Candidate& kept : candidates_) {
+    if (winner == nullptr ||
+        stronger(std::abs(kept.acc), kept.origin, std::abs(winner->acc), winner->origin))
+      winner = &kept;
+  }
+  if (winner == nullptr || std::abs(winner->acc) < params_.acq_thresh) {
+    if (winner != nullptr) {
+      attempt.winner = winner->origin;
+      attempt.acc = winner->acc;
+    }
+    attempts_.push_back(attempt);
+    start_acquisition(offset + 1);
+    return;
+  }
+  attempt.locked = true;
+  attempt.winner = winner->origin;
+  attempt.acc = winner->acc;
+  attempts_.push_back(attempt);
+
+  // Declare lock on the winner
+  MarkerEvent marker;
+  marker.kind = kMarkerAcquired;
+  marker.offset = winner->origin + static_cast<uint64_t>(params_.conf_count - 1) * period;
+  marker.decided_at = attempt.decided_at;
+  marker.corr = winner->last_corr;
+  marker.acc = winner->acc;
+  marker.energy = winner->energy;
+  marker.strength = options_.winner_strength == kWinnerAcc ? std::abs(winner->acc)
+                                                           : std::abs(winner->last_corr);
+  marker.inverted = winner->acc < 0;
+  markers_.push_back(marker);
+
+  state_ = kSyncLocked;
+  polarity_ = marker.inverted;
+  miss_count_ = 0;
+  last_marker_ = marker;
+  predicted_ = marker.offset + period;
+  first_after_acq_ = true;
+  ++locks_;
+  candidates_.clear();
+}
+
+void SyncModel::track_decide() {
+  const uint64_t period = params_.frame_len;
+  const int f = params_.marker_len;
+
+  // Find the window peak
+  uint64_t peak = predicted_ - kTrackHalf;
+  int32_t peak_corr = correlation(peak);
+  for (uint64_t offset = predicted_ - kTrackHalf + 1; offset <= predicted_ + kTrackHalf; ++offset) {
+    int32_t corr = correlation(offset);
+    if (stronger(std::abs(corr), offset, std::abs(peak_corr), peak)) {
+      peak = offset;
+      peak_corr = corr;
+    }
+  }
+
+  MarkerEvent marker;
+  marker.decided_at = predicted_ + kTrackHalf + f - 1;
+  if (std::abs(peak_corr) >= params_.track_thresh) {
+    marker.kind = kMarkerLocated;
+    marker.offset = peak;
+    marker.corr = peak_corr;
+    marker.energy = energy(peak);
+    marker.strength = std::abs(peak_corr);
+    marker.inverted = peak_corr < 0;
+    marker.reported = true;
+    marker.gain = gain_from_stats(peak_corr, marker.energy, f, params_.gain_scale);
+    marker.snr = snr_from_stats(peak_corr, marker.energy, f);
+    marker.gain_from = peak + f;
+    miss_count_ = 0;
+  } else {
+    marker.kind = kMarkerPredicted;
+    marker.offset = predicted_;
+    marker.strength = 0;
+    marker.inverted = polarity_;
+    ++miss_count_;
+    ++misses_;
+  }
+  marker.miss_count = miss_count_;
+
+  // Lose lock at the miss limit
+  if (marker.kind == kMarkerPredicted && miss_count_ >= params_.miss_limit) {
+    marker.loss = true;
+    markers_.push_back(marker);
+    ++losses_;
+    first_after_acq_ = false;
+    start_acquisition(predicted_ + kTrackHalf + 1);
+    return;
+  }
+  markers_.push_back(marker);
+
+  close_frame(marker);
+
+  // Marker statistics take effect after the frame they close
+  if (marker.reported) {
+    last_snr_ = marker.snr;
+    if (!params_.gain_fixed) {
+      while (!gain_steps_.empty() && gain_steps_.back().from >= marker.gain_from)
+        gain_steps_.pop_back();
+      gain_steps_.push_back(GainStep{marker.gain_from, marker.gain});
+    }
+  }
+  polarity_ = marker.inverted;
+  last_marker_ = marker;
+  predicted_ = marker.offset + period;
+  first_after_acq_ = false;
+}
+
+void SyncModel::close_frame(const MarkerEvent& trail) {
+  const MarkerEvent& lead = last_marker_;
+  const int f = params_.marker_len;
+  SyncFrame frame;
+  frame.lead = lead.offset;
+  frame.trail = trail.offset;
+  frame.decided_at = trail.decided_at;
+  frame.slip = static_cast<int>(static_cast<int64_t>(trail.offset) -
+                                static_cast<int64_t>(lead.offset) - params_.frame_len);
+
+  // Justify by the stronger marker, the leading one on a tie
+  bool left = lead.strength >= trail.strength;
+  frame.start = left ? lead.offset + f : trail.offset - params_.cw_len;
+  frame.inverted = left ? lead.inverted : trail.inverted;
+  frame.time = time_[lead.offset + f - 1];
+  frame.snr = last_snr_;
+
+  uint8_t flags = 0;
+  if (frame.inverted) flags |= kFlagInverted;
+  if (lead.kind == kMarkerPredicted) flags |= kFlagLeadPredicted;
+  if (trail.kind == kMarkerPredicted) flags |= kFlagTrailPredicted;
+  if (!left) flags |= kFlagRightJustified;
+  if (first_after_acq_) flags |= kFlagFirstAfterAcq;
+  frame.flags = flags;
+
+  frame.accepted = accept_;
+  if (frame.accepted) {
+    frame.seq = next_seq_++;
+    if (frame.slip != 0) ++slips_;
+    fill_llrs(frame);
+  }
+  frames_.push_back(frame);
+}
+
+void SyncModel::fill_llrs(SyncFrame& frame) const {
+  frame.ring_llrs.resize(params_.cw_len);
+  frame.copy_llrs.resize(params_.cw_len);
+  for (int i = 0; i < params_.cw_len; ++i) {
+    int r = llr_at(frame.start + i);
+    frame.ring_llrs[i] = static_cast<int8_t>(r);
+    frame.copy_llrs[i] = static_cast<int8_t>(frame.inverted ? -r : r);
+  }
+}
+
+}  // namespace ftd

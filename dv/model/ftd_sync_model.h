@@ -1,0 +1,221 @@
+// Ingress and synchronizer model
+
+#pragma once
+
+#include <cstdint>
+#include <vector>
+
+namespace ftd {
+
+struct Profile;
+
+// Active profile as ftd_in and ftd_sync see it, one field per ftd_csr_* value
+struct SyncParams {
+  int marker_len = 96;           // F
+  std::vector<uint8_t> marker;   // m_0 first, F bits
+  int cw_len = 0;                // C
+  int frame_len = 0;             // B = F + C
+  int conf_count = 1;            // confirmation count, 1 to 4
+  int miss_limit = 3;            // 1 to 15
+  int acq_thresh = 0;            // on |acc|
+  int track_thresh = 0;          // on |c_peak|
+  int gain_scale = 128;          // K
+  bool gain_fixed = false;
+  int gain_default = 4096;
+};
+
+SyncParams sync_params(const Profile& profile);
+
+// STATUS.SYNC_STATE encoding
+enum SyncState { kSyncIdle = 0, kSyncAcquiring = 1, kSyncLocked = 2 };
+
+// How a marker position was decided
+enum MarkerKind {
+  kMarkerAcquired = 0,   // acquisition winner, lock declared there
+  kMarkerLocated = 1,    // window peak at or above the tracking threshold
+  kMarkerPredicted = 2   // miss: taken at P with the previous polarity
+};
+
+// Strength of the acquisition winner when it leads a frame. The candidate
+// store keeps only acc, so the default is |acc|; the other choice is |c| at
+// the winning offset itself. Both agree when the confirmation count is 1.
+enum WinnerStrength { kWinnerAcc = 0, kWinnerLastCorr = 1 };
+
+struct SyncOptions {
+  int winner_strength = kWinnerAcc;
+};
+
+// One marker decision, in stream order
+struct MarkerEvent {
+  int kind = kMarkerLocated;
+  uint64_t offset = 0;       // M, index of the first marker symbol
+  uint64_t decided_at = 0;   // index of the last symbol the decision needed
+  int32_t corr = 0;          // c at M (0 when predicted)
+  int32_t acc = 0;           // acquisition sum (acquired only)
+  uint32_t energy = 0;       // e at M (0 when predicted)
+  uint32_t strength = 0;     // s used for justification
+  bool inverted = false;     // marker polarity
+  int miss_count = 0;        // after this decision
+  bool loss = false;         // this miss reached the limit; no frame issued
+  bool reported = false;     // located in tracking: position, |c| and e go to ftd_in
+  uint16_t gain = 0;         // G from this marker (reported only)
+  uint16_t snr = 0;          // E from this marker (reported only)
+  uint64_t gain_from = 0;    // M + F, first index quantized with gain (reported only)
+};
+
+// One acquisition attempt, closed when its last confirming interval ends
+struct AcqAttempt {
+  uint64_t j0 = 0;
+  uint64_t decided_at = 0;   // index of the last symbol of offset j0 + n_conf*B - 1
+  bool locked = false;
+  uint64_t winner = 0;       // original offset l of the winner
+  int32_t acc = 0;
+  uint64_t candidates[8] = {};  // kept offsets, strongest first
+  int kept = 0;
+};
+
+// Frame flags, header word 0 bits 23:16
+enum FrameFlag {
+  kFlagInverted = 1 << 0,
+  kFlagLeadPredicted = 1 << 1,
+  kFlagTrailPredicted = 1 << 2,
+  kFlagRightJustified = 1 << 3,
+  kFlagFirstAfterAcq = 1 << 4
+};
+
+// A frame closed by a tracked marker. Frames closed while ftd_csr_accept is
+// low are listed with accepted false and no sequence number.
+struct SyncFrame {
+  bool accepted = false;
+  uint32_t seq = 0;          // ftd_sync_desc_seq
+  uint64_t start = 0;        // ftd_sync_desc_start (the RTL carries bits 31:0)
+  uint64_t lead = 0;         // M0
+  uint64_t trail = 0;        // M1
+  uint64_t decided_at = 0;   // index of the last symbol the trailing window needed
+  uint64_t time = 0;         // ftd_sync_desc_time
+  uint16_t snr = 0;          // ftd_sync_desc_snr
+  int slip = 0;              // ftd_sync_desc_slip
+  uint8_t flags = 0;         // ftd_sync_desc_flags
+  bool inverted = false;
+  std::vector<int8_t> ring_llrs;  // C LLRs as the ring holds them
+  std::vector<int8_t> copy_llrs;  // C LLRs as ftd_ring_copy_data carries them
+};
+
+// Bit-exact model of ftd_in and ftd_sync. Feed it every ingress beat taken
+// after reset, and the apply and accept changes at the point in the stream
+// where they fall; results are available as soon as the symbols that decide
+// them have been pushed.
+class SyncModel {
+ public:
+  explicit SyncModel(const SyncOptions& options = SyncOptions());
+
+  // rst_n: symbol index 0, idle, default gain, estimate 0, sequence 0
+  void reset();
+
+  // Successful apply. j0 is the index of the next symbol pushed, so call it
+  // after the beat of the write-response cycle and before the beats after it.
+  void apply(const SyncParams& params);
+
+  // ftd_csr_accept for every frame decided by a symbol pushed from now on
+  void set_accept(bool accept);
+
+  // One ingress beat of count symbols (the lower index first) and its time
+  void push_beat(const int8_t* symbols, int count, uint64_t time);
+
+  // Stream so far
+  uint64_t symbols() const { return static_cast<uint64_t>(symbol_.size()); }
+  int8_t symbol_at(uint64_t index) const { return symbol_[index]; }
+  uint64_t time_at(uint64_t index) const { return time_[index]; }
+
+  // Ingress: gain in force and quantized LLR (ftd_in_llr_data) per index
+  uint16_t gain_at(uint64_t index) const;
+  int llr_at(uint64_t index) const;
+
+  // Correlation and energy of offset j (needs symbol j + F - 1)
+  int32_t correlation(uint64_t offset) const;
+  uint32_t energy(uint64_t offset) const;
+
+  // Decisions so far, in order
+  const std::vector<MarkerEvent>& markers() const { return markers_; }
+  const std::vector<AcqAttempt>& attempts() const { return attempts_; }
+  const std::vector<SyncFrame>& frames() const { return frames_; }
+
+  // Status and statistics as the registers show them
+  int state() const { return state_; }
+  bool polarity() const { return polarity_; }
+  uint32_t next_seq() const { return next_seq_; }
+  uint64_t locks() const { return locks_; }
+  uint64_t losses() const { return losses_; }
+  uint64_t misses() const { return misses_; }
+  uint64_t slips() const { return slips_; }   // accepted frames with slip != 0
+  uint16_t last_snr() const { return last_snr_; }
+  const SyncParams& params() const { return params_; }
+
+  // Index of the symbol that completes the next tracking decision. While
+  // acquiring it is the earliest index at which a frame could close.
+  uint64_t next_decision() const;
+
+  // Arithmetic of the arithmetic chapter
+  static int quantize(int symbol, int gain);
+  static uint16_t gain_from_stats(int32_t corr, uint32_t energy, int marker_len,
+                                  int gain_scale);
+  static uint16_t snr_from_stats(int32_t corr, uint32_t energy, int marker_len);
+
+  // Candidate order: larger magnitude first, then the smaller offset
+  static bool stronger(int64_t magnitude_a, uint64_t offset_a,
+                       int64_t magnitude_b, uint64_t offset_b);
+
+ private:
+  struct Candidate {
+    uint64_t origin = 0;
+    int32_t acc = 0;
+    int32_t last_corr = 0;
+    uint32_t energy = 0;
+  };
+  struct GainStep {
+    uint64_t from = 0;
+    uint16_t gain = 0;
+  };
+
+  void process_offset(uint64_t offset);
+  void acquire_offset(uint64_t offset);
+  void track_decide();
+  void start_acquisition(uint64_t j0);
+  void close_frame(const MarkerEvent& trail);
+  void fill_llrs(SyncFrame& frame) const;
+
+  SyncOptions options_;
+  SyncParams params_;
+  bool active_ = false;
+  bool accept_ = false;
+  int state_ = kSyncIdle;
+  bool polarity_ = false;
+
+  std::vector<int8_t> symbol_;
+  std::vector<uint64_t> time_;
+  std::vector<int64_t> energy_prefix_;   // sum of y^2 over indices below i
+  std::vector<GainStep> gain_steps_;     // ascending from
+
+  // Acquisition
+  uint64_t acq_j0_ = 0;
+  int acq_interval_ = 0;
+  std::vector<Candidate> candidates_;
+
+  // Tracking
+  uint64_t predicted_ = 0;     // P
+  int miss_count_ = 0;
+  MarkerEvent last_marker_;
+  bool first_after_acq_ = false;
+  uint16_t last_snr_ = 0;
+
+  std::vector<MarkerEvent> markers_;
+  std::vector<AcqAttempt> attempts_;
+  std::vector<SyncFrame> frames_;
+  uint32_t next_seq_ = 0;
+  uint64_t locks_ = 0;
+  uint64_t losses_ = 0;
+  uint64_t misses_ = 0;
+  uint64_t slips_ = 0;
+};
+
+}  // namespace ftd
