@@ -1,0 +1,39 @@
+# Ingress and synchronizer testbench
+
+BUILD ?= build
+
+SYNC_BUILD := $(BUILD)/sync
+SYNC_RTL := $(wildcard rtl/in/*.v) $(wildcard rtl/sync/*.v)
+SYNC_SVA := rtl/sva/ftd_front_sva.sv
+SYNC_TOP := dv/unit/sync/tb_front_top.v
+SYNC_MODEL := dv/model/ftd_code.cpp dv/model/ftd_channel.cpp dv/model/ftd_sync_model.cpp
+SYNC_TB := dv/unit/sync/tb_ftd_sync.cpp
+SYNC_DEPS := $(SYNC_RTL) $(SYNC_SVA) $(SYNC_TOP) $(SYNC_MODEL) $(SYNC_TB) dv/unit/sync/front_stream.h \
+	$(wildcard rtl/include/*.vh) $(wildcard dv/model/*.h)
+SYNC_VERILATOR_FLAGS := --cc --exe --build -j 4 --assert $(VERILATOR_LANGUAGE) \
+	--output-split 5000 --output-split-cfuncs 5000 --top-module tb_front_top \
+	-Irtl/include -CFLAGS "-O2 -std=c++17 -I$(abspath dv/model)" -o Vtb_front_top
+
+# One build per lane count
+$(SYNC_BUILD)/lanes%/Vtb_front_top: $(SYNC_DEPS)
+	@echo "sync: building LANES=$*"
+	@mkdir -p $(@D)
+	verilator $(SYNC_VERILATOR_FLAGS) -GLANES=$* -CFLAGS -DFTD_LANES=$* \
+		--Mdir $(@D) $(SYNC_TOP) $(SYNC_RTL) $(SYNC_SVA) $(abspath $(SYNC_TB)) \
+		$(abspath $(SYNC_MODEL)) >$(SYNC_BUILD)/lanes$*.log 2>&1 \
+		|| (cat $(SYNC_BUILD)/lanes$*.log; exit 1)
+
+# Random cases per build; raise it for a longer run
+SYNC_RANDOM ?= 60
+
+# Run both builds, then fail if either did
+.PHONY: unit-sync
+unit-sync: $(SYNC_BUILD)/lanes1/Vtb_front_top $(SYNC_BUILD)/lanes2/Vtb_front_top
+	@status=0; \
+	for lanes in 1 2; do \
+	  $(SYNC_BUILD)/lanes$$lanes/Vtb_front_top +verilator+rand+reset+2 --cases dv/tests/cases \
+	    --random $(SYNC_RANDOM) || status=1; \
+	done; \
+	exit $$status
+
+UNIT_TESTS += unit-sync

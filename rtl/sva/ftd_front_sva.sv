@@ -1,0 +1,242 @@
+// Front end checkers
+
+module ftd_front_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic ftd_sync_desc_valid,
+    input logic [31:0] ftd_sync_desc_seq,
+    input logic [7:0] ftd_sync_desc_slip,
+    input logic [7:0] ftd_sync_desc_flags,
+    input logic ftd_sync_idle,
+    input logic [31:0] ftd_sync_next_seq,
+    input logic ev_lock,
+    input logic ev_decide,
+    input logic [7:0] entry_valid,
+    input logic [14:0] entry_key[8],
+    input logic [15:0] entry_rel[8],
+    input logic winner_early,
+    input logic low_end,
+    input logic low_decide,
+    input logic high_valid
+);
+
+  localparam int HALF = 16;
+
+  int unsigned early_locks;
+  int unsigned late_locks;
+  int unsigned low_lane_ends;
+  int unsigned low_lane_decisions;
+
+  logic [31:0] seq_expected;
+
+  // Sequence numbers count issued descriptors from reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_expected <= 32'd0;
+    end else if (ftd_sync_desc_valid) begin
+      seq_expected <= ftd_sync_desc_seq + 32'd1;
+    end
+  end
+
+  a_seq_strictly_increasing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_sync_desc_valid |-> ftd_sync_desc_seq == seq_expected);
+
+  a_next_seq_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_sync_desc_valid |-> ftd_sync_next_seq == ftd_sync_desc_seq + 32'd1);
+
+  a_slip_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) ftd_sync_desc_valid |-> 32'($signed(
+      ftd_sync_desc_slip
+  )) >= -HALF && 32'($signed(
+      ftd_sync_desc_slip
+  )) <= HALF);
+
+  a_spare_flags_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_sync_desc_valid |-> ftd_sync_desc_flags[7:5] == 3'd0);
+
+  a_busy_with_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n) ftd_sync_desc_valid |-> !ftd_sync_idle);
+
+  a_lock_and_frame_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ev_lock && ev_decide));
+
+  // Candidates stay in the total order, valid ones first
+  for (genvar slot = 0; slot < 7; slot++) begin : g_sorted
+    a_list_sorted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entry_valid[slot+1] |-> entry_valid[slot] && (entry_key[slot] > entry_key[slot+1] ||
+            (entry_key[slot] == entry_key[slot+1] && entry_rel[slot] < entry_rel[slot+1])));
+  end
+
+  // Count the decisions that take the less common paths
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_locks <= 0;
+      late_locks <= 0;
+      low_lane_ends <= 0;
+      low_lane_decisions <= 0;
+    end else begin
+      if (ev_lock && winner_early) early_locks <= early_locks + 1;
+      if (ev_lock && !winner_early) late_locks <= late_locks + 1;
+      if (low_end && high_valid) low_lane_ends <= low_lane_ends + 1;
+      if (low_decide && high_valid) low_lane_decisions <= low_lane_decisions + 1;
+    end
+  end
+
+  final begin
+    $display("ftd_front_sva: locks %0d on an open window, %0d later; %0d attempts and %0d windows",
+             early_locks, late_locks, low_lane_ends, low_lane_decisions);
+    $display("ftd_front_sva: ended on the low lane with the high lane following");
+  end
+
+  c_list_full :
+  cover property (@(posedge clk) disable iff (!rst_n) entry_valid == 8'hff);
+
+  c_right_justified :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ftd_sync_desc_valid && ftd_sync_desc_flags[3]);
+
+  c_leading_predicted :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ftd_sync_desc_valid && ftd_sync_desc_flags[1]);
+
+  c_inverted :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ftd_sync_desc_valid && ftd_sync_desc_flags[0]);
+
+  c_trailing_predicted :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ftd_sync_desc_valid && ftd_sync_desc_flags[2]);
+
+  c_first_after_acquisition :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ftd_sync_desc_valid && ftd_sync_desc_flags[4]);
+
+  c_slip :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ftd_sync_desc_valid && ftd_sync_desc_slip != 8'd0);
+
+endmodule
+
+// The ingress checker shares this file with the synchronizer one because the
+// two units are checked as a pair.
+/* verilator lint_off DECLFILENAME */
+module ftd_front_in_sva #(
+    parameter int LANES = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ftd_csr_apply,
+    input logic ftd_csr_gain_fixed,
+    input logic [31:0] ftd_in_symbols,
+    input logic gain_done,
+    input logic [31:0] gain_from,
+    input logic [1:0] queue_count,
+    input logic append,
+    input logic append_room,
+    input logic report_valid,
+    input logic [2:0] gain_phase,
+    input logic llr_valid,
+    input logic [LANES*6-1:0] llr_data
+);
+  /* verilator lint_on DECLFILENAME */
+
+  localparam int DEPTH = 112;
+  localparam int QUEUE = 3;
+
+  int signed   slack;
+  int signed   slack_min;
+  int unsigned arrivals;
+
+  // Symbols by which the switch point still leads the quantizer
+  assign slack = $signed(gain_from - ftd_in_symbols) + DEPTH;
+
+  // A marker gain is queued before its first symbol is quantized
+  a_gain_before_symbol :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gain_done && !ftd_csr_apply && !ftd_csr_gain_fixed |-> slack >= 0 && slack <= DEPTH);
+
+  a_queue_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) append |-> append_room);
+
+  a_queue_count_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(queue_count) <= QUEUE);
+
+  // Reports come at least a tracking window apart, longer than a division
+  a_report_finds_divider_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) report_valid |-> gain_phase == 3'd0);
+
+  // LLRs stay inside the symmetric range
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_llr
+    a_llr_symmetric :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        llr_valid |-> llr_data[lane*6+:6] != 6'b100000);
+  end
+
+  // Keep the smallest lead seen
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slack_min <= DEPTH;
+      arrivals  <= 0;
+    end else if (gain_done && !ftd_csr_apply && !ftd_csr_gain_fixed) begin
+      arrivals <= arrivals + 1;
+      if (slack < slack_min) slack_min <= slack;
+    end
+  end
+
+  final begin
+    if (arrivals != 0) begin
+      $display("ftd_front_sva: %0d marker gains, smallest lead %0d of %0d symbols", arrivals,
+               slack_min, DEPTH);
+    end
+  end
+
+  c_gain_arrived :
+  cover property (@(posedge clk) disable iff (!rst_n) gain_done && !ftd_csr_gain_fixed);
+
+  c_two_switches_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_count == 2'd2);
+
+endmodule
+
+bind ftd_sync ftd_front_sva u_front_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ftd_sync_desc_valid(ftd_sync_desc_valid),
+    .ftd_sync_desc_seq(ftd_sync_desc_seq),
+    .ftd_sync_desc_slip(ftd_sync_desc_slip),
+    .ftd_sync_desc_flags(ftd_sync_desc_flags),
+    .ftd_sync_idle(ftd_sync_idle),
+    .ftd_sync_next_seq(ftd_sync_next_seq),
+    .ev_lock(ev_lock),
+    .ev_decide(ev_decide),
+    .entry_valid(u_decide.u_list.entry_valid),
+    .entry_key(u_decide.u_list.entry_key),
+    .entry_rel(u_decide.u_list.entry_rel),
+    .winner_early(u_decide.best_early),
+    .low_end(u_decide.lane_end[0]),
+    .low_decide(u_decide.lane_decide[0]),
+    .high_valid(lane_valid[1])
+);
+
+bind ftd_in ftd_front_in_sva #(
+    .LANES(LANES)
+) u_front_in_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ftd_csr_apply(ftd_csr_apply),
+    .ftd_csr_gain_fixed(ftd_csr_gain_fixed),
+    .ftd_in_symbols(ftd_in_symbols),
+    .gain_done(gain_done),
+    .gain_from(gain_from),
+    .queue_count(queue_count),
+    .append(append),
+    .append_room(append_room),
+    .report_valid(ftd_sync_report_valid),
+    .gain_phase(u_gain.phase),
+    .llr_valid(ftd_in_llr_valid),
+    .llr_data(ftd_in_llr_data)
+);

@@ -1,0 +1,130 @@
+// Offset and window positions
+
+module ftd_sync_prep #(
+    parameter LANES = 2
+) (
+    clk,
+    rst_n,
+    ftd_csr_apply,
+    ftd_csr_marker_len,
+    ftd_csr_track_thresh,
+    ftd_sync_corr_valid,
+    ftd_sync_corr_first,
+    ftd_sync_corr_high,
+    ftd_sync_corr_low,
+    ftd_sync_corr_energy_high,
+    ftd_sync_corr_energy_low,
+    ftd_sync_corr_time,
+    ftd_sync_window_armed,
+    ftd_sync_window_key,
+    ftd_sync_lane_valid,
+    ftd_sync_lane_offset,
+    ftd_sync_lane_corr,
+    ftd_sync_lane_mag,
+    ftd_sync_lane_strong,
+    ftd_sync_lane_energy,
+    ftd_sync_lane_start,
+    ftd_sync_lane_window,
+    ftd_sync_lane_wrel,
+    ftd_sync_lane_time
+);
+
+  `include "ftd_defs.vh"
+  `include "ftd_front_defs.vh"
+
+  localparam [FTD_SYMIDX_W-1:0] LANE_STEP = LANES;
+  localparam [FTD_SYMIDX_W-1:0] SPAN = FTD_WIN_SPAN;
+  localparam [FTD_SYMIDX_W-1:0] ONE = 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire ftd_csr_apply;
+  input wire [FTD_MARKER_LEN_W-1:0] ftd_csr_marker_len;
+  input wire [FTD_MAG_W-1:0] ftd_csr_track_thresh;
+  input wire ftd_sync_corr_valid;
+  input wire ftd_sync_corr_first;
+  input wire [FTD_CORR_VAL_W-1:0] ftd_sync_corr_high;
+  input wire [FTD_CORR_VAL_W-1:0] ftd_sync_corr_low;
+  input wire [FTD_ENERGY_W-1:0] ftd_sync_corr_energy_high;
+  input wire [FTD_ENERGY_W-1:0] ftd_sync_corr_energy_low;
+  input wire [FTD_TIME_W-1:0] ftd_sync_corr_time;
+  input wire ftd_sync_window_armed;
+  input wire [FTD_SYMIDX_W-1:0] ftd_sync_window_key;
+  output reg [1:0] ftd_sync_lane_valid;
+  output reg [FTD_SYMIDX_W-1:0] ftd_sync_lane_offset;
+  output reg [2*FTD_CORR_VAL_W-1:0] ftd_sync_lane_corr;
+  output reg [2*FTD_MAG_W-1:0] ftd_sync_lane_mag;
+  output reg [1:0] ftd_sync_lane_strong;
+  output reg [2*FTD_ENERGY_W-1:0] ftd_sync_lane_energy;
+  output reg [1:0] ftd_sync_lane_start;
+  output reg [1:0] ftd_sync_lane_window;
+  output reg [2*FTD_WREL_W-1:0] ftd_sync_lane_wrel;
+  output reg [FTD_TIME_W-1:0] ftd_sync_lane_time;
+
+  // Symbols that reached this stage
+  reg [FTD_SYMIDX_W-1:0] count;
+  reg [FTD_SYMIDX_W-1:0] start_key;
+  reg start_known;
+  wire [FTD_SYMIDX_W-1:0] len_less_lanes;
+  wire [FTD_SYMIDX_W-1:0] window_rel;
+  wire [FTD_SYMIDX_W-1:0] window_rel_low;
+  wire [FTD_MAG_W-1:0] mag_high;
+  wire [FTD_MAG_W-1:0] mag_low;
+  wire [FTD_CORR_VAL_W-1:0] abs_high;
+  wire [FTD_CORR_VAL_W-1:0] abs_low;
+  wire [1:0] unused_abs_bits;
+
+  // Lane 1 is offset n - F, lane 0 the one before it
+  assign len_less_lanes = {{(FTD_SYMIDX_W - FTD_MARKER_LEN_W) {1'b0}}, ftd_csr_marker_len} -
+      LANE_STEP;
+  assign window_rel = count - ftd_sync_window_key;
+  assign window_rel_low = window_rel - ONE;
+  assign abs_high = ftd_sync_corr_high[FTD_CORR_VAL_W-1] ? -ftd_sync_corr_high : ftd_sync_corr_high;
+  assign abs_low = ftd_sync_corr_low[FTD_CORR_VAL_W-1] ? -ftd_sync_corr_low : ftd_sync_corr_low;
+  assign mag_high = abs_high[FTD_MAG_W-1:0];
+  assign mag_low = abs_low[FTD_MAG_W-1:0];
+  assign unused_abs_bits = {abs_high[FTD_CORR_VAL_W-1], abs_low[FTD_CORR_VAL_W-1]};
+
+  // Remember where acquisition starts after an apply
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count <= {FTD_SYMIDX_W{1'b0}};
+      start_known <= 1'b0;
+      ftd_sync_lane_valid <= 2'b00;
+    end else begin
+      if (ftd_sync_corr_valid) count <= count + LANE_STEP;
+      if (ftd_csr_apply) start_known <= 1'b0;
+      else if (ftd_sync_corr_valid && ftd_sync_corr_first) start_known <= 1'b1;
+      ftd_sync_lane_valid <= {ftd_sync_corr_valid, ftd_sync_corr_valid && LANES > 1};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ftd_sync_corr_valid && ftd_sync_corr_first) begin
+      start_key <= count + len_less_lanes;
+    end
+  end
+
+  // Stage both lanes
+  always @(posedge clk) begin
+    if (ftd_sync_corr_valid) begin
+      ftd_sync_lane_offset <= count - len_less_lanes;
+      ftd_sync_lane_corr <= {ftd_sync_corr_high, ftd_sync_corr_low};
+      ftd_sync_lane_mag <= {mag_high, mag_low};
+      ftd_sync_lane_strong <= {mag_high >= ftd_csr_track_thresh, mag_low >= ftd_csr_track_thresh};
+      ftd_sync_lane_energy <= {ftd_sync_corr_energy_high, ftd_sync_corr_energy_low};
+      ftd_sync_lane_start <= {
+        start_known && !ftd_csr_apply && count == start_key,
+        LANES > 1 && start_known && !ftd_csr_apply && count == start_key + ONE
+      };
+      ftd_sync_lane_window <= {
+        ftd_sync_window_armed && window_rel <= SPAN,
+        LANES > 1 && ftd_sync_window_armed && window_rel != {FTD_SYMIDX_W{1'b0}} &&
+            window_rel_low <= SPAN
+      };
+      ftd_sync_lane_wrel <= {window_rel[FTD_WREL_W-1:0], window_rel_low[FTD_WREL_W-1:0]};
+      ftd_sync_lane_time <= ftd_sync_corr_time;
+    end
+  end
+
+endmodule
