@@ -50,7 +50,7 @@ include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/harness/harness.mk)
 include dv/mutants/mutants.mk
 
-.PHONY: help lint elab test test-unit synth synth-acs clean \
+.PHONY: help lint elab test test-unit perf synth synth-acs clean \
   $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS)) \
   $(addprefix check-top-,$(BUILDS))
 
@@ -60,6 +60,7 @@ help:
 	@echo "  elab       Yosys elaboration of both builds, failing on latches, loops and bad drivers"
 	@echo "  test       unit tests (UNIT_TESTS), then top-level tests (TOP_TESTS)"
 	@echo "  test-unit  unit tests only"
+	@echo "  perf       throughput of both builds at N = 8920, rate 1/3, 8 fixed iterations"
 	@echo "  synth      ASAP7 synthesis of both builds with cells per unit and the memory report"
 	@echo "  synth-acs  synthesis and slow-corner timing of one recursion unit and its ACS loop"
 	@echo "  mutants    deliberate one-line bugs on copies of the RTL, each run against its test"
@@ -127,6 +128,8 @@ test:
 
 test-unit:
 	$(call run_tests,$(UNIT_TESTS),)
+
+perf: harness-perf
 
 synth: $(addprefix synth-,$(BUILDS))
 

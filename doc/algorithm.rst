@@ -133,8 +133,10 @@ For the same marker, the SNR estimate is ``E = 65535`` if ``D = 0``, else
 fixed point with amplitude ``A = C / F`` and noise variance ``sigma^2 = D /
 F^2``. A frame reports the estimate of its leading marker when that marker was
 located in tracking. Otherwise (the first frame after acquisition, or a
-predicted leading marker) it reports the last estimate computed, which is 0
-after reset and after every apply.
+predicted leading marker) it reports the estimate in force before its
+trailing marker was found, which is 0 after reset and after every apply. A
+loss of lock keeps the gain and the estimate in force. Only reset and apply
+restore the default gain.
 
 Synchronization
 ---------------
@@ -157,8 +159,8 @@ Acquisition
 ~~~~~~~~~~~
 
 Acquisition starts at offset ``j0``. After an apply, ``j0`` is the index of
-the first symbol of the first beat accepted after the cycle in which the
-apply's write response is given. After a loss of lock it is given below, and
+the first symbol of the first beat accepted after the first cycle in which
+``s_axil_bvalid`` is high for the apply's write. After a loss of lock it is given below, and
 after a failed acquisition it is the offset after the last one correlated.
 Acquisition divides the stream into search
 intervals of B offsets, interval n holding ``j0 + n*B .. j0 + (n+1)*B - 1``.
@@ -182,7 +184,9 @@ Tracking
 
 In lock the next marker is predicted at ``P = M + B`` for the last marker M
 (located or predicted). The search window is the 33 offsets ``P - 16 .. P +
-16``. Its peak is the strongest offset in the window. If ``|c_peak|`` is at
+16``. The window is always the full 33 offsets, even when some of them were
+correlated before lock was declared. Its peak is the strongest offset in the
+window. If ``|c_peak|`` is at
 least the tracking threshold, the marker is located at the peak with polarity
 inverted when ``c_peak < 0``, and the miss count is cleared. Otherwise it is a
 miss: the marker is taken at P with the previous polarity, strength 0 and
@@ -209,7 +213,10 @@ acquisition, and 0 when predicted.
 * The frame time is the time of the leading marker's last symbol, ``M0 + F - 1``:
   the value on the time input in the beat that carried that symbol.
 * The sequence number counts accepted frames from 0 after reset, wrapping at
-  2^32.
+  2^32. An apply does not restart it.
+* Flag 4 (first frame after acquisition) belongs to the frame closed by the
+  first tracked marker only. When that frame is not accepted, no later frame
+  carries it.
 
 A frame is accepted when its descriptor is issued, and only then. It is
 copied to an engine only after its last codeword symbol is in the ring.

@@ -85,7 +85,8 @@ The AXI4-Lite slave has one write and one read in progress at a time. The
 write address and data may come in either order, and the write is taken in
 the cycle in which both are present. A write whose ``s_axil_wstrb`` is not
 ``1111`` is ignored and answered with SLVERR. An access to an address not in
-the map is answered with SLVERR, and a read of it returns 0. A read and a write
+the map, or with address bits 1:0 not zero, is answered with SLVERR, and a
+read of it returns 0. A read and a write
 taken in the same cycle are ordered write first, so the read returns the new
 value. Register bits not listed read as 0 and ignore writes.
 
@@ -142,7 +143,7 @@ Requests that meet
      - Outcome
    * - Write of a profile register while not quiesced
      - Taken into the shadow register; no effect until the next apply
-   * - ``CTRL.APPLY`` while not quiesced
+   * - ``CTRL.APPLY`` while ``STATUS.QUIESCED`` is 0
      - Refused, SLVERR, ``APPLY_ERR`` = 1; the active profile is unchanged
    * - ``CTRL.APPLY`` with an invalid profile
      - Refused, SLVERR, ``APPLY_ERR`` gives the first failed check
@@ -244,8 +245,9 @@ The ring holds 109,520 symbols. A frame is copied to an engine once its last
 codeword symbol is in the ring, oldest first. The frame at the head of the
 waiting queue is dropped when
 
-* the ingress has written 109,008 or more symbols (the ring less a guard of
-  512) since the frame's first codeword symbol, and its copy has not begun;
+* 109,008 or more symbols (the ring less a guard of 512) have been written to
+  the ring since the frame's first codeword symbol, and its copy has not
+  begun;
 * or the queue holds 32 frames and another frame is accepted.
 
 ``RING_FILL`` reads the write word index minus the word index of the first
@@ -313,7 +315,7 @@ IRQ bit   Event         Set when
 3         ECC_UNCORR    A permutation word was uncorrectable
 4         LOCK          The synchronizer declared lock
 5         LOSS          The synchronizer lost lock
-6         QUIESCED      ``STATUS.QUIESCED`` rose
+6         QUIESCED      ``STATUS.QUIESCED`` rose (reset does not set it)
 7         CRC_FAIL      A frame record with CRC result fail has left
 ========  ============  ==================================================
 
@@ -330,7 +332,7 @@ Code   Check that failed
 2      No committed permutation table
 3      N outside 256 to 8,920
 4      Bit 0 of a feedback polynomial is 0
-5      Puncture period or masks: more than 6P symbols in a period, or a mask of zero symbols in every phase
+5      Puncture period or masks: more than 6P symbols in a period, or the P masks in use all empty (masks of phases at or past P are ignored)
 6      Marker length outside 16 to 192
 7      kappa of 0, V over 128, iteration maximum outside 1 to 32
 8      Correction table entry over 15
@@ -383,7 +385,7 @@ Permutation table
 Offset  Register    Type  Reset   Fields
 ======  ==========  ====  ======  ==========================================================
 0x100   PI_ADDR     RW    0       [13:0] entry index
-0x104   PI_DATA     RW    --      Write: [13:0] pi(PI_ADDR), then PI_ADDR increments. Read: [13:0] pi(PI_ADDR) corrected, [30] corrected, [31] uncorrectable
+0x104   PI_DATA     RW    --      Write: [13:0] pi(PI_ADDR), then PI_ADDR increments. Read: [13:0] pi(PI_ADDR) corrected, [30] corrected, [31] uncorrectable; a read does not advance PI_ADDR
 0x108   PI_COMMIT   WO    --      Any write stores the partly filled word and sets TABLE_LOADED
 0x10C   PI_INJECT   RW    0       [6:0] bit a, [14:8] bit b, [16] enable a, [17] enable b; inverts those bits of the next 120-bit word written; cleared by that write and by every ``PI_COMMIT``
 ======  ==========  ====  ======  ==========================================================
@@ -394,7 +396,11 @@ hold the entries (entry i of the word in bits 14i + 13 to 14i) and bits
 119:112 the check bits, so ``PI_INJECT`` can reach data and check bits
 alike. Entries at or past N are never read by the engines.
 
-A corrected word is used and counted. An entry of an uncorrectable word is
+Software commits a partly filled word before it moves ``PI_ADDR``, or the
+entries of that word are undefined. A corrected word is used and counted.
+Every word read through the port is counted, register reads and engine
+prefetches included, even a prefetch later flushed, so the counts depend on
+timing. An entry of an uncorrectable word is
 never used as an address: the engine abandons the frame, which leaves as a
 frame record with stop reason table and no payload.
 
@@ -415,7 +421,7 @@ Offset  Register          Counts
 0x154   STAT_LOCKS        Lock declarations
 0x158   STAT_LOSSES       Losses of lock
 0x15C   STAT_MISSES       Predicted markers (misses in tracking)
-0x160   STAT_SLIPS        Frames with a nonzero slip
+0x160   STAT_SLIPS        Accepted frames with a nonzero slip
 0x164   STAT_ITERATIONS   Sum of the iterations of released frame records
 ======  ================  ==========================================
 

@@ -1,0 +1,842 @@
+// Top-level bench
+
+#include "ftd_bench.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <functional>
+#include <map>
+
+#include "Vftd_dut.h"
+#include "verilated.h"
+
+namespace ftd {
+
+namespace {
+
+constexpr int kMaxLanes = 2;
+constexpr uint64_t kQuiesceSettle = 64;
+constexpr uint64_t kTimeStep = 3;
+constexpr int kPowerupEdges = 2;
+
+const char* reason_name(int reason) {
+  static const char* names[] = {"limit", "S2", "CRC", "combined", "budget", "table", "dropped"};
+  return reason >= 0 && reason <= 6 ? names[reason] : "unknown";
+}
+
+}  // namespace
+
+Bench::Bench(const BenchOptions& options, const StreamOptions& stream, int argc, char** argv)
+    : options_(options),
+      model_(build_config(options.build)),
+      transmitter_(stream, options.seed),
+      rng_(options.seed ^ 0x62656e6368ull),
+      build_(build_config(options.build)) {
+  context_ = std::make_unique<VerilatedContext>();
+  if (options.rand_reset) context_->randReset(2);
+  context_->randSeed(static_cast<int>(options.seed % 1000000007ull) + 1);
+  context_->commandArgs(argc, argv);
+  context_->fatalOnError(false);
+  context_->errorLimit(1 << 30);
+  top_ = std::make_unique<Vftd_dut>(context_.get(), "top");
+  time_base_ = 0x5a00000000000000ull | ((options.seed & 0xffffull) << 32);
+
+  // Start with rst_n high and every input idle. The first reset then comes as
+  // a falling edge, which is what clears the asynchronously reset flops.
+  top_->clk = 0;
+  top_->rst_n = 1;
+  top_->s_axis_tvalid = 0;
+  top_->s_axis_tdata = 0;
+  top_->time_in = time_base_;
+  top_->m_axis_tready = 0;
+  top_->s_axil_awvalid = 0;
+  top_->s_axil_awaddr = 0;
+  top_->s_axil_awprot = 0;
+  top_->s_axil_wvalid = 0;
+  top_->s_axil_wdata = 0;
+  top_->s_axil_wstrb = 0;
+  top_->s_axil_bready = 0;
+  top_->s_axil_arvalid = 0;
+  top_->s_axil_araddr = 0;
+  top_->s_axil_arprot = 0;
+  top_->s_axil_rready = 0;
+  top_->eval();
+}
+
+Bench::~Bench() {
+  if (top_) top_->final();
+}
+
+// Clock
+
+void Bench::step() {
+  top_->clk = 0;
+  top_->eval();
+  Sample now = sample();
+
+  // Flops whose reset input starts low in the random initial state see no
+  // falling edge, so simulation clears them only at the first clock edge.
+  // Checks and checkers therefore start after two edges of the first reset.
+  bool powerup = powerup_edges_ < kPowerupEdges;
+  if (!powerup) check_outputs(now);
+
+  context_->timeInc(1);
+  top_->clk = 1;
+  top_->eval();
+
+  // Count failed assertions from the bound checkers
+  int failed = static_cast<int>(context_->errorCount());
+  if (failed > assertion_count_) {
+    if (powerup)
+      note("checker messages above come from the random state before the first reset edges");
+    else
+      error("assertion failed in the design (message above)");
+    assertion_count_ = failed;
+  }
+  if (powerup) ++powerup_edges_;
+
+  bool taken = active_;
+  if (rst_n_) ++edges_since_release_;
+  if (taken && edges_since_release_ == 3) first_active_cycle_ = cycle_;
+  if (taken) process(now);
+  active_ = rst_n_ && edges_since_release_ >= 2;
+  ++cycle_;
+  drive();
+  top_->clk = 0;
+  top_->eval();
+  context_->timeInc(1);
+
+  if (cycle_ % 1000000 == 0) {
+    char text[160];
+    std::snprintf(text, sizeof(text), "%llu symbols, %u frames accepted, %u covered by records",
+                  static_cast<unsigned long long>(model_.sync().symbols()), model_.sync().next_seq(), expected_seq_);
+    note(text);
+  }
+  if (cycle_ - progress_cycle_ > options_.watchdog && !aborted_) {
+    error("watchdog: no progress for " + std::to_string(options_.watchdog) + " cycles");
+    aborted_ = true;
+  }
+  if (cycle_ > options_.max_cycles && !aborted_) {
+    error("cycle limit reached");
+    aborted_ = true;
+  }
+}
+
+void Bench::run(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles && !aborted_; ++i) step();
+}
+
+bool Bench::run_until(const std::function<bool()>& done, uint64_t limit, const std::string& what) {
+  uint64_t start = cycle_;
+  while (!done()) {
+    if (aborted_) return false;
+    if (cycle_ - start > limit) {
+      error("timed out after " + std::to_string(limit) + " cycles waiting for " + what);
+      return false;
+    }
+    step();
+  }
+  return true;
+}
+
+// Reset
+
+void Bench::assert_reset() {
+  rst_n_ = false;
+  top_->rst_n = 0;
+  top_->eval();
+  active_ = false;
+  edges_since_release_ = 0;
+
+  // Everything in flight is discarded, the partial record included
+  if (!record_words_.empty()) {
+    ++discarded_records_;
+    note("reset discards a record after " + std::to_string(record_words_.size()) + " words");
+  }
+  record_words_.clear();
+  previous_stalled_ = false;
+  previous_b_held_ = false;
+  previous_r_held_ = false;
+  write_ = WriteState();
+  read_ = ReadState();
+  model_.reset();
+  expected_seq_ = 0;
+  index_base_set_ = false;
+  stats_ = BenchCounts();
+  irq_base_ = BenchCounts();
+  locks_at_clear_ = 0;
+  losses_at_clear_ = 0;
+  quiesced_rose_ = false;
+  for (uint64_t& base : sync_base_) base = 0;
+  last_quiesced_ = true;
+  quiesced_changed_ = cycle_;
+  progress_cycle_ = cycle_;
+}
+
+void Bench::release_reset() {
+  rst_n_ = true;
+  top_->rst_n = 1;
+  edges_since_release_ = 0;
+}
+
+// Sampling and checks
+
+Bench::Sample Bench::sample() const {
+  Sample now;
+  now.rst_n = top_->rst_n;
+  now.beat = top_->s_axis_tvalid;
+  now.tdata = top_->s_axis_tdata;
+  now.time = top_->time_in;
+  now.tvalid = top_->m_axis_tvalid;
+  now.tready = top_->m_axis_tready;
+  now.odata = top_->m_axis_tdata;
+  now.olast = top_->m_axis_tlast;
+  now.awvalid = top_->s_axil_awvalid;
+  now.awready = top_->s_axil_awready;
+  now.wvalid = top_->s_axil_wvalid;
+  now.wready = top_->s_axil_wready;
+  now.bvalid = top_->s_axil_bvalid;
+  now.bready = top_->s_axil_bready;
+  now.bresp = top_->s_axil_bresp;
+  now.arvalid = top_->s_axil_arvalid;
+  now.arready = top_->s_axil_arready;
+  now.rvalid = top_->s_axil_rvalid;
+  now.rready = top_->s_axil_rready;
+  now.rresp = top_->s_axil_rresp;
+  now.rdata = top_->s_axil_rdata;
+  now.irq = top_->irq;
+  return now;
+}
+
+void Bench::check_outputs(const Sample& now) {
+  if (!active_) {
+    if (now.awready || now.wready || now.arready || now.bvalid || now.rvalid || now.tvalid || now.irq) {
+      char text[200];
+      std::snprintf(text, sizeof(text),
+                    "output high in reset: awready %d wready %d arready %d bvalid %d rvalid %d "
+                    "m_axis_tvalid %d irq %d",
+                    now.awready, now.wready, now.arready, now.bvalid, now.rvalid, now.tvalid, now.irq);
+      error(text);
+    }
+    return;
+  }
+
+  // Egress words hold while stalled
+  if (previous_stalled_) {
+    if (!now.tvalid || now.odata != previous_data_ || now.olast != previous_last_)
+      error("egress word changed while stalled");
+  }
+
+  // Responses hold until they are accepted
+  if (previous_b_held_ && (!now.bvalid || now.bresp != previous_bresp_)) error("write response changed before bready");
+  if (previous_r_held_ && (!now.rvalid || now.rresp != previous_rresp_ || now.rdata != previous_rdata_))
+    error("read response changed before rready");
+
+  // irq follows the enabled status bits
+  if (model_.registers().read(reg::kIrqEnable, true).data == 0 && now.irq)
+    error("irq high with IRQ_ENABLE 0");
+}
+
+void Bench::process(const Sample& now) {
+  // Ingress beat
+  if (now.beat) {
+    int8_t symbols[kMaxLanes];
+    for (int lane = 0; lane < build_.lanes; ++lane)
+      symbols[lane] = static_cast<int8_t>((now.tdata >> (8 * lane)) & 0xff);
+    if (!index_base_set_) {
+      index_base_ = beat_stream_pos_;
+      index_base_set_ = true;
+    }
+    const SyncModel& sync = model_.sync();
+    uint32_t accepted = sync.next_seq();
+    uint64_t locks = sync.locks();
+    uint64_t losses = sync.losses();
+    model_.push_beat(symbols, build_.lanes, now.time);
+    if (sync.next_seq() != accepted) progress_cycle_ = cycle_;
+
+    // Report synchronizer events as the model sees them
+    if (sync.losses() != losses) note("model: lock lost at symbol " + std::to_string(sync.symbols()));
+    if (sync.locks() != locks) {
+      const MarkerEvent& marker = sync.markers().back();
+      note("model: lock at marker " + std::to_string(marker.offset) + " after " +
+           std::to_string(sync.attempts().size()) + " acquisition attempts, acc " + std::to_string(marker.acc));
+    }
+  }
+
+  // Write address and data, taken once both are present
+  if (write_.busy && !write_.taken) {
+    if (now.awvalid && now.awready) write_.address_done = true;
+    if (now.wvalid && now.wready) write_.data_done = true;
+    if (write_.address_done && write_.data_done) {
+      write_.taken = true;
+      write_taken_cycle_ = cycle_;
+      write_.expect = model_.write(write_.address, write_.data, write_.strobes, quiesced_now());
+      if (write_.address == reg::kCtrl) model_.update_accept();
+      progress_cycle_ = cycle_;
+    }
+  }
+
+  // Read address, after the write of the same cycle
+  if (read_.busy && !read_.taken && now.arvalid && now.arready) {
+    read_.taken = true;
+    read_taken_cycle_ = cycle_;
+    read_.expect = model_.read(read_.address, quiesced_now());
+    read_.quiesce_stable = cycle_ - quiesced_changed_ > kQuiesceSettle;
+  }
+
+  // Write response
+  if (now.bvalid) {
+    if (!write_.busy || !write_.taken) {
+      error("write response without a taken write");
+    } else {
+      if (!write_.response_seen) {
+        write_.response_seen = true;
+        if (write_.expect.applied) model_.apply_taken();
+      }
+      if (now.bready) {
+        last_write_resp_ = now.bresp;
+        if (now.bresp != write_.expect.resp) {
+          char text[160];
+          std::snprintf(text, sizeof(text), "write of 0x%08x to %s: response %d, expected %d", write_.data,
+                        register_name(write_.address).c_str(), now.bresp, write_.expect.resp);
+          error(text);
+        }
+        write_.busy = false;
+      }
+    }
+  }
+
+  // Read response
+  if (now.rvalid) {
+    if (!read_.busy || !read_.taken) {
+      error("read response without a taken read");
+    } else if (now.rready) {
+      compare_read(now.rdata, now.rresp);
+      read_.busy = false;
+    }
+  }
+
+  // Egress word
+  if (now.tvalid && now.tready) {
+    if (record_words_.empty()) record_start_cycle_ = cycle_;
+    record_words_.push_back(now.odata);
+    if (now.olast) handle_record();
+  }
+  previous_stalled_ = now.tvalid && !now.tready;
+  previous_data_ = now.odata;
+  previous_last_ = now.olast;
+  previous_b_held_ = now.bvalid && !now.bready;
+  previous_bresp_ = now.bresp;
+  previous_r_held_ = now.rvalid && !now.rready;
+  previous_rresp_ = now.rresp;
+  previous_rdata_ = now.rdata;
+
+  // Track the quiesced state for the interrupt and status checks
+  bool quiesced = quiesced_now();
+  if (quiesced != last_quiesced_) {
+    last_quiesced_ = quiesced;
+    quiesced_changed_ = cycle_;
+    if (quiesced) quiesced_rose_ = true;
+  }
+}
+
+void Bench::drive() {
+  // Ingress beat for the next edge
+  bool beat = false;
+  if (ingress_enabled_) {
+    switch (options_.ingress) {
+      case kIngressLine:
+        beat = true;
+        break;
+      case kIngressGaps: {
+        // Alternate bursts and gaps of random length around the duty
+        if (burst_left_ == 0) {
+          burst_on_ = !burst_on_;
+          double mean_on = 24.0;
+          double mean = burst_on_ ? mean_on : mean_on * (1.0 - options_.duty) / std::max(options_.duty, 0.01);
+          burst_left_ = 1 + static_cast<int>(rng_.below(static_cast<uint32_t>(2 * mean) + 1));
+        }
+        --burst_left_;
+        beat = burst_on_;
+        break;
+      }
+      default:
+        duty_credit_ += options_.duty;
+        if (duty_credit_ >= 1.0) {
+          duty_credit_ -= 1.0;
+          beat = true;
+        }
+        break;
+    }
+  }
+  top_->s_axis_tvalid = beat;
+  if (beat) {
+    uint32_t data = 0;
+    beat_stream_pos_ = transmitter_.position();
+    for (int lane = 0; lane < build_.lanes; ++lane)
+      data |= static_cast<uint32_t>(static_cast<uint8_t>(transmitter_.next())) << (8 * lane);
+    top_->s_axis_tdata = data;
+    symbols_presented_ += build_.lanes;
+  }
+  top_->time_in = time_base_ + cycle_ * kTimeStep;
+
+  // Egress ready
+  bool ready = true;
+  switch (options_.egress) {
+    case kEgressRandom:
+      ready = rng_.bit();
+      break;
+    case kEgressBursty:
+      if (stall_left_ == 0) {
+        stalled_ = !stalled_;
+        stall_left_ = 1 + static_cast<int>(rng_.below(stalled_ ? 400 : 120));
+      }
+      --stall_left_;
+      ready = !stalled_;
+      break;
+    case kEgressStall:
+      ready = false;
+      break;
+    default:
+      break;
+  }
+  top_->m_axis_tready = ready;
+
+  // Write channels
+  bool awvalid = false;
+  bool wvalid = false;
+  if (write_.busy && !write_.taken) {
+    switch (write_.order) {
+      case kOrderAddressFirst:
+        awvalid = !write_.address_done;
+        wvalid = write_.address_done && !write_.data_done;
+        break;
+      case kOrderDataFirst:
+        wvalid = !write_.data_done;
+        awvalid = write_.data_done && !write_.address_done;
+        break;
+      default:
+        awvalid = !write_.address_done;
+        wvalid = !write_.data_done;
+        break;
+    }
+  }
+  top_->s_axil_awvalid = awvalid;
+  top_->s_axil_awaddr = write_.address;
+  top_->s_axil_wvalid = wvalid;
+  top_->s_axil_wdata = write_.data;
+  top_->s_axil_wstrb = write_.strobes;
+  top_->s_axil_bready = options_.random_response_ready ? (rng_.below(4) != 0) : 1;
+
+  // Read channels
+  top_->s_axil_arvalid = read_.busy && !read_.taken;
+  top_->s_axil_araddr = read_.address;
+  top_->s_axil_rready = options_.random_response_ready ? (rng_.below(4) != 0) : 1;
+}
+
+// Records
+
+void Bench::handle_record() {
+  std::vector<uint32_t> words;
+  words.swap(record_words_);
+  progress_cycle_ = cycle_;
+  Record record;
+  std::string problem;
+  if (!parse_record(words, record, problem)) {
+    error("unreadable record: " + problem);
+    return;
+  }
+  if (record.type == kRecordFrame)
+    check_frame_record(record);
+  else
+    check_drop_record(record);
+}
+
+void Bench::check_frame_record(const Record& seen) {
+  uint32_t seq = expected_seq_;
+  if (seen.seq != seq) error("frame record has sequence " + std::to_string(seen.seq) + ", expected " + std::to_string(seq));
+  const SyncFrame* frame = model_.frame(seq);
+  if (frame == nullptr) {
+    error("frame record for sequence " + std::to_string(seq) + ", which the model has not accepted");
+    ++expected_seq_;
+    return;
+  }
+
+  // Take a capped bound and a budget stop from the record when the table allows them
+  const Profile& profile = model_.active_profile();
+  int bound = profile.iter_max;
+  int budget_stop = 0;
+  bool budget = false;
+  for (const BudgetEntry& entry : profile.budget) budget = budget || entry.cap != 0;
+  if (budget) {
+    std::vector<int> legal = model_.legal_bounds();
+    if (std::find(legal.begin(), legal.end(), seen.bound) != legal.end())
+      bound = seen.bound;
+    else
+      error("frame " + std::to_string(seq) + ": bound " + std::to_string(seen.bound) + " is not one the budget table gives");
+    if (seen.reason == kReasonBudget) {
+      if (model_.budget_stop_legal(seen.iterations))
+        budget_stop = seen.iterations;
+      else
+        error("frame " + std::to_string(seq) + ": budget stop at iteration " + std::to_string(seen.iterations) +
+              " that no entry allows");
+    }
+  }
+
+  Record expected = model_.expected_frame(seq, bound, budget_stop);
+  std::vector<std::string> differences = compare_records(expected, seen);
+  if (differences.empty()) {
+    ++counts_.matched;
+  } else {
+    std::string text = "frame " + std::to_string(seq) + " differs from the model:";
+    for (const std::string& line : differences) text += "\n    " + line;
+    text += "\n    expected " + expected.header_text() + "\n    seen     " + seen.header_text();
+    error(text);
+  }
+
+  // Compare with the block as sent when the frame is undamaged
+  const SentFrame* sent = index_base_set_ ? transmitter_.frame_at_marker(index_base_ + frame->lead) : nullptr;
+  bool as_sent = false;
+  if (sent != nullptr && !sent->damaged && frame->slip == 0 && seen.reason != kReasonTable) {
+    ++counts_.sent_known;
+    as_sent = pack_decisions(sent->info) == seen.payload;
+    if (as_sent) ++counts_.decoded_as_sent;
+  }
+
+  ++counts_.frame_records;
+  ++stats_.frame_records;
+  counts_.iterations += seen.iterations;
+  stats_.iterations += seen.iterations;
+  if (seen.crc == kCrcFail) {
+    ++counts_.crc_fail;
+    ++stats_.crc_fail;
+  }
+  if (counts_.first_release == 0) {
+    counts_.first_release = record_start_cycle_;
+  } else {
+    counts_.released_bits += static_cast<uint64_t>(seen.count);
+  }
+  counts_.last_release = record_start_cycle_;
+  ++expected_seq_;
+
+  if (options_.verbose || counts_.frame_records <= 20 || counts_.frame_records % 10 == 0) {
+    std::printf("[%10llu] frame %u: iterations %d/%d, %s, crc %d, errors %d, flags 0x%02x, slip %d%s%s\n",
+                static_cast<unsigned long long>(cycle_), seq, seen.iterations, seen.bound, reason_name(seen.reason),
+                seen.crc, seen.errors, seen.flags, seen.slip, differences.empty() ? ", matches the model" : ", MISMATCH",
+                as_sent ? ", as sent" : "");
+    std::fflush(stdout);
+  }
+}
+
+void Bench::check_drop_record(const Record& seen) {
+  uint32_t seq = expected_seq_;
+  Record expected;
+  expected.type = kRecordDrop;
+  expected.reason = kReasonDropped;
+  expected.count = seen.count;
+  expected.seq = seq;
+  const SyncFrame* first = model_.frame(seq);
+  if (first != nullptr) expected.time = first->time;
+  std::vector<std::string> differences = compare_records(expected, seen);
+  if (!differences.empty()) {
+    std::string text = "drop record at sequence " + std::to_string(seq) + " malformed:";
+    for (const std::string& line : differences) text += "\n    " + line;
+    error(text);
+  }
+  if (seen.count < 1) error("drop record covering no frame");
+  if (!options_.allow_drops)
+    error("drop record for sequence " + std::to_string(seq) + " (" + std::to_string(seen.count) +
+          " frames) where no drop may occur");
+
+  // Every covered frame must have been accepted and dropped by a rule
+  for (int i = 0; i < seen.count; ++i) {
+    uint32_t covered = seq + static_cast<uint32_t>(i);
+    if (model_.frame(covered) == nullptr) {
+      error("drop record covers sequence " + std::to_string(covered) + ", which the model has not accepted");
+      break;
+    }
+    if (!model_.drop_allowed(covered, model_.sync().symbols(), model_.sync().next_seq()))
+      error("frame " + std::to_string(covered) + " dropped although neither the ring guard nor a full queue forced it");
+  }
+  ++counts_.drop_records;
+  counts_.dropped_frames += static_cast<uint64_t>(std::max(seen.count, 0));
+  stats_.dropped_frames += static_cast<uint64_t>(std::max(seen.count, 0));
+  ++stats_.drop_records;
+  expected_seq_ += static_cast<uint32_t>(std::max(seen.count, 1));
+  std::printf("[%10llu] drop record: frames %u to %u\n", static_cast<unsigned long long>(cycle_), seq,
+              seq + static_cast<uint32_t>(std::max(seen.count, 1)) - 1);
+  std::fflush(stdout);
+}
+
+// Register access
+
+void Bench::post_write(uint32_t address, uint32_t data, uint8_t strobes, int order) {
+  write_ = WriteState();
+  write_.busy = true;
+  write_.address = address;
+  write_.data = data;
+  write_.strobes = strobes;
+  write_.order = order == kOrderRandom ? static_cast<int>(rng_.below(3)) : order;
+  write_.posted = cycle_;
+}
+
+void Bench::post_read(uint32_t address) {
+  read_ = ReadState();
+  read_.busy = true;
+  read_.address = address;
+  read_.posted = cycle_;
+}
+
+bool Bench::wait_axi(uint64_t limit) {
+  return run_until([this] { return !write_.busy && !read_.busy; }, limit, "a register access");
+}
+
+int Bench::write(uint32_t address, uint32_t data, uint8_t strobes) {
+  post_write(address, data, strobes, options_.write_order);
+  if (!wait_axi()) return -1;
+  return last_write_resp_;
+}
+
+uint32_t Bench::read(uint32_t address, int* resp) {
+  post_read(address);
+  wait_axi();
+  if (resp != nullptr) *resp = last_read_resp_;
+  return last_read_data_;
+}
+
+void Bench::compare_read(uint32_t data, int resp) {
+  last_read_data_ = data;
+  last_read_resp_ = resp;
+  uint32_t mask = read_.expect.mask;
+  if (read_.address == reg::kStatus && !read_.quiesce_stable) mask &= ~reg::kStatusQuiesced;
+  char text[200];
+  if (resp != read_.expect.resp) {
+    std::snprintf(text, sizeof(text), "read of %s: response %d, expected %d", register_name(read_.address).c_str(),
+                  resp, read_.expect.resp);
+    error(text);
+  }
+  if ((data ^ read_.expect.data) & mask) {
+    std::snprintf(text, sizeof(text), "read of %s: 0x%08x, expected 0x%08x under mask 0x%08x",
+                  register_name(read_.address).c_str(), data, read_.expect.data, mask);
+    error(text);
+  }
+}
+
+std::string Bench::register_name(uint32_t address) const {
+  static const std::map<uint32_t, const char*> names = {
+      {reg::kId, "ID"}, {reg::kBuild, "BUILD"}, {reg::kCtrl, "CTRL"}, {reg::kStatus, "STATUS"},
+      {reg::kIrqStatus, "IRQ_STATUS"}, {reg::kIrqEnable, "IRQ_ENABLE"}, {reg::kRingFill, "RING_FILL"},
+      {reg::kNextSeq, "NEXT_SEQ"}, {reg::kOutSeq, "OUT_SEQ"}, {reg::kSymbols, "SYMBOLS"},
+      {reg::kProfN, "PROF_N"}, {reg::kProfDec, "PROF_DEC"}, {reg::kProfCorr0, "PROF_CORR0"},
+      {reg::kProfCorr1, "PROF_CORR1"}, {reg::kPiAddr, "PI_ADDR"}, {reg::kPiData, "PI_DATA"},
+      {reg::kPiCommit, "PI_COMMIT"}, {reg::kPiInject, "PI_INJECT"}, {reg::kStatFrames, "STAT_FRAMES"},
+      {reg::kStatDropped, "STAT_DROPPED"}, {reg::kStatCrcFail, "STAT_CRC_FAIL"},
+      {reg::kStatEccCorr, "STAT_ECC_CORR"}, {reg::kStatEccUncorr, "STAT_ECC_UNCORR"},
+      {reg::kStatLocks, "STAT_LOCKS"}, {reg::kStatLosses, "STAT_LOSSES"}, {reg::kStatMisses, "STAT_MISSES"},
+      {reg::kStatSlips, "STAT_SLIPS"}, {reg::kStatIterations, "STAT_ITERATIONS"}};
+  auto it = names.find(address);
+  char text[32];
+  if (it != names.end()) {
+    std::snprintf(text, sizeof(text), "%s (0x%03x)", it->second, address);
+  } else {
+    std::snprintf(text, sizeof(text), "0x%03x", address);
+  }
+  return text;
+}
+
+// Configuration
+
+void Bench::load_table(const std::vector<uint16_t>& pi, int inject_word, int inject_kind) {
+  std::printf("[%10llu] loading %zu permutation entries\n", static_cast<unsigned long long>(cycle_), pi.size());
+  std::fflush(stdout);
+  write(reg::kPiAddr, 0);
+  for (size_t k = 0; k < pi.size(); ++k) {
+    // Arm the injection before the first entry of the chosen word
+    if (inject_kind > 0 && k == static_cast<size_t>(inject_word) * 8) {
+      const uint32_t data_bit = 14 * 3 + 5;
+      const uint32_t check_bit = 115;
+      uint32_t inject = 0;
+      if (inject_kind == 1) inject = data_bit | (1u << 16);
+      if (inject_kind == 2) inject = data_bit | (check_bit << 8) | (3u << 16);
+      if (inject_kind == 3) inject = check_bit | (1u << 16);
+      write(reg::kPiInject, inject);
+      read(reg::kPiInject);
+    }
+    write(reg::kPiData, pi[k]);
+    if (aborted_) return;
+
+    // Read the word back once it is stored, then carry on where the load was
+    if (inject_kind > 0 && k == static_cast<size_t>(inject_word) * 8 + 7) {
+      write(reg::kPiAddr, static_cast<uint32_t>(inject_word) * 8 + 3);
+      uint32_t data = read(reg::kPiData);
+      note("permutation word " + std::to_string(inject_word) + " reads back with flags " +
+           std::to_string(data >> 30));
+      write(reg::kPiAddr, static_cast<uint32_t>(k + 1));
+    }
+  }
+  write(reg::kPiCommit, 0);
+}
+
+void Bench::write_profile(const Profile& profile) {
+  for (const auto& entry : profile_registers(profile)) write(entry.first, entry.second);
+}
+
+bool Bench::apply() {
+  int resp = write(reg::kCtrl, reg::kCtrlQuiesce | reg::kCtrlApply);
+  std::printf("[%10llu] apply %s, APPLY_ERR %d\n", static_cast<unsigned long long>(cycle_),
+              resp == reg::kRespOkay ? "taken" : "refused", model_.registers().apply_error());
+  std::fflush(stdout);
+  return resp == reg::kRespOkay;
+}
+
+void Bench::set_quiesce(bool quiesce) { write(reg::kCtrl, quiesce ? reg::kCtrlQuiesce : 0); }
+
+bool Bench::wait_quiesced(uint64_t limit) {
+  uint64_t start = cycle_;
+  while (!aborted_) {
+    uint32_t status = read(reg::kStatus);
+    if ((status & reg::kStatusQuiesced) && outstanding() == 0) return true;
+    if (cycle_ - start > limit) {
+      error("STATUS.QUIESCED not reached within " + std::to_string(limit) + " cycles (" +
+            std::to_string(outstanding()) + " frames outstanding)");
+      return false;
+    }
+    run(256);
+  }
+  return false;
+}
+
+void Bench::quiesce_between_frames() {
+  // Set QUIESCE far from any frame decision so that the accepted set is certain
+  const SyncParams& params = model_.sync().params();
+  uint64_t margin = std::min<uint64_t>(1500, static_cast<uint64_t>(params.frame_len) / 4);
+  run_until(
+      [&] {
+        const SyncModel& sync = model_.sync();
+        uint64_t now = sync.symbols();
+        uint64_t last = sync.markers().empty() ? 0 : sync.markers().back().decided_at;
+        uint64_t next = sync.next_decision();
+        return now >= last + margin && (next == UINT64_MAX || now + margin <= next);
+      },
+      64ull * params.frame_len + 100000, "a point between frame decisions");
+  set_quiesce(true);
+}
+
+void Bench::set_transmit_profile(const Profile& profile, const std::vector<uint16_t>& pi, bool at_once) {
+  if (at_once) transmitter_.flush();
+  transmitter_.set_profile(profile, pi);
+}
+
+// Results
+
+void Bench::error(const std::string& text) {
+  ++errors_;
+  std::printf("ERROR [%llu] %s\n", static_cast<unsigned long long>(cycle_), text.c_str());
+  std::fflush(stdout);
+  if (errors_ >= options_.max_errors && !aborted_) {
+    std::printf("ERROR [%llu] stopping after %d errors\n", static_cast<unsigned long long>(cycle_), errors_);
+    aborted_ = true;
+  }
+}
+
+void Bench::note(const std::string& text) {
+  std::printf("[%10llu] %s\n", static_cast<unsigned long long>(cycle_), text.c_str());
+  std::fflush(stdout);
+}
+
+uint32_t Bench::outstanding() const { return model_.sync().next_seq() - expected_seq_; }
+
+bool Bench::quiesced_now() const { return model_.registers().quiesce() && outstanding() == 0; }
+
+void Bench::clear_interrupts() {
+  write(reg::kIrqStatus, 0xff);
+  irq_base_ = stats_;
+  locks_at_clear_ = model_.sync().locks();
+  losses_at_clear_ = model_.sync().losses();
+  quiesced_rose_ = false;
+}
+
+void Bench::final_checks(bool clear_stats) {
+  note("final register checks");
+  run(400);
+  const SyncModel& sync = model_.sync();
+  auto expect = [&](uint32_t address, uint64_t want, const char* what) {
+    uint32_t seen = read(address);
+    if (seen != static_cast<uint32_t>(want)) {
+      char text[160];
+      std::snprintf(text, sizeof(text), "%s: read %u, expected %u (%s)", register_name(address).c_str(), seen,
+                    static_cast<uint32_t>(want), what);
+      error(text);
+    }
+  };
+
+  // Status fields the model knows once the input has stopped
+  uint32_t status = read(reg::kStatus);
+  int sync_state = static_cast<int>((status >> reg::kStatusSyncShift) & 3);
+  if (sync_state != sync.state())
+    error("STATUS.SYNC_STATE " + std::to_string(sync_state) + ", expected " + std::to_string(sync.state()));
+  if (sync.state() == kSyncLocked && ((status & reg::kStatusPolarity) != 0) != sync.polarity())
+    error("STATUS.POLARITY differs from the polarity of the last marker");
+  if ((status >> reg::kStatusBusyShift) & 0xf) error("STATUS.ENGINE_BUSY set after the drain");
+
+  expect(reg::kRingFill, 0, "nothing waits");
+  expect(reg::kNextSeq, sync.next_seq(), "frames accepted");
+  expect(reg::kOutSeq, expected_seq_, "records released");
+  expect(reg::kSymbols, sync.symbols(), "symbols received since reset");
+  expect(reg::kStatFrames, stats_.frame_records, "frame records since reset");
+  expect(reg::kStatDropped, stats_.dropped_frames, "frames in drop records");
+  expect(reg::kStatCrcFail, stats_.crc_fail, "frame records with CRC fail");
+  expect(reg::kStatIterations, stats_.iterations, "iterations of frame records");
+  expect(reg::kStatLocks, sync.locks() - sync_base_[0], "lock declarations");
+  expect(reg::kStatLosses, sync.losses() - sync_base_[1], "losses of lock");
+  expect(reg::kStatMisses, sync.misses() - sync_base_[2], "predicted markers");
+  expect(reg::kStatSlips, sync.slips() - sync_base_[3], "accepted frames with a nonzero slip");
+  if (!model_.table_corrected()) expect(reg::kStatEccCorr, 0, "no corrected word");
+  if (!model_.table_uncorrectable()) expect(reg::kStatEccUncorr, 0, "no uncorrectable word");
+  if (model_.table_corrected() && stats_.frame_records > 0 && read(reg::kStatEccCorr) == 0)
+    error("STAT_ECC_CORR is 0 although the engines read a corrected word");
+  if (model_.table_uncorrectable() && stats_.frame_records > 0 && read(reg::kStatEccUncorr) == 0)
+    error("STAT_ECC_UNCORR is 0 although the engines read an uncorrectable word");
+
+  // Interrupt status since the last clear
+  uint32_t want = 0;
+  if (stats_.frame_records > irq_base_.frame_records) want |= 1u << reg::kIrqFrame;
+  if (stats_.drop_records > irq_base_.drop_records) want |= 1u << reg::kIrqDrop;
+  if (sync.locks() > locks_at_clear_) want |= 1u << reg::kIrqLock;
+  if (sync.losses() > losses_at_clear_) want |= 1u << reg::kIrqLoss;
+  if (quiesced_rose_) want |= 1u << reg::kIrqQuiesced;
+  if (stats_.crc_fail > irq_base_.crc_fail) want |= 1u << reg::kIrqCrcFail;
+  uint32_t ecc_bits = (1u << reg::kIrqEccCorr) | (1u << reg::kIrqEccUncorr);
+  if (model_.table_corrected()) want |= 1u << reg::kIrqEccCorr;
+  if (model_.table_uncorrectable()) want |= 1u << reg::kIrqEccUncorr;
+  uint32_t irq_status = read(reg::kIrqStatus);
+  if (irq_status != want) {
+    char text[160];
+    std::snprintf(text, sizeof(text), "IRQ_STATUS 0x%02x, expected 0x%02x", irq_status, want);
+    error(text);
+  }
+  uint32_t enable = read(reg::kIrqEnable);
+  top_->eval();
+  if (static_cast<bool>(top_->irq) != ((irq_status & enable) != 0)) error("irq differs from IRQ_STATUS and IRQ_ENABLE");
+  (void)ecc_bits;
+
+  // Write 1 to clear every bit
+  write(reg::kIrqStatus, 0xff);
+  run(4);
+  expect(reg::kIrqStatus, 0, "cleared");
+  if (top_->irq) error("irq high after IRQ_STATUS was cleared");
+
+  if (clear_stats) {
+    write(reg::kCtrl, reg::kCtrlQuiesce | reg::kCtrlStatsClear);
+    for (uint32_t address = reg::kStatFrames; address <= reg::kStatIterations; address += 4)
+      expect(address, 0, "after STATS_CLEAR");
+    stats_ = BenchCounts();
+    irq_base_ = BenchCounts();
+    sync_base_[0] = sync.locks();
+    sync_base_[1] = sync.losses();
+    sync_base_[2] = sync.misses();
+    sync_base_[3] = sync.slips();
+  }
+}
+
+}  // namespace ftd

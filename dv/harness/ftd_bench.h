@@ -1,0 +1,237 @@
+// Top-level bench
+
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "ftd_stream.h"
+#include "ftd_system_model.h"
+
+class VerilatedContext;
+class Vftd_dut;
+
+namespace ftd {
+
+enum IngressPattern { kIngressAuto = 0, kIngressLine, kIngressGaps };
+enum EgressPattern { kEgressReady = 0, kEgressRandom, kEgressBursty, kEgressStall };
+enum WriteOrder { kOrderTogether = 0, kOrderAddressFirst, kOrderDataFirst, kOrderRandom };
+
+struct BenchOptions {
+  std::string build = "large";
+  uint64_t seed = 1;
+  int ingress = kIngressAuto;
+  double duty = 1.0;               // ingress beats per cycle for gaps and auto
+  int egress = kEgressReady;
+  int write_order = kOrderRandom;
+  bool random_response_ready = true;
+  bool allow_drops = false;
+  uint64_t watchdog = 2000000;     // cycles without progress
+  uint64_t max_cycles = 400000000;
+  int max_errors = 20;
+  bool verbose = false;
+  bool rand_reset = true;
+  std::vector<std::string> plusargs;
+};
+
+// Totals of one run
+struct BenchCounts {
+  uint64_t frame_records = 0;
+  uint64_t drop_records = 0;
+  uint64_t dropped_frames = 0;
+  uint64_t crc_fail = 0;
+  uint64_t iterations = 0;
+  uint64_t matched = 0;           // frame records equal to the model
+  uint64_t decoded_as_sent = 0;   // and equal to the transmitted block
+  uint64_t sent_known = 0;        // frame records whose transmitted block is known
+  uint64_t first_release = 0;     // cycle of the first frame record header
+  uint64_t last_release = 0;
+  uint64_t released_bits = 0;     // N of every frame record after the first
+};
+
+class Bench {
+ public:
+  Bench(const BenchOptions& options, const StreamOptions& stream, int argc, char** argv);
+  ~Bench();
+
+  // Clock
+  void step();
+  void run(uint64_t cycles);
+  bool run_until(const std::function<bool()>& done, uint64_t limit, const std::string& what);
+  uint64_t cycle() const { return cycle_; }
+
+  // Reset: pulse rst_n low for cycles, model reset at the falling edge
+  void assert_reset();
+  void release_reset();
+  bool active() const { return active_; }
+  uint64_t first_active_cycle() const { return first_active_cycle_; }
+
+  // Register access, blocking. Returns the response and checks it against the model.
+  int write(uint32_t address, uint32_t data, uint8_t strobes = 0xf);
+  uint32_t read(uint32_t address, int* resp = nullptr);
+  // Post without waiting, then wait for both
+  void post_write(uint32_t address, uint32_t data, uint8_t strobes = 0xf, int order = kOrderTogether);
+  void post_read(uint32_t address);
+  bool wait_axi(uint64_t limit = 2000);
+  uint32_t last_read_data() const { return last_read_data_; }
+  int last_read_resp() const { return last_read_resp_; }
+  int last_write_resp() const { return last_write_resp_; }
+  uint64_t write_taken_cycle() const { return write_taken_cycle_; }
+  uint64_t read_taken_cycle() const { return read_taken_cycle_; }
+
+  // Configuration
+  // Load a table. With inject_kind 1 to 3 the word inject_word is stored with
+  // one data bit, a data and a check bit, or one check bit inverted.
+  void load_table(const std::vector<uint16_t>& pi, int inject_word = -1, int inject_kind = 0);
+  void write_profile(const Profile& profile);
+  bool apply();
+  void set_quiesce(bool quiesce);
+  bool wait_quiesced(uint64_t limit);
+  void quiesce_between_frames();
+
+  // Ingress and egress
+  void set_ingress(bool enable) { ingress_enabled_ = enable; }
+  void set_duty(double duty) { options_.duty = duty; }
+  void set_egress(int pattern) { options_.egress = pattern; }
+  void set_transmit_profile(const Profile& profile, const std::vector<uint16_t>& pi, bool at_once = false);
+
+  // Checks
+  void error(const std::string& text);
+  void note(const std::string& text);
+  int errors() const { return errors_; }
+  bool aborted() const { return aborted_; }
+  uint32_t outstanding() const;
+  bool quiesced_now() const;
+  void clear_interrupts();
+  void final_checks(bool clear_stats);
+
+  SystemModel& model() { return model_; }
+  const BenchCounts& counts() const { return counts_; }
+  const BenchOptions& options() const { return options_; }
+  uint32_t expected_seq() const { return expected_seq_; }
+  size_t partial_words() const { return record_words_.size(); }
+  uint64_t discarded_records() const { return discarded_records_; }
+  uint64_t symbols_presented() const { return symbols_presented_; }
+
+ private:
+  struct WriteState {
+    bool busy = false;
+    uint32_t address = 0;
+    uint32_t data = 0;
+    uint8_t strobes = 0xf;
+    int order = kOrderTogether;
+    bool address_done = false;
+    bool data_done = false;
+    bool taken = false;
+    bool response_seen = false;
+    AccessResult expect;
+    uint64_t posted = 0;
+  };
+  struct ReadState {
+    bool busy = false;
+    uint32_t address = 0;
+    bool taken = false;
+    AccessResult expect;
+    uint64_t posted = 0;
+    bool quiesce_stable = true;
+  };
+  struct Sample {
+    bool rst_n = false;
+    bool beat = false;
+    uint32_t tdata = 0;
+    uint64_t time = 0;
+    bool tvalid = false;
+    bool tready = false;
+    uint32_t odata = 0;
+    bool olast = false;
+    bool awvalid = false, awready = false, wvalid = false, wready = false;
+    bool bvalid = false, bready = false;
+    int bresp = 0;
+    bool arvalid = false, arready = false, rvalid = false, rready = false;
+    int rresp = 0;
+    uint32_t rdata = 0;
+    bool irq = false;
+  };
+
+  Sample sample() const;
+  void check_outputs(const Sample& now);
+  void process(const Sample& now);
+  void drive();
+  void handle_record();
+  void check_frame_record(const Record& record);
+  void check_drop_record(const Record& record);
+  void compare_read(uint32_t data, int resp);
+  std::string register_name(uint32_t address) const;
+
+  BenchOptions options_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vftd_dut> top_;
+  SystemModel model_;
+  Transmitter transmitter_;
+  Rng rng_;
+  BuildConfig build_;
+
+  uint64_t cycle_ = 0;
+  bool rst_n_ = false;
+  int edges_since_release_ = 0;
+  bool active_ = false;
+  uint64_t first_active_cycle_ = 0;
+  int assertion_count_ = 0;
+  int powerup_edges_ = 0;
+
+  // Ingress
+  bool ingress_enabled_ = false;
+  double duty_credit_ = 0.0;
+  int burst_left_ = 0;
+  bool burst_on_ = true;
+  uint64_t time_base_ = 0;
+  uint64_t symbols_presented_ = 0;
+  uint64_t index_base_ = 0;       // stream position of symbol index 0
+  bool index_base_set_ = false;
+  uint64_t beat_stream_pos_ = 0;  // stream position of the beat driven
+
+  // Egress
+  int stall_left_ = 0;
+  bool stalled_ = false;
+  bool previous_stalled_ = false;
+  uint32_t previous_data_ = 0;
+  bool previous_last_ = false;
+  bool previous_b_held_ = false;
+  int previous_bresp_ = 0;
+  bool previous_r_held_ = false;
+  int previous_rresp_ = 0;
+  uint32_t previous_rdata_ = 0;
+  std::vector<uint32_t> record_words_;
+  uint64_t record_start_cycle_ = 0;
+  uint32_t expected_seq_ = 0;
+  uint64_t discarded_records_ = 0;
+
+  // Register access
+  WriteState write_;
+  ReadState read_;
+  uint32_t last_read_data_ = 0;
+  int last_read_resp_ = 0;
+  int last_write_resp_ = 0;
+  uint64_t write_taken_cycle_ = 0;
+  uint64_t read_taken_cycle_ = 0;
+  bool last_quiesced_ = true;
+  uint64_t quiesced_changed_ = 0;
+
+  // Results
+  int errors_ = 0;
+  bool aborted_ = false;
+  uint64_t progress_cycle_ = 0;
+  BenchCounts counts_;
+  BenchCounts stats_;             // since reset or STATS_CLEAR
+  BenchCounts irq_base_;          // stats_ when IRQ_STATUS was last cleared
+  uint64_t locks_at_clear_ = 0;
+  uint64_t losses_at_clear_ = 0;
+  bool quiesced_rose_ = false;
+  uint64_t sync_base_[4] = {};    // locks, losses, misses, slips at STATS_CLEAR
+
+};
+
+}  // namespace ftd

@@ -1,0 +1,603 @@
+// Top-level Verilator harness
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+#include <vector>
+
+#include "ftd_bench.h"
+
+using namespace ftd;
+
+namespace {
+
+struct Options {
+  BenchOptions bench;
+  StreamOptions stream;
+  std::string profile_path;
+  int n = 1784;
+  std::string rate = "1/3";
+  int frames = 10;
+  int iterations = -1;
+  int stop_mode = -1;
+  int marker_len = -1;
+  int conf_count = -1;
+  int miss_limit = -1;
+  int track_thresh = -1;
+  int acq_thresh = -1;
+  std::vector<std::string> settings;
+  std::string change_path;
+  int change_n = 0;
+  std::string change_rate;
+  int change_frames = -1;
+  int reset_at = -1;
+  bool reset_mid_record = false;
+  bool early_access = false;
+  bool axi_rules = false;
+  bool perf = false;
+  bool expect_clean = false;
+  int min_drops = 0;
+  double duty = -1.0;
+  int inject_word = -1;
+  int inject_kind = 0;
+};
+
+void usage() {
+  std::printf(
+      "usage: ftd_harness --build large|small [options]\n"
+      "  code      --profile FILE | --n N --rate 1/2|1/3|1/4|1/6, --iters I, --stop fixed|s2|crc|combined,\n"
+      "            --marker-len F, --conf C, --miss-limit M, --acq-thresh A, --track-thresh T,\n"
+      "            --set KEY=VALUE (any profile-file line)\n"
+      "  channel   --ebn0 DB | --noiseless, --amplitude A, --seed S, --invert, --flip K,\n"
+      "            --slip K:D (D symbols inserted, negative deletes), --erase K,\n"
+      "            --inject W:1|2|3 (table word W with a data bit, data and check bit, or check bit inverted)\n"
+      "  traffic   --frames K, --ingress auto|line|gaps, --duty D, --egress ready|random|bursty|stall\n"
+      "  scenarios --reset-at K [--reset-mid-record], --early-access, --axi-rules,\n"
+      "            --change-profile FILE | --change-n N --change-rate R [--change-frames K], --perf\n"
+      "  checks    --allow-drops, --min-drops K, --expect-clean, --watchdog C, --max-cycles C, --max-errors E,\n"
+      "            --verbose, --no-rand-reset\n");
+}
+
+bool rate_masks(const std::string& rate, Profile& profile) {
+  // Puncture patterns of the four rates
+  if (rate == "1/2") {
+    profile.punct_period = 2;
+    profile.punct_mask[0] = 0x03;
+    profile.punct_mask[1] = 0x11;
+    profile.tail_mask = 0x21;
+  } else if (rate == "1/3") {
+    profile.punct_period = 1;
+    profile.punct_mask[0] = 0x13;
+    profile.tail_mask = 0x23;
+  } else if (rate == "1/4") {
+    profile.punct_period = 1;
+    profile.punct_mask[0] = 0x1d;
+    profile.tail_mask = 0x2d;
+  } else if (rate == "1/6") {
+    profile.punct_period = 1;
+    profile.punct_mask[0] = 0x5f;
+    profile.tail_mask = 0xaf;
+  } else {
+    return false;
+  }
+  for (int p = profile.punct_period; p < 4; ++p) profile.punct_mask[p] = 0;
+  return true;
+}
+
+bool make_profile(const Options& options, const std::string& path, int n, const std::string& rate, uint64_t salt,
+                  Profile& profile) {
+  std::string error;
+  if (!path.empty()) {
+    if (!read_profile(path, profile, error)) {
+      std::printf("ERROR %s\n", error.c_str());
+      return false;
+    }
+  } else {
+    profile = Profile();
+    profile.name = "n" + std::to_string(n) + "_r" + rate;
+    profile.n = n;
+    if (!rate_masks(rate, profile)) {
+      std::printf("ERROR unknown rate %s\n", rate.c_str());
+      return false;
+    }
+    profile.marker_len = 64;
+    profile.kappa = 32;
+    profile.acq_len = 80;
+    profile.stop_mode = kStopFixed;
+    profile.iter_max = 8;
+    profile.perm = (n % 1784 == 0 && !perm_ccsds(n).empty()) ? "ccsds" : "random";
+    profile.perm_seed = options.bench.seed + salt;
+  }
+
+  // Command-line overrides
+  if (options.marker_len > 0) profile.marker_len = options.marker_len;
+  if (path.empty() || options.marker_len > 0)
+    profile.marker = random_marker(profile.marker_len, options.bench.seed * 31 + salt);
+  if (options.iterations > 0) profile.iter_max = options.iterations;
+  if (options.stop_mode >= 0) profile.stop_mode = options.stop_mode;
+  if (options.conf_count > 0) profile.conf_count = options.conf_count;
+  if (options.miss_limit > 0) profile.miss_limit = options.miss_limit;
+  if (options.track_thresh >= 0) profile.track_thresh = options.track_thresh;
+  if (options.acq_thresh >= 0) profile.acq_thresh = options.acq_thresh;
+  for (const std::string& setting : options.settings) {
+    if (!parse_profile_line(setting, profile, error)) {
+      std::printf("ERROR --set %s: %s\n", setting.c_str(), error.c_str());
+      return false;
+    }
+  }
+  std::string problem = check_profile(profile);
+  if (!problem.empty()) {
+    std::printf("ERROR profile %s: %s\n", profile.name.c_str(), problem.c_str());
+    return false;
+  }
+  return true;
+}
+
+bool parse(int argc, char** argv, Options& options) {
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    if (!arg.empty() && arg[0] == '+') {
+      options.bench.plusargs.push_back(arg);
+      continue;
+    }
+    auto value = [&]() -> std::string {
+      if (i + 1 >= argc) {
+        std::printf("ERROR %s needs a value\n", arg.c_str());
+        std::exit(2);
+      }
+      return argv[++i];
+    };
+    if (arg == "--build") options.bench.build = value();
+    else if (arg == "--profile") options.profile_path = value();
+    else if (arg == "--n") options.n = std::atoi(value().c_str());
+    else if (arg == "--rate") options.rate = value();
+    else if (arg == "--iters") options.iterations = std::atoi(value().c_str());
+    else if (arg == "--stop") {
+      std::string mode = value();
+      const char* modes[] = {"fixed", "s2", "crc", "combined"};
+      for (int m = 0; m < 4; ++m)
+        if (mode == modes[m]) options.stop_mode = m;
+      if (options.stop_mode < 0) return false;
+    } else if (arg == "--marker-len") options.marker_len = std::atoi(value().c_str());
+    else if (arg == "--conf") options.conf_count = std::atoi(value().c_str());
+    else if (arg == "--miss-limit") options.miss_limit = std::atoi(value().c_str());
+    else if (arg == "--acq-thresh") options.acq_thresh = std::atoi(value().c_str());
+    else if (arg == "--track-thresh") options.track_thresh = std::atoi(value().c_str());
+    else if (arg == "--set") options.settings.push_back(value());
+    else if (arg == "--ebn0") options.stream.ebn0_db = std::atof(value().c_str());
+    else if (arg == "--noiseless") options.stream.noiseless = true;
+    else if (arg == "--amplitude") options.stream.amplitude = std::atof(value().c_str());
+    else if (arg == "--seed") options.bench.seed = std::strtoull(value().c_str(), nullptr, 0);
+    else if (arg == "--invert") options.stream.inverted = true;
+    else if (arg == "--flip") options.stream.flip_frame = std::atoi(value().c_str());
+    else if (arg == "--slip") {
+      std::string text = value();
+      size_t colon = text.find(':');
+      if (colon == std::string::npos) return false;
+      options.stream.slips.push_back({std::atoi(text.substr(0, colon).c_str()), std::atoi(text.substr(colon + 1).c_str())});
+    } else if (arg == "--erase") options.stream.erased.push_back(std::atoi(value().c_str()));
+    else if (arg == "--inject") {
+      std::string text = value();
+      size_t colon = text.find(':');
+      if (colon == std::string::npos) return false;
+      options.inject_word = std::atoi(text.substr(0, colon).c_str());
+      options.inject_kind = std::atoi(text.substr(colon + 1).c_str());
+      if (options.inject_kind < 1 || options.inject_kind > 3) return false;
+    } else if (arg == "--frames") options.frames = std::atoi(value().c_str());
+    else if (arg == "--ingress") {
+      std::string mode = value();
+      if (mode == "auto") options.bench.ingress = kIngressAuto;
+      else if (mode == "line") options.bench.ingress = kIngressLine;
+      else if (mode == "gaps") options.bench.ingress = kIngressGaps;
+      else return false;
+    } else if (arg == "--duty") options.duty = std::atof(value().c_str());
+    else if (arg == "--egress") {
+      std::string mode = value();
+      if (mode == "ready") options.bench.egress = kEgressReady;
+      else if (mode == "random") options.bench.egress = kEgressRandom;
+      else if (mode == "bursty") options.bench.egress = kEgressBursty;
+      else if (mode == "stall") options.bench.egress = kEgressStall;
+      else return false;
+    } else if (arg == "--reset-at") options.reset_at = std::atoi(value().c_str());
+    else if (arg == "--reset-mid-record") options.reset_mid_record = true;
+    else if (arg == "--early-access") options.early_access = true;
+    else if (arg == "--axi-rules") options.axi_rules = true;
+    else if (arg == "--change-profile") options.change_path = value();
+    else if (arg == "--change-n") options.change_n = std::atoi(value().c_str());
+    else if (arg == "--change-rate") options.change_rate = value();
+    else if (arg == "--change-frames") options.change_frames = std::atoi(value().c_str());
+    else if (arg == "--perf") options.perf = true;
+    else if (arg == "--allow-drops") options.bench.allow_drops = true;
+    else if (arg == "--min-drops") options.min_drops = std::atoi(value().c_str());
+    else if (arg == "--expect-clean") options.expect_clean = true;
+    else if (arg == "--watchdog") options.bench.watchdog = std::strtoull(value().c_str(), nullptr, 0);
+    else if (arg == "--max-cycles") options.bench.max_cycles = std::strtoull(value().c_str(), nullptr, 0);
+    else if (arg == "--max-errors") options.bench.max_errors = std::atoi(value().c_str());
+    else if (arg == "--verbose") options.bench.verbose = true;
+    else if (arg == "--no-rand-reset") options.bench.rand_reset = false;
+    else if (arg == "--help" || arg == "-h") {
+      usage();
+      std::exit(0);
+    } else {
+      std::printf("ERROR unknown option %s\n", arg.c_str());
+      return false;
+    }
+  }
+  return true;
+}
+
+// Ingress duty that keeps the input below what the engines decode
+double paced_duty(const Profile& profile, const BuildConfig& build) {
+  double halves = 2.0 * profile.iter_max;
+  double engine_cycles = profile.cw_len() / 8.0 + halves * (profile.n + 200.0 + profile.acq_len) + 1000.0;
+  double decode_rate = build.engines / engine_cycles;
+  double line_rate = static_cast<double>(build.lanes) / profile.frame_len();
+  return std::min(1.0, 0.5 * decode_rate / line_rate);
+}
+
+// Present a read of ID and a write of PROF_N in reset and check both are taken in the first cycle after it
+void early_access(Bench& bench) {
+  const uint32_t value = 0x1234;
+  bench.post_read(reg::kId);
+  bench.post_write(reg::kProfN, value, 0xf, kOrderTogether);
+  bench.run(3);
+  bench.release_reset();
+  bench.wait_axi(100);
+  if (bench.read_taken_cycle() != bench.first_active_cycle())
+    bench.error("read presented in reset taken in cycle " + std::to_string(bench.read_taken_cycle()) +
+                ", not the first cycle after reset (" + std::to_string(bench.first_active_cycle()) + ")");
+  if (bench.write_taken_cycle() != bench.first_active_cycle())
+    bench.error("write presented in reset taken in cycle " + std::to_string(bench.write_taken_cycle()) +
+                ", not the first cycle after reset (" + std::to_string(bench.first_active_cycle()) + ")");
+  if (bench.last_read_data() != reg::kIdValue) bench.error("ID read in the first cycle after reset is wrong");
+  if (bench.read(reg::kProfN) != value) bench.error("PROF_N written in the first cycle after reset did not keep its value");
+  bench.note("access in the first cycle after reset checked");
+}
+
+void reset_block(Bench& bench, bool early, Rng& rng) {
+  bench.assert_reset();
+  bench.run(4 + rng.below(12));
+  if (early) {
+    early_access(bench);
+  } else {
+    bench.release_reset();
+    bench.run(3);
+  }
+}
+
+// Reset values of every register the model predicts, and the counters
+void check_reset_values(Bench& bench) {
+  for (uint32_t address = 0; address < 0x170; address += 4) {
+    if (address == reg::kSymbols || address == reg::kPiData) continue;
+    if (!bench.model().registers().mapped(address)) continue;
+    bench.read(address);
+  }
+  uint32_t zero_after_reset[] = {reg::kIrqStatus, reg::kRingFill, reg::kNextSeq, reg::kOutSeq};
+  for (uint32_t address : zero_after_reset)
+    if (bench.read(address) != 0) bench.error("register 0x" + std::to_string(address) + " not 0 after reset");
+  for (uint32_t address = reg::kStatFrames; address <= reg::kStatIterations; address += 4)
+    if (bench.read(address) != 0) bench.error("counter not 0 after reset");
+  uint32_t status = bench.read(reg::kStatus);
+  if (status != reg::kStatusQuiesced) bench.error("STATUS after reset is not 0x00000001");
+  bench.note("reset values checked");
+}
+
+bool configure(Bench& bench, const Profile& profile, const std::vector<uint16_t>& pi, const Options& options) {
+  bench.write(reg::kIrqEnable, 0xff);
+  bench.load_table(pi, options.inject_word, options.inject_kind);
+  bench.write_profile(profile);
+  if (!bench.apply()) {
+    bench.error("apply of profile " + profile.name + " refused");
+    return false;
+  }
+  bench.clear_interrupts();
+  bench.set_ingress(true);
+  bench.set_quiesce(false);
+  bench.note("profile " + profile.name + " active: N " + std::to_string(profile.n) + ", C " +
+             std::to_string(profile.cw_len()) + ", B " + std::to_string(profile.frame_len()));
+  return true;
+}
+
+void run_frames(Bench& bench, uint32_t target) {
+  uint64_t limit = 400ull * bench.model().sync().params().frame_len * (target + 4) + 2000000;
+  bench.run_until([&] { return bench.model().sync().next_seq() >= target; }, limit,
+                  std::to_string(target) + " accepted frames");
+}
+
+void drain(Bench& bench) {
+  bench.quiesce_between_frames();
+  bench.note("quiesce set with " + std::to_string(bench.outstanding()) + " frames in flight");
+  uint64_t limit = 2000000ull + 400000ull * (bench.outstanding() + 1);
+  bench.wait_quiesced(limit);
+}
+
+void expect_resp(Bench& bench, int resp, int want, const std::string& what) {
+  if (resp != want)
+    bench.error(what + ": response " + std::to_string(resp) + ", expected " + std::to_string(want));
+}
+
+void expect_apply_error(Bench& bench, int want, const std::string& what,
+                        uint32_t control = reg::kCtrlQuiesce | reg::kCtrlApply) {
+  int resp = bench.write(reg::kCtrl, control);
+  expect_resp(bench, resp, reg::kRespSlverr, what);
+  uint32_t status = bench.read(reg::kStatus);
+  int code = static_cast<int>((status >> reg::kStatusApplyErrShift) & 0xf);
+  if (code != want) bench.error(what + ": APPLY_ERR " + std::to_string(code) + ", expected " + std::to_string(want));
+}
+
+// Register access rules of the interface chapter
+void axi_rules(Bench& bench, const Profile& profile, const std::vector<uint16_t>& pi) {
+  bench.note("register access rules");
+  check_reset_values(bench);
+
+  // Addresses outside the map
+  const uint32_t unmapped[] = {0x028, 0x03c, 0x0bc, 0x0fc, 0x110, 0x13c, 0x168, 0x800, 0xffc};
+  for (uint32_t address : unmapped) {
+    int resp = 0;
+    uint32_t data = bench.read(address, &resp);
+    expect_resp(bench, resp, reg::kRespSlverr, "read of unmapped 0x" + std::to_string(address));
+    if (data != 0) bench.error("read of an unmapped address returned nonzero data");
+    expect_resp(bench, bench.write(address, 0xffffffff), reg::kRespSlverr, "write of unmapped address");
+  }
+
+  // Partial strobes are refused and change nothing
+  const uint8_t strobes[] = {0x0, 0x1, 0x3, 0x7, 0xe, 0x8};
+  for (uint8_t strobe : strobes)
+    expect_resp(bench, bench.write(reg::kProfN, 0x0555, strobe), reg::kRespSlverr, "write with partial strobes");
+  bench.read(reg::kProfN);
+
+  // Every shadow reads back its fields
+  for (const auto& entry : profile_registers(profile)) {
+    bench.write(entry.first, 0xffffffff);
+    bench.read(entry.first);
+    bench.write(entry.first, 0);
+    bench.read(entry.first);
+  }
+
+  // Apply without a table
+  bench.write_profile(profile);
+  expect_apply_error(bench, 2, "apply without a table");
+
+  // Each profile check, in order
+  bench.load_table(pi);
+  std::vector<std::pair<uint32_t, uint32_t>> good = profile_registers(profile);
+  auto good_value = [&](uint32_t address) {
+    for (const auto& entry : good)
+      if (entry.first == address) return entry.second;
+    return 0u;
+  };
+  struct BadField {
+    uint32_t address;
+    uint32_t value;
+    int code;
+    const char* what;
+  };
+  uint32_t dec = good_value(reg::kProfDec);
+  uint32_t punct_cfg = good_value(reg::kProfPunctCfg);
+  const BadField bad[] = {
+      {reg::kProfN, 255, 3, "N 255"},
+      {reg::kProfN, 8921, 3, "N 8921"},
+      {reg::kProfPolyA, good_value(reg::kProfPolyA) & ~1u, 4, "feedback polynomial A without bit 0"},
+      {reg::kProfPolyB, good_value(reg::kProfPolyB) & ~1u, 4, "feedback polynomial B without bit 0"},
+      {reg::kProfPunct, 0, 5, "all masks zero"},
+      {reg::kProfPunct, 0x7f7f7f7f, 5, "seven symbols per step"},
+      {reg::kProfMarkerLen, 15, 6, "marker of 15"},
+      {reg::kProfMarkerLen, 193, 6, "marker of 193"},
+      {reg::kProfDec, dec & ~0x3fu, 7, "kappa 0"},
+      {reg::kProfDec, (dec & ~0xff00u) | (129u << 8), 7, "V 129"},
+      {reg::kProfDec, dec & ~0x3f000000u, 7, "iteration maximum 0"},
+      {reg::kProfDec, (dec & ~0x3f000000u) | (33u << 24), 7, "iteration maximum 33"},
+      {reg::kProfCorr0, good_value(reg::kProfCorr0) | (16u << 8), 8, "correction entry 1 of 16"},
+      {reg::kProfCorr1, good_value(reg::kProfCorr1) | (0x80u << 24), 8, "correction entry 7 of 128"},
+      {reg::kProfSync, 0x300, 9, "confirmation count 0"},
+      {reg::kProfSync, 0x305, 9, "confirmation count 5"},
+      {reg::kProfSync, 0x001, 9, "miss limit 0"},
+      {reg::kProfDerandCfg, 0x0001, 10, "derandomizer length 0"},
+      {reg::kProfDerandCfg, 0x1901, 10, "derandomizer length 25"},
+  };
+  for (const BadField& field : bad) {
+    bench.write(field.address, field.value);
+    expect_apply_error(bench, field.code, std::string("apply with ") + field.what);
+    bench.write(field.address, good_value(field.address));
+  }
+  (void)punct_cfg;
+
+  // CRC-16 with a wide polynomial or initial value, with the CRC enabled
+  bench.write(reg::kProfCrcCfg, 1);
+  bench.write(reg::kProfCrcPoly, 0x18005);
+  expect_apply_error(bench, 11, "apply with a 17-bit CRC-16 polynomial");
+  bench.write(reg::kProfCrcPoly, 0x8005);
+  bench.write(reg::kProfCrcInit, 0x10000);
+  expect_apply_error(bench, 11, "apply with a 17-bit CRC-16 initial value");
+  bench.write(reg::kProfCrcCfg, good_value(reg::kProfCrcCfg));
+  bench.write(reg::kProfCrcPoly, good_value(reg::kProfCrcPoly));
+  bench.write(reg::kProfCrcInit, good_value(reg::kProfCrcInit));
+
+  // The first failing check is reported
+  bench.write(reg::kProfN, 100);
+  bench.write(reg::kProfCorr0, 0xffffffff);
+  expect_apply_error(bench, 3, "apply with N and the correction table both wrong");
+  bench.write(reg::kProfN, good_value(reg::kProfN));
+  bench.write(reg::kProfCorr0, good_value(reg::kProfCorr0));
+  if (bench.read(reg::kStatus) & reg::kStatusProfileValid) bench.error("PROFILE_VALID set by a refused apply");
+
+  // A good apply, then the requests refused while not quiesced
+  bench.write(reg::kIrqEnable, 0xff);
+  if (!bench.apply()) bench.error("apply of the good profile refused");
+  bench.clear_interrupts();
+  bench.set_ingress(true);
+  bench.set_quiesce(false);
+  expect_apply_error(bench, 1, "apply while not quiesced", reg::kCtrlApply);
+  expect_resp(bench, bench.write(reg::kPiAddr, 0), reg::kRespSlverr, "PI_ADDR write while not quiesced");
+  expect_resp(bench, bench.write(reg::kPiData, 5), reg::kRespSlverr, "PI_DATA write while not quiesced");
+  expect_resp(bench, bench.write(reg::kPiCommit, 0), reg::kRespSlverr, "PI_COMMIT write while not quiesced");
+  int resp = 0;
+  uint32_t data = bench.read(reg::kPiData, &resp);
+  expect_resp(bench, resp, reg::kRespSlverr, "PI_DATA read while not quiesced");
+  if (data != 0) bench.error("PI_DATA read while not quiesced returned nonzero data");
+  uint32_t status = bench.read(reg::kStatus);
+  if (!(status & reg::kStatusTableLoaded)) bench.error("a refused table write cleared TABLE_LOADED");
+  if (!(status & reg::kStatusProfileValid)) bench.error("a refused apply cleared PROFILE_VALID");
+
+  // A profile write is only shadowed until the next apply
+  uint32_t other = (dec & ~0x3f000000u) | (static_cast<uint32_t>(profile.iter_max + 1) << 24);
+  expect_resp(bench, bench.write(reg::kProfDec, other), reg::kRespOkay, "profile write while not quiesced");
+  if (bench.read(reg::kProfDec) != other) bench.error("PROF_DEC does not read back the shadow value");
+
+  // A write and a read of one register in the same cycle
+  bench.post_write(reg::kProfTheta, 0x5a5, 0xf, kOrderTogether);
+  bench.post_read(reg::kProfTheta);
+  bench.wait_axi();
+  if (bench.read_taken_cycle() == bench.write_taken_cycle() && bench.last_read_data() != 0x5a5)
+    bench.error("read taken with a write to the same register did not return the new value");
+  if (bench.read_taken_cycle() != bench.write_taken_cycle())
+    bench.note("the write and the read were not taken in the same cycle");
+  bench.write(reg::kProfTheta, good_value(reg::kProfTheta));
+  bench.note("register access rules checked");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Options options;
+  if (!parse(argc, argv, options)) {
+    usage();
+    std::printf("FAIL ftd_harness: bad command line\n");
+    return 2;
+  }
+#if defined(FTD_BUILD_NAME)
+  if (options.bench.build != FTD_BUILD_NAME) {
+    std::printf("FAIL ftd_harness: this binary is the %s build, not %s\n", FTD_BUILD_NAME, options.bench.build.c_str());
+    return 2;
+  }
+#endif
+  BuildConfig build = build_config(options.bench.build);
+
+  // Throughput runs use the stated operating point
+  if (options.perf) {
+    options.n = 8920;
+    options.rate = "1/3";
+    options.profile_path.clear();
+    options.iterations = 8;
+    options.stop_mode = kStopFixed;
+    options.bench.ingress = kIngressLine;
+    options.bench.egress = kEgressReady;
+    options.bench.allow_drops = true;
+  }
+
+  Profile profile;
+  if (!make_profile(options, options.profile_path, options.n, options.rate, 0, profile)) {
+    std::printf("FAIL ftd_harness: bad profile\n");
+    return 2;
+  }
+  std::vector<uint16_t> pi = make_perm(profile);
+
+  // Pace the ingress unless the test asks for line rate or gaps
+  options.bench.duty = options.duty > 0 ? options.duty : paced_duty(profile, build);
+  if (options.bench.ingress == kIngressLine) options.bench.duty = 1.0;
+  if (options.bench.egress == kEgressStall || options.min_drops > 0) options.bench.allow_drops = true;
+
+  std::printf("ftd_harness: build %s, profile %s (N %d, C %d, B %d, %d iterations), %d frames, seed %llu, "
+              "duty %.3f\n",
+              build.name.c_str(), profile.name.c_str(), profile.n, profile.cw_len(), profile.frame_len(),
+              profile.iter_max, options.frames, static_cast<unsigned long long>(options.bench.seed),
+              options.bench.duty);
+  std::fflush(stdout);
+
+  Bench bench(options.bench, options.stream, argc, argv);
+  bench.set_transmit_profile(profile, pi);
+  Rng rng(options.bench.seed ^ 0x7363656eull);
+
+  // Bring the block up
+  reset_block(bench, options.early_access, rng);
+  if (options.axi_rules) axi_rules(bench, profile, pi);
+  else {
+    check_reset_values(bench);
+    configure(bench, profile, pi, options);
+  }
+
+  // Traffic, with a stall of the egress when drops are wanted
+  uint32_t target = static_cast<uint32_t>(options.frames);
+  if (options.bench.egress == kEgressStall) {
+    bench.note("egress stalled until the ring overflows");
+    bench.run_until([&] { return bench.model().sync().next_seq() >= target || bench.aborted(); },
+                    400ull * profile.frame_len() * (target + 4), "frames accepted under a stalled egress");
+    bench.set_egress(kEgressReady);
+  }
+
+  // Reset in mid-traffic, then reconfigure and run on
+  if (options.reset_at >= 0 && !bench.aborted()) {
+    bench.run_until([&] { return bench.counts().frame_records >= static_cast<uint64_t>(options.reset_at) &&
+                                 bench.outstanding() > 0; },
+                    400ull * profile.frame_len() * (options.reset_at + 4), "frames in flight before the reset");
+    if (options.reset_mid_record)
+      bench.run_until([&] { return bench.partial_words() > 0; }, 4000000, "a record leaving the egress");
+    bench.note("reset with " + std::to_string(bench.outstanding()) + " frames in flight and " +
+               std::to_string(bench.partial_words()) + " words of a record sent");
+    reset_block(bench, true, rng);
+    check_reset_values(bench);
+    configure(bench, profile, pi, options);
+  }
+
+  run_frames(bench, target);
+  drain(bench);
+
+  // Profile change through quiesce and apply
+  if ((!options.change_path.empty() || options.change_n > 0) && !bench.aborted()) {
+    Profile second;
+    std::string rate = options.change_rate.empty() ? options.rate : options.change_rate;
+    if (!make_profile(options, options.change_path, options.change_n, rate, 1, second)) {
+      bench.error("bad second profile");
+    } else {
+      std::vector<uint16_t> second_pi = make_perm(second);
+      bench.set_transmit_profile(second, second_pi, true);
+      bench.load_table(second_pi);
+      bench.write_profile(second);
+      if (!bench.apply()) bench.error("apply of the second profile refused");
+      bench.set_duty(options.duty > 0 ? options.duty : paced_duty(second, build));
+      bench.set_quiesce(false);
+      bench.note("profile changed to " + second.name);
+      int more = options.change_frames > 0 ? options.change_frames : options.frames;
+      run_frames(bench, bench.model().sync().next_seq() + static_cast<uint32_t>(more));
+      drain(bench);
+    }
+  }
+
+  // Stop the input and check the registers
+  bench.set_ingress(false);
+  if (!bench.aborted()) bench.final_checks(true);
+
+  // Scenario expectations
+  const BenchCounts& counts = bench.counts();
+  if (counts.dropped_frames < static_cast<uint64_t>(options.min_drops))
+    bench.error("expected at least " + std::to_string(options.min_drops) + " dropped frames, saw " +
+                std::to_string(counts.dropped_frames));
+  if (options.expect_clean && counts.decoded_as_sent != counts.sent_known)
+    bench.error(std::to_string(counts.sent_known - counts.decoded_as_sent) +
+                " undamaged frames not decoded as sent");
+  if (options.reset_mid_record && bench.discarded_records() == 0) bench.error("the reset did not cut a record");
+
+  if (options.perf && counts.released_bits > 0) {
+    double cycles_per_bit = static_cast<double>(counts.last_release - counts.first_release) / counts.released_bits;
+    std::printf("PERF build %s: N %d, rate 1/3, 8 iterations, %.3f cycles per decoded bit over %llu frame records "
+                "(%llu frames dropped)\n",
+                build.name.c_str(), profile.n, cycles_per_bit, static_cast<unsigned long long>(counts.frame_records),
+                static_cast<unsigned long long>(counts.dropped_frames));
+  } else if (options.perf) {
+    bench.error("fewer than two frame records, no throughput measured");
+  }
+
+  bool pass = bench.errors() == 0 && counts.frame_records + counts.dropped_frames > 0;
+  if (counts.frame_records + counts.dropped_frames == 0 && bench.errors() == 0)
+    std::printf("ERROR no record was released\n");
+  std::printf("%s ftd_harness build %s seed %llu: %llu frame records (%llu match the model, %llu of %llu decoded as "
+              "sent), %llu drop records (%llu frames), %d errors, %llu cycles\n",
+              pass ? "PASS" : "FAIL", build.name.c_str(), static_cast<unsigned long long>(options.bench.seed),
+              static_cast<unsigned long long>(counts.frame_records), static_cast<unsigned long long>(counts.matched),
+              static_cast<unsigned long long>(counts.decoded_as_sent), static_cast<unsigned long long>(counts.sent_known),
+              static_cast<unsigned long long>(counts.drop_records), static_cast<unsigned long long>(counts.dropped_frames),
+              bench.errors(), static_cast<unsigned long long>(bench.cycle()));
+  return pass ? 0 : 1;
+}

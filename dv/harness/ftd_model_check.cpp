@@ -1,0 +1,218 @@
+// System model self-check
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+
+#include "ftd_channel.h"
+#include "ftd_stream.h"
+#include "ftd_system_model.h"
+
+using namespace ftd;
+
+namespace {
+
+int failures = 0;
+
+void fail(const std::string& text) {
+  ++failures;
+  std::printf("ERROR %s\n", text.c_str());
+}
+
+// Configure the model through its registers as the harness does
+void configure(SystemModel& model, const Profile& profile, const std::vector<uint16_t>& pi) {
+  model.write(reg::kPiAddr, 0, 0xf, true);
+  for (int k = 0; k < profile.n; ++k) model.write(reg::kPiData, pi[k], 0xf, true);
+  model.write(reg::kPiCommit, 0, 0xf, true);
+  for (const auto& entry : profile_registers(profile)) model.write(entry.first, entry.second, 0xf, true);
+  AccessResult result = model.write(reg::kCtrl, reg::kCtrlQuiesce | reg::kCtrlApply, 0xf, true);
+  if (!result.applied) fail("apply refused with error " + std::to_string(result.apply_error));
+  model.apply_taken();
+  model.write(reg::kCtrl, 0, 0xf, true);
+  model.update_accept();
+}
+
+// Compare the quantizer and marker statistics with the channel's own
+void check_arithmetic(Rng& rng) {
+  for (int trial = 0; trial < 200000; ++trial) {
+    int y = static_cast<int>(rng.below(256)) - 128;
+    int gain = static_cast<int>(rng.below(65536));
+    if (SyncModel::quantize(y, gain) != quantize(y, gain))
+      fail("quantizer differs at y " + std::to_string(y) + " gain " + std::to_string(gain));
+    if (SyncModel::quantize(-y, gain) != -SyncModel::quantize(y, gain) && y != -128)
+      fail("quantizer not symmetric at y " + std::to_string(y));
+  }
+  for (int trial = 0; trial < 20000; ++trial) {
+    int f = 16 + static_cast<int>(rng.below(177));
+    std::vector<uint8_t> marker(f);
+    std::vector<int> symbols(f);
+    int amplitude = static_cast<int>(rng.below(128));
+    for (int i = 0; i < f; ++i) {
+      marker[i] = static_cast<uint8_t>(rng.bit());
+      int value = (marker[i] ? -amplitude : amplitude) + static_cast<int>(rng.below(33)) - 16;
+      symbols[i] = std::max(-128, std::min(127, value));
+    }
+    MarkerStats stats = marker_stats(symbols, 0, marker);
+    int scale = static_cast<int>(rng.below(256));
+    uint16_t gain = SyncModel::gain_from_stats(static_cast<int32_t>(stats.correlation),
+                                               static_cast<uint32_t>(stats.energy), f, scale);
+    uint16_t snr = SyncModel::snr_from_stats(static_cast<int32_t>(stats.correlation),
+                                             static_cast<uint32_t>(stats.energy), f);
+    if (gain != marker_gain(stats, f, scale)) fail("gain differs");
+    if (snr != marker_snr(stats, f)) fail("SNR estimate differs");
+  }
+  std::printf("arithmetic: quantizer, gain and SNR estimate checked\n");
+}
+
+// Run a stream through the model and match frames with what was sent
+void check_stream(const std::string& path, const BuildConfig& build, int frames, double ebn0, uint64_t seed,
+                  bool inverted) {
+  Profile profile;
+  std::string error;
+  if (!read_profile(path, profile, error)) {
+    fail(error);
+    return;
+  }
+  std::vector<uint16_t> pi = make_perm(profile);
+  StreamOptions options;
+  options.ebn0_db = ebn0;
+  options.inverted = inverted;
+  Transmitter transmitter(options, seed);
+  transmitter.set_profile(profile, pi);
+  SystemModel model(build);
+  configure(model, profile, pi);
+
+  // Feed beats until enough frames are accepted
+  uint64_t time = 0x0123456700000000ull + seed;
+  while (model.sync().next_seq() < static_cast<uint32_t>(frames)) {
+    int8_t beat[2];
+    for (int lane = 0; lane < build.lanes; ++lane) beat[lane] = transmitter.next();
+    model.push_beat(beat, build.lanes, time);
+    time += 3;
+    if (model.sync().symbols() > 50ull * profile.frame_len() * (frames + 4)) {
+      fail(profile.name + ": frames not accepted");
+      return;
+    }
+  }
+
+  int clean = 0;
+  for (uint32_t seq = 0; seq < static_cast<uint32_t>(frames); ++seq) {
+    const SyncFrame* frame = model.frame(seq);
+    const SentFrame* sent = transmitter.frame_at_marker(frame->lead);
+    if (sent == nullptr) {
+      fail(profile.name + ": frame " + std::to_string(seq) + " leads at no sent marker (" +
+           std::to_string(frame->lead) + ")");
+      continue;
+    }
+    if (frame->start != sent->codeword_pos || frame->slip != 0 || frame->inverted != inverted)
+      fail(profile.name + ": frame " + std::to_string(seq) + " misplaced");
+    uint8_t want_flags = (inverted ? kFlagInverted : 0) | (seq == 0 ? kFlagFirstAfterAcq : 0);
+    if ((frame->flags & ~kFlagRightJustified) != want_flags) fail(profile.name + ": flags of frame " + std::to_string(seq));
+    if (frame->time != model.sync().time_at(frame->lead + profile.marker_len - 1))
+      fail(profile.name + ": frame time");
+    Record record = model.expected_frame(seq, profile.iter_max, 0);
+    if (record.payload == pack_decisions(sent->info)) ++clean;
+  }
+  std::printf("%s %s: %d frames, %d decoded as sent, %llu symbols, gain of last frame %u\n", profile.name.c_str(),
+              build.name.c_str(), frames, clean, static_cast<unsigned long long>(model.sync().symbols()),
+              model.sync().gain_at(model.frame(frames - 1)->start));
+  if (clean != frames) fail(profile.name + ": frames decoded wrongly at high Eb/N0");
+}
+
+// Stream faults: slips, a polarity flip, erased markers and a loss of lock
+void check_faults(const BuildConfig& build) {
+  Profile profile;
+  profile.name = "faults";
+  profile.n = 512;
+  profile.punct_period = 1;
+  profile.punct_mask[0] = 0x13;
+  profile.tail_mask = 0x23;
+  profile.marker_len = 64;
+  profile.marker = random_marker(64, 5);
+  profile.perm = "random";
+  profile.track_thresh = 600;
+  profile.miss_limit = 2;
+  std::vector<uint16_t> pi = make_perm(profile);
+
+  StreamOptions options;
+  options.ebn0_db = 4.0;
+  options.slips = {{2, 1}, {3, -1}, {4, 3}, {5, -3}};
+  options.flip_frame = 7;
+  options.erased = {9, 12, 13};
+  Transmitter transmitter(options, 77);
+  transmitter.set_profile(profile, pi);
+  SystemModel model(build);
+  configure(model, profile, pi);
+  uint64_t time = 0;
+  while (transmitter.frames_started() < 20) {
+    int8_t beat[2];
+    for (int lane = 0; lane < build.lanes; ++lane) beat[lane] = transmitter.next();
+    model.push_beat(beat, build.lanes, time++);
+  }
+
+  // Walk the frames and compare with what was sent
+  const SyncModel& sync = model.sync();
+  int checked = 0;
+  for (const SyncFrame& frame : sync.frames()) {
+    const SentFrame* lead = transmitter.frame_at_marker(frame.lead);
+    const SentFrame* trail = transmitter.frame_at_marker(frame.trail);
+    if (lead == nullptr || trail == nullptr || trail->number != lead->number + 1) {
+      fail("faults: frame between " + std::to_string(frame.lead) + " and " + std::to_string(frame.trail) +
+           " is not between sent markers");
+      continue;
+    }
+    int want_slip = 0;
+    for (const auto& slip : options.slips)
+      if (slip.first == lead->number) want_slip = slip.second;
+    if (frame.slip != want_slip)
+      fail("faults: frame " + std::to_string(lead->number) + " slip " + std::to_string(frame.slip));
+    auto erased = [&](int number) {
+      return std::find(options.erased.begin(), options.erased.end(), number) != options.erased.end();
+    };
+    bool lead_erased = erased(lead->number);
+    bool trail_erased = erased(trail->number);
+    if (((frame.flags & kFlagLeadPredicted) != 0) != lead_erased ||
+        ((frame.flags & kFlagTrailPredicted) != 0) != trail_erased)
+      fail("faults: predicted flags of frame " + std::to_string(lead->number));
+    if (lead->number > 7 && !frame.inverted) fail("faults: frame after the flip not inverted");
+    if (lead->number < 7 && frame.inverted)
+      fail("faults: frame " + std::to_string(lead->number) + " before the flip inverted, flags " +
+           std::to_string(frame.flags) + " slip " + std::to_string(frame.slip));
+    if (frame.accepted && want_slip == 0 && lead->number != 7) {
+      Record record = model.expected_frame(frame.seq, profile.iter_max, 0);
+      if (record.payload != pack_decisions(lead->info))
+        fail("faults: frame " + std::to_string(lead->number) + " not decoded as sent");
+    }
+    ++checked;
+  }
+
+  // Two erased markers in a row lose lock, then acquisition finds the stream again
+  if (sync.losses() != 1 || sync.locks() != 2) fail("faults: expected one loss and two locks");
+  if (sync.misses() != 3) fail("faults: expected three misses, saw " + std::to_string(sync.misses()));
+  std::printf("faults %s: %d frames checked, %llu locks, %llu losses, %llu misses, %llu slips\n", build.name.c_str(),
+              checked, static_cast<unsigned long long>(sync.locks()), static_cast<unsigned long long>(sync.losses()),
+              static_cast<unsigned long long>(sync.misses()), static_cast<unsigned long long>(sync.slips()));
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::string cases = argc > 1 ? argv[1] : "dv/tests/cases";
+  Rng rng(7);
+  check_arithmetic(rng);
+  const char* names[] = {"profile_r12_n1784.txt", "profile_r13_n1000.txt", "profile_r14_n1784.txt",
+                         "profile_r16_n1784.txt"};
+  int index = 0;
+  for (const char* name : names) {
+    for (const char* build : {"large", "small"}) {
+      check_stream(cases + "/" + name, build_config(build), 4, 4.0, 100 + index, index % 3 == 1);
+      ++index;
+    }
+  }
+  check_faults(build_config("large"));
+  check_faults(build_config("small"));
+  std::printf("%s model-check: %d failures\n", failures ? "FAIL" : "PASS", failures);
+  return failures ? 1 : 0;
+}

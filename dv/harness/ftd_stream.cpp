@@ -1,0 +1,99 @@
+// Transmitted symbol stream
+
+#include "ftd_stream.h"
+
+#include <algorithm>
+#include <cstdint>
+
+namespace ftd {
+
+Transmitter::Transmitter(const StreamOptions& options, uint64_t seed)
+    : options_(options), rng_(seed), channel_(seed ^ 0x6368616e6e656cull) {
+  sign_ = options.inverted ? -1 : 1;
+}
+
+void Transmitter::set_profile(const Profile& profile, const std::vector<uint16_t>& pi) {
+  profiles_.push_back(profile);
+  tables_.push_back(pi);
+}
+
+void Transmitter::flush() {
+  generated_ -= buffer_.size();
+  buffer_.clear();
+  while (!sent_.empty() && sent_.back().marker_pos >= generated_) sent_.pop_back();
+  if (!sent_.empty()) sent_.back().damaged = true;
+}
+
+int8_t Transmitter::next() {
+  while (buffer_.empty()) generate();
+  int8_t symbol = buffer_.front();
+  buffer_.pop_front();
+  ++position_;
+  return symbol;
+}
+
+const SentFrame* Transmitter::frame_at_marker(uint64_t marker_pos) const {
+  auto it = std::lower_bound(sent_.begin(), sent_.end(), marker_pos,
+                             [](const SentFrame& frame, uint64_t pos) { return frame.marker_pos < pos; });
+  if (it == sent_.end() || it->marker_pos != marker_pos) return nullptr;
+  return &*it;
+}
+
+void Transmitter::generate() {
+  const int index = static_cast<int>(profiles_.size()) - 1;
+  const Profile& profile = profiles_[index];
+  double sigma = options_.noiseless ? 0.0 : ebn0_to_sigma(options_.ebn0_db, profile.rate());
+  int amplitude = static_cast<int>(options_.amplitude);
+
+  // Send random data ahead of the first marker. Keep it shorter than a frame
+  // so that the first search interval holds a marker.
+  if (!prefix_done_) {
+    prefix_done_ = true;
+    int longest = std::min(options_.prefix_max, profile.cw_len() / 2);
+    int count = longest > 0 ? static_cast<int>(rng_.below(longest + 1)) : 0;
+    std::vector<uint8_t> bits(count);
+    for (auto& bit : bits) bit = static_cast<uint8_t>(rng_.bit());
+    std::vector<int> symbols = to_symbols(channel_.transmit(bits, sigma), options_.amplitude, options_.saturation);
+    for (int value : symbols) buffer_.push_back(static_cast<int8_t>(sign_ * value));
+    generated_ += symbols.size();
+    if (count > 0) return;
+  }
+
+  // Encode one frame
+  SentFrame frame;
+  frame.number = static_cast<int>(sent_.size());
+  frame.profile = index;
+  frame.info = random_block(profile, rng_);
+  std::vector<uint8_t> codeword = encode_codeword(profile, tables_[index], frame.info);
+  std::vector<uint8_t> bits = frame_bits(profile, codeword);
+  std::vector<int> symbols = to_symbols(channel_.transmit(bits, sigma), options_.amplitude, options_.saturation);
+  frame.marker_pos = generated_;
+  frame.codeword_pos = generated_ + profile.marker_len;
+  frame.inverted = sign_ < 0;
+
+  // Replace the marker with random data
+  if (std::find(options_.erased.begin(), options_.erased.end(), frame.number) != options_.erased.end()) {
+    for (int i = 0; i < profile.marker_len; ++i) symbols[i] = rng_.bit() ? -amplitude : amplitude;
+  }
+
+  // Insert or delete symbols late in the codeword
+  size_t flip_at = SIZE_MAX;
+  for (const auto& slip : options_.slips) {
+    if (slip.first != frame.number) continue;
+    size_t position = profile.marker_len + (3 * static_cast<size_t>(profile.cw_len())) / 4;
+    slip_symbols(symbols, position, slip.second, rng_, amplitude);
+    frame.damaged = true;
+  }
+  if (frame.number == options_.flip_frame) {
+    flip_at = profile.marker_len + static_cast<size_t>(profile.cw_len()) / 2;
+    frame.damaged = true;
+  }
+  for (size_t i = 0; i < symbols.size(); ++i) {
+    if (i == flip_at) sign_ = -sign_;
+    buffer_.push_back(static_cast<int8_t>(sign_ * symbols[i]));
+  }
+  generated_ += symbols.size();
+  sent_.push_back(frame);
+}
+
+}  // namespace ftd

@@ -1,0 +1,71 @@
+// Transmitted symbol stream
+
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <vector>
+
+#include "ftd_channel.h"
+#include "ftd_code.h"
+
+namespace ftd {
+
+struct StreamOptions {
+  double ebn0_db = 3.0;
+  bool noiseless = false;
+  double amplitude = 20.0;     // symbol value of a noiseless +1
+  int saturation = 127;
+  int prefix_max = 4000;       // noise-only symbols before the first marker
+  bool inverted = false;       // whole stream sent inverted
+  int flip_frame = -1;         // polarity flips inside this frame's codeword
+  std::vector<std::pair<int, int>> slips;  // frame, symbols inserted (> 0) or deleted (< 0)
+  std::vector<int> erased;     // frames whose marker is sent as random data
+};
+
+// A frame as sent: marker then codeword, in stream positions
+struct SentFrame {
+  int number = 0;
+  int profile = 0;             // index of the profile in force when it was generated
+  uint64_t marker_pos = 0;
+  uint64_t codeword_pos = 0;
+  std::vector<uint8_t> info;
+  bool damaged = false;        // a slip or polarity change falls inside it
+  bool inverted = false;       // sent with inverted polarity
+};
+
+class Transmitter {
+ public:
+  Transmitter(const StreamOptions& options, uint64_t seed);
+
+  // Profile for the frames generated from now on
+  void set_profile(const Profile& profile, const std::vector<uint16_t>& pi);
+
+  // Drop what is generated but not yet sent, so the next profile starts now
+  void flush();
+
+  int8_t next();
+  uint64_t position() const { return position_; }
+  int frames_started() const { return static_cast<int>(sent_.size()); }
+
+  // Frame whose marker starts at a stream position, or null
+  const SentFrame* frame_at_marker(uint64_t marker_pos) const;
+  const Profile& profile(int index) const { return profiles_[index]; }
+
+ private:
+  void generate();
+
+  StreamOptions options_;
+  Rng rng_;
+  AwgnChannel channel_;
+  std::vector<Profile> profiles_;
+  std::vector<std::vector<uint16_t>> tables_;
+  std::deque<int8_t> buffer_;
+  uint64_t position_ = 0;      // stream position of the next symbol handed out
+  uint64_t generated_ = 0;     // stream position after the buffer
+  bool prefix_done_ = false;
+  int sign_ = 1;
+  std::vector<SentFrame> sent_;
+};
+
+}  // namespace ftd

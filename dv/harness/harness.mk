@@ -1,0 +1,129 @@
+# Top-level Verilator harness
+
+HARNESS_DIR := dv/harness
+HARNESS_MODEL_DIR := dv/model
+BUILD ?= build
+VERILATOR ?= verilator
+HARNESS_BUILDS := large small
+HARNESS_JOBS ?= 2
+HARNESS_CXXFLAGS := -O2 -std=c++17 -Wall -I$(CURDIR)/$(HARNESS_DIR) -I$(CURDIR)/$(HARNESS_MODEL_DIR)
+
+HARNESS_MODEL_SOURCES := $(addprefix $(HARNESS_MODEL_DIR)/,ftd_code.cpp ftd_channel.cpp \
+  ftd_engine_model.cpp ftd_sync_model.cpp ftd_system_model.cpp)
+HARNESS_SOURCES := $(addprefix $(HARNESS_DIR)/,ftd_harness.cpp ftd_bench.cpp ftd_stream.cpp) \
+  $(HARNESS_MODEL_SOURCES)
+HARNESS_DEPS := $(HARNESS_SOURCES) $(wildcard $(HARNESS_DIR)/*.h $(HARNESS_MODEL_DIR)/*.h) \
+  $(wildcard rtl/*.f rtl/*/*.v rtl/*/*.sv rtl/include/*.vh) $(HARNESS_DIR)/harness.mk
+
+# Checkers, with the bind file last
+HARNESS_SVA := $(filter-out rtl/sva/ftd_bind.sv,$(wildcard rtl/sva/*.sv)) $(wildcard rtl/sva/ftd_bind.sv)
+
+# Verilate one build with its checkers, random initial state and assertions on
+define harness_build
+HARNESS_BIN_$(1) := $(BUILD)/harness_$(1)/ftd_harness
+
+$$(HARNESS_BIN_$(1)): $(HARNESS_DEPS) | check-top-$(1)
+	@mkdir -p $(BUILD)/harness_$(1)
+	@echo "harness $(1): verilating $(TOP_$(1)) with $$(words $(HARNESS_SVA)) checker files"
+	$(VERILATOR) --cc --exe --build -j $(HARNESS_JOBS) -O3 --assert \
+	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	  $(VERILATOR_LANGUAGE) -Irtl/include $(LINT_WAIVERS) $(LINT_SVA_WAIVERS) \
+	  -f $(FLIST_$(1)) $(HARNESS_SVA) --top-module $(TOP_$(1)) --prefix Vftd_dut \
+	  -Mdir $(BUILD)/harness_$(1) -o ftd_harness \
+	  -CFLAGS "$(HARNESS_CXXFLAGS) -DFTD_BUILD_NAME=\\\"$(1)\\\"" \
+	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
+	  $(addprefix $(CURDIR)/,$(HARNESS_SOURCES)) > $(BUILD)/harness_$(1)/verilate.log 2>&1 \
+	  || { tail -40 $(BUILD)/harness_$(1)/verilate.log; exit 1; }
+	@echo "harness $(1): $$@"
+
+.PHONY: harness-$(1)
+harness-$(1): $$(HARNESS_BIN_$(1))
+endef
+$(foreach build,$(HARNESS_BUILDS),$(eval $(call harness_build,$(build))))
+
+# Model self-check, no RTL
+HARNESS_MODEL_CHECK := $(BUILD)/harness_model/ftd_model_check
+
+$(HARNESS_MODEL_CHECK): $(HARNESS_DIR)/ftd_model_check.cpp $(HARNESS_DIR)/ftd_stream.cpp $(HARNESS_MODEL_SOURCES) \
+  $(wildcard $(HARNESS_DIR)/*.h $(HARNESS_MODEL_DIR)/*.h)
+	@mkdir -p $(dir $@)
+	$(CXX) $(HARNESS_CXXFLAGS) $(filter %.cpp,$^) -o $@
+
+.PHONY: harness-model-check
+harness-model-check: $(HARNESS_MODEL_CHECK)
+	$(HARNESS_MODEL_CHECK) dv/tests/cases
+TOP_TESTS += harness-model-check
+
+# One harness test: name, build, arguments
+define harness_test
+.PHONY: $(1)
+$(1): $$(HARNESS_BIN_$(2))
+	$$(HARNESS_BIN_$(2)) --build $(2) $(3)
+endef
+
+# CI set, both builds
+HARNESS_CI_ARGS_r12 := --n 1000 --rate 1/2 --frames 5 --ebn0 3 --expect-clean --seed 12
+HARNESS_CI_ARGS_r13 := --n 256 --rate 1/3 --frames 10 --ebn0 2 --expect-clean --seed 13
+HARNESS_CI_ARGS_r14 := --n 1784 --rate 1/4 --marker-len 128 --frames 3 --ebn0 2 --expect-clean --seed 14
+HARNESS_CI_ARGS_r16 := --n 1784 --rate 1/6 --marker-len 192 --iters 10 --frames 3 --ebn0 0.4 --seed 11
+HARNESS_CI_ARGS_invert := --n 512 --rate 1/3 --frames 4 --ebn0 3 --invert --expect-clean --seed 21
+HARNESS_CI_ARGS_slips := --n 640 --rate 1/2 --frames 9 --ebn0 4 --slip 2:1 --slip 3:-1 --slip 4:2 \
+  --slip 5:-2 --slip 6:3 --slip 7:-3 --seed 22
+HARNESS_CI_ARGS_flip := --n 512 --rate 1/3 --frames 6 --ebn0 3 --flip 2 --seed 23
+HARNESS_CI_ARGS_misses := --n 512 --rate 1/3 --frames 7 --ebn0 4 --track-thresh 600 --miss-limit 2 \
+  --erase 3 --erase 6 --erase 7 --seed 24
+HARNESS_CI_ARGS_backpressure := --n 300 --rate 1/2 --frames 16 --ebn0 3 --egress bursty --seed 25
+HARNESS_CI_ARGS_gaps := --n 300 --rate 1/3 --frames 5 --ebn0 3 --ingress gaps --duty 0.05 --seed 26
+HARNESS_CI_ARGS_drops := --n 256 --rate 1/2 --frames 48 --ebn0 3 --ingress line --egress stall \
+  --iters 2 --min-drops 1 --seed 27
+HARNESS_CI_ARGS_reset := --n 256 --rate 1/3 --frames 4 --ebn0 3 --reset-at 2 --reset-mid-record \
+  --egress random --seed 28
+HARNESS_CI_ARGS_early := --n 256 --rate 1/2 --frames 2 --ebn0 3 --early-access --seed 29
+HARNESS_CI_ARGS_registers := --n 256 --rate 1/2 --frames 2 --ebn0 3 --axi-rules --seed 30
+HARNESS_CI_ARGS_change := --n 256 --rate 1/3 --frames 2 --change-n 1000 --change-rate 1/2 \
+  --change-frames 2 --ebn0 3 --expect-clean --seed 31
+HARNESS_CI_ARGS_saturated := --n 512 --rate 1/3 --frames 4 --ebn0 3 --amplitude 110 --set kappa=63 \
+  --expect-clean --seed 32
+HARNESS_CI_ARGS_stops := --n 1000 --rate 1/3 --frames 4 --ebn0 3 --stop s2 --set theta=0 --seed 33
+HARNESS_CI_ARGS_eccfix := --n 512 --rate 1/2 --frames 3 --ebn0 3 --inject 5:1 --expect-clean --seed 34
+HARNESS_CI_ARGS_ecctable := --n 512 --rate 1/2 --frames 3 --ebn0 3 --inject 9:2 --seed 35
+HARNESS_CI_ARGS_budget := --n 256 --rate 1/3 --frames 24 --ebn0 2 --ingress line --set "budget = 4:200 2:800" \
+  --allow-drops --seed 36
+HARNESS_CI_ARGS_acquire := --n 512 --rate 1/3 --frames 4 --ebn0 4 --conf 3 --acq-thresh 3000 --erase 1 \
+  --expect-clean --seed 37
+HARNESS_CI := r12 r13 r14 r16 invert slips flip misses backpressure gaps drops reset early registers change \
+  saturated stops eccfix ecctable budget acquire
+
+$(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_CI), \
+  $(eval $(call harness_test,harness-$(build)-$(test),$(build),$(HARNESS_CI_ARGS_$(test))))))
+TOP_TESTS += $(foreach build,$(HARNESS_BUILDS),$(addprefix harness-$(build)-,$(HARNESS_CI)))
+
+# Longer runs, outside CI
+HARNESS_LONG_ARGS_typical := --n 1784 --rate 1/6 --marker-len 192 --iters 10 --ebn0 0.4 --frames 40 --seed 11
+HARNESS_LONG_ARGS_r13crc := --profile dv/tests/cases/profile_r13_n1000.txt --frames 40 --ebn0 1.5 --seed 41
+HARNESS_LONG_ARGS_n8920 := --profile dv/tests/cases/profile_r13_n8920.txt --frames 12 --ebn0 1.0 --seed 42
+HARNESS_LONG_ARGS_slips := --n 1784 --rate 1/3 --frames 30 --ebn0 1.5 --slip 4:1 --slip 9:-3 --slip 15:2 \
+  --slip 21:-1 --flip 25 --egress random --seed 43
+HARNESS_LONG_ARGS_line := --n 1000 --rate 1/2 --frames 80 --ebn0 2 --ingress line --egress bursty \
+  --allow-drops --seed 44
+HARNESS_LONG_ARGS_budget := --n 1000 --rate 1/3 --frames 60 --ebn0 1.5 --ingress line --iters 12 \
+  --set "budget = 6:2000 3:6000" --allow-drops --seed 45
+HARNESS_LONG_ARGS_heldmax := --n 512 --rate 1/3 --frames 80 --ebn0 0.5 --ingress line --iters 32 \
+  --allow-drops --seed 46
+HARNESS_LONG_ARGS_combined := --profile dv/tests/cases/profile_r13_n1000.txt --stop combined --frames 30 \
+  --ebn0 1.2 --seed 47
+HARNESS_LONG := typical r13crc n8920 slips line budget heldmax combined
+
+$(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_LONG), \
+  $(eval $(call harness_test,harness-long-$(build)-$(test),$(build),$(HARNESS_LONG_ARGS_$(test))))))
+
+.PHONY: harness-long
+harness-long:
+	$(call run_tests,$(foreach build,$(HARNESS_BUILDS),$(addprefix harness-long-$(build)-,$(HARNESS_LONG))),)
+
+# Throughput at N = 8920, rate 1/3, 8 fixed iterations, line-rate input and a free egress
+$(eval $(call harness_test,harness-perf-large,large,--perf --frames 24 --seed 51))
+$(eval $(call harness_test,harness-perf-small,small,--perf --frames 16 --seed 52))
+
+.PHONY: harness-perf
+harness-perf: harness-perf-large harness-perf-small
