@@ -37,6 +37,7 @@ struct Options {
   bool early_access = false;
   bool axi_rules = false;
   bool perf = false;
+  double perf_limit = 0.0;
   bool expect_clean = false;
   int min_drops = 0;
   double duty = -1.0;
@@ -55,7 +56,8 @@ void usage() {
       "            --inject W:1|2|3 (table word W with a data bit, data and check bit, or check bit inverted)\n"
       "  traffic   --frames K, --ingress auto|line|gaps, --duty D, --egress ready|random|bursty|stall\n"
       "  scenarios --reset-at K [--reset-mid-record], --early-access, --axi-rules,\n"
-      "            --change-profile FILE | --change-n N --change-rate R [--change-frames K], --perf\n"
+      "            --change-profile FILE | --change-n N --change-rate R [--change-frames K], --perf,\n"
+      "            --perf-limit CYCLES_PER_BIT\n"
       "  checks    --allow-drops, --min-drops K, --expect-clean, --watchdog C, --max-cycles C, --max-errors E,\n"
       "            --verbose, --no-rand-reset\n");
 }
@@ -209,6 +211,7 @@ bool parse(int argc, char** argv, Options& options) {
     else if (arg == "--change-rate") options.change_rate = value();
     else if (arg == "--change-frames") options.change_frames = std::atoi(value().c_str());
     else if (arg == "--perf") options.perf = true;
+    else if (arg == "--perf-limit") options.perf_limit = std::atof(value().c_str());
     else if (arg == "--allow-drops") options.bench.allow_drops = true;
     else if (arg == "--min-drops") options.min_drops = std::atoi(value().c_str());
     else if (arg == "--expect-clean") options.expect_clean = true;
@@ -585,6 +588,9 @@ int main(int argc, char** argv) {
                 "(%llu frames dropped)\n",
                 build.name.c_str(), profile.n, cycles_per_bit, static_cast<unsigned long long>(counts.frame_records),
                 static_cast<unsigned long long>(counts.dropped_frames));
+    if (options.perf_limit > 0.0 && cycles_per_bit > options.perf_limit)
+      bench.error("throughput target missed: " + std::to_string(cycles_per_bit) + " cycles per bit, limit " +
+                  std::to_string(options.perf_limit));
   } else if (options.perf) {
     bench.error("fewer than two frame records, no throughput measured");
   }
