@@ -22,7 +22,7 @@ run that covers it.
      - Branch metric difference formed outside the loop, compare value from a
        3:2 compressor in parallel with the path sums, correction added to the
        selected sum. The ACS is timed alone before the core is built
-     - ``make synth-acs``; ``make synth`` timing of the whole core
+     - ``make synth-acs`` (+1,304 ps). Timing of the whole core waits for ``make pnr``
    * - Lambda trees comparing modulo sums: the spread of alpha plus gamma plus
        beta reaches 3,422, beyond what a 12-bit compare orders, so saturated
        inputs with kappa 63 pick wrong maxima. Correction entries of 63 also
@@ -30,16 +30,16 @@ run that covers it.
      - major
      - Alpha and beta taken relative to state 0 (exact), branch sums in 14
        bits. Apply refuses correction entries over 15
-     - Saturated-input cases of the ftd_siso and ftd_llr testbenches against
-       the model; spread assertion in the recursion units; register test of
-       apply error 8
+     - Saturated-input cases of ``unit-siso``, ``unit-llr`` and
+       ``harness-*-saturated``; spread assertion in the recursion units; apply
+       error 8 in ``test-csr-*`` and ``harness-*-registers``
    * - Input buffer of single-port banks at V = 80: the writer and an
        acquisition unit share a bank 16 cycles in 64; for V under 32 the
        forward unit collides with the writer
      - major
      - Every bank has its own write port and one read port, and the four
        readers use four different banks for every V from 0 to 128
-     - ftd_siso testbench sweeping V over 0 to 128 with the bank assertion
+     - ``unit-siso`` sweeping V over 0 to 128 with the bank assertion
    * - A half was claimed to cost no extra time for any V, but it drains for
        N + W + 2V + P cycles, so the small build at V = 128 reaches about 17.09
        cycles per bit
@@ -60,23 +60,23 @@ run that covers it.
      - major
      - Only the extrinsic is scaled. Constituent 1 writes the systematic LLR
        plus the scaled extrinsic
-     - Small-build cases of the ftd_llr testbench and small-build top-level
-       frames against the model
+     - Max-log cases of ``unit-llr`` and every ``harness-small-*`` test
    * - At V above about 121 the re-encoder reads received symbols from
        input-buffer entries already overwritten, so every channel-error count
        is wrong
      - major
      - The reorder buffer carries the received constituent-1 hard values with
        each decision
-     - ftd_llr testbench channel-error counts; top-level case at V = 128
+     - Channel-error counts in ``unit-llr``, ``test-engine`` and
+       ``harness-*-v128``
    * - First frame after acquisition on an inverted link: most of its
        codeword passed the quantizer before its marker was confirmed, so it is
        stored with the wrong polarity and fails
      - major
      - The ring holds LLRs without polarity, and the copy-out negates an
        inverted frame
-     - ftd_sync testbench acquisition on an inverted stream; ring test of
-       negation; top-level inverted-stream case
+     - ``unit-sync`` acquisition on an inverted stream; negation in
+       ``test-ring-*``; ``harness-*-invert`` and ``harness-*-flip``
    * - Bound read at every decision: with a maximum of 10 and a cap of 4 that
        applies in iteration 6, the frame leaves after 6 iterations, over the
        bound in force, and the count depends on timing
@@ -84,7 +84,8 @@ run that covers it.
      - Bound latched at assignment and reported. A later lower cap ends the
        frame at the next decision with reason budget
      - Sequencer assertion that iterations never exceed the latched bound;
-       ring test of bounds from the budget table
+       budget bounds in ``test-ring-*`` and ``test-engine``;
+       ``harness-long-*-budget`` and ``harness-long-*-heldmax``
    * - Double error in a permutation word: the flagged entry is still used as
        an address, so one address is never read or written and a flipped top
        bit addresses past the RAM
@@ -92,8 +93,8 @@ run that covers it.
      - A flagged entry is never used. The frame is abandoned and leaves in
        sequence as a header-only record with reason table, counted, with an
        interrupt
-     - ftd_pi testbench with single and double errors injected through
-       ``PI_INJECT``
+     - ``test-pi`` with single and double errors; ``harness-*-eccfix`` and
+       ``harness-*-ecctable`` through ``PI_INJECT``
    * - CRC mode: the CRC of a constituent-1 half is known 24 to 64 cycles after
        its last extrinsic write, when the next half has already taken
        permutation entries, so the next frame starts at pi(24)
@@ -101,13 +102,14 @@ run that covers it.
      - In CRC and combined modes the next half waits for the CRC. The
        permutation stream restarts at pi(0) at every constituent-2 half and is
        flushed at a frame's end
-     - ftd_pi restart and flush cases; engine testbench in CRC mode
+     - Restart and flush cases of ``test-pi``; CRC-mode frames in
+       ``test-engine`` and ``harness-long-*-r13crc``
    * - Slow or paused input: the trailing marker decides the frame about 80
        symbols after the codeword ends, but the last symbols are still in the
        delay line, so the copy reads words not yet written
      - major
      - A frame is copied only once its last codeword symbol is in the ring
-     - Ring testbench case with the input paused before the frame end
+     - Paused-input cases of ``test-ring-*``; ``harness-*-gaps``
    * - One missed marker in lock: no descriptor for the frame before it, and
        at the next marker the distance of 2B is taken as a slip, so a good
        frame disappears with no record
@@ -115,11 +117,12 @@ run that covers it.
      - A miss takes the predicted position as the marker, with the previous
        polarity and strength 0, and the frame is issued. Justification is
        decided relative to that position
-     - ftd_sync testbench case with one marker below the tracking threshold
+     - Predicted-marker cases of ``unit-sync``; ``harness-*-misses``
    * - Frame time latched at the synchronizer's decision: after acquisition
        the first frame's time is late by up to a frame, by an amount the
        user cannot see
      - major
      - The frame time is the time of the leading marker's last symbol, stored
        with every candidate and with the tracking peak
-     - ftd_sync testbench comparing every descriptor time with the model
+     - ``unit-sync`` and every harness test compare each frame time with the
+       model

@@ -165,14 +165,18 @@ NAME               Stimulus
 ``stops``          S2 stopping with theta 0
 ``eccfix``         Single-bit permutation error, corrected
 ``ecctable``       Double-bit permutation error, frame abandoned with reason table
+``budget``         Line-rate input with a budget table, capped bounds and budget stops
+``acquire``        Confirmation over three markers after a failed attempt
+``v128``           Acquisition length 128, channel-error counts against the model
 =================  ==================================================================
 
 ``make harness-long`` runs longer cases outside CI: 40 frames at rate 1/6 and
 0.4 dB, CRC and combined stopping, N = 8,920, slips with a flip under random
 backpressure, line-rate input with drops, the budget table, and all engines
-held at 32 iterations while the ring fills. ``make harness-perf`` measures
-cycles per decoded bit at N = 8,920, rate 1/3 and 8 fixed iterations with a
-free egress.
+held at 32 iterations while the ring fills. ``make perf`` measures cycles per
+decoded bit at N = 8,920, rate 1/3 and 8 fixed iterations with a free egress,
+at V = 80 against the targets of 4.3 (large) and 17.0 (small), and at
+V = 128 for the record.
 
 Cover points
 ------------
@@ -344,11 +348,9 @@ equivalent REASON``. At most two rows may be waived, each with its reason.
 Not yet run
 -----------
 
-Only the ftd_llr rows (M013 to M015) are active. All three were run against
-``unit-llr`` and killed, M013 by a channel-error count, M014 by a missing
-half done and M015 by an extrinsic value. The other 27 rows stay pending
-until their units' tests pass. The coverage target (90 % of lines
-and branches with the cover points above) and the formal target
-(SymbiYosys proofs of ordering, ownership and progress, each also written as
-SVA) are planned once every unit runs at the top level, and neither has been
-run.
+Every unit's rows are active now, and CI runs them with ``make mutants``.
+The three ``ftd_siso`` rows whose lines were rewritten were removed as gone
+and redrawn (M031 to M033). The coverage target (90 % of lines and branches
+with the cover points above) and the formal target (SymbiYosys proofs of
+ordering, ownership and progress, each also written as SVA) do not exist
+yet, so no coverage figure and no proof has been obtained.

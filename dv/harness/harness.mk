@@ -87,12 +87,13 @@ HARNESS_CI_ARGS_saturated := --n 512 --rate 1/3 --frames 4 --ebn0 3 --amplitude 
 HARNESS_CI_ARGS_stops := --n 1000 --rate 1/3 --frames 4 --ebn0 3 --stop s2 --set theta=0 --seed 33
 HARNESS_CI_ARGS_eccfix := --n 512 --rate 1/2 --frames 3 --ebn0 3 --inject 5:1 --expect-clean --seed 34
 HARNESS_CI_ARGS_ecctable := --n 512 --rate 1/2 --frames 3 --ebn0 3 --inject 9:2 --seed 35
+HARNESS_CI_ARGS_v128 := --n 1000 --rate 1/3 --frames 4 --ebn0 2 --set acq_len=128 --expect-clean --seed 38
 HARNESS_CI_ARGS_budget := --n 256 --rate 1/3 --frames 24 --ebn0 2 --ingress line --set "budget = 4:200 2:800" \
   --allow-drops --seed 36
 HARNESS_CI_ARGS_acquire := --n 512 --rate 1/3 --frames 4 --ebn0 4 --conf 3 --acq-thresh 3000 --erase 1 \
   --expect-clean --seed 37
 HARNESS_CI := r12 r13 r14 r16 invert slips flip misses backpressure gaps drops reset early registers change \
-  saturated stops eccfix ecctable budget acquire
+  saturated stops eccfix ecctable budget acquire v128
 
 $(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_CI), \
   $(eval $(call harness_test,harness-$(build)-$(test),$(build),$(HARNESS_CI_ARGS_$(test))))))
