@@ -517,6 +517,7 @@ void Bench::check_frame_record(const Record& seen) {
     counts_.released_bits += static_cast<uint64_t>(seen.count);
   }
   counts_.last_release = record_start_cycle_;
+  counts_.release_cycles.push_back(record_start_cycle_);
   ++expected_seq_;
 
   if (options_.verbose || counts_.frame_records <= 20 || counts_.frame_records % 10 == 0) {

@@ -50,6 +50,7 @@ struct BenchCounts {
   uint64_t first_release = 0;     // cycle of the first frame record header
   uint64_t last_release = 0;
   uint64_t released_bits = 0;     // N of every frame record after the first
+  std::vector<uint64_t> release_cycles;  // header cycle of every frame record
 };
 
 class Bench {

@@ -582,17 +582,26 @@ int main(int argc, char** argv) {
                 " undamaged frames not decoded as sent");
   if (options.reset_mid_record && bench.discarded_records() == 0) bench.error("the reset did not cut a record");
 
-  if (options.perf && counts.released_bits > 0) {
-    double cycles_per_bit = static_cast<double>(counts.last_release - counts.first_release) / counts.released_bits;
-    std::printf("PERF build %s: N %d, rate 1/3, 8 iterations, %.3f cycles per decoded bit over %llu frame records "
-                "(%llu frames dropped)\n",
-                build.name.c_str(), profile.n, cycles_per_bit, static_cast<unsigned long long>(counts.frame_records),
+  // Measure over whole rounds of the engines after the first round, because
+  // the engines start together and their first releases come in a cluster.
+  const std::vector<uint64_t>& releases = counts.release_cycles;
+  const size_t engines = static_cast<size_t>(build.engines);
+  const size_t rounds = releases.size() > engines ? (releases.size() - 1 - engines) / engines : 0;
+  if (options.perf && rounds > 0) {
+    const size_t first = engines;
+    const size_t last = engines + rounds * engines;
+    double cycles_per_bit = static_cast<double>(releases[last] - releases[first]) /
+                            (static_cast<double>(last - first) * profile.n);
+    std::printf("PERF build %s: N %d, rate 1/3, 8 iterations, V %d, %.3f cycles per decoded bit between frame "
+                "records %zu and %zu of %llu (%llu frames dropped)\n",
+                build.name.c_str(), profile.n, profile.acq_len, cycles_per_bit, first, last,
+                static_cast<unsigned long long>(counts.frame_records),
                 static_cast<unsigned long long>(counts.dropped_frames));
     if (options.perf_limit > 0.0 && cycles_per_bit > options.perf_limit)
       bench.error("throughput target missed: " + std::to_string(cycles_per_bit) + " cycles per bit, limit " +
                   std::to_string(options.perf_limit));
   } else if (options.perf) {
-    bench.error("fewer than two frame records, no throughput measured");
+    bench.error("too few frame records for two whole rounds of the engines, no throughput measured");
   }
 
   bool pass = bench.errors() == 0 && counts.frame_records + counts.dropped_frames > 0;

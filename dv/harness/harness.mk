@@ -123,10 +123,10 @@ harness-long:
 	$(call run_tests,$(foreach build,$(HARNESS_BUILDS),$(addprefix harness-long-$(build)-,$(HARNESS_LONG))),)
 
 # Throughput at N = 8920, rate 1/3, 8 fixed iterations, line-rate input and a free egress
-$(eval $(call harness_test,harness-perf-large,large,--perf --perf-limit 4.3 --frames 24 --seed 51))
-$(eval $(call harness_test,harness-perf-small,small,--perf --perf-limit 17.0 --frames 16 --seed 52))
-$(eval $(call harness_test,harness-perf-v128-large,large,--perf --frames 24 --set acq_len=128 --seed 53))
-$(eval $(call harness_test,harness-perf-v128-small,small,--perf --frames 16 --set acq_len=128 --seed 54))
+$(eval $(call harness_test,harness-perf-large,large,--perf --perf-limit 4.3 --frames 40 --seed 51))
+$(eval $(call harness_test,harness-perf-small,small,--perf --perf-limit 17.0 --frames 24 --seed 52))
+$(eval $(call harness_test,harness-perf-v128-large,large,--perf --frames 40 --set acq_len=128 --seed 53))
+$(eval $(call harness_test,harness-perf-v128-small,small,--perf --frames 24 --set acq_len=128 --seed 54))
 
 .PHONY: harness-perf
 harness-perf: harness-perf-large harness-perf-small harness-perf-v128-large harness-perf-v128-small
