@@ -350,7 +350,12 @@ Not yet run
 
 Every unit's rows are active now, and CI runs them with ``make mutants``.
 The three ``ftd_siso`` rows whose lines were rewritten were removed as gone
-and redrawn (M031 to M033). The coverage target (90 % of lines and branches
+and redrawn (M031 to M033), and so was the ``ftd_engine`` row M011 (redrawn
+as M034). Of the 30 rows, 27 were killed by their tests. M010 survived and
+was proved equivalent with eqy (``dv/mutants/equiv/M010.eqy``). M009 and
+M030 survived and are waived, each with its reason in the table: both change
+the default of a register or net that is always assigned before it is read,
+and neither has an equivalence proof. The coverage target (90 % of lines and branches
 with the cover points above) and the formal target (SymbiYosys proofs of
 ordering, ownership and progress, each also written as SVA) do not exist
 yet, so no coverage figure and no proof has been obtained.
