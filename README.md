@@ -4,7 +4,7 @@ Fumaria-TDEC is a turbo decoder subsystem for parallel-concatenated codes with
 two 16-state recursive systematic constituents, blocks of 256 to 8,920
 information bits and rates from 1/2 to 1/6. Soft symbols come in over
 AXI4-Stream, frames are found by their attached markers, staged in a ring,
-decoded by up to four iterative log-MAP engines and released in sequence order
+decoded by up to four iterative engines (log-MAP or max-log) and released in sequence order
 with a header on a 32-bit AXI4-Stream port. Software configures it through
 AXI4-Lite. The code itself (polynomials, puncturing, marker, derandomizer,
 permutation) is run-time data, and the block claims conformance to no
