@@ -14,6 +14,7 @@
 #define FTD_NEXT_SEQ            0x01Cu
 #define FTD_OUT_SEQ             0x020u
 #define FTD_SYMBOLS             0x024u
+#define FTD_FLUSH_IDLE          0x028u
 
 #define FTD_ID_VALUE            0x46544443u
 
@@ -28,6 +29,7 @@
 #define FTD_CTRL_QUIESCE        (1u << 0)
 #define FTD_CTRL_APPLY          (1u << 1)
 #define FTD_CTRL_STATS_CLEAR    (1u << 2)
+#define FTD_CTRL_FLUSH          (1u << 3)
 
 #define FTD_STATUS_QUIESCED         (1u << 0)
 #define FTD_STATUS_PROFILE_VALID    (1u << 1)
@@ -37,6 +39,7 @@
 #define FTD_STATUS_SYNC_STATE_SHIFT 8
 #define FTD_STATUS_SYNC_STATE_MASK  0x00000300u
 #define FTD_STATUS_POLARITY         (1u << 10)
+#define FTD_STATUS_FLUSHING         (1u << 11)
 #define FTD_STATUS_ENGINE_BUSY_SHIFT 16
 #define FTD_STATUS_ENGINE_BUSY_MASK 0x000F0000u
 
@@ -53,6 +56,7 @@
 #define FTD_IRQ_LOSS            (1u << 5)
 #define FTD_IRQ_QUIESCED        (1u << 6)
 #define FTD_IRQ_CRC_FAIL        (1u << 7)
+#define FTD_IRQ_FLUSHED         (1u << 8)
 
 /* Apply errors */
 #define FTD_APPLY_OK            0u
@@ -135,6 +139,8 @@
 
 #define FTD_GAIN_SCALE_MASK     0x000000FFu
 #define FTD_GAIN_FIXED          (1u << 8)
+#define FTD_GAIN_AVG_SHIFT      16
+#define FTD_GAIN_AVG_MASK       0x000F0000u
 
 #define FTD_BUDGET(fill_words, cap) (((fill_words) & 0x3FFFu) | (((cap) & 0x3Fu) << 16))
 

@@ -23,6 +23,7 @@ localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_RING_FILL = 12'h018;
 localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_NEXT_SEQ = 12'h01C;
 localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_OUT_SEQ = 12'h020;
 localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_SYMBOLS = 12'h024;
+localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_FLUSH_IDLE = 12'h028;
 
 localparam [FTD_CSR_DATA_W-1:0] FTD_ID_VALUE = 32'h46544443;
 localparam integer FTD_BUILD_VERSION = 1;
@@ -40,6 +41,7 @@ localparam integer FTD_BUILD_VERSION_W = 16;
 localparam integer FTD_CTRL_QUIESCE = 0;
 localparam integer FTD_CTRL_APPLY = 1;
 localparam integer FTD_CTRL_STATS_CLEAR = 2;
+localparam integer FTD_CTRL_FLUSH = 3;
 
 // STATUS fields
 localparam integer FTD_STATUS_QUIESCED = 0;
@@ -50,6 +52,7 @@ localparam integer FTD_STATUS_APPLY_ERR_W = 4;
 localparam integer FTD_STATUS_SYNC_STATE_LSB = 8;
 localparam integer FTD_STATUS_SYNC_STATE_W = 2;
 localparam integer FTD_STATUS_POLARITY = 10;
+localparam integer FTD_STATUS_FLUSHING = 11;
 localparam integer FTD_STATUS_ENGINE_BUSY_LSB = 16;
 localparam integer FTD_STATUS_ENGINE_BUSY_W = 4;
 
@@ -63,6 +66,7 @@ localparam integer FTD_IRQ_LOCK = 4;
 localparam integer FTD_IRQ_LOSS = 5;
 localparam integer FTD_IRQ_QUIESCED = 6;
 localparam integer FTD_IRQ_CRC_FAIL = 7;
+localparam integer FTD_IRQ_FLUSHED = 8;
 
 // RING_FILL field
 localparam integer FTD_RING_FILL_W = 14;
@@ -162,6 +166,8 @@ localparam integer FTD_CONF_MAX = 4;
 localparam integer FTD_GAIN_SCALE_LSB = 0;
 localparam integer FTD_GAIN_SCALE_W = 8;
 localparam integer FTD_GAIN_FIXED = 8;
+localparam integer FTD_GAIN_AVG_LSB = 16;
+localparam integer FTD_GAIN_AVG_W = 4;
 
 // PROF_BUDGET fields
 localparam integer FTD_BUDGET_FILL_LSB = 0;
