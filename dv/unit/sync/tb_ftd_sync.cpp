@@ -13,6 +13,7 @@
 #include <vector>
 
 #include "Vtb_front_top.h"
+#include "Vtb_front_top___024root.h"
 #ifdef FTD_TRACE
 #include <verilated_vcd_c.h>
 #endif
@@ -20,6 +21,7 @@
 #include "ftd_code.h"
 #include "ftd_sync_model.h"
 #include "front_stream.h"
+#include "sync_rate.h"
 
 #ifndef FTD_LANES
 #error "FTD_LANES must match the LANES parameter of the build"
@@ -80,6 +82,10 @@ struct CaseSpec {
   std::vector<int> accept_off;  // frames in whose codeword ftd_csr_accept falls
   std::vector<int> accept_on;   // frames in whose codeword ftd_csr_accept rises
   uint64_t seed = 1;
+
+  // Stream symbol at which the 32-bit symbol index wraps to 0, or 0 to let
+  // the index start at 0 after reset
+  uint64_t wrap_at = 0;
 
   // What the stream must make the model do, so that the case is not empty
   int min_frames = 4;
@@ -166,8 +172,8 @@ class Bench {
 // Compare everything the pair puts out with the model, cycle by cycle
 class Checker {
  public:
-  Checker(Bench& bench, ftd::SyncModel& model, Score& score)
-      : bench_(bench), model_(model), score_(score) {}
+  Checker(Bench& bench, ftd::SyncModel& model, Score& score, uint32_t index_base)
+      : bench_(bench), model_(model), score_(score), index_base_(index_base) {}
 
   void reset() {
     next_frame_ = 0;
@@ -202,6 +208,8 @@ class Checker {
     expect_equal(when, "sync state", top.ftd_sync_state, static_cast<uint64_t>(model_.state()));
     expect_equal(when, "polarity", top.ftd_sync_polarity,
                  static_cast<uint64_t>(model_.polarity()));
+    expect_equal(when, "symbol index", top.ftd_in_symbols,
+                 static_cast<uint32_t>(model_.symbols() + index_base_));
     uint64_t quantized = model_.symbols() > static_cast<uint64_t>(kDepth)
                              ? model_.symbols() - kDepth
                              : 0;
@@ -234,7 +242,7 @@ class Checker {
     }
     const ftd::SyncFrame& want = frames[next_frame_++];
     int slip = static_cast<int8_t>(top.ftd_sync_desc_slip);
-    bool same = top.ftd_sync_desc_start == static_cast<uint32_t>(want.start) &&
+    bool same = top.ftd_sync_desc_start == static_cast<uint32_t>(want.start + index_base_) &&
                 top.ftd_sync_desc_seq == want.seq && top.ftd_sync_desc_time == want.time &&
                 top.ftd_sync_desc_snr == want.snr && slip == want.slip &&
                 top.ftd_sync_desc_flags == want.flags;
@@ -244,7 +252,8 @@ class Checker {
           "start %llu time %llx snr %u slip %d flags %02x (lead %llu trail %llu)",
           top.ftd_sync_desc_seq, top.ftd_sync_desc_start,
           static_cast<unsigned long long>(top.ftd_sync_desc_time), top.ftd_sync_desc_snr, slip,
-          top.ftd_sync_desc_flags, want.seq, static_cast<unsigned long long>(want.start),
+          top.ftd_sync_desc_flags, want.seq,
+          static_cast<unsigned long long>(static_cast<uint32_t>(want.start + index_base_)),
           static_cast<unsigned long long>(want.time), want.snr, want.slip, want.flags,
           static_cast<unsigned long long>(want.lead),
           static_cast<unsigned long long>(want.trail));
@@ -254,7 +263,13 @@ class Checker {
   void check_llrs() {
     Vtb_front_top& top = bench_.top();
     for (int lane = 0; lane < kLanes; ++lane) {
-      uint64_t index = static_cast<uint64_t>(top.ftd_in_llr_index) + lane;
+      int64_t index_signed = static_cast<int32_t>(top.ftd_in_llr_index - index_base_) + lane;
+
+      // Skip symbols from before the index was preloaded. A long run from
+      // reset would have sent them, so the quantizer may put them out.
+      if (index_signed < 0) continue;
+
+      uint64_t index = static_cast<uint64_t>(index_signed);
       int got = static_cast<int>((top.ftd_in_llr_data >> (6 * lane)) & 0x3f);
       if (got >= 32) got -= 64;
       ++score_.checks;
@@ -283,6 +298,7 @@ class Checker {
   uint64_t misses_ = 0;
   uint64_t slips_ = 0;
   uint64_t descriptors_ = 0;
+  uint32_t index_base_ = 0;
 };
 
 // Run one case; returns the failures
@@ -293,7 +309,8 @@ long run_case(const CaseSpec& spec) {
   Bench bench(spec.seed);
   Vtb_front_top& top = bench.top();
   ftd::SyncModel model;
-  Checker checker(bench, model, score);
+  uint32_t index_base = static_cast<uint32_t>(0x100000000ull - spec.wrap_at);
+  Checker checker(bench, model, score, index_base);
   uint64_t total_symbols = 0;
   uint64_t watchdog = 0;
 
@@ -306,6 +323,18 @@ long run_case(const CaseSpec& spec) {
   for (int i = 0; i < 4; ++i) bench.tick();
   model.reset();
   checker.reset();
+
+  // Preload the symbol index of both units once, before the first clock edge
+  // after reset, because reaching the wrap takes 2^32 symbols
+  if (spec.wrap_at != 0) {
+    top.rst_n = 1;
+    top.eval();
+    top.rootp->tb_front_top__DOT__u_in__DOT__ftd_in_symbols = index_base;
+    top.rootp->tb_front_top__DOT__u_sync__DOT__u_prep__DOT__count = index_base;
+    top.eval();
+    std::printf("  symbol index preloaded to 0x%08x, wrapping at stream symbol %llu\n",
+                index_base, static_cast<unsigned long long>(spec.wrap_at));
+  }
 
   bool accept = false;
   for (size_t number = 0; number < spec.segments.size(); ++number) {
@@ -931,6 +960,62 @@ std::vector<CaseSpec> make_cases(const std::string& dir) {
     cases.push_back(c);
   }
 
+  // The symbol index wraps inside a codeword, inside a marker and inside the
+  // first search interval. Wrap points are multiples of eight, as after a
+  // long run from reset.
+  {
+    const uint64_t prefix = 40;
+    const uint64_t period = small.frame_len();
+    const uint64_t marker = small.marker_len;
+    const uint64_t codeword = small.cw_len();
+    auto eighth = [](uint64_t at) { return at & ~static_cast<uint64_t>(7); };
+    {
+      CaseSpec c;
+      c.name = "index_wrap_in_codeword";
+      Segment s;
+      s.profile = small;
+      s.stream.ebn0 = 3.0;
+      s.stream.frames = 8;
+      s.stream.prefix = static_cast<int>(prefix);
+      s.stream.slips = {{3, -2}, {5, 3}};
+      c.segments.push_back(s);
+      c.wrap_at = eighth(prefix + 3 * period + marker + codeword / 2);
+      c.min_slips = 2;
+      c.want_right = true;
+      c.seed = 51;
+      cases.push_back(c);
+    }
+    {
+      CaseSpec c;
+      c.name = "index_wrap_in_marker";
+      Segment s;
+      s.profile = small;
+      s.stream.ebn0 = 3.0;
+      s.stream.frames = 8;
+      s.stream.prefix = static_cast<int>(prefix);
+      s.stream.inverted = true;
+      c.segments.push_back(s);
+      c.wrap_at = eighth(prefix + 4 * period + marker / 2);
+      c.want_inverted = true;
+      c.seed = 52;
+      cases.push_back(c);
+    }
+    {
+      CaseSpec c;
+      c.name = "index_wrap_in_acquisition";
+      Segment s;
+      s.profile = small;
+      s.profile.conf_count = 2;
+      s.stream.ebn0 = 2.0;
+      s.stream.frames = 8;
+      s.stream.prefix = static_cast<int>(prefix);
+      c.segments.push_back(s);
+      c.wrap_at = eighth(prefix + period / 2);
+      c.seed = 53;
+      cases.push_back(c);
+    }
+  }
+
   // Winners near the start of the attempt have windows that open before the
   // acquisition decision
   const int early_prefix[] = {0, 1, 2, 3, 4, 5, 7, 16, 23, 24, 25, 26, 27, 31};
@@ -1035,6 +1120,10 @@ CaseSpec random_case(const std::string& dir, int number) {
 }  // namespace
 
 int main(int argc, char** argv) {
+  for (int i = 1; i < argc; ++i) {
+    if (std::string(argv[i]) == "--rate") return run_sync_rate(argc, argv);
+  }
+
   std::string dir = "dv/tests/cases";
   std::string only;
   int random_cases = 60;

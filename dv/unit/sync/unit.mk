@@ -6,9 +6,10 @@ SYNC_BUILD := $(BUILD)/sync
 SYNC_RTL := $(wildcard rtl/in/*.v) $(wildcard rtl/sync/*.v)
 SYNC_SVA := rtl/sva/ftd_front_sva.sv
 SYNC_TOP := dv/unit/sync/tb_front_top.v
+SYNC_PRELOAD := dv/unit/sync/index_preload.vlt
 SYNC_MODEL := dv/model/ftd_code.cpp dv/model/ftd_channel.cpp dv/model/ftd_sync_model.cpp
-SYNC_TB := dv/unit/sync/tb_ftd_sync.cpp
-SYNC_DEPS := $(SYNC_RTL) $(SYNC_SVA) $(SYNC_TOP) $(SYNC_MODEL) $(SYNC_TB) dv/unit/sync/front_stream.h \
+SYNC_TB := dv/unit/sync/tb_ftd_sync.cpp dv/unit/sync/sync_rate.cpp
+SYNC_DEPS := $(SYNC_RTL) $(SYNC_SVA) $(SYNC_TOP) $(SYNC_PRELOAD) $(SYNC_MODEL) $(SYNC_TB) dv/unit/sync/front_stream.h dv/unit/sync/sync_rate.h \
 	$(wildcard rtl/include/*.vh) $(wildcard dv/model/*.h)
 SYNC_VERILATOR_FLAGS := --cc --exe --build -j 4 --assert $(VERILATOR_LANGUAGE) \
 	--output-split 5000 --output-split-cfuncs 5000 --top-module tb_front_top \
@@ -19,7 +20,7 @@ $(SYNC_BUILD)/lanes%/Vtb_front_top: $(SYNC_DEPS)
 	@echo "sync: building LANES=$*"
 	@mkdir -p $(@D)
 	verilator $(SYNC_VERILATOR_FLAGS) -GLANES=$* -CFLAGS -DFTD_LANES=$* \
-		--Mdir $(@D) $(SYNC_TOP) $(SYNC_RTL) $(SYNC_SVA) $(abspath $(SYNC_TB)) \
+		--Mdir $(@D) $(SYNC_PRELOAD) $(SYNC_TOP) $(SYNC_RTL) $(SYNC_SVA) $(abspath $(SYNC_TB)) \
 		$(abspath $(SYNC_MODEL)) >$(SYNC_BUILD)/lanes$*.log 2>&1 \
 		|| (cat $(SYNC_BUILD)/lanes$*.log; exit 1)
 
@@ -37,3 +38,26 @@ unit-sync: $(SYNC_BUILD)/lanes1/Vtb_front_top $(SYNC_BUILD)/lanes2/Vtb_front_top
 	exit $$status
 
 UNIT_TESTS += unit-sync
+
+# Wrong acquisition in single-marker mode against the union bound. This is a
+# long run and stays outside CI; make -j 2 runs both builds at once.
+SYNC_RATE_TRIALS ?= 12000
+
+.PHONY: sync-target sync-target-lanes1 sync-target-lanes2
+sync-target: sync-target-lanes1 sync-target-lanes2
+
+sync-target-lanes1 sync-target-lanes2: sync-target-lanes%: $(SYNC_BUILD)/lanes%/Vtb_front_top
+	$(SYNC_BUILD)/lanes$*/Vtb_front_top --rate --trials $(SYNC_RATE_TRIALS) --seed $$((700 + $*)) \
+	  --cases dv/tests/cases | tee $(SYNC_BUILD)/rate_lanes$*.log
+
+# Short run for CI: RTL and model must agree trial by trial
+.PHONY: unit-sync-rate
+unit-sync-rate: $(SYNC_BUILD)/lanes1/Vtb_front_top $(SYNC_BUILD)/lanes2/Vtb_front_top
+	@status=0; \
+	for lanes in 1 2; do \
+	  $(SYNC_BUILD)/lanes$$lanes/Vtb_front_top --rate --trials 300 --ebn0 0 --agreement-only \
+	    --seed $$((710 + lanes)) --cases dv/tests/cases || status=1; \
+	done; \
+	exit $$status
+
+UNIT_TESTS += unit-sync-rate

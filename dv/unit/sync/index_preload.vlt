@@ -1,0 +1,5 @@
+`verilator_config
+
+// Symbol index registers that the wrap cases preload after reset
+public_flat_rw -module "ftd_in" -var "ftd_in_symbols"
+public_flat_rw -module "ftd_sync_prep" -var "count"
