@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "Vftd_in.h"
+#include "Vftd_in___024root.h"
 #include "front_stream.h"
 #include "ftd_channel.h"
 #include "ftd_code.h"
@@ -63,6 +64,10 @@ struct CaseSpec {
   int apply_after_report = -1;   // quiet input and apply again after this report
   int reset_after_report = -1;   // reset in mid-traffic after this report
   uint64_t seed = 1;
+
+  // Stream symbol at which the 32-bit symbol index wraps to 0, or 0 to let
+  // the index start at 0 after reset
+  uint64_t wrap_at = 0;
 
   // What the stream must make the model do
   int min_reports = 3;
@@ -163,11 +168,30 @@ long run_case(const CaseSpec& spec) {
   bench.set_profile(spec.profile);
   model.reset();
 
+  // Preload the symbol index once, before the first clock edge after reset,
+  // because reaching the wrap takes 2^32 symbols
+  uint32_t index_base = static_cast<uint32_t>(0x100000000ull - spec.wrap_at);
+  auto preload = [&]() {
+    if (spec.wrap_at == 0) return;
+    top.eval();
+    top.rootp->ftd_in__DOT__ftd_in_symbols = index_base;
+    top.eval();
+    std::printf("  symbol index preloaded to 0x%08x, wrapping at stream symbol %llu\n",
+                index_base, static_cast<unsigned long long>(spec.wrap_at));
+  };
+  preload();
+
   // Quantized symbols against the model
   auto check_llrs = [&]() {
     if (!top.ftd_in_llr_valid) return;
     for (int lane = 0; lane < kLanes; ++lane) {
-      uint64_t index = static_cast<uint64_t>(top.ftd_in_llr_index) + lane;
+      int64_t index_signed = static_cast<int32_t>(top.ftd_in_llr_index - index_base) + lane;
+
+      // Skip symbols from before the index was preloaded. A long run from
+      // reset would have sent them, so the quantizer may put them out.
+      if (index_signed < 0) continue;
+
+      uint64_t index = static_cast<uint64_t>(index_signed);
       int got = static_cast<int>((top.ftd_in_llr_data >> (6 * lane)) & 0x3f);
       if (got >= 32) got -= 64;
       ++score.checks;
@@ -253,7 +277,7 @@ long run_case(const CaseSpec& spec) {
       Report report;
       int delay = spec.report_delay >= 0 ? spec.report_delay : static_cast<int>(rng.below(8));
       report.cycle = bench.cycle() + delay;
-      report.pos = static_cast<uint32_t>(marker.offset);
+      report.pos = static_cast<uint32_t>(marker.offset + index_base);
       report.mag = static_cast<uint32_t>(std::abs(marker.corr));
       report.energy = marker.energy;
       report.snr = marker.snr;
@@ -304,9 +328,9 @@ long run_case(const CaseSpec& spec) {
     }
 
     ++score.checks;
-    if (top.ftd_in_symbols != static_cast<uint32_t>(model.symbols())) {
+    if (top.ftd_in_symbols != static_cast<uint32_t>(model.symbols() + index_base)) {
       score.fail("symbol count %u, model %llu", top.ftd_in_symbols,
-                 static_cast<unsigned long long>(model.symbols()));
+                 static_cast<unsigned long long>(model.symbols() + index_base));
     }
 
     check_llrs();
@@ -344,6 +368,7 @@ long run_case(const CaseSpec& spec) {
       first_pending = false;
       llrs = 0;
       apply_now = true;
+      preload();
     }
     if (score.failures > 0) break;
   }
@@ -498,6 +523,38 @@ std::vector<CaseSpec> make_cases(const std::string& dir) {
     c.min_reports = 2;
     c.seed = 68;
     cases.push_back(c);
+  }
+  // The symbol index wraps inside a codeword and inside a marker, so that a
+  // gain switch point lies past the wrap. Wrap points are multiples of eight,
+  // as after a long run from reset.
+  {
+    const uint64_t prefix = 40;
+    const uint64_t period = small.frame_len();
+    auto eighth = [](uint64_t at) { return at & ~static_cast<uint64_t>(7); };
+    {
+      CaseSpec c;
+      c.name = "index_wrap_in_codeword";
+      c.profile = small;
+      c.stream.ebn0 = 2.0;
+      c.stream.frames = 8;
+      c.stream.prefix = static_cast<int>(prefix);
+      c.report_delay = -1;
+      c.gap_percent = 20;
+      c.wrap_at = eighth(prefix + 3 * period + small.marker_len + small.cw_len() / 2);
+      c.seed = 69;
+      cases.push_back(c);
+    }
+    {
+      CaseSpec c;
+      c.name = "index_wrap_in_marker";
+      c.profile = small;
+      c.stream.ebn0 = 2.0;
+      c.stream.frames = 8;
+      c.stream.prefix = static_cast<int>(prefix);
+      c.wrap_at = eighth(prefix + 4 * period + small.marker_len / 2);
+      c.seed = 70;
+      cases.push_back(c);
+    }
   }
   return cases;
 }

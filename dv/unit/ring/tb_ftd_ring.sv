@@ -233,8 +233,9 @@ module tb_ftd_ring;
   int unsigned sweep_count;
   bit reset_model;
 
-  // Symbols sent, by index
+  // Symbols sent, by index. The index on the ports is written + index_base.
   logic [5:0] hist[HIST_SIZE];
+  int unsigned index_base = 0;
   int unsigned written;
   int unsigned written_at[LAG_SIZE];
   int unsigned pause_left;
@@ -831,7 +832,7 @@ module tb_ftd_ring;
     end
     llr_valid <= 1'b1;
     llr_data  <= data;
-    llr_index <= written;
+    llr_index <= written + index_base;
   endtask
 
   // Accept the next frame
@@ -856,7 +857,7 @@ module tb_ftd_ring;
     f_issue_cycle.push_back(cycle + 1);
     last_issue_written = written;
     desc_valid <= 1'b1;
-    desc_start <= next_start;
+    desc_start <= next_start + index_base;
     desc_seq   <= 32'(f_start.size() - 1);
     desc_time  <= stamp;
     desc_snr   <= f_snr[$];
@@ -1101,6 +1102,30 @@ module tb_ftd_ring;
     traffic(500);
     repeat (8000) @(posedge clk);
     drain("reset");
+
+    // Symbol index near its wrap. The testbench drives the index, so it is
+    // preloaded by starting the index base at 2^32 minus the middle of the
+    // first frame after a reset, rounded to a ring word. The checker's own
+    // symbol count is preloaded to the same value by a hierarchical
+    // assignment, once, as the reset ends.
+    $display("[%0d] phase wrap: symbol index wraps inside a frame", cycle);
+    traffic(1203);
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    index_base = 32'(-int'((next_start + 32'(cw_len) / 2) & ~32'd7));
+    @(negedge clk);
+    rst_n = 1'b1;
+    // verilator lint_off MULTIDRIVEN
+    u_plumb_sva.written = index_base;
+    // verilator lint_on MULTIDRIVEN
+    drive_beat();
+    resets_done++;
+    $display("[%0d] wrap: index base %h, first frame at written %0d", cycle, index_base, next_start);
+    repeat (20000) @(posedge clk);
+    drain("wrap");
+    if (issued < 10) begin
+      fail($sformatf("only %0d frames were issued around the wrap", issued));
+    end
 
     $display(
         "tb_ftd_ring: %0d beats checked, %0d copies, %0d guard drops, %0d full drops, %0d late ready, %0d laps",

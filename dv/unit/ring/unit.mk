@@ -7,7 +7,7 @@ RING_SVA := rtl/sva/ftd_fifo_sva.sv rtl/sva/ftd_ram_sva.sv rtl/sva/ftd_plumb_sva
 RING_TB := dv/unit/ring/tb_ftd_ring.sv
 
 # Each unit uses only part of the shared constants in the include files
-RING_WAIVERS := -Wno-UNUSEDPARAM
+RING_WAIVERS := -Wno-UNUSEDPARAM dv/unit/ring/index_preload.vlt
 
 UNIT_TESTS += test-ring-large test-ring-small
 
