@@ -110,20 +110,27 @@ level.
        against the model, the gain following located markers and queued
        gain changes, full-scale and fixed gain, an apply while a gain change
        waits, reset in mid-division with an apply in the first cycle after
-       it, one and two lanes
+       it, the symbol index wrapping inside a codeword and inside a marker,
+       one and two lanes
    * - ``unit-sync``
      - ``ftd_in`` and ``ftd_sync``, ``tb_ftd_sync.cpp``
      - Acquisition at every confirmation count, slips, polarity flip, missed
        marker, loss and reacquisition, ties in acquisition, in the window
        and in confirmation, gain and SNR paths, fixed gain, full-scale
-       input, acceptance toggled, reset in traffic, a new profile, seeded
-       random streams, one and two lanes
+       input, acceptance toggled, reset in traffic, a new profile, the
+       symbol index wrapping inside a codeword, a marker and the first
+       search interval, seeded random streams, one and two lanes
+   * - ``unit-sync-rate``
+     - ``ftd_in`` and ``ftd_sync``, ``sync_rate.cpp``
+     - 300 single-marker acquisition trials per build at 0 dB, every
+       trial compared with the model (a short form of ``make sync-target``)
    * - ``test-ring-large``, ``test-ring-small``
      - ``ftd_ring`` and the scheduler, ``tb_ftd_ring.sv``
      - Every start lane with both polarities, input paused before a frame's
        end, drops past the guard and by a full queue while every engine is
        held, budget caps as the ring fills, several laps of the ring, reset
-       in mid-traffic with a beat and a frame right after it
+       in mid-traffic with a beat and a frame right after it, a frame that
+       spans the wrap of the symbol index
    * - ``test-out-large``, ``test-out-small``
      - ``ftd_out``, ``tb_ftd_out.sv``
      - Frames finishing in any order, drops between frames and in long runs,
@@ -133,6 +140,72 @@ level.
    * - ``model_selftest``
      - Reference model
      - Model against the encoder and the profile cases
+
+Symbol index wrap
+~~~~~~~~~~~~~~~~~
+
+The 32-bit symbol index would take 2^32 symbols to wrap, so the wrap cases
+start it close to the wrap instead. You will find no switch for this in the
+RTL. The ``ftd_in`` and ``ftd_sync`` testbenches write the index registers
+(``ftd_in_symbols`` in ``ftd_in`` and ``count`` in ``ftd_sync_prep``) once,
+after reset and before the first clock edge, through Verilator public
+variables that ``dv/unit/sync/index_preload.vlt`` declares. The ring
+testbench drives the index itself and starts it near the wrap after a reset,
+and it preloads the symbol count of the plumbing checker by a hierarchical
+assignment. The wrap point is always a multiple of eight, as it would be
+after a long run from reset. Descriptor start positions and LLR indices are
+compared with the model's positions plus the preloaded value, modulo 2^32.
+LLRs that ``ftd_in`` puts out for indices before the preloaded value belong
+to symbols that a long run would have sent, and they are skipped. The
+top-level harness does not preload the index, so the wrap has not been run
+through the whole design.
+
+Synchronization target
+----------------------
+
+``make sync-target`` measures the rate of wrong acquisition in
+single-marker mode and compares it with the union bound on false
+synchronization of "Turbo Decoder Implementation for the Deep Space
+Network" (section "The Frame-Synchronization DSP"). It runs the RTL of
+``ftd_in`` and ``ftd_sync`` in both builds, one and two symbols per cycle.
+On a loaded machine the run took 27 minutes for the small build and 23 for
+the large one, so it is not part of CI. Use ``make -j 2 sync-target`` to
+run both builds at once, and set ``SYNC_RATE_TRIALS`` to change the number
+of trials.
+
+The profile is ``profile_r13_n1784.txt`` (N = 1,784, F = 96, C = 5,364,
+B = 5,460) with confirmation count 1, acquisition and tracking thresholds 0,
+and the code rate R = N/C = 0.3326. Symbols are sent as plus or minus 1 with
+noise of variance ``sigma^2 = 1 / (2 R Eb/N0)``, so Es/N0 = R Eb/N0, and are
+scaled by 20 and rounded to 8 bits. The bound is
+
+``P <= (B - 1)/2 * erfc(sqrt(F / (2 (1 + 2 sigma^2))))``
+
+and it equals 1e-2 at Eb/N0 = -0.634 dB (Es/N0 = -5.415 dB,
+sigma^2 = 1.740). The testbench solves for this point itself.
+
+Each trial resets both units and applies the profile in a cycle without a
+beat, so acquisition starts at symbol 0 and the search interval holds
+offsets 0 to B - 1. The true marker is placed at a random offset in the
+interval and repeats every B symbols, and every other symbol is a fresh
+random bit with fresh noise. A trial sends 2B + F + 16 symbols, enough for
+the tracking window after the latest possible winner, and then flushes the
+pipeline. The lock position is read from the first descriptor. It is the
+start minus F for a left-justified frame, and the start minus F minus the
+slip for a right-justified one. A wrong acquisition is a lock on any
+position but the true one. A trial with no lock is counted apart. The same
+symbols go through the synchronizer model, and the outcome, the lock
+position, the number of locks and every descriptor field must agree with the
+model in every trial.
+
+The run uses 12,000 trials per build with a fixed seed. The target passes
+when the standard error ``sqrt(p (1 - p) / n)`` of the measured rate p is
+at most a tenth of the bound, p is at most the bound plus two standard
+errors, and no trial disagrees with the model. Note that the synchronizer
+compares correlation magnitudes, because the polarity is not known during
+acquisition, while the bound counts one sign only. A wrong offset can
+therefore win with either sign, so the measured rate lies closer to the
+bound than it would for a detector that knows the polarity.
 
 Top-level tests
 ---------------
@@ -264,6 +337,10 @@ designed to reach the point, not a measured hit.
    * - Egress backpressure in a record
      - ``m_axis_tvalid`` high with ``m_axis_tready`` low
      - ``test-out-*``, ``harness-*-backpressure``
+   * - Symbol index wrap
+     - ``ftd_in_symbols`` passing 2^32 with a frame open
+     - ``unit-in`` and ``unit-sync`` index_wrap cases, ``test-ring-*`` wrap
+       phase
    * - Reset in mid-traffic
      - ``rst_n`` asserted with a frame in flight
      - Every unit testbench with a reset case, ``harness-*-reset``

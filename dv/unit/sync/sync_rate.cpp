@@ -141,8 +141,7 @@ struct RateOptions {
 class RateRun {
  public:
   RateRun(const RateOptions& options, const ftd::Profile& profile, double ebn0)
-      : options_(options),
-        profile_(profile),
+      : profile_(profile),
         params_(ftd::sync_params(profile)),
         bench_(options.seed),
         rng_(options.seed),
@@ -157,8 +156,8 @@ class RateRun {
     length_ += (kLanes - length_ % kLanes) % kLanes;
   }
 
-  // Run one trial; false on a disagreement with the model
-  bool trial(long number) {
+  // Run one trial and count its outcome
+  void trial(long number) {
     Vtb_front_top& top = bench_.top();
     int marker_len = profile_.marker_len;
     int frame_len = profile_.frame_len();
@@ -263,9 +262,7 @@ class RateRun {
                     static_cast<unsigned long long>(model_position),
                     static_cast<unsigned long long>(model_.locks()), model_.frames().size());
       }
-      return false;
     }
-    return true;
   }
 
   const Tally& rtl_tally() const { return rtl_tally_; }
@@ -306,7 +303,6 @@ class RateRun {
     return "";
   }
 
-  RateOptions options_;
   ftd::Profile profile_;
   ftd::SyncParams params_;
   RateBench bench_;

@@ -63,6 +63,7 @@ make elab        # Yosys elaboration: no latch, loop, undriven or multiply drive
 make test        # unit tests, then the top-level harness tests of both builds
 make mutants     # deliberate one-line bugs applied to copies of the RTL, each run against its test
 make perf        # throughput at N = 8,920, rate 1/3, 8 fixed iterations, V = 80 and V = 128
+make sync-target # wrong acquisition in single-marker mode against the union bound (long)
 make synth       # ASAP7 synthesis of both builds, cells per unit and the memory report
 make synth-acs   # synthesis and slow-corner timing of one recursion unit and its ACS loop
 ```
@@ -85,6 +86,7 @@ after `make harness-large`.
 | Storage arrays of 512 bits or more, small build | 1.25 Mbit or less | 1,241,520 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
 | Cells, large build | reported | 766,243 (siso 523,265, llr 99,148, sync 48,964) | `make synth` |
 | Cells, small build | reported | 240,850 (siso 125,516, sync 33,101, ring 21,780) | `make synth` |
+| Wrong acquisition, single marker, N = 1,784, F = 96, B = 5,460, at Eb/N0 = -0.634 dB where the union bound is 1e-2 | bound plus two standard errors | 7.50e-3 small (limit 1.158e-2), 8.25e-3 large (limit 1.165e-2), 12,000 trials each, RTL and model agree in every trial | `make sync-target` |
 | Gap to the floating-point decoder at FER 1e-2, N = 1,784, rate 1/2 | 0.2 dB (large), 0.35 dB (small) | 0.26 dB large, 0.12 dB small (500 frames per point) | `make model_accuracy` |
 | Same at rate 1/6 | 0.2 dB (large), 0.35 dB (small) | 0.16 dB large, 0.20 dB small (500 frames per point) | `make model_accuracy` |
 
@@ -103,8 +105,6 @@ fixed-point model, which matches the RTL bit for bit in every top-level test.
   markers is the likely fix and needs a change of the specification.
 - The accuracy runs used 500 frames per point, not the 2,000 the target asks
   for, so the gaps are good to a few hundredths of a dB only.
-- The rate of wrong acquisition in single-marker mode has not been measured
-  against the union bound.
 - The throughput figures rest on short runs: two rounds of the four engines
   in the large build and three frame periods in the small build, measured
   from the second round on because the engines start together.
@@ -129,6 +129,5 @@ fixed-point model, which matches the RTL bit for bit in every top-level test.
 - Two mutants survive and are waived with their reasons (M009, a reset
   value in the sequencer, and M030, a default in the acquisition decision),
   without an equivalence proof. M010 survived and was proved equivalent.
-- The wrap of the 32-bit symbol index is not tested.
 - The algorithmic permutation in the test profiles is typed from public facts
   and only checked to be a permutation.
