@@ -85,7 +85,8 @@ run that covers it.
        frame at the next decision with reason budget
      - Sequencer assertion that iterations never exceed the latched bound;
        budget bounds in ``test-ring-*`` and ``test-engine``;
-       ``harness-long-*-budget`` and ``harness-long-*-heldmax``
+       ``harness-*-heldmax``, ``harness-long-*-budget`` and
+       ``harness-long-*-heldmax``
    * - Double error in a permutation word: the flagged entry is still used as
        an address, so one address is never read or written and a flipped top
        bit addresses past the RAM

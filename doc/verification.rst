@@ -151,29 +151,99 @@ NAME               Stimulus
 ``r14``            Rate 1/4, N = 1,784, 128-symbol marker
 ``r16``            Rate 1/6, N = 1,784, 192-symbol marker, 10 iterations at 0.4 dB
 ``invert``         Inverted stream
-``slips``          Slips of -3 to +3 symbols between markers
-``flip``           Polarity flip in mid-stream
+``slips``          Slips of -3 to +3 symbols between markers, each counted
+``flip``           Polarity flip in mid-stream, seen in the records and in ``STATUS``
 ``misses``         Erased markers, one of them followed by a loss of lock
 ``backpressure``   Bursty egress ready
 ``gaps``           Sparse ingress beats (5 % duty)
 ``drops``          Line-rate input with a stalled egress, at least one drop
-``reset``          Reset in mid-traffic, during a record on the egress
+``reset``          Reset in mid-traffic, during a record on the egress, with a register
+                   read, a register write and an ingress beat in the first cycle after it
 ``early``          Register access in the first cycle after reset
 ``registers``      AXI4-Lite rules, every apply error, read and write ordering
 ``change``         Quiesce, new N and rate, apply, resume
-``saturated``      Full-scale symbols with kappa 63
-``stops``          S2 stopping with theta 0
+``saturated``      Full-scale symbols with kappa 63, symbols at both limits counted
+``stops``          S2 stopping with theta 0 at N = 1,000, every frame stopped after iteration 1
 ``eccfix``         Single-bit permutation error, corrected
 ``ecctable``       Double-bit permutation error, frame abandoned with reason table
 ``budget``         Line-rate input with a budget table, capped bounds and budget stops
 ``acquire``        Confirmation over three markers after a failed attempt
 ``v128``           Acquisition length 128, channel-error counts against the model
+``heldmax``        Every engine held at 32 iterations while the ring fills, drops at the head
 =================  ==================================================================
+
+Corner cases
+~~~~~~~~~~~~
+
+Each corner case of the requirements runs in CI in both builds. A clean
+comparison with the model is not enough to show that a case happened, so
+each of these tests is given a ``--check NAME`` option. The harness then
+counts the case as it runs, prints the counts at the end and fails when the
+case did not occur. Every run also checks that the records cover each
+accepted sequence number exactly once and that no frame record shows more
+iterations than its bound, or a bound above the iteration maximum.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - Corner case
+     - Test
+     - Counted and asserted
+   * - All engines held at maximum iterations while the ring fills
+     - ``heldmax``
+     - N = 900 at rate 1/6 (B = 5,488) on a line-rate input, fixed mode with
+       32 iterations. ``STATUS`` and ``RING_FILL`` are read every 256
+       cycles. The test fails unless every engine is busy while the fill is
+       within 512 words of the 13,626-word guard, at least one frame is
+       dropped, and every frame record shows 32 iterations with bound 32 and
+       reason limit. It prints the frames held and the frames dropped.
+   * - One to three symbols inserted or deleted between markers
+     - ``slips``
+     - For every frame the marker correlations are taken at the positions
+       where the markers were sent. The slip field must equal the slip
+       inserted, and flag 3 must be set exactly when the trailing marker is
+       the stronger one. Each inserted slip must be seen once with its size
+       and sign, and both justifications must occur.
+   * - Polarity flip in mid-stream
+     - ``flip``
+     - Flag 0 must follow the stronger marker of each frame, be clear before
+       the frame that holds the flip and set after it, and change exactly
+       once. ``STATUS.POLARITY`` is read while locked before and after the
+       flip.
+   * - Saturated inputs with kappa 63
+     - ``saturated``
+     - Over the codewords of the frame records, at least a quarter of the
+       symbols must be at the 8-bit limit of 127 and at least a quarter of
+       the LLRs, quantized by the model, at 31. kappa must read 63 in the
+       active profile. Every frame must match the model and be decoded as
+       sent.
+   * - N not a multiple of the window, stopping rule met at its first
+       evaluation
+     - ``stops``
+     - N = 1,000 leaves 40 steps in the last window. With theta 0, S2 is met
+       at its first evaluation, the constituent-2 half of iteration 1, so
+       every frame record must show 1 iteration and reason S2, besides
+       matching the model.
+   * - Reset in mid-traffic, access and beat in the first cycle after it
+     - ``reset``
+     - Beats are presented in every cycle of the reset and up to the first
+       cycle after it, together with a read of ``ID`` and a write of
+       ``PROF_N``. Both accesses must be taken in that first cycle, and
+       ``SYMBOLS`` must then read exactly one beat of symbols. The reset
+       itself cuts a record on the egress.
+
+To mark a new test that fails as a known issue, add its target name to
+``HARNESS_XFAIL`` in ``dv/harness/harness.mk`` and give the reason in the
+README's known issues. The test still runs. A failed check is reported as
+``XFAIL`` and does not fail ``make test``, any other exit status still
+fails, and a pass is reported as ``XPASS`` so that you can take it off the
+list.
 
 ``make harness-long`` runs longer cases outside CI: 40 frames at rate 1/6 and
 0.4 dB, CRC and combined stopping, N = 8,920, slips with a flip under random
 backpressure, line-rate input with drops, the budget table, and all engines
-held at 32 iterations while the ring fills. ``make perf`` measures cycles per
+held at 32 iterations while the ring fills, on 80 frames of N = 512. ``make perf`` measures cycles per
 decoded bit at N = 8,920, rate 1/3 and 8 fixed iterations with a free egress,
 at V = 80 against the targets of 4.3 (large) and 17.0 (small), and at
 V = 128 for the record.

@@ -519,6 +519,7 @@ void Bench::check_frame_record(const Record& seen) {
   counts_.last_release = record_start_cycle_;
   counts_.release_cycles.push_back(record_start_cycle_);
   ++expected_seq_;
+  if (record_hook_) record_hook_(seen, frame, sent);
 
   if (options_.verbose || counts_.frame_records <= 20 || counts_.frame_records % 10 == 0) {
     std::printf("[%10llu] frame %u: iterations %d/%d, %s, crc %d, errors %d, flags 0x%02x, slip %d%s%s\n",
@@ -567,6 +568,7 @@ void Bench::check_drop_record(const Record& seen) {
   std::printf("[%10llu] drop record: frames %u to %u\n", static_cast<unsigned long long>(cycle_), seq,
               seq + static_cast<uint32_t>(std::max(seen.count, 1)) - 1);
   std::fflush(stdout);
+  if (record_hook_) record_hook_(seen, model_.frame(seq), nullptr);
 }
 
 // Register access

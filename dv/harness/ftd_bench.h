@@ -98,6 +98,12 @@ class Bench {
   void set_duty(double duty) { options_.duty = duty; }
   void set_egress(int pattern) { options_.egress = pattern; }
   void set_transmit_profile(const Profile& profile, const std::vector<uint16_t>& pi, bool at_once = false);
+  void set_ingress_pattern(int pattern) { options_.ingress = pattern; }
+
+  // Observer of every record after the bench has checked it. The model frame
+  // and the sent frame are null where they are not known.
+  using RecordHook = std::function<void(const Record&, const SyncFrame*, const SentFrame*)>;
+  void set_record_hook(const RecordHook& hook) { record_hook_ = hook; }
 
   // Checks
   void error(const std::string& text);
@@ -232,6 +238,7 @@ class Bench {
   uint64_t losses_at_clear_ = 0;
   bool quiesced_rose_ = false;
   uint64_t sync_base_[4] = {};    // locks, losses, misses, slips at STATS_CLEAR
+  RecordHook record_hook_;
 
 };
 

@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "ftd_bench.h"
+#include "ftd_corners.h"
 
 using namespace ftd;
 
@@ -43,6 +44,7 @@ struct Options {
   double duty = -1.0;
   int inject_word = -1;
   int inject_kind = 0;
+  CornerOptions corners;
 };
 
 void usage() {
@@ -59,7 +61,9 @@ void usage() {
       "            --change-profile FILE | --change-n N --change-rate R [--change-frames K], --perf,\n"
       "            --perf-limit CYCLES_PER_BIT\n"
       "  checks    --allow-drops, --min-drops K, --expect-clean, --watchdog C, --max-cycles C, --max-errors E,\n"
-      "            --verbose, --no-rand-reset\n");
+      "            --verbose, --no-rand-reset\n"
+      "  corners   --check NAME, NAME one of %s\n",
+      corner_check_names());
 }
 
 bool rate_masks(const std::string& rate, Profile& profile) {
@@ -220,6 +224,9 @@ bool parse(int argc, char** argv, Options& options) {
     else if (arg == "--max-errors") options.bench.max_errors = std::atoi(value().c_str());
     else if (arg == "--verbose") options.bench.verbose = true;
     else if (arg == "--no-rand-reset") options.bench.rand_reset = false;
+    else if (arg == "--check") {
+      if (!parse_corner_check(value(), options.corners)) return false;
+    }
     else if (arg == "--help" || arg == "-h") {
       usage();
       std::exit(0);
@@ -477,6 +484,10 @@ int main(int argc, char** argv) {
   }
 #endif
   BuildConfig build = build_config(options.bench.build);
+  if (options.corners.first_beat && options.reset_at < 0) {
+    std::printf("FAIL ftd_harness: --check resetbeat needs --reset-at\n");
+    return 2;
+  }
 
   // Throughput runs use the stated operating point
   if (options.perf) {
@@ -512,6 +523,7 @@ int main(int argc, char** argv) {
   Bench bench(options.bench, options.stream, argc, argv);
   bench.set_transmit_profile(profile, pi);
   Rng rng(options.bench.seed ^ 0x7363656eull);
+  CornerMonitor corners(bench, options.corners, options.stream, profile);
 
   // Bring the block up
   reset_block(bench, options.early_access, rng);
@@ -539,12 +551,23 @@ int main(int argc, char** argv) {
       bench.run_until([&] { return bench.partial_words() > 0; }, 4000000, "a record leaving the egress");
     bench.note("reset with " + std::to_string(bench.outstanding()) + " frames in flight and " +
                std::to_string(bench.partial_words()) + " words of a record sent");
-    reset_block(bench, true, rng);
+    if (options.corners.first_beat)
+      reset_with_first_transfers(bench, rng);
+    else
+      reset_block(bench, true, rng);
+    corners.restart();
     check_reset_values(bench);
     configure(bench, profile, pi, options);
   }
 
+  // Watch the ring fill, and the polarity on both sides of a flip
+  if (options.corners.held_max) corners.watch_ring(target);
+  if (options.corners.flip) {
+    run_frames(bench, 1);
+    corners.check_polarity(options.stream.inverted, "before the flip");
+  }
   run_frames(bench, target);
+  if (options.corners.flip) corners.check_polarity(!options.stream.inverted, "after the flip");
   drain(bench);
 
   // Profile change through quiesce and apply
@@ -571,6 +594,7 @@ int main(int argc, char** argv) {
   // Stop the input and check the registers
   bench.set_ingress(false);
   if (!bench.aborted()) bench.final_checks(true);
+  corners.finish();
 
   // Scenario expectations
   const BenchCounts& counts = bench.counts();

@@ -82,6 +82,7 @@ void Transmitter::generate() {
     if (slip.first != frame.number) continue;
     size_t position = profile.marker_len + (3 * static_cast<size_t>(profile.cw_len())) / 4;
     slip_symbols(symbols, position, slip.second, rng_, amplitude);
+    frame.slip += slip.second;
     frame.damaged = true;
   }
   if (frame.number == options_.flip_frame) {

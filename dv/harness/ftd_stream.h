@@ -31,6 +31,7 @@ struct SentFrame {
   uint64_t codeword_pos = 0;
   std::vector<uint8_t> info;
   bool damaged = false;        // a slip or polarity change falls inside it
+  int slip = 0;                // symbols inserted (> 0) or deleted (< 0) in its codeword
   bool inverted = false;       // sent with inverted polarity
 };
 

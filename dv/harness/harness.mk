@@ -10,7 +10,7 @@ HARNESS_CXXFLAGS := -O2 -std=c++17 -Wall -I$(CURDIR)/$(HARNESS_DIR) -I$(CURDIR)/
 
 HARNESS_MODEL_SOURCES := $(addprefix $(HARNESS_MODEL_DIR)/,ftd_code.cpp ftd_channel.cpp \
   ftd_engine_model.cpp ftd_sync_model.cpp ftd_system_model.cpp)
-HARNESS_SOURCES := $(addprefix $(HARNESS_DIR)/,ftd_harness.cpp ftd_bench.cpp ftd_stream.cpp) \
+HARNESS_SOURCES := $(addprefix $(HARNESS_DIR)/,ftd_harness.cpp ftd_bench.cpp ftd_stream.cpp ftd_corners.cpp) \
   $(HARNESS_MODEL_SOURCES)
 HARNESS_DEPS := $(HARNESS_SOURCES) $(wildcard $(HARNESS_DIR)/*.h $(HARNESS_MODEL_DIR)/*.h) \
   $(wildcard rtl/*.f rtl/*/*.v rtl/*/*.sv rtl/include/*.vh) $(HARNESS_DIR)/harness.mk
@@ -61,6 +61,21 @@ $(1): $$(HARNESS_BIN_$(2))
 	$$(HARNESS_BIN_$(2)) --build $(2) $(3)
 endef
 
+# Expected failures run like any other test. Exit status 1 (a check failed)
+# is reported as XFAIL and passes, any other failure still fails, and a pass
+# is reported as XPASS so that the test can come off the list.
+HARNESS_XFAIL :=
+
+define harness_xfail_test
+.PHONY: $(1)
+$(1): $$(HARNESS_BIN_$(2))
+	@status=0; $$(HARNESS_BIN_$(2)) --build $(2) $(3) || status=$$$$?; \
+	if [ $$$$status -eq 0 ]; then echo "XPASS $(1): passes, take it off HARNESS_XFAIL"; \
+	elif [ $$$$status -eq 1 ]; then echo "XFAIL $(1): expected failure, listed in the README known issues"; \
+	else echo "ERROR $(1): exit status $$$$status"; exit 1; fi
+endef
+harness_kind = $(if $(filter $(1),$(HARNESS_XFAIL)),harness_xfail_test,harness_test)
+
 # CI set, both builds
 HARNESS_CI_ARGS_r12 := --n 1000 --rate 1/2 --frames 5 --ebn0 3 --expect-clean --seed 12
 HARNESS_CI_ARGS_r13 := --n 256 --rate 1/3 --frames 10 --ebn0 2 --expect-clean --seed 13
@@ -68,8 +83,8 @@ HARNESS_CI_ARGS_r14 := --n 1784 --rate 1/4 --marker-len 128 --frames 3 --ebn0 2 
 HARNESS_CI_ARGS_r16 := --n 1784 --rate 1/6 --marker-len 192 --iters 10 --frames 3 --ebn0 0.4 --seed 11
 HARNESS_CI_ARGS_invert := --n 512 --rate 1/3 --frames 4 --ebn0 3 --invert --expect-clean --seed 21
 HARNESS_CI_ARGS_slips := --n 640 --rate 1/2 --frames 9 --ebn0 4 --slip 2:1 --slip 3:-1 --slip 4:2 \
-  --slip 5:-2 --slip 6:3 --slip 7:-3 --seed 22
-HARNESS_CI_ARGS_flip := --n 512 --rate 1/3 --frames 6 --ebn0 3 --flip 2 --seed 23
+  --slip 5:-2 --slip 6:3 --slip 7:-3 --check slips --seed 22
+HARNESS_CI_ARGS_flip := --n 512 --rate 1/3 --frames 6 --ebn0 3 --flip 2 --check flip --seed 23
 HARNESS_CI_ARGS_misses := --n 512 --rate 1/3 --frames 7 --ebn0 4 --track-thresh 600 --miss-limit 2 \
   --erase 3 --erase 6 --erase 7 --seed 24
 HARNESS_CI_ARGS_backpressure := --n 300 --rate 1/2 --frames 16 --ebn0 3 --egress bursty --seed 25
@@ -77,26 +92,29 @@ HARNESS_CI_ARGS_gaps := --n 300 --rate 1/3 --frames 5 --ebn0 3 --ingress gaps --
 HARNESS_CI_ARGS_drops := --n 256 --rate 1/2 --frames 48 --ebn0 3 --ingress line --egress stall \
   --iters 2 --min-drops 1 --seed 27
 HARNESS_CI_ARGS_reset := --n 256 --rate 1/3 --frames 4 --ebn0 3 --reset-at 2 --reset-mid-record \
-  --egress random --seed 28
+  --egress random --check resetbeat --seed 28
 HARNESS_CI_ARGS_early := --n 256 --rate 1/2 --frames 2 --ebn0 3 --early-access --seed 29
 HARNESS_CI_ARGS_registers := --n 256 --rate 1/2 --frames 2 --ebn0 3 --axi-rules --seed 30
 HARNESS_CI_ARGS_change := --n 256 --rate 1/3 --frames 2 --change-n 1000 --change-rate 1/2 \
   --change-frames 2 --ebn0 3 --expect-clean --seed 31
 HARNESS_CI_ARGS_saturated := --n 512 --rate 1/3 --frames 4 --ebn0 3 --amplitude 110 --set kappa=63 \
-  --expect-clean --seed 32
-HARNESS_CI_ARGS_stops := --n 1000 --rate 1/3 --frames 4 --ebn0 3 --stop s2 --set theta=0 --seed 33
+  --expect-clean --check saturated --seed 32
+HARNESS_CI_ARGS_stops := --n 1000 --rate 1/3 --frames 4 --ebn0 3 --stop s2 --set theta=0 --check firststop \
+  --seed 33
 HARNESS_CI_ARGS_eccfix := --n 512 --rate 1/2 --frames 3 --ebn0 3 --inject 5:1 --expect-clean --seed 34
 HARNESS_CI_ARGS_ecctable := --n 512 --rate 1/2 --frames 3 --ebn0 3 --inject 9:2 --seed 35
 HARNESS_CI_ARGS_v128 := --n 1000 --rate 1/3 --frames 4 --ebn0 2 --set acq_len=128 --expect-clean --seed 38
 HARNESS_CI_ARGS_budget := --n 256 --rate 1/3 --frames 24 --ebn0 2 --ingress line --set "budget = 4:200 2:800" \
   --allow-drops --seed 36
+HARNESS_CI_ARGS_heldmax := --n 900 --rate 1/6 --frames 30 --ebn0 3 --ingress line --iters 32 --allow-drops \
+  --check heldmax --seed 39
 HARNESS_CI_ARGS_acquire := --n 512 --rate 1/3 --frames 4 --ebn0 4 --conf 3 --acq-thresh 3000 --erase 1 \
   --expect-clean --seed 37
 HARNESS_CI := r12 r13 r14 r16 invert slips flip misses backpressure gaps drops reset early registers change \
-  saturated stops eccfix ecctable budget acquire v128
+  saturated stops eccfix ecctable budget acquire v128 heldmax
 
 $(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_CI), \
-  $(eval $(call harness_test,harness-$(build)-$(test),$(build),$(HARNESS_CI_ARGS_$(test))))))
+  $(eval $(call $(call harness_kind,harness-$(build)-$(test)),harness-$(build)-$(test),$(build),$(HARNESS_CI_ARGS_$(test))))))
 TOP_TESTS += $(foreach build,$(HARNESS_BUILDS),$(addprefix harness-$(build)-,$(HARNESS_CI)))
 
 # Longer runs, outside CI

@@ -1,0 +1,334 @@
+// Corner-case checks of the top-level harness
+
+#include "ftd_corners.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+
+namespace ftd {
+
+namespace {
+
+constexpr int kSymbolLimit = 127;
+constexpr int kLlrLimit = 31;
+constexpr uint64_t kRingPoll = 256;
+
+// A saturated run must put at least this share of its codeword symbols at
+// each limit, so that a stream that only grazes the limits does not pass.
+constexpr double kMinSaturatedShare = 0.25;
+
+// heldmax must see every engine busy with the ring within this many words of
+// the drop guard, which is as close as a poll every kRingPoll cycles can get.
+constexpr uint32_t kFillMargin = 512;
+
+const char* kCheckNames = "heldmax, slips, flip, saturated, firststop, resetbeat";
+
+}  // namespace
+
+bool parse_corner_check(const std::string& name, CornerOptions& options) {
+  if (name == "heldmax") options.held_max = true;
+  else if (name == "slips") options.slips = true;
+  else if (name == "flip") options.flip = true;
+  else if (name == "saturated") options.saturated = true;
+  else if (name == "firststop") options.first_stop = true;
+  else if (name == "resetbeat") options.first_beat = true;
+  else return false;
+  return true;
+}
+
+const char* corner_check_names() { return kCheckNames; }
+
+CornerMonitor::CornerMonitor(Bench& bench, const CornerOptions& options, const StreamOptions& stream,
+                             const Profile& profile)
+    : bench_(bench), options_(options), stream_(stream), profile_(profile) {
+  engines_ = build_config(bench.options().build).engines;
+  if (options_.slips && stream_.slips.empty()) bench_.error("--check slips needs at least one --slip");
+  if (options_.flip && stream_.flip_frame < 0) bench_.error("--check flip needs --flip");
+  bench_.set_record_hook(
+      [this](const Record& seen, const SyncFrame* frame, const SentFrame* sent) { record(seen, frame, sent); });
+}
+
+int32_t CornerMonitor::marker_correlation(uint64_t offset) const {
+  const SyncModel& sync = bench_.model().sync();
+  int32_t sum = 0;
+  for (int i = 0; i < profile_.marker_len; ++i) {
+    int y = sync.symbol_at(offset + static_cast<uint64_t>(i));
+    sum += profile_.marker[i] ? -y : y;
+  }
+  return sum;
+}
+
+void CornerMonitor::count_saturation(const SyncFrame& frame) {
+  const SyncModel& sync = bench_.model().sync();
+  for (size_t i = 0; i < frame.ring_llrs.size(); ++i) {
+    int symbol = sync.symbol_at(frame.start + i);
+    if (std::abs(symbol) >= kSymbolLimit) ++symbols_at_limit_;
+    if (std::abs(static_cast<int>(frame.ring_llrs[i])) == kLlrLimit) ++llrs_at_limit_;
+  }
+  codeword_symbols_ += frame.ring_llrs.size();
+}
+
+void CornerMonitor::record(const Record& seen, const SyncFrame* frame, const SentFrame* sent) {
+  std::string tag = "frame " + std::to_string(seen.seq) + ": ";
+
+  // Check that one record covers each accepted frame
+  if (seen.seq != next_seq_)
+    bench_.error(tag + "record starts at sequence " + std::to_string(seen.seq) + ", the last one covered was " +
+                 std::to_string(next_seq_) + " - 1");
+  if (seen.type == kRecordDrop) {
+    ++drop_records_;
+    dropped_frames_ += static_cast<uint64_t>(std::max(seen.count, 0));
+    next_seq_ = seen.seq + static_cast<uint32_t>(std::max(seen.count, 1));
+    return;
+  }
+  ++frame_records_;
+  next_seq_ = seen.seq + 1;
+
+  // Check iterations against the bound and the bound against the maximum
+  const int maximum = bench_.model().active_profile().iter_max;
+  if (seen.iterations > seen.bound || seen.bound > maximum) {
+    ++over_bound_;
+    bench_.error(tag + std::to_string(seen.iterations) + " iterations with bound " + std::to_string(seen.bound) +
+                 " and iteration maximum " + std::to_string(maximum));
+  }
+
+  // Count frames held at the maximum
+  if (options_.held_max) {
+    if (seen.iterations == profile_.iter_max && seen.bound == profile_.iter_max && seen.reason == kReasonLimit)
+      ++held_at_maximum_;
+    else
+      bench_.error(tag + "not held at the maximum: " + seen.header_text());
+  }
+
+  // Count S2 stops at the first evaluation
+  if (options_.first_stop) {
+    if (seen.iterations == 1 && seen.reason == kReasonS2)
+      ++first_stops_;
+    else
+      bench_.error(tag + "expected an S2 stop after iteration 1, saw " + std::to_string(seen.iterations) +
+                   " iterations with reason " + std::to_string(seen.reason));
+  }
+
+  if (frame == nullptr) return;
+  if (options_.saturated) count_saturation(*frame);
+  if (sent == nullptr || (!options_.slips && !options_.flip)) return;
+
+  // Take both marker strengths where the markers were sent. The trailing
+  // marker sits one frame on, moved by the slip inserted into this codeword.
+  const uint64_t lead = frame->lead;
+  const uint64_t trail = lead + static_cast<uint64_t>(static_cast<int64_t>(profile_.frame_len()) + sent->slip);
+  const bool predicted = (seen.flags & (kFlagLeadPredicted | kFlagTrailPredicted)) != 0;
+  if (trail + static_cast<uint64_t>(profile_.marker_len) > bench_.model().sync().symbols() || predicted ||
+      ((seen.flags & kFlagFirstAfterAcq) && profile_.conf_count != 1)) {
+    bench_.note(tag + "justification and polarity not checked");
+    return;
+  }
+  int32_t lead_corr = marker_correlation(lead);
+  int32_t trail_corr = marker_correlation(trail);
+  bool right = std::abs(lead_corr) < std::abs(trail_corr);
+  bool inverted = (right ? trail_corr : lead_corr) < 0;
+
+  // Check the slip field and flag 3
+  if (options_.slips) {
+    bool seen_right = (seen.flags & kFlagRightJustified) != 0;
+    if (seen.slip != sent->slip || seen_right != right) {
+      ++slips_wrong_;
+      bench_.error(tag + "slip " + std::to_string(seen.slip) + (seen_right ? " right" : " left") +
+                   "-justified, expected slip " + std::to_string(sent->slip) + (right ? " right" : " left") +
+                   "-justified (markers " + std::to_string(lead_corr) + " and " + std::to_string(trail_corr) + ")");
+    }
+    if (sent->slip != 0 && seen.slip == sent->slip) {
+      ++slips_seen_[sent->slip];
+      if (seen_right) ++right_justified_;
+      else ++left_justified_;
+      std::printf("[%10llu] frame %u: slip %+d taken, %s-justified (lead %d, trail %d)\n",
+                  static_cast<unsigned long long>(bench_.cycle()), seen.seq, seen.slip, seen_right ? "right" : "left",
+                  lead_corr, trail_corr);
+    }
+  }
+
+  // Check flag 0 and count its changes
+  if (options_.flip) {
+    int polarity = (seen.flags & kFlagInverted) ? 1 : 0;
+    if (polarity != (inverted ? 1 : 0))
+      bench_.error(tag + "flag 0 is " + std::to_string(polarity) + ", the stronger marker gives " +
+                   std::to_string(inverted ? 1 : 0));
+    bool before = sent->number < stream_.flip_frame;
+    bool after = sent->number > stream_.flip_frame;
+    if ((before && polarity != (stream_.inverted ? 1 : 0)) || (after && polarity == (stream_.inverted ? 1 : 0)))
+      bench_.error(tag + "flag 0 is " + std::to_string(polarity) + " in sent frame " + std::to_string(sent->number) +
+                   " with the flip in sent frame " + std::to_string(stream_.flip_frame));
+    if (last_polarity_ >= 0 && polarity != last_polarity_) {
+      ++polarity_changes_;
+      change_seq_ = seen.seq;
+      std::printf("[%10llu] frame %u: polarity changes to %d (sent frame %d, flip in sent frame %d)\n",
+                  static_cast<unsigned long long>(bench_.cycle()), seen.seq, polarity, sent->number,
+                  stream_.flip_frame);
+    }
+    last_polarity_ = polarity;
+  }
+}
+
+void CornerMonitor::watch_ring(uint32_t target) {
+  const uint32_t all = (1u << engines_) - 1;
+  const uint64_t limit = 400ull * static_cast<uint64_t>(profile_.frame_len()) * (target + 4) + 2000000;
+  const uint64_t start = bench_.cycle();
+  bench_.note("reading STATUS and RING_FILL every " + std::to_string(kRingPoll) + " cycles");
+  while (bench_.model().sync().next_seq() < target && !bench_.aborted()) {
+    if (bench_.cycle() - start > limit) {
+      bench_.error("timed out waiting for " + std::to_string(target) + " accepted frames");
+      return;
+    }
+    bench_.run(kRingPoll);
+    uint32_t status = bench_.read(reg::kStatus);
+    uint32_t fill = bench_.read(reg::kRingFill) & 0x3fff;
+    ++ring_samples_;
+    if (((status >> reg::kStatusBusyShift) & all) != all) continue;
+    ++all_busy_samples_;
+    if (fill > peak_fill_all_busy_) {
+      peak_fill_all_busy_ = fill;
+      if (fill % 2048 < 64) bench_.note("ring fill " + std::to_string(fill) + " words with every engine busy");
+    }
+  }
+}
+
+void CornerMonitor::check_polarity(bool inverted, const std::string& when) {
+  uint32_t status = bench_.read(reg::kStatus);
+  int state = static_cast<int>((status >> reg::kStatusSyncShift) & 3);
+  bool polarity = (status & reg::kStatusPolarity) != 0;
+  ++polarity_reads_;
+  bench_.note("STATUS " + when + ": sync state " + std::to_string(state) + ", polarity " + std::to_string(polarity));
+  if (state != kSyncLocked) bench_.error("STATUS " + when + ": not locked");
+  else if (polarity != inverted)
+    bench_.error("STATUS.POLARITY " + when + " is " + std::to_string(polarity) + ", expected " +
+                 std::to_string(inverted));
+}
+
+void CornerMonitor::finish() {
+  if (bench_.aborted()) return;
+  const uint32_t accepted = bench_.model().sync().next_seq();
+  char text[240];
+
+  // Report the record totals
+  std::snprintf(text, sizeof(text),
+                "records: %u frames accepted, %llu frame records, %llu frames in %llu drop records, %llu over the "
+                "bound",
+                accepted, static_cast<unsigned long long>(frame_records_),
+                static_cast<unsigned long long>(dropped_frames_), static_cast<unsigned long long>(drop_records_),
+                static_cast<unsigned long long>(over_bound_));
+  bench_.note(text);
+  if (next_seq_ != accepted || frame_records_ + dropped_frames_ < accepted)
+    bench_.error("records cover sequence numbers up to " + std::to_string(next_seq_) + ", " +
+                 std::to_string(accepted) + " frames were accepted");
+
+  if (options_.held_max) {
+    const uint32_t guard_words = static_cast<uint32_t>(kRingGuardLimit / 8);
+    std::snprintf(text, sizeof(text),
+                  "heldmax: %llu frames held at %d iterations, %llu frames dropped, every engine busy in %llu of %llu "
+                  "samples, peak fill %u words with every engine busy (guard %u)",
+                  static_cast<unsigned long long>(held_at_maximum_), profile_.iter_max,
+                  static_cast<unsigned long long>(dropped_frames_), static_cast<unsigned long long>(all_busy_samples_),
+                  static_cast<unsigned long long>(ring_samples_), peak_fill_all_busy_, guard_words);
+    bench_.note(text);
+    if (held_at_maximum_ < static_cast<uint64_t>(engines_))
+      bench_.error("heldmax: fewer frames held at the maximum than there are engines");
+    if (dropped_frames_ == 0) bench_.error("heldmax: no frame was dropped");
+    if (peak_fill_all_busy_ + kFillMargin < guard_words)
+      bench_.error("heldmax: the ring never came within " + std::to_string(kFillMargin) +
+                   " words of the guard while every engine was busy");
+  }
+
+  if (options_.slips) {
+    std::map<int, int> wanted;
+    for (const auto& slip : stream_.slips) ++wanted[slip.second];
+    std::string counts;
+    for (const auto& entry : slips_seen_) counts += " " + std::to_string(entry.first) + ":" + std::to_string(entry.second);
+    bench_.note("slips seen by size and sign:" + (counts.empty() ? std::string(" none") : counts) + ", " +
+                std::to_string(left_justified_) + " left- and " + std::to_string(right_justified_) +
+                " right-justified");
+    for (const auto& entry : wanted)
+      if (slips_seen_[entry.first] != entry.second)
+        bench_.error("slip " + std::to_string(entry.first) + " sent " + std::to_string(entry.second) +
+                     " times, seen " + std::to_string(slips_seen_[entry.first]) + " times");
+    if (left_justified_ == 0 || right_justified_ == 0)
+      bench_.error("slips: both justifications must be seen");
+  }
+
+  if (options_.flip) {
+    bench_.note("flip: " + std::to_string(polarity_changes_) + " polarity change in the records, at frame " +
+                std::to_string(change_seq_) + ", " + std::to_string(polarity_reads_) + " STATUS reads");
+    if (polarity_changes_ != 1) bench_.error("flip: expected exactly one polarity change in the records");
+    if (polarity_reads_ < 2) bench_.error("flip: STATUS.POLARITY was not read on both sides of the flip");
+  }
+
+  if (options_.saturated) {
+    double symbol_share = codeword_symbols_ ? static_cast<double>(symbols_at_limit_) / codeword_symbols_ : 0.0;
+    double llr_share = codeword_symbols_ ? static_cast<double>(llrs_at_limit_) / codeword_symbols_ : 0.0;
+    int kappa = static_cast<int>(bench_.model().active_profile().kappa);
+    std::snprintf(text, sizeof(text),
+                  "saturated: kappa %d, %llu codeword symbols, %llu (%.1f %%) at +-%d, %llu (%.1f %%) quantized "
+                  "to +-%d",
+                  kappa, static_cast<unsigned long long>(codeword_symbols_),
+                  static_cast<unsigned long long>(symbols_at_limit_), 100.0 * symbol_share, kSymbolLimit,
+                  static_cast<unsigned long long>(llrs_at_limit_), 100.0 * llr_share, kLlrLimit);
+    bench_.note(text);
+    if (kappa != 63) bench_.error("saturated: kappa is " + std::to_string(kappa) + ", not 63");
+    if (symbol_share < kMinSaturatedShare || llr_share < kMinSaturatedShare)
+      bench_.error("saturated: fewer than " + std::to_string(static_cast<int>(100 * kMinSaturatedShare)) +
+                   " % of the codeword symbols at a limit");
+  }
+
+  if (options_.first_stop) {
+    bench_.note("firststop: N " + std::to_string(profile_.n) + " (" + std::to_string(profile_.n % kWindow) +
+                " steps in the last window), theta " + std::to_string(profile_.theta) + ", " +
+                std::to_string(first_stops_) + " of " + std::to_string(frame_records_) +
+                " frame records stopped by S2 after iteration 1");
+    if (profile_.n % kWindow == 0) bench_.error("firststop: N is a multiple of the window");
+    if (first_stops_ == 0 || first_stops_ != frame_records_)
+      bench_.error("firststop: not every frame stopped at the first evaluation");
+  }
+}
+
+void reset_with_first_transfers(Bench& bench, Rng& rng) {
+  const uint32_t value = 0x0321;
+  const int lanes = build_config(bench.options().build).lanes;
+  const int pattern = bench.options().ingress;
+
+  // Present beats and both accesses through the reset
+  bench.assert_reset();
+  bench.set_ingress_pattern(kIngressLine);
+  bench.set_ingress(true);
+  bench.run(4 + rng.below(12));
+  bench.post_read(reg::kId);
+  bench.post_write(reg::kProfN, value, 0xf, kOrderTogether);
+  bench.run(3);
+
+  // Release and stop the beats after the first active cycle
+  bench.release_reset();
+  bench.step();
+  bench.step();
+  bench.set_ingress(false);
+  bench.wait_axi(100);
+  bench.set_ingress_pattern(pattern);
+  bench.run(16);
+
+  // Check that both accesses and one beat were taken then
+  const uint64_t first = bench.first_active_cycle();
+  if (bench.read_taken_cycle() != first)
+    bench.error("read presented in reset taken in cycle " + std::to_string(bench.read_taken_cycle()) +
+                ", not the first cycle after reset (" + std::to_string(first) + ")");
+  if (bench.write_taken_cycle() != first)
+    bench.error("write presented in reset taken in cycle " + std::to_string(bench.write_taken_cycle()) +
+                ", not the first cycle after reset (" + std::to_string(first) + ")");
+  if (bench.last_read_data() != reg::kIdValue) bench.error("ID read in the first cycle after reset is wrong");
+  if (bench.read(reg::kProfN) != value) bench.error("PROF_N written in the first cycle after reset lost its value");
+  uint32_t symbols = bench.read(reg::kSymbols);
+  if (symbols != static_cast<uint32_t>(lanes) || bench.model().sync().symbols() != static_cast<uint64_t>(lanes))
+    bench.error("SYMBOLS reads " + std::to_string(symbols) + " after one beat in the first cycle after reset, " +
+                "expected " + std::to_string(lanes));
+  bench.note("read, write and a beat of " + std::to_string(lanes) + " symbols taken in cycle " +
+             std::to_string(first) + ", the first after reset; SYMBOLS " + std::to_string(symbols));
+}
+
+}  // namespace ftd
