@@ -242,9 +242,11 @@ list.
 
 ``make harness-long`` runs longer cases outside CI: 40 frames at rate 1/6 and
 0.4 dB, CRC and combined stopping, N = 8,920, slips with a flip under random
-backpressure, line-rate input with drops, the budget table, and all engines
-held at 32 iterations while the ring fills, on 80 frames of N = 512. ``make perf`` measures cycles per
-decoded bit at N = 8,920, rate 1/3 and 8 fixed iterations with a free egress,
+backpressure (with the ``slips`` and ``flip`` checks), line-rate input with
+drops, the budget table, and 80 frames of N = 512 with all engines held at
+32 iterations. The frames of that last case are short, so the queue of 32
+frames fills before the ring reaches its guard, and its drops are made by
+the full queue. ``make perf`` measures cycles per decoded bit at N = 8,920, rate 1/3 and 8 fixed iterations with a free egress,
 at V = 80 against the targets of 4.3 (large) and 17.0 (small), and at
 V = 128 for the record.
 

@@ -122,7 +122,7 @@ HARNESS_LONG_ARGS_typical := --n 1784 --rate 1/6 --marker-len 192 --iters 10 --e
 HARNESS_LONG_ARGS_r13crc := --profile dv/tests/cases/profile_r13_n1000.txt --frames 40 --ebn0 1.5 --seed 41
 HARNESS_LONG_ARGS_n8920 := --profile dv/tests/cases/profile_r13_n8920.txt --frames 12 --ebn0 1.0 --seed 42
 HARNESS_LONG_ARGS_slips := --n 1784 --rate 1/3 --frames 30 --ebn0 1.5 --slip 4:1 --slip 9:-3 --slip 15:2 \
-  --slip 21:-1 --flip 25 --egress random --seed 43
+  --slip 21:-1 --flip 25 --egress random --check slips --check flip --seed 43
 HARNESS_LONG_ARGS_line := --n 1000 --rate 1/2 --frames 80 --ebn0 2 --ingress line --egress bursty \
   --allow-drops --seed 44
 HARNESS_LONG_ARGS_budget := --n 1000 --rate 1/3 --frames 60 --ebn0 1.5 --ingress line --iters 12 \
