@@ -170,6 +170,7 @@ NAME               Stimulus
 ``acquire``        Confirmation over three markers after a failed attempt
 ``v128``           Acquisition length 128, channel-error counts against the model
 ``heldmax``        Every engine held at 32 iterations while the ring fills, drops at the head
+``firstcrc``       CRC stopping at N = 1,000 with derandomizing, every frame stopped after iteration 1
 =================  ==================================================================
 
 Corner cases
@@ -220,11 +221,13 @@ iterations than its bound, or a bound above the iteration maximum.
        sent.
    * - N not a multiple of the window, stopping rule met at its first
        evaluation
-     - ``stops``
+     - ``stops``, ``firstcrc``
      - N = 1,000 leaves 40 steps in the last window. With theta 0, S2 is met
        at its first evaluation, the constituent-2 half of iteration 1, so
-       every frame record must show 1 iteration and reason S2, besides
-       matching the model.
+       every frame record of ``stops`` must show 1 iteration and reason S2,
+       besides matching the model. ``firstcrc`` does the same for the CRC
+       rule at 8 dB, where the CRC passes in the constituent-1 half of
+       iteration 1, and requires reason CRC.
    * - Reset in mid-traffic, access and beat in the first cycle after it
      - ``reset``
      - Beats are presented in every cycle of the reset and up to the first
@@ -243,7 +246,8 @@ list.
 ``make harness-long`` runs longer cases outside CI: 40 frames at rate 1/6 and
 0.4 dB, CRC and combined stopping, N = 8,920, slips with a flip under random
 backpressure (with the ``slips`` and ``flip`` checks), line-rate input with
-drops, the budget table, and 80 frames of N = 512 with all engines held at
+drops, the budget table, combined stopping met at its first evaluation
+(``firstcombined``), and 80 frames of N = 512 with all engines held at
 32 iterations. The frames of that last case are short, so the queue of 32
 frames fills before the ring reaches its guard, and its drops are made by
 the full queue. ``make perf`` measures cycles per decoded bit at N = 8,920, rate 1/3 and 8 fixed iterations with a free egress,
@@ -272,7 +276,8 @@ designed to reach the point, not a measured hit.
      - ``test-engine`` r13_n1792_s2, ``harness-*-stops``
    * - Stop reason CRC (2)
      - ``ftd_eng_done_reason``
-     - ``test-engine`` r12_n1784_crc16 and r16_n1000_crc_first
+     - ``test-engine`` r12_n1784_crc16 and r16_n1000_crc_first,
+       ``harness-*-firstcrc``
    * - Stop reason combined (3)
      - ``ftd_eng_done_reason``
      - ``test-engine`` r16_n256_combined_derand

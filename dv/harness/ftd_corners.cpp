@@ -101,13 +101,15 @@ void CornerMonitor::record(const Record& seen, const SyncFrame* frame, const Sen
       bench_.error(tag + "not held at the maximum: " + seen.header_text());
   }
 
-  // Count S2 stops at the first evaluation
+  // Count stops at the first evaluation of the mode's rule
   if (options_.first_stop) {
-    if (seen.iterations == 1 && seen.reason == kReasonS2)
+    const int mode = bench_.model().active_profile().stop_mode;
+    const int reason = mode == kStopCrc ? kReasonCrc : mode == kStopCombined ? kReasonCombined : kReasonS2;
+    if (seen.iterations == 1 && seen.reason == reason)
       ++first_stops_;
     else
-      bench_.error(tag + "expected an S2 stop after iteration 1, saw " + std::to_string(seen.iterations) +
-                   " iterations with reason " + std::to_string(seen.reason));
+      bench_.error(tag + "expected reason " + std::to_string(reason) + " after iteration 1, saw " +
+                   std::to_string(seen.iterations) + " iterations with reason " + std::to_string(seen.reason));
   }
 
   if (frame == nullptr) return;
@@ -283,8 +285,9 @@ void CornerMonitor::finish() {
     bench_.note("firststop: N " + std::to_string(profile_.n) + " (" + std::to_string(profile_.n % kWindow) +
                 " steps in the last window), theta " + std::to_string(profile_.theta) + ", " +
                 std::to_string(first_stops_) + " of " + std::to_string(frame_records_) +
-                " frame records stopped by S2 after iteration 1");
+                " frame records stopped at the first evaluation, after iteration 1");
     if (profile_.n % kWindow == 0) bench_.error("firststop: N is a multiple of the window");
+    if (profile_.stop_mode == kStopFixed) bench_.error("firststop: fixed mode has no stopping rule");
     if (first_stops_ == 0 || first_stops_ != frame_records_)
       bench_.error("firststop: not every frame stopped at the first evaluation");
   }

@@ -106,12 +106,14 @@ HARNESS_CI_ARGS_ecctable := --n 512 --rate 1/2 --frames 3 --ebn0 3 --inject 9:2 
 HARNESS_CI_ARGS_v128 := --n 1000 --rate 1/3 --frames 4 --ebn0 2 --set acq_len=128 --expect-clean --seed 38
 HARNESS_CI_ARGS_budget := --n 256 --rate 1/3 --frames 24 --ebn0 2 --ingress line --set "budget = 4:200 2:800" \
   --allow-drops --seed 36
+HARNESS_CI_ARGS_firstcrc := --profile dv/tests/cases/profile_r13_n1000.txt --stop crc --frames 4 --ebn0 8 \
+  --check firststop --seed 40
 HARNESS_CI_ARGS_heldmax := --n 900 --rate 1/6 --frames 30 --ebn0 3 --ingress line --iters 32 --allow-drops \
   --check heldmax --seed 39
 HARNESS_CI_ARGS_acquire := --n 512 --rate 1/3 --frames 4 --ebn0 4 --conf 3 --acq-thresh 3000 --erase 1 \
   --expect-clean --seed 37
 HARNESS_CI := r12 r13 r14 r16 invert slips flip misses backpressure gaps drops reset early registers change \
-  saturated stops eccfix ecctable budget acquire v128 heldmax
+  saturated stops eccfix ecctable budget acquire v128 heldmax firstcrc
 
 $(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_CI), \
   $(eval $(call $(call harness_kind,harness-$(build)-$(test)),harness-$(build)-$(test),$(build),$(HARNESS_CI_ARGS_$(test))))))
@@ -131,7 +133,9 @@ HARNESS_LONG_ARGS_heldmax := --n 512 --rate 1/3 --frames 80 --ebn0 0.5 --ingress
   --allow-drops --seed 46
 HARNESS_LONG_ARGS_combined := --profile dv/tests/cases/profile_r13_n1000.txt --stop combined --frames 30 \
   --ebn0 1.2 --seed 47
-HARNESS_LONG := typical r13crc n8920 slips line budget heldmax combined
+HARNESS_LONG_ARGS_firstcombined := --profile dv/tests/cases/profile_r13_n1000.txt --stop combined --set theta=0 \
+  --frames 12 --ebn0 8 --check firststop --seed 48
+HARNESS_LONG := typical r13crc n8920 slips line budget heldmax combined firstcombined
 
 $(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_LONG), \
   $(eval $(call harness_test,harness-long-$(build)-$(test),$(build),$(HARNESS_LONG_ARGS_$(test))))))
