@@ -13,6 +13,7 @@ namespace {
 constexpr int kSymbolLimit = 127;
 constexpr int kLlrLimit = 31;
 constexpr uint64_t kRingPoll = 256;
+constexpr uint64_t kStatusSettle = 64;
 
 // A saturated run must put at least this share of its codeword symbols at
 // each limit, so that a stream that only grazes the limits does not pass.
@@ -44,7 +45,8 @@ CornerMonitor::CornerMonitor(Bench& bench, const CornerOptions& options, const S
     : bench_(bench), options_(options), stream_(stream), profile_(profile) {
   engines_ = build_config(bench.options().build).engines;
   if (options_.slips && stream_.slips.empty()) bench_.error("--check slips needs at least one --slip");
-  if (options_.flip && stream_.flip_frame < 0) bench_.error("--check flip needs --flip");
+  if (options_.flip && stream_.flip_frame < 2)
+    bench_.error("--check flip needs --flip 2 or later, so that the flip falls after the first accepted frame");
   bench_.set_record_hook(
       [this](const Record& seen, const SyncFrame* frame, const SentFrame* sent) { record(seen, frame, sent); });
 }
@@ -116,37 +118,44 @@ void CornerMonitor::record(const Record& seen, const SyncFrame* frame, const Sen
   if (options_.saturated) count_saturation(*frame);
   if (sent == nullptr || (!options_.slips && !options_.flip)) return;
 
+  // Check the slip field against the slip inserted
+  if (options_.slips) {
+    if (seen.slip != sent->slip) {
+      ++slips_wrong_;
+      bench_.error(tag + "slip " + std::to_string(seen.slip) + ", expected " + std::to_string(sent->slip));
+    } else if (sent->slip != 0) {
+      ++slips_seen_[sent->slip];
+    }
+  }
+
   // Take both marker strengths where the markers were sent. The trailing
   // marker sits one frame on, moved by the slip inserted into this codeword.
+  // A predicted marker and a winner confirmed over several markers have
+  // strengths that one correlation does not give, so they are left out.
   const uint64_t lead = frame->lead;
   const uint64_t trail = lead + static_cast<uint64_t>(static_cast<int64_t>(profile_.frame_len()) + sent->slip);
   const bool predicted = (seen.flags & (kFlagLeadPredicted | kFlagTrailPredicted)) != 0;
-  if (trail + static_cast<uint64_t>(profile_.marker_len) > bench_.model().sync().symbols() || predicted ||
-      ((seen.flags & kFlagFirstAfterAcq) && profile_.conf_count != 1)) {
-    bench_.note(tag + "justification and polarity not checked");
-    return;
-  }
-  int32_t lead_corr = marker_correlation(lead);
-  int32_t trail_corr = marker_correlation(trail);
-  bool right = std::abs(lead_corr) < std::abs(trail_corr);
-  bool inverted = (right ? trail_corr : lead_corr) < 0;
+  const bool known = trail + static_cast<uint64_t>(profile_.marker_len) <= bench_.model().sync().symbols() &&
+                     !predicted && !((seen.flags & kFlagFirstAfterAcq) && profile_.conf_count != 1);
+  if (!known) bench_.note(tag + "marker strengths unknown, justification and polarity taken from the model");
+  const int32_t lead_corr = known ? marker_correlation(lead) : 0;
+  const int32_t trail_corr = known ? marker_correlation(trail) : 0;
+  const bool right = known ? std::abs(lead_corr) < std::abs(trail_corr) : (frame->flags & kFlagRightJustified) != 0;
+  const bool inverted = known ? (right ? trail_corr : lead_corr) < 0 : frame->inverted;
 
-  // Check the slip field and flag 3
+  // Check flag 3 against the stronger marker
   if (options_.slips) {
     bool seen_right = (seen.flags & kFlagRightJustified) != 0;
-    if (seen.slip != sent->slip || seen_right != right) {
-      ++slips_wrong_;
-      bench_.error(tag + "slip " + std::to_string(seen.slip) + (seen_right ? " right" : " left") +
-                   "-justified, expected slip " + std::to_string(sent->slip) + (right ? " right" : " left") +
-                   "-justified (markers " + std::to_string(lead_corr) + " and " + std::to_string(trail_corr) + ")");
-    }
-    if (sent->slip != 0 && seen.slip == sent->slip) {
-      ++slips_seen_[sent->slip];
+    if (seen_right != right)
+      bench_.error(tag + (seen_right ? "right" : "left") + "-justified, the stronger marker gives " +
+                   (right ? "right" : "left") + " (markers " + std::to_string(lead_corr) + " and " +
+                   std::to_string(trail_corr) + ")");
+    if (sent->slip != 0) {
       if (seen_right) ++right_justified_;
       else ++left_justified_;
-      std::printf("[%10llu] frame %u: slip %+d taken, %s-justified (lead %d, trail %d)\n",
-                  static_cast<unsigned long long>(bench_.cycle()), seen.seq, seen.slip, seen_right ? "right" : "left",
-                  lead_corr, trail_corr);
+      std::printf("[%10llu] frame %u: slip %+d sent, %+d taken, %s-justified (lead %d, trail %d)\n",
+                  static_cast<unsigned long long>(bench_.cycle()), seen.seq, sent->slip, seen.slip,
+                  seen_right ? "right" : "left", lead_corr, trail_corr);
     }
   }
 
@@ -196,6 +205,8 @@ void CornerMonitor::watch_ring(uint32_t target) {
 }
 
 void CornerMonitor::check_polarity(bool inverted, const std::string& when) {
+  // Let the status catch up with the marker decision the model has just made
+  bench_.run(kStatusSettle);
   uint32_t status = bench_.read(reg::kStatus);
   int state = static_cast<int>((status >> reg::kStatusSyncShift) & 3);
   bool polarity = (status & reg::kStatusPolarity) != 0;
@@ -248,7 +259,7 @@ void CornerMonitor::finish() {
     for (const auto& entry : slips_seen_) counts += " " + std::to_string(entry.first) + ":" + std::to_string(entry.second);
     bench_.note("slips seen by size and sign:" + (counts.empty() ? std::string(" none") : counts) + ", " +
                 std::to_string(left_justified_) + " left- and " + std::to_string(right_justified_) +
-                " right-justified");
+                " right-justified, " + std::to_string(slips_wrong_) + " wrong");
     for (const auto& entry : wanted)
       if (slips_seen_[entry.first] != entry.second)
         bench_.error("slip " + std::to_string(entry.first) + " sent " + std::to_string(entry.second) +

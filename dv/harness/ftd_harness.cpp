@@ -226,8 +226,7 @@ bool parse(int argc, char** argv, Options& options) {
     else if (arg == "--no-rand-reset") options.bench.rand_reset = false;
     else if (arg == "--check") {
       if (!parse_corner_check(value(), options.corners)) return false;
-    }
-    else if (arg == "--help" || arg == "-h") {
+    } else if (arg == "--help" || arg == "-h") {
       usage();
       std::exit(0);
     } else {
