@@ -205,13 +205,18 @@ iterations than its bound, or a bound above the iteration maximum.
        where the markers were sent. The slip field must equal the slip
        inserted, and flag 3 must be set exactly when the trailing marker is
        the stronger one. Each inserted slip must be seen once with its size
-       and sign, and both justifications must occur.
+       and sign, and both justifications must occur. Where a marker was
+       predicted, or the acquisition winner was confirmed over several
+       markers, its strength is not one correlation, and flag 3 is then
+       compared with the model only.
    * - Polarity flip in mid-stream
      - ``flip``
      - Flag 0 must follow the stronger marker of each frame, be clear before
        the frame that holds the flip and set after it, and change exactly
        once. ``STATUS.POLARITY`` is read while locked before and after the
-       flip.
+       flip, 64 cycles after the marker decision. The flip must be placed in
+       the third frame sent or later, so that it falls after the first
+       accepted frame.
    * - Saturated inputs with kappa 63
      - ``saturated``
      - Over the codewords of the frame records, at least a quarter of the
