@@ -19,8 +19,9 @@ constexpr uint64_t kStatusSettle = 64;
 // each limit, so that a stream that only grazes the limits does not pass.
 constexpr double kMinSaturatedShare = 0.25;
 
-// heldmax must see every engine busy with the ring within this many words of
-// the drop guard, which is as close as a poll every kRingPoll cycles can get.
+// heldmax must see every engine busy with the fill within this many words of
+// the drop guard. The margin covers the fill that passes between two polls
+// and the frame that is dropped just before one.
 constexpr uint32_t kFillMargin = 512;
 
 const char* kCheckNames = "heldmax, slips, flip, saturated, firststop, resetbeat";
