@@ -160,8 +160,9 @@ Acquisition
 
 Acquisition starts at offset ``j0``. After an apply, ``j0`` is the index of
 the first symbol of the first beat accepted after the first cycle in which
-``s_axil_bvalid`` is high for the apply's write. After a loss of lock it is given below, and
-after a failed acquisition it is the offset after the last one correlated.
+``s_axil_bvalid`` is high for the apply's write. After a loss of lock and
+after a flush it is given below, and after a failed acquisition it is the
+offset after the last one correlated.
 Acquisition divides the stream into search
 intervals of B offsets, interval n holding ``j0 + n*B .. j0 + (n+1)*B - 1``.
 
@@ -193,6 +194,37 @@ miss: the marker is taken at P with the previous polarity, strength 0 and
 the time of symbol ``P + F - 1``, and the miss count is incremented. When the
 miss count reaches the miss limit (1 to 15), lock is lost, no frame is issued
 for that marker, and acquisition restarts with ``j0 = P + 17``.
+
+Stream end
+~~~~~~~~~~
+
+A flush (see the interface chapter) ends the stream after its last symbol.
+Let L be the number of symbols received, so that L - 1 is the index of the
+last one. The synchronizer then makes one last decision.
+
+In tracking, the pending marker is decided at once on its window cut short.
+Only the offsets j of the window with ``j + F <= L``, whose whole marker was
+received, are candidates, and the rules above apply to them: the peak, the
+tracking threshold, the polarity, and a miss taken at P with the previous
+polarity and strength 0. If no offset of the window qualifies, the marker is
+taken at P in the same way. A marker taken at P counts as a miss in
+``STAT_MISSES``, but the miss limit does not apply, so this decision never
+loses lock on its own. A located marker gives its gain and SNR estimate as
+any located marker does, from ``M + F`` on, even when that symbol is among
+the last ones received.
+
+The marker closes the pending frame by the rules of the next section (slip,
+left- or right-justified choice, polarity, time and flags). The frame is
+accepted, when acceptance is open, only if its whole codeword was received,
+that is, its start plus C is at most L. Otherwise it is discarded with no
+sequence number and no record.
+
+An acquisition in progress ends with no lock, and its candidates are
+discarded. In either case lock ends without a loss (no ``LOSS`` event, not
+counted in ``STAT_LOSSES``), and the gain and estimate in force are kept.
+Acquisition starts again with ``j0 = L``, the index of the first symbol of
+the first beat taken after the flush, since beats discarded during the flush
+get no index.
 
 Frames
 ~~~~~~

@@ -47,7 +47,7 @@ Units
      - Job
    * - ftd_in
      - 1
-     - Beat capture, symbol index, 192-symbol line shared as correlator taps and delay line, gain divider, quantizer, time per symbol
+     - Beat capture, symbol index, 192-symbol line shared as correlator taps and delay line, gain divider, quantizer, time per symbol, flush sequencer and idle count
    * - ftd_sync
      - 1
      - Two-offset correlator, acquisition with eight candidates, flywheel tracking, polarity, slip choice, descriptors
@@ -106,6 +106,57 @@ its start and its copy has not begun, or when a new descriptor finds the queue
 full. The copy reads one word per cycle and realigns it with the word read
 before, so the engine receives codeword symbols 8j to 8j+7 in beat j. An
 inverted frame is negated on the way.
+
+End of stream
+~~~~~~~~~~~~~
+
+``ftd_in`` runs the flush from a cycle count, because every step of it has a
+fixed latency. Cycle 0 is the first cycle with ``ftd_in_flushing`` high, and
+D is 112 / ``LANES``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0
+     - Beats are discarded from here on. The last beat taken may still be in the capture register.
+   * - 2
+     - ``ftd_in_cap_end`` enters the synchronizer and follows the correlator pipeline. The gap of a cycle behind the last captured beat lets the frame stage settle a decision made on that beat first.
+   * - 7
+     - ``ftd_sync_decide`` makes its last decision on the token.
+   * - 8
+     - ``ftd_sync_frame`` issues the descriptor and the marker report.
+   * - 27
+     - The divider returns the gain of that report, and its switch enters the queue.
+   * - 28 to 27 + D
+     - The line shifts D more times with no beat. A shift quantizes its pair only when it holds received symbols.
+   * - 30 + D
+     - ``ftd_in_flush_done``: the ring writes the part-filled word.
+   * - 31 + D
+     - ``ftd_in_flushing`` is low again.
+
+The drain waits for the divider because a marker located in the cut-short
+window may switch the gain for symbols still in the line. A checker asserts
+that no gain arrives once the drain has started, so a change of the divider
+latency is caught. After the drain the line counts as empty, and the
+quantizer starts again once 112 new symbols have entered it.
+
+The synchronizer closes the pending frame on the token with the peak it has
+collected so far, since the correlator only produced offsets whose whole
+marker was received. ``ftd_sync_frame`` accepts a left-justified frame only
+if the received count, taken from the correlator's symbol count, reaches the
+leading marker plus B. A right-justified frame always has its codeword
+received, because its trailing marker was located. The token then sends the
+decision stage back to waiting for the first beat, which restarts
+acquisition as an apply does.
+
+The ring keeps its write position over a flush. The next symbol goes to the
+next lane of the part-filled word, and the packing register still holds the
+flushed symbols, so the word is written again whole once it fills and the
+symbol-to-address mapping does not change. Until then the commit position
+used for readiness is the last flushed symbol rather than the word boundary,
+so the last frame becomes ready.
 
 The scheduler gives the head of the queue to a free engine. An engine is free
 when its previous frame has finished its last half and one of its two
@@ -287,6 +338,28 @@ For the register file, ``ftd_sync`` drives ``ftd_sync_next_seq``,
 ``ftd_sync_slip`` (accepted frames only), and ``ftd_in`` drives
 ``ftd_in_symbols``. ``ftd_sync_idle`` is low from a frame decision until the
 cycle after its descriptor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ftd_csr_flush
+     - 1
+     - One-cycle pulse for a write of 1 to ``CTRL.FLUSH``
+   * - ftd_csr_flush_idle
+     - 24
+     - ``FLUSH_IDLE``
+   * - ftd_in_flushing
+     - 1
+     - A flush runs (``STATUS.FLUSHING``)
+   * - ftd_in_cap_end
+     - 1
+     - One-cycle token to ``ftd_sync`` behind the last beat of a flushed stream
+   * - ftd_in_flush_done
+     - 1
+     - One-cycle pulse in the last flushing cycle; the ring writes its part-filled word
 
 Synchronizer to ring
 ~~~~~~~~~~~~~~~~~~~~

@@ -175,6 +175,26 @@ Requests that meet
      - The event is lost; the counter reads 0
    * - ``IRQ_STATUS`` write-1-to-clear with a new event
      - The new event wins; the bit stays set
+   * - Beat while ``FLUSHING`` is 1
+     - Discarded; not counted in ``SYMBOLS`` and given no symbol index
+   * - Input resuming after a flush
+     - The first beat starts a new acquisition at its first symbol, and its symbols follow the flushed ones in the ring with no gap
+   * - ``CTRL.FLUSH`` while ``FLUSHING`` is 1
+     - Ignored, OKAY; the running flush is not lengthened and sets ``FLUSHED`` once
+   * - ``CTRL.FLUSH`` or ``FLUSH_IDLE`` expiry with no beat taken since the last flush, reset or apply
+     - Ignored; ``FLUSHED`` is not set
+   * - ``CTRL.FLUSH`` taken in the cycle in which ``FLUSH_IDLE`` expires
+     - One flush
+   * - ``FLUSH_IDLE`` written while the input is idle
+     - The new value is compared with the idle cycles already counted; if they reach it, ``FLUSHING`` is 1 from the second cycle after the write is taken
+   * - ``CTRL.APPLY`` while ``FLUSHING`` is 1
+     - Refused, SLVERR, ``APPLY_ERR`` = 1, because ``QUIESCED`` is 0
+   * - Flush started by the write of an apply (``CTRL`` with ``APPLY`` and ``FLUSH``) or by ``FLUSH_IDLE`` while an apply runs
+     - The apply keeps the result it was judged on. The flush runs to its end and sets ``FLUSHED``; it accepts no frame, since ``QUIESCE`` is 1 throughout an apply
+   * - ``CTRL.QUIESCE`` set during a flush
+     - A frame the flush closes is accepted only if ``QUIESCE`` was 0 at its decision; ``QUIESCED`` waits for the end of the flush and for every accepted frame to leave
+   * - Reset during a flush
+     - The flush is abandoned. Symbols still in the delay line are lost, ``FLUSHING`` is 0 and ``FLUSHED`` is not set
 
 Records
 -------
@@ -258,13 +278,62 @@ budget table compares the same number.
 The ring is written from the ingress delay line, which holds 112 symbols, and
 a ring word is written once all eight of its symbols have arrived. A frame
 therefore becomes ready only after about 120 more symbols have arrived behind
-its last codeword symbol. The ingress must keep running (the link's idle
-pattern is enough) for the last frame of a pass to be decoded and for
-``STATUS.QUIESCED`` to be reached.
+its last codeword symbol, or after a flush when the input has stopped.
 
 A drop record covers at most 65,535 frames, and up to ``2 x ENGINES + 2``
 drop records can wait behind the frame the egress is sending. An egress stall
 that outlasts that many drops in a row is outside what the block supports.
+
+End of stream
+-------------
+
+When the link ends, the last symbols of a pass are still in the delay line
+and the synchronizer still waits for the trailing marker of the last frame.
+A flush ends the stream after the last symbol received, so that the last
+frames are decoded and ``STATUS.QUIESCED`` can be reached with the input
+stopped.
+
+A flush starts on either of two triggers, provided no flush is running and
+at least one beat has been taken since the last flush ended, since reset or
+since the last apply:
+
+* a write of 1 to ``CTRL.FLUSH``. ``STATUS.FLUSHING`` is 1 from the second
+  cycle after the write is taken, so a beat in the first cycle in which
+  ``s_axil_bvalid`` is high for that write still belongs to the flushed stream;
+* ``FLUSH_IDLE`` cycles in a row without a beat, when ``FLUSH_IDLE`` is not 0.
+  With the last beat in cycle b, ``FLUSHING`` is 1 from cycle
+  b + ``FLUSH_IDLE`` + 1. The count restarts at every beat, so this trigger
+  fires once per idle period.
+
+A trigger that finds no beat taken since then does nothing and sets no
+interrupt.
+
+While ``FLUSHING`` is 1:
+
+* beats are discarded. They are not counted in ``SYMBOLS`` and get no symbol
+  index;
+* every symbol still in the delay line is quantized and written to the ring,
+  and the part-filled ring word is written as it stands. Its positions past
+  the last symbol are undefined;
+* the synchronizer makes its last decision, as the arithmetic chapter states
+  under "Stream end". A frame it closes is accepted only if its whole
+  codeword was received.
+
+``FLUSHING`` stays 1 for exactly 87 cycles in the large build and 143 cycles
+in the small build, whatever the state of the stream, so these are also the
+worst cases. In the cycle in which ``FLUSHING`` reads 0 again,
+``IRQ_STATUS.FLUSHED`` reads 1. The synchronizer is then acquiring
+(``SYNC_STATE`` 1), or idle if no profile has been applied since reset. The
+end of lock is not a loss: no ``LOSS`` event is raised and ``STAT_LOSSES``
+does not count it. The gain and SNR estimate in force are kept, and the
+symbol index is not changed.
+
+Frames accepted by the flush are decoded and leave as usual. To end a pass
+before a profile change, set ``CTRL.QUIESCE``, let the input stop, write
+``CTRL.FLUSH`` (or let ``FLUSH_IDLE`` expire) and wait for
+``STATUS.QUIESCED``. When the input resumes after a flush, its first beat
+starts a new acquisition at its first symbol, and the new stream's frames get
+the next sequence numbers.
 
 Iteration budget
 ----------------
@@ -289,18 +358,20 @@ Offset  Register        Type  Reset        Fields
 ======  ==============  ====  ===========  ============================================
 0x000   ID              RO    0x46544443   Block identifier
 0x004   BUILD           RO    build        [3:0] ENGINES, [5:4] LANES, [8] LOGMAP, [31:16] version 0x0001
-0x008   CTRL            RW    0x00000001   [0] QUIESCE (RW), [1] APPLY (W1S), [2] STATS_CLEAR (W1S)
-0x00C   STATUS          RO    0x00000001   [0] QUIESCED, [1] PROFILE_VALID, [2] TABLE_LOADED, [7:4] APPLY_ERR, [9:8] SYNC_STATE (0 idle, 1 acquiring, 2 locked), [10] POLARITY, [19:16] ENGINE_BUSY
+0x008   CTRL            RW    0x00000001   [0] QUIESCE (RW), [1] APPLY (W1S), [2] STATS_CLEAR (W1S), [3] FLUSH (W1S)
+0x00C   STATUS          RO    0x00000001   [0] QUIESCED, [1] PROFILE_VALID, [2] TABLE_LOADED, [7:4] APPLY_ERR, [9:8] SYNC_STATE (0 idle, 1 acquiring, 2 locked), [10] POLARITY, [11] FLUSHING, [19:16] ENGINE_BUSY
 0x010   IRQ_STATUS      W1C   0            Event bits, table below
 0x014   IRQ_ENABLE      RW    0            Same bits; ``irq`` is the OR of the enabled status bits
 0x018   RING_FILL       RO    0            [13:0] fill in words
 0x01C   NEXT_SEQ        RO    0            Sequence number the next accepted frame will get
 0x020   OUT_SEQ         RO    0            Sequence number the egress waits for
 0x024   SYMBOLS         RO    0            Symbols received, bits 31:0
+0x028   FLUSH_IDLE      RW    0            [23:0] idle cycles before an automatic flush, 0 for none
 ======  ==============  ====  ===========  ============================================
 
-``STATUS.QUIESCED`` is 1 when ``CTRL.QUIESCE`` is 1 and no accepted frame is
-in the block (in the queue, in an engine or in the egress).
+``STATUS.QUIESCED`` is 1 when ``CTRL.QUIESCE`` is 1, ``STATUS.FLUSHING`` is
+0 and no accepted frame is in the block (in the queue, in an engine or in the
+egress). ``STATUS.FLUSHING`` is 1 while a flush runs.
 ``STATUS.PROFILE_VALID`` is 1 from a successful apply until reset.
 ``STATUS.TABLE_LOADED`` is set by ``PI_COMMIT`` and cleared by a ``PI_DATA``
 or ``PI_ADDR`` write. A profile stays valid when the table is reloaded, but an
@@ -317,6 +388,7 @@ IRQ bit   Event         Set when
 5         LOSS          The synchronizer lost lock
 6         QUIESCED      ``STATUS.QUIESCED`` rose (reset does not set it)
 7         CRC_FAIL      A frame record with CRC result fail has left
+8         FLUSHED       A flush has ended
 ========  ============  ==================================================
 
 Apply errors
