@@ -127,20 +127,23 @@ D is 112 / ``LANES``.
      - ``ftd_sync_decide`` makes its last decision on the token.
    * - 8
      - ``ftd_sync_frame`` issues the descriptor and the marker report.
-   * - 27
-     - The divider returns the gain of that report, and its switch enters the queue.
-   * - 28 to 27 + D
+   * - 20 to 19 + D
      - The line shifts D more times with no beat. A shift quantizes its pair only when it holds received symbols.
+   * - By 29
+     - The divider returns the gain of the last report, and its switch enters the queue.
    * - 30 + D
      - ``ftd_in_flush_done``: the ring writes the part-filled word.
    * - 31 + D
      - ``ftd_in_flushing`` is low again.
 
-The drain waits for the divider because a marker located in the cut-short
-window may switch the gain for symbols still in the line. A checker asserts
-that no gain arrives once the drain has started, so a change of the divider
-latency is caught. After the drain the line counts as empty, and the
-quantizer starts again once 112 new symbols have entered it.
+The drain need not wait for the divider. A marker decided in the last
+cycles of the stream switches the gain at a symbol at most 50 places behind
+the last one received, and the drain reaches that symbol at least 30 cycles
+after it starts, long after the gain has arrived. A checker asserts that
+every gain arriving during a flush lies ahead of the drain. The flush ends
+at a fixed step, after the drain and after the last gain and estimate are in
+force. After the drain the line counts as empty, and the quantizer starts
+again once 112 new symbols have entered it.
 
 The synchronizer closes the pending frame on the token with the peak it has
 collected so far, since the correlator only produced offsets whose whole

@@ -15,6 +15,7 @@
 #define FTD_OUT_SEQ             0x020u
 #define FTD_SYMBOLS             0x024u
 #define FTD_FLUSH_IDLE          0x028u
+#define FTD_FLUSH_IDLE_MASK     0x00FFFFFFu
 
 #define FTD_ID_VALUE            0x46544443u
 

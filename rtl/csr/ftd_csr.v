@@ -28,6 +28,8 @@ module ftd_csr #(
     s_axil_rresp,
     irq,
     ftd_in_symbols,
+    ftd_in_flushing,
+    ftd_in_flush_done,
     ftd_sync_idle,
     ftd_sync_state,
     ftd_sync_polarity,
@@ -62,6 +64,8 @@ module ftd_csr #(
     ftd_csr_profile_valid,
     ftd_csr_apply,
     ftd_csr_accept,
+    ftd_csr_flush,
+    ftd_csr_flush_idle,
     ftd_csr_n,
     ftd_csr_labels_a,
     ftd_csr_labels_b,
@@ -162,6 +166,8 @@ module ftd_csr #(
   output reg [FTD_CSR_RESP_W-1:0] s_axil_rresp;
   output wire irq;
   input wire [FTD_SYMIDX_W-1:0] ftd_in_symbols;
+  input wire ftd_in_flushing;
+  input wire ftd_in_flush_done;
   input wire ftd_sync_idle;
   input wire [SYNC_STATE_W-1:0] ftd_sync_state;
   input wire ftd_sync_polarity;
@@ -196,6 +202,8 @@ module ftd_csr #(
   output wire ftd_csr_profile_valid;
   output wire ftd_csr_apply;
   output wire ftd_csr_accept;
+  output reg ftd_csr_flush;
+  output reg [FTD_FLUSH_IDLE_W-1:0] ftd_csr_flush_idle;
   output wire [FTD_N_W-1:0] ftd_csr_n;
   output wire [FTD_LABELS_W-1:0] ftd_csr_labels_a;
   output wire [FTD_LABELS_W-1:0] ftd_csr_labels_b;
@@ -384,6 +392,19 @@ module ftd_csr #(
     end
   end
 
+  // Flush request and idle limit
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ftd_csr_flush <= 1'b0;
+      ftd_csr_flush_idle <= {FTD_FLUSH_IDLE_W{1'b0}};
+    end else begin
+      ftd_csr_flush <= write_en && (write_addr == FTD_REG_CTRL) && write_data[FTD_CTRL_FLUSH];
+      if (write_en && (write_addr == FTD_REG_FLUSH_IDLE)) begin
+        ftd_csr_flush_idle <= write_data[FTD_FLUSH_IDLE_W-1:0];
+      end
+    end
+  end
+
   // Apply result and table state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -415,7 +436,7 @@ module ftd_csr #(
   // Quiesce detection
   // A synchronizer decision is not a frame in flight unless it can be
   // accepted, and accept reaches the descriptor one cycle later.
-  assign all_idle = ftd_ring_idle && (&ftd_eng_idle) && ftd_out_idle &&
+  assign all_idle = ftd_ring_idle && (&ftd_eng_idle) && ftd_out_idle && !ftd_in_flushing &&
       (ftd_sync_idle || !(ftd_csr_accept || accept_prev));
 
   always @(posedge clk or negedge rst_n) begin
@@ -432,7 +453,8 @@ module ftd_csr #(
     end
   end
 
-  assign quiesced = ctrl_quiesce && idle_settled;
+  // A flush lowers QUIESCED at once, so no apply is judged during one
+  assign quiesced = ctrl_quiesce && idle_settled && !ftd_in_flushing;
 
   // Permutation table port
   assign pi_addr_in_range = pi_addr < PI_END;
@@ -480,6 +502,7 @@ module ftd_csr #(
   assign irq_events[FTD_IRQ_LOSS] = ftd_sync_loss;
   assign irq_events[FTD_IRQ_QUIESCED] = quiesced && !quiesced_prev;
   assign irq_events[FTD_IRQ_CRC_FAIL] = ftd_out_crc_fail;
+  assign irq_events[FTD_IRQ_FLUSHED] = ftd_in_flush_done;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -579,7 +602,8 @@ module ftd_csr #(
   assign status_word = {
     {(FTD_CSR_DATA_W - FTD_STATUS_ENGINE_BUSY_LSB - BUSY_W) {1'b0}},
     engine_busy,
-    {(FTD_STATUS_ENGINE_BUSY_LSB - FTD_STATUS_POLARITY - 1) {1'b0}},
+    {(FTD_STATUS_ENGINE_BUSY_LSB - FTD_STATUS_FLUSHING - 1) {1'b0}},
+    ftd_in_flushing,
     ftd_sync_polarity,
     ftd_sync_state,
     apply_err,
@@ -609,6 +633,7 @@ module ftd_csr #(
       FTD_REG_NEXT_SEQ: read_word = ftd_sync_next_seq;
       FTD_REG_OUT_SEQ: read_word = ftd_out_seq;
       FTD_REG_SYMBOLS: read_word = ftd_in_symbols;
+      FTD_REG_FLUSH_IDLE: read_word[FTD_FLUSH_IDLE_W-1:0] = ftd_csr_flush_idle;
       FTD_REG_PI_ADDR: read_word[FTD_N_W-1:0] = pi_addr;
       FTD_REG_PI_DATA: read_hit = 1'b0;
       FTD_REG_PI_COMMIT: read_word = {FTD_CSR_DATA_W{1'b0}};
@@ -637,7 +662,7 @@ module ftd_csr #(
   function mapped;
     input [FTD_CSR_ADDR_W-1:0] address;
     begin
-      mapped = (address[1:0] == 2'b00) && ((address <= FTD_REG_SYMBOLS) ||
+      mapped = (address[1:0] == 2'b00) && ((address <= FTD_REG_FLUSH_IDLE) ||
           ((address >= FTD_REG_PROF_N) && (address <= FTD_REG_PROF_BUDGET3)) ||
           ((address >= FTD_REG_PI_ADDR) && (address <= FTD_REG_PI_INJECT)) ||
           ((address >= FTD_REG_STAT_FRAMES) && (address <= FTD_REG_STAT_ITERATIONS)));

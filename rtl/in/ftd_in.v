@@ -13,6 +13,8 @@ module ftd_in #(
     ftd_csr_gain_scale,
     ftd_csr_gain_fixed,
     ftd_csr_gain_default,
+    ftd_csr_flush,
+    ftd_csr_flush_idle,
     ftd_sync_report_valid,
     ftd_sync_report_pos,
     ftd_sync_report_mag,
@@ -26,7 +28,10 @@ module ftd_in #(
     ftd_in_snr,
     ftd_in_llr_valid,
     ftd_in_llr_data,
-    ftd_in_llr_index
+    ftd_in_llr_index,
+    ftd_in_flushing,
+    ftd_in_cap_end,
+    ftd_in_flush_done
 );
 
   `include "ftd_defs.vh"
@@ -40,6 +45,20 @@ module ftd_in #(
   localparam [FTD_FROM_W-1:0] DEPTH_LOW = FTD_QUANT_DEPTH[FTD_FROM_W-1:0];
   localparam [FTD_GAIN_W-1:0] GAIN_RESET = FTD_GAIN_RESET[FTD_GAIN_W-1:0];
   localparam [FTD_GAIN_QUEUE_W-1:0] QUEUE_FULL = FTD_GAIN_QUEUE[FTD_GAIN_QUEUE_W-1:0];
+  localparam integer DRAIN_LAST_INT = FTD_FLUSH_DRAIN + FTD_QUANT_DEPTH / LANES - 1;
+  localparam integer LOAD_STEP_INT = FTD_FLUSH_END_STEP + 1;
+  localparam integer FIRST_STEP_INT = FTD_FLUSH_DRAIN - 1;
+  localparam integer LAST_STEP_INT = DRAIN_LAST_INT - 1;
+  localparam integer DONE_STEP_INT = FTD_FLUSH_DONE + FTD_QUANT_DEPTH / LANES;
+  localparam [FTD_LINE_FILL_W-1:0] FILL_STEP = LANES[FTD_LINE_FILL_W-1:0];
+  localparam [FTD_LINE_FILL_W-1:0] FILL_FULL = FTD_QUANT_DEPTH[FTD_LINE_FILL_W-1:0];
+  localparam [FTD_FLUSH_STEP_W-1:0] STEP_END = FTD_FLUSH_END_STEP[FTD_FLUSH_STEP_W-1:0];
+  localparam [FTD_FLUSH_STEP_W-1:0] STEP_LOAD = LOAD_STEP_INT[FTD_FLUSH_STEP_W-1:0];
+  localparam [FTD_FLUSH_STEP_W-1:0] STEP_DRAIN_FIRST = FIRST_STEP_INT[FTD_FLUSH_STEP_W-1:0];
+  localparam [FTD_FLUSH_STEP_W-1:0] STEP_DRAIN_LAST = LAST_STEP_INT[FTD_FLUSH_STEP_W-1:0];
+  localparam [FTD_FLUSH_STEP_W-1:0] STEP_DONE = DONE_STEP_INT[FTD_FLUSH_STEP_W-1:0];
+  localparam [FTD_IDLE_W-1:0] IDLE_MAX = {FTD_IDLE_W{1'b1}};
+  localparam [FTD_IDLE_W-1:0] IDLE_ONE = 1;
 
   input wire clk;
   input wire rst_n;
@@ -51,6 +70,8 @@ module ftd_in #(
   input wire [FTD_SCALE_W-1:0] ftd_csr_gain_scale;
   input wire ftd_csr_gain_fixed;
   input wire [FTD_GAIN_W-1:0] ftd_csr_gain_default;
+  input wire ftd_csr_flush;
+  input wire [FTD_IDLE_W-1:0] ftd_csr_flush_idle;
   input wire ftd_sync_report_valid;
   input wire [FTD_SYMIDX_W-1:0] ftd_sync_report_pos;
   input wire [FTD_MAG_W-1:0] ftd_sync_report_mag;
@@ -65,8 +86,12 @@ module ftd_in #(
   output reg ftd_in_llr_valid;
   output reg [LLRS_W-1:0] ftd_in_llr_data;
   output reg [FTD_SYMIDX_W-1:0] ftd_in_llr_index;
+  output reg ftd_in_flushing;
+  output reg ftd_in_cap_end;
+  output wire ftd_in_flush_done;
 
   // Capture
+  wire beat_take;
   reg first_pending;
   reg [FTD_SYMIDX_W-1:0] cap_index;
   wire [FTD_SYMIDX_W-1:0] symbols_next;
@@ -88,9 +113,18 @@ module ftd_in #(
   reg append;
   reg append_room;
 
+  // Flush
+  reg taken_since;
+  reg [FTD_IDLE_W-1:0] idle_count;
+  reg [FTD_FLUSH_STEP_W-1:0] flush_step;
+  reg drain_valid;
+  wire idle_expired;
+  wire flush_start;
+
   // Quantizer
-  reg primed;
-  wire primed_now;
+  reg [FTD_LINE_FILL_W-1:0] line_fill;
+  wire line_full;
+  wire shift_valid;
   wire quant_take;
   reg quant_valid_s2;
   reg [BEAT_W-1:0] quant_symbols_s2;
@@ -105,8 +139,9 @@ module ftd_in #(
   wire [FTD_SYMIDX_W-1:0] gain_from;
   wire [FTD_SYMIDX_W-FTD_FROM_W-1:0] unused_from_bits;
 
-  // Count beats, and flag the first one after an apply
-  assign symbols_next = ftd_in_symbols + (s_axis_tvalid ? LANE_STEP : {FTD_SYMIDX_W{1'b0}});
+  // Count beats, and flag the first one after an apply or a flush
+  assign beat_take = s_axis_tvalid && !ftd_in_flushing;
+  assign symbols_next = ftd_in_symbols + (beat_take ? LANE_STEP : {FTD_SYMIDX_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,21 +150,73 @@ module ftd_in #(
       first_pending <= 1'b0;
       ftd_in_symbols <= {FTD_SYMIDX_W{1'b0}};
     end else begin
-      ftd_in_cap_valid <= s_axis_tvalid;
-      ftd_in_cap_first <= s_axis_tvalid && first_pending;
-      if (ftd_csr_apply) first_pending <= 1'b1;
-      else if (s_axis_tvalid) first_pending <= 1'b0;
+      ftd_in_cap_valid <= beat_take;
+      ftd_in_cap_first <= beat_take && first_pending;
+      if (ftd_csr_apply || ftd_in_flush_done) first_pending <= 1'b1;
+      else if (beat_take) first_pending <= 1'b0;
       ftd_in_symbols <= symbols_next;
     end
   end
 
+  // The drain continues the beat index from the first symbol not received
   always @(posedge clk) begin
-    if (s_axis_tvalid) begin
+    if (beat_take) begin
       ftd_in_cap_data <= s_axis_tdata;
       ftd_in_cap_time <= time_in;
       cap_index <= ftd_in_symbols;
+    end else if (ftd_in_flushing && flush_step == STEP_LOAD) begin
+      cap_index <= ftd_in_symbols;
+    end else if (drain_valid) begin
+      cap_index <= cap_index + LANE_STEP;
     end
   end
+
+  // Count idle cycles, including the current one
+  assign idle_expired = !s_axis_tvalid && (ftd_csr_flush_idle != {FTD_IDLE_W{1'b0}}) &&
+      (idle_count >= ftd_csr_flush_idle);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_count <= IDLE_ONE;
+    end else if (s_axis_tvalid) begin
+      idle_count <= IDLE_ONE;
+    end else if (idle_count != IDLE_MAX) begin
+      idle_count <= idle_count + 1'b1;
+    end
+  end
+
+  // Start a flush only when a beat was taken since the last one
+  assign flush_start = !ftd_in_flushing && (taken_since || s_axis_tvalid) &&
+      (ftd_csr_flush || idle_expired);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_since <= 1'b0;
+    end else if (flush_start || ftd_csr_apply) begin
+      taken_since <= 1'b0;
+    end else if (beat_take) begin
+      taken_since <= 1'b1;
+    end
+  end
+
+  // Step through the flush
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ftd_in_flushing <= 1'b0;
+      flush_step <= {FTD_FLUSH_STEP_W{1'b0}};
+      ftd_in_cap_end <= 1'b0;
+      drain_valid <= 1'b0;
+    end else begin
+      if (flush_start) ftd_in_flushing <= 1'b1;
+      else if (ftd_in_flush_done) ftd_in_flushing <= 1'b0;
+      flush_step <= ftd_in_flushing ? flush_step + 1'b1 : {FTD_FLUSH_STEP_W{1'b0}};
+      ftd_in_cap_end <= ftd_in_flushing && flush_step == STEP_END;
+      drain_valid <= ftd_in_flushing && flush_step >= STEP_DRAIN_FIRST &&
+          flush_step <= STEP_DRAIN_LAST;
+    end
+  end
+
+  assign ftd_in_flush_done = ftd_in_flushing && flush_step == STEP_DONE;
 
   // Shift the line, newest symbol at position 0
   genvar gl;
@@ -140,21 +227,28 @@ module ftd_in #(
     end
   endgenerate
 
+  // A drain shift repeats the last beat, which never reaches the quantizer
+  assign shift_valid = ftd_in_cap_valid || drain_valid;
+
   always @(posedge clk) begin
-    if (ftd_in_cap_valid) begin
+    if (shift_valid) begin
       ftd_in_line <= {ftd_in_line[FTD_LINE_W-BEAT_W-1:0], beat_newest_first};
     end
   end
 
-  // Quantize the pair at the fixed depth once the line holds real symbols
-  assign primed_now = primed || cap_index >= DEPTH;
-  assign quant_take = ftd_in_cap_valid && primed_now;
+  // Quantize the pair at the fixed depth once it holds received symbols
+  // The drain goes on counting past the depth, so that only the shifts that
+  // bring received symbols to it quantize them.
+  assign line_full  = line_fill >= FILL_FULL;
+  assign quant_take = shift_valid && line_full;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      primed <= 1'b0;
-    end else if (quant_take) begin
-      primed <= 1'b1;
+      line_fill <= {FTD_LINE_FILL_W{1'b0}};
+    end else if (ftd_in_flush_done) begin
+      line_fill <= {FTD_LINE_FILL_W{1'b0}};
+    end else if (drain_valid || (ftd_in_cap_valid && !line_full)) begin
+      line_fill <= line_fill + FILL_STEP;
     end
   end
 

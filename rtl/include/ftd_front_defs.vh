@@ -13,6 +13,18 @@ localparam integer FTD_GAIN_ROUND = 2048;
 localparam integer FTD_PROD_W = FTD_SYM_W + FTD_GAIN_W;
 localparam integer FTD_QUANT_W = FTD_PROD_W - FTD_GAIN_FRAC + 1;
 
+// Flush steps, counted from the first flushing cycle
+// A gain still in the divider when the drain starts switches at a symbol at
+// most 50 places behind the last one, which the drain reaches 30 steps later
+// at two symbols per cycle. The flush ends at step 30 + 112 / LANES, after
+// the last gain and estimate, due by step 29, are in force.
+localparam integer FTD_LINE_FILL_W = 8;
+localparam integer FTD_FLUSH_STEP_W = 8;
+localparam integer FTD_FLUSH_END_STEP = 1;
+localparam integer FTD_FLUSH_DRAIN = 20;
+localparam integer FTD_FLUSH_DONE = 30;
+localparam integer FTD_IDLE_W = 24;
+
 // Gain switch queue, positions kept modulo 256
 localparam integer FTD_GAIN_QUEUE = 3;
 localparam integer FTD_GAIN_QUEUE_W = 2;

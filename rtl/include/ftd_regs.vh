@@ -57,7 +57,7 @@ localparam integer FTD_STATUS_ENGINE_BUSY_LSB = 16;
 localparam integer FTD_STATUS_ENGINE_BUSY_W = 4;
 
 // Interrupt events
-localparam integer FTD_IRQ_W = 8;
+localparam integer FTD_IRQ_W = 9;
 localparam integer FTD_IRQ_FRAME = 0;
 localparam integer FTD_IRQ_DROP = 1;
 localparam integer FTD_IRQ_ECC_CORR = 2;
@@ -70,6 +70,9 @@ localparam integer FTD_IRQ_FLUSHED = 8;
 
 // RING_FILL field
 localparam integer FTD_RING_FILL_W = 14;
+
+// FLUSH_IDLE field
+localparam integer FTD_FLUSH_IDLE_W = 24;
 
 // Apply errors
 localparam integer FTD_APPLY_ERR_W = 4;

@@ -9,6 +9,7 @@ module ftd_ring #(
     ftd_in_llr_valid,
     ftd_in_llr_data,
     ftd_in_llr_index,
+    ftd_in_flush_done,
     ftd_sync_desc_valid,
     ftd_sync_desc_start,
     ftd_sync_desc_time,
@@ -71,6 +72,7 @@ module ftd_ring #(
   input wire ftd_in_llr_valid;
   input wire [BEAT_W-1:0] ftd_in_llr_data;
   input wire [FTD_SYMIDX_W-1:0] ftd_in_llr_index;
+  input wire ftd_in_flush_done;
   input wire ftd_sync_desc_valid;
   input wire [FTD_SYMIDX_W-1:0] ftd_sync_desc_start;
   input wire [FTD_TIME_W-1:0] ftd_sync_desc_time;
@@ -102,6 +104,9 @@ module ftd_ring #(
   reg [FTD_RING_DELTA_W-1:0] write_index;
   reg [PACK_W-1:0] pack;
   wire word_done;
+  wire tail_write;
+  reg tail_held;
+  reg [FTD_RING_POS_W-1:0] tail_pos;
   wire [2*(FTD_SYMIDX_W-FTD_RING_DELTA_W)+FTD_SLIP_W-FTD_DESC_SLIP_W+FTD_FLAGS_W-FTD_DESC_FLAGS_W-1:0] unused_desc_bits;
 
   // Descriptor intake
@@ -197,6 +202,27 @@ module ftd_ring #(
     end
   endgenerate
 
+  // Write the part-filled word at the end of a stream
+  // The position is kept, so the next stream fills the rest of this word and
+  // writes it again whole, with the flushed lanes still held in pack.
+  assign tail_write = ftd_in_flush_done && (write_lane != {FTD_RING_LANE_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_held <= 1'b0;
+    end else if (tail_write) begin
+      tail_held <= 1'b1;
+    end else if (word_done) begin
+      tail_held <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tail_write) begin
+      tail_pos <= write_pos;
+    end
+  end
+
   // Ring store
   ftd_ram_1r1w #(
       .WIDTH(FTD_RING_WORD_W),
@@ -207,7 +233,7 @@ module ftd_ring #(
       .re(ram_re),
       .raddr(ram_raddr),
       .rdata(ram_rdata),
-      .we(word_done),
+      .we(word_done || tail_write),
       .waddr(write_word),
       .wdata({ftd_in_llr_data, pack})
   );
@@ -326,7 +352,9 @@ module ftd_ring #(
   end
 
   // Measure the head against the write and commit positions
-  assign commit_pos = {write_pos[FTD_RING_POS_W-1:FTD_RING_LANE_W], {FTD_RING_LANE_W{1'b0}}};
+  // A flushed word commits up to its last symbol until the word fills.
+  assign commit_pos = tail_held ? tail_pos :
+      {write_pos[FTD_RING_POS_W-1:FTD_RING_LANE_W], {FTD_RING_LANE_W{1'b0}}};
   assign write_wide = {1'b0, write_pos};
   assign commit_wide = {1'b0, commit_pos};
   assign head_wide = {1'b0, head_start_s1};

@@ -27,6 +27,8 @@ module ftd_csr_sva #(
     input logic ctrl_quiesce,
     input logic ftd_csr_apply,
     input logic ftd_csr_accept,
+    input logic ftd_csr_flush,
+    input logic ftd_in_flushing,
     input logic ftd_csr_profile_valid,
     input logic [PROFILE_W-1:0] profile,
     input logic ftd_csr_pi_load_valid,
@@ -124,6 +126,13 @@ module ftd_csr_sva #(
   assert property (!$isunknown(
       {s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid, s_axil_rvalid, irq}
   ));
+
+  // A flush holds QUIESCED low, and a request during one has no effect
+  a_not_quiesced_while_flushing :
+  assert property (ftd_in_flushing |-> !quiesced);
+
+  a_flush_request_known :
+  assert property (!$isunknown(ftd_csr_flush));
 
   // The profile changes only at an apply, while quiesced
   a_profile_stable :
@@ -238,6 +247,8 @@ bind ftd_csr ftd_csr_sva #(
     .ctrl_quiesce(ctrl_quiesce),
     .ftd_csr_apply(ftd_csr_apply),
     .ftd_csr_accept(ftd_csr_accept),
+    .ftd_csr_flush(ftd_csr_flush),
+    .ftd_in_flushing(ftd_in_flushing),
     .ftd_csr_profile_valid(ftd_csr_profile_valid),
     .profile({
       ftd_csr_n,

@@ -11,6 +11,11 @@ module ftd_front_sva (
     input logic [31:0] ftd_sync_next_seq,
     input logic ev_lock,
     input logic ev_decide,
+    input logic ev_loss,
+    input logic ev_flush,
+    input logic [1:0] mode,
+    input logic lane_flush,
+    input logic [1:0] lane_valid,
     input logic [7:0] entry_valid,
     input logic [14:0] entry_key[8],
     input logic [15:0] entry_rel[8],
@@ -62,6 +67,16 @@ module ftd_front_sva (
 
   a_lock_and_frame_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(ev_lock && ev_decide));
+
+  // The end token trails every lane, and the stream ends without a loss or a lock
+  a_flush_token_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_flush |-> lane_valid == 2'b00);
+
+  a_flush_no_loss :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_flush |-> !ev_loss && !ev_lock);
+
+  a_flush_leaves_tracking :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_flush |-> mode != 2'd3);
 
   // Candidates stay in the total order, valid ones first
   for (genvar slot = 0; slot < 7; slot++) begin : g_sorted
@@ -132,6 +147,13 @@ module ftd_front_in_sva #(
     input logic ftd_csr_apply,
     input logic ftd_csr_gain_fixed,
     input logic [31:0] ftd_in_symbols,
+    input logic flushing,
+    input logic [7:0] flush_step,
+    input logic drain_valid,
+    input logic cap_valid,
+    input logic cap_end,
+    input logic flush_done,
+    input logic [31:0] cap_index,
     input logic gain_done,
     input logic [31:0] gain_from,
     input logic [1:0] queue_count,
@@ -146,6 +168,10 @@ module ftd_front_in_sva #(
 
   localparam int DEPTH = 112;
   localparam int QUEUE = 3;
+  localparam int LOAD_STEP = 2;
+  localparam int FLUSH_CYCLES = 31 + DEPTH / LANES;
+
+  int signed   drain_slack;
 
   int signed   slack;
   int signed   slack_min;
@@ -158,6 +184,33 @@ module ftd_front_in_sva #(
   a_gain_before_symbol :
   assert property (@(posedge clk) disable iff (!rst_n)
       gain_done && !ftd_csr_apply && !ftd_csr_gain_fixed |-> slack >= 0 && slack <= DEPTH);
+
+  // A gain that arrives during a flush switches at a symbol the drain has
+  // not quantized yet
+  assign drain_slack = $signed(gain_from - cap_index) + DEPTH - (drain_valid ? LANES : 0);
+
+  a_gain_ahead_of_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flushing && int'(flush_step) > LOAD_STEP && gain_done && !ftd_csr_apply && !ftd_csr_gain_fixed
+      |-> drain_slack >= 0);
+
+  // A flush lasts a fixed number of cycles and takes no beat
+  a_flush_length :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      flushing
+  ) |-> flushing [* FLUSH_CYCLES] ##1 !flushing);
+
+  a_flush_counts_no_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) flushing |=> $stable(ftd_in_symbols));
+
+  a_drain_without_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_valid |-> flushing && !cap_valid);
+
+  a_token_without_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_end |-> flushing && !cap_valid);
+
+  a_done_without_llr :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_done |-> flushing && !llr_valid);
 
   a_queue_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) append |-> append_room);
@@ -200,6 +253,9 @@ module ftd_front_in_sva #(
   c_two_switches_waiting :
   cover property (@(posedge clk) disable iff (!rst_n) queue_count == 2'd2);
 
+  c_flush_done :
+  cover property (@(posedge clk) disable iff (!rst_n) flush_done);
+
 endmodule
 
 bind ftd_sync ftd_front_sva u_front_sva (
@@ -213,6 +269,11 @@ bind ftd_sync ftd_front_sva u_front_sva (
     .ftd_sync_next_seq(ftd_sync_next_seq),
     .ev_lock(ev_lock),
     .ev_decide(ev_decide),
+    .ev_loss(ev_loss),
+    .ev_flush(ev_flush),
+    .mode(mode),
+    .lane_flush(lane_flush),
+    .lane_valid(lane_valid),
     .entry_valid(u_decide.u_list.entry_valid),
     .entry_key(u_decide.u_list.entry_key),
     .entry_rel(u_decide.u_list.entry_rel),
@@ -230,6 +291,13 @@ bind ftd_in ftd_front_in_sva #(
     .ftd_csr_apply(ftd_csr_apply),
     .ftd_csr_gain_fixed(ftd_csr_gain_fixed),
     .ftd_in_symbols(ftd_in_symbols),
+    .flushing(ftd_in_flushing),
+    .flush_step(flush_step),
+    .drain_valid(drain_valid),
+    .cap_valid(ftd_in_cap_valid),
+    .cap_end(ftd_in_cap_end),
+    .flush_done(ftd_in_flush_done),
+    .cap_index(cap_index),
     .gain_done(gain_done),
     .gain_from(gain_from),
     .queue_count(queue_count),

@@ -14,6 +14,7 @@ module ftd_plumb_sva #(
 
     // Ring, scheduler and profile
     input logic ftd_in_llr_valid,
+    input logic ftd_in_flush_done,
     input logic [31:0] ftd_in_llr_index,
     input logic ftd_sync_desc_valid,
     input logic [31:0] ftd_sync_desc_start,
@@ -222,6 +223,10 @@ module ftd_plumb_sva #(
       // Symbols reach the ring in order, none skipped
       a_llr_index_in_order :
       assert property (ftd_in_llr_valid |-> ftd_in_llr_index == written);
+
+      // The part-filled word is written in a cycle without a beat
+      a_flush_done_alone :
+      assert property (ftd_in_flush_done |-> !ftd_in_llr_valid);
 
       // Descriptor queue never overflows or underflows
       a_push_stage_free :

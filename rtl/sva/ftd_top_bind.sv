@@ -12,6 +12,7 @@ bind ftd_top ftd_plumb_sva #(
     .clk(clk),
     .rst_n(core_rst_n),
     .ftd_in_llr_valid(ftd_in_llr_valid),
+    .ftd_in_flush_done(ftd_in_flush_done),
     .ftd_in_llr_index(ftd_in_llr_index),
     .ftd_sync_desc_valid(ftd_sync_desc_valid),
     .ftd_sync_desc_start(ftd_sync_desc_start),

@@ -19,6 +19,7 @@ module ftd_sync #(
     ftd_in_cap_first,
     ftd_in_cap_data,
     ftd_in_cap_time,
+    ftd_in_cap_end,
     ftd_in_line,
     ftd_in_snr,
     ftd_sync_report_valid,
@@ -68,6 +69,7 @@ module ftd_sync #(
   input wire ftd_in_cap_first;
   input wire [BEAT_W-1:0] ftd_in_cap_data;
   input wire [FTD_TIME_W-1:0] ftd_in_cap_time;
+  input wire ftd_in_cap_end;
   input wire [FTD_LINE_W-1:0] ftd_in_line;
   input wire [FTD_SNR_W-1:0] ftd_in_snr;
   output wire ftd_sync_report_valid;
@@ -98,6 +100,7 @@ module ftd_sync #(
   wire [FTD_ENERGY_W-1:0] corr_energy_high;
   wire [FTD_ENERGY_W-1:0] corr_energy_low;
   wire [FTD_TIME_W-1:0] corr_time;
+  wire corr_flush;
 
   // Lanes to decisions
   wire [1:0] lane_valid;
@@ -110,6 +113,8 @@ module ftd_sync #(
   wire [1:0] lane_window;
   wire [2*FTD_WREL_W-1:0] lane_wrel;
   wire [FTD_TIME_W-1:0] lane_time;
+  wire lane_flush;
+  wire [FTD_SYMIDX_W-1:0] received;
 
   // Decisions to frames
   wire [FTD_MODE_W-1:0] mode;
@@ -121,6 +126,7 @@ module ftd_sync #(
   wire ev_early;
   wire [FTD_SYMIDX_W-1:0] ev_early_offset;
   wire ev_restart;
+  wire ev_flush;
   wire [FTD_SYMIDX_W-1:0] best_offset;
   wire [FTD_ACC_MAG_W-1:0] best_mag;
   wire best_neg;
@@ -142,6 +148,7 @@ module ftd_sync #(
       .ftd_in_cap_first(ftd_in_cap_first),
       .ftd_in_cap_data(ftd_in_cap_data),
       .ftd_in_cap_time(ftd_in_cap_time),
+      .ftd_in_cap_end(ftd_in_cap_end),
       .ftd_in_line(ftd_in_line),
       .ftd_csr_marker(ftd_csr_marker),
       .ftd_csr_marker_len(ftd_csr_marker_len),
@@ -151,7 +158,8 @@ module ftd_sync #(
       .ftd_sync_corr_low(corr_low),
       .ftd_sync_corr_energy_high(corr_energy_high),
       .ftd_sync_corr_energy_low(corr_energy_low),
-      .ftd_sync_corr_time(corr_time)
+      .ftd_sync_corr_time(corr_time),
+      .ftd_sync_corr_flush(corr_flush)
   );
 
   ftd_sync_prep #(
@@ -169,6 +177,7 @@ module ftd_sync #(
       .ftd_sync_corr_energy_high(corr_energy_high),
       .ftd_sync_corr_energy_low(corr_energy_low),
       .ftd_sync_corr_time(corr_time),
+      .ftd_sync_corr_flush(corr_flush),
       .ftd_sync_window_armed(window_armed),
       .ftd_sync_window_key(window_key),
       .ftd_sync_lane_valid(lane_valid),
@@ -180,7 +189,9 @@ module ftd_sync #(
       .ftd_sync_lane_start(lane_start),
       .ftd_sync_lane_window(lane_window),
       .ftd_sync_lane_wrel(lane_wrel),
-      .ftd_sync_lane_time(lane_time)
+      .ftd_sync_lane_time(lane_time),
+      .ftd_sync_lane_flush(lane_flush),
+      .ftd_sync_received(received)
   );
 
   ftd_sync_decide u_decide (
@@ -201,6 +212,7 @@ module ftd_sync #(
       .ftd_sync_lane_window(lane_window),
       .ftd_sync_lane_wrel(lane_wrel),
       .ftd_sync_lane_time(lane_time),
+      .ftd_sync_lane_flush(lane_flush),
       .ftd_sync_mode(mode),
       .ftd_sync_ev_lock(ev_lock),
       .ftd_sync_ev_decide(ev_decide),
@@ -210,6 +222,7 @@ module ftd_sync #(
       .ftd_sync_ev_early(ev_early),
       .ftd_sync_ev_early_offset(ev_early_offset),
       .ftd_sync_ev_restart(ev_restart),
+      .ftd_sync_ev_flush(ev_flush),
       .ftd_sync_best_offset(best_offset),
       .ftd_sync_best_mag(best_mag),
       .ftd_sync_best_neg(best_neg),
@@ -232,6 +245,7 @@ module ftd_sync #(
       .ftd_csr_cw_len(ftd_csr_cw_len),
       .ftd_csr_frame_len(ftd_csr_frame_len),
       .ftd_in_snr(ftd_in_snr),
+      .ftd_sync_received(received),
       .ftd_sync_ev_lock(ev_lock),
       .ftd_sync_ev_decide(ev_decide),
       .ftd_sync_ev_located(ev_located),
@@ -240,6 +254,7 @@ module ftd_sync #(
       .ftd_sync_ev_early(ev_early),
       .ftd_sync_ev_early_offset(ev_early_offset),
       .ftd_sync_ev_restart(ev_restart),
+      .ftd_sync_ev_flush(ev_flush),
       .ftd_sync_best_offset(best_offset),
       .ftd_sync_best_mag(best_mag),
       .ftd_sync_best_neg(best_neg),

@@ -9,6 +9,7 @@ module ftd_sync_corr #(
     ftd_in_cap_first,
     ftd_in_cap_data,
     ftd_in_cap_time,
+    ftd_in_cap_end,
     ftd_in_line,
     ftd_csr_marker,
     ftd_csr_marker_len,
@@ -18,7 +19,8 @@ module ftd_sync_corr #(
     ftd_sync_corr_low,
     ftd_sync_corr_energy_high,
     ftd_sync_corr_energy_low,
-    ftd_sync_corr_time
+    ftd_sync_corr_time,
+    ftd_sync_corr_flush
 );
 
   `include "ftd_defs.vh"
@@ -39,6 +41,7 @@ module ftd_sync_corr #(
   input wire ftd_in_cap_first;
   input wire [BEAT_W-1:0] ftd_in_cap_data;
   input wire [FTD_TIME_W-1:0] ftd_in_cap_time;
+  input wire ftd_in_cap_end;
   input wire [FTD_LINE_W-1:0] ftd_in_line;
   input wire [FTD_MARKER_MAX-1:0] ftd_csr_marker;
   input wire [FTD_MARKER_LEN_W-1:0] ftd_csr_marker_len;
@@ -49,6 +52,7 @@ module ftd_sync_corr #(
   output reg [FTD_ENERGY_W-1:0] ftd_sync_corr_energy_high;
   output reg [FTD_ENERGY_W-1:0] ftd_sync_corr_energy_low;
   output reg [FTD_TIME_W-1:0] ftd_sync_corr_time;
+  output reg ftd_sync_corr_flush;
 
   // Taps aligned to the line, tap p weighting the symbol p places back
   wire [FTD_MARKER_MAX-1:0] marker_reversed;
@@ -72,6 +76,7 @@ module ftd_sync_corr #(
   reg signed [FTD_GROUP_W-1:0] part_differ_s1[0:FTD_GROUPS-1];
   reg valid_s1;
   reg first_s1;
+  reg flush_s1;
   reg [FTD_TIME_W-1:0] time_s1;
   reg signed [FTD_TERM_W-1:0] head_s1;
   reg signed [FTD_TERM_W-1:0] end_s1;
@@ -92,6 +97,7 @@ module ftd_sync_corr #(
   reg signed [FTD_BLOCK_W-1:0] part_differ_s2[0:FTD_BLOCKS-1];
   reg valid_s2;
   reg first_s2;
+  reg flush_s2;
   reg [FTD_TIME_W-1:0] time_s2;
   reg signed [FTD_TERM_W-1:0] head_s2;
   reg signed [FTD_TERM_W-1:0] end_s2;
@@ -240,9 +246,11 @@ module ftd_sync_corr #(
       fill <= {FTD_FILL_COUNT_W{1'b0}};
       valid_s1 <= 1'b0;
       first_s1 <= 1'b0;
+      flush_s1 <= 1'b0;
     end else begin
       valid_s1 <= ftd_in_cap_valid;
       first_s1 <= ftd_in_cap_valid && ftd_in_cap_first;
+      flush_s1 <= ftd_in_cap_end;
       if (ftd_in_cap_valid) fill <= fill_next;
     end
   end
@@ -283,10 +291,12 @@ module ftd_sync_corr #(
     if (!rst_n) begin
       valid_s2 <= 1'b0;
       first_s2 <= 1'b0;
+      flush_s2 <= 1'b0;
       energy   <= {FTD_ENERGY_W{1'b0}};
     end else begin
       valid_s2 <= valid_s1;
       first_s2 <= first_s1;
+      flush_s2 <= flush_s1;
       if (valid_s1) begin
         energy <= (first_s1 ? {FTD_ENERGY_W{1'b0}} : energy) +
             {{(FTD_ENERGY_W - SQ_SUM_W) {1'b0}}, enter_square_s1} -
@@ -357,9 +367,11 @@ module ftd_sync_corr #(
     if (!rst_n) begin
       ftd_sync_corr_valid <= 1'b0;
       ftd_sync_corr_first <= 1'b0;
+      ftd_sync_corr_flush <= 1'b0;
     end else begin
       ftd_sync_corr_valid <= valid_s2;
       ftd_sync_corr_first <= first_s2;
+      ftd_sync_corr_flush <= flush_s2;
     end
   end
 

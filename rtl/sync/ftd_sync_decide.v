@@ -18,6 +18,7 @@ module ftd_sync_decide (
     ftd_sync_lane_window,
     ftd_sync_lane_wrel,
     ftd_sync_lane_time,
+    ftd_sync_lane_flush,
     ftd_sync_mode,
     ftd_sync_ev_lock,
     ftd_sync_ev_decide,
@@ -27,6 +28,7 @@ module ftd_sync_decide (
     ftd_sync_ev_early,
     ftd_sync_ev_early_offset,
     ftd_sync_ev_restart,
+    ftd_sync_ev_flush,
     ftd_sync_best_offset,
     ftd_sync_best_mag,
     ftd_sync_best_neg,
@@ -67,6 +69,7 @@ module ftd_sync_decide (
   input wire [1:0] ftd_sync_lane_window;
   input wire [2*FTD_WREL_W-1:0] ftd_sync_lane_wrel;
   input wire [FTD_TIME_W-1:0] ftd_sync_lane_time;
+  input wire ftd_sync_lane_flush;
   output reg [FTD_MODE_W-1:0] ftd_sync_mode;
   output reg ftd_sync_ev_lock;
   output reg ftd_sync_ev_decide;
@@ -76,6 +79,7 @@ module ftd_sync_decide (
   output reg ftd_sync_ev_early;
   output reg [FTD_SYMIDX_W-1:0] ftd_sync_ev_early_offset;
   output reg ftd_sync_ev_restart;
+  output reg ftd_sync_ev_flush;
   output reg [FTD_SYMIDX_W-1:0] ftd_sync_best_offset;
   output reg [FTD_ACC_MAG_W-1:0] ftd_sync_best_mag;
   output reg ftd_sync_best_neg;
@@ -96,6 +100,7 @@ module ftd_sync_decide (
   reg peak_valid;
   reg peak_ge;
   reg [FTD_WREL_W-1:0] peak_rel;
+  reg window_seen;
 
   // Lane views
   wire [FTD_SYMIDX_W-1:0] lane_offset[0:1];
@@ -164,6 +169,12 @@ module ftd_sync_decide (
   reg located_high;
   reg loss_low;
   reg loss_high;
+
+  // Stream end
+  wire cut;
+  wire located_cut;
+  wire window_now;
+  wire window_drop;
 
   // Next state
   reg [FTD_MODE_W-1:0] mode_next;
@@ -241,7 +252,7 @@ module ftd_sync_decide (
     end
   end
 
-  assign list_clear = ftd_csr_apply || lane_end[1] || lane_decide[1];
+  assign list_clear = ftd_csr_apply || ftd_sync_lane_flush || lane_end[1] || lane_decide[1];
 
   ftd_sync_list u_list (
       .clk(clk),
@@ -320,10 +331,23 @@ module ftd_sync_decide (
     high_real = !(lock_low || (lane_decide[0] && !loss_low));
   end
 
+  // Decide a pending marker on the offsets seen so far when the stream ends
+  // The token trails every lane of the stream, so the peak above holds the
+  // window's offsets whose whole marker was received.
+  assign cut = ftd_sync_lane_flush && ftd_sync_mode == MODE_TRACK;
+  assign located_cut = window_seen && peak_high_ge;
+
+  // Note whether the current window has offered an offset yet
+  assign window_now = |(ftd_sync_lane_valid & ftd_sync_lane_window);
+  assign window_drop = ftd_sync_lane_flush || lane_decide[0] || lane_decide[1] ||
+      ((lock_low || lock_high) && !winner_early) || fail_low || fail_high;
+
   // Resolve the mode and the records
   always @(*) begin
     if (ftd_csr_apply) begin
       mode_next = MODE_WAIT;
+    end else if (ftd_sync_lane_flush) begin
+      mode_next = ftd_sync_mode == MODE_IDLE ? MODE_IDLE : MODE_WAIT;
     end else if (lock_low || lock_high) begin
       mode_next = MODE_TRACK;
     end else if ((lane_decide[0] && !loss_low) || (lane_decide[1] && !loss_high)) begin
@@ -334,7 +358,7 @@ module ftd_sync_decide (
 
     winner_early = lock_low ? after_low_early : after_high_early;
 
-    if (ftd_csr_apply) begin
+    if (ftd_csr_apply || ftd_sync_lane_flush) begin
       best_valid_next = 1'b0;
     end else if (lock_low) begin
       best_valid_next = 1'b1;
@@ -344,7 +368,7 @@ module ftd_sync_decide (
       best_valid_next = after_high_valid;
     end
 
-    if (ftd_csr_apply) begin
+    if (ftd_csr_apply || ftd_sync_lane_flush) begin
       peak_valid_next = 1'b0;
     end else if ((lock_low || lock_high) && !winner_early) begin
       peak_valid_next = 1'b0;
@@ -361,6 +385,7 @@ module ftd_sync_decide (
       miss_count <= {FTD_MISS_W{1'b0}};
       best_valid <= 1'b0;
       peak_valid <= 1'b0;
+      window_seen <= 1'b0;
       ftd_sync_ev_lock <= 1'b0;
       ftd_sync_ev_decide <= 1'b0;
       ftd_sync_ev_located <= 1'b0;
@@ -368,14 +393,17 @@ module ftd_sync_decide (
       ftd_sync_ev_rel <= {FTD_WREL_W{1'b0}};
       ftd_sync_ev_early <= 1'b0;
       ftd_sync_ev_restart <= 1'b0;
+      ftd_sync_ev_flush <= 1'b0;
     end else begin
       ftd_sync_mode <= mode_next;
       acq_rel <= rel_walk;
       acq_interval <= interval_walk;
       best_valid <= best_valid_next;
       peak_valid <= peak_valid_next;
+      if (ftd_csr_apply || window_drop) window_seen <= 1'b0;
+      else if (window_now) window_seen <= 1'b1;
 
-      if (ftd_csr_apply || lock_low || lock_high) begin
+      if (ftd_csr_apply || ftd_sync_lane_flush || lock_low || lock_high) begin
         miss_count <= {FTD_MISS_W{1'b0}};
       end else if (lane_decide[0]) begin
         miss_count <= located_low ? {FTD_MISS_W{1'b0}} : miss_after[FTD_MISS_W-1:0];
@@ -384,11 +412,17 @@ module ftd_sync_decide (
       end
 
       // Events for the frame stage, none in the cycle of an apply
-      ftd_sync_ev_lock <= !ftd_csr_apply && (lock_low || lock_high);
-      ftd_sync_ev_decide <= !ftd_csr_apply && (lane_decide[0] || lane_decide[1]);
-      ftd_sync_ev_located <= lane_decide[0] ? located_low : located_high;
+      ftd_sync_ev_lock   <= !ftd_csr_apply && (lock_low || lock_high);
+      ftd_sync_ev_decide <= !ftd_csr_apply && (lane_decide[0] || lane_decide[1] || cut);
+      if (cut) begin
+        ftd_sync_ev_located <= located_cut;
+      end else begin
+        ftd_sync_ev_located <= lane_decide[0] ? located_low : located_high;
+      end
       ftd_sync_ev_loss <= !ftd_csr_apply && (loss_low || loss_high);
-      if (lane_decide[0]) begin
+      if (cut) begin
+        ftd_sync_ev_rel <= located_cut ? peak_high_rel : WREL_CENTER;
+      end else if (lane_decide[0]) begin
         ftd_sync_ev_rel <= located_low ? peak_low_rel : WREL_CENTER;
       end else begin
         ftd_sync_ev_rel <= located_high ? peak_high_rel : WREL_CENTER;
@@ -396,6 +430,7 @@ module ftd_sync_decide (
       ftd_sync_ev_early <= !ftd_csr_apply && ((take_best_low && value_early[0]) ||
           (take_best_high && value_early[1] && high_real));
       ftd_sync_ev_restart <= !ftd_csr_apply && (fail_low || fail_high || loss_low || loss_high);
+      ftd_sync_ev_flush <= !ftd_csr_apply && ftd_sync_lane_flush;
     end
   end
 

@@ -11,6 +11,7 @@ module ftd_sync_frame #(
     ftd_csr_cw_len,
     ftd_csr_frame_len,
     ftd_in_snr,
+    ftd_sync_received,
     ftd_sync_ev_lock,
     ftd_sync_ev_decide,
     ftd_sync_ev_located,
@@ -19,6 +20,7 @@ module ftd_sync_frame #(
     ftd_sync_ev_early,
     ftd_sync_ev_early_offset,
     ftd_sync_ev_restart,
+    ftd_sync_ev_flush,
     ftd_sync_best_offset,
     ftd_sync_best_mag,
     ftd_sync_best_neg,
@@ -63,6 +65,7 @@ module ftd_sync_frame #(
   input wire [FTD_CW_W-1:0] ftd_csr_cw_len;
   input wire [FTD_CW_W-1:0] ftd_csr_frame_len;
   input wire [FTD_SNR_W-1:0] ftd_in_snr;
+  input wire [FTD_SYMIDX_W-1:0] ftd_sync_received;
   input wire ftd_sync_ev_lock;
   input wire ftd_sync_ev_decide;
   input wire ftd_sync_ev_located;
@@ -71,6 +74,7 @@ module ftd_sync_frame #(
   input wire ftd_sync_ev_early;
   input wire [FTD_SYMIDX_W-1:0] ftd_sync_ev_early_offset;
   input wire ftd_sync_ev_restart;
+  input wire ftd_sync_ev_flush;
   input wire [FTD_SYMIDX_W-1:0] ftd_sync_best_offset;
   input wire [FTD_ACC_MAG_W-1:0] ftd_sync_best_mag;
   input wire ftd_sync_best_neg;
@@ -118,6 +122,9 @@ module ftd_sync_frame #(
   wire [FTD_SYMIDX_W-1:0] rel_step;
   wire move_window;
   wire frame_close;
+  reg [FTD_SYMIDX_W-1:0] lead_gap;
+  wire received_whole;
+  wire frame_take;
 
   // Trailing marker and frame
   wire [FTD_SYMIDX_W-1:0] trail_offset;
@@ -164,6 +171,16 @@ module ftd_sync_frame #(
     inverted
   };
 
+  // Take a frame cut short by a flush only if its codeword was received
+  // A right-justified frame ends before its located trailing marker, which
+  // was received whole.
+  always @(posedge clk) begin
+    lead_gap <= ftd_sync_received - lead_offset;
+  end
+
+  assign received_whole = !left || lead_gap >= frame_len;
+  assign frame_take = frame_close && ftd_csr_accept && (!ftd_sync_ev_flush || received_whole);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ftd_sync_window_armed <= 1'b0;
@@ -187,24 +204,25 @@ module ftd_sync_frame #(
       ftd_sync_miss <= 1'b0;
       ftd_sync_slip <= 1'b0;
     end else begin
-      if (move_window) ftd_sync_window_armed <= 1'b1;
+      if (ftd_sync_ev_flush) ftd_sync_window_armed <= 1'b0;
+      else if (move_window) ftd_sync_window_armed <= 1'b1;
       else if (ftd_sync_ev_restart) ftd_sync_window_armed <= 1'b0;
 
       if (ftd_sync_ev_lock) ftd_sync_polarity <= ftd_sync_best_neg;
       else if (frame_close) ftd_sync_polarity <= trail_neg;
 
       if (ftd_sync_ev_lock) first_after_acq <= 1'b1;
-      else if (ftd_sync_ev_decide) first_after_acq <= 1'b0;
+      else if (ftd_sync_ev_decide || ftd_sync_ev_flush) first_after_acq <= 1'b0;
 
       // Issue the descriptor only while frames are accepted
-      ftd_sync_desc_valid <= frame_close && ftd_csr_accept;
-      if (frame_close && ftd_csr_accept) ftd_sync_next_seq <= ftd_sync_next_seq + 1'b1;
+      ftd_sync_desc_valid <= frame_take;
+      if (frame_take) ftd_sync_next_seq <= ftd_sync_next_seq + 1'b1;
 
       ftd_sync_report_valid <= frame_close && ftd_sync_ev_located;
       ftd_sync_lock <= ftd_sync_ev_lock;
       ftd_sync_loss <= ftd_sync_ev_loss;
       ftd_sync_miss <= ftd_sync_ev_decide && !ftd_sync_ev_located;
-      ftd_sync_slip <= frame_close && ftd_csr_accept && slip != {FTD_SLIP_W{1'b0}};
+      ftd_sync_slip <= frame_take && slip != {FTD_SLIP_W{1'b0}};
     end
   end
 

@@ -15,6 +15,7 @@ module ftd_sync_prep #(
     ftd_sync_corr_energy_high,
     ftd_sync_corr_energy_low,
     ftd_sync_corr_time,
+    ftd_sync_corr_flush,
     ftd_sync_window_armed,
     ftd_sync_window_key,
     ftd_sync_lane_valid,
@@ -26,7 +27,9 @@ module ftd_sync_prep #(
     ftd_sync_lane_start,
     ftd_sync_lane_window,
     ftd_sync_lane_wrel,
-    ftd_sync_lane_time
+    ftd_sync_lane_time,
+    ftd_sync_lane_flush,
+    ftd_sync_received
 );
 
   `include "ftd_defs.vh"
@@ -48,6 +51,7 @@ module ftd_sync_prep #(
   input wire [FTD_ENERGY_W-1:0] ftd_sync_corr_energy_high;
   input wire [FTD_ENERGY_W-1:0] ftd_sync_corr_energy_low;
   input wire [FTD_TIME_W-1:0] ftd_sync_corr_time;
+  input wire ftd_sync_corr_flush;
   input wire ftd_sync_window_armed;
   input wire [FTD_SYMIDX_W-1:0] ftd_sync_window_key;
   output reg [1:0] ftd_sync_lane_valid;
@@ -60,6 +64,8 @@ module ftd_sync_prep #(
   output reg [1:0] ftd_sync_lane_window;
   output reg [2*FTD_WREL_W-1:0] ftd_sync_lane_wrel;
   output reg [FTD_TIME_W-1:0] ftd_sync_lane_time;
+  output reg ftd_sync_lane_flush;
+  output wire [FTD_SYMIDX_W-1:0] ftd_sync_received;
 
   // Symbols that reached this stage
   reg [FTD_SYMIDX_W-1:0] count;
@@ -85,15 +91,17 @@ module ftd_sync_prep #(
   assign mag_low = abs_low[FTD_MAG_W-1:0];
   assign unused_abs_bits = {abs_high[FTD_CORR_VAL_W-1], abs_low[FTD_CORR_VAL_W-1]};
 
-  // Remember where acquisition starts after an apply
+  // Remember where acquisition starts after an apply or a flush
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count <= {FTD_SYMIDX_W{1'b0}};
       start_known <= 1'b0;
       ftd_sync_lane_valid <= 2'b00;
+      ftd_sync_lane_flush <= 1'b0;
     end else begin
       if (ftd_sync_corr_valid) count <= count + LANE_STEP;
-      if (ftd_csr_apply) start_known <= 1'b0;
+      ftd_sync_lane_flush <= ftd_sync_corr_flush;
+      if (ftd_csr_apply || ftd_sync_corr_flush) start_known <= 1'b0;
       else if (ftd_sync_corr_valid && ftd_sync_corr_first) start_known <= 1'b1;
       ftd_sync_lane_valid <= {ftd_sync_corr_valid, ftd_sync_corr_valid && LANES > 1};
     end
@@ -104,6 +112,9 @@ module ftd_sync_prep #(
       start_key <= count + len_less_lanes;
     end
   end
+
+  // Every symbol received has passed this stage by the time the token does
+  assign ftd_sync_received = count;
 
   // Stage both lanes
   always @(posedge clk) begin

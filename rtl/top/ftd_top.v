@@ -83,6 +83,8 @@ module ftd_top #(
   wire ftd_csr_profile_valid;
   wire ftd_csr_apply;
   wire ftd_csr_accept;
+  wire ftd_csr_flush;
+  wire [FTD_FLUSH_IDLE_W-1:0] ftd_csr_flush_idle;
   wire [FTD_N_W-1:0] ftd_csr_n;
   wire [FTD_LABELS_W-1:0] ftd_csr_labels_a;
   wire [FTD_LABELS_W-1:0] ftd_csr_labels_b;
@@ -139,6 +141,9 @@ module ftd_top #(
   wire [FTD_TIME_W-1:0] ftd_in_cap_time;
   wire [FTD_LINE_W-1:0] ftd_in_line;
   wire [FTD_SYMIDX_W-1:0] ftd_in_symbols;
+  wire ftd_in_flushing;
+  wire ftd_in_cap_end;
+  wire ftd_in_flush_done;
   wire [FTD_SNR_W-1:0] ftd_in_snr;
   wire ftd_in_llr_valid;
   wire [LLRS_W-1:0] ftd_in_llr_data;
@@ -264,6 +269,8 @@ module ftd_top #(
       .s_axil_rresp(s_axil_rresp),
       .irq(irq),
       .ftd_in_symbols(ftd_in_symbols),
+      .ftd_in_flushing(ftd_in_flushing),
+      .ftd_in_flush_done(ftd_in_flush_done),
       .ftd_sync_idle(ftd_sync_idle),
       .ftd_sync_state(ftd_sync_state),
       .ftd_sync_polarity(ftd_sync_polarity),
@@ -298,6 +305,8 @@ module ftd_top #(
       .ftd_csr_profile_valid(ftd_csr_profile_valid),
       .ftd_csr_apply(ftd_csr_apply),
       .ftd_csr_accept(ftd_csr_accept),
+      .ftd_csr_flush(ftd_csr_flush),
+      .ftd_csr_flush_idle(ftd_csr_flush_idle),
       .ftd_csr_n(ftd_csr_n),
       .ftd_csr_labels_a(ftd_csr_labels_a),
       .ftd_csr_labels_b(ftd_csr_labels_b),
@@ -347,6 +356,8 @@ module ftd_top #(
       .ftd_csr_gain_scale(ftd_csr_gain_scale),
       .ftd_csr_gain_fixed(ftd_csr_gain_fixed),
       .ftd_csr_gain_default(ftd_csr_gain_default),
+      .ftd_csr_flush(ftd_csr_flush),
+      .ftd_csr_flush_idle(ftd_csr_flush_idle),
       .ftd_sync_report_valid(ftd_sync_report_valid),
       .ftd_sync_report_pos(ftd_sync_report_pos),
       .ftd_sync_report_mag(ftd_sync_report_mag),
@@ -360,7 +371,10 @@ module ftd_top #(
       .ftd_in_snr(ftd_in_snr),
       .ftd_in_llr_valid(ftd_in_llr_valid),
       .ftd_in_llr_data(ftd_in_llr_data),
-      .ftd_in_llr_index(ftd_in_llr_index)
+      .ftd_in_llr_index(ftd_in_llr_index),
+      .ftd_in_flushing(ftd_in_flushing),
+      .ftd_in_cap_end(ftd_in_cap_end),
+      .ftd_in_flush_done(ftd_in_flush_done)
   );
 
   // Frame synchronizer
@@ -383,6 +397,7 @@ module ftd_top #(
       .ftd_in_cap_first(ftd_in_cap_first),
       .ftd_in_cap_data(ftd_in_cap_data),
       .ftd_in_cap_time(ftd_in_cap_time),
+      .ftd_in_cap_end(ftd_in_cap_end),
       .ftd_in_line(ftd_in_line),
       .ftd_in_snr(ftd_in_snr),
       .ftd_sync_report_valid(ftd_sync_report_valid),
@@ -416,6 +431,7 @@ module ftd_top #(
       .ftd_in_llr_valid(ftd_in_llr_valid),
       .ftd_in_llr_data(ftd_in_llr_data),
       .ftd_in_llr_index(ftd_in_llr_index),
+      .ftd_in_flush_done(ftd_in_flush_done),
       .ftd_sync_desc_valid(ftd_sync_desc_valid),
       .ftd_sync_desc_start(ftd_sync_desc_start),
       .ftd_sync_desc_time(ftd_sync_desc_time),

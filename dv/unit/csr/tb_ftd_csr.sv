@@ -37,6 +37,7 @@ module tb_ftd_csr #(
   localparam logic [11:0] NEXT_SEQ = 12'h01C;
   localparam logic [11:0] OUT_SEQ = 12'h020;
   localparam logic [11:0] SYMBOLS = 12'h024;
+  localparam logic [11:0] FLUSH_IDLE = 12'h028;
   localparam logic [11:0] PROF_N = 12'h040;
   localparam logic [11:0] PROF_POLY_A = 12'h044;
   localparam logic [11:0] PROF_POLY_B = 12'h048;
@@ -70,6 +71,7 @@ module tb_ftd_csr #(
   localparam logic [31:0] CTRL_QUIESCE = 32'h1;
   localparam logic [31:0] CTRL_APPLY = 32'h2;
   localparam logic [31:0] CTRL_STATS_CLEAR = 32'h4;
+  localparam logic [31:0] CTRL_FLUSH = 32'h8;
   localparam logic [1:0] OKAY = 2'd0;
   localparam logic [1:0] SLVERR = 2'd2;
 
@@ -92,6 +94,9 @@ module tb_ftd_csr #(
   localparam int IRQ_LOSS = 5;
   localparam int IRQ_QUIESCED = 6;
   localparam int IRQ_CRC_FAIL = 7;
+  localparam int IRQ_FLUSHED = 8;
+  localparam int IRQ_BITS = 9;
+  localparam logic [31:0] IRQ_ALL = 32'h1FF;
 
   // Clock and reset
   logic clk;
@@ -126,6 +131,8 @@ module tb_ftd_csr #(
 
   // Unit status and events
   logic [31:0] in_symbols;
+  logic in_flushing;
+  logic in_flush_done;
   logic sync_idle;
   logic [1:0] sync_state;
   logic sync_polarity;
@@ -164,6 +171,8 @@ module tb_ftd_csr #(
   logic profile_valid;
   logic apply_pulse;
   logic accept;
+  logic flush_pulse;
+  logic [23:0] flush_idle_bus;
   logic [13:0] bus_n;
   logic [127:0] bus_labels_a;
   logic [127:0] bus_labels_b;
@@ -226,6 +235,8 @@ module tb_ftd_csr #(
       .s_axil_rresp(s_axil_rresp),
       .irq(irq),
       .ftd_in_symbols(in_symbols),
+      .ftd_in_flushing(in_flushing),
+      .ftd_in_flush_done(in_flush_done),
       .ftd_sync_idle(sync_idle),
       .ftd_sync_state(sync_state),
       .ftd_sync_polarity(sync_polarity),
@@ -260,6 +271,8 @@ module tb_ftd_csr #(
       .ftd_csr_profile_valid(profile_valid),
       .ftd_csr_apply(apply_pulse),
       .ftd_csr_accept(accept),
+      .ftd_csr_flush(flush_pulse),
+      .ftd_csr_flush_idle(flush_idle_bus),
       .ftd_csr_n(bus_n),
       .ftd_csr_labels_a(bus_labels_a),
       .ftd_csr_labels_b(bus_labels_b),
@@ -303,10 +316,10 @@ module tb_ftd_csr #(
     input s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_bresp;
     input s_axil_arready, s_axil_rvalid, s_axil_rdata, s_axil_rresp, irq;
     input pi_load_valid, pi_load_index, pi_load_data, pi_commit, pi_inject;
-    input pi_rd_valid, pi_rd_index, apply_pulse, accept, profile_valid;
+    input pi_rd_valid, pi_rd_index, apply_pulse, accept, profile_valid, flush_pulse, flush_idle_bus;
     output s_axil_awvalid, s_axil_awaddr, s_axil_awprot, s_axil_wvalid, s_axil_wdata, s_axil_wstrb;
     output s_axil_bready, s_axil_arvalid, s_axil_araddr, s_axil_arprot, s_axil_rready;
-    output in_symbols, sync_idle, sync_state, sync_polarity, sync_next_seq;
+    output in_symbols, in_flushing, in_flush_done, sync_idle, sync_state, sync_polarity, sync_next_seq;
     output sync_lock, sync_loss, sync_miss, sync_slip, ring_fill, ring_idle, eng_idle;
     output out_seq, out_frame_left, out_frame_iter, out_crc_fail, out_drop_left, out_drop_count;
     output out_idle, pi_ecc_corr, pi_ecc_uncorr;
@@ -336,8 +349,10 @@ module tb_ftd_csr #(
   logic [31:0] shadow_mask[logic [11:0]];
   logic [31:0] shadow_reset[logic [11:0]];
   logic model_quiesce;
-  logic [7:0] model_irq_status;
-  logic [7:0] model_irq_enable;
+  logic [IRQ_BITS-1:0] model_irq_status;
+  logic [IRQ_BITS-1:0] model_irq_enable;
+  logic [23:0] model_flush_idle;
+  int model_flush_requests;
   logic [3:0] model_apply_err;
   logic model_profile_valid;
   logic model_table_loaded;
@@ -396,6 +411,8 @@ module tb_ftd_csr #(
     model_quiesce = 1'b1;
     model_irq_status = '0;
     model_irq_enable = '0;
+    model_flush_idle = '0;
+    model_flush_requests = 0;
     model_apply_err = '0;
     model_profile_valid = 1'b0;
     model_table_loaded = 1'b0;
@@ -415,7 +432,7 @@ module tb_ftd_csr #(
 
   function automatic bit is_mapped(input logic [11:0] address);
     if (address[1:0] != 2'b00) return 1'b0;
-    if (address <= SYMBOLS) return 1'b1;
+    if (address <= FLUSH_IDLE) return 1'b1;
     if (is_shadow(address)) return 1'b1;
     if (address >= PI_ADDR && address <= PI_INJECT) return 1'b1;
     if (address >= STAT_FRAMES && address <= STAT_LAST) return 1'b1;
@@ -430,11 +447,12 @@ module tb_ftd_csr #(
   logic [13:0] drive_ring_fill = '0;
   logic [31:0] drive_out_seq = '0;
   logic drive_block_idle = 1'b1;
+  logic drive_flushing = 1'b0;
   logic [ENGINES-1:0] drive_eng_idle = '1;
   int idle_age = 0;
 
   function automatic logic model_quiesced();
-    return model_quiesce && drive_block_idle && (&drive_eng_idle);
+    return model_quiesce && drive_block_idle && !drive_flushing && (&drive_eng_idle);
   endfunction
 
   function automatic logic [31:0] build_value();
@@ -448,7 +466,8 @@ module tb_ftd_csr #(
     return {
       12'd0,
       busy,
-      5'd0,
+      4'd0,
+      drive_flushing,
       drive_polarity,
       drive_sync_state,
       model_apply_err,
@@ -522,6 +541,7 @@ module tb_ftd_csr #(
     case (address)
       CTRL: begin
         model_quiesce = data[0];
+        if (data[3]) model_flush_requests++;
         if (data[1]) begin
           model_apply_err = 4'(apply_check(quiesced, model_table_loaded));
           if (model_apply_err != 0) return SLVERR;
@@ -530,7 +550,8 @@ module tb_ftd_csr #(
           model_applied_table = 1'b1;
         end
       end
-      IRQ_ENABLE: model_irq_enable = data[7:0];
+      IRQ_ENABLE: model_irq_enable = data[IRQ_BITS-1:0];
+      FLUSH_IDLE: model_flush_idle = data[23:0];
       PI_ADDR: begin
         if (!quiesced) return SLVERR;
         model_pi_addr = data[13:0];
@@ -586,12 +607,13 @@ module tb_ftd_csr #(
       BUILD: result.data = build_value();
       CTRL: result.data = {31'd0, model_quiesce};
       STATUS: result.data = status_value();
-      IRQ_STATUS: result.data = {24'd0, model_irq_status};
-      IRQ_ENABLE: result.data = {24'd0, model_irq_enable};
+      IRQ_STATUS: result.data = {23'd0, model_irq_status};
+      IRQ_ENABLE: result.data = {23'd0, model_irq_enable};
       RING_FILL: result.data = {18'd0, drive_ring_fill};
       NEXT_SEQ: result.data = drive_next_seq;
       OUT_SEQ: result.data = drive_out_seq;
       SYMBOLS: result.data = drive_symbols;
+      FLUSH_IDLE: result.data = {8'd0, model_flush_idle};
       PI_ADDR: result.data = {18'd0, model_pi_addr};
       PI_DATA: begin
         if (!model_quiesced() || model_pi_addr >= PI_ENTRIES) begin
@@ -798,20 +820,22 @@ module tb_ftd_csr #(
   read_expect_t read_expect_q[$];
   logic quiesced_before;
   logic model_settled_prev = 1'b1;
-  logic [ENGINES:0] idle_last;
+  logic [ENGINES+1:0] idle_last;
   int unsigned fires = 0;
   longint unsigned fire_cycle = 0;
+  logic flush_due = 1'b0;
+  int unsigned flush_pulses = 0;
   longint unsigned ar_cycle = 0;
 
   always @(cb) begin
-    logic [7:0] events;
+    logic [IRQ_BITS-1:0] events;
     logic clear;
-    logic [7:0] w1c;
+    logic [IRQ_BITS-1:0] w1c;
     logic settled;
     cycle++;
-    if ({drive_block_idle, drive_eng_idle} === idle_last) idle_age = idle_age + 1;
+    if ({drive_flushing, drive_block_idle, drive_eng_idle} === idle_last) idle_age = idle_age + 1;
     else idle_age = 0;
-    idle_last = {drive_block_idle, drive_eng_idle};
+    idle_last = {drive_flushing, drive_block_idle, drive_eng_idle};
     if (cycle > WATCHDOG_CYCLES) begin
       $display("FAIL: watchdog, no progress after %0d cycles", WATCHDOG_CYCLES);
       $fatal(1, "watchdog");
@@ -819,10 +843,18 @@ module tb_ftd_csr #(
     if (!rst_n) begin
       mon_aw_got <= 1'b0;
       mon_w_got  <= 1'b0;
+      flush_due = 1'b0;
     end else begin
       logic aw_now;
       logic w_now;
       logic ar_now;
+
+      // The flush request follows its write by one cycle, and the idle limit
+      // reaches the bus with the register
+      expect_equal("flush request", cb.flush_pulse, flush_due);
+      expect_equal("flush idle limit on the bus", cb.flush_idle_bus, model_flush_idle);
+      if (cb.flush_pulse) flush_pulses++;
+      flush_due = 1'b0;
       clear = 1'b0;
       w1c = '0;
       aw_now = s_axil_awvalid && cb.s_axil_awready;
@@ -838,8 +870,9 @@ module tb_ftd_csr #(
         address = mon_aw_got ? mon_aw_addr : s_axil_awaddr;
         data = mon_w_got ? mon_w_data : s_axil_wdata;
         strobes = mon_w_got ? mon_w_strb : s_axil_wstrb;
-        if (strobes == 4'hF && address == IRQ_STATUS) w1c = data[7:0];
+        if (strobes == 4'hF && address == IRQ_STATUS) w1c = data[IRQ_BITS-1:0];
         if (strobes == 4'hF && address == CTRL && data[2]) clear = 1'b1;
+        if (strobes == 4'hF && address == CTRL && data[3]) flush_due = 1'b1;
         write_expect_q.push_back(model_write(address, data, strobes, quiesced_before));
         fires++;
         fire_cycle = cycle;
@@ -869,6 +902,7 @@ module tb_ftd_csr #(
       events[IRQ_QUIESCED] = settled && !model_settled_prev;
       model_settled_prev = settled;
       events[IRQ_CRC_FAIL] = out_crc_fail;
+      events[IRQ_FLUSHED] = in_flush_done;
       model_irq_status = (model_irq_status & ~w1c) | events;
       if (clear) begin
         foreach (model_stats[i]) model_stats[i] = '0;
@@ -905,6 +939,7 @@ module tb_ftd_csr #(
     cb.out_idle <= drive_block_idle;
     cb.sync_idle <= drive_block_idle;
     cb.eng_idle <= drive_eng_idle;
+    cb.in_flushing <= drive_flushing;
   endtask
 
   task automatic clear_events();
@@ -919,6 +954,7 @@ module tb_ftd_csr #(
     cb.sync_loss <= 1'b0;
     cb.sync_miss <= 1'b0;
     cb.sync_slip <= 1'b0;
+    cb.in_flush_done <= 1'b0;
   endtask
 
   task automatic settle(input int cycles = 4);
@@ -1163,7 +1199,7 @@ module tb_ftd_csr #(
     logic [1:0] resp;
     logic [31:0] data;
     int holes[$] = '{
-        12'h028,
+        12'h02C,
         12'h03C,
         12'h0BC,
         12'h0FC,
@@ -1611,10 +1647,10 @@ module tb_ftd_csr #(
   task automatic test_interrupts();
     logic [1:0] resp;
     $display("- interrupt status, enable and the irq output");
-    write_reg(IRQ_STATUS, 32'hFF);
+    write_reg(IRQ_STATUS, IRQ_ALL);
     write_reg(IRQ_ENABLE, 32'h0);
     read_reg(IRQ_STATUS);
-    for (int bit_index = 0; bit_index < 8; bit_index++) begin
+    for (int bit_index = 0; bit_index < IRQ_BITS; bit_index++) begin
       if (bit_index == IRQ_QUIESCED) continue;
       write_reg(IRQ_ENABLE, 32'h0);
       pulse_event(bit_index);
@@ -1628,7 +1664,7 @@ module tb_ftd_csr #(
       write_reg(IRQ_ENABLE, ~(32'h1 << bit_index));
       settle(1);
       expect_equal("irq with only other events enabled", cb.irq, irq_model());
-      write_reg(IRQ_ENABLE, 32'hFF);
+      write_reg(IRQ_ENABLE, IRQ_ALL);
       write_reg(IRQ_STATUS, ~(32'h1 << bit_index));
       settle(1);
       expect_equal("irq after clearing other bits", cb.irq, irq_model());
@@ -1642,7 +1678,7 @@ module tb_ftd_csr #(
     random_timing = 1'b0;
     for (int i = 0; i < 4; i++) begin
       fork
-        axi_write(IRQ_STATUS, 32'hFF, 4'hF, resp);
+        axi_write(IRQ_STATUS, IRQ_ALL, 4'hF, resp);
         begin
           cb.sync_loss <= 1'b1;
           cb.out_drop_left <= 1'b1;
@@ -1655,7 +1691,7 @@ module tb_ftd_csr #(
       expect_equal("irq after a clear that lost to an event", cb.irq, 1'b1);
     end
     random_timing = 1'b1;
-    write_reg(IRQ_STATUS, 32'hFF);
+    write_reg(IRQ_STATUS, IRQ_ALL);
     write_reg(IRQ_ENABLE, 32'h0);
   endtask
 
@@ -1671,6 +1707,7 @@ module tb_ftd_csr #(
       IRQ_ECC_UNCORR: cb.pi_ecc_uncorr <= 1'b1;
       IRQ_LOCK: cb.sync_lock <= 1'b1;
       IRQ_LOSS: cb.sync_loss <= 1'b1;
+      IRQ_FLUSHED: cb.in_flush_done <= 1'b1;
       default: begin
         cb.out_frame_left <= 1'b1;
         cb.out_crc_fail   <= 1'b1;
@@ -1678,6 +1715,104 @@ module tb_ftd_csr #(
     endcase
     @(cb);
     clear_events();
+  endtask
+
+  // Flush request, idle limit, FLUSHING in STATUS and the FLUSHED interrupt
+  task automatic test_flush();
+    logic [31:0] profile[logic [11:0]];
+    logic [1:0] resp;
+    int requests_before;
+    $display("- flush request, FLUSH_IDLE, STATUS.FLUSHING and the FLUSHED interrupt");
+
+    // The idle limit keeps 24 bits
+    write_reg(FLUSH_IDLE, 32'hFFFF_FFFF);
+    read_reg(FLUSH_IDLE);
+    for (int i = 0; i < 8; i++) begin
+      write_reg(FLUSH_IDLE, $urandom);
+      read_reg(FLUSH_IDLE);
+    end
+    write_reg(FLUSH_IDLE, 32'd0);
+    read_reg(FLUSH_IDLE);
+
+    // Only a whole CTRL write with bit 3 requests a flush, and the bit reads 0
+    requests_before = model_flush_requests;
+    flush_pulses = 0;
+    write_reg(CTRL, CTRL_QUIESCE | CTRL_FLUSH);
+    read_reg(CTRL);
+    write_reg(CTRL, CTRL_QUIESCE);
+    axi_write(CTRL, CTRL_QUIESCE | CTRL_FLUSH, 4'h7, resp);
+    write_reg(CTRL, CTRL_QUIESCE | CTRL_FLUSH | CTRL_STATS_CLEAR);
+    random_timing = 1'b0;
+    write_reg(CTRL, CTRL_QUIESCE | CTRL_FLUSH);
+    write_reg(CTRL, CTRL_QUIESCE | CTRL_FLUSH);
+    random_timing = 1'b1;
+    settle(2);
+    expect_equal("flush requests", flush_pulses, model_flush_requests - requests_before);
+    expect_equal("flush requests counted", model_flush_requests - requests_before, 4);
+
+    // FLUSHING holds QUIESCED low, so an apply is refused while it is 1
+    load_table(8);
+    valid_profile(profile);
+    write_profile(profile);
+    write_reg(CTRL, CTRL_QUIESCE);
+    write_reg(IRQ_STATUS, IRQ_ALL);
+    settle();
+    read_reg(STATUS);
+    drive_flushing = 1'b1;
+    drive_status();
+    settle();
+    read_reg(STATUS);
+    apply_profile(CTRL_QUIESCE, "apply while flushing");
+    expect_equal("apply error while flushing", model_apply_err, 4'd1);
+    read_reg(STATUS);
+
+    // The flush ends: FLUSHING falls with the FLUSHED event, then QUIESCED rises
+    write_reg(IRQ_STATUS, IRQ_ALL);
+    write_reg(IRQ_ENABLE, 32'h1 << IRQ_FLUSHED);
+    drive_flushing = 1'b0;
+    drive_status();
+    cb.in_flush_done <= 1'b1;
+    @(cb);
+    cb.in_flush_done <= 1'b0;
+    settle();
+    read_reg(STATUS);
+    read_reg(IRQ_STATUS);
+    expect_equal("FLUSHED set", model_irq_status[IRQ_FLUSHED], 1'b1);
+    expect_equal("QUIESCED event after the flush", model_irq_status[IRQ_QUIESCED], 1'b1);
+    expect_equal("irq on FLUSHED", cb.irq, 1'b1);
+    apply_profile(CTRL_QUIESCE, "apply after the flush");
+    expect_equal("apply error after the flush", model_apply_err, 4'd0);
+    write_reg(IRQ_STATUS, 32'h1 << IRQ_FLUSHED);
+    settle(1);
+    expect_equal("irq after clearing FLUSHED", cb.irq, 1'b0);
+    read_reg(IRQ_STATUS);
+
+    // FLUSHED set in the cycle of its clear stays set
+    random_timing = 1'b0;
+    fork
+      axi_write(IRQ_STATUS, IRQ_ALL, 4'hF, resp);
+      begin
+        cb.in_flush_done <= 1'b1;
+        @(cb);
+        cb.in_flush_done <= 1'b0;
+      end
+    join
+    random_timing = 1'b1;
+    read_reg(IRQ_STATUS);
+    write_reg(IRQ_STATUS, IRQ_ALL);
+    write_reg(IRQ_ENABLE, 32'h0);
+
+    // Reset clears the idle limit and the interrupt
+    write_reg(FLUSH_IDLE, 32'd5000);
+    write_reg(IRQ_ENABLE, IRQ_ALL);
+    cb.in_flush_done <= 1'b1;
+    @(cb);
+    cb.in_flush_done <= 1'b0;
+    reset_block();
+    read_reg(FLUSH_IDLE);
+    read_reg(IRQ_STATUS);
+    read_reg(IRQ_ENABLE);
+    expect_equal("irq after reset", cb.irq, 1'b0);
   endtask
 
   // Random accesses of every kind with events running alongside
@@ -1877,6 +2012,7 @@ module tb_ftd_csr #(
     test_status_inputs();
     test_statistics();
     test_interrupts();
+    test_flush();
     test_random();
     apply_pulses = 0;
     test_first_cycle();

@@ -32,6 +32,7 @@ module tb_ftd_ring;
 
   // Stimulus into the ring
   logic llr_valid;
+  logic flush_done;
   logic [LANES*6-1:0] llr_data;
   logic [31:0] llr_index;
   logic desc_valid;
@@ -84,6 +85,7 @@ module tb_ftd_ring;
       .ftd_in_llr_valid(llr_valid),
       .ftd_in_llr_data(llr_data),
       .ftd_in_llr_index(llr_index),
+      .ftd_in_flush_done(flush_done),
       .ftd_sync_desc_valid(desc_valid),
       .ftd_sync_desc_start(desc_start),
       .ftd_sync_desc_time(desc_time),
@@ -147,6 +149,7 @@ module tb_ftd_ring;
       .clk(clk),
       .rst_n(rst_n),
       .ftd_in_llr_valid(llr_valid),
+      .ftd_in_flush_done(flush_done),
       .ftd_in_llr_index(llr_index),
       .ftd_sync_desc_valid(desc_valid),
       .ftd_sync_desc_start(desc_start),
@@ -237,8 +240,17 @@ module tb_ftd_ring;
   logic [5:0] hist[HIST_SIZE];
   int unsigned written;
   int unsigned written_at[LAG_SIZE];
+  int unsigned commit_at[LAG_SIZE];
   int unsigned pause_left;
   bit late_pause_done;
+
+  // End of stream: the input stops at stop_at, and a flush commits the
+  // part-filled word up to its last symbol until the word fills
+  bit stop_armed;
+  bit stopped;
+  int unsigned stop_at;
+  int unsigned flush_point;
+  bit flush_open;
 
   // Frames accepted, by sequence number
   int unsigned f_start[$];
@@ -296,6 +308,9 @@ module tb_ftd_ring;
   logic [63:0] bounds_seen;
   int unsigned resets_done;
   int unsigned ring_laps;
+  int unsigned flushes;
+  int unsigned flush_ready;
+  int unsigned flush_mid_word;
 
   // Report a mismatch
   task automatic fail(input string what);
@@ -345,6 +360,14 @@ module tb_ftd_ring;
       return int'(FILL_MAX);
     end
     return int'(words);
+  endfunction
+
+  // Symbols the ring may hand out: whole words, or up to a flushed symbol
+  function automatic int unsigned model_commit();
+    if (flush_open && ((written >> 3) == (flush_point >> 3))) begin
+      return flush_point;
+    end
+    return written & ~32'd7;
   endfunction
 
   // Fill of the oldest frame waiting or being copied
@@ -465,8 +488,12 @@ module tb_ftd_ring;
     last_issue_written = 0;
     for (int lag = 0; lag < LAG_SIZE; lag++) begin
       written_at[lag] = 0;
+      commit_at[lag] = 0;
       fill_model_at[lag] = 0;
     end
+    stop_armed = 1'b0;
+    stopped = 1'b0;
+    flush_open = 1'b0;
     for (int engine = 0; engine < ENGINES; engine++) begin
       decode_left[engine] = 0;
       free_drop_left[engine] = 0;
@@ -554,6 +581,7 @@ module tb_ftd_ring;
     if (!rst_n) begin
       reset_cycle = cycle;
       llr_valid <= 1'b0;
+      flush_done <= 1'b0;
       desc_valid <= 1'b0;
       eng_free <= '1;
       eng_next_bank <= '0;
@@ -571,6 +599,15 @@ module tb_ftd_ring;
         end
       end
       written_at[int'(cycle)&(LAG_SIZE-1)] = written;
+      if (flush_done) begin
+        flush_point = written;
+        flush_open  = 1'b1;
+        flushes++;
+        if (written % 8 != 0) begin
+          flush_mid_word++;
+        end
+      end
+      commit_at[int'(cycle)&(LAG_SIZE-1)] = model_commit();
       if (desc_valid) begin
         issued++;
       end
@@ -658,6 +695,9 @@ module tb_ftd_ring;
                  f_len[popped]
                  ));
           end
+          if (since(written & ~32'd7, f_start[popped] + f_len[popped]) < 0) begin
+            flush_ready++;
+          end
           if (f_issue_written[popped] < f_start[popped] + f_len[popped]) begin
             late_ready++;
           end else if (f_issue_written[popped] < ((f_start[popped] + f_len[popped] + 7) & ~32'd7)) begin
@@ -727,7 +767,7 @@ module tb_ftd_ring;
 
       // A ready head with a free engine must be assigned soon
       head_committed = (popped < issued) &&
-          (written_at[int'(cycle-4)&(LAG_SIZE-1)] >= ((f_start[popped] + f_len[popped] + 7) & ~32'd7));
+          (since(commit_at[int'(cycle-4)&(LAG_SIZE-1)], f_start[popped] + f_len[popped]) >= 0);
       head_safe = (popped < issued) && (since(written, f_start[popped]) < GUARD_DIST - 64);
       if (head_committed && head_safe && !copy_active && !drop_valid && (cycle - head_since > 4)) begin
         bit any_free;
@@ -767,8 +807,16 @@ module tb_ftd_ring;
         end
       end
 
-      // Drive the next beat
-      if (pause_left > 0) begin
+      // Drive the next beat, or stop the stream and flush it
+      flush_done <= 1'b0;
+      if (stop_armed && (since(written, stop_at) >= 0)) begin
+        stop_armed = 1'b0;
+        stopped = 1'b1;
+        llr_valid  <= 1'b0;
+        flush_done <= 1'b1;
+      end else if (stopped) begin
+        llr_valid <= 1'b0;
+      end else if (pause_left > 0) begin
         pause_left--;
         llr_valid <= 1'b0;
       end else if (chance(pause_percent)) begin
@@ -880,6 +928,49 @@ module tb_ftd_ring;
     if (late_after && (late_percent > 0)) begin
       plan_lead = 0;
     end
+  endtask
+
+  // Stop the input a few symbols past the end of the next frame, flush, and
+  // check that every accepted frame leaves with the input still stopped.
+  // Some rounds resume for less than a word and flush again.
+  task automatic flush_stream(input int round);
+    longint limit;
+    int unsigned last_end;
+    last_end = next_start + f_len_next();
+    if (round % 4 == 3) begin
+      stop_at = last_end + 32'(rand_range(0, 9));
+    end else begin
+      stop_at = last_end + 32'(rand_range(0, 7 - int'((last_end - 1) % 8)));
+    end
+    stop_at = stop_at + stop_at % LANES;
+    plan_lead = -rand_range(0, 40);
+    stop_armed = 1'b1;
+    pause_left = 0;
+    pause_percent = 0;
+    input_percent = 100;
+    late_percent = 0;
+    limit = cycle + 200000;
+    while (!stopped && (cycle < limit)) begin
+      @(posedge clk);
+    end
+    while (((popped != issued) || copy_active) && (cycle < limit)) begin
+      @(posedge clk);
+    end
+    if (!stopped || (popped != issued) || copy_active) begin
+      fail($sformatf(
+           "flush %0d: %0d of %0d frames left with the input stopped", round, popped, issued));
+    end
+    repeat (20) @(posedge clk);
+    if (round % 3 == 1) begin
+      stop_at = written + LANES * 32'(rand_range(1, 3));
+      stop_armed = 1'b1;
+      stopped = 1'b0;
+      while (!stopped && (cycle < limit)) begin
+        @(posedge clk);
+      end
+      repeat (20) @(posedge clk);
+    end
+    stopped = 1'b0;
   endtask
 
   // Wait for every accepted frame to leave the ring
@@ -1093,6 +1184,27 @@ module tb_ftd_ring;
       fail($sformatf("the write position wrapped only %0d times", ring_laps));
     end
 
+    // Streams that stop after their last frame and are flushed
+    $display("[%0d] phase flush: input stopped and flushed after a frame", cycle);
+    for (int round = 0; round < 24; round++) begin
+      traffic(16'(rand_range(64, 1500)));
+      lead_min = -40;
+      lead_max = 0;
+      decode_min = 5;
+      decode_max = 200;
+      gap_min = (round % 2 == 0) ? 1 : 16;
+      gap_max = (round % 2 == 0) ? 7 : 80;
+      repeat (rand_range(500, 3000)) @(posedge clk);
+      flush_stream(round);
+    end
+    drain("flush");
+    if (flush_mid_word < 12) begin
+      fail($sformatf("only %0d flushes left a part-filled word", flush_mid_word));
+    end
+    if (flush_ready < 8) begin
+      fail($sformatf("only %0d frames were made ready by a flush", flush_ready));
+    end
+
     // Reset in mid-traffic, then a beat and a frame right after it
     $display("[%0d] phase reset: reset under traffic", cycle);
     traffic(500);
@@ -1103,8 +1215,9 @@ module tb_ftd_ring;
     drain("reset");
 
     $display(
-        "tb_ftd_ring: %0d beats checked, %0d copies, %0d guard drops, %0d full drops, %0d late ready, %0d laps",
-        beats_checked, copies, guard_drops, full_drops, late_ready + late_commit, ring_laps);
+        "tb_ftd_ring: %0d beats checked, %0d copies, %0d guard drops, %0d full drops, %0d late ready, %0d laps, %0d flushes",
+        beats_checked, copies, guard_drops, full_drops, late_ready + late_commit, ring_laps,
+        flushes);
     if (errors == 0) begin
       $display("PASS tb_ftd_ring");
     end else begin

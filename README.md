@@ -114,9 +114,6 @@ fixed-point model, which matches the RTL bit for bit in every top-level test.
   after a rough placement, run outside the repository, showed positive slack
   for every unit.
 - The coverage and formal targets do not exist yet.
-- The ingress must keep running for the last frames of a pass to be decoded
-  and for `STATUS.QUIESCED` to be reached, because the delay line and a
-  part-filled ring word are not flushed when the input stops.
 - An egress stall long enough to drop more than `(2 x ENGINES + 2) x 65,535`
   frames in a row overflows the drop-record queue, after which the egress
   hangs. The interface chapter states the limit.
