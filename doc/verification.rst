@@ -76,7 +76,9 @@ level.
        error code in four variants, the first of several failing checks,
        table load with injected errors, statistics with clear and wrap,
        interrupt races, accesses held through reset and taken in the first
-       cycle after it, reset in the middle of accesses
+       cycle after it, reset in the middle of accesses, the flush request,
+       ``FLUSH_IDLE``, ``FLUSHING`` holding ``QUIESCED`` low and refusing an
+       apply, the ``FLUSHED`` interrupt
    * - ``test-bm``
      - ``ftd_bm``, ``tb_bm.cpp``
      - Copy-in with gaps and words for other engines, derandomizing, tail
@@ -122,8 +124,10 @@ level.
      - ``ftd_ring`` and the scheduler, ``tb_ftd_ring.sv``
      - Every start lane with both polarities, input paused before a frame's
        end, drops past the guard and by a full queue while every engine is
-       held, budget caps as the ring fills, several laps of the ring, reset
-       in mid-traffic with a beat and a frame right after it
+       held, budget caps as the ring fills, several laps of the ring, input
+       stopped and flushed after a frame's end with the part-filled word
+       written and a second flush in the same word, reset in mid-traffic
+       with a beat and a frame right after it
    * - ``test-out-large``, ``test-out-small``
      - ``ftd_out``, ``tb_ftd_out.sv``
      - Frames finishing in any order, drops between frames and in long runs,
