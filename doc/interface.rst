@@ -88,7 +88,9 @@ the cycle in which both are present. A write whose ``s_axil_wstrb`` is not
 the map, or with address bits 1:0 not zero, is answered with SLVERR, and a
 read of it returns 0. A read and a write
 taken in the same cycle are ordered write first, so the read returns the new
-value. Register bits not listed read as 0 and ignore writes.
+value. A read returns the values of the cycle after its address is taken, or
+of the first cycle after an apply it waits for. Register bits not listed read
+as 0 and ignore writes.
 
 Reset
 -----
