@@ -95,6 +95,8 @@ class Bench {
     top_->rst_n = 0;
     top_->s_axis_tvalid = 0;
     top_->ftd_csr_apply = 0;
+    top_->ftd_csr_flush = 0;
+    top_->ftd_csr_flush_idle = 0;
     top_->ftd_sync_report_valid = 0;
     top_->eval();
   }

@@ -95,6 +95,7 @@ module tb_front_top #(
   wire [FTD_SNR_W-1:0] snr;
   wire report_valid;
   wire [FTD_SYMIDX_W-1:0] report_pos;
+  wire cap_end;
   wire [FTD_MAG_W-1:0] report_mag;
   wire [FTD_ENERGY_W-1:0] report_energy;
 
@@ -111,6 +112,8 @@ module tb_front_top #(
       .ftd_csr_gain_scale(ftd_csr_gain_scale),
       .ftd_csr_gain_fixed(ftd_csr_gain_fixed),
       .ftd_csr_gain_default(ftd_csr_gain_default),
+      .ftd_csr_flush(1'b0),
+      .ftd_csr_flush_idle({FTD_IDLE_W{1'b0}}),
       .ftd_sync_report_valid(report_valid),
       .ftd_sync_report_pos(report_pos),
       .ftd_sync_report_mag(report_mag),
@@ -124,7 +127,10 @@ module tb_front_top #(
       .ftd_in_snr(snr),
       .ftd_in_llr_valid(ftd_in_llr_valid),
       .ftd_in_llr_data(ftd_in_llr_data),
-      .ftd_in_llr_index(ftd_in_llr_index)
+      .ftd_in_llr_index(ftd_in_llr_index),
+      .ftd_in_flushing(),
+      .ftd_in_cap_end(cap_end),
+      .ftd_in_flush_done()
   );
 
   ftd_sync #(
@@ -146,6 +152,7 @@ module tb_front_top #(
       .ftd_in_cap_first(cap_first),
       .ftd_in_cap_data(cap_data),
       .ftd_in_cap_time(cap_time),
+      .ftd_in_cap_end(cap_end),
       .ftd_in_line(line),
       .ftd_in_snr(snr),
       .ftd_sync_report_valid(report_valid),
