@@ -106,37 +106,65 @@ This is symmetric, so negating the symbol negates the LLR exactly.
 Gain
 ~~~~
 
-Each marker that the synchronizer locates in tracking (not a predicted one)
-gives a correlation c and an energy e over its F symbols (see below). With
-``C = |c|`` and ``D = F * e - C * C`` (never negative), the gain is
+The gain is formed from the known marker symbols, averaged over the recent
+markers. Each marker that the synchronizer locates in tracking (not a
+predicted one) gives a correlation c and an energy e over its F symbols (see
+below), and from them ``C = |c|`` and ``D = F * e - C * C``, which is never
+negative. The estimator keeps three integer values:
 
-* ``G = 65535`` if ``D = 0``;
-* otherwise ``G = min(65535, floor(K * C * F * 256 / D))``,
+=====  =====  ========================================================
+Value  Width  Meaning
+=====  =====  ========================================================
+SC     22     Sum of C over the markers summed since the last restart
+SD     37     Sum of D over the same markers
+n      8      Markers summed since the last restart, 0 to L
+=====  =====  ========================================================
+
+The averaging length is ``L = 2^A``, where A (0 to 7) is the averaging
+exponent of the profile. For every located marker, in stream order:
+
+* while ``n < L``, ``SC = SC + C``, ``SD = SD + D`` and ``n = n + 1``;
+* once ``n = L``, ``SC = SC - (SC >> A) + C`` and ``SD = SD - (SD >> A) + D``,
+  and n stays at L.
+
+The gain is then
+
+* ``G = 65535`` if ``SD = 0``;
+* otherwise ``G = min(65535, floor(K * SC * F * 256 / SD))``,
 
 where K is the 8-bit gain scale of the profile. With the reset value K = 128
-the LLR unit is 1/8 of a half-LLR. When the profile selects fixed gain, G is
-always the programmed default gain and the marker statistics only feed the SNR
-estimate.
+the LLR unit is 1/8 of a half-LLR. With A = 0 every located marker sets SC to
+C and SD to D, so the gain is that of the marker alone. SC stays below
+``L * (128F + 1)`` and SD below ``L * (16384F^2 + 1)``, so the widths above
+hold for F up to 192.
+
+A restart sets n, SC and SD to 0. It happens at reset, at every apply, when
+lock is declared and when lock is lost. A located marker whose polarity
+differs from the polarity in force before it also restarts the estimator,
+and that marker is then the first one summed. Predicted markers and the
+acquisition winner add nothing. A restart changes neither the gain nor the
+estimate in force.
 
 The gain of a marker located at offset M takes effect at symbol ``M + F`` (the
 symbol after the marker) and stays in force until the next located marker's
 gain takes effect. After reset and after every apply, the programmed default
 gain is in force. Acquisition never changes the gain, so the first frame after
 an acquisition is quantized with the gain in force before it, and its header
-says so.
+says so. When the profile selects fixed gain, G is always the programmed
+default gain, and the sums are still kept for the SNR estimate.
 
 SNR estimate
 ~~~~~~~~~~~~
 
-For the same marker, the SNR estimate is ``E = 65535`` if ``D = 0``, else
-``E = min(65535, floor(256 * C * C / D))``, which is ``A^2 / sigma^2`` in 8.8
-fixed point with amplitude ``A = C / F`` and noise variance ``sigma^2 = D /
-F^2``. A frame reports the estimate of its leading marker when that marker was
-located in tracking. Otherwise (the first frame after acquisition, or a
-predicted leading marker) it reports the estimate in force before its
-trailing marker was found, which is 0 after reset and after every apply. A
-loss of lock keeps the gain and the estimate in force. Only reset and apply
-restore the default gain.
+The same update gives the SNR estimate ``E = 65535`` if ``SD = 0``, else
+``E = min(65535, floor(256 * SC * SC / (n * SD)))``. This is the squared
+amplitude ``SC / (n F)`` over the noise variance ``SD / (n F^2)``, in 8.8
+fixed point. The header of a frame reports the estimate formed together with
+the gain of its leading marker, when that marker was located in tracking.
+Otherwise (the first frame after acquisition, or a predicted leading marker)
+it reports the estimate in force before its trailing marker was found, which
+is 0 after reset and after every apply. A loss of lock keeps the gain and the
+estimate in force. Only reset and apply restore the default gain.
 
 Synchronization
 ---------------

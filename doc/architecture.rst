@@ -86,8 +86,9 @@ Frame path
 ``ftd_in`` keeps the last 192 raw symbols in one shift line that advances on
 every beat. The correlator reads all of it, and the quantizer reads it at a
 fixed depth of 112 symbols. A marker is located at worst 29 symbols after its
-codeword has started, and the correlator pipeline and the two-quotient divider
-add their latency at two symbols per cycle, so a depth of 83 would do. At 112,
+codeword has started, and the correlator pipeline, the marker averaging and
+the two-quotient divider add their latency at two symbols per cycle, so a
+depth of 87 would do. At 112,
 at most two gain switches and one apply can be waiting at once, and a
 three-entry switch queue holds them. The line is sized by the marker, not by
 the delay, so it costs no extra bits.
@@ -267,6 +268,9 @@ is quiesced.
    * - ftd_csr_gain_default
      - 16
      - Default gain
+   * - ftd_csr_gain_avg
+     - 3
+     - Gain averaging exponent A
    * - ftd_csr_budget
      - 80
      - Entry i at ``[20i +: 20]`` as {cap[5:0], fill threshold[13:0]}

@@ -339,6 +339,7 @@ Code   Check that failed
 9      Confirmation count outside 1 to 4, or miss limit of 0
 10     Derandomizer length outside 1 to 24 while enabled
 11     CRC width 16 with a polynomial or initial value over 16 bits, whether or not the CRC is enabled
+12     Gain averaging exponent A over 7
 =====  ==============================================================
 
 Code profile
@@ -370,13 +371,15 @@ Offset  Register            Reset       Fields
 0x098   PROF_SYNC           0x00000301  [2:0] confirmation count, [11:8] miss limit
 0x09C   PROF_ACQ_THRESH     0           [17:0] acquisition threshold on ``|acc|``
 0x0A0   PROF_TRACK_THRESH   0           [14:0] tracking threshold on ``|c|``
-0x0A4   PROF_GAIN           0x00000080  [7:0] K, [8] fixed gain
+0x0A4   PROF_GAIN           0x00040080  [7:0] K, [8] fixed gain, [19:16] gain averaging exponent A
 0x0A8   PROF_GAIN_DEFAULT   0x00001000  [15:0] default gain
 0x0AC   PROF_BUDGET0 .. 3   0           [13:0] fill threshold in words, [21:16] cap (0x0AC to 0x0B8)
 ======  ==================  ==========  =====================================================
 
 The reset value of ``PROF_DEC`` is kappa 32, V 80, fixed mode and 8
-iterations. The reset correction table is 5, 3, 2, 1, 1, 1, 0, 0.
+iterations. The reset correction table is 5, 3, 2, 1, 1, 1, 0, 0. The reset
+value of ``PROF_GAIN`` averages the gain over ``2^4 = 16`` markers. Set A to 0
+to take the gain from each marker alone.
 
 Permutation table
 ~~~~~~~~~~~~~~~~~
