@@ -28,6 +28,7 @@ const double kTargetFer = 1e-2;
 struct Settings {
   std::string cases = "dv/tests/cases";
   int frames = 200;
+  int stream = 250;  // consecutive frames behind one acquisition
   int iterations = 10;
   int threads = 0;
   uint64_t seed = 11;
@@ -35,6 +36,7 @@ struct Settings {
   int saturation = 127;
   int kappa = 0;        // profile value when 0
   int gain_scale = 0;   // profile value when 0
+  int gain_avg = -1;    // profile value when negative
   bool ideal_gain = false;
   std::vector<int> corr;  // profile table when empty
 };
@@ -57,16 +59,17 @@ std::vector<double> grid(double first, double last, double step) {
   return values;
 }
 
-// Decode one frame with all three decoders
+// Decode one frame of a stream with all three decoders
 void run_frame(const Profile& profile, const std::vector<uint16_t>& pi,
                const EngineParams params[kDecoders], const Settings& settings, double sigma,
-               uint64_t frame_seed, long frame_errors[kDecoders], long bit_errors[kDecoders]) {
+               uint64_t frame_seed, MarkerAverage& average, long frame_errors[kDecoders],
+               long bit_errors[kDecoders]) {
   Rng rng(frame_seed);
   AwgnChannel channel(splitmix64(frame_seed));
   std::vector<uint8_t> bits = random_block(profile, rng);
   std::vector<uint8_t> codeword = encode_codeword(profile, pi, bits);
-  ReceivedFrame frame =
-      receive_frame(profile, codeword, channel, sigma, settings.amplitude, settings.saturation);
+  ReceivedFrame frame = receive_frame(profile, codeword, channel, sigma, settings.amplitude,
+                                      settings.saturation, average, profile.gain_avg);
 
   // Replace the marker gain by one from the true noise variance
   if (settings.ideal_gain) {
@@ -94,6 +97,19 @@ void run_frame(const Profile& profile, const std::vector<uint16_t>& pi,
     bit_errors[decoder] += errors;
     frame_errors[decoder] += errors != 0;
   }
+}
+
+void print_point(const Point& point) {
+  std::printf("[accuracy] %8.2f", point.ebn0);
+  for (int d = 0; d < kDecoders; ++d) {
+    char cell[64];
+    std::snprintf(cell, sizeof cell, "%.2e (%ld/%d)",
+                  static_cast<double>(point.frame_errors[d]) / point.frames,
+                  point.frame_errors[d], point.frames);
+    std::printf(" %22s", cell);
+  }
+  std::printf("\n");
+  std::fflush(stdout);
 }
 
 // Eb/N0 where the curve crosses the target, log-linear between points
@@ -124,6 +140,7 @@ bool run_curve(const Curve& curve, const Settings& settings) {
   profile.stop_mode = kStopFixed;
   if (settings.kappa) profile.kappa = settings.kappa;
   if (settings.gain_scale) profile.gain_scale = settings.gain_scale;
+  if (settings.gain_avg >= 0) profile.gain_avg = settings.gain_avg;
   for (size_t i = 0; i < settings.corr.size() && i < 8; ++i) {
     profile.corr[i] = static_cast<uint8_t>(settings.corr[i]);
   }
@@ -131,57 +148,61 @@ bool run_curve(const Curve& curve, const Settings& settings) {
   EngineParams params[kDecoders] = {engine_params(profile, true, pi),
                                     engine_params(profile, true, pi),
                                     engine_params(profile, false, pi)};
-  std::printf("[accuracy] %s: N = %d, rate %.4f, %d iterations, %d frames per point\n",
+  std::printf("[accuracy] %s: N = %d, rate %.4f, %d iterations, %d frames per point "
+              "in streams of %d\n",
               profile.name.c_str(), profile.n, profile.rate(), settings.iterations,
-              settings.frames);
-  std::printf("[accuracy] kappa %d, V %d, gain scale %d, %s gain, amplitude %.1f, table",
+              settings.frames, settings.stream);
+  std::printf("[accuracy] kappa %d, V %d, gain scale %d, %s gain over %d markers, "
+              "amplitude %.1f, table",
               profile.kappa, profile.acq_len, profile.gain_scale,
-              settings.ideal_gain ? "ideal" : "marker", settings.amplitude);
+              settings.ideal_gain ? "ideal" : "marker", 1 << profile.gain_avg,
+              settings.amplitude);
   for (int i = 0; i < 8; ++i) std::printf(" %d", profile.corr[i]);
   std::printf("\n");
   std::printf("[accuracy] %8s %22s %22s %22s\n", "Eb/N0", "float FER", "large FER", "small FER");
 
-  std::vector<Point> points;
-  for (size_t index = 0; index < curve.ebn0.size(); ++index) {
-    Point point;
-    point.ebn0 = curve.ebn0[index];
-    point.frames = settings.frames;
-    double sigma = ebn0_to_sigma(point.ebn0, profile.rate());
-
-    // Share the frames of a point among the threads
-    std::atomic<int> next{0};
-    std::mutex lock;
-    std::vector<std::thread> workers;
-    for (int t = 0; t < settings.threads; ++t) {
-      workers.emplace_back([&]() {
+  // Split every point into streams and share them among the threads
+  std::vector<Point> points(curve.ebn0.size());
+  std::vector<int> streams_left(points.size());
+  int streams = (settings.frames + settings.stream - 1) / settings.stream;
+  for (size_t index = 0; index < points.size(); ++index) {
+    points[index].ebn0 = curve.ebn0[index];
+    points[index].frames = settings.frames;
+    streams_left[index] = streams;
+  }
+  std::atomic<int> next{0};
+  std::mutex lock;
+  std::vector<std::thread> workers;
+  for (int t = 0; t < settings.threads; ++t) {
+    workers.emplace_back([&]() {
+      for (int unit = next++; unit < static_cast<int>(points.size()) * streams; unit = next++) {
+        size_t index = static_cast<size_t>(unit / streams);
+        int first = (unit % streams) * settings.stream;
+        int last = std::min(settings.frames, first + settings.stream);
+        double sigma = ebn0_to_sigma(points[index].ebn0, profile.rate());
         long frame_errors[kDecoders] = {0, 0, 0};
         long bit_errors[kDecoders] = {0, 0, 0};
-        for (int frame = next++; frame < settings.frames; frame = next++) {
+
+        // Each stream starts from a restart of the estimator, as after an acquisition
+        MarkerAverage average;
+        for (int frame = first; frame < last; ++frame) {
           uint64_t frame_seed = settings.seed * 0x100000001b3ull + (index << 32) + frame +
                                 (static_cast<uint64_t>(profile.n) << 48);
-          run_frame(profile, pi, params, settings, sigma, frame_seed, frame_errors, bit_errors);
+          run_frame(profile, pi, params, settings, sigma, frame_seed, average, frame_errors,
+                    bit_errors);
         }
+
         std::lock_guard<std::mutex> guard(lock);
+        Point& point = points[index];
         for (int d = 0; d < kDecoders; ++d) {
           point.frame_errors[d] += frame_errors[d];
           point.bit_errors[d] += bit_errors[d];
         }
-      });
-    }
-    for (auto& worker : workers) worker.join();
-
-    std::printf("[accuracy] %8.2f", point.ebn0);
-    for (int d = 0; d < kDecoders; ++d) {
-      char cell[64];
-      std::snprintf(cell, sizeof cell, "%.2e (%ld/%d)",
-                    static_cast<double>(point.frame_errors[d]) / point.frames,
-                    point.frame_errors[d], point.frames);
-      std::printf(" %22s", cell);
-    }
-    std::printf("\n");
-    std::fflush(stdout);
-    points.push_back(point);
+        if (--streams_left[index] == 0) print_point(point);
+      }
+    });
   }
+  for (auto& worker : workers) worker.join();
 
   // Report the gap at the target FER
   bool ok = true;
@@ -241,6 +262,10 @@ int main(int argc, char** argv) {
       settings.cases = argv[++i];
     } else if (arg == "--frames" && has_value) {
       settings.frames = std::atoi(argv[++i]);
+    } else if (arg == "--stream" && has_value) {
+      settings.stream = std::atoi(argv[++i]);
+    } else if (arg == "--gain-avg" && has_value) {
+      settings.gain_avg = std::atoi(argv[++i]);
     } else if (arg == "--iterations" && has_value) {
       settings.iterations = std::atoi(argv[++i]);
     } else if (arg == "--threads" && has_value) {
@@ -267,15 +292,16 @@ int main(int argc, char** argv) {
       if (!parse_grid(argv[++i], sixth_rate.ebn0)) return 2;
     } else {
       std::fprintf(stderr,
-                   "usage: accuracy [--cases DIR] [--frames N] [--iterations N] [--threads N]\n"
-                   "                [--seed S] [--amplitude A] [--r12 FIRST:LAST:STEP]\n"
-                   "                [--r16 FIRST:LAST:STEP] [--kappa K] [--gain-scale K]\n"
-                   "                [--ideal-gain] [--corr C0,C1,...,C7]\n");
+                   "usage: accuracy [--cases DIR] [--frames N] [--stream N] [--iterations N]\n"
+                   "                [--threads N] [--seed S] [--amplitude A]\n"
+                   "                [--r12 FIRST:LAST:STEP] [--r16 FIRST:LAST:STEP] [--kappa K]\n"
+                   "                [--gain-scale K] [--gain-avg A] [--ideal-gain]\n"
+                   "                [--corr C0,C1,...,C7]\n");
       return 2;
     }
   }
   if (settings.threads <= 0) settings.threads = std::max(1u, std::thread::hardware_concurrency());
-  if (settings.frames <= 0) return 2;
+  if (settings.frames <= 0 || settings.stream <= 0) return 2;
 
   bool ok = true;
   if (!half_rate.ebn0.empty()) ok &= run_curve(half_rate, settings);

@@ -87,6 +87,43 @@ int marker_snr(const MarkerStats& stats, int marker_len) {
   return static_cast<int>(std::min<int64_t>(65535, 256 * magnitude * magnitude / spread));
 }
 
+void MarkerAverage::restart() {
+  sum_magnitude_ = 0;
+  sum_spread_ = 0;
+  count_ = 0;
+}
+
+void MarkerAverage::add(const MarkerStats& stats, int marker_len, int exponent) {
+  int64_t magnitude = std::llabs(stats.correlation);
+  add(magnitude, marker_len * stats.energy - magnitude * magnitude, exponent);
+}
+
+void MarkerAverage::add(int64_t magnitude, int64_t spread, int exponent) {
+  // Count up to the length, then let the sums decay by 1/L per marker
+  if (count_ < (1 << exponent)) {
+    sum_magnitude_ += magnitude;
+    sum_spread_ += spread;
+    ++count_;
+  } else {
+    sum_magnitude_ += magnitude - (sum_magnitude_ >> exponent);
+    sum_spread_ += spread - (sum_spread_ >> exponent);
+  }
+}
+
+uint16_t MarkerAverage::gain(int marker_len, int gain_scale) const {
+  if (sum_spread_ <= 0) return 65535;
+  __int128 numerator = static_cast<__int128>(gain_scale) * sum_magnitude_ * marker_len * 256;
+  __int128 gain = numerator / sum_spread_;
+  return static_cast<uint16_t>(gain > 65535 ? 65535 : gain);
+}
+
+uint16_t MarkerAverage::snr() const {
+  if (sum_spread_ <= 0) return 65535;
+  __int128 numerator = static_cast<__int128>(sum_magnitude_) * sum_magnitude_ * 256;
+  __int128 snr = numerator / (static_cast<__int128>(count_) * sum_spread_);
+  return static_cast<uint16_t>(snr > 65535 ? 65535 : snr);
+}
+
 int quantize(int symbol, int gain) {
   int64_t product = static_cast<int64_t>(symbol) * gain;
   int64_t level = (std::llabs(product) + 2048) >> 12;
@@ -97,16 +134,24 @@ int quantize(int symbol, int gain) {
 ReceivedFrame receive_frame(const Profile& profile, const std::vector<uint8_t>& codeword,
                             AwgnChannel& channel, double sigma, double amplitude,
                             int saturation) {
+  MarkerAverage average;
+  return receive_frame(profile, codeword, channel, sigma, amplitude, saturation, average, 0);
+}
+
+ReceivedFrame receive_frame(const Profile& profile, const std::vector<uint8_t>& codeword,
+                            AwgnChannel& channel, double sigma, double amplitude,
+                            int saturation, MarkerAverage& average, int exponent) {
   ReceivedFrame frame;
   std::vector<uint8_t> bits = frame_bits(profile, codeword);
   std::vector<double> y = channel.transmit(bits, sigma);
   frame.symbols = to_symbols(y, amplitude, saturation);
 
-  // Gain and SNR from the leading marker
+  // Sum the leading marker, then take the gain and SNR from the sums
   MarkerStats stats = marker_stats(frame.symbols, 0, profile.marker);
+  average.add(stats, profile.marker_len, exponent);
   frame.gain = profile.gain_fixed ? profile.gain_default
-                                  : marker_gain(stats, profile.marker_len, profile.gain_scale);
-  frame.snr = marker_snr(stats, profile.marker_len);
+                                  : average.gain(profile.marker_len, profile.gain_scale);
+  frame.snr = average.snr();
 
   size_t first = profile.marker.size();
   size_t count = bits.size() - first;

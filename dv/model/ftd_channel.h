@@ -51,6 +51,28 @@ int marker_gain(const MarkerStats& stats, int marker_len, int gain_scale);
 int marker_snr(const MarkerStats& stats, int marker_len);
 int quantize(int symbol, int gain);
 
+// Gain and SNR estimate averaged over the located markers since a restart
+class MarkerAverage {
+ public:
+  void restart();
+
+  // Sum one located marker, averaging over 2^exponent markers
+  void add(const MarkerStats& stats, int marker_len, int exponent);
+  void add(int64_t magnitude, int64_t spread, int exponent);
+
+  uint16_t gain(int marker_len, int gain_scale) const;
+  uint16_t snr() const;
+
+  int64_t sum_magnitude() const { return sum_magnitude_; }
+  int64_t sum_spread() const { return sum_spread_; }
+  int count() const { return count_; }
+
+ private:
+  int64_t sum_magnitude_ = 0;  // SC
+  int64_t sum_spread_ = 0;     // SD
+  int count_ = 0;              // n
+};
+
 // One frame through the channel: marker and codeword sent at amplitude,
 // gain from the frame's own marker (or the default when the profile fixes
 // it), codeword quantized to the engine input, and the exact LLRs
@@ -65,5 +87,11 @@ struct ReceivedFrame {
 ReceivedFrame receive_frame(const Profile& profile, const std::vector<uint8_t>& codeword,
                             AwgnChannel& channel, double sigma, double amplitude,
                             int saturation);
+
+// Same, for one frame of a stream: its leading marker is summed into average
+// (over 2^exponent markers), and the gain and SNR come from the sums
+ReceivedFrame receive_frame(const Profile& profile, const std::vector<uint8_t>& codeword,
+                            AwgnChannel& channel, double sigma, double amplitude,
+                            int saturation, MarkerAverage& average, int exponent);
 
 }  // namespace ftd

@@ -183,6 +183,8 @@ bool apply_key(const std::string& key, const std::string& value, Profile& profil
     ok = parse_bool(value, profile.gain_fixed);
   } else if (key == "gain_default") {
     ok = parse_int(value, profile.gain_default);
+  } else if (key == "gain_avg") {
+    ok = parse_int(value, profile.gain_avg);
   } else if (key == "budget") {
     ok = words.size() <= 4;
     for (size_t i = 0; ok && i < words.size(); ++i) {

@@ -78,6 +78,7 @@ struct Profile {
   int gain_scale = 128;
   bool gain_fixed = false;
   int gain_default = 4096;
+  int gain_avg = 4;  // A, averaging over 2^A markers
 
   // Budget table, an entry with cap 0 is off
   BudgetEntry budget[4];

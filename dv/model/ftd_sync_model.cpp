@@ -35,6 +35,7 @@ SyncParams sync_params(const Profile& profile) {
   params.gain_scale = profile.gain_scale;
   params.gain_fixed = profile.gain_fixed;
   params.gain_default = profile.gain_default;
+  params.gain_avg = profile.gain_avg;
   return params;
 }
 
@@ -58,6 +59,7 @@ void SyncModel::reset() {
   last_marker_ = MarkerEvent();
   first_after_acq_ = false;
   last_snr_ = 0;
+  average_.restart();
   markers_.clear();
   attempts_.clear();
   frames_.clear();
@@ -74,6 +76,7 @@ void SyncModel::apply(const SyncParams& params) {
   polarity_ = false;
   miss_count_ = 0;
   last_snr_ = 0;
+  average_.restart();
 
   // Default gain from the next symbol on
   uint64_t from = symbols();
@@ -254,6 +257,7 @@ void SyncModel::acquire_offset(uint64_t offset) {
   last_marker_ = marker;
   predicted_ = marker.offset + period;
   first_after_acq_ = true;
+  average_.restart();
   ++locks_;
   candidates_.clear();
 }
@@ -283,8 +287,15 @@ void SyncModel::track_decide() {
     marker.strength = std::abs(peak_corr);
     marker.inverted = peak_corr < 0;
     marker.reported = true;
-    marker.gain = gain_from_stats(peak_corr, marker.energy, f, params_.gain_scale);
-    marker.snr = snr_from_stats(peak_corr, marker.energy, f);
+
+    // Sum the marker, starting afresh when its polarity changed
+    int64_t magnitude = std::llabs(static_cast<int64_t>(peak_corr));
+    marker.restart = marker.inverted != polarity_;
+    if (marker.restart) average_.restart();
+    average_.add(magnitude, static_cast<int64_t>(f) * marker.energy - magnitude * magnitude,
+                 params_.gain_avg);
+    marker.gain = average_.gain(f, params_.gain_scale);
+    marker.snr = average_.snr();
     marker.gain_from = peak + f;
     miss_count_ = 0;
   } else {
@@ -303,6 +314,7 @@ void SyncModel::track_decide() {
     markers_.push_back(marker);
     ++losses_;
     first_after_acq_ = false;
+    average_.restart();
     start_acquisition(predicted_ + kTrackHalf + 1);
     return;
   }

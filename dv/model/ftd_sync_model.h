@@ -5,6 +5,8 @@
 #include <cstdint>
 #include <vector>
 
+#include "ftd_channel.h"
+
 namespace ftd {
 
 struct Profile;
@@ -22,6 +24,7 @@ struct SyncParams {
   int gain_scale = 128;          // K
   bool gain_fixed = false;
   int gain_default = 4096;
+  int gain_avg = 4;              // A, averaging over 2^A markers
 };
 
 SyncParams sync_params(const Profile& profile);
@@ -58,8 +61,9 @@ struct MarkerEvent {
   int miss_count = 0;        // after this decision
   bool loss = false;         // this miss reached the limit; no frame issued
   bool reported = false;     // located in tracking: position, |c| and e go to ftd_in
-  uint16_t gain = 0;         // G from this marker (reported only)
-  uint16_t snr = 0;          // E from this marker (reported only)
+  uint16_t gain = 0;         // G after summing this marker (reported only)
+  uint16_t snr = 0;          // E after summing this marker (reported only)
+  bool restart = false;      // polarity change: this marker restarted the average
   uint64_t gain_from = 0;    // M + F, first index quantized with gain (reported only)
 };
 
@@ -155,7 +159,10 @@ class SyncModel {
   // acquiring it is the earliest index at which a frame could close.
   uint64_t next_decision() const;
 
-  // Arithmetic of the arithmetic chapter
+  // Averaged marker statistics
+  const MarkerAverage& average() const { return average_; }
+
+  // Arithmetic of the arithmetic chapter (single marker)
   static int quantize(int symbol, int gain);
   static uint16_t gain_from_stats(int32_t corr, uint32_t energy, int marker_len,
                                   int gain_scale);
@@ -207,6 +214,7 @@ class SyncModel {
   MarkerEvent last_marker_;
   bool first_after_acq_ = false;
   uint16_t last_snr_ = 0;
+  MarkerAverage average_;
 
   std::vector<MarkerEvent> markers_;
   std::vector<AcqAttempt> attempts_;

@@ -31,7 +31,7 @@ const std::map<uint32_t, uint32_t>& shadow_masks() {
       {reg::kProfCrcPoly, 0xffffffff},    {reg::kProfCrcInit, 0xffffffff},
       {reg::kProfCorr0, 0xffffffff},      {reg::kProfCorr1, 0xffffffff},
       {reg::kProfSync, 0x00000f07},       {reg::kProfAcqThresh, 0x0003ffff},
-      {reg::kProfTrackThresh, 0x00007fff}, {reg::kProfGain, 0x000001ff},
+      {reg::kProfTrackThresh, 0x00007fff}, {reg::kProfGain, 0x000f01ff},
       {reg::kProfGainDefault, 0x0000ffff}, {reg::kProfBudget0 + 0, 0x003f3fff},
       {reg::kProfBudget0 + 4, 0x003f3fff}, {reg::kProfBudget0 + 8, 0x003f3fff},
       {reg::kProfBudget0 + 12, 0x003f3fff}};
@@ -45,7 +45,7 @@ std::map<uint32_t, uint32_t> shadow_reset() {
   values[reg::kProfCorr0] = 0x01020305;
   values[reg::kProfCorr1] = 0x00000101;
   values[reg::kProfSync] = 0x00000301;
-  values[reg::kProfGain] = 0x00000080;
+  values[reg::kProfGain] = 0x00040080;
   values[reg::kProfGainDefault] = 0x00001000;
   return values;
 }
@@ -119,7 +119,8 @@ std::vector<std::pair<uint32_t, uint32_t>> profile_registers(const Profile& prof
   writes.push_back({reg::kProfAcqThresh, static_cast<uint32_t>(profile.acq_thresh)});
   writes.push_back({reg::kProfTrackThresh, static_cast<uint32_t>(profile.track_thresh)});
   writes.push_back({reg::kProfGain, static_cast<uint32_t>(profile.gain_scale |
-                                                          (profile.gain_fixed ? 0x100 : 0))});
+                                                          (profile.gain_fixed ? 0x100 : 0) |
+                                                          ((profile.gain_avg & 0xf) << 16))});
   writes.push_back({reg::kProfGainDefault, static_cast<uint32_t>(profile.gain_default)});
   for (int i = 0; i < kBudgetEntries; ++i) {
     uint32_t entry = static_cast<uint32_t>(profile.budget[i].fill | (profile.budget[i].cap << 16));
@@ -177,6 +178,7 @@ Profile profile_from_registers(const std::map<uint32_t, uint32_t>& shadow) {
   uint32_t gain = lookup(shadow, reg::kProfGain);
   profile.gain_scale = static_cast<int>(field(gain, 0, 8));
   profile.gain_fixed = field(gain, 8, 1) != 0;
+  profile.gain_avg = static_cast<int>(field(gain, 16, 4));
   profile.gain_default = static_cast<int>(field(lookup(shadow, reg::kProfGainDefault), 0, 16));
 
   for (int i = 0; i < kBudgetEntries; ++i) {
@@ -206,6 +208,7 @@ int apply_check(const std::map<uint32_t, uint32_t>& shadow, bool quiesced, bool 
   if (profile.conf_count < 1 || profile.conf_count > 4 || profile.miss_limit == 0) return 9;
   if (profile.derand_en && (profile.derand_len < 1 || profile.derand_len > 24)) return 10;
   if (!profile.crc_wide && (profile.crc_poly > 0xffff || profile.crc_init > 0xffff)) return 11;
+  if (profile.gain_avg > 7) return 12;
   return 0;
 }
 

@@ -14,6 +14,7 @@ FTD_MODEL_LIB := $(MODEL_BUILD_DIR)/libftd_model.a
 
 # Accuracy run settings
 MODEL_ACCURACY_FRAMES ?= 2000
+MODEL_ACCURACY_THREADS ?= 3
 
 UNIT_TESTS += model_selftest
 
@@ -38,4 +39,5 @@ model_selftest: $(MODEL_BUILD_DIR)/model_selftest
 
 # Long run, not part of CI
 model_accuracy: $(MODEL_BUILD_DIR)/accuracy
-	$(MODEL_BUILD_DIR)/accuracy --cases dv/tests/cases --frames $(MODEL_ACCURACY_FRAMES)
+	$(MODEL_BUILD_DIR)/accuracy --cases dv/tests/cases --frames $(MODEL_ACCURACY_FRAMES) \
+		--threads $(MODEL_ACCURACY_THREADS)
