@@ -281,6 +281,8 @@ Ingress to synchronizer and ring
 Both units are built together, so their interface stays inside the pair
 (the shift line ``ftd_in_line``, the captured beat ``ftd_in_cap_*``, the
 marker reports ``ftd_sync_report_*`` and the estimate ``ftd_in_snr``).
+``ftd_in`` also reads ``ftd_sync_polarity``, ``ftd_sync_lock`` and
+``ftd_sync_loss`` to restart the marker averaging.
 ``ftd_in`` gives the ring ``ftd_in_llr_valid``, ``ftd_in_llr_data``
 (``LANES`` x 6 bits, lowest index in the low bits) and
 ``ftd_in_llr_index`` (32-bit index of the lowest symbol).

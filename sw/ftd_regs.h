@@ -71,6 +71,7 @@
 #define FTD_APPLY_BAD_SYNC      9u
 #define FTD_APPLY_BAD_DERAND    10u
 #define FTD_APPLY_BAD_CRC       11u
+#define FTD_APPLY_BAD_GAIN      12u
 
 /* Code profile */
 #define FTD_PROF_N              0x040u

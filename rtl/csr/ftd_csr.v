@@ -94,6 +94,7 @@ module ftd_csr #(
     ftd_csr_gain_scale,
     ftd_csr_gain_fixed,
     ftd_csr_gain_default,
+    ftd_csr_gain_avg,
     ftd_csr_budget
 );
 
@@ -228,6 +229,7 @@ module ftd_csr #(
   output wire [FTD_GAIN_SCALE_W-1:0] ftd_csr_gain_scale;
   output wire ftd_csr_gain_fixed;
   output wire [FTD_GAIN_W-1:0] ftd_csr_gain_default;
+  output wire [FTD_AVG_W-1:0] ftd_csr_gain_avg;
   output wire [BUDGET_W-1:0] ftd_csr_budget;
 
   // Write channel
@@ -564,6 +566,7 @@ module ftd_csr #(
       .ftd_csr_gain_scale(ftd_csr_gain_scale),
       .ftd_csr_gain_fixed(ftd_csr_gain_fixed),
       .ftd_csr_gain_default(ftd_csr_gain_default),
+      .ftd_csr_gain_avg(ftd_csr_gain_avg),
       .ftd_csr_budget(ftd_csr_budget)
   );
 

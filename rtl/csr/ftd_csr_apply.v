@@ -24,6 +24,7 @@ module ftd_csr_apply (
     crc_wide,
     crc_poly_high,
     crc_init_high,
+    gain_avg,
     done,
     error,
     reg_len,
@@ -35,7 +36,7 @@ module ftd_csr_apply (
   `include "ftd_eng_defs.vh"
   `include "ftd_regs.vh"
 
-  localparam integer CHECKS = 11;
+  localparam integer CHECKS = 12;
   localparam integer PERIOD_W = FTD_PUNCT_PERIOD_W + 1;
   localparam integer PHASE_COUNT_W = 3;
   localparam integer PERIOD_SUM_W = 5;
@@ -58,6 +59,7 @@ module ftd_csr_apply (
   localparam [FTD_MARKER_LEN_W-1:0] MARKER_HIGH = FTD_MARKER_MAX[FTD_MARKER_LEN_W-1:0];
   localparam [FTD_ACQ_W-1:0] ACQ_HIGH = FTD_ACQ_MAX[FTD_ACQ_W-1:0];
   localparam [FTD_ITER_W-1:0] ITER_HIGH = FTD_ITER_MAX[FTD_ITER_W-1:0];
+  localparam [FTD_GAIN_AVG_W-1:0] AVG_HIGH = FTD_GAIN_AVG_MAX[FTD_GAIN_AVG_W-1:0];
   localparam [FTD_CONF_W-1:0] CONF_HIGH = FTD_CONF_MAX[FTD_CONF_W-1:0];
   localparam [FTD_LFSR_LEN_W-1:0] DERAND_HIGH = FTD_LFSR_W[FTD_LFSR_LEN_W-1:0];
   localparam integer TOP_BIT_INT = FTD_N_W - 1;
@@ -86,6 +88,7 @@ module ftd_csr_apply (
   input wire crc_wide;
   input wire [CRC_HIGH_W-1:0] crc_poly_high;
   input wire [CRC_HIGH_W-1:0] crc_init_high;
+  input wire [FTD_GAIN_AVG_W-1:0] gain_avg;
   output wire done;
   output reg [FTD_APPLY_ERR_W-1:0] error;
   output reg [FTD_CW_W-1:0] reg_len;
@@ -172,6 +175,7 @@ module ftd_csr_apply (
           ((derand_len == {FTD_LFSR_LEN_W{1'b0}}) || (derand_len > DERAND_HIGH));
       failed[FTD_APPLY_BAD_CRC] <= !crc_wide &&
           ((crc_poly_high != {CRC_HIGH_W{1'b0}}) || (crc_init_high != {CRC_HIGH_W{1'b0}}));
+      failed[FTD_APPLY_BAD_GAIN] <= gain_avg > AVG_HIGH;
       period_sum_q <= period_sum;
     end
   end

@@ -47,6 +47,7 @@ module ftd_csr_profile (
     ftd_csr_gain_scale,
     ftd_csr_gain_fixed,
     ftd_csr_gain_default,
+    ftd_csr_gain_avg,
     ftd_csr_budget
 );
 
@@ -118,6 +119,7 @@ module ftd_csr_profile (
   output reg [FTD_GAIN_SCALE_W-1:0] ftd_csr_gain_scale;
   output reg ftd_csr_gain_fixed;
   output reg [FTD_GAIN_W-1:0] ftd_csr_gain_default;
+  output reg [FTD_AVG_W-1:0] ftd_csr_gain_avg;
   output reg [BUDGET_W-1:0] ftd_csr_budget;
 
   // Shadow registers, implemented bits only
@@ -150,6 +152,7 @@ module ftd_csr_profile (
   reg [FTD_GAIN_SCALE_W-1:0] shadow_gain_scale;
   reg shadow_gain_fixed;
   reg [FTD_GAIN_W-1:0] shadow_gain_default;
+  reg [FTD_GAIN_AVG_W-1:0] shadow_gain_avg;
   reg [BUDGET_W-1:0] shadow_budget;
 
   // Derived values
@@ -241,6 +244,7 @@ module ftd_csr_profile (
       shadow_gain_scale <= FTD_PROF_GAIN_RESET[FTD_GAIN_SCALE_LSB+:FTD_GAIN_SCALE_W];
       shadow_gain_fixed <= FTD_PROF_GAIN_RESET[FTD_GAIN_FIXED];
       shadow_gain_default <= FTD_PROF_GAIN_DEFAULT_RESET[FTD_GAIN_W-1:0];
+      shadow_gain_avg <= FTD_PROF_GAIN_RESET[FTD_GAIN_AVG_LSB+:FTD_GAIN_AVG_W];
     end else begin
       if (write_n) shadow_n <= write_data[FTD_N_W-1:0];
       if (write_punct_cfg) begin
@@ -278,6 +282,7 @@ module ftd_csr_profile (
       if (write_gain) begin
         shadow_gain_scale <= write_data[FTD_GAIN_SCALE_LSB+:FTD_GAIN_SCALE_W];
         shadow_gain_fixed <= write_data[FTD_GAIN_FIXED];
+        shadow_gain_avg <= write_data[FTD_GAIN_AVG_LSB+:FTD_GAIN_AVG_W];
       end
       if (write_gain_default) shadow_gain_default <= write_data[FTD_GAIN_W-1:0];
     end
@@ -376,6 +381,7 @@ module ftd_csr_profile (
       FTD_REG_PROF_GAIN: begin
         read_data[FTD_GAIN_SCALE_LSB+:FTD_GAIN_SCALE_W] = shadow_gain_scale;
         read_data[FTD_GAIN_FIXED] = shadow_gain_fixed;
+        read_data[FTD_GAIN_AVG_LSB+:FTD_GAIN_AVG_W] = shadow_gain_avg;
       end
       FTD_REG_PROF_GAIN_DEFAULT: read_data[FTD_GAIN_W-1:0] = shadow_gain_default;
       FTD_REG_PROF_BUDGET0:
@@ -457,6 +463,7 @@ module ftd_csr_profile (
       .crc_wide(shadow_crc_wide),
       .crc_poly_high(shadow_crc_poly[FTD_CRC_W-1-:CRC_HIGH_W]),
       .crc_init_high(shadow_crc_init[FTD_CRC_W-1-:CRC_HIGH_W]),
+      .gain_avg(shadow_gain_avg),
       .done(apply_done),
       .error(apply_error),
       .reg_len(reg_len),
@@ -512,6 +519,7 @@ module ftd_csr_profile (
       ftd_csr_gain_scale <= FTD_PROF_GAIN_RESET[FTD_GAIN_SCALE_LSB+:FTD_GAIN_SCALE_W];
       ftd_csr_gain_fixed <= FTD_PROF_GAIN_RESET[FTD_GAIN_FIXED];
       ftd_csr_gain_default <= FTD_PROF_GAIN_DEFAULT_RESET[FTD_GAIN_W-1:0];
+      ftd_csr_gain_avg <= FTD_PROF_GAIN_RESET[FTD_GAIN_AVG_LSB+:FTD_AVG_W];
       ftd_csr_budget <= {BUDGET_W{1'b0}};
     end else begin
       ftd_csr_apply <= commit;
@@ -548,6 +556,7 @@ module ftd_csr_profile (
         ftd_csr_gain_scale <= shadow_gain_scale;
         ftd_csr_gain_fixed <= shadow_gain_fixed;
         ftd_csr_gain_default <= shadow_gain_default;
+        ftd_csr_gain_avg <= shadow_gain_avg[FTD_AVG_W-1:0];
         ftd_csr_budget <= shadow_budget;
       end
     end

@@ -13,10 +13,14 @@ module ftd_in #(
     ftd_csr_gain_scale,
     ftd_csr_gain_fixed,
     ftd_csr_gain_default,
+    ftd_csr_gain_avg,
     ftd_sync_report_valid,
     ftd_sync_report_pos,
     ftd_sync_report_mag,
     ftd_sync_report_energy,
+    ftd_sync_polarity,
+    ftd_sync_lock,
+    ftd_sync_loss,
     ftd_in_cap_valid,
     ftd_in_cap_first,
     ftd_in_cap_data,
@@ -51,10 +55,14 @@ module ftd_in #(
   input wire [FTD_SCALE_W-1:0] ftd_csr_gain_scale;
   input wire ftd_csr_gain_fixed;
   input wire [FTD_GAIN_W-1:0] ftd_csr_gain_default;
+  input wire [FTD_AVG_W-1:0] ftd_csr_gain_avg;
   input wire ftd_sync_report_valid;
   input wire [FTD_SYMIDX_W-1:0] ftd_sync_report_pos;
   input wire [FTD_MAG_W-1:0] ftd_sync_report_mag;
   input wire [FTD_ENERGY_W-1:0] ftd_sync_report_energy;
+  input wire ftd_sync_polarity;
+  input wire ftd_sync_lock;
+  input wire ftd_sync_loss;
   output reg ftd_in_cap_valid;
   output reg ftd_in_cap_first;
   output reg [BEAT_W-1:0] ftd_in_cap_data;
@@ -243,10 +251,14 @@ module ftd_in #(
       .ftd_csr_apply(ftd_csr_apply),
       .ftd_csr_marker_len(ftd_csr_marker_len),
       .ftd_csr_gain_scale(ftd_csr_gain_scale),
+      .ftd_csr_gain_avg(ftd_csr_gain_avg),
       .ftd_sync_report_valid(ftd_sync_report_valid),
       .ftd_sync_report_pos(ftd_sync_report_pos),
       .ftd_sync_report_mag(ftd_sync_report_mag),
       .ftd_sync_report_energy(ftd_sync_report_energy),
+      .ftd_sync_polarity(ftd_sync_polarity),
+      .ftd_sync_lock(ftd_sync_lock),
+      .ftd_sync_loss(ftd_sync_loss),
       .ftd_in_gain_done(gain_done),
       .ftd_in_gain_value(gain_value),
       .ftd_in_gain_snr(gain_snr),

@@ -1,4 +1,4 @@
-// Marker gain and estimate divider
+// Marker averaging and estimate divider
 
 module ftd_in_gain (
     clk,
@@ -6,10 +6,14 @@ module ftd_in_gain (
     ftd_csr_apply,
     ftd_csr_marker_len,
     ftd_csr_gain_scale,
+    ftd_csr_gain_avg,
     ftd_sync_report_valid,
     ftd_sync_report_pos,
     ftd_sync_report_mag,
     ftd_sync_report_energy,
+    ftd_sync_polarity,
+    ftd_sync_lock,
+    ftd_sync_loss,
     ftd_in_gain_done,
     ftd_in_gain_value,
     ftd_in_gain_snr,
@@ -21,23 +25,33 @@ module ftd_in_gain (
 
   localparam [FTD_DIV_PHASE_W-1:0] PHASE_IDLE = FTD_DIV_IDLE[FTD_DIV_PHASE_W-1:0];
   localparam [FTD_DIV_PHASE_W-1:0] PHASE_PREP = FTD_DIV_PREP[FTD_DIV_PHASE_W-1:0];
+  localparam [FTD_DIV_PHASE_W-1:0] PHASE_SUM = FTD_DIV_SUM[FTD_DIV_PHASE_W-1:0];
+  localparam [FTD_DIV_PHASE_W-1:0] PHASE_LOAD = FTD_DIV_LOAD[FTD_DIV_PHASE_W-1:0];
   localparam [FTD_DIV_PHASE_W-1:0] PHASE_SAT = FTD_DIV_SAT[FTD_DIV_PHASE_W-1:0];
   localparam [FTD_DIV_PHASE_W-1:0] PHASE_STEP = FTD_DIV_STEP[FTD_DIV_PHASE_W-1:0];
   localparam [FTD_DIV_PHASE_W-1:0] PHASE_DONE = FTD_DIV_DONE[FTD_DIV_PHASE_W-1:0];
   localparam integer LAST_STEP_INT = FTD_QUOT_W - 1;
   localparam [FTD_DIV_COUNT_W-1:0] LAST_STEP = LAST_STEP_INT[FTD_DIV_COUNT_W-1:0];
   localparam [FTD_QUOT_W-1:0] QUOT_MAX = FTD_GAIN_MAX[FTD_QUOT_W-1:0];
-  localparam integer NUM_HIGH_W = FTD_NUM_W - FTD_QUOT_W;
+  localparam [FTD_AVG_COUNT_W-1:0] COUNT_ONE = 1;
+  localparam integer GAIN_PRODUCT_W = FTD_KF_W + FTD_MAG_SUM_W;
+  localparam integer SQUARE_W = 2 * FTD_MAG_SUM_W;
+  localparam integer GAIN_HIGH_W = FTD_GAIN_NUM_W - FTD_QUOT_W;
+  localparam integer SNR_HIGH_W = FTD_SNR_NUM_W - FTD_QUOT_W;
 
   input wire clk;
   input wire rst_n;
   input wire ftd_csr_apply;
   input wire [FTD_MARKER_LEN_W-1:0] ftd_csr_marker_len;
   input wire [FTD_SCALE_W-1:0] ftd_csr_gain_scale;
+  input wire [FTD_AVG_W-1:0] ftd_csr_gain_avg;
   input wire ftd_sync_report_valid;
   input wire [FTD_SYMIDX_W-1:0] ftd_sync_report_pos;
   input wire [FTD_MAG_W-1:0] ftd_sync_report_mag;
   input wire [FTD_ENERGY_W-1:0] ftd_sync_report_energy;
+  input wire ftd_sync_polarity;
+  input wire ftd_sync_lock;
+  input wire ftd_sync_loss;
   output wire ftd_in_gain_done;
   output wire [FTD_GAIN_W-1:0] ftd_in_gain_value;
   output wire [FTD_SNR_W-1:0] ftd_in_gain_snr;
@@ -52,34 +66,42 @@ module ftd_in_gain (
   reg [FTD_SPREAD_W-1:0] scaled_energy_s1;
   reg [FTD_SPREAD_W-1:0] mag_square_s1;
   reg [FTD_KF_W-1:0] scale_len_s1;
+  reg restart_s1;
   reg [FTD_SPREAD_W-1:0] spread;
 
+  // Sums since the last restart
+  reg polarity_before;
+  reg [FTD_AVG_COUNT_W-1:0] count;
+  reg [FTD_MAG_SUM_W-1:0] sum_mag;
+  reg [FTD_SPREAD_SUM_W-1:0] sum_spread;
+  wire restart;
+  wire [FTD_AVG_COUNT_W-1:0] length;
+  wire filling;
+  wire [FTD_MAG_SUM_W-1:0] mag_wide;
+  wire [FTD_SPREAD_SUM_W-1:0] spread_wide;
+  wire [FTD_MAG_SUM_W-1:0] mag_decay;
+  wire [FTD_SPREAD_SUM_W-1:0] spread_decay;
+
   // Two quotients side by side
-  reg [FTD_REM_W-1:0] gain_rem;
+  reg [FTD_GAIN_REM_W-1:0] gain_rem;
   reg [FTD_QUOT_W-1:0] gain_shift;
   reg gain_sat;
-  reg [FTD_REM_W-1:0] snr_rem;
+  reg [FTD_SNR_DIV_W-1:0] snr_divisor;
+  reg [FTD_SNR_REM_W-1:0] snr_rem;
   reg [FTD_QUOT_W-1:0] snr_shift;
   reg snr_sat;
 
-  wire [FTD_NUM_W-9:0] gain_product;
-  wire [FTD_NUM_W-1:0] gain_num;
-  wire [FTD_NUM_W-1:0] snr_num;
-  wire [FTD_REM_W-1:0] gain_trial;
-  wire [FTD_REM_W-1:0] snr_trial;
-  wire [FTD_REM_W:0] gain_diff;
-  wire [FTD_REM_W:0] snr_diff;
-
-  // Form the numerators, K*C*F*256 and C*C*256
-  assign gain_product = scale_len_s1 * mag_s1;
-  assign gain_num = {gain_product, 8'd0};
-  assign snr_num = {1'b0, mag_square_s1, 8'd0};
-
-  // Shift in the next numerator bit and try the divisor
-  assign gain_trial = {gain_rem[FTD_REM_W-2:0], gain_shift[FTD_QUOT_W-1]};
-  assign snr_trial = {snr_rem[FTD_REM_W-2:0], snr_shift[FTD_QUOT_W-1]};
-  assign gain_diff = {1'b0, gain_trial} - {{(FTD_REM_W - FTD_SPREAD_W + 1) {1'b0}}, spread};
-  assign snr_diff = {1'b0, snr_trial} - {{(FTD_REM_W - FTD_SPREAD_W + 1) {1'b0}}, spread};
+  wire [GAIN_PRODUCT_W-1:0] gain_product;
+  wire [FTD_GAIN_NUM_W-1:0] gain_num;
+  wire [SQUARE_W-1:0] mag_sum_square;
+  wire [FTD_SNR_NUM_W-1:0] snr_num;
+  wire [FTD_SNR_DIV_W-1:0] snr_divisor_next;
+  wire [FTD_GAIN_REM_W-1:0] gain_divisor;
+  wire [FTD_SNR_REM_W-1:0] snr_divisor_wide;
+  wire [FTD_GAIN_REM_W-1:0] gain_trial;
+  wire [FTD_SNR_REM_W-1:0] snr_trial;
+  wire [FTD_GAIN_REM_W:0] gain_diff;
+  wire [FTD_SNR_REM_W:0] snr_diff;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -92,7 +114,9 @@ module ftd_in_gain (
         PHASE_IDLE: begin
           if (ftd_sync_report_valid) phase <= PHASE_PREP;
         end
-        PHASE_PREP: phase <= PHASE_SAT;
+        PHASE_PREP: phase <= PHASE_SUM;
+        PHASE_SUM: phase <= PHASE_LOAD;
+        PHASE_LOAD: phase <= PHASE_SAT;
         PHASE_SAT: begin
           phase <= PHASE_STEP;
           step  <= {FTD_DIV_COUNT_W{1'b0}};
@@ -113,32 +137,88 @@ module ftd_in_gain (
       scaled_energy_s1 <= ftd_sync_report_energy * ftd_csr_marker_len;
       mag_square_s1 <= ftd_sync_report_mag * ftd_sync_report_mag;
       scale_len_s1 <= ftd_csr_gain_scale * ftd_csr_marker_len;
+      restart_s1 <= ftd_sync_polarity != polarity_before;
       ftd_in_gain_from <= ftd_sync_report_pos + {{(FTD_SYMIDX_W - FTD_MARKER_LEN_W) {1'b0}},
                                                  ftd_csr_marker_len};
     end
+    if (phase == PHASE_PREP) spread <= scaled_energy_s1 - mag_square_s1;
   end
+
+  // Sum each marker until 2^A are in, then let the sums decay by 1/2^A per marker
+  assign restart = ftd_csr_apply || ftd_sync_lock || ftd_sync_loss;
+  assign length = COUNT_ONE << ftd_csr_gain_avg;
+  assign filling = count < length;
+  assign mag_wide = {{(FTD_MAG_SUM_W - FTD_MAG_W) {1'b0}}, mag_s1};
+  assign spread_wide = {{(FTD_SPREAD_SUM_W - FTD_SPREAD_W) {1'b0}}, spread};
+  assign mag_decay = sum_mag >> ftd_csr_gain_avg;
+  assign spread_decay = sum_spread >> ftd_csr_gain_avg;
+
+  // The synchronizer changes its polarity at the edge that raises the report,
+  // so compare against the value held one cycle earlier.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      polarity_before <= 1'b0;
+      count <= {FTD_AVG_COUNT_W{1'b0}};
+      sum_mag <= {FTD_MAG_SUM_W{1'b0}};
+      sum_spread <= {FTD_SPREAD_SUM_W{1'b0}};
+    end else begin
+      polarity_before <= ftd_sync_polarity;
+      if (restart) begin
+        count <= {FTD_AVG_COUNT_W{1'b0}};
+        sum_mag <= {FTD_MAG_SUM_W{1'b0}};
+        sum_spread <= {FTD_SPREAD_SUM_W{1'b0}};
+      end else if (phase == PHASE_SUM) begin
+        if (restart_s1) begin
+          count <= COUNT_ONE;
+          sum_mag <= mag_wide;
+          sum_spread <= spread_wide;
+        end else if (filling) begin
+          count <= count + 1'b1;
+          sum_mag <= sum_mag + mag_wide;
+          sum_spread <= sum_spread + spread_wide;
+        end else begin
+          sum_mag <= sum_mag - mag_decay + mag_wide;
+          sum_spread <= sum_spread - spread_decay + spread_wide;
+        end
+      end
+    end
+  end
+
+  // Form the numerators K*SC*F*256 and SC*SC*256, and the divisor n*SD
+  assign gain_product = scale_len_s1 * sum_mag;
+  assign gain_num = {gain_product, 8'd0};
+  assign mag_sum_square = sum_mag * sum_mag;
+  assign snr_num = {mag_sum_square, 8'd0};
+  assign snr_divisor_next = {{(FTD_SNR_DIV_W - FTD_AVG_COUNT_W) {1'b0}}, count} *
+      {{(FTD_SNR_DIV_W - FTD_SPREAD_SUM_W) {1'b0}}, sum_spread};
+  assign gain_divisor = {{(FTD_GAIN_REM_W - FTD_SPREAD_SUM_W) {1'b0}}, sum_spread};
+  assign snr_divisor_wide = {{(FTD_SNR_REM_W - FTD_SNR_DIV_W) {1'b0}}, snr_divisor};
+
+  // Shift in the next numerator bit and try the divisor
+  assign gain_trial = {gain_rem[FTD_GAIN_REM_W-2:0], gain_shift[FTD_QUOT_W-1]};
+  assign snr_trial = {snr_rem[FTD_SNR_REM_W-2:0], snr_shift[FTD_QUOT_W-1]};
+  assign gain_diff = {1'b0, gain_trial} - {1'b0, gain_divisor};
+  assign snr_diff = {1'b0, snr_trial} - {1'b0, snr_divisor_wide};
 
   // Divide, one quotient bit per cycle
   always @(posedge clk) begin
     case (phase)
-      PHASE_PREP: begin
-        spread <= scaled_energy_s1 - mag_square_s1;
-        gain_rem <= {{(FTD_REM_W - NUM_HIGH_W) {1'b0}}, gain_num[FTD_NUM_W-1:FTD_QUOT_W]};
+      PHASE_LOAD: begin
+        gain_rem <= {{(FTD_GAIN_REM_W - GAIN_HIGH_W) {1'b0}}, gain_num[FTD_GAIN_NUM_W-1:FTD_QUOT_W]};
         gain_shift <= gain_num[FTD_QUOT_W-1:0];
-        snr_rem <= {{(FTD_REM_W - NUM_HIGH_W) {1'b0}}, snr_num[FTD_NUM_W-1:FTD_QUOT_W]};
+        snr_rem <= {{(FTD_SNR_REM_W - SNR_HIGH_W) {1'b0}}, snr_num[FTD_SNR_NUM_W-1:FTD_QUOT_W]};
         snr_shift <= snr_num[FTD_QUOT_W-1:0];
+        snr_divisor <= snr_divisor_next;
       end
       PHASE_SAT: begin
-        gain_sat <= spread == {FTD_SPREAD_W{1'b0}} ||
-            gain_rem >= {{(FTD_REM_W - FTD_SPREAD_W) {1'b0}}, spread};
-        snr_sat <= spread == {FTD_SPREAD_W{1'b0}} ||
-            snr_rem >= {{(FTD_REM_W - FTD_SPREAD_W) {1'b0}}, spread};
+        gain_sat <= sum_spread == {FTD_SPREAD_SUM_W{1'b0}} || gain_rem >= gain_divisor;
+        snr_sat <= snr_divisor == {FTD_SNR_DIV_W{1'b0}} || snr_rem >= snr_divisor_wide;
       end
       PHASE_STEP: begin
-        gain_rem <= gain_diff[FTD_REM_W] ? gain_trial : gain_diff[FTD_REM_W-1:0];
-        gain_shift <= {gain_shift[FTD_QUOT_W-2:0], ~gain_diff[FTD_REM_W]};
-        snr_rem <= snr_diff[FTD_REM_W] ? snr_trial : snr_diff[FTD_REM_W-1:0];
-        snr_shift <= {snr_shift[FTD_QUOT_W-2:0], ~snr_diff[FTD_REM_W]};
+        gain_rem <= gain_diff[FTD_GAIN_REM_W] ? gain_trial : gain_diff[FTD_GAIN_REM_W-1:0];
+        gain_shift <= {gain_shift[FTD_QUOT_W-2:0], ~gain_diff[FTD_GAIN_REM_W]};
+        snr_rem <= snr_diff[FTD_SNR_REM_W] ? snr_trial : snr_diff[FTD_SNR_REM_W-1:0];
+        snr_shift <= {snr_shift[FTD_QUOT_W-2:0], ~snr_diff[FTD_SNR_REM_W]};
       end
       default: begin
       end

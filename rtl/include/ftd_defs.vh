@@ -90,6 +90,7 @@ localparam integer FTD_TIME_W = 64;
 localparam integer FTD_SEQ_W = 32;
 localparam integer FTD_GAIN_W = 16;
 localparam integer FTD_GAIN_FRAC = 12;
+localparam integer FTD_AVG_W = 3;
 localparam integer FTD_SNR_W = 16;
 localparam integer FTD_MISS_W = 4;
 localparam integer FTD_CONF_W = 3;

@@ -18,14 +18,20 @@ localparam integer FTD_GAIN_QUEUE = 3;
 localparam integer FTD_GAIN_QUEUE_W = 2;
 localparam integer FTD_FROM_W = 8;
 
-// Gain and estimate divider
+// Marker averaging, gain and estimate divider
 localparam integer FTD_SCALE_W = 8;
 localparam integer FTD_MAG_W = 15;
 localparam integer FTD_SPREAD_W = 30;
 localparam integer FTD_KF_W = 16;
-localparam integer FTD_NUM_W = 39;
+localparam integer FTD_MAG_SUM_W = 22;
+localparam integer FTD_SPREAD_SUM_W = 37;
+localparam integer FTD_AVG_COUNT_W = 8;
+localparam integer FTD_GAIN_NUM_W = 46;
+localparam integer FTD_GAIN_REM_W = 38;
+localparam integer FTD_SNR_NUM_W = 52;
+localparam integer FTD_SNR_DIV_W = 44;
+localparam integer FTD_SNR_REM_W = 45;
 localparam integer FTD_QUOT_W = 16;
-localparam integer FTD_REM_W = 31;
 localparam integer FTD_DIV_COUNT_W = 4;
 localparam integer FTD_DIV_PHASE_W = 3;
 localparam integer FTD_DIV_IDLE = 0;
@@ -33,6 +39,8 @@ localparam integer FTD_DIV_PREP = 1;
 localparam integer FTD_DIV_SAT = 2;
 localparam integer FTD_DIV_STEP = 3;
 localparam integer FTD_DIV_DONE = 4;
+localparam integer FTD_DIV_SUM = 5;
+localparam integer FTD_DIV_LOAD = 6;
 
 // Correlator trees
 localparam integer FTD_GROUP = 8;

@@ -85,6 +85,7 @@ localparam integer FTD_APPLY_BAD_CORR = 8;
 localparam integer FTD_APPLY_BAD_SYNC = 9;
 localparam integer FTD_APPLY_BAD_DERAND = 10;
 localparam integer FTD_APPLY_BAD_CRC = 11;
+localparam integer FTD_APPLY_BAD_GAIN = 12;
 
 // Code profile
 localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_PROF_N = 12'h040;
@@ -125,7 +126,7 @@ localparam [FTD_CSR_DATA_W-1:0] FTD_PROF_DEC_RESET = 32'h08005020;
 localparam [FTD_CSR_DATA_W-1:0] FTD_PROF_CORR0_RESET = 32'h01020305;
 localparam [FTD_CSR_DATA_W-1:0] FTD_PROF_CORR1_RESET = 32'h00000101;
 localparam [FTD_CSR_DATA_W-1:0] FTD_PROF_SYNC_RESET = 32'h00000301;
-localparam [FTD_CSR_DATA_W-1:0] FTD_PROF_GAIN_RESET = 32'h00000080;
+localparam [FTD_CSR_DATA_W-1:0] FTD_PROF_GAIN_RESET = 32'h00040080;
 localparam [FTD_CSR_DATA_W-1:0] FTD_PROF_GAIN_DEFAULT_RESET = 32'h00001000;
 
 // PROF_POLY fields, polynomial k of a constituent
@@ -168,6 +169,7 @@ localparam integer FTD_GAIN_SCALE_W = 8;
 localparam integer FTD_GAIN_FIXED = 8;
 localparam integer FTD_GAIN_AVG_LSB = 16;
 localparam integer FTD_GAIN_AVG_W = 4;
+localparam integer FTD_GAIN_AVG_MAX = 7;
 
 // PROF_BUDGET fields
 localparam integer FTD_BUDGET_FILL_LSB = 0;

@@ -240,3 +240,78 @@ bind ftd_in ftd_front_in_sva #(
     .llr_valid(ftd_in_llr_valid),
     .llr_data(ftd_in_llr_data)
 );
+
+/* verilator lint_off DECLFILENAME */
+module ftd_in_gain_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic ftd_csr_apply,
+    input logic [7:0] ftd_csr_marker_len,
+    input logic [2:0] ftd_csr_gain_avg,
+    input logic ftd_sync_lock,
+    input logic ftd_sync_loss,
+    input logic [2:0] phase,
+    input logic restart_s1,
+    input logic [7:0] count,
+    input logic [21:0] sum_mag,
+    input logic [36:0] sum_spread
+);
+  /* verilator lint_on DECLFILENAME */
+
+  localparam int MARKER_MAX = 192;
+
+  longint unsigned length;
+  longint unsigned mag_limit;
+  longint unsigned spread_limit;
+
+  // Bounds that hold the sums in their widths. The profile changes one cycle
+  // before the apply clears the sums, so the apply cycle is left out.
+  assign length = longint'(1) << ftd_csr_gain_avg;
+  assign mag_limit = length * (128 * longint'(ftd_csr_marker_len) + 1);
+  assign spread_limit = length * (16384 * longint'(ftd_csr_marker_len) *
+                                  longint'(ftd_csr_marker_len) + 1);
+
+  a_count_within_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ftd_csr_apply |-> longint'(count) <= length);
+
+  a_empty_sums_are_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count == 8'd0 |-> sum_mag == 22'd0 && sum_spread == 37'd0);
+
+  a_mag_sum_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ftd_csr_apply && int'(ftd_csr_marker_len) <= MARKER_MAX |-> longint'(sum_mag) < mag_limit);
+
+  a_spread_sum_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ftd_csr_apply && int'(ftd_csr_marker_len) <= MARKER_MAX |->
+      longint'(sum_spread) < spread_limit);
+
+  // Lock and loss are a tracking window away from any report
+  a_restart_finds_divider_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_sync_lock || ftd_sync_loss |-> phase == 3'd0);
+
+  c_sums_full :
+  cover property (@(posedge clk) disable iff (!rst_n) count != 8'd0 && longint'(count) == length);
+
+  c_restart_by_polarity :
+  cover property (@(posedge clk) disable iff (!rst_n) phase == 3'd5 && restart_s1);
+
+endmodule
+
+bind ftd_in_gain ftd_in_gain_sva u_in_gain_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ftd_csr_apply(ftd_csr_apply),
+    .ftd_csr_marker_len(ftd_csr_marker_len),
+    .ftd_csr_gain_avg(ftd_csr_gain_avg),
+    .ftd_sync_lock(ftd_sync_lock),
+    .ftd_sync_loss(ftd_sync_loss),
+    .phase(phase),
+    .restart_s1(restart_s1),
+    .count(count),
+    .sum_mag(sum_mag),
+    .sum_spread(sum_spread)
+);

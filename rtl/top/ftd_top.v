@@ -115,6 +115,7 @@ module ftd_top #(
   wire [FTD_SCALE_W-1:0] ftd_csr_gain_scale;
   wire ftd_csr_gain_fixed;
   wire [FTD_GAIN_W-1:0] ftd_csr_gain_default;
+  wire [FTD_AVG_W-1:0] ftd_csr_gain_avg;
   wire [BUDGET_W-1:0] ftd_csr_budget;
 
   // Permutation table load and read
@@ -330,6 +331,7 @@ module ftd_top #(
       .ftd_csr_gain_scale(ftd_csr_gain_scale),
       .ftd_csr_gain_fixed(ftd_csr_gain_fixed),
       .ftd_csr_gain_default(ftd_csr_gain_default),
+      .ftd_csr_gain_avg(ftd_csr_gain_avg),
       .ftd_csr_budget(ftd_csr_budget)
   );
 
@@ -347,10 +349,14 @@ module ftd_top #(
       .ftd_csr_gain_scale(ftd_csr_gain_scale),
       .ftd_csr_gain_fixed(ftd_csr_gain_fixed),
       .ftd_csr_gain_default(ftd_csr_gain_default),
+      .ftd_csr_gain_avg(ftd_csr_gain_avg),
       .ftd_sync_report_valid(ftd_sync_report_valid),
       .ftd_sync_report_pos(ftd_sync_report_pos),
       .ftd_sync_report_mag(ftd_sync_report_mag),
       .ftd_sync_report_energy(ftd_sync_report_energy),
+      .ftd_sync_polarity(ftd_sync_polarity),
+      .ftd_sync_lock(ftd_sync_lock),
+      .ftd_sync_loss(ftd_sync_loss),
       .ftd_in_cap_valid(ftd_in_cap_valid),
       .ftd_in_cap_first(ftd_in_cap_first),
       .ftd_in_cap_data(ftd_in_cap_data),

@@ -196,6 +196,7 @@ module tb_ftd_csr #(
   logic [7:0] bus_gain_scale;
   logic bus_gain_fixed;
   logic [15:0] bus_gain_default;
+  logic [2:0] bus_gain_avg;
   logic [79:0] bus_budget;
 
   ftd_csr #(
@@ -292,6 +293,7 @@ module tb_ftd_csr #(
       .ftd_csr_gain_scale(bus_gain_scale),
       .ftd_csr_gain_fixed(bus_gain_fixed),
       .ftd_csr_gain_default(bus_gain_default),
+      .ftd_csr_gain_avg(bus_gain_avg),
       .ftd_csr_budget(bus_budget)
   );
 
@@ -374,7 +376,7 @@ module tb_ftd_csr #(
     shadow_mask[PROF_SYNC] = 32'h0000_0F07;
     shadow_mask[PROF_ACQ_THRESH] = 32'h0003_FFFF;
     shadow_mask[PROF_TRACK_THRESH] = 32'h0000_7FFF;
-    shadow_mask[PROF_GAIN] = 32'h0000_01FF;
+    shadow_mask[PROF_GAIN] = 32'h000F_01FF;
     shadow_mask[PROF_GAIN_DEFAULT] = 32'h0000_FFFF;
     for (int i = 0; i < 4; i++) shadow_mask[PROF_BUDGET0+4*i] = 32'h003F_3FFF;
     foreach (shadow_mask[address]) shadow_reset[address] = 32'h0;
@@ -382,7 +384,7 @@ module tb_ftd_csr #(
     shadow_reset[PROF_CORR0] = 32'h0102_0305;
     shadow_reset[PROF_CORR1] = 32'h0000_0101;
     shadow_reset[PROF_SYNC] = 32'h0000_0301;
-    shadow_reset[PROF_GAIN] = 32'h0000_0080;
+    shadow_reset[PROF_GAIN] = 32'h0004_0080;
     shadow_reset[PROF_GAIN_DEFAULT] = 32'h0000_1000;
   endfunction
 
@@ -493,6 +495,7 @@ module tb_ftd_csr #(
     if (shadow[PROF_DERAND_CFG][0] && (derand_len < 1 || derand_len > 24)) return 10;
     if (!shadow[PROF_CRC_CFG][1] && (shadow[PROF_CRC_POLY] > 32'hFFFF || shadow[PROF_CRC_INIT] > 32'hFFFF))
       return 11;
+    if (shadow[PROF_GAIN][19:16] > 4'd7) return 12;
     return 0;
   endfunction
 
@@ -712,6 +715,7 @@ module tb_ftd_csr #(
     expect_equal({when, " gain scale"}, bus_gain_scale, active[PROF_GAIN][7:0]);
     expect_equal({when, " fixed gain"}, bus_gain_fixed, active[PROF_GAIN][8]);
     expect_equal({when, " default gain"}, bus_gain_default, active[PROF_GAIN_DEFAULT][15:0]);
+    expect_equal({when, " gain averaging"}, bus_gain_avg, active[PROF_GAIN][18:16]);
     expect_equal({when, " budget"}, bus_budget, budget);
     expect_equal({when, " profile valid"}, profile_valid,
                  model_profile_valid && model_applied_table);
@@ -1093,7 +1097,7 @@ module tb_ftd_csr #(
     values[PROF_SYNC] = {20'd0, 4'($urandom_range(1, 15)), 5'd0, 3'($urandom_range(1, 4))};
     values[PROF_ACQ_THRESH] = {14'd0, 18'($urandom)};
     values[PROF_TRACK_THRESH] = {17'd0, 15'($urandom)};
-    values[PROF_GAIN] = {23'd0, 9'($urandom)};
+    values[PROF_GAIN] = {12'd0, 4'($urandom_range(0, 7)), 7'd0, 9'($urandom)};
     values[PROF_GAIN_DEFAULT] = {16'd0, 16'($urandom)};
     for (int i = 0; i < 4; i++)
     values[PROF_BUDGET0+4*i] = {10'd0, 6'($urandom), 2'd0, 14'($urandom)};
@@ -1310,7 +1314,7 @@ module tb_ftd_csr #(
     drive_status();
     settle();
 
-    for (int code = 3; code <= 11; code++) begin
+    for (int code = 3; code <= 12; code++) begin
       for (int variant = 0; variant < 4; variant++) begin
         valid_profile(profile);
         break_profile(profile, code, variant);
@@ -1380,12 +1384,13 @@ module tb_ftd_csr #(
         profile[PROF_DERAND_CFG][0] = 1'b1;
         profile[PROF_DERAND_CFG][12:8] = variant[0] ? 5'($urandom_range(25, 31)) : 5'd0;
       end
-      default: begin
+      11: begin
         profile[PROF_CRC_CFG][1] = 1'b0;
         profile[PROF_CRC_CFG][0] = variant[1];
         if (variant[0]) profile[PROF_CRC_POLY] = 32'h0001_0000 | $urandom;
         else profile[PROF_CRC_INIT] = 32'h8000_0000 | $urandom;
       end
+      default: profile[PROF_GAIN][19:16] = variant == 0 ? 4'd8 : 4'($urandom_range(9, 15));
     endcase
   endfunction
 

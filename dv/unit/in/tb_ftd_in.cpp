@@ -111,6 +111,12 @@ class Bench {
     top_->ftd_csr_gain_scale = profile.gain_scale;
     top_->ftd_csr_gain_fixed = profile.gain_fixed;
     top_->ftd_csr_gain_default = profile.gain_default;
+    top_->ftd_csr_gain_avg = profile.gain_avg;
+
+    // No case here flips polarity or loses lock, so the restarts stay low
+    top_->ftd_sync_polarity = 0;
+    top_->ftd_sync_lock = 0;
+    top_->ftd_sync_loss = 0;
   }
 
  private:

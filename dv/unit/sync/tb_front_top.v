@@ -21,6 +21,7 @@ module tb_front_top #(
     ftd_csr_gain_scale,
     ftd_csr_gain_fixed,
     ftd_csr_gain_default,
+    ftd_csr_gain_avg,
     ftd_in_symbols,
     ftd_in_llr_valid,
     ftd_in_llr_data,
@@ -66,6 +67,7 @@ module tb_front_top #(
   input wire [FTD_SCALE_W-1:0] ftd_csr_gain_scale;
   input wire ftd_csr_gain_fixed;
   input wire [FTD_GAIN_W-1:0] ftd_csr_gain_default;
+  input wire [FTD_AVG_W-1:0] ftd_csr_gain_avg;
   output wire [FTD_SYMIDX_W-1:0] ftd_in_symbols;
   output wire ftd_in_llr_valid;
   output wire [LLRS_W-1:0] ftd_in_llr_data;
@@ -111,10 +113,14 @@ module tb_front_top #(
       .ftd_csr_gain_scale(ftd_csr_gain_scale),
       .ftd_csr_gain_fixed(ftd_csr_gain_fixed),
       .ftd_csr_gain_default(ftd_csr_gain_default),
+      .ftd_csr_gain_avg(ftd_csr_gain_avg),
       .ftd_sync_report_valid(report_valid),
       .ftd_sync_report_pos(report_pos),
       .ftd_sync_report_mag(report_mag),
       .ftd_sync_report_energy(report_energy),
+      .ftd_sync_polarity(ftd_sync_polarity),
+      .ftd_sync_lock(ftd_sync_lock),
+      .ftd_sync_loss(ftd_sync_loss),
       .ftd_in_cap_valid(cap_valid),
       .ftd_in_cap_first(cap_first),
       .ftd_in_cap_data(cap_data),

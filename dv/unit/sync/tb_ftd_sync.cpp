@@ -152,6 +152,7 @@ class Bench {
     top_->ftd_csr_gain_scale = profile.gain_scale;
     top_->ftd_csr_gain_fixed = profile.gain_fixed;
     top_->ftd_csr_gain_default = profile.gain_default;
+    top_->ftd_csr_gain_avg = profile.gain_avg;
   }
 
  private:
