@@ -282,7 +282,7 @@ module ftd_csr_profile (
       if (write_gain) begin
         shadow_gain_scale <= write_data[FTD_GAIN_SCALE_LSB+:FTD_GAIN_SCALE_W];
         shadow_gain_fixed <= write_data[FTD_GAIN_FIXED];
-        shadow_gain_avg <= write_data[FTD_GAIN_AVG_LSB+:FTD_GAIN_AVG_W];
+        shadow_gain_avg   <= write_data[FTD_GAIN_AVG_LSB+:FTD_GAIN_AVG_W];
       end
       if (write_gain_default) shadow_gain_default <= write_data[FTD_GAIN_W-1:0];
     end

@@ -204,7 +204,9 @@ module ftd_in_gain (
   always @(posedge clk) begin
     case (phase)
       PHASE_LOAD: begin
-        gain_rem <= {{(FTD_GAIN_REM_W - GAIN_HIGH_W) {1'b0}}, gain_num[FTD_GAIN_NUM_W-1:FTD_QUOT_W]};
+        gain_rem <= {
+          {(FTD_GAIN_REM_W - GAIN_HIGH_W) {1'b0}}, gain_num[FTD_GAIN_NUM_W-1:FTD_QUOT_W]
+        };
         gain_shift <= gain_num[FTD_QUOT_W-1:0];
         snr_rem <= {{(FTD_SNR_REM_W - SNR_HIGH_W) {1'b0}}, snr_num[FTD_SNR_NUM_W-1:FTD_QUOT_W]};
         snr_shift <= snr_num[FTD_QUOT_W-1:0];
@@ -212,7 +214,7 @@ module ftd_in_gain (
       end
       PHASE_SAT: begin
         gain_sat <= sum_spread == {FTD_SPREAD_SUM_W{1'b0}} || gain_rem >= gain_divisor;
-        snr_sat <= snr_divisor == {FTD_SNR_DIV_W{1'b0}} || snr_rem >= snr_divisor_wide;
+        snr_sat  <= snr_divisor == {FTD_SNR_DIV_W{1'b0}} || snr_rem >= snr_divisor_wide;
       end
       PHASE_STEP: begin
         gain_rem <= gain_diff[FTD_GAIN_REM_W] ? gain_trial : gain_diff[FTD_GAIN_REM_W-1:0];
