@@ -42,7 +42,9 @@ Model                    Contents
 the profile cases, and ``harness-model-check`` runs streams with slips,
 flips, erased markers and a loss of lock through the system model alone.
 ``make model_accuracy`` measures the frame error rates of the fixed-point
-and floating-point models. It is a long run and is not part of CI.
+and floating-point models. The frames of each point are sent as streams of
+250 consecutive frames, and each stream starts from a restart of the marker
+averaging, as after an acquisition. It is a long run and is not part of CI.
 
 Unit testbenches
 ----------------

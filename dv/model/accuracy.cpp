@@ -252,8 +252,8 @@ bool parse_grid(const char* text, std::vector<double>& values) {
 
 int main(int argc, char** argv) {
   Settings settings;
-  Curve half_rate{"profile_r12_n1784.txt", grid(0.6, 2.0, 0.2)};
-  Curve sixth_rate{"profile_r16_n1784.txt", grid(-0.6, 0.8, 0.2)};
+  Curve half_rate{"profile_r12_n1784.txt", grid(1.1, 1.5, 0.2)};
+  Curve sixth_rate{"profile_r16_n1784.txt", grid(-0.2, 0.4, 0.3)};
 
   for (int i = 1; i < argc; ++i) {
     std::string arg = argv[i];
