@@ -86,7 +86,7 @@ after `make harness-large`.
 | Cells, large build | reported | 766,243 (siso 523,265, llr 99,148, sync 48,964) | `make synth` |
 | Cells, small build | reported | 240,850 (siso 125,516, sync 33,101, ring 21,780) | `make synth` |
 | Gap to the floating-point decoder at FER 1e-2, N = 1,784, rate 1/2 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.16 dB small (2,000 frames per point) | `make model_accuracy` |
-| Same at rate 1/6 | 0.2 dB (large), 0.35 dB (small) | 0.16 dB large, 0.20 dB small (500 frames per point) | `make model_accuracy` |
+| Same at rate 1/6 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.25 dB small (2,000 frames per point) | `make model_accuracy` |
 
 The synthesis and throughput figures were taken on the design as landed, with
 the unit decisions recorded in the specification. `make synth` counts arrays
