@@ -17,7 +17,14 @@ namespace {
 constexpr int kMaxLanes = 2;
 constexpr uint64_t kQuiesceSettle = 64;
 constexpr uint64_t kTimeStep = 3;
-constexpr int kPowerupEdges = 2;
+constexpr uint32_t kIrqAll = (1u << reg::kIrqBits) - 1;
+
+// FLUSHING rises in the second cycle after the CTRL.FLUSH write is taken and
+// stays 1 for a fixed number of cycles per build
+constexpr uint64_t kFlushWriteDelay = 2;
+constexpr uint64_t kFlushCyclesLarge = 87;
+constexpr uint64_t kFlushCyclesSmall = 143;
+constexpr int kSynchronizerStages = 2;
 
 const char* reason_name(int reason) {
   static const char* names[] = {"limit", "S2", "CRC", "combined", "budget", "table", "dropped"};
@@ -41,8 +48,7 @@ Bench::Bench(const BenchOptions& options, const StreamOptions& stream, int argc,
   top_ = std::make_unique<Vftd_dut>(context_.get(), "top");
   time_base_ = 0x5a00000000000000ull | ((options.seed & 0xffffull) << 32);
 
-  // Start with rst_n high and every input idle. The first reset then comes as
-  // a falling edge, which is what clears the asynchronously reset flops.
+  // Start with rst_n high and every input idle
   top_->clk = 0;
   top_->rst_n = 1;
   top_->s_axis_tvalid = 0;
@@ -61,6 +67,7 @@ Bench::Bench(const BenchOptions& options, const StreamOptions& stream, int argc,
   top_->s_axil_arprot = 0;
   top_->s_axil_rready = 0;
   top_->eval();
+  power_up();
 }
 
 Bench::~Bench() {
@@ -73,12 +80,7 @@ void Bench::step() {
   top_->clk = 0;
   top_->eval();
   Sample now = sample();
-
-  // Flops whose reset input starts low in the random initial state see no
-  // falling edge, so simulation clears them only at the first clock edge.
-  // Checks and checkers therefore start after two edges of the first reset.
-  bool powerup = powerup_edges_ < kPowerupEdges;
-  if (!powerup) check_outputs(now);
+  check_outputs(now);
 
   context_->timeInc(1);
   top_->clk = 1;
@@ -87,13 +89,9 @@ void Bench::step() {
   // Count failed assertions from the bound checkers
   int failed = static_cast<int>(context_->errorCount());
   if (failed > assertion_count_) {
-    if (powerup)
-      note("checker messages above come from the random state before the first reset edges");
-    else
-      error("assertion failed in the design (message above)");
+    error("assertion failed in the design (message above)");
     assertion_count_ = failed;
   }
-  if (powerup) ++powerup_edges_;
 
   bool taken = active_;
   if (rst_n_) ++edges_since_release_;
@@ -141,6 +139,24 @@ bool Bench::run_until(const std::function<bool()>& done, uint64_t limit, const s
 
 // Reset
 
+// Clock the block with rst_n high before the first reset, with the checkers
+// off because nothing is defined yet. The reset synchronizer then holds 1 and
+// its output falls with rst_n, so every flop sees a reset edge even where its
+// random initial state was already low.
+void Bench::power_up() {
+  context_->assertOn(false);
+  for (int edge = 0; edge < kSynchronizerStages; ++edge) {
+    top_->clk = 1;
+    top_->eval();
+    context_->timeInc(1);
+    top_->clk = 0;
+    top_->eval();
+    context_->timeInc(1);
+  }
+  context_->assertOn(true);
+  assertion_count_ = static_cast<int>(context_->errorCount());
+}
+
 void Bench::assert_reset() {
   rst_n_ = false;
   top_->rst_n = 0;
@@ -171,6 +187,13 @@ void Bench::assert_reset() {
   last_quiesced_ = true;
   quiesced_changed_ = cycle_;
   progress_cycle_ = cycle_;
+  idle_cycles_ = 0;
+  idle_flushed_ = false;
+  flush_idle_seen_ = 0;
+  flush_scheduled_ = false;
+  flush_begun_ = false;
+  flush_count_ = 0;
+  flushes_at_clear_ = 0;
 }
 
 void Bench::release_reset() {
@@ -239,7 +262,8 @@ void Bench::check_outputs(const Sample& now) {
 
 void Bench::process(const Sample& now) {
   // Ingress beat
-  if (now.beat) {
+  begin_flush();
+  if (now.beat && !discard_beat()) {
     int8_t symbols[kMaxLanes];
     for (int lane = 0; lane < build_.lanes; ++lane)
       symbols[lane] = static_cast<int8_t>((now.tdata >> (8 * lane)) & 0xff);
@@ -272,6 +296,7 @@ void Bench::process(const Sample& now) {
       write_taken_cycle_ = cycle_;
       write_.expect = model_.write(write_.address, write_.data, write_.strobes, quiesced_now());
       if (write_.address == reg::kCtrl) model_.update_accept();
+      if (write_.expect.flush) trigger_flush("CTRL.FLUSH", cycle_ + kFlushWriteDelay);
       progress_cycle_ = cycle_;
     }
   }
@@ -338,10 +363,13 @@ void Bench::process(const Sample& now) {
     quiesced_changed_ = cycle_;
     if (quiesced) quiesced_rose_ = true;
   }
+
+  watch_stream_end(now);
 }
 
 void Bench::drive() {
   // Ingress beat for the next edge
+  stop_ingress();
   bool beat = false;
   if (ingress_enabled_) {
     switch (options_.ingress) {
@@ -432,6 +460,97 @@ void Bench::drive() {
   top_->s_axil_arvalid = read_.busy && !read_.taken;
   top_->s_axil_araddr = read_.address;
   top_->s_axil_rready = options_.random_response_ready ? (rng_.below(4) != 0) : 1;
+}
+
+// Stream end
+
+void Bench::stop_ingress() {
+  if (!ingress_enabled_ || transmitter_.position() < stop_at_) return;
+  ingress_enabled_ = false;
+  stop_at_ = UINT64_MAX;
+  note("input stopped at stream position " + std::to_string(transmitter_.position()) + " (symbol " +
+       std::to_string(model_.sync().symbols()) + " received)");
+}
+
+// A trigger is taken only with no flush running and a beat since the last
+// flush, reset or apply. It is judged here, although the model decides the
+// frames only when FLUSHING rises, because an apply may come in between.
+void Bench::trigger_flush(const std::string& trigger, uint64_t start) {
+  if (flush_scheduled_) {
+    note(trigger + " ignored, a flush is running");
+    return;
+  }
+  if (!model_.sync().flush_armed()) {
+    note(trigger + " ignored, no beat since the last flush, reset or apply");
+    return;
+  }
+  flush_scheduled_ = true;
+  flush_begun_ = false;
+  flush_trigger_ = trigger;
+  flush_start_ = start;
+  flush_end_ = start + (build_.lanes == 1 ? kFlushCyclesSmall : kFlushCyclesLarge);
+}
+
+void Bench::begin_flush() {
+  if (flush_scheduled_ && cycle_ >= flush_end_) flush_scheduled_ = false;
+  if (!flush_scheduled_ || flush_begun_ || cycle_ < flush_start_) return;
+  flush_begun_ = true;
+  ++flush_count_;
+  progress_cycle_ = cycle_;
+
+  // Decide the last frame as the model sees it
+  const SyncModel& sync = model_.sync();
+  uint32_t accepted = sync.next_seq();
+  size_t decided = sync.frames().size();
+  model_.flush();
+  std::string outcome = "no frame pending";
+  if (sync.frames().size() > decided) {
+    const SyncFrame& frame = sync.frames().back();
+    if (frame.cut)
+      outcome = "frame cut in its codeword, discarded";
+    else if (sync.next_seq() != accepted)
+      outcome = "frame " + std::to_string(accepted) + " accepted, trailing marker " +
+                ((frame.flags & kFlagTrailPredicted) ? "predicted" : "located") + " at " + std::to_string(frame.trail);
+    else
+      outcome = "frame closed while acceptance is off";
+  }
+  note("model: " + flush_trigger_ + " flush after symbol " + std::to_string(sync.symbols()) + ": " + outcome);
+}
+
+bool Bench::flushing_now() const { return flush_begun_ && flush_scheduled_ && cycle_ < flush_end_; }
+
+// Beats taken while FLUSHING is 1 get no index. Shift the stream position of
+// index 0 so that later indices still map onto the transmitted stream.
+bool Bench::discard_beat() {
+  if (!flushing_now()) return false;
+  index_base_ += static_cast<uint64_t>(build_.lanes);
+  note("beat discarded during the flush");
+  return true;
+}
+
+void Bench::watch_stream_end(const Sample& now) {
+  // Count idle cycles for FLUSH_IDLE, one flush per idle period. A FLUSH_IDLE
+  // write is compared from the cycle after it is taken.
+  if (now.beat) {
+    last_beat_cycle_ = cycle_;
+    idle_cycles_ = 0;
+    idle_flushed_ = false;
+  } else {
+    ++idle_cycles_;
+  }
+  if (flush_idle_seen_ != 0 && !idle_flushed_ && idle_cycles_ >= flush_idle_seen_) {
+    idle_flushed_ = true;
+    trigger_flush("FLUSH_IDLE", cycle_ + 1);
+  }
+  flush_idle_seen_ = model_.registers().flush_idle();
+
+  if (now.irq && !previous_irq_) irq_rise_cycle_ = cycle_;
+  previous_irq_ = now.irq;
+}
+
+void Bench::clear_flushed() {
+  write(reg::kIrqStatus, 1u << reg::kIrqFlushed);
+  flushes_at_clear_ = flush_count_ - (flush_scheduled_ && flush_begun_ ? 1 : 0);
 }
 
 // Records
@@ -627,7 +746,7 @@ std::string Bench::register_name(uint32_t address) const {
   static const std::map<uint32_t, const char*> names = {
       {reg::kId, "ID"}, {reg::kBuild, "BUILD"}, {reg::kCtrl, "CTRL"}, {reg::kStatus, "STATUS"},
       {reg::kIrqStatus, "IRQ_STATUS"}, {reg::kIrqEnable, "IRQ_ENABLE"}, {reg::kRingFill, "RING_FILL"},
-      {reg::kNextSeq, "NEXT_SEQ"}, {reg::kOutSeq, "OUT_SEQ"}, {reg::kSymbols, "SYMBOLS"},
+      {reg::kNextSeq, "NEXT_SEQ"}, {reg::kOutSeq, "OUT_SEQ"}, {reg::kSymbols, "SYMBOLS"}, {reg::kFlushIdle, "FLUSH_IDLE"},
       {reg::kProfN, "PROF_N"}, {reg::kProfDec, "PROF_DEC"}, {reg::kProfCorr0, "PROF_CORR0"},
       {reg::kProfCorr1, "PROF_CORR1"}, {reg::kPiAddr, "PI_ADDR"}, {reg::kPiData, "PI_DATA"},
       {reg::kPiCommit, "PI_COMMIT"}, {reg::kPiInject, "PI_INJECT"}, {reg::kStatFrames, "STAT_FRAMES"},
@@ -747,10 +866,13 @@ void Bench::note(const std::string& text) {
 
 uint32_t Bench::outstanding() const { return model_.sync().next_seq() - expected_seq_; }
 
-bool Bench::quiesced_now() const { return model_.registers().quiesce() && outstanding() == 0; }
+bool Bench::quiesced_now() const {
+  return model_.registers().quiesce() && outstanding() == 0 && !flushing_now();
+}
 
 void Bench::clear_interrupts() {
-  write(reg::kIrqStatus, 0xff);
+  write(reg::kIrqStatus, kIrqAll);
+  flushes_at_clear_ = flush_count_ - (flush_scheduled_ && flush_begun_ ? 1 : 0);
   irq_base_ = stats_;
   locks_at_clear_ = model_.sync().locks();
   losses_at_clear_ = model_.sync().losses();
@@ -807,6 +929,7 @@ void Bench::final_checks(bool clear_stats) {
   if (sync.losses() > losses_at_clear_) want |= 1u << reg::kIrqLoss;
   if (quiesced_rose_) want |= 1u << reg::kIrqQuiesced;
   if (stats_.crc_fail > irq_base_.crc_fail) want |= 1u << reg::kIrqCrcFail;
+  if (flush_count_ > flushes_at_clear_) want |= 1u << reg::kIrqFlushed;
   uint32_t ecc_bits = (1u << reg::kIrqEccCorr) | (1u << reg::kIrqEccUncorr);
   if (model_.table_corrected()) want |= 1u << reg::kIrqEccCorr;
   if (model_.table_uncorrectable()) want |= 1u << reg::kIrqEccUncorr;
@@ -822,7 +945,8 @@ void Bench::final_checks(bool clear_stats) {
   (void)ecc_bits;
 
   // Write 1 to clear every bit
-  write(reg::kIrqStatus, 0xff);
+  write(reg::kIrqStatus, kIrqAll);
+  flushes_at_clear_ = flush_count_;
   run(4);
   expect(reg::kIrqStatus, 0, "cleared");
   if (top_->irq) error("irq high after IRQ_STATUS was cleared");

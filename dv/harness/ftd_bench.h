@@ -99,6 +99,19 @@ class Bench {
   void set_egress(int pattern) { options_.egress = pattern; }
   void set_transmit_profile(const Profile& profile, const std::vector<uint16_t>& pi, bool at_once = false);
 
+  // Stream end: stop the input at a stream position, and the flush as the bench expects it
+  void stop_ingress_at(uint64_t position) { stop_at_ = position; }
+  bool ingress_enabled() const { return ingress_enabled_; }
+  uint64_t stream_position(uint64_t index) const { return index_base_ + index; }
+  uint64_t last_beat_cycle() const { return last_beat_cycle_; }
+  bool flush_expected() const { return flush_scheduled_; }
+  bool flushing_now() const;
+  uint64_t flush_start_cycle() const { return flush_start_; }   // first cycle with FLUSHING 1
+  uint64_t flush_end_cycle() const { return flush_end_; }       // first cycle with FLUSHING 0 again
+  uint64_t flushes() const { return flush_count_; }
+  uint64_t irq_rise_cycle() const { return irq_rise_cycle_; }
+  void clear_flushed();
+
   // Checks
   void error(const std::string& text);
   void note(const std::string& text);
@@ -161,6 +174,12 @@ class Bench {
   void check_outputs(const Sample& now);
   void process(const Sample& now);
   void drive();
+  void stop_ingress();
+  void trigger_flush(const std::string& trigger, uint64_t start);
+  void begin_flush();
+  bool discard_beat();
+  void watch_stream_end(const Sample& now);
+  void power_up();
   void handle_record();
   void check_frame_record(const Record& record);
   void check_drop_record(const Record& record);
@@ -181,7 +200,6 @@ class Bench {
   bool active_ = false;
   uint64_t first_active_cycle_ = 0;
   int assertion_count_ = 0;
-  int powerup_edges_ = 0;
 
   // Ingress
   bool ingress_enabled_ = false;
@@ -232,6 +250,23 @@ class Bench {
   uint64_t losses_at_clear_ = 0;
   bool quiesced_rose_ = false;
   uint64_t sync_base_[4] = {};    // locks, losses, misses, slips at STATS_CLEAR
+
+  // Stream end
+  uint64_t stop_at_ = UINT64_MAX;
+  uint64_t last_beat_cycle_ = 0;
+  uint64_t idle_cycles_ = 0;
+  bool idle_flushed_ = false;
+  uint32_t flush_idle_seen_ = 0;  // FLUSH_IDLE as the idle count compares it
+  bool flush_scheduled_ = false;
+  bool flush_begun_ = false;
+  std::string flush_trigger_;
+  uint64_t flush_start_ = 0;
+  uint64_t flush_end_ = 0;
+  uint64_t flush_count_ = 0;
+  uint64_t flushes_at_clear_ = 0;
+  bool previous_irq_ = false;
+  uint64_t irq_rise_cycle_ = 0;
+  bool powered_ = false;
 
 };
 

@@ -13,6 +13,12 @@ using namespace ftd;
 
 namespace {
 
+constexpr uint32_t kIrqAll = (1u << reg::kIrqBits) - 1;
+constexpr uint32_t kDefaultFlushIdle = 1000;
+
+enum StreamEnd { kEndDrain = 0, kEndAfterMarker, kEndBeforeMarker, kEndInCodeword };
+enum FlushTrigger { kFlushByControl = 0, kFlushByIdle };
+
 struct Options {
   BenchOptions bench;
   StreamOptions stream;
@@ -43,6 +49,9 @@ struct Options {
   double duty = -1.0;
   int inject_word = -1;
   int inject_kind = 0;
+  int stream_end = kEndDrain;
+  int flush_trigger = kFlushByControl;
+  uint32_t flush_idle = 0;
 };
 
 void usage() {
@@ -57,7 +66,10 @@ void usage() {
       "  traffic   --frames K, --ingress auto|line|gaps, --duty D, --egress ready|random|bursty|stall\n"
       "  scenarios --reset-at K [--reset-mid-record], --early-access, --axi-rules,\n"
       "            --change-profile FILE | --change-n N --change-rate R [--change-frames K], --perf,\n"
-      "            --perf-limit CYCLES_PER_BIT\n"
+      "            --perf-limit CYCLES_PER_BIT,\n"
+      "            --end marker|before|codeword (stop the input after or before the last trailing marker,\n"
+      "            or inside the codeword after it), --flush control|idle, --flush-idle CYCLES\n"
+
       "  checks    --allow-drops, --min-drops K, --expect-clean, --watchdog C, --max-cycles C, --max-errors E,\n"
       "            --verbose, --no-rand-reset\n");
 }
@@ -210,6 +222,18 @@ bool parse(int argc, char** argv, Options& options) {
     else if (arg == "--change-n") options.change_n = std::atoi(value().c_str());
     else if (arg == "--change-rate") options.change_rate = value();
     else if (arg == "--change-frames") options.change_frames = std::atoi(value().c_str());
+    else if (arg == "--end") {
+      std::string mode = value();
+      if (mode == "marker") options.stream_end = kEndAfterMarker;
+      else if (mode == "before") options.stream_end = kEndBeforeMarker;
+      else if (mode == "codeword") options.stream_end = kEndInCodeword;
+      else return false;
+    } else if (arg == "--flush") {
+      std::string mode = value();
+      if (mode == "control") options.flush_trigger = kFlushByControl;
+      else if (mode == "idle") options.flush_trigger = kFlushByIdle;
+      else return false;
+    } else if (arg == "--flush-idle") options.flush_idle = static_cast<uint32_t>(std::strtoul(value().c_str(), nullptr, 0));
     else if (arg == "--perf") options.perf = true;
     else if (arg == "--perf-limit") options.perf_limit = std::atof(value().c_str());
     else if (arg == "--allow-drops") options.bench.allow_drops = true;
@@ -288,7 +312,9 @@ void check_reset_values(Bench& bench) {
 }
 
 bool configure(Bench& bench, const Profile& profile, const std::vector<uint16_t>& pi, const Options& options) {
-  bench.write(reg::kIrqEnable, 0xff);
+  bench.write(reg::kIrqEnable, kIrqAll);
+  if (options.flush_trigger == kFlushByIdle && options.stream_end != kEndDrain)
+    bench.write(reg::kFlushIdle, options.flush_idle != 0 ? options.flush_idle : kDefaultFlushIdle);
   bench.load_table(pi, options.inject_word, options.inject_kind);
   bench.write_profile(profile);
   if (!bench.apply()) {
@@ -314,6 +340,125 @@ void drain(Bench& bench) {
   bench.note("quiesce set with " + std::to_string(bench.outstanding()) + " frames in flight");
   uint64_t limit = 2000000ull + 400000ull * (bench.outstanding() + 1);
   bench.wait_quiesced(limit);
+}
+
+// Poll STATUS and IRQ_STATUS through the flush and compare each read with the
+// cycles the bench expects. FLUSHED alone drives irq.
+void check_flush(Bench& bench) {
+  struct Poll {
+    uint64_t cycle;
+    bool status;
+    bool set;
+  };
+  std::vector<Poll> polls;
+  const uint64_t before = bench.flushes();
+  const uint64_t wait = bench.model().registers().flush_idle() + 100000ull;
+  const uint64_t limit = bench.cycle() + wait;
+  while (!bench.aborted()) {
+    bool flushing = (bench.read(reg::kStatus) & reg::kStatusFlushing) != 0;
+    polls.push_back({bench.read_taken_cycle(), true, flushing});
+    bool flushed = (bench.read(reg::kIrqStatus) >> reg::kIrqFlushed) & 1;
+    polls.push_back({bench.read_taken_cycle(), false, flushed});
+    if (bench.flushes() > before && !bench.flush_expected() && bench.cycle() > bench.flush_end_cycle() + 8) break;
+    if (bench.cycle() > limit) {
+      bench.error("no flush expected within " + std::to_string(wait) + " cycles");
+      return;
+    }
+  }
+  uint64_t start = bench.flush_start_cycle();
+  uint64_t end = bench.flush_end_cycle();
+
+  // FLUSHING in [start, end), FLUSHED from end on
+  int high = 0;
+  for (const Poll& poll : polls) {
+    bool want = poll.status ? (poll.cycle >= start && poll.cycle < end) : poll.cycle >= end;
+    if (poll.set != want)
+      bench.error(std::string(poll.status ? "STATUS.FLUSHING" : "IRQ_STATUS.FLUSHED") + " read " +
+                  std::to_string(poll.set) + " at cycle " + std::to_string(poll.cycle) + ", expected " +
+                  std::to_string(want) + " (flush from " + std::to_string(start) + " to " + std::to_string(end) + ")");
+    if (poll.status && poll.set) ++high;
+  }
+
+  // irq follows FLUSHED, one cycle late at most
+  uint64_t rise = bench.irq_rise_cycle();
+  if (rise < end || rise > end + 1)
+    bench.error("irq rose at cycle " + std::to_string(rise) + ", expected " + std::to_string(end) +
+                " when FLUSHED is set");
+  bench.note("flush from cycle " + std::to_string(start) + " to " + std::to_string(end) + ", FLUSHING read 1 " +
+             std::to_string(high) + " times");
+}
+
+// Stop the input inside the last frames, flush, and reach QUIESCED with the input stopped
+void end_stream(Bench& bench, const Options& options, uint32_t target, Rng& rng) {
+  const SyncModel& sync = bench.model().sync();
+  const SyncParams& params = sync.params();
+  const uint64_t marker = static_cast<uint64_t>(params.marker_len);
+  const uint64_t period = static_cast<uint64_t>(params.frame_len);
+  if (target < 2) {
+    bench.error("a stream end needs at least two frames");
+    return;
+  }
+
+  // Run until only the last frame is pending
+  uint64_t limit = 400ull * period * (target + 4) + 2000000;
+  bench.run_until([&] { return sync.next_seq() + 1 >= target && sync.state() == kSyncLocked; }, limit,
+                  std::to_string(target - 1) + " accepted frames and lock");
+  if (bench.aborted()) return;
+
+  // Put FLUSHED alone on irq
+  bench.write(reg::kIrqEnable, 1u << reg::kIrqFlushed);
+  bench.clear_flushed();
+
+  // Stop after or before the last trailing marker, or halfway into the codeword after it
+  uint64_t lead = sync.markers().back().offset;
+  uint64_t stop = bench.stream_position(lead) + period;
+  const char* where = "before the trailing marker of";
+  if (options.stream_end == kEndAfterMarker) {
+    stop += marker;
+    where = "after the trailing marker of";
+  } else if (options.stream_end == kEndInCodeword) {
+    stop += marker + static_cast<uint64_t>(params.cw_len) / 2;
+    where = "in the codeword after";
+  }
+  bench.note(std::string("stopping the input ") + where + " frame " + std::to_string(target - 1));
+  bench.stop_ingress_at(stop);
+  bench.run_until([&] { return !bench.ingress_enabled(); }, 400ull * period + 100000, "the input to stop");
+  if (bench.aborted()) return;
+
+  // Trigger the flush, or let FLUSH_IDLE expire while STATUS is polled
+  if (options.flush_trigger == kFlushByControl) {
+    bench.run(8 + rng.below(200));
+    bench.post_write(reg::kCtrl, reg::kCtrlFlush, 0xf, kOrderRandom);
+  }
+  check_flush(bench);
+  if (bench.aborted()) return;
+
+  // The synchronizer acquires and every decision is made
+  uint32_t status = bench.read(reg::kStatus);
+  int state = static_cast<int>((status >> reg::kStatusSyncShift) & 3);
+  if (state != sync.state())
+    bench.error("STATUS.SYNC_STATE " + std::to_string(state) + " after the flush, expected " + std::to_string(sync.state()));
+  uint32_t next = bench.read(reg::kNextSeq);
+  if (next != sync.next_seq())
+    bench.error("NEXT_SEQ " + std::to_string(next) + " after the flush, expected " + std::to_string(sync.next_seq()));
+
+  // A second trigger with nothing received does nothing
+  bench.clear_flushed();
+  uint64_t quiet = bench.cycle();
+  bench.write(reg::kCtrl, reg::kCtrlFlush);
+  bench.run(2ull * std::max<uint32_t>(bench.model().registers().flush_idle(), 500));
+  if (bench.irq_rise_cycle() > quiet) bench.error("a flush ran with no symbol received since the last one");
+  if (bench.read(reg::kStatus) & reg::kStatusFlushing) bench.error("STATUS.FLUSHING 1 with no symbol received");
+  bench.write(reg::kIrqEnable, kIrqAll);
+
+  // Drain with the input stopped, and nothing more leaves
+  bench.set_quiesce(true);
+  bench.note("quiesce set with " + std::to_string(bench.outstanding()) + " frames in flight and the input stopped");
+  bench.wait_quiesced(2000000ull + 400000ull * (bench.outstanding() + 1));
+  uint64_t records = bench.counts().frame_records + bench.counts().drop_records;
+  bench.run(4000);
+  if (bench.counts().frame_records + bench.counts().drop_records != records)
+    bench.error("a record left after QUIESCED with the input stopped");
 }
 
 void expect_resp(Bench& bench, int resp, int want, const std::string& what) {
@@ -427,7 +572,7 @@ void axi_rules(Bench& bench, const Profile& profile, const std::vector<uint16_t>
   if (bench.read(reg::kStatus) & reg::kStatusProfileValid) bench.error("PROFILE_VALID set by a refused apply");
 
   // A good apply, then the requests refused while not quiesced
-  bench.write(reg::kIrqEnable, 0xff);
+  bench.write(reg::kIrqEnable, kIrqAll);
   if (!bench.apply()) bench.error("apply of the good profile refused");
   bench.clear_interrupts();
   bench.set_ingress(true);
@@ -544,8 +689,12 @@ int main(int argc, char** argv) {
     configure(bench, profile, pi, options);
   }
 
-  run_frames(bench, target);
-  drain(bench);
+  if (options.stream_end != kEndDrain) {
+    end_stream(bench, options, target, rng);
+  } else {
+    run_frames(bench, target);
+    drain(bench);
+  }
 
   // Profile change through quiesce and apply
   if ((!options.change_path.empty() || options.change_n > 0) && !bench.aborted()) {
@@ -560,11 +709,17 @@ int main(int argc, char** argv) {
       bench.write_profile(second);
       if (!bench.apply()) bench.error("apply of the second profile refused");
       bench.set_duty(options.duty > 0 ? options.duty : paced_duty(second, build));
+      bench.set_ingress(true);
       bench.set_quiesce(false);
       bench.note("profile changed to " + second.name);
       int more = options.change_frames > 0 ? options.change_frames : options.frames;
-      run_frames(bench, bench.model().sync().next_seq() + static_cast<uint32_t>(more));
-      drain(bench);
+      uint32_t second_target = bench.model().sync().next_seq() + static_cast<uint32_t>(more);
+      if (options.stream_end != kEndDrain) {
+        end_stream(bench, options, second_target, rng);
+      } else {
+        run_frames(bench, second_target);
+        drain(bench);
+      }
     }
   }
 

@@ -196,6 +196,113 @@ void check_faults(const BuildConfig& build) {
               static_cast<unsigned long long>(sync.misses()), static_cast<unsigned long long>(sync.slips()));
 }
 
+// Stream ends: after a trailing marker, before one, and inside a codeword
+void check_flush() {
+  Profile profile;
+  profile.name = "flush";
+  profile.n = 512;
+  profile.punct_period = 1;
+  profile.punct_mask[0] = 0x13;
+  profile.tail_mask = 0x23;
+  profile.marker_len = 64;
+  profile.marker = random_marker(64, 9);
+  profile.perm = "random";
+  profile.miss_limit = 1;
+  std::vector<uint16_t> pi = make_perm(profile);
+  const uint64_t f = static_cast<uint64_t>(profile.marker_len);
+  const uint64_t c = static_cast<uint64_t>(profile.cw_len());
+  const uint64_t b = static_cast<uint64_t>(profile.frame_len());
+
+  StreamOptions options;
+  options.ebn0_db = 4.0;
+  Transmitter transmitter(options, 91);
+  transmitter.set_profile(profile, pi);
+  SystemModel model(build_config("small"));
+  configure(model, profile, pi);
+  const SyncModel& sync = model.sync();
+  uint64_t time = 0;
+  auto feed_until = [&](uint64_t position) {
+    while (transmitter.position() < position) {
+      int8_t symbol = transmitter.next();
+      model.push_beat(&symbol, 1, time++);
+    }
+  };
+  auto lock_and_accept = [&](uint32_t target) {
+    while (sync.next_seq() < target || sync.state() != kSyncLocked) {
+      int8_t symbol = transmitter.next();
+      model.push_beat(&symbol, 1, time++);
+      if (sync.symbols() > 40 * b + 10000) {
+        fail("flush: no lock");
+        return false;
+      }
+    }
+    return true;
+  };
+  auto pending_lead = [&]() { return sync.markers().back().offset; };
+  auto check_sent = [&](uint32_t seq, const char* what) {
+    const SyncFrame* frame = model.frame(seq);
+    const SentFrame* sent = frame == nullptr ? nullptr : transmitter.frame_at_marker(frame->lead);
+    if (sent == nullptr) {
+      fail(std::string("flush: ") + what + ": frame " + std::to_string(seq) + " missing or misplaced");
+      return;
+    }
+    Record record = model.expected_frame(seq, profile.iter_max, 0);
+    if (record.payload != pack_decisions(sent->info))
+      fail(std::string("flush: ") + what + ": frame " + std::to_string(seq) + " not decoded as sent");
+  };
+
+  // Nothing received yet: the trigger does nothing
+  if (model.flush()) fail("flush: started with no symbol received since the apply");
+
+  // Stop right after a trailing marker: the frame is accepted
+  if (!lock_and_accept(2)) return;
+  uint64_t trail = pending_lead() + b;
+  feed_until(trail + f);
+  if (!model.flush()) fail("flush: not started after the stream");
+  if (sync.next_seq() != 3) fail("flush: frame closed by the last marker not accepted");
+  if (sync.frames().back().trail != trail || (sync.frames().back().flags & kFlagTrailPredicted))
+    fail("flush: last marker not located at " + std::to_string(trail));
+  check_sent(2, "after the last marker");
+  if (sync.state() != kSyncAcquiring) fail("flush: not acquiring after the flush");
+  if (sync.losses() != 0) fail("flush: counted as a loss of lock");
+  if (model.flush()) fail("flush: a second trigger with no new symbol started a flush");
+
+  // A new stream acquires again and continues the sequence
+  transmitter.flush();
+  if (!lock_and_accept(5)) return;
+  if (!(model.frame(3)->flags & kFlagFirstAfterAcq)) fail("flush: first frame of the new stream lacks flag 4");
+  check_sent(3, "new stream");
+  check_sent(4, "new stream");
+
+  // Stop just before a marker: predicted, and the codeword is whole
+  trail = pending_lead() + b;
+  feed_until(trail);
+  model.flush();
+  if (sync.next_seq() != 6 || !(model.frame(5)->flags & kFlagTrailPredicted))
+    fail("flush: frame ended before its trailing marker not accepted with a predicted marker");
+  else
+    check_sent(5, "before the last marker");
+
+  // Stop inside a codeword: the frame is discarded
+  transmitter.flush();
+  if (!lock_and_accept(8)) return;
+  uint64_t seen = sync.frames().size();
+  feed_until(pending_lead() + f + c / 2);
+  model.flush();
+  if (sync.next_seq() != 8) fail("flush: frame cut in its codeword accepted");
+  if (sync.frames().size() != seen + 1 || !sync.frames().back().cut)
+    fail("flush: frame cut in its codeword not decided as cut");
+
+  // Markers predicted by a flush are misses, but the miss limit of 1 loses no lock
+  if (sync.misses() != 2 || sync.losses() != 0)
+    fail("flush: expected two misses and no loss, saw " + std::to_string(sync.misses()) + " and " +
+         std::to_string(sync.losses()));
+  std::printf("flush: %llu flushes, %u frames accepted, %llu locks, %llu losses, %llu misses\n",
+              static_cast<unsigned long long>(sync.flushes()), sync.next_seq(),
+              static_cast<unsigned long long>(sync.locks()), static_cast<unsigned long long>(sync.losses()),
+              static_cast<unsigned long long>(sync.misses()));
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -213,6 +320,7 @@ int main(int argc, char** argv) {
   }
   check_faults(build_config("large"));
   check_faults(build_config("small"));
+  check_flush();
   std::printf("%s model-check: %d failures\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;
 }

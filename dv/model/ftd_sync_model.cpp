@@ -66,6 +66,9 @@ void SyncModel::reset() {
   losses_ = 0;
   misses_ = 0;
   slips_ = 0;
+  stream_start_ = 0;
+  ending_ = false;
+  flushes_ = 0;
 }
 
 void SyncModel::apply(const SyncParams& params) {
@@ -81,6 +84,7 @@ void SyncModel::apply(const SyncParams& params) {
   gain_steps_.push_back(GainStep{from, static_cast<uint16_t>(params.gain_default)});
 
   start_acquisition(from);
+  stream_start_ = from;
 }
 
 void SyncModel::set_accept(bool accept) { accept_ = accept; }
@@ -258,24 +262,32 @@ void SyncModel::acquire_offset(uint64_t offset) {
   candidates_.clear();
 }
 
-void SyncModel::track_decide() {
+void SyncModel::track_decide(uint64_t received) {
   const uint64_t period = params_.frame_len;
   const int f = params_.marker_len;
 
+  // Cut the window to the offsets whose marker was received
+  const int64_t first = static_cast<int64_t>(predicted_) - kTrackHalf;
+  int64_t last = static_cast<int64_t>(predicted_) + kTrackHalf;
+  if (received != UINT64_MAX) last = std::min<int64_t>(last, static_cast<int64_t>(received) - f);
+
   // Find the window peak
-  uint64_t peak = predicted_ - kTrackHalf;
-  int32_t peak_corr = correlation(peak);
-  for (uint64_t offset = predicted_ - kTrackHalf + 1; offset <= predicted_ + kTrackHalf; ++offset) {
+  bool found = false;
+  uint64_t peak = predicted_;
+  int32_t peak_corr = 0;
+  for (int64_t position = first; position <= last; ++position) {
+    uint64_t offset = static_cast<uint64_t>(position);
     int32_t corr = correlation(offset);
-    if (stronger(std::abs(corr), offset, std::abs(peak_corr), peak)) {
+    if (!found || stronger(std::abs(corr), offset, std::abs(peak_corr), peak)) {
+      found = true;
       peak = offset;
       peak_corr = corr;
     }
   }
 
   MarkerEvent marker;
-  marker.decided_at = predicted_ + kTrackHalf + f - 1;
-  if (std::abs(peak_corr) >= params_.track_thresh) {
+  marker.decided_at = received == UINT64_MAX ? predicted_ + kTrackHalf + f - 1 : received - 1;
+  if (found && std::abs(peak_corr) >= params_.track_thresh) {
     marker.kind = kMarkerLocated;
     marker.offset = peak;
     marker.corr = peak_corr;
@@ -297,8 +309,8 @@ void SyncModel::track_decide() {
   }
   marker.miss_count = miss_count_;
 
-  // Lose lock at the miss limit
-  if (marker.kind == kMarkerPredicted && miss_count_ >= params_.miss_limit) {
+  // Lose lock at the miss limit, which a flush does not apply
+  if (marker.kind == kMarkerPredicted && miss_count_ >= params_.miss_limit && !ending_) {
     marker.loss = true;
     markers_.push_back(marker);
     ++losses_;
@@ -323,6 +335,26 @@ void SyncModel::track_decide() {
   last_marker_ = marker;
   predicted_ = marker.offset + period;
   first_after_acq_ = false;
+}
+
+bool SyncModel::flush() {
+  if (symbols() == stream_start_) return false;
+  ++flushes_;
+
+  // Decide the pending frame on what was received
+  if (state_ == kSyncLocked) {
+    ending_ = true;
+    track_decide(symbols());
+    ending_ = false;
+  }
+
+  // Acquire again from the next symbol
+  first_after_acq_ = false;
+  miss_count_ = 0;
+  candidates_.clear();
+  if (active_) start_acquisition(symbols());
+  stream_start_ = symbols();
+  return true;
 }
 
 void SyncModel::close_frame(const MarkerEvent& trail) {
@@ -350,7 +382,9 @@ void SyncModel::close_frame(const MarkerEvent& trail) {
   if (first_after_acq_) flags |= kFlagFirstAfterAcq;
   frame.flags = flags;
 
-  frame.accepted = accept_;
+  // Discard a frame whose codeword the stream end cut
+  frame.cut = ending_ && frame.start + params_.cw_len > symbols();
+  frame.accepted = accept_ && !frame.cut;
   if (frame.accepted) {
     frame.seq = next_seq_++;
     if (frame.slip != 0) ++slips_;

@@ -97,6 +97,7 @@ struct SyncFrame {
   int slip = 0;              // ftd_sync_desc_slip
   uint8_t flags = 0;         // ftd_sync_desc_flags
   bool inverted = false;
+  bool cut = false;          // stream ended inside its codeword; discarded
   std::vector<int8_t> ring_llrs;  // C LLRs as the ring holds them
   std::vector<int8_t> copy_llrs;  // C LLRs as ftd_ring_copy_data carries them
 };
@@ -121,6 +122,14 @@ class SyncModel {
 
   // One ingress beat of count symbols (the lower index first) and its time
   void push_beat(const int8_t* symbols, int count, uint64_t time);
+
+  // End of stream after the last symbol pushed. The pending frame is decided
+  // on the markers received, and acquisition restarts at the next symbol.
+  // Returns false, changing nothing, when no symbol came since the last
+  // flush, reset or apply.
+  bool flush();
+  bool flush_armed() const { return symbols() != stream_start_; }
+  uint64_t flushes() const { return flushes_; }
 
   // Stream so far
   uint64_t symbols() const { return static_cast<uint64_t>(symbol_.size()); }
@@ -179,7 +188,7 @@ class SyncModel {
 
   void process_offset(uint64_t offset);
   void acquire_offset(uint64_t offset);
-  void track_decide();
+  void track_decide(uint64_t received = UINT64_MAX);
   void start_acquisition(uint64_t j0);
   void close_frame(const MarkerEvent& trail);
   void fill_llrs(SyncFrame& frame) const;
@@ -216,6 +225,11 @@ class SyncModel {
   uint64_t losses_ = 0;
   uint64_t misses_ = 0;
   uint64_t slips_ = 0;
+
+  // Stream end
+  uint64_t stream_start_ = 0;  // symbols at the last flush, reset or apply
+  bool ending_ = false;
+  uint64_t flushes_ = 0;
 };
 
 }  // namespace ftd

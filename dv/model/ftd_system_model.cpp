@@ -218,6 +218,7 @@ void RegisterModel::reset() {
   active_shadow_ = shadow_;
   ctrl_ = reg::kCtrlQuiesce;
   irq_enable_ = 0;
+  flush_idle_ = 0;
   apply_error_ = 0;
   profile_valid_ = false;
   table_loaded_ = false;
@@ -279,6 +280,7 @@ AccessResult RegisterModel::write(uint32_t address, uint32_t data, uint8_t strob
   switch (address) {
     case reg::kCtrl: {
       ctrl_ = data & reg::kCtrlQuiesce;
+      result.flush = (data & reg::kCtrlFlush) != 0;
       if (data & reg::kCtrlApply) {
         result.apply = true;
         int error = apply_check(shadow_, quiesced, table_loaded_);
@@ -298,6 +300,9 @@ AccessResult RegisterModel::write(uint32_t address, uint32_t data, uint8_t strob
     }
     case reg::kIrqEnable:
       irq_enable_ = data & 0xff;
+      break;
+    case reg::kFlushIdle:
+      flush_idle_ = data & reg::kFlushIdleMask;
       break;
     case reg::kPiAddr:
       if (!quiesced) {
@@ -372,6 +377,9 @@ AccessResult RegisterModel::read(uint32_t address, bool quiesced) const {
       break;
     case reg::kIrqEnable:
       result.data = irq_enable_;
+      break;
+    case reg::kFlushIdle:
+      result.data = flush_idle_;
       break;
     case reg::kPiAddr:
       result.data = pi_addr_;
@@ -557,6 +565,16 @@ void SystemModel::apply_taken() {
 
 void SystemModel::push_beat(const int8_t* symbols, int count, uint64_t time) {
   sync_.push_beat(symbols, count, time);
+  collect_frames();
+}
+
+bool SystemModel::flush() {
+  bool started = sync_.flush();
+  collect_frames();
+  return started;
+}
+
+void SystemModel::collect_frames() {
   const std::vector<SyncFrame>& frames = sync_.frames();
   for (; frames_seen_ < frames.size(); ++frames_seen_)
     if (frames[frames_seen_].accepted) by_seq_.push_back(frames_seen_);

@@ -34,6 +34,7 @@ constexpr uint32_t kRingFill = 0x018;
 constexpr uint32_t kNextSeq = 0x01C;
 constexpr uint32_t kOutSeq = 0x020;
 constexpr uint32_t kSymbols = 0x024;
+constexpr uint32_t kFlushIdle = 0x028;
 constexpr uint32_t kProfN = 0x040;
 constexpr uint32_t kProfPolyA = 0x044;
 constexpr uint32_t kProfPolyB = 0x048;
@@ -76,6 +77,8 @@ constexpr uint32_t kIdValue = 0x46544443;
 constexpr uint32_t kCtrlQuiesce = 1u << 0;
 constexpr uint32_t kCtrlApply = 1u << 1;
 constexpr uint32_t kCtrlStatsClear = 1u << 2;
+constexpr uint32_t kCtrlFlush = 1u << 3;
+constexpr uint32_t kFlushIdleMask = 0x00ffffff;
 
 constexpr uint32_t kStatusQuiesced = 1u << 0;
 constexpr uint32_t kStatusProfileValid = 1u << 1;
@@ -83,6 +86,7 @@ constexpr uint32_t kStatusTableLoaded = 1u << 2;
 constexpr int kStatusApplyErrShift = 4;
 constexpr int kStatusSyncShift = 8;
 constexpr uint32_t kStatusPolarity = 1u << 10;
+constexpr uint32_t kStatusFlushing = 1u << 11;
 constexpr int kStatusBusyShift = 16;
 
 enum IrqBit {
@@ -93,7 +97,9 @@ enum IrqBit {
   kIrqLock = 4,
   kIrqLoss = 5,
   kIrqQuiesced = 6,
-  kIrqCrcFail = 7
+  kIrqCrcFail = 7,
+  kIrqFlushed = 8,
+  kIrqBits = 9
 };
 
 constexpr int kRespOkay = 0;
@@ -114,6 +120,7 @@ struct AccessResult {
   int resp = reg::kRespOkay;
   uint32_t data = 0;        // read data
   uint32_t mask = 0;        // bits of data the model predicts exactly
+  bool flush = false;       // write carried CTRL.FLUSH
   bool apply = false;       // write carried CTRL.APPLY
   bool applied = false;     // and the profile was taken
   int apply_error = 0;
@@ -137,6 +144,7 @@ class RegisterModel {
   bool table_loaded() const { return table_loaded_; }
   bool accept() const { return profile_valid_ && applied_table_ && !quiesce(); }
   int apply_error() const { return apply_error_; }
+  uint32_t flush_idle() const { return flush_idle_; }
   uint32_t shadow(uint32_t address) const;
   const std::map<uint32_t, uint32_t>& shadows() const { return shadow_; }
 
@@ -154,6 +162,7 @@ class RegisterModel {
   std::map<uint32_t, uint32_t> active_shadow_;
   uint32_t ctrl_ = 0;
   uint32_t irq_enable_ = 0;
+  uint32_t flush_idle_ = 0;
   int apply_error_ = 0;
   bool profile_valid_ = false;
   bool table_loaded_ = false;
@@ -218,6 +227,9 @@ class SystemModel {
 
   void push_beat(const int8_t* symbols, int count, uint64_t time);
 
+  // End of stream; false when the trigger does nothing
+  bool flush();
+
   const SyncModel& sync() const { return sync_; }
   const RegisterModel& registers() const { return registers_; }
   const BuildConfig& build() const { return build_; }
@@ -254,6 +266,8 @@ class SystemModel {
   bool table_corrected_ = false;
   std::vector<size_t> by_seq_;   // index into the sync model's frames
   size_t frames_seen_ = 0;
+
+  void collect_frames();
 };
 
 constexpr int kRingSymbols = 109520;

@@ -123,9 +123,6 @@ fixed-point model, which matches the RTL bit for bit in every top-level test.
 - The ring uses 107 small register-file macros on ASAP7 and each input-buffer
   bank (2,496 bits) is built from flops, about 10,500 um2 per engine. Both
   are placement and area risks for `make pnr`.
-- The harness skips its output checks for the first two clock edges of the
-  first reset, because with random initial state a flop whose reset already
-  starts low sees no reset edge until the first clock.
 - Two mutants survive and are waived with their reasons (M009, a reset
   value in the sequencer, and M030, a default in the acquisition decision),
   without an equivalence proof. M010 survived and was proved equivalent.
