@@ -41,6 +41,9 @@ Model                    Contents
 ``model_selftest`` checks the model against the encoder on clean frames and
 the profile cases, and ``harness-model-check`` runs streams with slips,
 flips, erased markers and a loss of lock through the system model alone.
+It also ends streams with a flush right after a trailing marker, just before
+one and inside a codeword, and checks the frames the model accepts there
+against the blocks as sent.
 ``make model_accuracy`` measures the frame error rates of the fixed-point
 and floating-point models. It is a long run and is not part of CI.
 
@@ -147,6 +150,14 @@ released record with the system model, word for word, and fails on a
 missing, extra or reordered record. Each test below runs in both builds as
 ``harness-large-NAME`` and ``harness-small-NAME``.
 
+The harness drives ``rst_n`` high from time 0 and runs two clock cycles, so
+that the reset synchronizer holds 1, before it asserts the first reset. Every
+flop then sees a real reset edge, even one whose random initial state was
+already low. The checkers are off during those two cycles only, because
+nothing is defined before the first reset. From the first cycle of reset on,
+the outputs are checked in every cycle: the ready, valid and ``irq`` outputs
+must be low while the block is in reset.
+
 =================  ==================================================================
 NAME               Stimulus
 =================  ==================================================================
@@ -172,7 +183,42 @@ NAME               Stimulus
 ``budget``         Line-rate input with a budget table, capped bounds and budget stops
 ``acquire``        Confirmation over three markers after a failed attempt
 ``v128``           Acquisition length 128, channel-error counts against the model
+``flush``          Input stopped right after the last trailing marker, ``CTRL.FLUSH``, new N and rate, a second stream ended the same way
+``idleflush``      Input stopped halfway into a codeword, flush by ``FLUSH_IDLE``, new N and rate, a second stream ended the same way
+``flushmiss``      Input stopped just before the last trailing marker with a miss limit of 1, ``CTRL.FLUSH``
 =================  ==================================================================
+
+In the flush tests the harness stops the input at a stream position worked
+out from the last marker the model decided (option ``--end marker``, ``--end
+before`` or ``--end codeword``), so the model decides the last frame on the
+cut-short window. In ``flushmiss`` no offset of that window holds a whole
+marker, so the marker is predicted and counted as a miss, and the frame is
+still accepted because the miss limit does not apply to a flush.
+
+The harness works out from the interface chapter the cycle in which
+``FLUSHING`` must rise (the second cycle after the ``CTRL.FLUSH`` write is
+taken, or ``FLUSH_IDLE`` + 1 cycles after the last beat) and the cycle in
+which it must fall, from the flush length the chapter gives for the build.
+With ``irq`` showing ``FLUSHED`` alone, it polls ``STATUS`` and
+``IRQ_STATUS`` from the stop of the input until the flush is over, and
+checks that
+
+* every read of ``STATUS.FLUSHING`` is 1 exactly between those two cycles,
+  taking a read to return the state of the cycle after the one in which it
+  is taken, as the rule that a write taken with it comes first implies;
+* every read of ``IRQ_STATUS.FLUSHED`` is 0 before the fall and 1 from it
+  on, and ``irq`` rises in that cycle or the next;
+* ``STATUS.SYNC_STATE`` is acquiring and ``NEXT_SEQ`` equals the model's
+  count once the flush is over;
+* a second ``CTRL.FLUSH`` and a further idle period with no beat start no
+  flush.
+
+It then sets ``CTRL.QUIESCE`` and waits for ``STATUS.QUIESCED`` with the
+input still stopped. Every accepted frame must have left by then, in
+sequence and exactly once, and no record may follow. A record for the frame
+cut in its codeword fails the test, because the model gives that frame no
+sequence number. The new profile is then applied and the second stream must
+continue the sequence numbers.
 
 ``make harness-long`` runs longer cases outside CI: 40 frames at rate 1/6 and
 0.4 dB, CRC and combined stopping, N = 8,920, slips with a flip under random
@@ -271,6 +317,18 @@ designed to reach the point, not a measured hit.
    * - Reset in mid-traffic
      - ``rst_n`` asserted with a frame in flight
      - Every unit testbench with a reset case, ``harness-*-reset``
+   * - Frame accepted on a cut-short window
+     - ``ftd_sync`` trailing marker decided by a flush
+     - ``harness-model-check``, ``harness-*-flush``
+   * - Frame cut in its codeword and discarded
+     - ``ftd_sync`` flush with the codeword incomplete
+     - ``harness-model-check``, ``harness-*-idleflush``
+   * - Trailing marker predicted by a flush
+     - ``ftd_sync`` flush with no whole marker in the window
+     - ``harness-model-check``, ``harness-*-flushmiss``
+   * - Flush by ``FLUSH_IDLE``
+     - ``ftd_in`` idle count reaching ``FLUSH_IDLE``
+     - ``harness-*-idleflush``
    * - Access in the first cycle after reset
      - Register or stream transfer in the cycle reset ends
      - ``test-csr-*``, ``test-pi``, ``test-ring-*``, ``test-out-*``,

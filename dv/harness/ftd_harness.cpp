@@ -16,6 +16,10 @@ namespace {
 constexpr uint32_t kIrqAll = (1u << reg::kIrqBits) - 1;
 constexpr uint32_t kDefaultFlushIdle = 1000;
 
+// A read taken in cycle r returns the state of cycle r + 1, after the edge
+// that ends r, as the rule that a write taken with it comes first implies
+constexpr uint64_t kReadSeesNext = 1;
+
 enum StreamEnd { kEndDrain = 0, kEndAfterMarker, kEndBeforeMarker, kEndInCodeword };
 enum FlushTrigger { kFlushByControl = 0, kFlushByIdle };
 
@@ -356,9 +360,9 @@ void check_flush(Bench& bench) {
   const uint64_t limit = bench.cycle() + wait;
   while (!bench.aborted()) {
     bool flushing = (bench.read(reg::kStatus) & reg::kStatusFlushing) != 0;
-    polls.push_back({bench.read_taken_cycle(), true, flushing});
+    polls.push_back({bench.read_taken_cycle() + kReadSeesNext, true, flushing});
     bool flushed = (bench.read(reg::kIrqStatus) >> reg::kIrqFlushed) & 1;
-    polls.push_back({bench.read_taken_cycle(), false, flushed});
+    polls.push_back({bench.read_taken_cycle() + kReadSeesNext, false, flushed});
     if (bench.flushes() > before && !bench.flush_expected() && bench.cycle() > bench.flush_end_cycle() + 8) break;
     if (bench.cycle() > limit) {
       bench.error("no flush expected within " + std::to_string(wait) + " cycles");
@@ -368,7 +372,7 @@ void check_flush(Bench& bench) {
   uint64_t start = bench.flush_start_cycle();
   uint64_t end = bench.flush_end_cycle();
 
-  // FLUSHING in [start, end), FLUSHED from end on
+  // Compare FLUSHING with [start, end) and FLUSHED with end on
   int high = 0;
   for (const Poll& poll : polls) {
     bool want = poll.status ? (poll.cycle >= start && poll.cycle < end) : poll.cycle >= end;
@@ -379,7 +383,7 @@ void check_flush(Bench& bench) {
     if (poll.status && poll.set) ++high;
   }
 
-  // irq follows FLUSHED, one cycle late at most
+  // Check irq against FLUSHED, one cycle late at most
   uint64_t rise = bench.irq_rise_cycle();
   if (rise < end || rise > end + 1)
     bench.error("irq rose at cycle " + std::to_string(rise) + ", expected " + std::to_string(end) +
@@ -433,7 +437,7 @@ void end_stream(Bench& bench, const Options& options, uint32_t target, Rng& rng)
   check_flush(bench);
   if (bench.aborted()) return;
 
-  // The synchronizer acquires and every decision is made
+  // Check that the synchronizer acquires and every decision is made
   uint32_t status = bench.read(reg::kStatus);
   int state = static_cast<int>((status >> reg::kStatusSyncShift) & 3);
   if (state != sync.state())
@@ -442,7 +446,7 @@ void end_stream(Bench& bench, const Options& options, uint32_t target, Rng& rng)
   if (next != sync.next_seq())
     bench.error("NEXT_SEQ " + std::to_string(next) + " after the flush, expected " + std::to_string(sync.next_seq()));
 
-  // A second trigger with nothing received does nothing
+  // Check that a second trigger with nothing received does nothing
   bench.clear_flushed();
   uint64_t quiet = bench.cycle();
   bench.write(reg::kCtrl, reg::kCtrlFlush);
@@ -451,7 +455,7 @@ void end_stream(Bench& bench, const Options& options, uint32_t target, Rng& rng)
   if (bench.read(reg::kStatus) & reg::kStatusFlushing) bench.error("STATUS.FLUSHING 1 with no symbol received");
   bench.write(reg::kIrqEnable, kIrqAll);
 
-  // Drain with the input stopped, and nothing more leaves
+  // Drain with the input stopped and check that nothing more leaves
   bench.set_quiesce(true);
   bench.note("quiesce set with " + std::to_string(bench.outstanding()) + " frames in flight and the input stopped");
   bench.wait_quiesced(2000000ull + 400000ull * (bench.outstanding() + 1));
@@ -481,7 +485,7 @@ void axi_rules(Bench& bench, const Profile& profile, const std::vector<uint16_t>
   check_reset_values(bench);
 
   // Addresses outside the map
-  const uint32_t unmapped[] = {0x028, 0x03c, 0x0bc, 0x0fc, 0x110, 0x13c, 0x168, 0x800, 0xffc};
+  const uint32_t unmapped[] = {0x02c, 0x03c, 0x0bc, 0x0fc, 0x110, 0x13c, 0x168, 0x800, 0xffc};
   for (uint32_t address : unmapped) {
     int resp = 0;
     uint32_t data = bench.read(address, &resp);
@@ -570,6 +574,11 @@ void axi_rules(Bench& bench, const Profile& profile, const std::vector<uint16_t>
   bench.write(reg::kProfN, good_value(reg::kProfN));
   bench.write(reg::kProfCorr0, good_value(reg::kProfCorr0));
   if (bench.read(reg::kStatus) & reg::kStatusProfileValid) bench.error("PROFILE_VALID set by a refused apply");
+
+  // Check that FLUSH_IDLE holds 24 bits
+  bench.write(reg::kFlushIdle, 0xffffffff);
+  bench.read(reg::kFlushIdle);
+  bench.write(reg::kFlushIdle, 0);
 
   // A good apply, then the requests refused while not quiesced
   bench.write(reg::kIrqEnable, kIrqAll);

@@ -92,8 +92,14 @@ HARNESS_CI_ARGS_budget := --n 256 --rate 1/3 --frames 24 --ebn0 2 --ingress line
   --allow-drops --seed 36
 HARNESS_CI_ARGS_acquire := --n 512 --rate 1/3 --frames 4 --ebn0 4 --conf 3 --acq-thresh 3000 --erase 1 \
   --expect-clean --seed 37
+HARNESS_CI_ARGS_flush := --n 256 --rate 1/3 --frames 3 --ebn0 3 --end marker --flush control \
+  --change-n 400 --change-rate 1/2 --change-frames 3 --expect-clean --seed 61
+HARNESS_CI_ARGS_idleflush := --n 300 --rate 1/2 --frames 3 --ebn0 3 --end codeword --flush idle --flush-idle 1000 \
+  --change-n 256 --change-rate 1/3 --change-frames 3 --expect-clean --seed 62
+HARNESS_CI_ARGS_flushmiss := --n 256 --rate 1/2 --frames 2 --ebn0 3 --end before --flush control --miss-limit 1 \
+  --expect-clean --seed 63
 HARNESS_CI := r12 r13 r14 r16 invert slips flip misses backpressure gaps drops reset early registers change \
-  saturated stops eccfix ecctable budget acquire v128
+  saturated stops eccfix ecctable budget acquire v128 flush idleflush flushmiss
 
 $(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_CI), \
   $(eval $(call harness_test,harness-$(build)-$(test),$(build),$(HARNESS_CI_ARGS_$(test))))))

@@ -234,7 +234,7 @@ void RegisterModel::reset() {
 
 bool RegisterModel::mapped(uint32_t address) const {
   if (address & 3) return false;
-  if (address <= reg::kSymbols) return true;
+  if (address <= reg::kFlushIdle) return true;
   if (is_shadow(address)) return true;
   if (address >= reg::kPiAddr && address <= reg::kPiInject) return true;
   if (address >= reg::kStatFrames && address <= reg::kStatIterations) return true;
@@ -299,7 +299,7 @@ AccessResult RegisterModel::write(uint32_t address, uint32_t data, uint8_t strob
       break;
     }
     case reg::kIrqEnable:
-      irq_enable_ = data & 0xff;
+      irq_enable_ = data & ((1u << reg::kIrqBits) - 1);
       break;
     case reg::kFlushIdle:
       flush_idle_ = data & reg::kFlushIdleMask;
