@@ -186,6 +186,7 @@ NAME               Stimulus
 ``flush``          Input stopped right after the last trailing marker, ``CTRL.FLUSH``, new N and rate, a second stream ended the same way
 ``idleflush``      Input stopped halfway into a codeword, flush by ``FLUSH_IDLE``, new N and rate, a second stream ended the same way
 ``flushmiss``      Input stopped just before the last trailing marker with a miss limit of 1, ``CTRL.FLUSH``
+``flushresume``    ``CTRL.FLUSH`` at a random point of a frame with the input running on, beats discarded during the flush, acquisition again on the same stream
 =================  ==================================================================
 
 In the flush tests the harness stops the input at a stream position worked
@@ -218,7 +219,9 @@ input still stopped. Every accepted frame must have left by then, in
 sequence and exactly once, and no record may follow. A record for the frame
 cut in its codeword fails the test, because the model gives that frame no
 sequence number. The new profile is then applied and the second stream must
-continue the sequence numbers.
+continue the sequence numbers. In ``flushresume`` the input is not stopped,
+so the beats that meet the flush must be discarded, and the frames of the
+new acquisition check that the ring goes on from the part-filled word.
 
 ``make harness-long`` runs longer cases outside CI: 40 frames at rate 1/6 and
 0.4 dB, CRC and combined stopping, N = 8,920, slips with a flip under random

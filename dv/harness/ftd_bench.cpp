@@ -194,6 +194,7 @@ void Bench::assert_reset() {
   flush_begun_ = false;
   flush_count_ = 0;
   flushes_at_clear_ = 0;
+  index_skips_.clear();
 }
 
 void Bench::release_reset() {
@@ -517,13 +518,23 @@ void Bench::begin_flush() {
   note("model: " + flush_trigger_ + " flush after symbol " + std::to_string(sync.symbols()) + ": " + outcome);
 }
 
+uint64_t Bench::stream_position(uint64_t index) const {
+  uint64_t skipped = 0;
+  for (const auto& skip : index_skips_)
+    if (skip.first <= index) skipped = skip.second;
+  return index_base_ + index + skipped;
+}
+
 bool Bench::flushing_now() const { return flush_begun_ && flush_scheduled_ && cycle_ < flush_end_; }
 
-// Beats taken while FLUSHING is 1 get no index. Shift the stream position of
-// index 0 so that later indices still map onto the transmitted stream.
+// Beats taken while FLUSHING is 1 get no index, so the symbols they carried
+// are skipped when an index is mapped onto the transmitted stream
 bool Bench::discard_beat() {
   if (!flushing_now()) return false;
-  index_base_ += static_cast<uint64_t>(build_.lanes);
+  uint64_t next = model_.sync().symbols();
+  uint64_t skipped = index_skips_.empty() ? 0 : index_skips_.back().second;
+  if (index_skips_.empty() || index_skips_.back().first != next) index_skips_.push_back({next, skipped});
+  index_skips_.back().second += static_cast<uint64_t>(build_.lanes);
   note("beat discarded during the flush");
   return true;
 }
@@ -614,7 +625,7 @@ void Bench::check_frame_record(const Record& seen) {
   }
 
   // Compare with the block as sent when the frame is undamaged
-  const SentFrame* sent = index_base_set_ ? transmitter_.frame_at_marker(index_base_ + frame->lead) : nullptr;
+  const SentFrame* sent = index_base_set_ ? transmitter_.frame_at_marker(stream_position(frame->lead)) : nullptr;
   bool as_sent = false;
   if (sent != nullptr && !sent->damaged && frame->slip == 0 && seen.reason != kReasonTable) {
     ++counts_.sent_known;

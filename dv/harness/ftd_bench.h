@@ -102,7 +102,7 @@ class Bench {
   // Stream end: stop the input at a stream position, and the flush as the bench expects it
   void stop_ingress_at(uint64_t position) { stop_at_ = position; }
   bool ingress_enabled() const { return ingress_enabled_; }
-  uint64_t stream_position(uint64_t index) const { return index_base_ + index; }
+  uint64_t stream_position(uint64_t index) const;
   uint64_t last_beat_cycle() const { return last_beat_cycle_; }
   bool flush_expected() const { return flush_scheduled_; }
   bool flushing_now() const;
@@ -261,6 +261,7 @@ class Bench {
   bool flush_begun_ = false;
   std::string flush_trigger_;
   uint64_t flush_start_ = 0;
+  std::vector<std::pair<uint64_t, uint64_t>> index_skips_;  // first index, symbols discarded before it
   uint64_t flush_end_ = 0;
   uint64_t flush_count_ = 0;
   uint64_t flushes_at_clear_ = 0;

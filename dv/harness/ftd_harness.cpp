@@ -20,7 +20,7 @@ constexpr uint32_t kDefaultFlushIdle = 1000;
 // that ends r, as the rule that a write taken with it comes first implies
 constexpr uint64_t kReadSeesNext = 1;
 
-enum StreamEnd { kEndDrain = 0, kEndAfterMarker, kEndBeforeMarker, kEndInCodeword };
+enum StreamEnd { kEndDrain = 0, kEndAfterMarker, kEndBeforeMarker, kEndInCodeword, kEndResume };
 enum FlushTrigger { kFlushByControl = 0, kFlushByIdle };
 
 struct Options {
@@ -71,8 +71,9 @@ void usage() {
       "  scenarios --reset-at K [--reset-mid-record], --early-access, --axi-rules,\n"
       "            --change-profile FILE | --change-n N --change-rate R [--change-frames K], --perf,\n"
       "            --perf-limit CYCLES_PER_BIT,\n"
-      "            --end marker|before|codeword (stop the input after or before the last trailing marker,\n"
-      "            or inside the codeword after it), --flush control|idle, --flush-idle CYCLES\n"
+      "            --end marker|before|codeword|resume (stop the input after or before the last trailing\n"
+      "            marker or inside the codeword after it, or flush with the input running on),\n"
+      "            --flush control|idle, --flush-idle CYCLES\n"
 
       "  checks    --allow-drops, --min-drops K, --expect-clean, --watchdog C, --max-cycles C, --max-errors E,\n"
       "            --verbose, --no-rand-reset\n");
@@ -231,6 +232,7 @@ bool parse(int argc, char** argv, Options& options) {
       if (mode == "marker") options.stream_end = kEndAfterMarker;
       else if (mode == "before") options.stream_end = kEndBeforeMarker;
       else if (mode == "codeword") options.stream_end = kEndInCodeword;
+      else if (mode == "resume") options.stream_end = kEndResume;
       else return false;
     } else if (arg == "--flush") {
       std::string mode = value();
@@ -463,6 +465,32 @@ void end_stream(Bench& bench, const Options& options, uint32_t target, Rng& rng)
   bench.run(4000);
   if (bench.counts().frame_records + bench.counts().drop_records != records)
     bench.error("a record left after QUIESCED with the input stopped");
+}
+
+// Flush by CTRL.FLUSH with the input running on, so that beats meet the flush
+// and are discarded, then acquire again on the same stream and drain
+void flush_in_traffic(Bench& bench, const Options& options, uint32_t target, Rng& rng) {
+  const SyncModel& sync = bench.model().sync();
+  uint64_t period = static_cast<uint64_t>(sync.params().frame_len);
+  if (options.flush_trigger != kFlushByControl) {
+    bench.error("a flush in traffic needs --flush control");
+    return;
+  }
+  run_frames(bench, target);
+  if (bench.aborted()) return;
+
+  // Flush at a random point of the next frame
+  bench.write(reg::kIrqEnable, 1u << reg::kIrqFlushed);
+  bench.clear_flushed();
+  bench.run(rng.below(static_cast<uint32_t>(period)));
+  bench.note("flush with the input running");
+  bench.post_write(reg::kCtrl, reg::kCtrlFlush, 0xf, kOrderRandom);
+  check_flush(bench);
+  bench.write(reg::kIrqEnable, kIrqAll);
+
+  // Acquire again on the same stream
+  run_frames(bench, sync.next_seq() + static_cast<uint32_t>(options.frames));
+  drain(bench);
 }
 
 void expect_resp(Bench& bench, int resp, int want, const std::string& what) {
@@ -698,7 +726,9 @@ int main(int argc, char** argv) {
     configure(bench, profile, pi, options);
   }
 
-  if (options.stream_end != kEndDrain) {
+  if (options.stream_end == kEndResume) {
+    flush_in_traffic(bench, options, target, rng);
+  } else if (options.stream_end != kEndDrain) {
     end_stream(bench, options, target, rng);
   } else {
     run_frames(bench, target);
@@ -723,7 +753,9 @@ int main(int argc, char** argv) {
       bench.note("profile changed to " + second.name);
       int more = options.change_frames > 0 ? options.change_frames : options.frames;
       uint32_t second_target = bench.model().sync().next_seq() + static_cast<uint32_t>(more);
-      if (options.stream_end != kEndDrain) {
+      if (options.stream_end == kEndResume) {
+        flush_in_traffic(bench, options, second_target, rng);
+      } else if (options.stream_end != kEndDrain) {
         end_stream(bench, options, second_target, rng);
       } else {
         run_frames(bench, second_target);
