@@ -187,6 +187,7 @@ NAME               Stimulus
 ``idleflush``      Input stopped halfway into a codeword, flush by ``FLUSH_IDLE``, new N and rate, a second stream ended the same way
 ``flushmiss``      Input stopped just before the last trailing marker with a miss limit of 1, ``CTRL.FLUSH``
 ``flushresume``    ``CTRL.FLUSH`` at a random point of a frame with the input running on, beats discarded during the flush, acquisition again on the same stream
+``flushquiesced``  As ``flush``, with ``CTRL.QUIESCE`` set before the flush, so the frame it closes is not accepted
 =================  ==================================================================
 
 In the flush tests the harness stops the input at a stream position worked

@@ -307,7 +307,7 @@ void Bench::process(const Sample& now) {
     read_.taken = true;
     read_taken_cycle_ = cycle_;
     read_.expect = model_.read(read_.address, quiesced_now());
-    read_.quiesce_stable = cycle_ - quiesced_changed_ > kQuiesceSettle;
+    read_.quiesce_stable = cycle_ - quiesced_changed_ > kQuiesceSettle && !flush_near();
   }
 
   // Write response
@@ -523,6 +523,11 @@ uint64_t Bench::stream_position(uint64_t index) const {
   for (const auto& skip : index_skips_)
     if (skip.first <= index) skipped = skip.second;
   return index_base_ + index + skipped;
+}
+
+// QUIESCED falls and rises with FLUSHING, so it is not compared near a flush
+bool Bench::flush_near() const {
+  return flush_scheduled_ || (flush_count_ > 0 && cycle_ - flush_end_ <= kQuiesceSettle);
 }
 
 bool Bench::flushing_now() const { return flush_begun_ && flush_scheduled_ && cycle_ < flush_end_; }
@@ -747,8 +752,9 @@ void Bench::compare_read(uint32_t data, int resp) {
     error(text);
   }
   if ((data ^ read_.expect.data) & mask) {
-    std::snprintf(text, sizeof(text), "read of %s: 0x%08x, expected 0x%08x under mask 0x%08x",
-                  register_name(read_.address).c_str(), data, read_.expect.data, mask);
+    std::snprintf(text, sizeof(text), "read of %s taken in cycle %llu: 0x%08x, expected 0x%08x under mask 0x%08x",
+                  register_name(read_.address).c_str(), static_cast<unsigned long long>(read_taken_cycle_), data,
+                  read_.expect.data, mask);
     error(text);
   }
 }

@@ -178,6 +178,7 @@ class Bench {
   void trigger_flush(const std::string& trigger, uint64_t start);
   void begin_flush();
   bool discard_beat();
+  bool flush_near() const;
   void watch_stream_end(const Sample& now);
   void power_up();
   void handle_record();

@@ -56,6 +56,7 @@ struct Options {
   int stream_end = kEndDrain;
   int flush_trigger = kFlushByControl;
   uint32_t flush_idle = 0;
+  bool quiesce_first = false;
 };
 
 void usage() {
@@ -73,7 +74,7 @@ void usage() {
       "            --perf-limit CYCLES_PER_BIT,\n"
       "            --end marker|before|codeword|resume (stop the input after or before the last trailing\n"
       "            marker or inside the codeword after it, or flush with the input running on),\n"
-      "            --flush control|idle, --flush-idle CYCLES\n"
+      "            --flush control|idle, --flush-idle CYCLES, --quiesce-first (set QUIESCE before the flush)\n"
 
       "  checks    --allow-drops, --min-drops K, --expect-clean, --watchdog C, --max-cycles C, --max-errors E,\n"
       "            --verbose, --no-rand-reset\n");
@@ -239,7 +240,8 @@ bool parse(int argc, char** argv, Options& options) {
       if (mode == "control") options.flush_trigger = kFlushByControl;
       else if (mode == "idle") options.flush_trigger = kFlushByIdle;
       else return false;
-    } else if (arg == "--flush-idle") options.flush_idle = static_cast<uint32_t>(std::strtoul(value().c_str(), nullptr, 0));
+    } else if (arg == "--quiesce-first") options.quiesce_first = true;
+    else if (arg == "--flush-idle") options.flush_idle = static_cast<uint32_t>(std::strtoul(value().c_str(), nullptr, 0));
     else if (arg == "--perf") options.perf = true;
     else if (arg == "--perf-limit") options.perf_limit = std::atof(value().c_str());
     else if (arg == "--allow-drops") options.bench.allow_drops = true;
@@ -432,9 +434,11 @@ void end_stream(Bench& bench, const Options& options, uint32_t target, Rng& rng)
   if (bench.aborted()) return;
 
   // Trigger the flush, or let FLUSH_IDLE expire while STATUS is polled
+  uint32_t quiesce = options.quiesce_first ? reg::kCtrlQuiesce : 0;
+  if (options.quiesce_first) bench.set_quiesce(true);
   if (options.flush_trigger == kFlushByControl) {
     bench.run(8 + rng.below(200));
-    bench.post_write(reg::kCtrl, reg::kCtrlFlush, 0xf, kOrderRandom);
+    bench.post_write(reg::kCtrl, quiesce | reg::kCtrlFlush, 0xf, kOrderRandom);
   }
   check_flush(bench);
   if (bench.aborted()) return;
@@ -451,7 +455,7 @@ void end_stream(Bench& bench, const Options& options, uint32_t target, Rng& rng)
   // Check that a second trigger with nothing received does nothing
   bench.clear_flushed();
   uint64_t quiet = bench.cycle();
-  bench.write(reg::kCtrl, reg::kCtrlFlush);
+  bench.write(reg::kCtrl, quiesce | reg::kCtrlFlush);
   bench.run(2ull * std::max<uint32_t>(bench.model().registers().flush_idle(), 500));
   if (bench.irq_rise_cycle() > quiet) bench.error("a flush ran with no symbol received since the last one");
   if (bench.read(reg::kStatus) & reg::kStatusFlushing) bench.error("STATUS.FLUSHING 1 with no symbol received");

@@ -100,9 +100,11 @@ HARNESS_CI_ARGS_flushmiss := --n 256 --rate 1/2 --frames 2 --ebn0 3 --end before
   --expect-clean --seed 63
 HARNESS_CI_ARGS_flushresume := --n 256 --rate 1/3 --frames 3 --ebn0 3 --end resume --flush control --expect-clean \
   --seed 64
+HARNESS_CI_ARGS_flushquiesced := --n 256 --rate 1/3 --frames 3 --ebn0 3 --end marker --flush control --quiesce-first \
+  --expect-clean --seed 65
 HARNESS_CI := r12 r13 r14 r16 invert slips flip misses backpressure gaps drops reset early registers change \
   saturated stops eccfix ecctable budget acquire v128 flush idleflush flushmiss \
-  flushresume
+  flushresume flushquiesced
 
 $(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_CI), \
   $(eval $(call harness_test,harness-$(build)-$(test),$(build),$(HARNESS_CI_ARGS_$(test))))))
