@@ -206,8 +206,7 @@ With ``irq`` showing ``FLUSHED`` alone, it polls ``STATUS`` and
 checks that
 
 * every read of ``STATUS.FLUSHING`` is 1 exactly between those two cycles,
-  taking a read to return the state of the cycle after the one in which it
-  is taken, as the rule that a write taken with it comes first implies;
+  judged by the cycle after the one in which the read is taken;
 * every read of ``IRQ_STATUS.FLUSHED`` is 0 before the fall and 1 from it
   on, and ``irq`` rises in that cycle or the next;
 * ``STATUS.SYNC_STATE`` is acquiring and ``NEXT_SEQ`` equals the model's

@@ -16,8 +16,7 @@ namespace {
 constexpr uint32_t kIrqAll = (1u << reg::kIrqBits) - 1;
 constexpr uint32_t kDefaultFlushIdle = 1000;
 
-// A read taken in cycle r returns the state of cycle r + 1, after the edge
-// that ends r, as the rule that a write taken with it comes first implies
+// A read taken in cycle r returns the values of cycle r + 1
 constexpr uint64_t kReadSeesNext = 1;
 
 enum StreamEnd { kEndDrain = 0, kEndAfterMarker, kEndBeforeMarker, kEndInCodeword, kEndResume };
