@@ -218,8 +218,9 @@ It then sets ``CTRL.QUIESCE`` and waits for ``STATUS.QUIESCED`` with the
 input still stopped. Every accepted frame must have left by then, in
 sequence and exactly once, and no record may follow. A record for the frame
 cut in its codeword fails the test, because the model gives that frame no
-sequence number. The new profile is then applied and the second stream must
-continue the sequence numbers. In ``flushresume`` the input is not stopped,
+sequence number. In ``flush`` and ``idleflush`` a new profile is then
+applied, and the second stream must continue the sequence numbers. In
+``flushresume`` the input is not stopped,
 so the beats that meet the flush must be discarded, and the frames of the
 new acquisition check that the ring goes on from the part-filled word.
 
