@@ -105,6 +105,19 @@ class Bench {
   using RecordHook = std::function<void(const Record&, const SyncFrame*, const SentFrame*)>;
   void set_record_hook(const RecordHook& hook) { record_hook_ = hook; }
 
+  // Stream end: stop the input at a stream position, and the flush as the bench expects it
+  void stop_ingress_at(uint64_t position) { stop_at_ = position; }
+  bool ingress_enabled() const { return ingress_enabled_; }
+  uint64_t stream_position(uint64_t index) const;
+  uint64_t last_beat_cycle() const { return last_beat_cycle_; }
+  bool flush_expected() const { return flush_scheduled_; }
+  bool flushing_now() const;
+  uint64_t flush_start_cycle() const { return flush_start_; }   // first cycle with FLUSHING 1
+  uint64_t flush_end_cycle() const { return flush_end_; }       // first cycle with FLUSHING 0 again
+  uint64_t flushes() const { return flush_count_; }
+  uint64_t irq_rise_cycle() const { return irq_rise_cycle_; }
+  void clear_flushed();
+
   // Checks
   void error(const std::string& text);
   void note(const std::string& text);
@@ -167,6 +180,13 @@ class Bench {
   void check_outputs(const Sample& now);
   void process(const Sample& now);
   void drive();
+  void stop_ingress();
+  void trigger_flush(const std::string& trigger, uint64_t start);
+  void begin_flush();
+  bool discard_beat();
+  bool flush_near() const;
+  void watch_stream_end(const Sample& now);
+  void power_up();
   void handle_record();
   void check_frame_record(const Record& record);
   void check_drop_record(const Record& record);
@@ -187,7 +207,6 @@ class Bench {
   bool active_ = false;
   uint64_t first_active_cycle_ = 0;
   int assertion_count_ = 0;
-  int powerup_edges_ = 0;
 
   // Ingress
   bool ingress_enabled_ = false;
@@ -239,6 +258,24 @@ class Bench {
   bool quiesced_rose_ = false;
   uint64_t sync_base_[4] = {};    // locks, losses, misses, slips at STATS_CLEAR
   RecordHook record_hook_;
+
+  // Stream end
+  uint64_t stop_at_ = UINT64_MAX;
+  uint64_t last_beat_cycle_ = 0;
+  uint64_t idle_cycles_ = 0;
+  bool idle_flushed_ = false;
+  uint32_t flush_idle_seen_ = 0;  // FLUSH_IDLE as the idle count compares it
+  bool flush_scheduled_ = false;
+  bool flush_begun_ = false;
+  std::string flush_trigger_;
+  uint64_t flush_start_ = 0;
+  std::vector<std::pair<uint64_t, uint64_t>> index_skips_;  // first index, symbols discarded before it
+  uint64_t flush_end_ = 0;
+  uint64_t flush_count_ = 0;
+  uint64_t flushes_at_clear_ = 0;
+  bool previous_irq_ = false;
+  uint64_t irq_rise_cycle_ = 0;
+  bool powered_ = false;
 
 };
 

@@ -221,6 +221,7 @@ void RegisterModel::reset() {
   active_shadow_ = shadow_;
   ctrl_ = reg::kCtrlQuiesce;
   irq_enable_ = 0;
+  flush_idle_ = 0;
   apply_error_ = 0;
   profile_valid_ = false;
   table_loaded_ = false;
@@ -236,7 +237,7 @@ void RegisterModel::reset() {
 
 bool RegisterModel::mapped(uint32_t address) const {
   if (address & 3) return false;
-  if (address <= reg::kSymbols) return true;
+  if (address <= reg::kFlushIdle) return true;
   if (is_shadow(address)) return true;
   if (address >= reg::kPiAddr && address <= reg::kPiInject) return true;
   if (address >= reg::kStatFrames && address <= reg::kStatIterations) return true;
@@ -282,6 +283,7 @@ AccessResult RegisterModel::write(uint32_t address, uint32_t data, uint8_t strob
   switch (address) {
     case reg::kCtrl: {
       ctrl_ = data & reg::kCtrlQuiesce;
+      result.flush = (data & reg::kCtrlFlush) != 0;
       if (data & reg::kCtrlApply) {
         result.apply = true;
         int error = apply_check(shadow_, quiesced, table_loaded_);
@@ -300,7 +302,10 @@ AccessResult RegisterModel::write(uint32_t address, uint32_t data, uint8_t strob
       break;
     }
     case reg::kIrqEnable:
-      irq_enable_ = data & 0xff;
+      irq_enable_ = data & ((1u << reg::kIrqBits) - 1);
+      break;
+    case reg::kFlushIdle:
+      flush_idle_ = data & reg::kFlushIdleMask;
       break;
     case reg::kPiAddr:
       if (!quiesced) {
@@ -375,6 +380,9 @@ AccessResult RegisterModel::read(uint32_t address, bool quiesced) const {
       break;
     case reg::kIrqEnable:
       result.data = irq_enable_;
+      break;
+    case reg::kFlushIdle:
+      result.data = flush_idle_;
       break;
     case reg::kPiAddr:
       result.data = pi_addr_;
@@ -560,6 +568,16 @@ void SystemModel::apply_taken() {
 
 void SystemModel::push_beat(const int8_t* symbols, int count, uint64_t time) {
   sync_.push_beat(symbols, count, time);
+  collect_frames();
+}
+
+bool SystemModel::flush() {
+  bool started = sync_.flush();
+  collect_frames();
+  return started;
+}
+
+void SystemModel::collect_frames() {
   const std::vector<SyncFrame>& frames = sync_.frames();
   for (; frames_seen_ < frames.size(); ++frames_seen_)
     if (frames[frames_seen_].accepted) by_seq_.push_back(frames_seen_);
