@@ -17,6 +17,7 @@ MEMORY_LIMIT_small := 1250000
 
 # Tools
 VERILATOR ?= verilator
+VERILATOR_COVERAGE ?= verilator_coverage
 SLANG ?= slang
 YOSYS ?= yosys
 STA ?= sta
@@ -39,9 +40,34 @@ VERILATOR_TB_FLAGS := --binary --timing --assert -Wall -j 0 \
   $(LINT_WAIVERS) $(LINT_SVA_WAIVERS)
 SIM_FLAGS := +verilator+rand+reset+2
 
+# Parallel tests: test targets at once, and compile jobs of each Verilator build
+TEST_JOBS ?= 1
+BUILD_JOBS ?= 2
+TEST_RESULTS := $(BUILD)/results
+
 # Recursion unit timed by synth-acs
 ACS_TOP ?= ftd_siso_unit
 ACS_LOGMAP ?= 1
+
+# Flags of every Verilator build of a test
+# With COVERAGE=1 every test binary carries line, branch and cover point
+# counters and writes its own data file, so make coverage only merges what
+# make test left behind. Mutant builds set COVERAGE=0 because nothing reads
+# their data.
+COVERAGE ?= 1
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_REPORT := $(BUILD)/coverage_report
+COVERAGE_MIN := 90
+COVER_SVA := $(wildcard rtl/sva/ftd_cover_*.sv)
+TEST_BUILD_FLAGS := --build-jobs $(BUILD_JOBS) -CFLAGS -I$(CURDIR)/dv/common
+ifeq ($(COVERAGE),1)
+TEST_BUILD_FLAGS += --coverage-line --coverage-user $(COVER_SVA)
+$(shell mkdir -p $(COVERAGE_DIR))
+endif
+coverage_file = +verilator+coverage+file+$(COVERAGE_DIR)/$(1).dat
+
+# Tests without RTL leave no coverage data
+COVERAGE_SKIP := model_selftest harness-model-check
 
 UNIT_TESTS :=
 TOP_TESTS :=
@@ -50,7 +76,7 @@ include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/harness/harness.mk)
 include dv/mutants/mutants.mk
 
-.PHONY: help lint elab test test-unit perf synth synth-acs clean \
+.PHONY: help lint elab test test-unit coverage coverage-run perf synth synth-acs clean \
   $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS)) \
   $(addprefix check-top-,$(BUILDS))
 
@@ -60,6 +86,7 @@ help:
 	@echo "  elab       Yosys elaboration of both builds, failing on latches, loops and bad drivers"
 	@echo "  test       unit tests (UNIT_TESTS), then top-level tests (TOP_TESTS)"
 	@echo "  test-unit  unit tests only"
+	@echo "  coverage   line, branch and cover point coverage merged from the tests"
 	@echo "  perf       throughput of both builds at N = 8920, rate 1/3, 8 fixed iterations"
 	@echo "  synth      ASAP7 synthesis of both builds with cells per unit and the memory report"
 	@echo "  synth-acs  synthesis and slow-corner timing of one recursion unit and its ACS loop"
@@ -102,12 +129,17 @@ $(addprefix elab-,$(BUILDS)): elab-%: check-top-%
 	ELAB_NAME=$* ELAB_TOP=$(TOP_$*) ELAB_FLIST=$(FLIST_$*) \
 	  $(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
 
-# Run a list of test targets, count the results and fail on any failure
+# Run a list of test targets, TEST_JOBS at a time, count the results and fail
+# on any failure. A single make runs them all, so that a binary shared by
+# several tests is built once.
 define run_tests
-	@passed=0; failed=0; failures=""; \
+	@rm -rf $(TEST_RESULTS); mkdir -p $(TEST_RESULTS); \
+	echo "test: $(words $(1)) targets, $(TEST_JOBS) at a time"; \
+	$(MAKE) --no-print-directory -k -j $(TEST_JOBS) --output-sync=target \
+	  $(addprefix $(TEST_RESULTS)/,$(addsuffix .pass,$(1))) || true; \
+	passed=0; failed=0; failures=""; \
 	for target in $(1); do \
-	  echo "=== $$target"; \
-	  if $(MAKE) --no-print-directory $$target; then \
+	  if [ -f $(TEST_RESULTS)/$$target.pass ]; then \
 	    passed=$$((passed + 1)); \
 	  else \
 	    failed=$$((failed + 1)); failures="$$failures $$target"; \
@@ -123,8 +155,34 @@ define run_tests
 	[ $$failed -eq 0 ]
 endef
 
+# Mark a test target that passed
+$(TEST_RESULTS)/%.pass: %
+	@echo "=== $*: PASS"
+	@touch $@
+
 test:
+	@rm -f $(COVERAGE_DIR)/*.dat
 	$(call run_tests,$(UNIT_TESTS) $(TOP_TESTS),top)
+
+# Run the tests whose data is missing, then merge and report
+coverage:
+	@missing=""; \
+	for target in $(filter-out $(COVERAGE_SKIP),$(UNIT_TESTS) $(TOP_TESTS)); do \
+	  ls $(COVERAGE_DIR)/$$target.*dat > /dev/null 2>&1 || missing="$$missing $$target"; \
+	done; \
+	if [ -n "$$missing" ]; then \
+	  echo "coverage: no data from$$missing, running them"; \
+	  $(MAKE) --no-print-directory coverage-run COVERAGE_RUN="$$missing"; \
+	fi
+	@mkdir -p $(COVERAGE_REPORT)
+	@echo "coverage: merging $$(ls $(COVERAGE_DIR)/*.dat | wc -l) data files"
+	$(VERILATOR_COVERAGE) --write $(COVERAGE_REPORT)/merged.dat $(COVERAGE_DIR)/*.dat
+	$(PYTHON) dv/coverage/report.py --data $(COVERAGE_REPORT)/merged.dat \
+	  --exclusions dv/coverage/exclusions.tsv --points dv/coverage/cover_points.tsv \
+	  --min $(COVERAGE_MIN) --missed $(COVERAGE_REPORT)/missed.txt | tee $(COVERAGE_REPORT)/report.txt
+
+coverage-run:
+	$(call run_tests,$(COVERAGE_RUN),)
 
 test-unit:
 	$(call run_tests,$(UNIT_TESTS),)

@@ -8,6 +8,7 @@
 #include <map>
 
 #include "Vftd_dut.h"
+#include "ftd_coverage.h"
 #include "verilated.h"
 
 namespace ftd {
@@ -64,7 +65,10 @@ Bench::Bench(const BenchOptions& options, const StreamOptions& stream, int argc,
 }
 
 Bench::~Bench() {
-  if (top_) top_->final();
+  if (top_) {
+    top_->final();
+    ftd::write_coverage(context_.get());
+  }
 }
 
 // Clock

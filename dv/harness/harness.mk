@@ -16,7 +16,7 @@ HARNESS_DEPS := $(HARNESS_SOURCES) $(wildcard $(HARNESS_DIR)/*.h $(HARNESS_MODEL
   $(wildcard rtl/*.f rtl/*/*.v rtl/*/*.sv rtl/include/*.vh) $(HARNESS_DIR)/harness.mk
 
 # Checkers, with the bind file last
-HARNESS_SVA := $(filter-out rtl/sva/ftd_bind.sv,$(wildcard rtl/sva/*.sv)) $(wildcard rtl/sva/ftd_bind.sv)
+HARNESS_SVA := $(filter-out rtl/sva/ftd_bind.sv $(COVER_SVA),$(wildcard rtl/sva/*.sv)) $(wildcard rtl/sva/ftd_bind.sv)
 
 # Verilate one build with its checkers, random initial state and assertions on
 define harness_build
@@ -28,7 +28,7 @@ $$(HARNESS_BIN_$(1)): $(HARNESS_DEPS) | check-top-$(1)
 	$(VERILATOR) --cc --exe --build -j $(HARNESS_JOBS) -O3 --assert \
 	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	  $(VERILATOR_LANGUAGE) -Irtl/include $(LINT_WAIVERS) $(LINT_SVA_WAIVERS) \
-	  -f $(FLIST_$(1)) $(HARNESS_SVA) --top-module $(TOP_$(1)) --prefix Vftd_dut \
+	  $(TEST_BUILD_FLAGS) -f $(FLIST_$(1)) $(HARNESS_SVA) --top-module $(TOP_$(1)) --prefix Vftd_dut \
 	  -Mdir $(BUILD)/harness_$(1) -o ftd_harness \
 	  -CFLAGS "$(HARNESS_CXXFLAGS) -DFTD_BUILD_NAME=\\\"$(1)\\\"" \
 	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
@@ -58,7 +58,7 @@ TOP_TESTS += harness-model-check
 define harness_test
 .PHONY: $(1)
 $(1): $$(HARNESS_BIN_$(2))
-	$$(HARNESS_BIN_$(2)) --build $(2) $(3)
+	$$(HARNESS_BIN_$(2)) --build $(2) $(3) $$(call coverage_file,$(1))
 endef
 
 # CI set, both builds

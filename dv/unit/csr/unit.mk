@@ -16,7 +16,7 @@ UNIT_TESTS += test-csr-large test-csr-small
 $(CSR_BUILD)/%/Vtb_ftd_csr: $(CSR_RTL) $(CSR_SVA) $(CSR_TB) $(wildcard rtl/include/*.vh)
 	@mkdir -p $(CSR_BUILD)
 	@echo "test-csr-$*: build"
-	$(VERILATOR) $(VERILATOR_TB_FLAGS) $(CSR_WAIVERS) $(CSR_PARAMS_$*) -Mdir $(CSR_BUILD)/$* \
+	$(VERILATOR) $(VERILATOR_TB_FLAGS) $(TEST_BUILD_FLAGS) $(CSR_WAIVERS) $(CSR_PARAMS_$*) -Mdir $(CSR_BUILD)/$* \
 	  --top-module tb_ftd_csr $(CSR_RTL) $(CSR_SVA) $(CSR_TB) > $(CSR_BUILD)/build-$*.log 2>&1 \
 	  || { cat $(CSR_BUILD)/build-$*.log; exit 1; }
 
@@ -27,5 +27,6 @@ CSR_SEED_small := 42
 
 test-csr-large test-csr-small: test-csr-%: $(CSR_BUILD)/%/Vtb_ftd_csr
 	@echo "test-csr-$*: run, seed $(CSR_SEED_$*)"
-	$(CSR_BUILD)/$*/Vtb_ftd_csr $(SIM_FLAGS) +verilator+seed+$(CSR_SEED_$*) 2>&1 | tee $(CSR_BUILD)/run-$*.log
+	$(CSR_BUILD)/$*/Vtb_ftd_csr $(SIM_FLAGS) +verilator+seed+$(CSR_SEED_$*) \
+	  $(call coverage_file,test-csr-$*) 2>&1 | tee $(CSR_BUILD)/run-$*.log
 	@grep -qx "PASS" $(CSR_BUILD)/run-$*.log || { echo "test-csr-$*: FAIL"; exit 1; }

@@ -9,6 +9,7 @@
 
 #include "Vtb_bm_top.h"
 #include "ftd_code.h"
+#include "ftd_coverage.h"
 #include "ftd_engine_model.h"
 #include "verilated.h"
 
@@ -304,6 +305,7 @@ int main(int argc, char** argv) {
   }
 
   top->final();
+  ftd::write_coverage(h.context.get());
   if (h.errors == 0) {
     std::printf("PASS tb_bm (%d cases)\n", cases);
     return 0;

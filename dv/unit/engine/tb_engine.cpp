@@ -14,6 +14,7 @@
 #include "Vtb_engine_top.h"
 #include "ftd_channel.h"
 #include "ftd_code.h"
+#include "ftd_coverage.h"
 #include "ftd_engine_model.h"
 
 #ifndef FTD_LOGMAP
@@ -117,6 +118,8 @@ class Bench {
     top_->rst_n = 0;
     top_->eval();
   }
+
+  ~Bench() { ftd::write_coverage(top_->contextp()); }
 
   long cycle() const { return cycle_; }
   Vtb_engine_top* top() { return top_.get(); }

@@ -34,13 +34,13 @@ UNIT_TESTS += test-bm test-engine test-engine-table
 $(ENGINE_BUILD)/bm/tb_bm: $(BM_RTL) $(BM_TB) $(ENGINE_MODEL) $(ENGINE_HEADERS)
 	@mkdir -p $(ENGINE_BUILD)
 	@echo "test-bm: build"
-	$(VERILATOR) $(ENGINE_CC_FLAGS) -CFLAGS "$(ENGINE_CFLAGS)" --top-module tb_bm_top \
+	$(VERILATOR) $(ENGINE_CC_FLAGS) $(TEST_BUILD_FLAGS) -CFLAGS "$(ENGINE_CFLAGS)" --top-module tb_bm_top \
 	  -Mdir $(ENGINE_BUILD)/bm -o tb_bm $(BM_RTL) $(BM_TB) $(abspath $(ENGINE_MODEL)) \
 	  > $(ENGINE_BUILD)/bm-build.log 2>&1 || { cat $(ENGINE_BUILD)/bm-build.log; exit 1; }
 
 test-bm: $(ENGINE_BUILD)/bm/tb_bm
 	@echo "test-bm: run"
-	$(ENGINE_BUILD)/bm/tb_bm $(SIM_FLAGS) --seed 5 --cases 24 | tee $(ENGINE_BUILD)/bm.log
+	$(ENGINE_BUILD)/bm/tb_bm $(SIM_FLAGS) $(call coverage_file,test-bm) --seed 5 --cases 24 | tee $(ENGINE_BUILD)/bm.log
 
 # The two builds differ only in LOGMAP
 $(ENGINE_BUILD)/logmap/tb_engine $(ENGINE_BUILD)/maxlog/tb_engine: \
@@ -50,7 +50,7 @@ $(ENGINE_BUILD)/logmap/tb_engine $(ENGINE_BUILD)/maxlog/tb_engine: \
 	echo "test-engine: build $(notdir $(@D))"; \
 	if [ ! -f rtl/siso/ftd_siso.v ]; then \
 	  echo "ERROR: test-engine: rtl/siso/ftd_siso.v is missing"; exit 1; fi; \
-	$(VERILATOR) $(ENGINE_CC_FLAGS) -GLOGMAP=$$logmap \
+	$(VERILATOR) $(ENGINE_CC_FLAGS) $(TEST_BUILD_FLAGS) -GLOGMAP=$$logmap \
 	  -CFLAGS "$(ENGINE_CFLAGS) -DFTD_LOGMAP=$$logmap" --top-module tb_engine_top \
 	  -Mdir $(@D) -o tb_engine $(ENGINE_RTL) $(ENGINE_SVA) $(ENGINE_TB) $(abspath $(ENGINE_MODEL)) \
 	  > $(@D)-build.log 2>&1 || { cat $(@D)-build.log; exit 1; }
@@ -60,7 +60,7 @@ test-engine: $(ENGINE_BUILD)/logmap/tb_engine $(ENGINE_BUILD)/maxlog/tb_engine
 	for variant in logmap maxlog; do \
 	  echo "test-engine: run $$variant"; \
 	  $(ENGINE_BUILD)/$$variant/tb_engine $(SIM_FLAGS) --profiles dv/tests/cases \
-	    --skip $(ENGINE_TABLE_CASE) | tee $(ENGINE_BUILD)/$$variant.log || status=1; \
+	    --skip $(ENGINE_TABLE_CASE) $(call coverage_file,test-engine.$$variant) | tee $(ENGINE_BUILD)/$$variant.log || status=1; \
 	done; \
 	exit $$status
 
@@ -69,6 +69,6 @@ test-engine-table: $(ENGINE_BUILD)/logmap/tb_engine $(ENGINE_BUILD)/maxlog/tb_en
 	for variant in logmap maxlog; do \
 	  echo "test-engine-table: run $$variant"; \
 	  $(ENGINE_BUILD)/$$variant/tb_engine $(SIM_FLAGS) --profiles dv/tests/cases \
-	    --case $(ENGINE_TABLE_CASE) | tee $(ENGINE_BUILD)/$$variant-table.log || status=1; \
+	    --case $(ENGINE_TABLE_CASE) $(call coverage_file,test-engine-table.$$variant) | tee $(ENGINE_BUILD)/$$variant-table.log || status=1; \
 	done; \
 	exit $$status

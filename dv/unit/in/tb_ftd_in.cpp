@@ -15,6 +15,7 @@
 #include "front_stream.h"
 #include "ftd_channel.h"
 #include "ftd_code.h"
+#include "ftd_coverage.h"
 #include "ftd_sync_model.h"
 
 #ifndef FTD_LANES
@@ -93,6 +94,8 @@ class Bench {
     top_->ftd_sync_report_valid = 0;
     top_->eval();
   }
+
+  ~Bench() { ftd::write_coverage(context_.get()); }
 
   Vftd_in& top() { return *top_; }
   bool assertion_failed() const { return context_->gotError(); }
@@ -505,6 +508,7 @@ std::vector<CaseSpec> make_cases(const std::string& dir) {
 }  // namespace
 
 int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
   std::string dir = "dv/tests/cases";
   std::string only;
   for (int i = 1; i < argc; ++i) {

@@ -17,7 +17,7 @@ IN_VERILATOR_FLAGS := --cc --exe --build -j 4 --assert $(VERILATOR_LANGUAGE) \
 $(IN_BUILD)/lanes%/Vftd_in: $(IN_DEPS)
 	@echo "in: building LANES=$*"
 	@mkdir -p $(@D)
-	verilator $(IN_VERILATOR_FLAGS) -GLANES=$* -CFLAGS -DFTD_LANES=$* -Wno-MULTITOP \
+	verilator $(IN_VERILATOR_FLAGS) $(TEST_BUILD_FLAGS) -GLANES=$* -CFLAGS -DFTD_LANES=$* -Wno-MULTITOP \
 		--Mdir $(@D) $(IN_RTL) $(IN_SVA) $(abspath $(IN_TB)) $(abspath $(IN_MODEL)) \
 		>$(IN_BUILD)/lanes$*.log 2>&1 || (cat $(IN_BUILD)/lanes$*.log; exit 1)
 
@@ -25,6 +25,7 @@ $(IN_BUILD)/lanes%/Vftd_in: $(IN_DEPS)
 # testbench, so this test runs the large build only
 .PHONY: unit-in
 unit-in: $(IN_BUILD)/lanes2/Vftd_in
-	$(IN_BUILD)/lanes2/Vftd_in +verilator+rand+reset+2 --cases dv/tests/cases
+	$(IN_BUILD)/lanes2/Vftd_in +verilator+rand+reset+2 --cases dv/tests/cases \
+		$(call coverage_file,unit-in)
 
 UNIT_TESTS += unit-in

@@ -14,6 +14,7 @@
 #include "Vftd_llr.h"
 #include "ftd_channel.h"
 #include "ftd_code.h"
+#include "ftd_coverage.h"
 #include "ftd_engine_model.h"
 
 #ifndef FTD_LOGMAP
@@ -117,7 +118,10 @@ class Bench {
   Bench(VerilatedContext* context, Score& score, uint64_t seed)
       : context_(context), top_(new Vftd_llr{context}), score_(score), rng_(seed) {}
 
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+    ftd::write_coverage(context_);
+  }
 
   uint64_t cycles() const { return cycle_; }
 

@@ -17,14 +17,14 @@ LLR_VERILATOR_FLAGS := --cc --exe --build --assert --top-module ftd_llr \
 $(LLR_BUILD)/logmap/Vftd_llr: $(LLR_DEPS)
 	@echo "llr: building logmap"
 	@mkdir -p $(LLR_BUILD)
-	@verilator $(LLR_VERILATOR_FLAGS) -GLOGMAP=1 -CFLAGS -DFTD_LOGMAP=1 \
+	@verilator $(LLR_VERILATOR_FLAGS) $(TEST_BUILD_FLAGS) -GLOGMAP=1 -CFLAGS -DFTD_LOGMAP=1 \
 		--Mdir $(LLR_BUILD)/logmap $(LLR_RTL) $(LLR_SVA) $(LLR_TB) $(abspath $(LLR_MODEL)) >$(LLR_BUILD)/logmap.log 2>&1 \
 		|| (cat $(LLR_BUILD)/logmap.log; exit 1)
 
 $(LLR_BUILD)/maxlog/Vftd_llr: $(LLR_DEPS)
 	@echo "llr: building maxlog"
 	@mkdir -p $(LLR_BUILD)
-	@verilator $(LLR_VERILATOR_FLAGS) -GLOGMAP=0 -CFLAGS -DFTD_LOGMAP=0 \
+	@verilator $(LLR_VERILATOR_FLAGS) $(TEST_BUILD_FLAGS) -GLOGMAP=0 -CFLAGS -DFTD_LOGMAP=0 \
 		--Mdir $(LLR_BUILD)/maxlog $(LLR_RTL) $(LLR_SVA) $(LLR_TB) $(abspath $(LLR_MODEL)) >$(LLR_BUILD)/maxlog.log 2>&1 \
 		|| (cat $(LLR_BUILD)/maxlog.log; exit 1)
 
@@ -32,8 +32,8 @@ $(LLR_BUILD)/maxlog/Vftd_llr: $(LLR_DEPS)
 .PHONY: unit-llr
 unit-llr: $(LLR_BUILD)/logmap/Vftd_llr $(LLR_BUILD)/maxlog/Vftd_llr
 	@status=0; \
-	$(LLR_BUILD)/logmap/Vftd_llr --profiles dv/tests/cases || status=1; \
-	$(LLR_BUILD)/maxlog/Vftd_llr --profiles dv/tests/cases || status=1; \
+	$(LLR_BUILD)/logmap/Vftd_llr --profiles dv/tests/cases $(call coverage_file,unit-llr.logmap) || status=1; \
+	$(LLR_BUILD)/maxlog/Vftd_llr --profiles dv/tests/cases $(call coverage_file,unit-llr.maxlog) || status=1; \
 	exit $$status
 
 UNIT_TESTS += unit-llr

@@ -19,7 +19,7 @@ UNIT_TESTS += test-pi
 $(PI_BUILD)/e%/Vtb_ftd_pi: $(PI_RTL) $(PI_SVA) $(PI_TB) $(wildcard rtl/include/*.vh)
 	@mkdir -p $(PI_BUILD)
 	@echo "test-pi: build with $* engines"
-	$(VERILATOR) $(VERILATOR_TB_FLAGS) $(PI_WAIVERS) -GENGINES=$* -Mdir $(PI_BUILD)/e$* --top-module tb_ftd_pi \
+	$(VERILATOR) $(VERILATOR_TB_FLAGS) $(TEST_BUILD_FLAGS) $(PI_WAIVERS) -GENGINES=$* -Mdir $(PI_BUILD)/e$* --top-module tb_ftd_pi \
 	  $(PI_RTL) $(PI_SVA) $(PI_TB) > $(PI_BUILD)/build-e$*.log 2>&1 \
 	  || { cat $(PI_BUILD)/build-e$*.log; exit 1; }
 
@@ -29,6 +29,7 @@ test-pi: $(PI_BUILD)/e4/Vtb_ftd_pi $(PI_BUILD)/e1/Vtb_ftd_pi
 	  for seed in $(PI_SEEDS); do \
 	    echo "test-pi: $$engines engines, seed $$seed"; \
 	    $(PI_BUILD)/e$$engines/Vtb_ftd_pi $(SIM_FLAGS) +verilator+seed+$$seed \
+	      $(call coverage_file,test-pi.e$$engines-s$$seed) \
 	      > $(PI_BUILD)/run-e$$engines-s$$seed.log 2>&1 || status=1; \
 	    cat $(PI_BUILD)/run-e$$engines-s$$seed.log | grep -v "^- "; \
 	    grep -q "^PASS" $(PI_BUILD)/run-e$$engines-s$$seed.log || status=1; \

@@ -17,18 +17,20 @@ UNIT_TESTS += test-ring-large test-ring-small
 test-ring-large:
 	@mkdir -p $(RING_BUILD)
 	@echo "test-ring-large: build"
-	$(VERILATOR) $(VERILATOR_TB_FLAGS) $(RING_WAIVERS) -GENGINES=4 -GLANES=2 -Mdir $(RING_BUILD)/large \
+	$(VERILATOR) $(VERILATOR_TB_FLAGS) $(TEST_BUILD_FLAGS) $(RING_WAIVERS) -GENGINES=4 -GLANES=2 -Mdir $(RING_BUILD)/large \
 	  --top-module tb_ftd_ring $(RING_RTL) $(RING_SVA) $(RING_TB) > $(RING_BUILD)/large-build.log 2>&1 \
 	  || { cat $(RING_BUILD)/large-build.log; exit 1; }
 	@echo "test-ring-large: run"
-	$(RING_BUILD)/large/Vtb_ftd_ring $(SIM_FLAGS) +verilator+seed+21 +seed=21 | tee $(RING_BUILD)/large.log
+	$(RING_BUILD)/large/Vtb_ftd_ring $(SIM_FLAGS) +verilator+seed+21 +seed=21 \
+	  $(call coverage_file,test-ring-large) | tee $(RING_BUILD)/large.log
 
 # Small build: one engine, one symbol per beat
 test-ring-small:
 	@mkdir -p $(RING_BUILD)
 	@echo "test-ring-small: build"
-	$(VERILATOR) $(VERILATOR_TB_FLAGS) $(RING_WAIVERS) -GENGINES=1 -GLANES=1 -Mdir $(RING_BUILD)/small \
+	$(VERILATOR) $(VERILATOR_TB_FLAGS) $(TEST_BUILD_FLAGS) $(RING_WAIVERS) -GENGINES=1 -GLANES=1 -Mdir $(RING_BUILD)/small \
 	  --top-module tb_ftd_ring $(RING_RTL) $(RING_SVA) $(RING_TB) > $(RING_BUILD)/small-build.log 2>&1 \
 	  || { cat $(RING_BUILD)/small-build.log; exit 1; }
 	@echo "test-ring-small: run"
-	$(RING_BUILD)/small/Vtb_ftd_ring $(SIM_FLAGS) +verilator+seed+22 +seed=22 | tee $(RING_BUILD)/small.log
+	$(RING_BUILD)/small/Vtb_ftd_ring $(SIM_FLAGS) +verilator+seed+22 +seed=22 \
+	  $(call coverage_file,test-ring-small) | tee $(RING_BUILD)/small.log

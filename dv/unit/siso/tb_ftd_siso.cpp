@@ -14,6 +14,7 @@
 #include "Vftd_siso.h"
 #include "ftd_channel.h"
 #include "ftd_code.h"
+#include "ftd_coverage.h"
 #include "ftd_engine_model.h"
 #include "verilated.h"
 
@@ -94,7 +95,10 @@ class Bench {
     top_.reset(new Vftd_siso(context_.get()));
   }
 
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+    ftd::write_coverage(context_.get());
+  }
 
   // Run one frame through every half of the model's schedule
   bool run(const Case& test) {

@@ -19,7 +19,7 @@ SISO_SIM_FLAGS := +verilator+rand+reset+2
 $(SISO_BUILD)/logmap1/Vftd_siso $(SISO_BUILD)/logmap0/Vftd_siso: $(SISO_BUILD)/logmap%/Vftd_siso: $(SISO_DEPS)
 	@echo "siso: building LOGMAP=$*"
 	@mkdir -p $(SISO_BUILD)
-	@$(VERILATOR) $(SISO_VERILATOR_FLAGS) -GLOGMAP=$* -CFLAGS -DFTD_SISO_LOGMAP=$* \
+	@$(VERILATOR) $(SISO_VERILATOR_FLAGS) $(TEST_BUILD_FLAGS) -GLOGMAP=$* -CFLAGS -DFTD_SISO_LOGMAP=$* \
 	  --Mdir $(SISO_BUILD)/logmap$* $(SISO_RTL) $(SISO_SVA) $(abspath $(SISO_TB) $(SISO_MODEL)) \
 	  >$(SISO_BUILD)/build-logmap$*.log 2>&1 || { cat $(SISO_BUILD)/build-logmap$*.log; exit 1; }
 
@@ -28,8 +28,10 @@ $(SISO_BUILD)/logmap1/Vftd_siso $(SISO_BUILD)/logmap0/Vftd_siso: $(SISO_BUILD)/l
 unit-siso: $(SISO_BUILD)/logmap1/Vftd_siso $(SISO_BUILD)/logmap0/Vftd_siso
 	@status=0; \
 	$(SISO_BUILD)/logmap1/Vftd_siso --suite ci --profiles dv/tests/cases $(SISO_SIM_FLAGS) +verilator+seed+21 \
+	  $(call coverage_file,unit-siso.logmap1) \
 	  | tee $(SISO_BUILD)/ci-logmap1.log || status=1; \
 	$(SISO_BUILD)/logmap0/Vftd_siso --suite ci --profiles dv/tests/cases $(SISO_SIM_FLAGS) +verilator+seed+22 \
+	  $(call coverage_file,unit-siso.logmap0) \
 	  | tee $(SISO_BUILD)/ci-logmap0.log || status=1; \
 	exit $$status
 
@@ -37,8 +39,10 @@ unit-siso: $(SISO_BUILD)/logmap1/Vftd_siso $(SISO_BUILD)/logmap0/Vftd_siso
 unit-siso-long: $(SISO_BUILD)/logmap1/Vftd_siso $(SISO_BUILD)/logmap0/Vftd_siso
 	@status=0; \
 	$(SISO_BUILD)/logmap1/Vftd_siso --suite long --profiles dv/tests/cases $(SISO_SIM_FLAGS) +verilator+seed+23 \
+	  $(call coverage_file,unit-siso-long.logmap1) \
 	  | tee $(SISO_BUILD)/long-logmap1.log || status=1; \
 	$(SISO_BUILD)/logmap0/Vftd_siso --suite long --profiles dv/tests/cases $(SISO_SIM_FLAGS) +verilator+seed+24 \
+	  $(call coverage_file,unit-siso-long.logmap0) \
 	  | tee $(SISO_BUILD)/long-logmap0.log || status=1; \
 	exit $$status
 

@@ -18,6 +18,7 @@
 #endif
 #include "ftd_channel.h"
 #include "ftd_code.h"
+#include "ftd_coverage.h"
 #include "ftd_sync_model.h"
 #include "front_stream.h"
 
@@ -117,6 +118,8 @@ class Bench {
     top_->ftd_csr_accept = 0;
     top_->eval();
   }
+
+  ~Bench() { ftd::write_coverage(context_.get()); }
 
   Vtb_front_top& top() { return *top_; }
   bool assertion_failed() const { return context_->gotError(); }
@@ -1035,6 +1038,7 @@ CaseSpec random_case(const std::string& dir, int number) {
 }  // namespace
 
 int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
   std::string dir = "dv/tests/cases";
   std::string only;
   int random_cases = 60;

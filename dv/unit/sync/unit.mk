@@ -18,7 +18,7 @@ SYNC_VERILATOR_FLAGS := --cc --exe --build -j 4 --assert $(VERILATOR_LANGUAGE) \
 $(SYNC_BUILD)/lanes%/Vtb_front_top: $(SYNC_DEPS)
 	@echo "sync: building LANES=$*"
 	@mkdir -p $(@D)
-	verilator $(SYNC_VERILATOR_FLAGS) -GLANES=$* -CFLAGS -DFTD_LANES=$* \
+	verilator $(SYNC_VERILATOR_FLAGS) $(TEST_BUILD_FLAGS) -GLANES=$* -CFLAGS -DFTD_LANES=$* \
 		--Mdir $(@D) $(SYNC_TOP) $(SYNC_RTL) $(SYNC_SVA) $(abspath $(SYNC_TB)) \
 		$(abspath $(SYNC_MODEL)) >$(SYNC_BUILD)/lanes$*.log 2>&1 \
 		|| (cat $(SYNC_BUILD)/lanes$*.log; exit 1)
@@ -32,7 +32,7 @@ unit-sync: $(SYNC_BUILD)/lanes1/Vtb_front_top $(SYNC_BUILD)/lanes2/Vtb_front_top
 	@status=0; \
 	for lanes in 1 2; do \
 	  $(SYNC_BUILD)/lanes$$lanes/Vtb_front_top +verilator+rand+reset+2 --cases dv/tests/cases \
-	    --random $(SYNC_RANDOM) || status=1; \
+	    --random $(SYNC_RANDOM) $(call coverage_file,unit-sync.lanes$$lanes) || status=1; \
 	done; \
 	exit $$status
 
