@@ -21,27 +21,18 @@ die() {
   exit 1
 }
 
-# Environment: BUILD, MAKE, MUTANT_TIMEOUT (seconds per mutant) and MUTANT_JOBS.
-# Without ids, every row that is not pending runs.
-
 # Check the table
 [ -f "$TABLE" ] || die "$TABLE is missing"
-header=$(grep -v '^#' "$TABLE" | head -1)
-[ "$header" = "$COLUMNS" ] || die "$TABLE does not start with the expected column names"
+[ "$(grep -v '^#' "$TABLE" | head -1)" = "$COLUMNS" ] || die "$TABLE does not start with the expected column names"
 rows=$(grep -v '^#' "$TABLE" | tail -n +2)
 [ -n "$rows" ] || die "$TABLE has no rows"
-bad=$(awk -F'\t' 'NF != 12 { print NR }' <<< "$rows" | head -3 | tr '\n' ' ')
-[ -z "$bad" ] || die "rows $bad of $TABLE do not have 12 columns"
-duplicate=$(cut -f1 <<< "$rows" | sort | uniq -d | head -1)
-[ -z "$duplicate" ] || die "row id $duplicate appears twice"
-unknown=$(awk -F'\t' '$10 !~ /^(pending|active|waived|equivalent)$/ { print $1 }' <<< "$rows" | head -1)
-[ -z "$unknown" ] || die "row $unknown has an unknown status"
-waived=$(awk -F'\t' '$10 == "waived"' <<< "$rows" | wc -l)
-[ "$waived" -le 2 ] || die "$waived rows are waived, at most 2 may be"
-reasonless=$(awk -F'\t' '($10 == "waived" || $10 == "equivalent") && $12 == "-" { print $1 }' <<< "$rows" | head -1)
-[ -z "$reasonless" ] || die "row $reasonless is $(awk -F'\t' -v id="$reasonless" '$1 == id { print $10 }' <<< "$rows") without a reason"
+bad=$(awk -F'\t' 'NF != 12 { print $1 } $10 !~ /^(pending|active|waived|equivalent)$/ { print $1 }
+  ($10 == "waived" || $10 == "equivalent") && $12 == "-" { print $1 }' <<< "$rows" | head -1)
+[ -z "$bad" ] || die "row $bad needs 12 columns, a known status, and a reason if waived or equivalent"
+[ -z "$(cut -f1 <<< "$rows" | sort | uniq -d)" ] || die "a row id appears twice"
+[ "$(awk -F'\t' '$10 == "waived"' <<< "$rows" | wc -l)" -le 2 ] || die "more than 2 rows are waived"
 
-# Pick the rows
+# Pick the rows: the ones named, or every row that is not pending
 if [ $# -gt 0 ]; then
   selected=""
   for id in "$@"; do
@@ -57,90 +48,74 @@ fi
 count=$(wc -l <<< "$selected")
 echo "mutants: $count rows selected, $JOBS at a time, work in $WORK"
 
-# Snapshot the tree once
-# Every mutant and the clean run copy this snapshot, so that edits made to the
-# working tree during a run cannot reach some mutants and not others.
+# Snapshot the tree once, so that later edits reach no mutant
 rm -rf "$WORK"
 mkdir -p "$WORK/source" || die "cannot create $WORK"
-relative_build=""
-case "$BUILD/" in
-  "$ROOT"/*) relative_build=${BUILD#"$ROOT"/} ;;
-esac
-if git rev-parse --is-inside-work-tree > /dev/null 2>&1; then
-  git ls-files -co --exclude-standard
-else
-  find . -type f -not -path './.git/*' | sed 's|^\./||'
-fi | while IFS= read -r path; do
-  [ -f "$path" ] || continue
-  if [ -n "$relative_build" ]; then
-    case "$path/" in "$relative_build"/*) continue ;; esac
-  fi
-  printf '%s\n' "$path"
-done > "$WORK/files"
+git ls-files -co --exclude-standard | while IFS= read -r path; do
+  [ -f "$path" ] && printf '%s\n' "$path"
+done | grep -v "^${BUILD#"$ROOT"/}/" > "$WORK/files"
 tar -cf - -T "$WORK/files" | tar -C "$WORK/source" -xf - || die "cannot copy the tree"
 echo "mutants: source snapshot of $(wc -l < "$WORK/files") files"
 
-# Run targets in a tree with its own build folder
+# Run targets in a copy of the snapshot, with the build folder inside it
+# Every copy has the same layout, so the compiler cache finds the objects of
+# the clean run for every file that the fault leaves unchanged.
 run_targets() {
-  local tree=$1 build=$2 limit=$3 log=$4 targets=$5
+  local tree=$1 limit=$2 log=$3 targets=$4
   (
     cd "$tree" &&
-      env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
-        timeout --kill-after=30 "$limit" "$MAKE" --no-print-directory BUILD="$build" ${targets//,/ }
+      env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL timeout --kill-after=30 "$limit" \
+        "$MAKE" --no-print-directory BUILD=build COVERAGE=0 BUILD_JOBS=1 ${targets//,/ }
   ) > "$log" 2>&1
 }
 
-# Tell a failed build from a failed test, since a build error is no kill
-built() {
-  ! grep -qE '%Error: Exiting due to [0-9]+ (error|warning)|^[^ :]+\.(cpp|h|c):[0-9]+:[0-9]+: error:|No rule to make target' "$1"
+# Wait until fewer than JOBS runs are under way
+throttle() {
+  while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do
+    wait -n
+  done
 }
 
-first_failure() {
-  grep -m1 -E 'FAIL|watchdog|Assertion|%Error|%Fatal|mismatch|Segmentation|Aborted' "$1" | cut -c1-120
-}
-
-# Run every selected test on the clean snapshot
-declare -A limit_for
+# Run every selected test on a clean copy
 for targets in $(cut -f9 <<< "$selected" | sort -u); do
+  throttle
   echo "mutants: clean run of $targets"
-  mkdir -p "$WORK/clean"
-  start=$(date +%s)
-  run_targets "$WORK/source" "$WORK/clean/build-${targets//,/-}" 7200 "$WORK/clean/${targets//,/-}.log" "$targets"
-  status=$?
-  seconds=$(($(date +%s) - start))
-  if [ $status -ne 0 ]; then
-    echo "mutants: clean run of $targets FAILED after ${seconds}s, see $WORK/clean/${targets//,/-}.log"
-    limit_for[$targets]=0
-    continue
-  fi
-  limit=${MUTANT_TIMEOUT:-$((seconds * 5))}
-  [ -n "${MUTANT_TIMEOUT:-}" ] || [ "$limit" -ge 600 ] || limit=600
-  limit_for[$targets]=$limit
-  echo "mutants: clean run of $targets passed in ${seconds}s, mutant limit ${limit}s"
+  (
+    name=${targets//,/-}
+    cp -a "$WORK/source" "$WORK/clean-$name"
+    start=$(date +%s)
+    if run_targets "$WORK/clean-$name" 7200 "$WORK/clean-$name.log" "$targets"; then
+      seconds=$(($(date +%s) - start))
+      limit=${MUTANT_TIMEOUT:-$((seconds * 5 > 600 ? seconds * 5 : 600))}
+      echo "mutants: clean run of $targets passed in ${seconds}s, mutant limit ${limit}s"
+    else
+      limit=0
+      echo "mutants: clean run of $targets FAILED, see $WORK/clean-$name.log"
+    fi
+    echo "$limit" > "$WORK/clean-$name.limit"
+    rm -rf "$WORK/clean-$name"
+  ) &
 done
+wait
 
-# Copy, check the line, apply, run and classify one row
+# Copy, find the line, apply, run and classify one row
+# A line whose old text now appears once elsewhere in the file has moved, not
+# gone, so the fault is applied there and the new line number is reported.
 run_row() {
-  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 targets=$7 limit=$8
-  local dir="$WORK/$id" result detail actual places where status
+  local id=$1 file=$2 line=$3 old=$4 new=$5 targets=$6
+  local dir="$WORK/$id" limit places where="" status detail
+  limit=$(cat "$WORK/clean-${targets//,/-}.limit")
   mkdir -p "$dir"
   if [ "$limit" -eq 0 ]; then
-    printf '%s\t%s\n' error "clean run of $targets fails" > "$dir/result"
+    printf 'error\tclean run of %s fails\n' "$targets" > "$dir/result"
     return
   fi
   cp -a "$WORK/source" "$dir/tree"
-
-  # Find the line, following it if edits above have moved it
-  # A line whose text now appears once elsewhere in the file has moved, not gone,
-  # so the fault is applied there and the new line number is reported.
-  actual=$(sed -n "${line}p" "$dir/tree/$file" 2> /dev/null)
-  where=""
-  if [ "$actual" != "$old" ]; then
-    places=$(grep -nxF -- "$old" "$dir/tree/$file" 2> /dev/null | cut -d: -f1)
+  if [ "$(sed -n "${line}p" "$dir/tree/$file")" != "$old" ]; then
+    places=$(grep -nxF -- "$old" "$dir/tree/$file" | cut -d: -f1)
     if [ -z "$places" ] || [ "$(wc -l <<< "$places")" -ne 1 ]; then
-      detail="$file:$line no longer holds the old text"
-      [ -z "$places" ] || detail+=", which appears at lines $(tr '\n' ' ' <<< "$places")"
-      printf '%s\t%s\n' "line gone" "$detail" > "$dir/result"
+      printf 'line gone\t%s:%s no longer holds the old text%s\n' "$file" "$line" \
+        "${places:+, which appears at lines $(tr '\n' ' ' <<< "$places")}" > "$dir/result"
       rm -rf "$dir/tree"
       return
     fi
@@ -148,59 +123,43 @@ run_row() {
     where=" (line moved to $line)"
   fi
   LINE=$line NEW=$new perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW}\n" }' "$dir/tree/$file"
-  if [ "$(diff "$WORK/source/$file" "$dir/tree/$file" | grep -c '^[<>]')" -ne 2 ]; then
-    printf '%s\t%s\n' error "the fault did not apply as one line" > "$dir/result"
+  diff "$WORK/source/$file" "$dir/tree/$file" > "$dir/fault.diff"
+  if [ "$(grep -c '^[<>]' "$dir/fault.diff")" -ne 2 ]; then
+    printf 'error\tthe fault did not apply as one line\n' > "$dir/result"
     return
   fi
-  diff "$WORK/source/$file" "$dir/tree/$file" > "$dir/fault.diff"
 
-  run_targets "$dir/tree" "$dir/build" "$limit" "$dir/run.log" "$targets"
+  # A build error or a time-out is no kill
+  run_targets "$dir/tree" "$limit" "$dir/run.log" "$targets"
   status=$?
   if [ $status -eq 0 ]; then
-    result=survived
-    detail="$targets passed"
+    printf 'survived\t%s passed' "$targets"
   elif [ $status -eq 124 ] || [ $status -eq 137 ]; then
-    result=error
-    detail="wall-clock time-out after ${limit}s"
-  elif ! built "$dir/run.log"; then
-    result=error
-    detail="does not build: $(grep -m1 -E '%Error|%Warning|error:|No rule' "$dir/run.log" | cut -c1-120)"
+    printf 'error\twall-clock time-out after %ss' "$limit"
+  elif grep -qE '%Error: Exiting due to [0-9]+ (error|warning)|^[^ :]+\.(cpp|h|c):[0-9]+:[0-9]+: error:|No rule to make target' "$dir/run.log"; then
+    printf 'error\tdoes not build: %s' "$(grep -m1 -E '%Error|%Warning|error:|No rule' "$dir/run.log" | cut -c1-120)"
   else
-    result=killed
-    detail=$(first_failure "$dir/run.log")
-    [ -n "$detail" ] || detail="$targets exited with status $status"
-  fi
-  printf '%s\t%s\n' "$result" "$detail$where" > "$dir/result"
-
-  # Keep the log and the fault only
-  rm -rf "$dir/tree" "$dir/build"
+    detail=$(grep -m1 -E 'FAIL|watchdog|Assertion|%Error|%Fatal|mismatch|Segmentation|Aborted' "$dir/run.log" | cut -c1-120)
+    printf 'killed\t%s' "${detail:-$targets exited with status $status}"
+  fi > "$dir/result"
+  echo "$where" >> "$dir/result"
+  rm -rf "$dir/tree"
 }
 
-report_row() {
-  local id=$1 unit=$2 status=$3
-  local result detail
-  IFS=$'\t' read -r result detail < "$WORK/$id/result"
-  printf 'mutants: %s %-6s %-10s %-9s %s\n' "$id" "$unit" "$status" "$result" "$detail"
-}
-
-# Run the rows, MUTANT_JOBS at a time
-running=0
+# Run the rows, JOBS at a time
 while IFS=$'\t' read -r id unit file line old new class operator targets status draw note; do
-  if [ "$running" -ge "$JOBS" ]; then
-    wait -n
-    running=$((running - 1))
-  fi
+  throttle
   echo "mutants: $id start ($unit, $class, $operator, $file:$line, $targets)"
   (
-    run_row "$id" "$unit" "$file" "$line" "$old" "$new" "$targets" "${limit_for[$targets]}"
-    report_row "$id" "$unit" "$status"
+    run_row "$id" "$file" "$line" "$old" "$new" "$targets"
+    IFS=$'\t' read -r result detail < "$WORK/$id/result"
+    printf 'mutants: %s %-6s %-10s %-9s %s\n' "$id" "$unit" "$status" "$result" "$detail"
   ) &
-  running=$((running + 1))
 done <<< "$selected"
 wait
 
 # Tally in table order
-killed=0 survived=0 errors=0 gone=0 excused=0 failed=0
+killed=0 survived=0 errors=0 gone=0 excused=0
 : > "$WORK/results.tsv"
 while IFS=$'\t' read -r id unit file line old new class operator targets status draw note; do
   IFS=$'\t' read -r result detail < "$WORK/$id/result"
@@ -209,26 +168,16 @@ while IFS=$'\t' read -r id unit file line old new class operator targets status 
     killed) killed=$((killed + 1)) ;;
     survived)
       survived=$((survived + 1))
-      if [ "$status" = waived ] || [ "$status" = equivalent ]; then
-        excused=$((excused + 1))
-      else
-        failed=$((failed + 1))
-      fi
+      [ "$status" != waived ] && [ "$status" != equivalent ] || excused=$((excused + 1))
       ;;
-    "line gone")
-      gone=$((gone + 1))
-      failed=$((failed + 1))
-      ;;
-    *)
-      errors=$((errors + 1))
-      failed=$((failed + 1))
-      ;;
+    "line gone") gone=$((gone + 1)) ;;
+    *) errors=$((errors + 1)) ;;
   esac
 done <<< "$selected"
 
 echo "mutants: $count run, $killed killed, $survived survived ($excused waived or equivalent), $errors errors, $gone lines gone"
 echo "mutants: results in $WORK/results.tsv"
-if [ "$failed" -ne 0 ]; then
+if [ $((survived - excused + errors + gone)) -ne 0 ]; then
   echo "mutants: FAIL"
   exit 1
 fi
