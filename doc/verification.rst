@@ -178,12 +178,38 @@ decoded bit at N = 8,920, rate 1/3 and 8 fixed iterations with a free egress,
 at V = 80 against the targets of 4.3 (large) and 17.0 (small), and at
 V = 128 for the record.
 
+Coverage
+--------
+
+Every test binary is built with Verilator line and branch coverage and with
+the cover properties of ``rtl/sva/ftd_cover_*_sva.sv``, and every test run
+writes its own data file to ``$(BUILD)/coverage``. ``make test`` removes the
+old files first. ``make coverage`` runs the tests whose data is missing,
+merges the files with ``verilator_coverage`` and counts the points of the
+shipped RTL, which is ``rtl/`` without the checkers in ``rtl/sva``. Points in
+testbenches and checkers are not counted. A point is hit when any instance of
+it in any test is hit, so both builds count together.
+
+The target prints the lines and branches hit in each unit and the hits of
+every cover point. It fails when lines or branches are under 90 % over the
+shipped RTL, when a cover point of ``dv/coverage/cover_points.tsv`` is
+missing or not hit, or when an exclusion matches no point. Every exclusion is
+one row of ``dv/coverage/exclusions.tsv`` with its reason. Where coverage is
+short, a test is added rather than an exclusion. The points that were not
+hit are listed in ``$(BUILD)/coverage_report/missed.txt``.
+
+Mutant builds leave out the counters (``COVERAGE=0``). A binary built with
+coverage writes ``coverage.dat`` in the current folder when it is run by hand
+without ``+verilator+coverage+file+NAME``.
+
 Cover points
 ------------
 
-Each cover point below names where it is sampled and the test that must
-reach it. Until the coverage target runs, the last column is the test
-designed to reach the point, not a measured hit.
+Each cover point below is a cover property in a checker bound to the unit
+that samples it (``rtl/sva/ftd_cover_*_sva.sv``), and
+``dv/coverage/cover_points.tsv`` names the property of each row. The last
+column is the test designed to reach the point. ``make coverage`` reports
+the hits of every property.
 
 .. list-table::
    :header-rows: 1
@@ -282,10 +308,10 @@ folder, and the unit test of the changed file must then fail. The RTL in
 
 The 30 rows of ``dv/mutants/table.tsv`` were drawn once by
 ``dv/mutants/draw.sh`` with ``shuf`` on a byte stream derived from
-``dv/mutants/seed``, so the draw can be repeated. Lines are taken from the
-unit RTL under ``rtl/`` (not the common wrappers, include files or checkers)
-in proportion to each unit's logic lines, half of them control lines and
-half datapath lines. Comments, declarations, port lists, reset conditions
+``dv/mutants/seed``, so a draw can be repeated on the same RTL. Lines are
+taken from the unit RTL under ``rtl/`` (not the common wrappers, include
+files, checkers or top level) in proportion to each unit's candidate lines,
+half of them control lines and half datapath lines. Comments, declarations, port lists, reset conditions
 and the datapath values of reset arms are not drawn. A control line is a
 condition, a case label, a comparison, or an assignment to a state,
 handshake, counter, enable or flag. For each line the script picks one
@@ -314,10 +340,14 @@ CI. To run them, type::
    make mutants
    make mutants MUTANTS="M013 M014"
 
-``run.sh`` takes one snapshot of the tree and runs each test target on it
-unchanged. Then for each row it copies the snapshot to
+``run.sh`` takes one snapshot of the tree and runs each test target on a
+copy of it unchanged. Then for each row it copies the snapshot to
 ``$(BUILD)/mutants/ID``, finds the old text, replaces that one line with the
-new text and runs the target with its own build folder. The old text must be
+new text and runs the target with a build folder inside the copy. The clean
+runs and the rows run ``MUTANT_JOBS`` at a time. Mutant builds leave out the
+coverage counters (``COVERAGE=0``), and every copy has the same layout, so
+with ccache (``OBJCACHE=ccache``) a mutant recompiles only the files that its
+fault changes. The old text must be
 at the row's line, or on exactly one line of the file when edits above have
 moved it (the result then gives the new line number). When a row names
 several targets, it is killed if any of them fails. The result is one of the
@@ -337,13 +367,17 @@ error and on any line gone. A build error or a wall-clock time-out is not
 a kill. The per-mutant limit is five times the clean run and at least 600 s,
 or ``MUTANT_TIMEOUT`` seconds.
 
-The table only grows. When a unit's tests pass, mark its rows with
-``draw.sh --activate UNIT`` in the same change. A row leaves the table only
-when it does not build or its line is gone (``draw.sh --remove ID
-build|gone``), and you then draw a replacement of the same class with
-``draw.sh --unit UNIT --class CLASS --count 1``. A survivor gets a new test,
-or it is proved equivalent with eqy or mcy and marked ``draw.sh --set ID
-equivalent REASON``. At most two rows may be waived, each with its reason.
+The table only grows, and only the status and note columns are edited by
+hand. When a unit's tests pass, set the status of its rows to ``active`` in
+the same change. A row leaves the table only when it does not build or its
+line is gone. You then replace the row with a line ``# removed ID (build)``
+or ``# removed ID (gone)`` and draw a replacement of the same class::
+
+   dv/mutants/draw.sh UNIT control|data 1
+
+A survivor gets a new test, or it is proved equivalent with eqy or mcy and
+its status set to ``equivalent`` with the proof in its note. At most two
+rows may be waived, each with its reason in its note.
 
 Not yet run
 -----------
@@ -355,7 +389,6 @@ as M034). Of the 30 rows, 27 were killed by their tests. M010 survived and
 was proved equivalent with eqy (``dv/mutants/equiv/M010.eqy``). M009 and
 M030 survived and are waived, each with its reason in the table: both change
 the default of a register or net that is always assigned before it is read,
-and neither has an equivalence proof. The coverage target (90 % of lines and branches
-with the cover points above) and the formal target (SymbiYosys proofs of
-ordering, ownership and progress, each also written as SVA) do not exist
-yet, so no coverage figure and no proof has been obtained.
+and neither has an equivalence proof. The formal target (SymbiYosys proofs
+of ordering, ownership and progress, each also written as SVA) does not
+exist yet, so no proof has been obtained.

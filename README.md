@@ -54,20 +54,27 @@ standard.
 
 The tools are Verilator 5, Icarus Verilog, Yosys with slang, slang, Verible,
 SymbiYosys and OpenROAD with its ASAP7 platform (`FLOW_HOME`). `.ci/run`
-installs the Debian packages it needs (make, g++, python3) and stops with an
-error when one of the EDA tools is not on `PATH`.
+installs the Debian packages it needs (make, g++, python3, perl, ccache) and
+stops with an error when one of the EDA tools is not on `PATH`.
 
 ```
 make lint        # Verilator -Wall and slang on both builds, with and without the checkers
 make elab        # Yosys elaboration: no latch, loop, undriven or multiply driven net
 make test        # unit tests, then the top-level harness tests of both builds
+make coverage    # line, branch and cover point coverage merged from the test runs
 make mutants     # deliberate one-line bugs applied to copies of the RTL, each run against its test
 make perf        # throughput at N = 8,920, rate 1/3, 8 fixed iterations, V = 80 and V = 128
 make synth       # ASAP7 synthesis of both builds, cells per unit and the memory report
 make synth-acs   # synthesis and slow-corner timing of one recursion unit and its ACS loop
 ```
 
-The test command used by CI is `make lint elab test mutants`. The harness
+The test command used by CI is
+`make lint elab test coverage formal mutants TEST_JOBS=$(nproc) MUTANT_JOBS=$(nproc)`,
+run one target at a time so that each stage is timed, with ccache shared by
+the test and mutant builds (`OBJCACHE=ccache`). `TEST_JOBS` runs that many
+test targets at once and `MUTANT_JOBS` that many mutants, and both default
+to 1. Every test binary carries coverage counters, so `make coverage` only
+merges the data that `make test` leaves in `build/coverage`. The harness
 can also be run alone, for example
 `build/harness_large/ftd_harness --build large --n 1784 --rate 1/6 --ebn0 0.4 --frames 40 --seed 11`
 after `make harness-large`.
@@ -113,7 +120,8 @@ fixed-point model, which matches the RTL bit for bit in every top-level test.
   cells and memory but does not time the whole design. Per-unit estimates
   after a rough placement, run outside the repository, showed positive slack
   for every unit.
-- The coverage and formal targets do not exist yet.
+- `make formal` does not exist yet, so the formal stage of `.ci/run` fails
+  and no proof has been obtained.
 - The ingress must keep running for the last frames of a pass to be decoded
   and for `STATUS.QUIESCED` to be reached, because the delay line and a
   part-filled ring word are not flushed when the input stops.
