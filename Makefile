@@ -52,8 +52,7 @@ ACS_LOGMAP ?= 1
 # Flags of every Verilator build of a test
 # With COVERAGE=1 every test binary carries line, branch and cover point
 # counters and writes its own data file, so make coverage only merges what
-# make test left behind. Mutant builds set COVERAGE=0 because nothing reads
-# their data.
+# make test left behind.
 COVERAGE ?= 1
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_REPORT := $(BUILD)/coverage_report

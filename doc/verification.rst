@@ -198,7 +198,7 @@ one row of ``dv/coverage/exclusions.tsv`` with its reason. Where coverage is
 short, a test is added rather than an exclusion. The points that were not
 hit are listed in ``$(BUILD)/coverage_report/missed.txt``.
 
-Mutant builds leave out the counters (``COVERAGE=0``). A binary built with
+``COVERAGE=0`` builds the tests without the counters. A binary built with
 coverage writes ``coverage.dat`` in the current folder when it is run by hand
 without ``+verilator+coverage+file+NAME``.
 
@@ -344,10 +344,10 @@ CI. To run them, type::
 copy of it unchanged. Then for each row it copies the snapshot to
 ``$(BUILD)/mutants/ID``, finds the old text, replaces that one line with the
 new text and runs the target with a build folder inside the copy. The clean
-runs and the rows run ``MUTANT_JOBS`` at a time. Mutant builds leave out the
-coverage counters (``COVERAGE=0``), and every copy has the same layout, so
-with ccache (``OBJCACHE=ccache``) a mutant recompiles only the files that its
-fault changes. The old text must be
+runs and the rows run ``MUTANT_JOBS`` at a time. Every copy has the layout
+and build flags of the tree, so with ccache (``OBJCACHE=ccache``) the clean
+runs reuse the objects of ``make test`` and a mutant recompiles only the
+files that its fault changes. The old text must be
 at the row's line, or on exactly one line of the file when edits above have
 moved it (the result then gives the new line number). When a row names
 several targets, it is killed if any of them fails. The result is one of the

@@ -62,18 +62,38 @@ def read_exclusions(path):
             columns = text.split("\t")
             if len(columns) != 4 or not columns[3].strip():
                 fail(f"{path}:{number}: needs file, line, kind and a reason")
-            file, line, kind, reason = columns
+            file, place, kind, reason = columns
             if kind not in ("line", "branch", "all"):
                 fail(f"{path}:{number}: kind must be line, branch or all")
-            exclusions.append([file, line, kind, reason, 0])
+            exclusions.append([file, place, kind, reason, 0, lines_of(file, place, f"{path}:{number}")])
     return exclusions
+
+
+# Lines of a place: N, N-M or function:NAME
+def lines_of(file, place, where):
+    match = re.fullmatch(r"(\d+)(?:-(\d+))?", place)
+    if match:
+        return range(int(match.group(1)), int(match.group(2) or match.group(1)) + 1)
+    match = re.fullmatch(r"function:(\w+)", place)
+    if not match:
+        fail(f"{where}: place must be N, N-M or function:NAME")
+    try:
+        with open(file, encoding="utf-8") as source:
+            text = source.read().split("\n")
+    except OSError:
+        fail(f"{where}: cannot read {file}")
+    start = None
+    for number, line in enumerate(text, 1):
+        if start is None and re.search(rf"\bfunction\b.*\b{match.group(1)}\s*[;(]", line):
+            start = number
+        elif start is not None and re.search(r"\bendfunction\b", line):
+            return range(start, number + 1)
+    fail(f"{where}: no function {match.group(1)} in {file}")
 
 
 def excluded(exclusions, file, line, kind):
     for exclusion in exclusions:
-        if exclusion[0] != file or exclusion[2] not in (kind, "all"):
-            continue
-        if exclusion[1] == "*" or int(exclusion[1]) == line:
+        if exclusion[0] == file and exclusion[2] in (kind, "all") and line in exclusion[5]:
             exclusion[4] += 1
             return True
     return False

@@ -58,14 +58,15 @@ tar -cf - -T "$WORK/files" | tar -C "$WORK/source" -xf - || die "cannot copy the
 echo "mutants: source snapshot of $(wc -l < "$WORK/files") files"
 
 # Run targets in a copy of the snapshot, with the build folder inside it
-# Every copy has the same layout, so the compiler cache finds the objects of
-# the clean run for every file that the fault leaves unchanged.
+# Every copy has the layout of the tree and the flags of make test, so the
+# compiler cache finds the objects of the test builds for the clean runs and
+# for every file that a fault leaves unchanged.
 run_targets() {
   local tree=$1 limit=$2 log=$3 targets=$4
   (
     cd "$tree" &&
       env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL timeout --kill-after=30 "$limit" \
-        "$MAKE" --no-print-directory BUILD=build COVERAGE=0 BUILD_JOBS=1 ${targets//,/ }
+        "$MAKE" --no-print-directory BUILD=build BUILD_JOBS=1 ${targets//,/ }
   ) > "$log" 2>&1
 }
 
