@@ -130,11 +130,13 @@ $(addprefix elab-,$(BUILDS)): elab-%: check-top-%
 
 # Run a list of test targets, TEST_JOBS at a time, count the results and fail
 # on any failure. A single make runs them all, so that a binary shared by
-# several tests is built once.
+# several tests is built once. With the top-level tests, the harness builds
+# start first because they take longest.
 define run_tests
 	@rm -rf $(TEST_RESULTS); mkdir -p $(TEST_RESULTS); \
 	echo "test: $(words $(1)) targets, $(TEST_JOBS) at a time"; \
 	$(MAKE) --no-print-directory -k -j $(TEST_JOBS) --output-sync=target \
+	  $(if $(2),$(foreach build,$(BUILDS),$(HARNESS_BIN_$(build)))) \
 	  $(addprefix $(TEST_RESULTS)/,$(addsuffix .pass,$(1))) || true; \
 	passed=0; failed=0; failures=""; \
 	for target in $(1); do \
