@@ -41,6 +41,8 @@ VERILATOR_TB_FLAGS := --binary --timing --assert -Wall -j 0 \
 SIM_FLAGS := +verilator+rand+reset+2
 
 # Parallel tests: test targets at once, and compile jobs of each Verilator build
+# Verilator also groups its output into BUILD_JOBS files, so the mutant builds
+# keep the value of the test builds to share their cached objects.
 TEST_JOBS ?= 1
 BUILD_JOBS ?= 2
 TEST_RESULTS := $(BUILD)/results
