@@ -35,9 +35,11 @@ LINT_SVA_WAIVERS := syn/lint/verilator_sva.vlt
 SLANG_FLAGS := -Irtl/include --map-keyword-version "1364-2005+$(CURDIR)/rtl/**/*.v" -Wextra -Werror
 
 # Options for unit testbenches
+# These testbenches compile to large models that run for seconds, so they are
+# built without optimization, which halves the compile time.
 VERILATOR_TB_FLAGS := --binary --timing --assert -Wall -j 0 \
   --x-assign unique --x-initial unique $(VERILATOR_LANGUAGE) -Irtl/include \
-  $(LINT_WAIVERS) $(LINT_SVA_WAIVERS)
+  $(LINT_WAIVERS) $(LINT_SVA_WAIVERS) -MAKEFLAGS "OPT_FAST=-O0"
 SIM_FLAGS := +verilator+rand+reset+2
 
 # Parallel tests: test targets at once, and compile jobs of each Verilator build

@@ -188,7 +188,10 @@ old files first. ``make coverage`` runs the tests whose data is missing,
 merges the files with ``verilator_coverage`` and counts the points of the
 shipped RTL, which is ``rtl/`` without the checkers in ``rtl/sva``. Points in
 testbenches and checkers are not counted. A point is hit when any instance of
-it in any test is hit, so both builds count together.
+it in any test is hit, so both builds count together. A line point is one
+of Verilator's line coverage points, which stand for a procedural block or
+one arm of a branch, so continuous assignments carry none and the top level
+(``ftd_top`` and the two wrappers) has no points.
 
 The target prints the lines and branches hit in each unit and the hits of
 every cover point. It fails when lines or branches are under 90 % over the
@@ -197,6 +200,69 @@ missing or not hit, or when an exclusion matches no point. Every exclusion is
 one row of ``dv/coverage/exclusions.tsv`` with its reason. Where coverage is
 short, a test is added rather than an exclusion. The points that were not
 hit are listed in ``$(BUILD)/coverage_report/missed.txt``.
+
+The only exclusions are the constant functions of the RAM wrappers and of
+the SECDED check and fix, which are evaluated at elaboration and never run.
+
+The figures below were measured by ``make coverage`` after ``make test`` on
+both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Unit
+     - Line points hit
+     - Branch points hit
+   * - ``ftd_in``
+     - 38 of 38
+     - 52 of 52
+   * - ``ftd_sync``
+     - 85 of 85
+     - 166 of 166
+   * - ``ftd_ring``
+     - 39 of 40
+     - 72 of 72
+   * - ``ftd_ctl``
+     - 27 of 28
+     - 56 of 56
+   * - ``ftd_bm``
+     - 37 of 37
+     - 90 of 90
+   * - ``ftd_siso``
+     - 40 of 40
+     - 128 of 128
+   * - ``ftd_llr``
+     - 58 of 58
+     - 90 of 90
+   * - ``ftd_pi``
+     - 30 of 30
+     - 50 of 50
+   * - ``ftd_out``
+     - 38 of 39
+     - 72 of 72
+   * - ``ftd_csr``
+     - 97 of 97
+     - 154 of 156
+   * - ``ftd_engine``
+     - 5 of 5
+     - 10 of 10
+   * - Common blocks
+     - 14 of 14
+     - 34 of 34
+   * - Top level
+     - none
+     - none
+   * - Total
+     - 508 of 511 (99.4 %)
+     - 974 of 976 (99.8 %)
+
+Every one of the 52 cover points below was hit. The counters make a test
+build slower, because the generated model is 14 % (``ftd_csr``) to 55 %
+(``ftd_fifo``) larger. Built and run back to back on the same two cores,
+``test-common-fifo`` took 71 % to 83 % longer with them, ``test-out-small``
+58 % and ``test-bm`` 4 % to 68 %, and the ``ftd_csr`` testbench ran 30 %
+longer.
 
 ``COVERAGE=0`` builds the tests without the counters. A binary built with
 coverage writes ``coverage.dat`` in the current folder when it is run by hand

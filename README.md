@@ -94,6 +94,9 @@ after `make harness-large`.
 | Cells, small build | reported | 240,850 (siso 125,516, sync 33,101, ring 21,780) | `make synth` |
 | Gap to the floating-point decoder at FER 1e-2, N = 1,784, rate 1/2 | 0.2 dB (large), 0.35 dB (small) | 0.26 dB large, 0.12 dB small (500 frames per point) | `make model_accuracy` |
 | Same at rate 1/6 | 0.2 dB (large), 0.35 dB (small) | 0.16 dB large, 0.20 dB small (500 frames per point) | `make model_accuracy` |
+| Line coverage of the shipped RTL, both builds | 90 % or more | 99.4 % (508 of 511 line points) | `make coverage` |
+| Branch coverage of the shipped RTL, both builds | 90 % or more | 99.8 % (974 of 976 branch points) | `make coverage` |
+| Cover points of the test plan hit | all 52 | 52 of 52 | `make coverage` |
 
 The synthesis and throughput figures were taken on the design as landed, with
 the unit decisions recorded in the specification. `make synth` counts arrays
@@ -120,6 +123,15 @@ fixed-point model, which matches the RTL bit for bit in every top-level test.
   cells and memory but does not time the whole design. Per-unit estimates
   after a rough placement, run outside the repository, showed positive slack
   for every unit.
+- Five coverage points of the shipped RTL are not reached by any test: the
+  clamp of the statistics index and a table read while the permutation RAM
+  is busy in `ftd_csr`, the default arms of the state cases in `ftd_ctl_seq`
+  and `ftd_out`, and the saturation of the ring fill in `ftd_ring`.
+- Coverage counts Verilator's line points, which stand for procedural blocks
+  and branch arms, so continuous assignments are not measured and the top
+  level has no points. Toggle and expression coverage are not collected.
+- `.ci/run` has not been timed as a whole on an idle machine. Its stages
+  were timed one by one on a loaded machine.
 - `make formal` does not exist yet, so the formal stage of `.ci/run` fails
   and no proof has been obtained.
 - The ingress must keep running for the last frames of a pass to be decoded
