@@ -377,11 +377,11 @@ The 30 rows of ``dv/mutants/table.tsv`` were drawn once by
 ``dv/mutants/seed``, so a draw can be repeated on the same RTL. Lines are
 taken from the unit RTL under ``rtl/`` (not the common wrappers, include
 files, checkers or top level) in proportion to each unit's candidate lines,
-half of them control lines and half datapath lines. Comments, declarations, port lists, reset conditions
-and the datapath values of reset arms are not drawn. A control line is a
-condition, a case label, a comparison, or an assignment to a state,
-handshake, counter, enable or flag. For each line the script picks one
-operator that applies, then one place on the line for it.
+half of them control lines and half datapath lines. Comments, declarations,
+port lists, reset conditions and the datapath values of reset arms are not
+drawn. A control line is a condition, a case label, a comparison, or an
+assignment to a state, handshake, counter, enable or flag. For each line the
+script picks one operator that applies, then one place on the line for it.
 
 ===============  ==========================================
 Operator         Fault
@@ -413,11 +413,10 @@ new text and runs the target with a build folder inside the copy. The clean
 runs and the rows run ``MUTANT_JOBS`` at a time. Every copy has the layout
 and build flags of the tree, so with ccache (``OBJCACHE=ccache``) the clean
 runs reuse the objects of ``make test`` and a mutant recompiles only the
-files that its fault changes. The old text must be
-at the row's line, or on exactly one line of the file when edits above have
-moved it (the result then gives the new line number). When a row names
-several targets, it is killed if any of them fails. The result is one of the
-following.
+files that its fault changes. The old text must be at the row's line, or on
+exactly one line of the file when edits above have moved it (the result then
+gives the new line number). When a row names several targets, it is killed
+if any of them fails. The result is one of the following.
 
 ============  =============================================================
 Result        Meaning
