@@ -7,4 +7,4 @@ MUTANTS ?=
 # Run every row that is not pending, or the rows named in MUTANTS
 mutants:
 	@echo "mutants: rows from dv/mutants/table.tsv"
-	BUILD=$(BUILD) MAKE=$(MAKE) bash dv/mutants/run.sh $(MUTANTS)
+	BUILD=$(BUILD) MAKE=$(MAKE) BUILD_JOBS=$(BUILD_JOBS) bash dv/mutants/run.sh $(MUTANTS)

@@ -66,7 +66,7 @@ run_targets() {
   (
     cd "$tree" &&
       env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL timeout --kill-after=30 "$limit" \
-        "$MAKE" --no-print-directory BUILD=build ${targets//,/ }
+        "$MAKE" --no-print-directory BUILD=build BUILD_JOBS="${BUILD_JOBS:-2}" ${targets//,/ }
   ) > "$log" 2>&1
 }
 

@@ -69,11 +69,12 @@ make synth-acs   # synthesis and slow-corner timing of one recursion unit and it
 ```
 
 The test command used by CI is
-`make lint elab test coverage formal mutants TEST_JOBS=$(nproc) MUTANT_JOBS=$(nproc)`,
-run one target at a time so that each stage is timed, with ccache shared by
-the test and mutant builds (`OBJCACHE=ccache`). `TEST_JOBS` runs that many
-test targets at once and `MUTANT_JOBS` that many mutants, and both default
-to 1. Every test binary carries coverage counters, so `make coverage` only
+`make lint elab test coverage formal mutants TEST_JOBS=N MUTANT_JOBS=N BUILD_JOBS=4`
+with N half the number of processors, run one target at a time so that each
+stage is timed, with ccache shared by the test and mutant builds
+(`OBJCACHE=ccache`). `TEST_JOBS` runs that many test targets at once and
+`MUTANT_JOBS` that many mutants, and both default to 1. `BUILD_JOBS` is the
+number of compile jobs of each Verilator build (2 unless set). Every test binary carries coverage counters, so `make coverage` only
 merges the data that `make test` leaves in `build/coverage`. The harness
 can also be run alone, for example
 `build/harness_large/ftd_harness --build large --n 1784 --rate 1/6 --ebn0 0.4 --frames 40 --seed 11`
