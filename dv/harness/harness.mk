@@ -31,7 +31,7 @@ $$(HARNESS_BIN_$(1)): $(HARNESS_DEPS) | check-top-$(1)
 	  $(TEST_BUILD_FLAGS) -f $(FLIST_$(1)) $(HARNESS_SVA) --top-module $(TOP_$(1)) --prefix Vftd_dut \
 	  -Mdir $(BUILD)/harness_$(1) -o ftd_harness \
 	  -CFLAGS "$(HARNESS_CXXFLAGS) -DFTD_BUILD_NAME=\\\"$(1)\\\"" \
-	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
+	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
 	  $(addprefix $(CURDIR)/,$(HARNESS_SOURCES)) > $(BUILD)/harness_$(1)/verilate.log 2>&1 \
 	  || { tail -40 $(BUILD)/harness_$(1)/verilate.log; exit 1; }
 	@echo "harness $(1): $$@"
