@@ -388,12 +388,104 @@ the full queue. ``make perf`` measures cycles per decoded bit at N = 8,920, rate
 at V = 80 against the targets of 4.3 (large) and 17.0 (small), and at
 V = 128 for the record.
 
+Coverage
+--------
+
+Every test binary is built with Verilator line and branch coverage and with
+the cover properties of ``rtl/sva/ftd_cover_*_sva.sv``, and every test run
+writes its own data file to ``$(BUILD)/coverage``. ``make test`` removes the
+old files first. ``make coverage`` runs the tests whose data is missing,
+merges the files with ``verilator_coverage`` and counts the points of the
+shipped RTL, which is ``rtl/`` without the checkers in ``rtl/sva``. Points in
+testbenches and checkers are not counted. A point is hit when any instance of
+it in any test is hit, so both builds count together. A line point is one
+of Verilator's line coverage points, which stand for a procedural block or
+one arm of a branch, so continuous assignments carry none and the top level
+(``ftd_top`` and the two wrappers) has no points.
+
+The target prints the lines and branches hit in each unit and the hits of
+every cover point. It fails when lines or branches are under 90 % over the
+shipped RTL, when a cover point of ``dv/coverage/cover_points.tsv`` is
+missing or not hit, or when an exclusion matches no point. Every exclusion is
+one row of ``dv/coverage/exclusions.tsv`` with its reason. Where coverage is
+short, a test is added rather than an exclusion. The points that were not
+hit are listed in ``$(BUILD)/coverage_report/missed.txt``.
+
+The only exclusions are the constant functions of the RAM wrappers and of
+the SECDED check and fix, which are evaluated at elaboration and never run.
+
+The figures below were measured by ``make coverage`` after ``make test`` on
+both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Unit
+     - Line points hit
+     - Branch points hit
+   * - ``ftd_in``
+     - 38 of 38
+     - 52 of 52
+   * - ``ftd_sync``
+     - 85 of 85
+     - 166 of 166
+   * - ``ftd_ring``
+     - 39 of 40
+     - 72 of 72
+   * - ``ftd_ctl``
+     - 27 of 28
+     - 56 of 56
+   * - ``ftd_bm``
+     - 37 of 37
+     - 90 of 90
+   * - ``ftd_siso``
+     - 40 of 40
+     - 128 of 128
+   * - ``ftd_llr``
+     - 58 of 58
+     - 90 of 90
+   * - ``ftd_pi``
+     - 30 of 30
+     - 50 of 50
+   * - ``ftd_out``
+     - 38 of 39
+     - 72 of 72
+   * - ``ftd_csr``
+     - 97 of 97
+     - 154 of 156
+   * - ``ftd_engine``
+     - 5 of 5
+     - 10 of 10
+   * - Common blocks
+     - 14 of 14
+     - 34 of 34
+   * - Top level
+     - none
+     - none
+   * - Total
+     - 508 of 511 (99.4 %)
+     - 974 of 976 (99.8 %)
+
+Every one of the 52 cover points below was hit. The counters make a test
+build slower, because the generated model is 14 % (``ftd_csr``) to 55 %
+(``ftd_fifo``) larger. Built and run back to back on the same two cores,
+``test-common-fifo`` took 71 % to 83 % longer with them, ``test-out-small``
+58 % and ``test-bm`` 4 % to 68 %, and the ``ftd_csr`` testbench ran 30 %
+longer.
+
+``COVERAGE=0`` builds the tests without the counters. A binary built with
+coverage writes ``coverage.dat`` in the current folder when it is run by hand
+without ``+verilator+coverage+file+NAME``.
+
 Cover points
 ------------
 
-Each cover point below names where it is sampled and the test that must
-reach it. Until the coverage target runs, the last column is the test
-designed to reach the point, not a measured hit.
+Each cover point below is a cover property in a checker bound to the unit
+that samples it (``rtl/sva/ftd_cover_*_sva.sv``), and
+``dv/coverage/cover_points.tsv`` names the property of each row. The last
+column is the test designed to reach the point. ``make coverage`` reports
+the hits of every property.
 
 .. list-table::
    :header-rows: 1
@@ -509,14 +601,14 @@ folder, and the unit test of the changed file must then fail. The RTL in
 
 The 30 rows of ``dv/mutants/table.tsv`` were drawn once by
 ``dv/mutants/draw.sh`` with ``shuf`` on a byte stream derived from
-``dv/mutants/seed``, so the draw can be repeated. Lines are taken from the
-unit RTL under ``rtl/`` (not the common wrappers, include files or checkers)
-in proportion to each unit's logic lines, half of them control lines and
-half datapath lines. Comments, declarations, port lists, reset conditions
-and the datapath values of reset arms are not drawn. A control line is a
-condition, a case label, a comparison, or an assignment to a state,
-handshake, counter, enable or flag. For each line the script picks one
-operator that applies, then one place on the line for it.
+``dv/mutants/seed``, so a draw can be repeated on the same RTL. Lines are
+taken from the unit RTL under ``rtl/`` (not the common wrappers, include
+files, checkers or top level) in proportion to each unit's candidate lines,
+half of them control lines and half datapath lines. Comments, declarations,
+port lists, reset conditions and the datapath values of reset arms are not
+drawn. A control line is a condition, a case label, a comparison, or an
+assignment to a state, handshake, counter, enable or flag. For each line the
+script picks one operator that applies, then one place on the line for it.
 
 ===============  ==========================================
 Operator         Fault
@@ -541,14 +633,17 @@ CI. To run them, type::
    make mutants
    make mutants MUTANTS="M013 M014"
 
-``run.sh`` takes one snapshot of the tree and runs each test target on it
-unchanged. Then for each row it copies the snapshot to
+``run.sh`` takes one snapshot of the tree and runs each test target on a
+copy of it unchanged. Then for each row it copies the snapshot to
 ``$(BUILD)/mutants/ID``, finds the old text, replaces that one line with the
-new text and runs the target with its own build folder. The old text must be
-at the row's line, or on exactly one line of the file when edits above have
-moved it (the result then gives the new line number). When a row names
-several targets, it is killed if any of them fails. The result is one of the
-following.
+new text and runs the target with a build folder inside the copy. The clean
+runs and the rows run ``MUTANT_JOBS`` at a time. Every copy has the layout
+and build flags of the tree, so with ccache (``OBJCACHE=ccache``) the clean
+runs reuse the objects of ``make test`` and a mutant recompiles only the
+files that its fault changes. The old text must be at the row's line, or on
+exactly one line of the file when edits above have moved it (the result then
+gives the new line number). When a row names several targets, it is killed
+if any of them fails. The result is one of the following.
 
 ============  =============================================================
 Result        Meaning
@@ -564,13 +659,17 @@ error and on any line gone. A build error or a wall-clock time-out is not
 a kill. The per-mutant limit is five times the clean run and at least 600 s,
 or ``MUTANT_TIMEOUT`` seconds.
 
-The table only grows. When a unit's tests pass, mark its rows with
-``draw.sh --activate UNIT`` in the same change. A row leaves the table only
-when it does not build or its line is gone (``draw.sh --remove ID
-build|gone``), and you then draw a replacement of the same class with
-``draw.sh --unit UNIT --class CLASS --count 1``. A survivor gets a new test,
-or it is proved equivalent with eqy or mcy and marked ``draw.sh --set ID
-equivalent REASON``. At most two rows may be waived, each with its reason.
+The table only grows, and only the status and note columns are edited by
+hand. When a unit's tests pass, set the status of its rows to ``active`` in
+the same change. A row leaves the table only when it does not build or its
+line is gone. You then replace the row with a line ``# removed ID (build)``
+or ``# removed ID (gone)`` and draw a replacement of the same class::
+
+   dv/mutants/draw.sh UNIT control|data 1
+
+A survivor gets a new test, or it is proved equivalent with eqy or mcy and
+its status set to ``equivalent`` with the proof in its note. At most two
+rows may be waived, each with its reason in its note.
 
 Not yet run
 -----------
@@ -582,7 +681,6 @@ as M034). Of the 30 rows, 27 were killed by their tests. M010 survived and
 was proved equivalent with eqy (``dv/mutants/equiv/M010.eqy``). M009 and
 M030 survived and are waived, each with its reason in the table: both change
 the default of a register or net that is always assigned before it is read,
-and neither has an equivalence proof. The coverage target (90 % of lines and branches
-with the cover points above) and the formal target (SymbiYosys proofs of
-ordering, ownership and progress, each also written as SVA) do not exist
-yet, so no coverage figure and no proof has been obtained.
+and neither has an equivalence proof. The formal target (SymbiYosys proofs
+of ordering, ownership and progress, each also written as SVA) does not
+exist yet, so no proof has been obtained.

@@ -19,6 +19,7 @@
 #endif
 #include "ftd_channel.h"
 #include "ftd_code.h"
+#include "ftd_coverage.h"
 #include "ftd_sync_model.h"
 #include "front_stream.h"
 #include "sync_rate.h"
@@ -123,6 +124,8 @@ class Bench {
     top_->ftd_csr_accept = 0;
     top_->eval();
   }
+
+  ~Bench() { ftd::write_coverage(context_.get()); }
 
   Vtb_front_top& top() { return *top_; }
   bool assertion_failed() const { return context_->gotError(); }
@@ -1121,6 +1124,7 @@ CaseSpec random_case(const std::string& dir, int number) {
 }  // namespace
 
 int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
   for (int i = 1; i < argc; ++i) {
     if (std::string(argv[i]) == "--rate") return run_sync_rate(argc, argv);
   }

@@ -54,13 +54,14 @@ standard.
 
 The tools are Verilator 5, Icarus Verilog, Yosys with slang, slang, Verible,
 SymbiYosys and OpenROAD with its ASAP7 platform (`FLOW_HOME`). `.ci/run`
-installs the Debian packages it needs (make, g++, python3) and stops with an
-error when one of the EDA tools is not on `PATH`.
+installs the Debian packages it needs (make, g++, python3, perl, ccache) and
+stops with an error when one of the EDA tools is not on `PATH`.
 
 ```
 make lint        # Verilator -Wall and slang on both builds, with and without the checkers
 make elab        # Yosys elaboration: no latch, loop, undriven or multiply driven net
 make test        # unit tests, then the top-level harness tests of both builds
+make coverage    # line, branch and cover point coverage merged from the test runs
 make mutants     # deliberate one-line bugs applied to copies of the RTL, each run against its test
 make perf        # throughput at N = 8,920, rate 1/3, 8 fixed iterations, V = 80 and V = 128
 make sync-target # wrong acquisition in single-marker mode against the union bound (long)
@@ -68,7 +69,14 @@ make synth       # ASAP7 synthesis of both builds, cells per unit and the memory
 make synth-acs   # synthesis and slow-corner timing of one recursion unit and its ACS loop
 ```
 
-The test command used by CI is `make lint elab test mutants`. The harness
+The test command used by CI is
+`make lint elab test coverage formal mutants TEST_JOBS=N MUTANT_JOBS=N BUILD_JOBS=4`
+with N half the number of processors, run one target at a time so that each
+stage is timed, with ccache shared by the test and mutant builds
+(`OBJCACHE=ccache`). `TEST_JOBS` runs that many test targets at once and
+`MUTANT_JOBS` that many mutants, and both default to 1. `BUILD_JOBS` is the
+number of compile jobs of each Verilator build (2 unless set). Every test binary carries coverage counters, so `make coverage` only
+merges the data that `make test` leaves in `build/coverage`. The harness
 can also be run alone, for example
 `build/harness_large/ftd_harness --build large --n 1784 --rate 1/6 --ebn0 0.4 --frames 40 --seed 11`
 after `make harness-large`.
@@ -89,6 +97,9 @@ after `make harness-large`.
 | Wrong acquisition, single marker, N = 1,784, F = 96, B = 5,460, at Eb/N0 = -0.634 dB where the union bound is 1e-2 | bound plus two standard errors | 7.50e-3 small (limit 1.158e-2), 8.25e-3 large (limit 1.165e-2), 12,000 trials each, RTL and model agree in every trial | `make sync-target` |
 | Gap to the floating-point decoder at FER 1e-2, N = 1,784, rate 1/2 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.16 dB small (2,000 frames per point) | `make model_accuracy` |
 | Same at rate 1/6 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.25 dB small (2,000 frames per point) | `make model_accuracy` |
+| Line coverage of the shipped RTL, both builds | 90 % or more | 99.4 % (508 of 511 line points) | `make coverage` |
+| Branch coverage of the shipped RTL, both builds | 90 % or more | 99.8 % (974 of 976 branch points) | `make coverage` |
+| Cover points of the test plan hit | all 52 | 52 of 52 | `make coverage` |
 
 The synthesis and throughput figures were taken on the design as landed, with
 the unit decisions recorded in the specification. `make synth` counts arrays
@@ -111,7 +122,17 @@ hundredths of a dB.
   cells and memory but does not time the whole design. Per-unit estimates
   after a rough placement, run outside the repository, showed positive slack
   for every unit.
-- The coverage and formal targets do not exist yet.
+- Five coverage points of the shipped RTL are not reached by any test: the
+  clamp of the statistics index and a table read while the permutation RAM
+  is busy in `ftd_csr`, the default arms of the state cases in `ftd_ctl_seq`
+  and `ftd_out`, and the saturation of the ring fill in `ftd_ring`.
+- Coverage counts Verilator's line points, which stand for procedural blocks
+  and branch arms, so continuous assignments are not measured and the top
+  level has no points. Toggle and expression coverage are not collected.
+- `.ci/run` has not been timed as a whole on an idle machine. Its stages
+  were timed one by one on a loaded machine.
+- `make formal` does not exist yet, so the formal stage of `.ci/run` fails
+  and no proof has been obtained.
 - An egress stall long enough to drop more than `(2 x ENGINES + 2) x 65,535`
   frames in a row overflows the drop-record queue, after which the egress
   hangs. The interface chapter states the limit.
