@@ -155,6 +155,34 @@ hard values, because the input buffer entry of a step may be overwritten
 before the step reaches the re-encoder. The ordered decisions feed the CRC,
 the re-encoder and the decision bank.
 
+Output
+------
+
+``ftd_out`` keeps, per decision bank, the frame's context from the scheduler
+and its results from the engine. Release order is kept by a token queue
+(``4 x ENGINES + 3`` entries): the scheduler's context pushes a frame token,
+and the first drop after a frame pushes a run token. The head token is held
+in a register, and a frame record starts once its bank holds the results. A
+frame's bank is released after its last payload word is read.
+
+Consecutive drops extend one open run, which holds the time of its first
+frame and a 48-bit count (parameter ``RUN_W``). The open run is closed into
+the run queue (``2 x ENGINES + 2`` entries) by the next frame, by a full
+count, or when its own token reaches the head with the run queue empty. A
+record starts only from the run queue, so a run never grows once its first
+record has started. A run of more than 65,535 frames (parameter
+``RECORD_MAX``) is sent as several records. The run stays at the head of the
+queue and a second count holds the frames already sent, and the run is
+popped with its last record.
+
+The run queue never overflows. Two waiting runs are always separated by at
+least one waiting frame, because a drop that follows a drop extends the open
+run. Every waiting frame holds one of the ``2 x ENGINES`` decision banks, so
+at most ``2 x ENGINES + 1`` runs wait, and the spare entry takes the one
+extra run that a full count starts. The token queue is bounded by the same
+argument. The formal proofs set ``RUN_W`` and ``RECORD_MAX`` smaller to
+reach these cases, and the builds keep the defaults.
+
 Unit interfaces
 ---------------
 
@@ -635,6 +663,11 @@ Mbit means 10^6 bits.
      - 640
      - 4
      - 1
+   * - Drop-run queue, 10 x 112
+     - 1,120
+     - 1
+     - 0
 
+The small build's drop-run queue (4 x 112 bits) is below 512 bits.
 ``make synth`` reports every array with its bits and gives both totals
 against the limits of 2.6 Mbit and 1.25 Mbit.

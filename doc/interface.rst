@@ -199,7 +199,7 @@ Word   Bits     Field
 0      23:16    Flags (table below); 0 in a drop record
 0      15:0     N for a frame record, number of frames covered for a drop record
 1      31:0     Sequence number (of the first frame covered for a drop record)
-2      31:0     Frame time, bits 31:0 (first frame covered for a drop record)
+2      31:0     Frame time, bits 31:0 (first frame of the run for a drop record)
 3      31:0     Frame time, bits 63:32
 4      31:24    Iterations; 0 in a drop record
 4      23:16    Bound; 0 in a drop record
@@ -235,8 +235,12 @@ Flag    Meaning
 4       First frame after acquisition, quantized with the gain in force before it
 ======  ====================================================================
 
-How consecutive drops are grouped into drop records depends on timing. A
-drop record that has started to leave is never extended.
+Consecutive drops are counted as one run. A run is closed by the next frame
+that is not dropped, or when its record is due to leave, so how drops are
+grouped into runs depends on timing. A run of more than 65,535 frames leaves
+as several consecutive drop records, each covering 65,535 frames except the
+last, and every one of them carries the time of the run's first frame. A drop
+record that has started to leave is never extended.
 
 Ring and drops
 --------------
@@ -262,9 +266,14 @@ its last codeword symbol. The ingress must keep running (the link's idle
 pattern is enough) for the last frame of a pass to be decoded and for
 ``STATUS.QUIESCED`` to be reached.
 
-A drop record covers at most 65,535 frames, and up to ``2 x ENGINES + 2``
-drop records can wait behind the frame the egress is sending. An egress stall
-that outlasts that many drops in a row is outside what the block supports.
+An egress stall of any length neither hangs the block nor loses a sequence
+number. While the egress is held, every decision bank fills, the ring drops
+each new frame and the open run grows. When the stall ends, the waiting
+frames and runs leave in sequence order. A run is counted in 48 bits. At the
+highest frame rate (two symbols per cycle at 333 MHz and frames of at least
+512 symbols, about 1.3 million frames per second) that count lasts more than
+six years, and a longer unbroken run of drops is outside what the block
+supports.
 
 Iteration budget
 ----------------

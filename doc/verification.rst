@@ -127,7 +127,9 @@ level.
    * - ``test-out-large``, ``test-out-small``
      - ``ftd_out``, ``tb_ftd_out.sv``
      - Frames finishing in any order, drops between frames and in long runs,
-       a run longer than one record can count, the largest N back to back,
+       an unbroken run of ``(2 x ENGINES + 4) x 65,535 + 5,000`` drops under
+       a held egress, which is split into records of 65,535 frames and then
+       released, the largest N back to back,
        random backpressure, reset in mid-traffic with a frame in the first
        cycle after it
    * - ``model_selftest``

@@ -27,7 +27,6 @@ localparam integer FTD_DESC_COUNT_W = 6;
 // Drop runs
 localparam integer FTD_DROP_COUNT_W = 16;
 localparam integer FTD_DROP_COUNT_MAX = 65535;
-localparam integer FTD_RUN_W = FTD_TIME_W + FTD_DROP_COUNT_W;
 
 // Results held per decision bank
 localparam integer FTD_ERRORS_W = 16;

@@ -1,7 +1,9 @@
 // In-order release and egress
 
 module ftd_out #(
-    parameter ENGINES = 4
+    parameter ENGINES = 4,
+    parameter RUN_W = 48,
+    parameter RECORD_MAX = 65535
 ) (
     clk,
     rst_n,
@@ -50,13 +52,15 @@ module ftd_out #(
   localparam integer TOKEN_DEPTH = 4 * ENGINES + 3;
   localparam integer TOKEN_COUNT_W = $clog2(TOKEN_DEPTH + 1);
   localparam integer RUN_DEPTH = 2 * ENGINES + 2;
-  localparam integer RUN_COUNT_W = $clog2(RUN_DEPTH + 1);
+  localparam integer RUN_FILL_W = $clog2(RUN_DEPTH + 1);
+  localparam integer RUN_ENTRY_W = FTD_TIME_W + RUN_W;
   localparam integer CTX_W = FTD_TIME_W + FTD_SNR_W + FTD_DESC_SLIP_W + FTD_DESC_FLAGS_W;
   localparam integer SUMMARY_W = 2 + FTD_ITER_W + FTD_DROP_COUNT_W;
   localparam integer EGRESS_W = FTD_OUT_W + 1;
   localparam integer HDR_LAST_INT = FTD_HDR_WORDS - 1;
-  localparam [FTD_DROP_COUNT_W-1:0] COUNT_MAX = FTD_DROP_COUNT_MAX[FTD_DROP_COUNT_W-1:0];
-  localparam [FTD_DROP_COUNT_W-1:0] COUNT_ONE = 1;
+  localparam [RUN_W-1:0] COUNT_MAX = {RUN_W{1'b1}};
+  localparam [RUN_W-1:0] COUNT_ONE = 1;
+  localparam [RUN_W-1:0] PIECE_MAX = RECORD_MAX;
   localparam [FTD_SEQ_W-1:0] SEQ_ONE = 1;
   localparam [FTD_HDR_INDEX_W-1:0] HDR_LAST = HDR_LAST_INT[FTD_HDR_INDEX_W-1:0];
   localparam [FTD_EGRESS_COUNT_W:0] EGRESS_DEPTH = FTD_EGRESS_DEPTH[FTD_EGRESS_COUNT_W:0];
@@ -126,16 +130,23 @@ module ftd_out #(
   // Drop runs
   reg open_valid;
   reg [FTD_TIME_W-1:0] open_time;
-  reg [FTD_DROP_COUNT_W-1:0] open_count;
+  reg [RUN_W-1:0] open_count;
   wire run_valid;
-  wire [FTD_RUN_W-1:0] run_head;
+  wire [RUN_ENTRY_W-1:0] run_head;
   reg close_due;
   wire extend_open;
   wire new_run;
   wire close_open;
-  wire [FTD_DROP_COUNT_W-1:0] closed_count;
+  wire [RUN_W-1:0] closed_count;
   wire [FTD_TIME_W-1:0] run_time;
-  wire [FTD_DROP_COUNT_W-1:0] run_frames;
+  wire [RUN_W-1:0] run_frames;
+  reg [RUN_W-1:0] run_sent;
+  wire [RUN_W-1:0] run_left;
+  wire run_last;
+  wire [RUN_W-1:0] piece_wide;
+  wire [RUN_W-FTD_DROP_COUNT_W-1:0] unused_piece_bits;
+  wire [FTD_DROP_COUNT_W-1:0] piece_frames;
+  wire run_pop;
 
   // Record sequencer
   reg [FTD_OUT_STATE_W-1:0] state;
@@ -152,6 +163,7 @@ module ftd_out #(
   reg [FTD_OUT_W-1:0] hdr_word;
   wire start_ready;
   wire start;
+  wire start_final;
   reg seq_step;
   wire can_issue;
   wire issue_header;
@@ -200,7 +212,7 @@ module ftd_out #(
   wire token_ready;
   wire [TOKEN_COUNT_W-1:0] token_count;
   wire run_ready;
-  wire [RUN_COUNT_W-1:0] run_count;
+  wire [RUN_FILL_W-1:0] run_count;
   wire egress_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -313,14 +325,15 @@ module ftd_out #(
   );
 
   // Hold the next token in a register
-  assign token_load = token_valid && (!next_valid || start);
+  // A drop token stays until the last record of its run has started.
+  assign token_load = token_valid && (!next_valid || start_final);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_valid <= 1'b0;
     end else if (token_load) begin
       next_valid <= 1'b1;
-    end else if (start) begin
+    end else if (start_final) begin
       next_valid <= 1'b0;
     end
   end
@@ -336,6 +349,7 @@ module ftd_out #(
   // Only the open run grows. It is closed into the run queue by the next
   // frame, by a full count, or when its record is due, and a record starts
   // only from the queue, so a run never grows once its record has started.
+  // A full count needs years of drops and then takes the queue's spare entry.
   assign extend_open = ftd_ring_drop_valid && open_valid && (open_count != COUNT_MAX);
   assign new_run = ftd_ring_drop_valid && !extend_open;
   assign close_open = open_valid && (ftd_ctl_ctx_valid || new_run || close_due);
@@ -365,9 +379,9 @@ module ftd_out #(
   end
 
   ftd_fifo #(
-      .WIDTH(FTD_RUN_W),
+      .WIDTH(RUN_ENTRY_W),
       .DEPTH(RUN_DEPTH),
-      .COUNT_WIDTH(RUN_COUNT_W)
+      .COUNT_WIDTH(RUN_FILL_W)
   ) u_runs (
       .clk(clk),
       .rst_n(rst_n),
@@ -375,13 +389,29 @@ module ftd_out #(
       .in_ready(run_ready),
       .in_data({open_time, closed_count}),
       .out_valid(run_valid),
-      .out_ready(start && next_is_drop),
+      .out_ready(run_pop),
       .out_data(run_head),
       .count(run_count)
   );
 
-  assign run_time   = run_head[FTD_DROP_COUNT_W+:FTD_TIME_W];
-  assign run_frames = run_head[FTD_DROP_COUNT_W-1:0];
+  assign run_time = run_head[RUN_W+:FTD_TIME_W];
+  assign run_frames = run_head[RUN_W-1:0];
+
+  // Split a long run into records of at most RECORD_MAX frames
+  assign run_left = run_frames - run_sent;
+  assign run_last = run_left <= PIECE_MAX;
+  assign piece_wide = run_last ? run_left : PIECE_MAX;
+  assign piece_frames = piece_wide[FTD_DROP_COUNT_W-1:0];
+  assign unused_piece_bits = piece_wide[RUN_W-1:FTD_DROP_COUNT_W];
+  assign run_pop = start && next_is_drop && run_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_sent <= {RUN_W{1'b0}};
+    end else if (start && next_is_drop) begin
+      run_sent <= run_last ? {RUN_W{1'b0}} : run_sent + PIECE_MAX;
+    end
+  end
 
   // Start the record whose turn it is
   always @(*) begin
@@ -399,6 +429,7 @@ module ftd_out #(
 
   assign start_ready = next_valid && (next_is_drop ? run_valid : start_done);
   assign start = (state == FTD_OUT_IDLE) && start_ready && (summary_count < SUMMARY_DEPTH);
+  assign start_final = start && (!next_is_drop || run_last);
 
   assign {start_ctx_time, start_ctx_snr, start_ctx_slip, start_ctx_flags} = start_ctx;
   assign {start_iter, start_bound, start_reason, start_crc, start_errors} = start_result;
@@ -425,7 +456,7 @@ module ftd_out #(
       hdr_seq  <= ftd_out_seq;
       rec_slot <= next_slot;
       if (next_is_drop) begin
-        hdr_word0 <= {REC_DROP, REASON_DROPPED, {FTD_FLAGS_W{1'b0}}, run_frames};
+        hdr_word0 <= {REC_DROP, REASON_DROPPED, {FTD_FLAGS_W{1'b0}}, piece_frames};
         hdr_time  <= run_time;
         hdr_word4 <= {FTD_OUT_W{1'b0}};
         hdr_word5 <= {FTD_OUT_W{1'b0}};
@@ -610,7 +641,7 @@ module ftd_out #(
 
   // Report each record as its last word leaves
   assign record_end = m_axis_tvalid && m_axis_tready && m_axis_tlast;
-  assign summary_in = next_is_drop ? {2'b00, {FTD_ITER_W{1'b0}}, run_frames} : {
+  assign summary_in = next_is_drop ? {2'b00, {FTD_ITER_W{1'b0}}, piece_frames} : {
     1'b1, (start_crc == CRC_FAIL), start_iter, {FTD_DROP_COUNT_W{1'b0}}
   };
 

@@ -52,7 +52,7 @@ bind ftd_top ftd_plumb_sva #(
     .out_token_ready(u_out.token_ready),
     .out_run_push(u_out.close_open),
     .out_run_ready(u_out.run_ready),
-    .out_run_pop(u_out.start && u_out.next_is_drop),
+    .out_run_pop(u_out.run_pop),
     .out_run_valid(u_out.run_valid),
     .out_egress_push(u_out.word_valid_s1),
     .out_egress_ready(u_out.egress_ready),

@@ -8,7 +8,9 @@ module tb_ftd_out;
   localparam int REASON_TABLE = 5;
   localparam int CRC_FAIL = 2;
   localparam int COUNT_MAX = 65535;
-  localparam longint WATCHDOG_CYCLES = 2_000_000;
+  localparam int RUN_QUEUE = 2 * ENGINES + 2;
+  localparam int LONG_RUN = (RUN_QUEUE + 2) * COUNT_MAX + 5000;
+  localparam longint WATCHDOG_CYCLES = 4_000_000;
   localparam longint IDLE_WAIT = 400000;
 
   // Clock and reset
@@ -148,7 +150,7 @@ module tb_ftd_out;
       .out_token_ready(u_out.token_ready),
       .out_run_push(u_out.close_open),
       .out_run_ready(u_out.run_ready),
-      .out_run_pop(u_out.start && u_out.next_is_drop),
+      .out_run_pop(u_out.run_pop),
       .out_run_valid(u_out.run_valid),
       .out_egress_push(u_out.word_valid_s1),
       .out_egress_ready(u_out.egress_ready),
@@ -225,6 +227,8 @@ module tb_ftd_out;
   logic [5:0] expect_iter;
   bit expect_crc_fail;
   logic [15:0] expect_count;
+  bit last_was_full_drop;
+  logic [63:0] last_drop_time;
 
   // Results
   int unsigned errors = 0;
@@ -232,6 +236,7 @@ module tb_ftd_out;
   int unsigned drop_records;
   int unsigned coalesced_records;
   int unsigned saturated_records;
+  int unsigned split_records;
   int unsigned table_records;
   int unsigned crc_fail_records;
   int unsigned words_out;
@@ -287,6 +292,7 @@ module tb_ftd_out;
     handed = 0;
     next_record_seq = 0;
     record.delete();
+    last_was_full_drop = 1'b0;
     stall_left = 0;
     expect_frame_left = 1'b0;
     expect_drop_left = 1'b0;
@@ -338,11 +344,18 @@ module tb_ftd_out;
              record[5]
              ));
       end
-      if ({record[3], record[2]} !== f_time[seq]) begin
+      // A record split from a longer run repeats the run's time
+      if (({record[3], record[2]} !== f_time[seq]) &&
+          !(last_was_full_drop && ({record[3], record[2]} === last_drop_time))) begin
         fail($sformatf(
              "drop record for %0d: time %h, expected %h", seq, {record[3], record[2]}, f_time[seq]
              ));
       end
+      if (last_was_full_drop && ({record[3], record[2]} === last_drop_time)) begin
+        split_records++;
+      end
+      last_was_full_drop = span == COUNT_MAX;
+      last_drop_time = {record[3], record[2]};
       if ((span == 0) || (seq + span > handed)) begin
         fail($sformatf("drop record for %0d covers %0d frames, %0d handed over", seq, span, handed
              ));
@@ -415,6 +428,7 @@ module tb_ftd_out;
         crc_fail_records++;
       end
       f_words.delete(seq);
+      last_was_full_drop = 1'b0;
       expect_frame_left = 1'b1;
       expect_iter = f_iter[seq];
       expect_crc_fail = f_crc[seq] == 2'(CRC_FAIL);
@@ -790,20 +804,25 @@ module tb_ftd_out;
     repeat (40000) @(posedge clk);
     drain("long");
 
-    // A run longer than one record can count
-    $display("[%0d] phase saturate: drops while the egress is held", cycle);
+    // A run longer than the run queue holds in full records
+    $display("[%0d] phase saturate: %0d drops while the egress is held", cycle, LONG_RUN);
     traffic();
     csr_n = 14'd256;
     drops_only = 1'b1;
     event_percent = 100;
-    stall_left = 80000;
-    repeat (70000) @(posedge clk);
+    stall_left = 32'(LONG_RUN + 10000);
+    repeat (LONG_RUN) @(posedge clk);
     drops_only = 1'b0;
     event_percent = 20;
-    repeat (2000) @(posedge clk);
+    $display("[%0d] phase saturate: %0d frames handed over, releasing the egress", cycle, handed);
+    repeat (12000) @(posedge clk);
     drain("saturate");
-    if (saturated_records == 0) begin
-      fail("no drop record reached the count limit");
+    if (saturated_records <= RUN_QUEUE) begin
+      fail($sformatf("%0d drop records at the count limit, expected more than %0d", saturated_records,
+                     RUN_QUEUE));
+    end
+    if (split_records == 0) begin
+      fail("no run was split into several drop records");
     end
 
     // Reset in mid-traffic, then a frame in the first cycle after it
@@ -823,8 +842,8 @@ module tb_ftd_out;
     $display("tb_ftd_out: %0d words, %0d frame records (%0d table, %0d CRC fail), %0d drop records",
              words_out, frame_records, table_records, crc_fail_records, drop_records);
     $display(
-        "tb_ftd_out: %0d coalesced, %0d at the count limit, largest count %0d, %0d stalled cycles",
-        coalesced_records, saturated_records, max_count, stall_cycles);
+        "tb_ftd_out: %0d coalesced, %0d at the count limit, %0d split, largest count %0d, %0d stalled cycles",
+        coalesced_records, saturated_records, split_records, max_count, stall_cycles);
     if (errors == 0) begin
       $display("PASS tb_ftd_out");
     end else begin
