@@ -49,6 +49,7 @@ TOP_TESTS :=
 include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/harness/harness.mk)
 include dv/mutants/mutants.mk
+include dv/formal/formal.mk
 
 .PHONY: help lint elab test test-unit perf synth synth-acs clean \
   $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS)) \
@@ -64,6 +65,7 @@ help:
 	@echo "  synth      ASAP7 synthesis of both builds with cells per unit and the memory report"
 	@echo "  synth-acs  synthesis and slow-corner timing of one recursion unit and its ACS loop"
 	@echo "  mutants    deliberate one-line bugs on copies of the RTL, each run against its test"
+	@echo "  formal     SymbiYosys proofs in dv/formal, each with its result and mode"
 	@echo "  clean      remove $(BUILD)"
 	@echo "Variables: BUILD=$(BUILD) ACS_TOP=$(ACS_TOP) ACS_LOGMAP=$(ACS_LOGMAP)"
 	@echo "Unit tests: $(UNIT_TESTS)"

@@ -274,6 +274,89 @@ designed to reach the point, not a measured hit.
      - ``test-csr-*``, ``test-pi``, ``test-ring-*``, ``test-out-*``,
        ``harness-*-early``
 
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys proof in ``dv/formal`` and prints the
+result and mode of each. It fails on any proof that fails, ends undecided or
+stops with an error, and when a tool is missing. Each proof has its own small
+wrapper that drives the unit from free inputs, constrains them to the
+interface rules with assumptions, and states the properties as immediate
+assertions. The same properties are written as concurrent assertions in the
+bound checkers, so they also run in every simulation.
+
+The exactly-once properties follow one watched item. In a proof the watched
+sequence number or FIFO word is chosen freely by the solver, so the proof
+holds for all of them. In the checkers the next item after the previous
+watched one has left is taken.
+
+A full proof holds in every reachable state. A bounded proof holds for every
+input sequence up to its depth, counted in clock cycles from reset. A cover
+run shows that the depth reaches one complete operation of the unit: the
+step in which the operation ends is given in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 40 26
+
+   * - Proof
+     - Unit and size
+     - Properties
+     - Mode
+   * - ``ftd_fifo``
+     - ``ftd_fifo`` at depths 1, 3 and 4, 1-bit words
+     - The count follows the transfers, ready and valid follow the count,
+       the watched word leaves unchanged after exactly the words ahead of
+       it, the head holds while stalled
+     - Full (abc pdr)
+   * - ``ftd_ctl``
+     - ``ftd_ctl_sched`` with two engines and one ``ftd_ctl_seq``
+     - An engine is assigned only while free and not claimed, one at a
+       time, a context follows its assignment with a bound no larger than
+       the iteration maximum, a frame is given only a decision bank that
+       has been released, and every frame ends with the bank and bound
+       latched at its start and with at least one and at most the bound
+       iterations
+     - Full (abc pdr)
+   * - ``ftd_out``
+     - ``ftd_out`` with one engine, N = 40, ``RUN_W`` 17, ``RECORD_MAX`` 2
+     - Records leave in sequence order with no gap or repeat, a drop record
+       covers 1 to ``RECORD_MAX`` frames, the watched sequence number is
+       covered exactly once by a record of its own kind after it was handed
+       over, only the frame record of the watched number carries its time
+       mark, every
+       number handed over has left when the stage is idle, the egress holds
+       while stalled
+     - Bounded, depth 18 (abc bmc3). ``ftd_out_reach`` ends a whole frame
+       record in step 14 and starts the second record of a split run in
+       step 17
+   * - ``ftd_csr``
+     - ``ftd_csr`` with one engine, one lane, max-log
+     - All ready and valid signals are low in reset, one write and one read
+       at a time, a response only for a request taken, responses hold while
+       stalled
+     - Bounded, depth 24 (smtbmc yices). ``ftd_csr_reach`` takes a stalled
+       write response in step 4 and a stalled read response in step 5
+
+The assumptions are the rules of the neighbouring units: contexts and drops
+never meet, a context goes only to an empty bank, an engine reports a bank
+only once it holds a frame, a copy starts only on a free engine with a bound
+of at least 1, a release names a bank whose frame has finished, and the AXI4
+master holds a request until it is taken. The output proof also assumes that
+no run of drops reaches the full count of ``RUN_W`` bits. Sequence numbers
+are compared in their low 8 bits, which cannot wrap within 18 cycles.
+
+``make formal`` takes about 3 minutes on two cores. The proofs were checked
+against planted faults in copies of the RTL (an off-by-one in the record
+split of ``ftd_out``, an inverted pointer wrap in ``ftd_fifo`` and a late
+limit stop in ``ftd_ctl_seq``), and each one failed.
+
+Two proofs the test plan asks for are not written yet: the descriptor queue
+of ``ftd_ring`` (nothing lost or duplicated, drops only when forced, no copy
+before the last word is written) and the extrinsic accesses of ``ftd_pi``
+with ``ftd_llr`` (each address read once and written once per half, the
+write after the read).
+
 Mutation campaign
 -----------------
 
@@ -358,6 +441,5 @@ was proved equivalent with eqy (``dv/mutants/equiv/M010.eqy``). M009 and
 M030 survived and are waived, each with its reason in the table: both change
 the default of a register or net that is always assigned before it is read,
 and neither has an equivalence proof. The coverage target (90 % of lines and branches
-with the cover points above) and the formal target (SymbiYosys proofs of
-ordering, ownership and progress, each also written as SVA) do not exist
-yet, so no coverage figure and no proof has been obtained.
+with the cover points above) does not exist yet, so no coverage figure has
+been obtained.

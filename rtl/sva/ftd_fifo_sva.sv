@@ -24,6 +24,9 @@ module ftd_fifo_sva #(
   logic first_word;
   logic [WIDTH-1:0] in_data_s1;
   logic [COUNT_WIDTH-1:0] next_count;
+  logic watch_armed;
+  logic [COUNT_WIDTH-1:0] ahead;
+  logic [WIDTH-1:0] watched_data;
 
   assign push = in_valid && in_ready;
   assign pop = out_valid && out_ready;
@@ -34,6 +37,26 @@ module ftd_fifo_sva #(
   // Delay the offered word
   always_ff @(posedge clk) begin
     in_data_s1 <= in_data;
+  end
+
+  // Watch one word at a time and count the words ahead of it
+  // The formal proof picks the watched word freely; here the next word
+  // pushed after the last watched word has left is taken.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_armed <= 1'b0;
+      ahead <= '0;
+    end else if (!watch_armed && push) begin
+      watch_armed <= 1'b1;
+      ahead <= count - COUNT_WIDTH'(pop);
+      watched_data <= in_data;
+    end else if (watch_armed && pop) begin
+      if (ahead == '0) begin
+        watch_armed <= 1'b0;
+      end else begin
+        ahead <= ahead - 1'b1;
+      end
+    end
   end
 
   // Check the count width
@@ -66,6 +89,14 @@ module ftd_fifo_sva #(
 
   a_first_word_falls_through :
   assert property (@(posedge clk) disable iff (!rst_n) first_word |=> out_data == in_data_s1);
+
+  // The watched word leaves unchanged, after the words ahead of it
+  a_watched_behind_head :
+  assert property (@(posedge clk) disable iff (!rst_n) watch_armed |-> ahead < count);
+
+  a_watched_word_unchanged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      watch_armed && pop && (ahead == '0) |-> out_data == watched_data);
 
   // Occupancy coverage
   c_full :

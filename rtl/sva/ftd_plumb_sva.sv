@@ -115,6 +115,12 @@ module ftd_plumb_sva #(
   logic [2*ENGINES-1:0] done_slots;
   logic [2*ENGINES-1:0] release_slots;
   logic [31:0] record_cover;
+  logic [ENGINES-1:0] claimed;
+  logic watch_armed;
+  logic watched_drop;
+  logic watched_seen;
+  logic [31:0] watched;
+  logic covers_watched;
 
   // Count symbols written and frames accepted
   always_ff @(posedge clk or negedge rst_n) begin
@@ -204,6 +210,36 @@ module ftd_plumb_sva #(
     end
   end
 
+  // Watch one sequence number at a time
+  // The formal proof picks the number freely; here the next frame handed over
+  // after the last watched number has left is taken.
+  assign covers_watched = egress_beat && (word_index == 1) && ((watched - m_axis_tdata) < record_cover);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_armed <= 1'b0;
+      watched_drop <= 1'b0;
+      watched_seen <= 1'b0;
+      watched <= '0;
+    end else if (!watch_armed || (watched_seen && ftd_out_idle)) begin
+      watch_armed <= ftd_ctl_ctx_valid || ftd_ring_drop_valid;
+      watched_drop <= ftd_ring_drop_valid;
+      watched_seen <= 1'b0;
+      watched <= handed[31:0];
+    end else if (covers_watched) begin
+      watched_seen <= 1'b1;
+    end
+  end
+
+  // Track engines claimed by the scheduler
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claimed <= '0;
+    end else begin
+      claimed <= (claimed & ftd_eng_free) | (ftd_ctl_assign ? ftd_ctl_assign_engine : '0);
+    end
+  end
+
   // Queue slots touched this cycle
   always_comb begin
     ctx_slots = '0;
@@ -253,6 +289,9 @@ module ftd_plumb_sva #(
       // Assignment goes to one free engine, one copy at a time
       a_assign_one_free_engine :
       assert property (ftd_ctl_assign |-> assign_onehot && ((ftd_ctl_assign_engine & ~ftd_eng_free) == '0));
+
+      a_assign_not_claimed :
+      assert property (ftd_ctl_assign |-> (ftd_ctl_assign_engine & claimed) == '0);
 
       a_assign_engine_not_receiving :
       assert property (ftd_ctl_assign |-> (ftd_ctl_assign_engine & receiving) == '0);
@@ -359,6 +398,13 @@ module ftd_plumb_sva #(
       // Every frame handed over leaves exactly once
       a_covered_not_ahead :
       assert property (covered <= handed + 64'(ftd_ctl_ctx_valid || ftd_ring_drop_valid));
+
+      a_watched_once :
+      assert property (covers_watched |-> watch_armed && !watched_seen && (watched_drop == record_is_drop));
+
+      a_watched_left_at_idle :
+      assert property (ftd_out_idle && !ftd_ctl_ctx_valid && !ftd_ring_drop_valid |->
+          !watch_armed || watched_seen);
 
       a_out_idle_all_left :
       assert property (ftd_out_idle && !ftd_ctl_ctx_valid && !ftd_ring_drop_valid |-> covered == handed);

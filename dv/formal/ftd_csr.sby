@@ -1,0 +1,25 @@
+[options]
+mode bmc
+depth 24
+
+[engines]
+smtbmc yices
+
+[script]
+read_verilog -sv -formal ftd_csr.v ftd_csr_apply.v ftd_csr_labels.v ftd_csr_profile.v ftd_csr_stats.v
+read_verilog -sv -formal ftd_csr_formal.sv
+prep -top ftd_csr_formal
+setundef -anyseq
+
+[files]
+../../rtl/csr/ftd_csr.v
+../../rtl/csr/ftd_csr_apply.v
+../../rtl/csr/ftd_csr_labels.v
+../../rtl/csr/ftd_csr_profile.v
+../../rtl/csr/ftd_csr_stats.v
+../../rtl/include/ftd_defs.vh
+../../rtl/include/ftd_eng_defs.vh
+../../rtl/include/ftd_front_defs.vh
+../../rtl/include/ftd_plumb_defs.vh
+../../rtl/include/ftd_regs.vh
+ftd_csr_formal.sv

@@ -1,0 +1,237 @@
+// Scheduler and sequencer proof
+
+module ftd_ctl_formal (
+    input logic clk,
+    input logic rst_n,
+    input logic [5:0] iter_max,
+    input logic [79:0] budget,
+    input logic [13:0] ring_fill,
+    input logic head_ready,
+    input logic [1:0] eng_free,
+    input logic [1:0] eng_next_bank,
+    input logic [1:0] stop_mode,
+    input logic [11:0] theta,
+    input logic crc_en,
+    input logic copy_valid,
+    input logic copy_first,
+    input logic copy_engine,
+    input logic [5:0] bound,
+    input logic [5:0] cap,
+    input logic load_done,
+    input logic term_done,
+    input logic half_done,
+    input logic [13:0] min_abs,
+    input logic crc_pass,
+    input logic [15:0] errors,
+    input logic table_err,
+    input logic release_pulse,
+    input logic release_bank
+);
+
+  // Scheduler with two engines
+  logic assign_valid;
+  logic [1:0] assign_engine;
+  logic [5:0] sched_bound;
+  logic [5:0] sched_cap;
+  logic sched_cap_active;
+  logic ctx_valid;
+  logic [1:0] ctx_engine;
+  logic ctx_bank;
+  logic [63:0] ctx_time;
+  logic [15:0] ctx_snr;
+  logic [7:0] ctx_slip;
+  logic [7:0] ctx_flags;
+
+  ftd_ctl_sched #(
+      .ENGINES(2)
+  ) u_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ftd_csr_iter_max(iter_max),
+      .ftd_csr_budget(budget),
+      .ftd_ring_fill(ring_fill),
+      .ftd_ring_head_ready(head_ready),
+      .ftd_ring_head_time(64'd0),
+      .ftd_ring_head_snr(16'd0),
+      .ftd_ring_head_slip(8'd0),
+      .ftd_ring_head_flags(8'd0),
+      .ftd_eng_free(eng_free),
+      .ftd_eng_next_bank(eng_next_bank),
+      .ftd_ctl_assign(assign_valid),
+      .ftd_ctl_assign_engine(assign_engine),
+      .ftd_ctl_bound(sched_bound),
+      .ftd_ctl_cap(sched_cap),
+      .ftd_ctl_cap_active(sched_cap_active),
+      .ftd_ctl_ctx_valid(ctx_valid),
+      .ftd_ctl_ctx_engine(ctx_engine),
+      .ftd_ctl_ctx_bank(ctx_bank),
+      .ftd_ctl_ctx_time(ctx_time),
+      .ftd_ctl_ctx_snr(ctx_snr),
+      .ftd_ctl_ctx_slip(ctx_slip),
+      .ftd_ctl_ctx_flags(ctx_flags)
+  );
+
+  // Sequencer of one engine
+  logic term_start;
+  logic half_start;
+  logic half_c2;
+  logic half_first;
+  logic dec_bank;
+  logic [5:0] seq_iter;
+  logic [5:0] seq_bound;
+  logic pi_restart;
+  logic pi_flush;
+  logic done;
+  logic done_bank;
+  logic [5:0] done_iter;
+  logic [5:0] done_bound;
+  logic [3:0] done_reason;
+  logic [1:0] done_crc;
+  logic [15:0] done_errors;
+  logic next_bank;
+  logic free;
+  logic idle;
+
+  ftd_ctl_seq u_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ftd_csr_stop_mode(stop_mode),
+      .ftd_csr_theta(theta),
+      .ftd_csr_crc_en(crc_en),
+      .ftd_ring_copy_valid(copy_valid),
+      .ftd_ring_copy_first(copy_first),
+      .ftd_ring_copy_engine(copy_engine),
+      .ftd_ctl_bound(bound),
+      .ftd_ctl_cap(cap),
+      .ftd_bm_load_done(load_done),
+      .ftd_seq_term_start(term_start),
+      .ftd_siso_term_done(term_done),
+      .ftd_seq_half_start(half_start),
+      .ftd_seq_half_c2(half_c2),
+      .ftd_seq_half_first(half_first),
+      .ftd_seq_dec_bank(dec_bank),
+      .ftd_seq_iter(seq_iter),
+      .ftd_seq_bound(seq_bound),
+      .ftd_llr_half_done(half_done),
+      .ftd_llr_min_abs(min_abs),
+      .ftd_llr_crc_pass(crc_pass),
+      .ftd_llr_errors(errors),
+      .ftd_eng_table_err(table_err),
+      .ftd_seq_pi_restart(pi_restart),
+      .ftd_seq_pi_flush(pi_flush),
+      .ftd_eng_done(done),
+      .ftd_eng_done_bank(done_bank),
+      .ftd_eng_done_iter(done_iter),
+      .ftd_eng_done_bound(done_bound),
+      .ftd_eng_done_reason(done_reason),
+      .ftd_eng_done_crc(done_crc),
+      .ftd_eng_done_errors(done_errors),
+      .ftd_eng_next_bank(next_bank),
+      .ftd_out_release(release_pulse),
+      .ftd_out_release_bank(release_bank),
+      .ftd_eng_free(free),
+      .ftd_eng_idle(idle)
+  );
+
+  // Hold reset in the first cycle only
+  logic started = 1'b0;
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always @(*) begin
+    assume (rst_n == started);
+  end
+
+  // Track what the sequencer was given
+  logic [1:0] bank_owned;
+  logic [1:0] bank_done;
+  logic frame_open;
+  logic [5:0] frame_bound;
+  logic frame_bank;
+  logic start_frame;
+
+  assign start_frame = copy_valid && copy_engine && copy_first && free;
+
+  // Copies, bounds and releases keep to the interface
+  always @(*) begin
+    if (copy_valid && copy_engine && copy_first) begin
+      assume (free);
+    end
+    assume (bound != 6'd0);
+    if (release_pulse) begin
+      assume (bank_owned[release_bank] && bank_done[release_bank]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_owned  <= 2'b00;
+      bank_done   <= 2'b00;
+      frame_open  <= 1'b0;
+      frame_bound <= 6'd0;
+      frame_bank  <= 1'b0;
+    end else begin
+      if (start_frame) begin
+        frame_open  <= 1'b1;
+        frame_bound <= bound;
+        frame_bank  <= next_bank;
+      end else if (done) begin
+        frame_open <= 1'b0;
+      end
+      for (int bank = 0; bank < 2; bank++) begin
+        if (start_frame && (next_bank == bank[0])) begin
+          bank_owned[bank] <= 1'b1;
+          bank_done[bank]  <= 1'b0;
+        end else if (release_pulse && (release_bank == bank[0])) begin
+          bank_owned[bank] <= 1'b0;
+          bank_done[bank]  <= 1'b0;
+        end
+        if (done && (done_bank == bank[0])) begin
+          bank_done[bank] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // An engine stays claimed from its assignment until it lowers its free flag
+  logic [1:0] claimed;
+  logic [1:0] assigned_before;
+  logic [5:0] iter_max_before;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claimed <= 2'b00;
+      assigned_before <= 2'b00;
+      iter_max_before <= 6'd0;
+    end else begin
+      claimed <= (claimed & eng_free) | assign_engine;
+      assigned_before <= assign_engine;
+      iter_max_before <= iter_max;
+    end
+  end
+
+  // Check engine choice, banks and bounds
+  always @(*) begin
+    if (rst_n) begin
+      assert ((assign_engine & ~(eng_free & ~claimed)) == 2'b00);
+      assert (assign_engine != 2'b11);
+      assert (assign_valid == (assign_engine != 2'b00));
+      if (ctx_valid) begin
+        assert ((ctx_engine == assigned_before) && (sched_bound <= iter_max_before));
+      end
+      if (start_frame) begin
+        assert (!bank_owned[next_bank]);
+      end
+      if (done) begin
+        assert (frame_open && (done_bank == frame_bank) && (done_bound == frame_bound));
+        assert ((done_iter != 6'd0) && (done_iter <= done_bound));
+      end
+      if (frame_open) begin
+        assert ((seq_bound == frame_bound) && (seq_iter <= seq_bound));
+      end
+    end
+  end
+
+endmodule

@@ -62,6 +62,7 @@ make lint        # Verilator -Wall and slang on both builds, with and without th
 make elab        # Yosys elaboration: no latch, loop, undriven or multiply driven net
 make test        # unit tests, then the top-level harness tests of both builds
 make mutants     # deliberate one-line bugs applied to copies of the RTL, each run against its test
+make formal      # SymbiYosys proofs in dv/formal, each printed with its result and mode
 make perf        # throughput at N = 8,920, rate 1/3, 8 fixed iterations, V = 80 and V = 128
 make synth       # ASAP7 synthesis of both builds, cells per unit and the memory report
 make synth-acs   # synthesis and slow-corner timing of one recursion unit and its ACS loop
@@ -113,13 +114,18 @@ fixed-point model, which matches the RTL bit for bit in every top-level test.
   cells and memory but does not time the whole design. Per-unit estimates
   after a rough placement, run outside the repository, showed positive slack
   for every unit.
-- The coverage and formal targets do not exist yet.
+- The coverage target does not exist yet.
+- Two of the formal proofs are bounded, not full: the output stage to a
+  depth of 18 cycles and the AXI4-Lite handshakes of the register file to 24
+  cycles. The descriptor queue of the ring and the extrinsic accesses of the
+  permutation unit have no proof yet. The verification chapter lists what
+  each proof covers.
 - The ingress must keep running for the last frames of a pass to be decoded
   and for `STATUS.QUIESCED` to be reached, because the delay line and a
   part-filled ring word are not flushed when the input stops.
-- An egress stall long enough to drop more than `(2 x ENGINES + 2) x 65,535`
-  frames in a row overflows the drop-record queue, after which the egress
-  hangs. The interface chapter states the limit.
+- An unbroken run of more than 2^48 - 1 drops (over six years at the
+  highest frame rate) is outside what the block supports. The output proof
+  assumes no run reaches that count.
 - The ring uses 107 small register-file macros on ASAP7 and each input-buffer
   bank (2,496 bits) is built from flops, about 10,500 um2 per engine. Both
   are placement and area risks for `make pnr`.
