@@ -166,6 +166,10 @@ module ftd_eng_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       ftd_eng_done |-> ftd_eng_done_iter <= ftd_eng_done_bound);
 
+  a_done_bound_latched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_eng_done |-> ftd_eng_done_bound == ftd_seq_bound);
+
   // Halves alternate, constituent 2 first and constituent 1 last
   a_first_half_c2 :
   assert property (@(posedge clk) disable iff (!rst_n)
