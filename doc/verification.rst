@@ -324,9 +324,8 @@ step in which the operation ends is given in the table.
        covers 1 to ``RECORD_MAX`` frames, the watched sequence number is
        covered exactly once by a record of its own kind after it was handed
        over, only the frame record of the watched number carries its time
-       mark, every
-       number handed over has left when the stage is idle, the egress holds
-       while stalled
+       mark, every number handed over has left when the stage is idle, the
+       egress holds while stalled
      - Bounded, depth 18 (abc bmc3). ``ftd_out_reach`` ends a whole frame
        record in step 14 and starts the second record of a split run in
        step 17
@@ -346,10 +345,10 @@ master holds a request until it is taken. The output proof also assumes that
 no run of drops reaches the full count of ``RUN_W`` bits. Sequence numbers
 are compared in their low 8 bits, which cannot wrap within 18 cycles.
 
-``make formal`` takes about 3 minutes on two cores. The proofs were checked
-against planted faults in copies of the RTL (an off-by-one in the record
-split of ``ftd_out``, an inverted pointer wrap in ``ftd_fifo`` and a late
-limit stop in ``ftd_ctl_seq``), and each one failed.
+``make formal`` runs the proofs one at a time and takes about 2 minutes. The
+proofs were checked against planted faults in copies of the RTL (an
+off-by-one in the record split of ``ftd_out``, an inverted pointer wrap in
+``ftd_fifo`` and a late limit stop in ``ftd_ctl_seq``), and each one failed.
 
 Two proofs the test plan asks for are not written yet: the descriptor queue
 of ``ftd_ring`` (nothing lost or duplicated, drops only when forced, no copy
