@@ -90,7 +90,9 @@ after `make harness-large`.
 | Same at rate 1/6 | 0.2 dB (large), 0.35 dB (small) | 0.16 dB large, 0.20 dB small (500 frames per point) | `make model_accuracy` |
 
 The synthesis and throughput figures were taken on the design as landed, with
-the unit decisions recorded in the specification. `make synth` counts arrays
+the unit decisions recorded in the specification. The drop-run queue of the
+output stage was widened afterwards (320 more flop bits in the large build,
+128 in the small), and `make synth` has not been run since. `make synth` counts arrays
 that Yosys infers as memories, so the ingress line, which is built as a shift
 register, is added by hand above. The accuracy figures come from the
 fixed-point model, which matches the RTL bit for bit in every top-level test.
