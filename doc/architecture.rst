@@ -175,12 +175,13 @@ record has started. A run of more than 65,535 frames (parameter
 queue and a second count holds the frames already sent, and the run is
 popped with its last record.
 
-The run queue never overflows. Two waiting runs are always separated by at
-least one waiting frame, because a drop that follows a drop extends the open
-run. Every waiting frame holds one of the ``2 x ENGINES`` decision banks, so
-at most ``2 x ENGINES + 1`` runs wait, and the spare entry takes the one
-extra run that a full count starts. The token queue is bounded by the same
-argument. The formal proofs set ``RUN_W`` and ``RECORD_MAX`` smaller to
+The run queue never overflows. A drop that follows a drop extends the open
+run, so two waiting runs are separated by at least one waiting frame. The
+one exception is a run closed because its record is due, which is then at
+the head of the queue. Every waiting frame holds one of the ``2 x ENGINES``
+decision banks, so at most ``2 x ENGINES + 1`` closed runs wait, and the
+spare entry takes the one extra run that a full count starts. The token
+queue is bounded by the same argument. The formal proofs set ``RUN_W`` and ``RECORD_MAX`` smaller to
 reach these cases, and the builds keep the defaults.
 
 Unit interfaces
