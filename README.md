@@ -63,6 +63,7 @@ make elab        # Yosys elaboration: no latch, loop, undriven or multiply drive
 make test        # unit tests, then the top-level harness tests of both builds
 make coverage    # line, branch and cover point coverage merged from the test runs
 make mutants     # deliberate one-line bugs applied to copies of the RTL, each run against its test
+make formal      # SymbiYosys proofs in dv/formal, each printed with its result and mode
 make perf        # throughput at N = 8,920, rate 1/3, 8 fixed iterations, V = 80 and V = 128
 make sync-target # wrong acquisition in single-marker mode against the union bound (long)
 make synth       # ASAP7 synthesis of both builds, cells per unit and the memory report
@@ -102,7 +103,9 @@ after `make harness-large`.
 | Cover points of the test plan hit | all 52 | 52 of 52 | `make coverage` |
 
 The synthesis and throughput figures were taken on the design as landed, with
-the unit decisions recorded in the specification. `make synth` counts arrays
+the unit decisions recorded in the specification. The drop-run queue of the
+output stage was widened afterwards (320 more flop bits in the large build,
+128 in the small), and `make synth` has not been run since. `make synth` counts arrays
 that Yosys infers as memories, so the ingress line, which is built as a shift
 register, is added by hand above. The accuracy figures come from the
 fixed-point model, which matches the RTL bit for bit in every top-level test.
@@ -131,11 +134,14 @@ hundredths of a dB.
   level has no points. Toggle and expression coverage are not collected.
 - `.ci/run` has not been timed as a whole on an idle machine. Its stages
   were timed one by one on a loaded machine.
-- `make formal` does not exist yet, so the formal stage of `.ci/run` fails
-  and no proof has been obtained.
-- An egress stall long enough to drop more than `(2 x ENGINES + 2) x 65,535`
-  frames in a row overflows the drop-record queue, after which the egress
-  hangs. The interface chapter states the limit.
+- Two of the formal proofs are bounded, not full: the output stage to a
+  depth of 18 cycles and the AXI4-Lite handshakes of the register file to 24
+  cycles. The descriptor queue of the ring and the extrinsic accesses of the
+  permutation unit have no proof yet. The verification chapter lists what
+  each proof covers.
+- An unbroken run of more than 2^48 - 1 drops (over six years at the
+  highest frame rate) is outside what the block supports. The output proof
+  assumes no run reaches that count.
 - The ring uses 107 small register-file macros on ASAP7 and each input-buffer
   bank (2,496 bits) is built from flops, about 10,500 um2 per engine. Both
   are placement and area risks for `make pnr`.
