@@ -20,6 +20,9 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 STA ?= sta
+OPENROAD ?= openroad
+IVERILOG ?= iverilog
+VVP ?= vvp
 PYTHON ?= python3
 export TMPDIR := /tmp
 
@@ -49,10 +52,12 @@ TOP_TESTS :=
 include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/harness/harness.mk)
 include dv/mutants/mutants.mk
+include syn/pnr/pnr.mk
+include dv/gates/gates.mk
 
 .PHONY: help lint elab test test-unit perf synth synth-acs clean \
   $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS)) \
-  $(addprefix check-top-,$(BUILDS))
+  $(addprefix check-top-,$(BUILDS)) $(addprefix sta-,$(BUILDS))
 
 help:
 	@echo "Targets:"
@@ -61,7 +66,10 @@ help:
 	@echo "  test       unit tests (UNIT_TESTS), then top-level tests (TOP_TESTS)"
 	@echo "  test-unit  unit tests only"
 	@echo "  perf       throughput of both builds at N = 8920, rate 1/3, 8 fixed iterations"
-	@echo "  synth      ASAP7 synthesis of both builds with cells per unit and the memory report"
+	@echo "  synth      ASAP7 synthesis of both builds with cells per unit, memory and timing"
+	@echo "  sta-BUILD  slow-corner timing of one synthesized build at 3.0 ns"
+	@echo "  pnr        unit layouts with the OpenROAD flow and their sign-off table"
+	@echo "  gates      reset from X in Icarus and one harness test on the small netlist"
 	@echo "  synth-acs  synthesis and slow-corner timing of one recursion unit and its ACS loop"
 	@echo "  mutants    deliberate one-line bugs on copies of the RTL, each run against its test"
 	@echo "  clean      remove $(BUILD)"
@@ -143,6 +151,19 @@ $(addprefix synth-,$(BUILDS)): synth-%: check-top-%
 	$(PYTHON) syn/report.py --build $* --top $(TOP_$*) --stat $(BUILD)/synth/$*/cells.json \
 	  --memories $(BUILD)/synth/$*/memories.tsv --limit $(MEMORY_LIMIT_$*) \
 	  | tee $(BUILD)/synth/$*/report.txt
+	$(MAKE) --no-print-directory sta-$*
+
+# Slow-corner timing of a synthesized build, failing on negative slack
+$(addprefix sta-,$(BUILDS)): sta-%:
+	@echo "sta $*: slow corner at 3.0 ns, paths in $(BUILD)/synth/$*/paths.txt"
+	STA_TOP=$(TOP_$*) STA_NETLIST=$(BUILD)/synth/$*/netlist.v STA_OUT=$(BUILD)/synth/$* \
+	  $(OPENROAD) -no_init -exit syn/sta.tcl > $(BUILD)/synth/$*/sta.log 2>&1 \
+	  || { tail -20 $(BUILD)/synth/$*/sta.log; exit 1; }
+	grep -E "^(unit|build):" $(BUILD)/synth/$*/sta.log | tee $(BUILD)/synth/$*/timing.txt
+	@awk '/^build: worst_slack_ps/ {found = 1; if ($$3 < 0) bad = 1} \
+	  /^unit: .*no constrained path/ {bad = 1} \
+	  END {if (!found) {print "sta $*: FAIL no worst slack reported"; exit 1} \
+	  if (bad) {print "sta $*: FAIL"; exit 1} print "sta $*: PASS"}' $(BUILD)/synth/$*/timing.txt
 
 synth-acs:
 	@mkdir -p $(BUILD)/synth/acs

@@ -1,0 +1,40 @@
+# Unit layout on ASAP7
+
+FTD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+export PLATFORM = asap7
+export BLOCK ?= ftd_out
+export DESIGN_NAME = $(BLOCK)
+export DESIGN_NICKNAME = $(BLOCK)
+
+# Read every RTL file and elaborate the unit with its large-build defaults
+export VERILOG_FILES = $(sort $(wildcard $(FTD_ROOT)/rtl/*/*.v))
+export VERILOG_INCLUDE_DIRS = $(FTD_ROOT)/rtl/include
+export VERILOG_DEFINES = -D FTD_ASAP7_MACROS
+export SDC_FILE = $(FTD_ROOT)/syn/pnr/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# Adders are left to ABC, because the platform adder map slows the wide sums
+export ADDER_MAP_FILE :=
+
+# Fake macros behind the RAM wrappers
+FTD_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 fakeram_256x64 \
+  fakeram_256x128 fakeram_512x8 fakeram7_2048x39 fakeram7_256x32
+export ADDITIONAL_LEFS = $(foreach macro,$(FTD_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(FTD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Slow corner for synthesis and repair, both corners for sign-off
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION ?= 50
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN ?= 2
+export PLACE_DENSITY ?= 0.60

@@ -1,0 +1,35 @@
+# Unit layouts with the OpenROAD flow
+
+PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
+
+# Units in layout order, smallest first
+PNR_BLOCKS ?= ftd_ctl_sched ftd_ctl_seq ftd_out ftd_bm ftd_in ftd_pi ftd_csr \
+  ftd_siso_sched ftd_siso_seed ftd_siso_inbuf ftd_siso_unit ftd_ring ftd_sync ftd_llr
+
+# Floorplan of the units with macros
+PNR_UTILIZATION_ftd_ring := 30
+PNR_UTILIZATION_ftd_pi := 35
+PNR_UTILIZATION_ftd_siso_seed := 35
+
+.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_BLOCKS))
+
+pnr: $(addprefix pnr-,$(PNR_BLOCKS))
+	$(PYTHON) syn/pnr/check.py --work $(abspath $(BUILD))/pnr $(PNR_BLOCKS)
+
+pnr-report:
+	$(PYTHON) syn/pnr/check.py --work $(abspath $(BUILD))/pnr $(PNR_BLOCKS)
+
+$(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
+	@if [ -z "$$FLOW_HOME" ]; then echo "ERROR: FLOW_HOME must point at the OpenROAD flow"; exit 1; fi
+	@mkdir -p $(BUILD)/pnr/$*
+	@echo "pnr $*: OpenROAD flow, log in $(BUILD)/pnr/$*/flow.log"
+	$(MAKE) -C $$FLOW_HOME DESIGN_CONFIG=$(PNR_CONFIG) BLOCK=$* \
+	  WORK_HOME=$(abspath $(BUILD))/pnr/$* \
+	  $(if $(PNR_UTILIZATION_$*),CORE_UTILIZATION=$(PNR_UTILIZATION_$*)) \
+	  > $(BUILD)/pnr/$*/flow.log 2>&1 || { tail -30 $(BUILD)/pnr/$*/flow.log; exit 1; }
+	@echo "pnr $*: sign-off timing at both corners"
+	$(MAKE) -C $$FLOW_HOME DESIGN_CONFIG=$(PNR_CONFIG) BLOCK=$* \
+	  WORK_HOME=$(abspath $(BUILD))/pnr/$* RUN_SCRIPT=$(CURDIR)/syn/pnr/signoff.tcl \
+	  RUN_LOG_NAME_STEM=signoff run > $(BUILD)/pnr/$*/signoff.log 2>&1 \
+	  || { tail -30 $(BUILD)/pnr/$*/signoff.log; exit 1; }
+	$(PYTHON) syn/pnr/check.py --work $(abspath $(BUILD))/pnr $*

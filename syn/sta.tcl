@@ -1,0 +1,113 @@
+# Slow-corner timing of a synthesized build
+
+set top $::env(STA_TOP)
+set netlist $::env(STA_NETLIST)
+set platform $::env(FLOW_HOME)/platforms/asap7
+set lib_dir $platform/lib/NLDM
+
+# Read the slow-corner cells and every fake macro
+read_lef $platform/lef/asap7_tech_1x_201209.lef
+read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
+foreach lef [lsort [glob $platform/lef/fakeram*.lef $platform/lef/fakeregfile*.lef]] {
+  read_lef $lef
+}
+foreach name {
+  AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz
+  SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz
+} {
+  read_liberty $lib_dir/asap7sc7p5t_$name
+}
+foreach lib [lsort [glob $lib_dir/fakeram*.lib $lib_dir/fakeregfile*.lib]] {
+  read_liberty $lib
+}
+puts "sta: reading $netlist"
+read_verilog $netlist
+link_design -hier $top
+
+# Constrain the ports as the layouts do
+create_clock -name clk -period 3000 [get_ports clk]
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -max 900 -clock clk $data_inputs
+set_output_delay -max 900 -clock clk [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 3.0 [all_outputs]
+
+# Skip recovery and removal checks
+# The asynchronous resets are not yet buffered, so only data pins are timed.
+set sta_recovery_removal_checks_enabled 0
+
+# Buffer high-fanout nets as the flow does before placement
+puts "sta: repair_design"
+repair_design
+
+# Bucket the registers and macros by unit
+# A unit is the second word of the nearest module name that is not a shared
+# wrapper, as in the cell report of make synth.
+proc unit_of_module { module } {
+  set name [lindex [split [string trimleft $module "\\"] "\\"] end]
+  set name [lindex [split $name "$"] 0]
+  if { ![string match ftd_* $name] } {
+    return ""
+  }
+  foreach shared {ftd_ram_ ftd_fifo ftd_rst_sync ftd_engine ftd_top ftd_large ftd_small} {
+    if { [string match $shared* $name] } {
+      return ""
+    }
+  }
+  return [lindex [split $name "_"] 1]
+}
+
+set unit_of_path [dict create]
+foreach inst [get_cells -hierarchical *] {
+  if { [get_property $inst is_hierarchical] } {
+    dict set unit_of_path [get_full_name $inst] [unit_of_module [get_property $inst ref_name]]
+  }
+}
+
+set top_unit [unit_of_module $top]
+if { $top_unit eq "" } {
+  set top_unit top
+}
+set endpoints [dict create]
+foreach cell [concat [all_registers -cells] [get_cells -hierarchical -filter "is_memory"]] {
+  set path [get_full_name $cell]
+  set unit $top_unit
+  set parts [split $path "/"]
+  for {set depth [expr { [llength $parts] - 1 }]} {$depth > 0} {incr depth -1} {
+    set parent [join [lrange $parts 0 [expr { $depth - 1 }]] "/"]
+    if { [dict exists $unit_of_path $parent] && [dict get $unit_of_path $parent] ne "" } {
+      set unit [dict get $unit_of_path $parent]
+      break
+    }
+  }
+  dict lappend endpoints $unit $cell
+}
+
+# Report the worst path into each unit
+file delete -force $::env(STA_OUT)/paths.txt
+foreach unit [lsort [dict keys $endpoints]] {
+  set pins [get_pins -of_objects [dict get $endpoints $unit] -filter "direction == input"]
+  set paths [find_timing_paths -path_delay max -to $pins -group_path_count 1]
+  if { [llength $paths] == 0 } {
+    puts "unit: $unit no constrained path"
+    continue
+  }
+  set path [lindex $paths 0]
+  set slack [get_property $path slack]
+  puts [format "unit: %-6s slack_ps %8.1f registers %7d endpoint %s" $unit $slack \
+    [llength [dict get $endpoints $unit]] [get_full_name [get_property $path endpoint]]]
+  report_checks -path_delay max -to $pins -digits 1 -format end >> $::env(STA_OUT)/paths.txt
+}
+
+# Report the worst path to the output ports and of the whole build
+set paths [find_timing_paths -path_delay max -to [all_outputs] -group_path_count 1]
+if { [llength $paths] > 0 } {
+  puts [format "unit: %-6s slack_ps %8.1f" ports [get_property [lindex $paths 0] slack]]
+}
+set paths [find_timing_paths -path_delay max -group_path_count 1]
+if { [llength $paths] == 0 } {
+  puts "Error: no constrained path"
+  exit 1
+}
+puts [format "build: worst_slack_ps %.1f" [get_property [lindex $paths 0] slack]]
+report_checks -path_delay max -digits 1 -fields {fanout cap slew} >> $::env(STA_OUT)/paths.txt
