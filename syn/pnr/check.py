@@ -73,7 +73,8 @@ def check_block(work, block):
 
 
 def show(value, form):
-    return "-" if value is None else format(value, form)
+    width = int(form.split(".")[0].rstrip("df"))
+    return format("-", f">{width}") if value is None else format(value, form)
 
 
 def main():

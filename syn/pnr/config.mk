@@ -38,3 +38,12 @@ export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
+
+# Run time
+# Placement is not timing driven, to save run time. The repair steps after
+# clock tree synthesis and global routing close the paths instead.
+export GPL_TIMING_DRIVEN ?= 0
+export SKIP_LAST_GASP ?= 1
+
+# Threads per layout
+export NUM_CORES ?= 2

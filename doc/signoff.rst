@@ -1,0 +1,87 @@
+Sign-off
+========
+
+Fumaria-TDEC is signed off on the ASAP7 PDK at 333 MHz (3,000 ps) in three
+steps. The synthesized netlist of each build is timed at the slow corner
+before placement, each unit is laid out alone with the stock OpenROAD flow
+and timed at both corners, and the small-build netlist is simulated at gate
+level. You need Yosys with slang, OpenROAD with its flow scripts
+(``FLOW_HOME``), Verilator and Icarus Verilog.
+
+Timing before placement
+-----------------------
+
+``make synth`` ends with ``make sta-large`` and ``make sta-small``, which you
+can also run alone on an existing netlist. OpenSTA (through ``openroad``)
+reads the keep-hierarchy netlist with the slow-corner RVT libraries and the
+fake macro libraries, buffers the high-fanout nets with ``repair_design`` as
+the flow does before placement, and times every register and macro pin. The
+report gives the worst path into each unit, the worst path to an output
+port and the worst slack of the build. It is written to
+``$(BUILD)/synth/BUILD/timing.txt``, with the paths in ``paths.txt``. The
+target fails on negative slack and on a unit without a constrained path.
+
+Recovery and removal checks are switched off, because the asynchronous
+reset is not buffered before placement, so only data pins are timed. The
+ports carry the same external delays as the layouts.
+
+Unit layouts
+------------
+
+``make pnr`` lays out every unit listed in ``PNR_BLOCKS`` and then prints the
+sign-off table. ``make pnr-UNIT`` (for example ``make pnr-ftd_bm``) lays out
+one, and ``make pnr-report`` prints the table of the layouts that exist.
+Each unit is elaborated alone from ``rtl/`` with its large-build parameters,
+synthesized by the flow with ``-D FTD_ASAP7_MACROS`` so that the RAM wrappers
+select the fake macros, and placed and routed in its own folder
+``$(BUILD)/pnr/UNIT``. The settings are in ``syn/pnr/config.mk`` and the
+constraints in ``syn/pnr/constraint.sdc``.
+
+==========================  ================================================
+Setting                     Value
+==========================  ================================================
+Clock ``clk``               3,000 ps
+Input delay                 900 ps maximum, 50 ps minimum, every data input
+Output delay                900 ps maximum, -50 ps minimum, every output
+Input drive, output load    ``BUFx2_ASAP7_75t_R``, 3 fF
+Synthesis and repair        WC (slow) corner
+Sign-off corners            WC and BC, extracted parasitics
+Core utilization            50 % (30 % for ``ftd_ring``, 35 % for ``ftd_pi``
+                            and ``ftd_siso_seed``)
+Macro halo                  2 um
+==========================  ================================================
+
+After the flow, ``syn/pnr/signoff.tcl`` reloads the final database with the
+parasitics extracted by OpenRCX at both corners and writes
+``signoff.rpt`` beside the flow reports. ``syn/pnr/check.py`` reads it with the
+violation count of the detailed router and fails a unit on any of the
+following:
+
+- a missing report or figure, or a line it cannot parse,
+- a signal net with two or more pins and no wire,
+- a violation left by the detailed router,
+- negative setup or hold slack at either corner.
+
+The units larger than about 40,000 cells (``ftd_sync``, ``ftd_llr`` and
+``ftd_siso``) are split where the hierarchy allows. ``ftd_siso`` is laid out
+as its recursion unit, input buffer, seed store and scheduler.
+
+Results
+-------
+
+RESULTS
+
+Gate level
+----------
+
+``make gates`` runs two tests on the small-build netlist written by
+``make synth-small``. The cell models are written by Yosys from the
+functions in the platform Liberty files, and the fake macros use the models
+in ``syn/models``.
+
+- ``gates-reset`` starts the netlist from X in Icarus, holds reset for 16
+  cycles and then checks on every cycle for 200 cycles that every control
+  output is known (``m_axis_tvalid``, the AXI4-Lite ready, valid and
+  response outputs and ``irq``). It then reads the ID register.
+- ``gates-harness`` builds the top-level harness on the netlist with
+  Verilator and runs a rate 1/3 case of 3 frames against the model.

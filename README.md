@@ -48,6 +48,7 @@ standard.
 | `doc/architecture.rst` | Units, schedule, memories, unit interfaces |
 | `doc/design_review.rst` | Faults found in the plan and the tests that cover them |
 | `doc/verification.rst` | Test plan and cover points |
+| `doc/signoff.rst` | Timing before placement, unit layouts, gate-level tests |
 | `sw/ftd_regs.h` | Register header for software |
 
 ## Build and test
@@ -63,8 +64,10 @@ make elab        # Yosys elaboration: no latch, loop, undriven or multiply drive
 make test        # unit tests, then the top-level harness tests of both builds
 make mutants     # deliberate one-line bugs applied to copies of the RTL, each run against its test
 make perf        # throughput at N = 8,920, rate 1/3, 8 fixed iterations, V = 80 and V = 128
-make synth       # ASAP7 synthesis of both builds, cells per unit and the memory report
+make synth       # ASAP7 synthesis of both builds, cells per unit, memory report and slow-corner timing
 make synth-acs   # synthesis and slow-corner timing of one recursion unit and its ACS loop
+make pnr         # unit layouts with the OpenROAD flow, timed at both corners (pnr-UNIT for one)
+make gates       # gate-level tests of the small-build netlist: reset from X, one harness case
 ```
 
 The test command used by CI is `make lint elab test mutants`. The harness
