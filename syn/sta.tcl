@@ -36,9 +36,13 @@ set_load 3.0 [all_outputs]
 # The asynchronous resets are not yet buffered, so only data pins are timed.
 set sta_recovery_removal_checks_enabled 0
 
-# Buffer high-fanout nets as the flow does before placement
+# Buffer high-fanout nets before placement
+# Gain-based buffering is used because plain repair_design inserts no
+# buffers in a design without placement, which leaves nets with a fanout
+# of several thousand on the worst paths.
+set_dont_use [get_lib_cells {*/*x1p*_ASAP7* */*xp*_ASAP7* */SDF* */ICG*}]
 puts "sta: repair_design"
-repair_design
+repair_design -pre_placement -buffer_gain 4.0
 
 # Bucket the registers and macros by unit
 # A unit is the second word of the nearest module name that is not a shared
@@ -60,7 +64,8 @@ proc unit_of_module { module } {
 set unit_of_path [dict create]
 foreach inst [get_cells -hierarchical *] {
   if { [get_property $inst is_hierarchical] } {
-    dict set unit_of_path [get_full_name $inst] [unit_of_module [get_property $inst ref_name]]
+    set name [string map {"\\" ""} [get_full_name $inst]]
+    dict set unit_of_path $name [unit_of_module [get_property $inst ref_name]]
   }
 }
 
@@ -70,7 +75,7 @@ if { $top_unit eq "" } {
 }
 set endpoints [dict create]
 foreach cell [concat [all_registers -cells] [get_cells -hierarchical -filter "is_memory"]] {
-  set path [get_full_name $cell]
+  set path [string map {"\\" ""} [get_full_name $cell]]
   set unit $top_unit
   set parts [split $path "/"]
   for {set depth [expr { [llength $parts] - 1 }]} {$depth > 0} {incr depth -1} {
@@ -96,7 +101,7 @@ foreach unit [lsort [dict keys $endpoints]] {
   set slack [get_property $path slack]
   puts [format "unit: %-6s slack_ps %8.1f registers %7d endpoint %s" $unit $slack \
     [llength [dict get $endpoints $unit]] [get_full_name [get_property $path endpoint]]]
-  report_checks -path_delay max -to $pins -digits 1 -format end >> $::env(STA_OUT)/paths.txt
+  report_checks -path_delay max -to $pins -digits 1 -fields {fanout cap slew} >> $::env(STA_OUT)/paths.txt
 }
 
 # Report the worst path to the output ports and of the whole build
