@@ -22,7 +22,7 @@ foreach lib [lsort [glob $lib_dir/fakeram*.lib $lib_dir/fakeregfile*.lib]] {
 }
 puts "sta: reading $netlist"
 read_verilog $netlist
-link_design -hier $top
+link_design $top
 
 # Constrain the ports as the layouts do
 create_clock -name clk -period 3000 [get_ports clk]
@@ -45,43 +45,19 @@ puts "sta: repair_design"
 repair_design -pre_placement -buffer_gain 4.0
 
 # Bucket the registers and macros by unit
-# A unit is the second word of the nearest module name that is not a shared
-# wrapper, as in the cell report of make synth.
-proc unit_of_module { module } {
-  set name [lindex [split [string trimleft $module "\\"] "\\"] end]
-  set name [lindex [split $name "$"] 0]
-  if { ![string match ftd_* $name] } {
-    return ""
-  }
-  foreach shared {ftd_ram_ ftd_fifo ftd_rst_sync ftd_engine ftd_top ftd_large ftd_small} {
-    if { [string match $shared* $name] } {
-      return ""
-    }
-  }
-  return [lindex [split $name "_"] 1]
-}
-
-set unit_of_path [dict create]
-foreach inst [get_cells -hierarchical *] {
-  if { [get_property $inst is_hierarchical] } {
-    set name [string map {"\\" ""} [get_full_name $inst]]
-    dict set unit_of_path $name [unit_of_module [get_property $inst ref_name]]
-  }
-}
-
-set top_unit [unit_of_module $top]
-if { $top_unit eq "" } {
-  set top_unit top
+# The netlist is linked flat, because repair_design does not buffer the nets
+# inside the modules of a hierarchical link. A unit is found from the instance
+# names of the top and of the engine, and the first one on the path wins.
+set unit_of_instance {
+  u_csr csr u_in in u_sync sync u_ring ring u_sched ctl u_pi pi u_out out
+  u_seq ctl u_bm bm u_xram pi u_siso siso u_llr llr
 }
 set endpoints [dict create]
 foreach cell [concat [all_registers -cells] [get_cells -hierarchical -filter "is_memory"]] {
-  set path [string map {"\\" ""} [get_full_name $cell]]
-  set unit $top_unit
-  set parts [split $path "/"]
-  for {set depth [expr { [llength $parts] - 1 }]} {$depth > 0} {incr depth -1} {
-    set parent [join [lrange $parts 0 [expr { $depth - 1 }]] "/"]
-    if { [dict exists $unit_of_path $parent] && [dict get $unit_of_path $parent] ne "" } {
-      set unit [dict get $unit_of_path $parent]
+  set unit top
+  foreach part [split [string map {"\\" ""} [get_full_name $cell]] "/"] {
+    if { [dict exists $unit_of_instance $part] } {
+      set unit [dict get $unit_of_instance $part]
       break
     }
   }
