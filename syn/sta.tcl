@@ -36,14 +36,6 @@ set_load 3.0 [all_outputs]
 # The asynchronous resets are not yet buffered, so only data pins are timed.
 set sta_recovery_removal_checks_enabled 0
 
-# Buffer high-fanout nets before placement
-# Gain-based buffering is used because plain repair_design inserts no
-# buffers in a design without placement, which leaves nets with a fanout
-# of several thousand on the worst paths.
-set_dont_use [get_lib_cells {*/*x1p*_ASAP7* */*xp*_ASAP7* */SDF* */ICG*}]
-puts "sta: repair_design"
-repair_design -pre_placement -buffer_gain 4.0
-
 # Bucket the registers and macros by unit
 # The netlist is linked flat, because repair_design does not buffer the nets
 # inside the modules of a hierarchical link. A unit is found from the instance
@@ -64,7 +56,17 @@ foreach cell [concat [all_registers -cells] [get_cells -hierarchical -filter "is
   dict lappend endpoints $unit $cell
 }
 
+# Buffer high-fanout nets before placement
+# Gain-based buffering is used because plain repair_design inserts no
+# buffers in a design without placement, which leaves nets with a fanout
+# of several thousand on the worst paths.
+set_dont_use [get_lib_cells {*/*x1p*_ASAP7* */*xp*_ASAP7* */SDF* */ICG*}]
+puts "sta: repair_design"
+repair_design -pre_placement -buffer_gain 4.0
+
 # Report the worst path into each unit
+# The paths are written through the redirect commands, because the >> form
+# evaluates its arguments again and fails on the brackets of engine names.
 file delete -force $::env(STA_OUT)/paths.txt
 foreach unit [lsort [dict keys $endpoints]] {
   set pins [get_pins -of_objects [dict get $endpoints $unit] -filter "direction == input"]
@@ -77,7 +79,9 @@ foreach unit [lsort [dict keys $endpoints]] {
   set slack [get_property $path slack]
   puts [format "unit: %-6s slack_ps %8.1f registers %7d endpoint %s" $unit $slack \
     [llength [dict get $endpoints $unit]] [get_full_name [get_property $path endpoint]]]
-  report_checks -path_delay max -to $pins -digits 1 -fields {fanout cap slew} >> $::env(STA_OUT)/paths.txt
+  sta::redirect_file_append_begin $::env(STA_OUT)/paths.txt
+  report_checks -path_delay max -to $pins -digits 1 -fields {fanout cap slew}
+  sta::redirect_file_end
 }
 
 # Report the worst path to the output ports and of the whole build
@@ -91,4 +95,6 @@ if { [llength $paths] == 0 } {
   exit 1
 }
 puts [format "build: worst_slack_ps %.1f" [get_property [lindex $paths 0] slack]]
-report_checks -path_delay max -digits 1 -fields {fanout cap slew} >> $::env(STA_OUT)/paths.txt
+sta::redirect_file_append_begin $::env(STA_OUT)/paths.txt
+report_checks -path_delay max -digits 1 -fields {fanout cap slew}
+sta::redirect_file_end
