@@ -46,8 +46,8 @@ Output delay                900 ps maximum, -50 ps minimum, every output
 Input drive, output load    ``BUFx2_ASAP7_75t_R``, 3 fF
 Synthesis and repair        WC (slow) corner
 Sign-off corners            WC and BC, extracted parasitics
-Core utilization            50 % (30 % for ``ftd_ring``, 35 % for ``ftd_pi``
-                            and ``ftd_siso_seed``)
+Core utilization            50 % (30 % for ``ftd_ring``, 25 % for ``ftd_pi``,
+                            35 % for ``ftd_siso_seed``)
 Macro halo                  2 um
 ==========================  ================================================
 
@@ -69,7 +69,33 @@ as its recursion unit, input buffer, seed store and scheduler.
 Results
 -------
 
-RESULTS
+The table gives the layouts finished so far. Slack is in ps, areas are in
+um2, and the cell count includes the buffers and clock tree of the flow but
+not the tap and filler cells.
+
+=================  =====  ========  =========  ======  ========  =======  ========  =======  ======
+Unit               Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result
+=================  =====  ========  =========  ======  ========  =======  ========  =======  ======
+``ftd_ctl_sched``  1,270       349        146       0    +2,097     +3.3    +2,104    +23.5  pass
+``ftd_ctl_seq``      803       269         96       0    +1,953    +17.4    +2,043    +31.0  pass
+=================  =====  ========  =========  ======  ========  =======  ========  =======  ======
+
+Both layouts have every net routed and no violation left by the detailed
+router. The worst setup paths start at input ports, so the setup slack is
+set by the 900 ps input delay rather than by the logic of the unit.
+
+The first layout of ``ftd_pi`` (8,973 cells after synthesis, five
+``fakeram_256x128`` macros) stopped in clock tree synthesis at 35 %
+utilization. Hold repair inserted 1,338 buffers for 996 endpoints, mostly
+on the input ports that reach the macro pins within the 50 ps minimum
+input delay, and one of them could not be placed legally. It is being laid
+out again at 25 %.
+
+The other units had not finished when this table was written. Their cell
+counts after synthesis by the flow are ``ftd_bm`` 6,618, ``ftd_out``
+13,183, ``ftd_in`` 13,547 and ``ftd_csr`` 10,812. ``ftd_ring`` (107
+``fakeregfile_128x64`` macros), ``ftd_sync``, ``ftd_llr`` and the
+``ftd_siso`` sub-units were not started.
 
 Gate level
 ----------

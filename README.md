@@ -111,11 +111,17 @@ fixed-point model, which matches the RTL bit for bit in every top-level test.
 - The throughput figures rest on short runs: two rounds of the four engines
   in the large build and three frame periods in the small build, measured
   from the second round on because the engines start together.
-- `make pnr` does not exist yet: no layout, no timing at both corners with
-  port delays, and no gate-level test of the netlist. `make synth` reports
-  cells and memory but does not time the whole design. Per-unit estimates
-  after a rough placement, run outside the repository, showed positive slack
-  for every unit.
+- `make pnr` has laid out only `ftd_ctl_sched` and `ftd_ctl_seq` so far,
+  and both pass. The first layout of `ftd_pi` stopped in clock tree
+  synthesis because a hold buffer could not be placed at 35 % utilization,
+  and it is being repeated at 25 %. `ftd_bm` and `ftd_out` were still
+  routing, and `ftd_in`, `ftd_csr`, `ftd_ring`, `ftd_sync`, `ftd_llr` and
+  the `ftd_siso` sub-units have not been laid out.
+- Timing before placement uses gain-based buffering in OpenSTA without
+  placement or wires, so it is an estimate. The asynchronous reset is not
+  timed there.
+- `gates-harness` (the top-level harness on the gate-level netlist in
+  Verilator) has not been run.
 - The coverage and formal targets do not exist yet.
 - The ingress must keep running for the last frames of a pass to be decoded
   and for `STATUS.QUIESCED` to be reached, because the delay line and a
@@ -125,7 +131,9 @@ fixed-point model, which matches the RTL bit for bit in every top-level test.
   hangs. The interface chapter states the limit.
 - The ring uses 107 small register-file macros on ASAP7 and each input-buffer
   bank (2,496 bits) is built from flops, about 10,500 um2 per engine. Both
-  are placement and area risks for `make pnr`.
+  are placement and area risks for `make pnr`. A `fakeregfile_64x64` per
+  bank would take about 2,400 um2 per engine with its halo, but the RAM
+  wrapper keeps arrays of 4,096 bits or less in flops.
 - The harness skips its output checks for the first two clock edges of the
   first reset, because with random initial state a flop whose reset already
   starts low sees no reset edge until the first clock.
