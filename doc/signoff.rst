@@ -23,7 +23,38 @@ target fails on negative slack and on a unit without a constrained path.
 
 Recovery and removal checks are switched off, because the asynchronous
 reset is not buffered before placement, so only data pins are timed. The
-ports carry the same external delays as the layouts.
+ports carry the same external delays as the layouts. The netlist is linked
+flat, and high-fanout nets are buffered by gain (``repair_design
+-pre_placement -buffer_gain 4.0``), because plain ``repair_design`` inserts
+no buffer without placement and leaves nets with a fanout near 2,000 on the
+worst paths. There are no wires yet, so the figures are an estimate.
+
+The table gives the worst slack into each unit at the slow corner, in ps,
+from the netlists of ``make synth``. The engine units are the worst of
+all engines, and ``top`` holds the engine registers outside its units.
+
+==========  ========  ========
+Unit           Large     Small
+==========  ========  ========
+``in``          +656      +619
+``sync``        +342      +722
+``ring``      +1,869    +1,765
+``ctl``       +1,726    +1,720
+``bm``        +2,076    +2,086
+``siso``      +1,024    +1,024
+``llr``       +1,672    +1,929
+``pi``        +1,773    +1,799
+``out``       +1,756    +1,694
+``csr``       +1,401    +1,418
+``top``       +2,387    +2,387
+outputs       +1,796    +1,796
+worst           +342      +619
+==========  ========  ========
+
+The worst path of the small build runs from ``s_axis_tvalid`` through a
+chain of OR gates in ``ftd_in``, and that of the large build ends in
+``ftd_sync`` (``u_decide``). No path fails, so the RTL was not changed for
+timing.
 
 Unit layouts
 ------------
@@ -111,3 +142,6 @@ in ``syn/models``.
   response outputs and ``irq``). It then reads the ID register.
 - ``gates-harness`` builds the top-level harness on the netlist with
   Verilator and runs a rate 1/3 case of 3 frames against the model.
+
+``gates-reset`` passes on the small-build netlist of ``make synth``.
+``gates-harness`` has not been run yet.

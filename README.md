@@ -86,6 +86,10 @@ after `make harness-large`.
 | Throughput, small build, V = 128 | not claimed | 17.060 | `make perf` |
 | Storage arrays of 512 bits or more, large build | 2.6 Mbit or less | 2,583,656 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
 | Storage arrays of 512 bits or more, small build | 1.25 Mbit or less | 1,241,520 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
+| Worst slack at 3.0 ns before placement, slow corner, large build | 0 or more | +342 ps (into `ftd_sync`) | `make sta-large` |
+| Same, small build | 0 or more | +619 ps (into `ftd_in`) | `make sta-small` |
+| Unit layouts at 3.0 ns, routed and timed at the WC and BC corners | every unit passes | `ftd_ctl_sched` and `ftd_ctl_seq` pass (full size, 349 and 269 um2), the other units not finished | `make pnr` |
+| Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass | `make gates-reset` |
 | Cells, large build | reported | 766,243 (siso 523,265, llr 99,148, sync 48,964) | `make synth` |
 | Cells, small build | reported | 240,850 (siso 125,516, sync 33,101, ring 21,780) | `make synth` |
 | Gap to the floating-point decoder at FER 1e-2, N = 1,784, rate 1/2 | 0.2 dB (large), 0.35 dB (small) | 0.26 dB large, 0.12 dB small (500 frames per point) | `make model_accuracy` |
