@@ -87,11 +87,10 @@ module tb_ftd_gates_reset;
             s_axil_arready, s_axil_rvalid, s_axil_rresp, irq} === 1'bx) begin
         errors = errors + 1;
         if (errors <= 10) begin
-          $display("FAIL cycle %0d: tvalid %b awready %b wready %b bvalid %b bresp %b",
-                   cycle, m_axis_tvalid, s_axil_awready, s_axil_wready, s_axil_bvalid,
-                   s_axil_bresp);
-          $display("FAIL cycle %0d: arready %b rvalid %b rresp %b irq %b", cycle,
-                   s_axil_arready, s_axil_rvalid, s_axil_rresp, irq);
+          $display("FAIL cycle %0d: tvalid %b awready %b wready %b bvalid %b bresp %b", cycle,
+                   m_axis_tvalid, s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_bresp);
+          $display("FAIL cycle %0d: arready %b rvalid %b rresp %b irq %b", cycle, s_axil_arready,
+                   s_axil_rvalid, s_axil_rresp, irq);
         end
       end
     end
@@ -136,10 +135,11 @@ module tb_ftd_gates_reset;
 
     // Read the identification register
     $display("read: ID register");
-    s_axil_araddr = FTD_REG_ID;
+    s_axil_araddr  = FTD_REG_ID;
     s_axil_arvalid = 1'b1;
-    for (cycle = RUN_CYCLES; cycle < RUN_CYCLES + READ_TIMEOUT && !read_done;
-         cycle = cycle + 1) begin
+    for (
+        cycle = RUN_CYCLES; cycle < RUN_CYCLES + READ_TIMEOUT && !read_done; cycle = cycle + 1
+    ) begin
       address_taken = s_axil_arvalid && s_axil_arready === 1'b1;
       if (s_axil_rvalid === 1'b1) begin
         read_done = 1'b1;
