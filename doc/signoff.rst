@@ -14,8 +14,8 @@ Timing before placement
 ``make synth`` ends with ``make sta-large`` and ``make sta-small``, which you
 can also run alone on an existing netlist. OpenSTA (through ``openroad``)
 reads the keep-hierarchy netlist with the slow-corner RVT libraries and the
-fake macro libraries, buffers the high-fanout nets with ``repair_design`` as
-the flow does before placement, and times every register and macro pin. The
+fake macro libraries, buffers the high-fanout nets and times every register
+and macro pin. The
 report gives the worst path into each unit, the worst path to an output
 port and the worst slack of the build. It is written to
 ``$(BUILD)/synth/BUILD/timing.txt``, with the paths in ``paths.txt``. The
