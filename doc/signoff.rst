@@ -109,9 +109,10 @@ Unit               Cells  Die area  Cell area  Macros  WC setup  WC hold  BC set
 =================  =====  ========  =========  ======  ========  =======  ========  =======  ======
 ``ftd_ctl_sched``  1,270       349        146       0    +2,097     +3.3    +2,104    +23.5  pass
 ``ftd_ctl_seq``      803       269         96       0    +1,953    +17.4    +2,043    +31.0  pass
+``ftd_bm``         8,147     2,163      1,030       0    +2,012    +21.5    +2,045    +29.7  pass
 =================  =====  ========  =========  ======  ========  =======  ========  =======  ======
 
-Both layouts have every net routed and no violation left by the detailed
+Every layout has every net routed and no violation left by the detailed
 router. The worst setup paths start at input ports, so the setup slack is
 set by the 900 ps input delay rather than by the logic of the unit.
 
@@ -123,8 +124,8 @@ input delay, and one of them could not be placed legally. It is being laid
 out again at 25 %.
 
 The other units had not finished when this table was written. Their cell
-counts after synthesis by the flow are ``ftd_bm`` 6,618, ``ftd_out``
-13,183, ``ftd_in`` 13,547 and ``ftd_csr`` 10,812. ``ftd_ring`` (107
+counts after synthesis by the flow are ``ftd_out`` 13,183, ``ftd_in``
+13,547 and ``ftd_csr`` 10,812. ``ftd_ring`` (107
 ``fakeregfile_128x64`` macros), ``ftd_sync``, ``ftd_llr`` and the
 ``ftd_siso`` sub-units were not started.
 

@@ -88,7 +88,7 @@ after `make harness-large`.
 | Storage arrays of 512 bits or more, small build | 1.25 Mbit or less | 1,241,520 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
 | Worst slack at 3.0 ns before placement, slow corner, large build | 0 or more | +342 ps (into `ftd_sync`) | `make sta-large` |
 | Same, small build | 0 or more | +619 ps (into `ftd_in`) | `make sta-small` |
-| Unit layouts at 3.0 ns, routed and timed at the WC and BC corners | every unit passes | `ftd_ctl_sched` and `ftd_ctl_seq` pass (full size, 349 and 269 um2), the other units not finished | `make pnr` |
+| Unit layouts at 3.0 ns, routed and timed at the WC and BC corners | every unit passes | `ftd_ctl_sched`, `ftd_ctl_seq` and `ftd_bm` pass at full size (349, 269 and 2,163 um2, no macros), the other units not finished | `make pnr` |
 | Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass | `make gates-reset` |
 | Cells, large build | reported | 766,243 (siso 523,265, llr 99,148, sync 48,964) | `make synth` |
 | Cells, small build | reported | 240,850 (siso 125,516, sync 33,101, ring 21,780) | `make synth` |
@@ -115,11 +115,10 @@ fixed-point model, which matches the RTL bit for bit in every top-level test.
 - The throughput figures rest on short runs: two rounds of the four engines
   in the large build and three frame periods in the small build, measured
   from the second round on because the engines start together.
-- `make pnr` has laid out only `ftd_ctl_sched` and `ftd_ctl_seq` so far,
-  and both pass. The first layout of `ftd_pi` stopped in clock tree
+- `make pnr` has laid out only `ftd_ctl_sched`, `ftd_ctl_seq` and `ftd_bm`
+  so far, and all three pass. The first layout of `ftd_pi` stopped in clock tree
   synthesis because a hold buffer could not be placed at 35 % utilization,
-  and it is being repeated at 25 %. `ftd_bm` and `ftd_out` were still
-  routing, and `ftd_in`, `ftd_csr`, `ftd_ring`, `ftd_sync`, `ftd_llr` and
+  and it is being repeated at 25 %. `ftd_out` was still routing, and `ftd_in`, `ftd_csr`, `ftd_ring`, `ftd_sync`, `ftd_llr` and
   the `ftd_siso` sub-units have not been laid out.
 - Timing before placement uses gain-based buffering in OpenSTA without
   placement or wires, so it is an estimate. The asynchronous reset is not
