@@ -118,12 +118,10 @@ set by the 900 ps input delay rather than by the logic of the unit.
 
 The first layout of ``ftd_pi`` (8,973 cells after synthesis, five
 ``fakeram_256x128`` macros) stopped in clock tree synthesis at 35 %
-utilization. Hold repair inserted 1,338 buffers for 996 endpoints, mostly
-on the input ports that reach the macro pins within the 50 ps minimum
-input delay, and one of them could not be placed legally. It is being laid
-out again at 25 %.
+utilization. Hold repair inserted 1,338 buffers for 996 endpoints, and one
+of them could not be placed legally. It is being laid out again at 25 %.
 
-The other units had not finished when this table was written. Their cell
+The other units have not been laid out to the end. Their cell
 counts after synthesis by the flow are ``ftd_out`` 13,183, ``ftd_in``
 13,547 and ``ftd_csr`` 10,812. ``ftd_ring`` (107
 ``fakeregfile_128x64`` macros), ``ftd_sync``, ``ftd_llr`` and the
