@@ -1,0 +1,146 @@
+Sign-off
+========
+
+Fumaria-TDEC is signed off on the ASAP7 PDK at 333 MHz (3,000 ps) in three
+steps. The synthesized netlist of each build is timed at the slow corner
+before placement, each unit is laid out alone with the stock OpenROAD flow
+and timed at both corners, and the small-build netlist is simulated at gate
+level. You need Yosys with slang, OpenROAD with its flow scripts
+(``FLOW_HOME``), Verilator and Icarus Verilog.
+
+Timing before placement
+-----------------------
+
+``make synth`` ends with ``make sta-large`` and ``make sta-small``, which you
+can also run alone on an existing netlist. OpenSTA (through ``openroad``)
+reads the keep-hierarchy netlist with the slow-corner RVT libraries and the
+fake macro libraries, buffers the high-fanout nets and times every register
+and macro pin. The
+report gives the worst path into each unit, the worst path to an output
+port and the worst slack of the build. It is written to
+``$(BUILD)/synth/BUILD/timing.txt``, with the paths in ``paths.txt``. The
+target fails on negative slack and on a unit without a constrained path.
+
+Recovery and removal checks are switched off, because the asynchronous
+reset is not buffered before placement, so only data pins are timed. The
+ports carry the same external delays as the layouts. The netlist is linked
+flat, and high-fanout nets are buffered by gain (``repair_design
+-pre_placement -buffer_gain 4.0``), because plain ``repair_design`` inserts
+no buffer without placement and leaves nets with a fanout near 2,000 on the
+worst paths. There are no wires yet, so the figures are an estimate.
+
+The table gives the worst slack into each unit at the slow corner, in ps,
+from the netlists of ``make synth``. The engine units are the worst of
+all engines, and ``top`` holds the engine registers outside its units.
+
+==========  ========  ========
+Unit           Large     Small
+==========  ========  ========
+``in``          +656      +619
+``sync``        +342      +722
+``ring``      +1,869    +1,765
+``ctl``       +1,726    +1,720
+``bm``        +2,076    +2,086
+``siso``      +1,024    +1,024
+``llr``       +1,672    +1,929
+``pi``        +1,773    +1,799
+``out``       +1,756    +1,694
+``csr``       +1,401    +1,418
+``top``       +2,387    +2,387
+outputs       +1,796    +1,796
+worst           +342      +619
+==========  ========  ========
+
+The worst path of the small build runs from ``s_axis_tvalid`` through a
+chain of OR gates in ``ftd_in``, and that of the large build ends in
+``ftd_sync`` (``u_decide``). No path fails, so the RTL was not changed for
+timing.
+
+Unit layouts
+------------
+
+``make pnr`` lays out every unit listed in ``PNR_BLOCKS`` and then prints the
+sign-off table. ``make pnr-UNIT`` (for example ``make pnr-ftd_bm``) lays out
+one, and ``make pnr-report`` prints the table of the layouts that exist.
+Each unit is elaborated alone from ``rtl/`` with its large-build parameters,
+synthesized by the flow with ``-D FTD_ASAP7_MACROS`` so that the RAM wrappers
+select the fake macros, and placed and routed in its own folder
+``$(BUILD)/pnr/UNIT``. The settings are in ``syn/pnr/config.mk`` and the
+constraints in ``syn/pnr/constraint.sdc``.
+
+==========================  ================================================
+Setting                     Value
+==========================  ================================================
+Clock ``clk``               3,000 ps
+Input delay                 900 ps maximum, 50 ps minimum, every data input
+Output delay                900 ps maximum, -50 ps minimum, every output
+Input drive, output load    ``BUFx2_ASAP7_75t_R``, 3 fF
+Synthesis and repair        WC (slow) corner
+Sign-off corners            WC and BC, extracted parasitics
+Core utilization            50 % (30 % for ``ftd_ring``, 25 % for ``ftd_pi``,
+                            35 % for ``ftd_siso_seed``)
+Macro halo                  2 um
+==========================  ================================================
+
+After the flow, ``syn/pnr/signoff.tcl`` reloads the final database with the
+parasitics extracted by OpenRCX at both corners and writes
+``signoff.rpt`` beside the flow reports. ``syn/pnr/check.py`` reads it with the
+violation count of the detailed router and fails a unit on any of the
+following:
+
+- a missing report or figure, or a line it cannot parse,
+- a signal net with two or more pins and no wire,
+- a violation left by the detailed router,
+- negative setup or hold slack at either corner.
+
+The units larger than about 40,000 cells (``ftd_sync``, ``ftd_llr`` and
+``ftd_siso``) are split where the hierarchy allows. ``ftd_siso`` is laid out
+as its recursion unit, input buffer, seed store and scheduler.
+
+Results
+-------
+
+The table gives the layouts finished so far. Slack is in ps, areas are in
+um2, and the cell count includes the buffers and clock tree of the flow but
+not the tap and filler cells.
+
+=================  =====  ========  =========  ======  ========  =======  ========  =======  ======
+Unit               Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result
+=================  =====  ========  =========  ======  ========  =======  ========  =======  ======
+``ftd_ctl_sched``  1,270       349        146       0    +2,097     +3.3    +2,104    +23.5  pass
+``ftd_ctl_seq``      803       269         96       0    +1,953    +17.4    +2,043    +31.0  pass
+``ftd_bm``         8,147     2,163      1,030       0    +2,012    +21.5    +2,045    +29.7  pass
+=================  =====  ========  =========  ======  ========  =======  ========  =======  ======
+
+Every layout has every net routed and no violation left by the detailed
+router. The worst setup paths start at input ports, so the setup slack is
+set by the 900 ps input delay rather than by the logic of the unit.
+
+The first layout of ``ftd_pi`` (8,973 cells after synthesis, five
+``fakeram_256x128`` macros) stopped in clock tree synthesis at 35 %
+utilization. Hold repair inserted 1,338 buffers for 996 endpoints, and one
+of them could not be placed legally. It is being laid out again at 25 %.
+
+The other units have not been laid out to the end. Their cell
+counts after synthesis by the flow are ``ftd_out`` 13,183, ``ftd_in``
+13,547 and ``ftd_csr`` 10,812. ``ftd_ring`` (107
+``fakeregfile_128x64`` macros), ``ftd_sync``, ``ftd_llr`` and the
+``ftd_siso`` sub-units were not started.
+
+Gate level
+----------
+
+``make gates`` runs two tests on the small-build netlist written by
+``make synth-small``. The cell models are written by Yosys from the
+functions in the platform Liberty files, and the fake macros use the models
+in ``syn/models``.
+
+- ``gates-reset`` starts the netlist from X in Icarus, holds reset for 16
+  cycles and then checks on every cycle for 200 cycles that every control
+  output is known (``m_axis_tvalid``, the AXI4-Lite ready, valid and
+  response outputs and ``irq``). It then reads the ID register.
+- ``gates-harness`` builds the top-level harness on the netlist with
+  Verilator and runs a rate 1/3 case of 3 frames against the model.
+
+``gates-reset`` passes on the small-build netlist of ``make synth``.
+``gates-harness`` has not been run yet.

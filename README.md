@@ -48,6 +48,7 @@ standard.
 | `doc/architecture.rst` | Units, schedule, memories, unit interfaces |
 | `doc/design_review.rst` | Faults found in the plan and the tests that cover them |
 | `doc/verification.rst` | Test plan and cover points |
+| `doc/signoff.rst` | Timing before placement, unit layouts, gate-level tests |
 | `sw/ftd_regs.h` | Register header for software |
 
 ## Build and test
@@ -66,8 +67,10 @@ make mutants     # deliberate one-line bugs applied to copies of the RTL, each r
 make formal      # SymbiYosys proofs in dv/formal, each printed with its result and mode
 make perf        # throughput at N = 8,920, rate 1/3, 8 fixed iterations, V = 80 and V = 128
 make sync-target # wrong acquisition in single-marker mode against the union bound (long)
-make synth       # ASAP7 synthesis of both builds, cells per unit and the memory report
+make synth       # ASAP7 synthesis of both builds, cells per unit, memory report and slow-corner timing
 make synth-acs   # synthesis and slow-corner timing of one recursion unit and its ACS loop
+make pnr         # unit layouts with the OpenROAD flow, timed at both corners (pnr-UNIT for one)
+make gates       # gate-level tests of the small-build netlist: reset from X, one harness case
 ```
 
 The test command used by CI is
@@ -93,6 +96,10 @@ after `make harness-large`.
 | Throughput, small build, V = 128 | not claimed | 17.060 | `make perf` |
 | Storage arrays of 512 bits or more, large build | 2.6 Mbit or less | 2,583,656 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
 | Storage arrays of 512 bits or more, small build | 1.25 Mbit or less | 1,241,520 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
+| Worst slack at 3.0 ns before placement, slow corner, large build | 0 or more | +342 ps (into `ftd_sync`) | `make sta-large` |
+| Same, small build | 0 or more | +619 ps (into `ftd_in`) | `make sta-small` |
+| Unit layouts at 3.0 ns, routed and timed at the WC and BC corners | every unit passes | `ftd_ctl_sched`, `ftd_ctl_seq` and `ftd_bm` pass at full size (349, 269 and 2,163 um2, no macros), the other units not finished | `make pnr` |
+| Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass | `make gates-reset` |
 | Cells, large build | reported | 766,243 (siso 523,265, llr 99,148, sync 48,964) | `make synth` |
 | Cells, small build | reported | 240,850 (siso 125,516, sync 33,101, ring 21,780) | `make synth` |
 | Wrong acquisition, single marker, N = 1,784, F = 96, B = 5,460, at Eb/N0 = -0.634 dB where the union bound is 1e-2 | bound plus two standard errors | 7.50e-3 small (limit 1.158e-2), 8.25e-3 large (limit 1.165e-2), 12,000 trials each, RTL and model agree in every trial | `make sync-target` |
@@ -120,11 +127,16 @@ hundredths of a dB.
 - The throughput figures rest on short runs: two rounds of the four engines
   in the large build and three frame periods in the small build, measured
   from the second round on because the engines start together.
-- `make pnr` does not exist yet: no layout, no timing at both corners with
-  port delays, and no gate-level test of the netlist. `make synth` reports
-  cells and memory but does not time the whole design. Per-unit estimates
-  after a rough placement, run outside the repository, showed positive slack
-  for every unit.
+- `make pnr` has laid out only `ftd_ctl_sched`, `ftd_ctl_seq` and `ftd_bm`
+  so far, and all three pass. The first layout of `ftd_pi` stopped in clock tree
+  synthesis because a hold buffer could not be placed at 35 % utilization,
+  and it is being repeated at 25 %. `ftd_out` was still routing, and `ftd_in`, `ftd_csr`, `ftd_ring`, `ftd_sync`, `ftd_llr` and
+  the `ftd_siso` sub-units have not been laid out.
+- Timing before placement uses gain-based buffering in OpenSTA without
+  placement or wires, so it is an estimate. The asynchronous reset is not
+  timed there.
+- `gates-harness` (the top-level harness on the gate-level netlist in
+  Verilator) has not been run.
 - Five coverage points of the shipped RTL are not reached by any test: the
   clamp of the statistics index and a table read while the permutation RAM
   is busy in `ftd_csr`, the default arms of the state cases in `ftd_ctl_seq`
@@ -144,7 +156,9 @@ hundredths of a dB.
   assumes no run reaches that count.
 - The ring uses 107 small register-file macros on ASAP7 and each input-buffer
   bank (2,496 bits) is built from flops, about 10,500 um2 per engine. Both
-  are placement and area risks for `make pnr`.
+  are placement and area risks for `make pnr`. A `fakeregfile_64x64` per
+  bank would take about 2,400 um2 per engine with its halo, but the RAM
+  wrapper keeps arrays of 4,096 bits or less in flops.
 - Two mutants survive and are waived with their reasons (M009, a reset
   value in the sequencer, and M030, a default in the acquisition decision),
   without an equivalence proof. M010 survived and was proved equivalent.
