@@ -279,7 +279,9 @@ waiting queue is dropped when
 ``RING_FILL`` reads the write word index minus the word index of the first
 symbol of the oldest frame that is waiting or being copied, 0 when there is
 none, saturating at 16,383. It lags the ingress by about three cycles. The
-budget table compares the same number.
+budget table compares the same number. While the oldest frame is being
+copied, the fill can pass the ring's 13,690 words, because the writer may
+then overwrite words that the copy has already read.
 
 The ring is written from the ingress delay line, which holds 112 symbols, and
 a ring word is written once all eight of its symbols have arrived. A frame

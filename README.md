@@ -162,5 +162,12 @@ hundredths of a dB.
 - Two mutants survive and are waived with their reasons (M009, a reset
   value in the sequencer, and M030, a default in the acquisition decision),
   without an equivalence proof. M010 survived and was proved equivalent.
+- The interface chapter gives no lag for `STATUS.SYNC_STATE` and
+  `STATUS.POLARITY` after a synchronizer decision. A read right after a
+  marker decision can show the old polarity, so the top-level tests read it
+  64 cycles later.
+- The symbol-index wrap is tested in the unit testbenches of `ftd_in`,
+  `ftd_sync` and `ftd_ring` only, with the index preloaded by the
+  testbench. No top-level test crosses the wrap.
 - The algorithmic permutation in the test profiles is typed from public facts
   and only checked to be a permutation.
