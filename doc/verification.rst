@@ -655,6 +655,18 @@ step in which the operation ends is given in the table.
        stalled
      - Bounded, depth 24 (smtbmc yices). ``ftd_csr_reach`` takes a stalled
        write response in step 4 and a stalled read response in step 5
+   * - ``ftd_ring``
+     - ``ftd_ring`` and ``ftd_ctl_sched`` with two engines and two lanes,
+       full ring size with the ring RAM replaced by free read data
+     - The frames waiting in the ring always equal the descriptors accepted
+       less those handed on, a held descriptor is never overwritten, every
+       pop takes the oldest frame in arrival order, a drop happens only with
+       the head 109,008 or more symbols old or with 32 frames queued and
+       another waiting, and a frame is assigned only once the word holding
+       its last codeword symbol is written, a word part-filled by a flush
+       included
+     - Bounded, depth 15 (abc bmc3). ``ftd_ring_reach`` drops a frame at the
+       guard in step 7 and ends a whole copy in step 13
 
 The assumptions are the rules of the neighbouring units: contexts and drops
 never meet, a context goes only to an empty bank, an engine reports a bank
@@ -664,16 +676,34 @@ master holds a request until it is taken. The output proof also assumes that
 no run of drops reaches the full count of ``RUN_W`` bits. Sequence numbers
 are compared in their low 8 bits, which cannot wrap within 18 cycles.
 
+The ring wrapper reads the queue state inside ``ftd_ring`` by hierarchical
+names, so its proofs are read with ``read_slang``. It replaces the ring RAM
+wrapper with a model whose read data is free in every cycle, because the
+properties concern the queue and the pointers only. The proof follows
+symbol indices in 20 bits, of which the ring keeps
+19. Its inputs keep to these rules: beats carry consecutive indices from 0,
+a flush never coincides with a beat, descriptors are at least two cycles
+apart, the codeword length is between 16 and 53,544 symbols and does not
+change, and a codeword start is less than 2^17 symbols behind the write
+index or less than 4,088 symbols ahead of it. The last rule is tighter than
+the ahead window of 4,096 symbols because readiness is measured from the
+word boundary, so a start that leads by 4,089 to 4,095 symbols would read as
+a frame a whole lap old. The synchronizer leads by about 120 symbols. A
+start far behind the write index is allowed so that a guard drop is reached
+within the depth. A drop by a full queue needs 33 frames and lies beyond the
+depth, so it is checked only by the same assertion in the plumbing checker
+(``a_drop_forced``), which sees 172 such drops in ``test-ring-large``.
+
 ``make formal`` runs the proofs one at a time and takes about 2 minutes. The
 proofs were checked against planted faults in copies of the RTL (an
 off-by-one in the record split of ``ftd_out``, an inverted pointer wrap in
-``ftd_fifo`` and a late limit stop in ``ftd_ctl_seq``), and each one failed.
+``ftd_fifo``, a late limit stop in ``ftd_ctl_seq``, and in ``ftd_ring`` a
+readiness measured from the write position instead of the committed word and
+a full-queue drop without a full queue), and each one failed.
 
-Two proofs the test plan asks for are not written yet: the descriptor queue
-of ``ftd_ring`` (nothing lost or duplicated, drops only when forced, no copy
-before the last word is written) and the extrinsic accesses of ``ftd_pi``
-with ``ftd_llr`` (each address read once and written once per half, the
-write after the read).
+One proof the test plan asks for is not written yet: the extrinsic accesses
+of ``ftd_pi`` with ``ftd_llr`` (each address read once and written once per
+half, the write after the read).
 
 Mutation campaign
 -----------------

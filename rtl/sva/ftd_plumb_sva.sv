@@ -19,6 +19,7 @@ module ftd_plumb_sva #(
     input logic ftd_sync_desc_valid,
     input logic [31:0] ftd_sync_desc_start,
     input logic [31:0] ftd_sync_desc_seq,
+    input logic [63:0] ftd_sync_desc_time,
     input logic [7:0] ftd_sync_desc_slip,
     input logic [7:0] ftd_sync_desc_flags,
     input logic [15:0] ftd_csr_cw_len,
@@ -31,6 +32,7 @@ module ftd_plumb_sva #(
     input logic ftd_ctl_ctx_valid,
     input logic [ENGINES-1:0] ftd_ctl_ctx_engine,
     input logic ftd_ctl_ctx_bank,
+    input logic [63:0] ftd_ring_head_time,
     input logic ftd_ring_drop_valid,
     input logic ftd_ring_copy_valid,
     input logic ftd_ring_copy_first,
@@ -43,6 +45,7 @@ module ftd_plumb_sva #(
     input logic ring_push_valid,
     input logic ring_push_ready,
     input logic ring_head_valid,
+    input logic [5:0] ring_queue_count,
     input logic ring_pop,
 
     // Output and engines
@@ -69,6 +72,7 @@ module ftd_plumb_sva #(
     input logic [2*ENGINES-1:0] out_slot_done
 );
 
+  localparam int QUEUE_DEPTH = 32;
   localparam int RING_SYMBOLS = 109520;
   localparam int GUARD_DIST = RING_SYMBOLS - 512;
   localparam int COPY_SLACK = 64;
@@ -88,7 +92,14 @@ module ftd_plumb_sva #(
   logic [63:0] accepted;
   logic [63:0] handed;
   int unsigned start_queue[$];
+  logic [63:0] time_queue[$];
   logic [31:0] head_start;
+  logic [63:0] head_time;
+  logic [31:0] flushed_at;
+  logic flushed;
+  logic [31:0] committed;
+  logic signed [31:0] head_committed;
+  logic [31:0] in_flight;
   logic head_known;
   logic signed [31:0] head_age;
   logic signed [31:0] desc_delta;
@@ -130,6 +141,7 @@ module ftd_plumb_sva #(
       accepted <= '0;
       handed   <= '0;
       start_queue.delete();
+      time_queue.delete();
     end else begin
       if (ftd_in_llr_valid) begin
         written <= ftd_in_llr_index + LANES;
@@ -140,9 +152,11 @@ module ftd_plumb_sva #(
       if (ftd_sync_desc_valid) begin
         accepted <= accepted + 64'd1;
         start_queue.push_back(ftd_sync_desc_start);
+        time_queue.push_back(ftd_sync_desc_time);
       end
       if (RING_CHECKS && ring_pop && (start_queue.size() > 0)) begin
         void'(start_queue.pop_front());
+        void'(time_queue.pop_front());
       end
     end
   end
@@ -150,7 +164,27 @@ module ftd_plumb_sva #(
   always_comb begin
     head_known = start_queue.size() > 0;
     head_start = head_known ? start_queue[0] : '0;
+    head_time = head_known ? time_queue[0] : '0;
+    in_flight = start_queue.size();
   end
+
+  // Follow the symbols committed to the ring RAM
+  // Words end on multiples of eight symbols. A flush commits the part-filled
+  // word up to its last symbol until a later beat fills that word.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flushed <= 1'b0;
+      flushed_at <= '0;
+    end else if (ftd_in_flush_done && (written[2:0] != 3'd0)) begin
+      flushed <= 1'b1;
+      flushed_at <= written;
+    end else if (ftd_in_llr_valid && ((ftd_in_llr_index[2:0] + 3'(LANES)) == 3'd0)) begin
+      flushed <= 1'b0;
+    end
+  end
+
+  assign committed = flushed ? flushed_at : {written[31:3], 3'd0};
+  assign head_committed = committed - head_start;
 
   assign head_age = written - head_start;
   assign desc_delta = written - ftd_sync_desc_start;
@@ -271,6 +305,12 @@ module ftd_plumb_sva #(
       a_pop_has_head :
       assert property (ring_pop |-> ring_head_valid && head_known);
 
+      a_queue_conserved :
+      assert property (in_flight == 32'(ring_stage_valid) + 32'(ring_push_valid) + 32'(ring_queue_count));
+
+      a_pop_in_order :
+      assert property (ring_pop |-> ftd_ring_head_time == head_time);
+
       a_desc_seq_in_order :
       assert property (ftd_sync_desc_valid |-> ftd_sync_desc_seq == accepted[31:0]);
 
@@ -290,6 +330,13 @@ module ftd_plumb_sva #(
 
       a_guard_drop_not_early :
       assert property (guard_pop |-> head_age >= GUARD_DIST);
+
+      a_drop_forced :
+      assert property (ring_pop && !ftd_ctl_assign |->
+          (head_age >= GUARD_DIST) || (ring_push_valid && (ring_queue_count == 6'(QUEUE_DEPTH))));
+
+      a_copy_after_last_word :
+      assert property (ftd_ctl_assign |-> head_committed >= cw_len);
 
       // Assignment goes to one free engine, one copy at a time
       a_assign_one_free_engine :

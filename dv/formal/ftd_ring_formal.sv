@@ -1,0 +1,264 @@
+// Ring queue and readiness proof
+
+module ftd_ring_formal #(
+    parameter int INDEX_W = 20
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic llr_valid,
+    input logic [11:0] llr_data,
+    input logic [INDEX_W-1:0] llr_index,
+    input logic flush_done,
+    input logic desc_valid,
+    input logic [INDEX_W-1:0] desc_start,
+    input logic [15:0] cw_len,
+    input logic [5:0] iter_max,
+    input logic [79:0] budget,
+    input logic [1:0] eng_free,
+    input logic [1:0] eng_next_bank
+);
+
+  // Indices are followed in 20 bits. The ring keeps 19 bits of them, so the
+  // upper bits are held at 0 and the low bits wrap as a long run would.
+  localparam int LANES = 2;
+  localparam int QUEUE_DEPTH = 32;
+  localparam int GUARD_DIST = 109520 - 512;
+  localparam int AHEAD = 4096;
+  localparam int WORD = 8;
+  localparam int DELTA_MAX = 1 << 17;
+  localparam int CW_MIN = 16;
+  localparam int CW_MAX = 53544;
+
+  // Descriptors are tagged with their arrival number in the time field
+  logic [31:0] accepted;
+  logic [31:0] handed;
+  logic [63:0] desc_time;
+
+  assign desc_time = {58'd0, accepted[5:0]};
+
+  logic head_ready;
+  logic [63:0] head_time;
+  logic [15:0] head_snr;
+  logic [7:0] head_slip;
+  logic [7:0] head_flags;
+  logic assign_pulse;
+  logic [1:0] assign_engine;
+  logic drop_valid;
+  logic [63:0] drop_time;
+  logic copy_valid;
+  logic [47:0] copy_data;
+  logic copy_first;
+  logic copy_last;
+  logic [1:0] copy_engine;
+  logic [13:0] ring_fill;
+  logic ring_idle;
+
+  ftd_ring #(
+      .ENGINES(2),
+      .LANES  (LANES)
+  ) u_ring (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ftd_in_llr_valid(llr_valid),
+      .ftd_in_llr_data(llr_data),
+      .ftd_in_llr_index({{(32 - INDEX_W) {1'b0}}, llr_index}),
+      .ftd_in_flush_done(flush_done),
+      .ftd_sync_desc_valid(desc_valid),
+      .ftd_sync_desc_start({{(32 - INDEX_W) {1'b0}}, desc_start}),
+      .ftd_sync_desc_time(desc_time),
+      .ftd_sync_desc_snr(16'd0),
+      .ftd_sync_desc_slip(8'd0),
+      .ftd_sync_desc_flags(8'd0),
+      .ftd_csr_cw_len(cw_len),
+      .ftd_ctl_assign(assign_pulse),
+      .ftd_ctl_assign_engine(assign_engine),
+      .ftd_ring_head_ready(head_ready),
+      .ftd_ring_head_time(head_time),
+      .ftd_ring_head_snr(head_snr),
+      .ftd_ring_head_slip(head_slip),
+      .ftd_ring_head_flags(head_flags),
+      .ftd_ring_drop_valid(drop_valid),
+      .ftd_ring_drop_time(drop_time),
+      .ftd_ring_copy_valid(copy_valid),
+      .ftd_ring_copy_data(copy_data),
+      .ftd_ring_copy_first(copy_first),
+      .ftd_ring_copy_last(copy_last),
+      .ftd_ring_copy_engine(copy_engine),
+      .ftd_ring_fill(ring_fill),
+      .ftd_ring_idle(ring_idle)
+  );
+
+  logic [5:0] bound;
+  logic [5:0] cap;
+  logic cap_active;
+  logic ctx_valid;
+  logic [1:0] ctx_engine;
+  logic ctx_bank;
+  logic [63:0] ctx_time;
+  logic [15:0] ctx_snr;
+  logic [7:0] ctx_slip;
+  logic [7:0] ctx_flags;
+
+  ftd_ctl_sched #(
+      .ENGINES(2)
+  ) u_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ftd_csr_iter_max(iter_max),
+      .ftd_csr_budget(budget),
+      .ftd_ring_fill(ring_fill),
+      .ftd_ring_head_ready(head_ready),
+      .ftd_ring_head_time(head_time),
+      .ftd_ring_head_snr(head_snr),
+      .ftd_ring_head_slip(head_slip),
+      .ftd_ring_head_flags(head_flags),
+      .ftd_eng_free(eng_free),
+      .ftd_eng_next_bank(eng_next_bank),
+      .ftd_ctl_assign(assign_pulse),
+      .ftd_ctl_assign_engine(assign_engine),
+      .ftd_ctl_bound(bound),
+      .ftd_ctl_cap(cap),
+      .ftd_ctl_cap_active(cap_active),
+      .ftd_ctl_ctx_valid(ctx_valid),
+      .ftd_ctl_ctx_engine(ctx_engine),
+      .ftd_ctl_ctx_bank(ctx_bank),
+      .ftd_ctl_ctx_time(ctx_time),
+      .ftd_ctl_ctx_snr(ctx_snr),
+      .ftd_ctl_ctx_slip(ctx_slip),
+      .ftd_ctl_ctx_flags(ctx_flags)
+  );
+
+  // Hold reset in the first cycle only
+  logic started = 1'b0;
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always @(*) begin
+    assume (rst_n == started);
+  end
+
+  // Count symbols received and symbols committed to the RAM
+  // A word is committed when its last lane arrives, and a flush commits the
+  // part-filled word up to its last symbol.
+  logic [INDEX_W-1:0] written;
+  logic [INDEX_W-1:0] committed;
+  logic [2:0] lane;
+  logic desc_recent;
+  logic [15:0] cw_len_first;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written <= '0;
+      committed <= '0;
+      lane <= 3'd0;
+      desc_recent <= 1'b0;
+    end else begin
+      if (llr_valid) begin
+        written <= llr_index + LANES;
+        lane <= lane + 3'(LANES);
+        if (lane == 3'(8 - LANES)) begin
+          committed <= llr_index + LANES;
+        end
+      end else if (flush_done) begin
+        committed <= written;
+      end
+      desc_recent <= desc_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!started) begin
+      cw_len_first <= cw_len;
+    end
+  end
+
+  // Keep the inputs to the interface rules
+  logic signed [INDEX_W-1:0] desc_delta;
+
+  assign desc_delta = written - desc_start;
+
+  // A start may lead the write index by less than the ahead window minus one
+  // word. A lead within the last word of the window is taken for a frame a
+  // whole lap old, because readiness is measured from the word boundary.
+  always @(*) begin
+    if (!rst_n) begin
+      assume (!llr_valid && !flush_done && !desc_valid);
+    end
+    if (llr_valid) begin
+      assume (llr_index == written);
+      assume (!flush_done);
+    end
+    if (desc_valid) begin
+      assume ((desc_delta > WORD - AHEAD) && (desc_delta < DELTA_MAX));
+      assume (!desc_recent);
+    end
+    assume ((cw_len >= 16'(CW_MIN)) && (cw_len <= 16'(CW_MAX)));
+    if (rst_n) begin
+      assume (cw_len == cw_len_first);
+    end
+  end
+
+  // Record the start of every frame in flight by its arrival number
+  logic [INDEX_W-1:0] starts[64];
+  logic [INDEX_W-1:0] head_start;
+  logic signed [INDEX_W-1:0] head_age;
+  logic signed [INDEX_W-1:0] head_committed;
+  logic pop;
+  logic [5:0] in_flight;
+
+  assign pop = u_ring.pop;
+  assign head_start = starts[handed[5:0]];
+  assign head_age = written - head_start;
+  assign head_committed = committed - head_start;
+  assign in_flight = 6'(accepted - handed);
+
+  always @(posedge clk) begin
+    if (desc_valid) begin
+      starts[accepted[5:0]] <= desc_start;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted <= 32'd0;
+      handed <= 32'd0;
+    end else begin
+      if (desc_valid) begin
+        accepted <= accepted + 32'd1;
+      end
+      if (pop) begin
+        handed <= handed + 32'd1;
+      end
+    end
+  end
+
+  // Check that frames leave once, in order, and only when allowed
+  always @(*) begin
+    if (rst_n) begin
+      assert ((accepted - handed) <= 32'(QUEUE_DEPTH + 2));
+      assert (in_flight == 6'(u_ring.desc_valid_s1) + 6'(u_ring.push_valid) + u_ring.queue_count);
+      assert (!(u_ring.desc_valid_s1 && u_ring.push_valid && !u_ring.push_ready));
+      if (pop) begin
+        assert (u_ring.head_valid && (head_time == {58'd0, handed[5:0]}));
+      end
+      if (pop && !assign_pulse) begin
+        assert ((head_age >= GUARD_DIST) ||
+                (u_ring.push_valid && (u_ring.queue_count == 6'(QUEUE_DEPTH))));
+      end
+      if (assign_pulse) begin
+        assert (head_committed >= $signed(INDEX_W'(cw_len)));
+      end
+    end
+  end
+
+  // Reach a whole copy and a guard drop
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cover (copy_valid && copy_last);
+      cover (pop && !assign_pulse && (head_age >= GUARD_DIST));
+    end
+  end
+
+endmodule

@@ -134,11 +134,12 @@ hundredths of a dB.
   level has no points. Toggle and expression coverage are not collected.
 - `.ci/run` has not been timed as a whole on an idle machine. Its stages
   were timed one by one on a loaded machine.
-- Two of the formal proofs are bounded, not full: the output stage to a
-  depth of 18 cycles and the AXI4-Lite handshakes of the register file to 24
-  cycles. The descriptor queue of the ring and the extrinsic accesses of the
-  permutation unit have no proof yet. The verification chapter lists what
-  each proof covers.
+- Three of the formal proofs are bounded, not full: the output stage to a
+  depth of 18 cycles, the AXI4-Lite handshakes of the register file to 24
+  cycles and the ring queue to 15 cycles. A drop by a full queue lies beyond
+  the ring proof's depth and is checked in simulation only. The extrinsic
+  accesses of the permutation unit have no proof yet. The verification
+  chapter lists what each proof covers.
 - An unbroken run of more than 2^48 - 1 drops (over six years at the
   highest frame rate) is outside what the block supports. The output proof
   assumes no run reaches that count.
