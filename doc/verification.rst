@@ -680,8 +680,8 @@ The ring wrapper reads the queue state inside ``ftd_ring`` by hierarchical
 names, so its proofs are read with ``read_slang``. It replaces the ring RAM
 wrapper with a model whose read data is free in every cycle, because the
 properties concern the queue and the pointers only. The proof follows
-symbol indices in 20 bits, of which the ring keeps
-19. Its inputs keep to these rules: beats carry consecutive indices from 0,
+symbol indices in 20 bits, of which the ring keeps 19. Its inputs keep to
+these rules: beats carry consecutive indices from 0,
 a flush never coincides with a beat, descriptors are at least two cycles
 apart, the codeword length is between 16 and 53,544 symbols and does not
 change, and a codeword start is less than 2^17 symbols behind the write
@@ -694,12 +694,13 @@ within the depth. A drop by a full queue needs 33 frames and lies beyond the
 depth, so it is checked only by the same assertion in the plumbing checker
 (``a_drop_forced``), which sees 172 such drops in ``test-ring-large``.
 
-``make formal`` runs the proofs one at a time and takes about 2 minutes. The
-proofs were checked against planted faults in copies of the RTL (an
-off-by-one in the record split of ``ftd_out``, an inverted pointer wrap in
-``ftd_fifo``, a late limit stop in ``ftd_ctl_seq``, and in ``ftd_ring`` a
-readiness measured from the write position instead of the committed word and
-a full-queue drop without a full queue), and each one failed.
+``make formal`` runs the proofs one at a time and took 3.6 minutes on a
+loaded machine, 82 s of it for ``ftd_ring``. The proofs were checked against
+planted faults in copies of the RTL (an off-by-one in the record split of
+``ftd_out``, an inverted pointer wrap in ``ftd_fifo``, a late limit stop in
+``ftd_ctl_seq``, and in ``ftd_ring`` a readiness measured from the write
+position instead of the committed word and a full-queue drop without a full
+queue), and each one failed.
 
 One proof the test plan asks for is not written yet: the extrinsic accesses
 of ``ftd_pi`` with ``ftd_llr`` (each address read once and written once per
