@@ -6,7 +6,9 @@ BUILD ?= build
 VERILATOR ?= verilator
 HARNESS_BUILDS := large small
 HARNESS_JOBS ?= 2
-HARNESS_CXXFLAGS := -O2 -std=c++17 -Wall -I$(CURDIR)/$(HARNESS_DIR) -I$(CURDIR)/$(HARNESS_MODEL_DIR)
+# Verilator's OPT_* settings give the optimization, so the cold code stays at -O0
+HARNESS_CFLAGS := -std=c++17 -Wall -I$(CURDIR)/$(HARNESS_DIR) -I$(CURDIR)/$(HARNESS_MODEL_DIR)
+HARNESS_CXXFLAGS := -O2 $(HARNESS_CFLAGS)
 
 HARNESS_MODEL_SOURCES := $(addprefix $(HARNESS_MODEL_DIR)/,ftd_code.cpp ftd_channel.cpp \
   ftd_engine_model.cpp ftd_sync_model.cpp ftd_system_model.cpp)
@@ -30,7 +32,7 @@ $$(HARNESS_BIN_$(1)): $(HARNESS_DEPS) | check-top-$(1)
 	  $(VERILATOR_LANGUAGE) -Irtl/include $(LINT_WAIVERS) $(LINT_SVA_WAIVERS) \
 	  $(TEST_BUILD_FLAGS) -f $(FLIST_$(1)) $(HARNESS_SVA) --top-module $(TOP_$(1)) --prefix Vftd_dut \
 	  -Mdir $(BUILD)/harness_$(1) -o ftd_harness \
-	  -CFLAGS "$(HARNESS_CXXFLAGS) -DFTD_BUILD_NAME=\\\"$(1)\\\"" \
+	  -CFLAGS "$(HARNESS_CFLAGS) -DFTD_BUILD_NAME=\\\"$(1)\\\"" \
 	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
 	  $(addprefix $(CURDIR)/,$(HARNESS_SOURCES)) > $(BUILD)/harness_$(1)/verilate.log 2>&1 \
 	  || { tail -40 $(BUILD)/harness_$(1)/verilate.log; exit 1; }

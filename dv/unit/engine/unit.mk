@@ -3,7 +3,7 @@
 ENGINE_BUILD := $(BUILD)/engine
 ENGINE_MODEL := dv/model/ftd_code.cpp dv/model/ftd_engine_model.cpp dv/model/ftd_channel.cpp
 ENGINE_HEADERS := $(wildcard dv/model/*.h) $(wildcard rtl/include/*.vh)
-ENGINE_CFLAGS := -O2 -std=c++17 -I$(abspath dv/model)
+ENGINE_CFLAGS := -std=c++17 -I$(abspath dv/model)
 
 # Every module includes the shared localparam headers whole, so most of
 # their names are unused in any one of them. The harness tops are driven
@@ -34,7 +34,7 @@ UNIT_TESTS += test-bm test-engine test-engine-table
 $(ENGINE_BUILD)/bm/tb_bm: $(BM_RTL) $(BM_TB) $(ENGINE_MODEL) $(ENGINE_HEADERS)
 	@mkdir -p $(ENGINE_BUILD)
 	@echo "test-bm: build"
-	$(VERILATOR) $(ENGINE_CC_FLAGS) $(TEST_BUILD_FLAGS) -CFLAGS "$(ENGINE_CFLAGS)" --top-module tb_bm_top \
+	$(VERILATOR) $(ENGINE_CC_FLAGS) $(TEST_BUILD_FLAGS) -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" -CFLAGS "$(ENGINE_CFLAGS)" --top-module tb_bm_top \
 	  -Mdir $(ENGINE_BUILD)/bm -o tb_bm $(BM_RTL) $(BM_TB) $(abspath $(ENGINE_MODEL)) \
 	  > $(ENGINE_BUILD)/bm-build.log 2>&1 || { cat $(ENGINE_BUILD)/bm-build.log; exit 1; }
 
@@ -51,7 +51,7 @@ $(ENGINE_BUILD)/logmap/tb_engine $(ENGINE_BUILD)/maxlog/tb_engine: \
 	if [ ! -f rtl/siso/ftd_siso.v ]; then \
 	  echo "ERROR: test-engine: rtl/siso/ftd_siso.v is missing"; exit 1; fi; \
 	$(VERILATOR) $(ENGINE_CC_FLAGS) $(TEST_BUILD_FLAGS) -GLOGMAP=$$logmap \
-	  -CFLAGS "$(ENGINE_CFLAGS) -DFTD_LOGMAP=$$logmap" --top-module tb_engine_top \
+	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" -CFLAGS "$(ENGINE_CFLAGS) -DFTD_LOGMAP=$$logmap" --top-module tb_engine_top \
 	  -Mdir $(@D) -o tb_engine $(ENGINE_RTL) $(ENGINE_SVA) $(ENGINE_TB) $(abspath $(ENGINE_MODEL)) \
 	  > $(@D)-build.log 2>&1 || { cat $(@D)-build.log; exit 1; }
 

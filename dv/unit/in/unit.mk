@@ -12,7 +12,7 @@ IN_DEPS := $(IN_RTL) $(IN_SVA) $(IN_PRELOAD) $(IN_MODEL) $(IN_TB) dv/unit/sync/f
 	$(wildcard rtl/include/*.vh) $(wildcard dv/model/*.h)
 IN_VERILATOR_FLAGS := --cc --exe --build -j 4 --assert $(VERILATOR_LANGUAGE) \
 	--output-split 5000 --output-split-cfuncs 5000 --top-module ftd_in -Irtl/include \
-	-CFLAGS "-O2 -std=c++17 -I$(abspath dv/model) -I$(abspath dv/unit/sync)" -o Vftd_in
+	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" -CFLAGS "-std=c++17 -I$(abspath dv/model) -I$(abspath dv/unit/sync)" -o Vftd_in
 
 # The checker file also binds into the synchronizer, which this build leaves out
 $(IN_BUILD)/lanes%/Vftd_in: $(IN_DEPS)

@@ -11,7 +11,7 @@ LLR_DEPS := $(LLR_RTL) $(LLR_SVA) $(LLR_MODEL) $(LLR_TB) $(wildcard rtl/include/
 	$(wildcard dv/model/*.h)
 LLR_VERILATOR_FLAGS := --cc --exe --build --assert --top-module ftd_llr \
 	-Irtl/include --x-assign unique --x-initial unique \
-	-CFLAGS "-O2 -std=c++17 -I$(abspath dv/model)" -o Vftd_llr
+	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" -CFLAGS "-std=c++17 -I$(abspath dv/model)" -o Vftd_llr
 
 # The two builds differ only in LOGMAP
 $(LLR_BUILD)/logmap/Vftd_llr: $(LLR_DEPS)

@@ -12,7 +12,7 @@ SISO_DEPS := $(SISO_RTL) $(SISO_SVA) $(SISO_MODEL) $(SISO_TB) $(wildcard rtl/inc
 SISO_VERILATOR_FLAGS := --cc --exe --build -j 4 --assert --top-module ftd_siso \
   --default-language 1364-2005 +1800-2017ext+sv -Irtl/include \
   --x-assign unique --x-initial unique -Wno-fatal \
-  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/model)" -o Vftd_siso
+  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" -CFLAGS "-std=c++17 -I$(abspath dv/model)" -o Vftd_siso
 SISO_SIM_FLAGS := +verilator+rand+reset+2
 
 # One model per build, since LOGMAP is a parameter

@@ -13,7 +13,7 @@ SYNC_DEPS := $(SYNC_RTL) $(SYNC_SVA) $(SYNC_TOP) $(SYNC_PRELOAD) $(SYNC_MODEL) $
 	$(wildcard rtl/include/*.vh) $(wildcard dv/model/*.h)
 SYNC_VERILATOR_FLAGS := --cc --exe --build -j 4 --assert $(VERILATOR_LANGUAGE) \
 	--output-split 5000 --output-split-cfuncs 5000 --top-module tb_front_top \
-	-Irtl/include -CFLAGS "-O2 -std=c++17 -I$(abspath dv/model)" -o Vtb_front_top
+	-Irtl/include -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" -CFLAGS "-std=c++17 -I$(abspath dv/model)" -o Vtb_front_top
 
 # One build per lane count
 $(SYNC_BUILD)/lanes%/Vtb_front_top: $(SYNC_DEPS)
