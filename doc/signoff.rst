@@ -32,6 +32,9 @@ worst paths. There are no wires yet, so the figures are an estimate.
 The table gives the worst slack into each unit at the slow corner, in ps,
 from the netlists of ``make synth``. The engine units are the worst of
 all engines, and ``top`` holds the engine registers outside its units.
+These netlists were synthesized before the end-of-stream flush, the gain
+averaging and the wider drop-run queue were added, so ``in``, ``sync``,
+``ring``, ``out`` and ``csr`` have not been timed in their present form.
 
 ==========  ========  ========
 Unit           Large     Small

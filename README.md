@@ -135,6 +135,11 @@ hundredths of a dB.
 - Timing before placement uses gain-based buffering in OpenSTA without
   placement or wires, so it is an estimate. The asynchronous reset is not
   timed there.
+- The timing and cell figures of `make synth` and `make sta-*` come from
+  netlists synthesized before the end-of-stream flush, the gain averaging
+  and the wider drop-run queue were added, so `ftd_in`, `ftd_sync`,
+  `ftd_ring`, `ftd_out` and `ftd_csr` have not been timed or counted in
+  their present form.
 - `gates-harness` (the top-level harness on the gate-level netlist in
   Verilator) has not been run.
 - Five coverage points of the shipped RTL are not reached by any test: the
