@@ -33,7 +33,8 @@ standard.
 
 - Marker-aided gain and SNR estimate averaged over 1 to 128 markers, 6-bit LLRs
 - Two-offset correlator, acquisition over 1 to 4 markers with eight candidates, flywheel tracking of plus or minus 16 symbols, polarity, slip handling
-- Staging ring of 109,520 LLRs with a 32-frame descriptor queue and drop records
+- Staging ring of 109,520 LLRs with a 32-frame descriptor queue and drop records, for an egress stall of any length
+- End-of-stream flush by command or after a programmable idle time, so the last frames of a pass are decoded with the input stopped
 - Windowed BCJR with W = 64 and acquisition length 0 to 128 seeded from the previous iteration, 12-bit modulo state metrics
 - Fixed, S2, CRC and combined stopping, iteration budget from ring fill
 - Permutation RAM with SECDED shared by all engines
