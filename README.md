@@ -106,8 +106,8 @@ after `make harness-large`.
 | Wrong acquisition, single marker, N = 1,784, F = 96, B = 5,460, at Eb/N0 = -0.634 dB where the union bound is 1e-2 | bound plus two standard errors | 7.50e-3 small (limit 1.158e-2), 8.25e-3 large (limit 1.165e-2), 12,000 trials each, RTL and model agree in every trial | `make sync-target` |
 | Gap to the floating-point decoder at FER 1e-2, N = 1,784, rate 1/2 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.16 dB small (2,000 frames per point) | `make model_accuracy` |
 | Same at rate 1/6 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.25 dB small (2,000 frames per point) | `make model_accuracy` |
-| Line coverage of the shipped RTL, both builds | 90 % or more | 99.4 % (508 of 511 line points) | `make coverage` |
-| Branch coverage of the shipped RTL, both builds | 90 % or more | 99.8 % (974 of 976 branch points) | `make coverage` |
+| Line coverage of the shipped RTL, both builds | 90 % or more | 100.0 % (544 of 544 line points) | `make coverage` |
+| Branch coverage of the shipped RTL, both builds | 90 % or more | 99.7 % (1,011 of 1,014 branch points) | `make coverage` |
 | Cover points of the test plan hit | all 52 | 52 of 52 | `make coverage` |
 
 The synthesis and throughput figures were taken on the design as landed, with
@@ -143,15 +143,17 @@ hundredths of a dB.
   their present form.
 - `gates-harness` (the top-level harness on the gate-level netlist in
   Verilator) has not been run.
-- Five coverage points of the shipped RTL are not reached by any test: the
-  clamp of the statistics index and a table read while the permutation RAM
-  is busy in `ftd_csr`, the default arms of the state cases in `ftd_ctl_seq`
-  and `ftd_out`, and the saturation of the ring fill in `ftd_ring`.
+- Three branches of the shipped RTL are not reached by any test: the clamp
+  of the statistics index and a table read while the permutation RAM is
+  busy in `ftd_csr`, and the saturation of the idle count in `ftd_in`
+  (2^24 idle cycles).
 - Coverage counts Verilator's line points, which stand for procedural blocks
   and branch arms, so continuous assignments are not measured and the top
   level has no points. Toggle and expression coverage are not collected.
-- `.ci/run` has not been timed as a whole on an idle machine. Its stages
-  were timed one by one on a loaded machine.
+- `.ci/run` took 35 minutes on an 8-core machine from a clean clone with an
+  empty HOME (lint 47 s, elab 26 s, test 1,303 s, coverage 46 s, formal
+  170 s, mutants 515 s), with two layouts and a synthesis running beside it.
+  It has not been timed on an idle machine or on two cores.
 - Three of the formal proofs are bounded, not full: the output stage to a
   depth of 18 cycles, the AXI4-Lite handshakes of the register file to 24
   cycles and the ring queue to 15 cycles. A drop by a full queue lies beyond
