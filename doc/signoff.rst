@@ -32,26 +32,26 @@ worst paths. There are no wires yet, so the figures are an estimate.
 The table gives the worst slack into each unit at the slow corner, in ps,
 from the netlists of ``make synth``. The engine units are the worst of
 all engines, and ``top`` holds the engine registers outside its units.
-These netlists were synthesized before the end-of-stream flush, the gain
-averaging and the wider drop-run queue were added, so ``in``, ``sync``,
-``ring``, ``out`` and ``csr`` have not been timed in their present form.
+The large column is from the present design. The small column is from a
+netlist synthesized before the end-of-stream flush, the gain averaging and
+the wider drop-run queue were added.
 
 ==========  ========  ========
 Unit           Large     Small
 ==========  ========  ========
-``in``          +656      +619
-``sync``        +342      +722
-``ring``      +1,869    +1,765
+``in``          +521      +619
+``sync``        +309      +722
+``ring``      +1,830    +1,765
 ``ctl``       +1,726    +1,720
-``bm``        +2,076    +2,086
-``siso``      +1,024    +1,024
-``llr``       +1,672    +1,929
-``pi``        +1,773    +1,799
-``out``       +1,756    +1,694
-``csr``       +1,401    +1,418
+``bm``        +2,064    +2,086
+``siso``      +1,014    +1,024
+``llr``       +1,673    +1,929
+``pi``        +1,843    +1,799
+``out``       +1,012    +1,694
+``csr``       +1,348    +1,418
 ``top``       +2,387    +2,387
 outputs       +1,796    +1,796
-worst           +342      +619
+worst           +309      +619
 ==========  ========  ========
 
 The worst path of the small build runs from ``s_axis_tvalid`` through a

@@ -95,13 +95,13 @@ after `make harness-large`.
 | Throughput, small build, V = 80 | 17.0 cycles per bit or less | 16.888 | `make perf` |
 | Throughput, large build, V = 128 | not claimed | 4.264 | `make perf` |
 | Throughput, small build, V = 128 | not claimed | 17.060 | `make perf` |
-| Storage arrays of 512 bits or more, large build | 2.6 Mbit or less | 2,583,656 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
+| Storage arrays of 512 bits or more, large build | 2.6 Mbit or less | 2,583,976 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
 | Storage arrays of 512 bits or more, small build | 1.25 Mbit or less | 1,241,520 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
-| Worst slack at 3.0 ns before placement, slow corner, large build | 0 or more | +342 ps (into `ftd_sync`) | `make sta-large` |
+| Worst slack at 3.0 ns before placement, slow corner, large build | 0 or more | +309 ps (into `ftd_sync`) | `make sta-large` |
 | Same, small build | 0 or more | +619 ps (into `ftd_in`) | `make sta-small` |
 | Unit layouts at 3.0 ns, routed and timed at the WC and BC corners | every unit passes | `ftd_ctl_sched`, `ftd_ctl_seq` and `ftd_bm` pass at full size (349, 269 and 2,163 um2, no macros), the other units not finished | `make pnr` |
 | Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass | `make gates-reset` |
-| Cells, large build | reported | 766,243 (siso 523,265, llr 99,148, sync 48,964) | `make synth` |
+| Cells, large build | reported | 773,047 (siso 522,415, llr 99,127, sync 48,627) | `make synth` |
 | Cells, small build | reported | 240,850 (siso 125,516, sync 33,101, ring 21,780) | `make synth` |
 | Wrong acquisition, single marker, N = 1,784, F = 96, B = 5,460, at Eb/N0 = -0.634 dB where the union bound is 1e-2 | bound plus two standard errors | 7.50e-3 small (limit 1.158e-2), 8.25e-3 large (limit 1.165e-2), 12,000 trials each, RTL and model agree in every trial | `make sync-target` |
 | Gap to the floating-point decoder at FER 1e-2, N = 1,784, rate 1/2 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.16 dB small (2,000 frames per point) | `make model_accuracy` |
@@ -111,9 +111,7 @@ after `make harness-large`.
 | Cover points of the test plan hit | all 52 | 52 of 52 | `make coverage` |
 
 The synthesis and throughput figures were taken on the design as landed, with
-the unit decisions recorded in the specification. The drop-run queue of the
-output stage was widened afterwards (320 more flop bits in the large build,
-128 in the small), and `make synth` has not been run since. `make synth` counts arrays
+the unit decisions recorded in the specification. `make synth` counts arrays
 that Yosys infers as memories, so the ingress line, which is built as a shift
 register, is added by hand above. The accuracy figures come from the
 fixed-point model, which matches the RTL bit for bit in every top-level test.
@@ -136,11 +134,10 @@ hundredths of a dB.
 - Timing before placement uses gain-based buffering in OpenSTA without
   placement or wires, so it is an estimate. The asynchronous reset is not
   timed there.
-- The timing and cell figures of `make synth` and `make sta-*` come from
-  netlists synthesized before the end-of-stream flush, the gain averaging
-  and the wider drop-run queue were added, so `ftd_in`, `ftd_sync`,
-  `ftd_ring`, `ftd_out` and `ftd_csr` have not been timed or counted in
-  their present form.
+- The small build's timing, cell and memory figures of `make synth` and
+  `make sta-small` come from a netlist synthesized before the end-of-stream
+  flush, the gain averaging and the wider drop-run queue were added. The
+  large build's figures were taken again on the present design.
 - `gates-harness` (the top-level harness on the gate-level netlist in
   Verilator) has not been run.
 - Three branches of the shipped RTL are not reached by any test: the clamp
