@@ -32,32 +32,28 @@ worst paths. There are no wires yet, so the figures are an estimate.
 The table gives the worst slack into each unit at the slow corner, in ps,
 from the netlists of ``make synth``. The engine units are the worst of
 all engines, and ``top`` holds the engine registers outside its units.
-The large column is from the present design. The small column is from a
-netlist synthesized before the end-of-stream flush, the gain averaging and
-the wider drop-run queue were added.
 
 ==========  ========  ========
 Unit           Large     Small
 ==========  ========  ========
-``in``          +521      +619
-``sync``        +309      +722
-``ring``      +1,830    +1,765
+``in``          +521      +521
+``sync``        +309      +710
+``ring``      +1,830    +1,829
 ``ctl``       +1,726    +1,720
-``bm``        +2,064    +2,086
-``siso``      +1,014    +1,024
-``llr``       +1,673    +1,929
-``pi``        +1,843    +1,799
-``out``       +1,012    +1,694
-``csr``       +1,348    +1,418
+``bm``        +2,064    +2,072
+``siso``      +1,014    +1,014
+``llr``       +1,673    +1,951
+``pi``        +1,843    +1,855
+``out``       +1,012    +1,175
+``csr``       +1,348    +1,403
 ``top``       +2,387    +2,387
 outputs       +1,796    +1,796
-worst           +309      +619
+worst           +309      +521
 ==========  ========  ========
 
-The worst path of the small build runs from ``s_axis_tvalid`` through a
-chain of OR gates in ``ftd_in``, and that of the large build ends in
-``ftd_sync`` (``u_decide``). No path fails, so the RTL was not changed for
-timing.
+The worst path of the small build ends in the gain divider of ``ftd_in``,
+and that of the large build in ``ftd_sync`` (``u_decide``). No path fails,
+so the RTL was not changed for timing.
 
 Unit layouts
 ------------

@@ -98,11 +98,11 @@ after `make harness-large`.
 | Storage arrays of 512 bits or more, large build | 2.6 Mbit or less | 2,583,976 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
 | Storage arrays of 512 bits or more, small build | 1.25 Mbit or less | 1,241,520 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
 | Worst slack at 3.0 ns before placement, slow corner, large build | 0 or more | +309 ps (into `ftd_sync`) | `make sta-large` |
-| Same, small build | 0 or more | +619 ps (into `ftd_in`) | `make sta-small` |
+| Same, small build | 0 or more | +521 ps (into `ftd_in`) | `make sta-small` |
 | Unit layouts at 3.0 ns, routed and timed at the WC and BC corners | every unit passes | `ftd_ctl_sched`, `ftd_ctl_seq` and `ftd_bm` pass at full size (349, 269 and 2,163 um2, no macros), the other units not finished | `make pnr` |
 | Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass | `make gates-reset` |
 | Cells, large build | reported | 773,047 (siso 522,415, llr 99,127, sync 48,627) | `make synth` |
-| Cells, small build | reported | 240,850 (siso 125,516, sync 33,101, ring 21,780) | `make synth` |
+| Cells, small build | reported | 248,011 (siso 125,392, sync 33,348, ring 21,874) | `make synth` |
 | Wrong acquisition, single marker, N = 1,784, F = 96, B = 5,460, at Eb/N0 = -0.634 dB where the union bound is 1e-2 | bound plus two standard errors | 7.50e-3 small (limit 1.158e-2), 8.25e-3 large (limit 1.165e-2), 12,000 trials each, RTL and model agree in every trial | `make sync-target` |
 | Gap to the floating-point decoder at FER 1e-2, N = 1,784, rate 1/2 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.16 dB small (2,000 frames per point) | `make model_accuracy` |
 | Same at rate 1/6 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.25 dB small (2,000 frames per point) | `make model_accuracy` |
@@ -134,10 +134,6 @@ hundredths of a dB.
 - Timing before placement uses gain-based buffering in OpenSTA without
   placement or wires, so it is an estimate. The asynchronous reset is not
   timed there.
-- The small build's timing, cell and memory figures of `make synth` and
-  `make sta-small` come from a netlist synthesized before the end-of-stream
-  flush, the gain averaging and the wider drop-run queue were added. The
-  large build's figures were taken again on the present design.
 - `gates-harness` (the top-level harness on the gate-level netlist in
   Verilator) has not been run.
 - Three branches of the shipped RTL are not reached by any test: the clamp
