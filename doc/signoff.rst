@@ -103,13 +103,14 @@ The table gives the layouts finished so far. Slack is in ps, areas are in
 um2, and the cell count includes the buffers and clock tree of the flow but
 not the tap and filler cells.
 
-=================  =====  ========  =========  ======  ========  =======  ========  =======  ======
-Unit               Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result
-=================  =====  ========  =========  ======  ========  =======  ========  =======  ======
-``ftd_ctl_sched``  1,270       349        146       0    +2,097     +3.3    +2,104    +23.5  pass
-``ftd_ctl_seq``      803       269         96       0    +1,953    +17.4    +2,043    +31.0  pass
-``ftd_bm``         8,147     2,163      1,030       0    +2,012    +21.5    +2,045    +29.7  pass
-=================  =====  ========  =========  ======  ========  =======  ========  =======  ======
+=================  ======  ========  =========  ======  ========  =======  ========  =======  ======
+Unit                Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result
+=================  ======  ========  =========  ======  ========  =======  ========  =======  ======
+``ftd_ctl_sched``   1,270       349        146       0    +2,097     +3.3    +2,104    +23.5  pass
+``ftd_ctl_seq``       803       269         96       0    +1,953    +17.4    +2,043    +31.0  pass
+``ftd_bm``          8,147     2,163      1,030       0    +2,012    +21.5    +2,045    +29.7  pass
+``ftd_out``        18,996     5,038      2,538       0    +1,785    +72.1    +1,897    +36.3  pass
+=================  ======  ========  =========  ======  ========  =======  ========  =======  ======
 
 Every layout has every net routed and no violation left by the detailed
 router. The worst setup paths start at input ports, so the setup slack is
@@ -118,11 +119,12 @@ set by the 900 ps input delay rather than by the logic of the unit.
 The first layout of ``ftd_pi`` (8,973 cells after synthesis, five
 ``fakeram_256x128`` macros) stopped in clock tree synthesis at 35 %
 utilization. Hold repair inserted 1,338 buffers for 996 endpoints, and one
-of them could not be placed legally. It is being laid out again at 25 %.
+of them could not be placed legally. The second attempt, at 25 %, had not
+finished detailed routing.
 
 The other units have not been laid out to the end. Their cell
-counts after synthesis by the flow are ``ftd_out`` 13,183, ``ftd_in``
-13,547 and ``ftd_csr`` 10,812. ``ftd_ring`` (107
+counts after synthesis by the flow are ``ftd_in`` 13,547 and ``ftd_csr``
+10,812. ``ftd_ring`` (107
 ``fakeregfile_128x64`` macros), ``ftd_sync``, ``ftd_llr`` and the
 ``ftd_siso`` sub-units were not started.
 

@@ -99,7 +99,7 @@ after `make harness-large`.
 | Storage arrays of 512 bits or more, small build | 1.25 Mbit or less | 1,241,520 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
 | Worst slack at 3.0 ns before placement, slow corner, large build | 0 or more | +309 ps (into `ftd_sync`) | `make sta-large` |
 | Same, small build | 0 or more | +521 ps (into `ftd_in`) | `make sta-small` |
-| Unit layouts at 3.0 ns, routed and timed at the WC and BC corners | every unit passes | `ftd_ctl_sched`, `ftd_ctl_seq` and `ftd_bm` pass at full size (349, 269 and 2,163 um2, no macros), the other units not finished | `make pnr` |
+| Unit layouts at 3.0 ns, routed and timed at the WC and BC corners | every unit passes | `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm` and `ftd_out` pass at full size (349, 269, 2,163 and 5,038 um2, no macros), the other units not finished | `make pnr` |
 | Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass | `make gates-reset` |
 | Cells, large build | reported | 773,047 (siso 522,415, llr 99,127, sync 48,627) | `make synth` |
 | Cells, small build | reported | 248,011 (siso 125,392, sync 33,348, ring 21,874) | `make synth` |
@@ -126,11 +126,12 @@ hundredths of a dB.
 - The throughput figures rest on short runs: two rounds of the four engines
   in the large build and three frame periods in the small build, measured
   from the second round on because the engines start together.
-- `make pnr` has laid out only `ftd_ctl_sched`, `ftd_ctl_seq` and `ftd_bm`
-  so far, and all three pass. The first layout of `ftd_pi` stopped in clock tree
-  synthesis because a hold buffer could not be placed at 35 % utilization,
-  and it is being repeated at 25 %. `ftd_out` was still routing, and `ftd_in`, `ftd_csr`, `ftd_ring`, `ftd_sync`, `ftd_llr` and
-  the `ftd_siso` sub-units have not been laid out.
+- `make pnr` has laid out only `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm` and
+  `ftd_out`, and all four pass. The first layout of `ftd_pi` stopped in
+  clock tree synthesis because a hold buffer could not be placed at 35 %
+  utilization, and its second attempt at 25 % had not finished routing.
+  `ftd_in`, `ftd_csr`, `ftd_ring`, `ftd_sync`, `ftd_llr` and the `ftd_siso`
+  sub-units have not been laid out.
 - Timing before placement uses gain-based buffering in OpenSTA without
   placement or wires, so it is an estimate. The asynchronous reset is not
   timed there.
