@@ -44,7 +44,7 @@ $(GATES_HARNESS_BIN): $(GATES_CELLS) $(GATES_NETLIST) $(HARNESS_SOURCES)
 	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	  $(GATES_NETLIST) $(GATES_CELLS) $(GATES_MODELS) --top-module ftd_small --prefix Vftd_dut \
 	  -Mdir $(GATES_DIR)/harness -o ftd_harness \
-	  -CFLAGS "$(HARNESS_CXXFLAGS) -DFTD_BUILD_NAME=\\\"small\\\"" \
+	  -CFLAGS "$(HARNESS_CFLAGS) -I$(CURDIR)/dv/common -DFTD_BUILD_NAME=\\\"small\\\"" \
 	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
 	  $(addprefix $(CURDIR)/,$(HARNESS_SOURCES)) > $(GATES_DIR)/harness/verilate.log 2>&1 \
 	  || { tail -40 $(GATES_DIR)/harness/verilate.log; exit 1; }
