@@ -1,13 +1,15 @@
 [options]
-mode bmc
-depth 15
+mode prove
+depth 1
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang --top ftd_ring_formal -I . ftd_ram_free.sv ftd_fifo.v ftd_ring.v ftd_ring_copy.v ftd_ctl_sched.v ftd_ring_formal.sv
 prep -top ftd_ring_formal
+memory_map
+opt -fast
 setundef -undriven -anyseq
 
 [files]

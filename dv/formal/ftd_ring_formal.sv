@@ -28,6 +28,13 @@ module ftd_ring_formal #(
   localparam int DELTA_MAX = 1 << 17;
   localparam int CW_MIN = 16;
   localparam int CW_MAX = 53544;
+  localparam int LAP = 2 * 109520;
+  localparam int LEAD = AHEAD - WORD;
+  localparam int RING_POS_W = 18;
+  localparam int RING_DELTA_W = 19;
+  localparam int START_LSB = 64 + 16 + 6 + 5;
+  localparam int TIME_LSB = 16 + 6 + 5;
+  localparam int DESC_W = START_LSB + RING_POS_W;
 
   // Descriptors are tagged with their arrival number in the time field
   logic [31:0] accepted;
@@ -200,30 +207,25 @@ module ftd_ring_formal #(
     end
   end
 
-  // Record the start of every frame in flight by its arrival number
-  logic [INDEX_W-1:0] starts[64];
-  logic [INDEX_W-1:0] head_start;
-  logic signed [INDEX_W-1:0] head_age;
-  logic signed [INDEX_W-1:0] head_committed;
+  // Measure a ring distance as the ring does
+  function automatic logic [RING_POS_W-1:0] ring_dist(input logic [RING_POS_W-1:0] from,
+                                                      input logic [RING_POS_W-1:0] to);
+    logic signed [RING_POS_W:0] diff;
+    diff = $signed({1'b0, to}) - $signed({1'b0, from});
+    return (diff < 0) ? diff[RING_POS_W-1:0] + RING_POS_W'(LAP) : diff[RING_POS_W-1:0];
+  endfunction
+
+  // Count frames accepted and handed on
   logic pop;
   logic [5:0] in_flight;
 
   assign pop = u_ring.pop;
-  assign head_start = starts[handed[5:0]];
-  assign head_age = written - head_start;
-  assign head_committed = committed - head_start;
   assign in_flight = 6'(accepted - handed);
-
-  always @(posedge clk) begin
-    if (desc_valid) begin
-      starts[accepted[5:0]] <= desc_start;
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       accepted <= 32'd0;
-      handed <= 32'd0;
+      handed   <= 32'd0;
     end else begin
       if (desc_valid) begin
         accepted <= accepted + 32'd1;
@@ -233,6 +235,77 @@ module ftd_ring_formal #(
       end
     end
   end
+
+  // Count symbols modulo two laps of the ring
+  // A frame's age is read from this count, so it is exact up to two laps
+  // less the lead. An older frame reads younger, which can only fail a check
+  // that its true age would pass.
+  logic track_lap;
+  logic [RING_POS_W-1:0] track_pos;
+  logic [63:0] start_laps;
+  logic [63:0][RING_POS_W-1:0] start_positions;
+  logic [INDEX_W+1:0] track_span;
+  logic signed [INDEX_W+1:0] start_raw;
+  logic start_lap;
+  logic [RING_POS_W-1:0] start_position;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_lap <= 1'b0;
+      track_pos <= '0;
+    end else if (llr_valid) begin
+      if (track_pos == RING_POS_W'(LAP - LANES)) begin
+        track_lap <= !track_lap;
+        track_pos <= '0;
+      end else begin
+        track_pos <= track_pos + RING_POS_W'(LANES);
+      end
+    end
+  end
+
+  // Record the start of every frame in flight by its arrival number
+  assign track_span = (INDEX_W + 2)'(track_pos) + (track_lap ? (INDEX_W + 2)'(LAP) : '0);
+  assign start_raw  = $signed(track_span) - desc_delta;
+
+  always @(*) begin
+    if (start_raw < 0) begin
+      {start_lap, start_position} = {1'b1, RING_POS_W'(start_raw + LAP)};
+    end else if (start_raw < LAP) begin
+      {start_lap, start_position} = {1'b0, RING_POS_W'(start_raw)};
+    end else if (start_raw < 2 * LAP) begin
+      {start_lap, start_position} = {1'b1, RING_POS_W'(start_raw - LAP)};
+    end else begin
+      {start_lap, start_position} = {1'b0, RING_POS_W'(start_raw - 2 * LAP)};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (desc_valid) begin
+      start_laps[accepted[5:0]] <= start_lap;
+      start_positions[accepted[5:0]] <= start_position;
+    end
+  end
+
+  // Measure the head frame's age
+  logic [RING_POS_W-1:0] head_position;
+  logic [RING_POS_W-1:0] head_dist;
+  logic [RING_POS_W-1:0] head_commit_dist;
+  logic head_far;
+  logic [INDEX_W-1:0] head_span;
+  logic signed [INDEX_W-1:0] head_age;
+  logic signed [INDEX_W-1:0] head_committed;
+  logic signed [INDEX_W-1:0] cw_len_wide;
+  logic [INDEX_W-1:0] lag;
+
+  assign head_position = start_positions[handed[5:0]];
+  assign head_dist = ring_dist(head_position, track_pos);
+  assign head_commit_dist = ring_dist(head_position, u_ring.commit_pos);
+  assign head_far = track_lap ^ start_laps[handed[5:0]] ^ (track_pos < head_position);
+  assign head_span = INDEX_W'(head_dist) + (head_far ? INDEX_W'(LAP) : '0);
+  assign head_age = (head_span >= INDEX_W'(2 * LAP - LEAD)) ? head_span - INDEX_W'(2 * LAP) : head_span;
+  assign lag = written - committed;
+  assign head_committed = head_age - $signed(lag);
+  assign cw_len_wide = INDEX_W'(cw_len);
 
   // Check that frames leave once, in order, and only when allowed
   always @(*) begin
@@ -248,8 +321,89 @@ module ftd_ring_formal #(
                 (u_ring.push_valid && (u_ring.queue_count == 6'(QUEUE_DEPTH))));
       end
       if (assign_pulse) begin
-        assert (head_committed >= $signed(INDEX_W'(cw_len)));
+        assert (head_committed >= cw_len_wide);
       end
+    end
+  end
+
+  // Tie the write and commit positions to the symbol counts
+  logic [4:0] read_ptr;
+  logic [5:0] queue_count;
+  logic [5:0] push_tag;
+  logic [5:0] stage_tag;
+
+  assign read_ptr = u_ring.u_queue.read_ptr;
+  assign queue_count = u_ring.u_queue.count_q;
+  assign push_tag = handed[5:0] + queue_count;
+  assign stage_tag = accepted[5:0] - 6'd1;
+
+  always @(*) begin
+    if (rst_n) begin
+      assert (u_ring.write_pos == track_pos);
+      assert (u_ring.write_index == written[RING_DELTA_W-1:0]);
+      assert (u_ring.write_lane == lane);
+      assert (written[2:0] == lane);
+      assert (track_pos[2:0] == lane);
+      assert (!lane[0]);
+      assert (track_pos < RING_POS_W'(LAP));
+      assert (lag <= INDEX_W'(lane));
+      assert (u_ring.tail_held || (lag == INDEX_W'(lane)));
+      assert (!u_ring.tail_held || (lane != 3'd0));
+      assert (u_ring.commit_pos == track_pos - RING_POS_W'(lag));
+      assert (desc_recent == u_ring.desc_valid_s1);
+    end
+  end
+
+  // Tie the queue state to the frames in flight
+  always @(*) begin
+    if (rst_n) begin
+      assert (queue_count <= 6'(QUEUE_DEPTH));
+      assert (read_ptr == handed[4:0]);
+      assert (u_ring.u_queue.full_q == (queue_count == 6'(QUEUE_DEPTH)));
+      assert (u_ring.u_queue.empty_q == (queue_count == 6'd0));
+      assert (u_ring.u_queue.write_ptr == read_ptr + queue_count[4:0]);
+      if (u_ring.push_valid) begin
+        assert (u_ring.push_entry[TIME_LSB+:64] == {58'd0, push_tag});
+        assert (u_ring.push_entry[START_LSB+:RING_POS_W] == start_positions[push_tag]);
+        assert (start_positions[push_tag] < RING_POS_W'(LAP));
+      end
+      if (u_ring.desc_valid_s1) begin
+        assert (u_ring.desc_ctx_s1[TIME_LSB+:64] == {58'd0, stage_tag});
+        assert (u_ring.start_pos == start_positions[stage_tag]);
+        assert (start_positions[stage_tag] < RING_POS_W'(LAP));
+      end
+    end
+  end
+
+  // Slot s holds arrival number s or s + 32, because the read pointer
+  // follows the frames handed on
+  for (genvar slot = 0; slot < QUEUE_DEPTH; slot++) begin : g_slot
+    logic [4:0] offset;
+    logic wrapped;
+    logic [DESC_W-1:0] entry;
+
+    assign offset  = 5'(slot) - read_ptr;
+    assign wrapped = handed[5] ^ (5'(slot) < read_ptr);
+    assign entry   = u_ring.u_queue.entries[slot];
+
+    always @(*) begin
+      if (rst_n && (6'(offset) < queue_count)) begin
+        assert (entry[TIME_LSB+:64] == {58'd0, wrapped, 5'(slot)});
+        assert (entry[START_LSB+:RING_POS_W] == start_positions[{wrapped, 5'(slot)}]);
+        assert (start_positions[{wrapped, 5'(slot)}] < RING_POS_W'(LAP));
+      end
+    end
+  end
+
+  // Tie the sampled head status to the head frame
+  always @(*) begin
+    if (rst_n) begin
+      assert (!u_ring.head_ok_s1 || (u_ring.head_valid && (u_ring.head_start_s1 == u_ring.head_start)));
+      assert (!u_ring.head_ok_s2 || u_ring.head_ok_s1);
+      assert (!u_ring.head_ok_s1 || (u_ring.write_dist == head_dist));
+      assert (!u_ring.head_ok_s1 || (u_ring.commit_dist == head_commit_dist));
+      assert (!(u_ring.head_ok_s2 && u_ring.head_guard_s2) || (head_age >= GUARD_DIST));
+      assert (!(u_ring.head_ok_s2 && u_ring.head_ready_s2) || (head_committed >= cw_len_wide));
     end
   end
 
