@@ -657,7 +657,8 @@ step in which the operation ends is given in the table.
        write response in step 4 and a stalled read response in step 5
    * - ``ftd_ring``
      - ``ftd_ring`` and ``ftd_ctl_sched`` with two engines and two lanes,
-       full ring size with the ring RAM replaced by free read data
+       full ring size (109,520 symbols) and full queue depth (32) with the
+       ring RAM replaced by free read data
      - The frames waiting in the ring always equal the descriptors accepted
        less those handed on, a held descriptor is never overwritten, every
        pop takes the oldest frame in arrival order, a drop happens only with
@@ -665,8 +666,8 @@ step in which the operation ends is given in the table.
        another waiting, and a frame is assigned only once the word holding
        its last codeword symbol is written, a word part-filled by a flush
        included
-     - Bounded, depth 15 (abc bmc3). ``ftd_ring_reach`` drops a frame at the
-       guard in step 7 and ends a whole copy in step 13
+     - Full (smtbmc bitwuzla, induction of depth 1). ``ftd_ring_reach`` drops
+       a frame at the guard in step 7 and ends a whole copy in step 13
 
 The assumptions are the rules of the neighbouring units: contexts and drops
 never meet, a context goes only to an empty bank, an engine reports a bank
@@ -689,18 +690,55 @@ index or less than 4,088 symbols ahead of it. The last rule is tighter than
 the ahead window of 4,096 symbols because readiness is measured from the
 word boundary, so a start that leads by 4,089 to 4,095 symbols would read as
 a frame a whole lap old. The synchronizer leads by about 120 symbols. A
-start far behind the write index is allowed so that a guard drop is reached
-within the depth. A drop by a full queue needs 33 frames and lies beyond the
-depth, so it is checked only by the same assertion in the plumbing checker
-(``a_drop_forced``), which sees 172 such drops in ``test-ring-large``.
+start far behind the write index is allowed so that the cover run reaches a
+guard drop within its depth.
 
-``make formal`` runs the proofs one at a time and took 3.6 minutes on a
-loaded machine, 82 s of it for ``ftd_ring``. The proofs were checked against
-planted faults in copies of the RTL (an off-by-one in the record split of
-``ftd_out``, an inverted pointer wrap in ``ftd_fifo``, a late limit stop in
-``ftd_ctl_seq``, and in ``ftd_ring`` a readiness measured from the write
-position instead of the committed word and a full-queue drop without a full
-queue), and each one failed.
+The ring proof closes by induction because the wrapper also asserts how the
+ring's state matches its own counts. Each of these invariants holds in
+every reachable state and is checked like a property, and together they are
+strong enough that every assertion follows from all of them one cycle
+earlier:
+
+- The write position, write index, lane and commit position of the ring
+  equal the wrapper's counts of symbols written and committed.
+- The queue's count, full and empty flags and pointers agree, and the read
+  pointer equals the frames handed on modulo 32, so slot s holds arrival
+  number s or s + 32.
+- Every held entry, the entry waiting for the queue and the descriptor in
+  the intake stage carry their own arrival number and the ring position of
+  their own start.
+- While the head status is valid, the sampled head start equals the head
+  entry, and the sampled write and commit distances equal the wrapper's
+  distances of the head frame.
+- A sampled guard or ready flag of a valid head status implies the age or
+  committed length that the drop and assignment checks ask for.
+
+The wrapper measures a frame's age in its own count of symbols modulo
+438,080, which is two laps of the ring position, with a lead of up to 4,088
+symbols read as a negative age. The age is exact up to 433,992 symbols. An
+older frame would read younger, which can only fail a drop or assignment
+check that its true age passes, so a pass holds for the true age. A drop by
+a full queue needs 33 frames and lies beyond the cover run's depth. The
+plumbing checker (``a_drop_forced``) sees 172 such drops in
+``test-ring-large``.
+
+``make formal`` runs the proofs one at a time and took 2.8 minutes on a
+loaded machine, 48 s of it for ``ftd_ring``, which took 59 s when held to
+one core. The proofs were checked against planted faults in copies of the
+RTL (an off-by-one in the record split of ``ftd_out``, an inverted pointer
+wrap in ``ftd_fifo``, a late limit stop in ``ftd_ctl_seq``), and each one
+failed. The full ``ftd_ring`` proof was checked against five faults in a
+copy of ``ftd_ring``, and its induction step failed on each:
+
+- readiness measured from the write position instead of the committed word
+- a full-queue drop without a full queue
+- a head status kept valid across a pop
+- a guard drop one word early
+- a start position of exactly one lap left unwrapped
+
+The first, third and fourth also fail the 15-cycle bounded check from
+reset, at steps 6, 7 and 6. The other two need a full queue or a write
+position near the end of its lap, which lie beyond that depth.
 
 One proof the test plan asks for is not written yet: the extrinsic accesses
 of ``ftd_pi`` with ``ftd_llr`` (each address read once and written once per

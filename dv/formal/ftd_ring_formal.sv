@@ -236,7 +236,7 @@ module ftd_ring_formal #(
     end
   end
 
-  // Count symbols modulo two laps of the ring
+  // Count symbols modulo two laps of the ring position
   // A frame's age is read from this count, so it is exact up to two laps
   // less the lead. An older frame reads younger, which can only fail a check
   // that its true age would pass.
