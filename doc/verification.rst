@@ -667,6 +667,17 @@ step in which the operation ends is given in the table.
        included
      - Bounded, depth 15 (abc bmc3). ``ftd_ring_reach`` drops a frame at the
        guard in step 7 and ends a whole copy in step 13
+   * - ``ftd_pi_llr``
+     - ``ftd_pi`` with two engines and one ``ftd_engine`` (its sequencer,
+       join and ``ftd_llr``), N = 20, with ``ftd_bm`` and ``ftd_siso`` cut
+       free
+     - In every half the watched extrinsic address is read exactly once and
+       written exactly once, the write comes after the read, every read and
+       write falls inside a running half and below N, and the permutation
+       RAM is read only inside the table
+     - Full (smtbmc yices, induction over 3 steps). ``ftd_pi_llr_reach``
+       ends a whole constituent-2 half with the watched address written,
+       and an abandoned half, in step 62
 
 The assumptions are the rules of the neighbouring units: contexts and drops
 never meet, a context goes only to an empty bank, an engine reports a bank
@@ -702,9 +713,69 @@ planted faults in copies of the RTL (an off-by-one in the record split of
 position instead of the committed word and a full-queue drop without a full
 queue), and each one failed.
 
-One proof the test plan asks for is not written yet: the extrinsic accesses
-of ``ftd_pi`` with ``ftd_llr`` (each address read once and written once per
-half, the write after the read).
+Extrinsic accesses
+~~~~~~~~~~~~~~~~~~
+
+``ftd_pi_llr`` proves the invariant of the extrinsic RAM: each address is
+read once and written once per half-iteration, and always written after its
+read. The wrapper places the real ``ftd_pi`` and ``ftd_engine`` side by side,
+so the sequencer, the step join, the join FIFO and all of ``ftd_llr`` run as
+in the product. The second engine of ``ftd_pi`` takes its restarts, flushes
+and entries freely, so the engine under test competes for the RAM port. It is
+read with ``read_slang``, which flattens the design, and the script then cuts
+these parts free:
+
+* ``ftd_bm`` and ``ftd_siso``, whose outputs are constrained to their
+  interface rules below;
+* the read data of the permutation RAM and the outputs of the SECDED
+  decoder;
+* ``ftd_llr_min_abs`` and ``ftd_llr_crc_pass``, so that the S2 and CRC
+  stopping decisions are free and every sequence of halves is covered.
+
+The wrapper keeps its inputs to these rules:
+
+* the permutation table is fixed, every entry is below N, and the watched
+  address is held by exactly one entry, which is what a permutation of
+  0 .. N - 1 gives. The slot of that entry is a free input as well, so that
+  the solver need not argue by counting;
+* the RAM returns the table words, and the decoder either returns the word
+  as read or flags it uncorrectable, so errors reach the engine as flagged
+  entries in any read;
+* the profile is fixed, a frame goes only to a free engine with a bound of 1
+  to 32, and table reads by software come only while the block is quiesced;
+* ``ftd_bm`` hands out steps 0 to N - 1 in order within a half, with any
+  gaps;
+* ``ftd_siso`` returns every step it has taken exactly once, last step
+  first, with the address it took it with and the last flag on step 0.
+
+N is 20, which is below one window of 64 steps, so the core returns the
+steps of a half in descending order. The table then spans three words, more
+than the two-word prefetch FIFO holds, and its last word is part-filled. The
+load path of the table (staging, encoding and error injection) is not part
+of the proof. It is covered by ``test-pi``.
+
+The properties alone are not inductive, so the wrapper also asserts the
+state that ties them together: the position of the stream against the
+entries taken, the FIFO words and the words in flight against the table, the
+addresses in the join FIFO and in the eleven stages of the output stage
+against the step they belong to, and the sequencer and output stage against
+the half. With these, induction over three steps closes. The same
+properties run in every simulation as ``a_read_once``,
+``a_write_after_read``, ``a_read_in_range``, ``a_write_in_half`` and
+``a_every_address`` in the engine checker, which keeps one flag per address
+instead of a watched one.
+
+The proof was run against three faults planted in copies of the RTL, and
+it failed on each. With the dummy steps of an abandoned half reading the
+extrinsic RAM in ``ftd_engine`` (``ftd_eng_xr_valid`` without
+``!ftd_eng_dummy``), a run from reset first breaks the fact that ties the
+watched read to the entries taken, in step 8, and then reads the watched
+address a second time in step 16. With the stream of ``ftd_pi_stream``
+fetching one word past the table (``fetch_last`` one word late), a run from
+reset breaks the fact that a stream fetches only inside the table in step
+14. With the writes of an abandoned half no longer dropped in ``ftd_llr``,
+induction fails on the fact that an abandoned half writes nothing. These
+runs are not part of ``make formal``.
 
 Mutation campaign
 -----------------

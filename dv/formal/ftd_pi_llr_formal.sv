@@ -279,7 +279,9 @@ module ftd_pi_llr_formal #(
     if (!started) begin
       table_first <= {table_entries, watched, watched_slot};
       layout_first <= {labels_a, labels_b, punct_masks, punct_period, tail_mask, reg_len};
-      decode_first <= {derand_en, derand_taps, derand_seed, derand_len, kappa, acq_len, stop_mode, theta};
+      decode_first <= {
+        derand_en, derand_taps, derand_seed, derand_len, kappa, acq_len, stop_mode, theta
+      };
       check_first <= {crc_en, crc_wide, crc_poly, crc_init, corr};
     end
   end
@@ -364,8 +366,8 @@ module ftd_pi_llr_formal #(
   end
 
   // View the table by entry and by word
-  logic [FTD_PI_ENTRY_W-1:0] table_entry[SLOTS];
-  logic [FTD_PI_DATA_W-1:0] table_word[WORDS+1];
+  logic [FTD_PI_ENTRY_W-1:0] table_entry[  SLOTS];
+  logic [ FTD_PI_DATA_W-1:0] table_word [WORDS+1];
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_entry
     assign table_entry[slot] = table_entries[slot*FTD_PI_ENTRY_W+:FTD_PI_ENTRY_W];
@@ -423,7 +425,7 @@ module ftd_pi_llr_formal #(
       assume (core_out_k == N_VALUE - 1'b1 - steps_out);
       assume (core_out_k < steps_in);
       assume (core_out_last == (core_out_k == '0));
-      assume (core_out_addr == core_addr[(core_out_k < N_VALUE) ? core_out_k : '0]);
+      assume (core_out_addr == core_addr[(core_out_k<N_VALUE)?core_out_k : '0]);
     end
   end
 
@@ -439,7 +441,7 @@ module ftd_pi_llr_formal #(
     end
   end
 
-  assign ram_data = table_word[(ram_word < FTD_PI_ADDR_W'(WORDS)) ? ram_word : FTD_PI_ADDR_W'(WORDS)];
+  assign ram_data = table_word[(ram_word<FTD_PI_ADDR_W'(WORDS))?ram_word : FTD_PI_ADDR_W'(WORDS)];
 
   always @(*) begin
     assume (u_pi.ram_rdata[FTD_PI_DATA_W-1:0] == ram_data);
@@ -522,7 +524,7 @@ module ftd_pi_llr_formal #(
   // Address each step of the half should carry
   function automatic logic [FTD_N_W-1:0] step_address(input logic [FTD_N_W-1:0] step);
     if (half_c2 && (step < taken)) begin
-      return table_entry[(step < FTD_N_W'(SLOTS)) ? step : '0];
+      return table_entry[(step<FTD_N_W'(SLOTS))?step : '0];
     end
     return step;
   endfunction
@@ -563,7 +565,7 @@ module ftd_pi_llr_formal #(
           assert (u_pi.last_s1 == (ram_word == LAST_WORD));
         end
         if (addr_valid[0] && !addr_err[0] && (taken < N_VALUE)) begin
-          assert (addr_data[FTD_PI_ENTRY_W-1:0] == table_entry[(taken < FTD_N_W'(SLOTS)) ? taken : '0]);
+          assert (addr_data[FTD_PI_ENTRY_W-1:0] == table_entry[(taken<FTD_N_W'(SLOTS))?taken : '0]);
         end
       end
 
@@ -663,7 +665,7 @@ module ftd_pi_llr_formal #(
     logic own_late;
 
     assign own_early = u_pi.read_s1 && !u_pi.csr_s1 && (u_pi.engine_s1 == 1'(engine));
-    assign own_late = u_pi.read_s2 && !u_pi.csr_s2 && (u_pi.engine_s2 == 1'(engine));
+    assign own_late  = u_pi.read_s2 && !u_pi.csr_s2 && (u_pi.engine_s2 == 1'(engine));
 
     always @(*) begin
       if (rst_n) begin
@@ -698,7 +700,8 @@ module ftd_pi_llr_formal #(
 
     always @(*) begin
       if (rst_n && (position < join_count)) begin
-        assert (u_engine.u_join.entries[entry][FTD_N_W-1:0] == step_address(steps_in + FTD_N_W'(position)));
+        assert (u_engine.u_join.entries[entry][FTD_N_W-1:0] ==
+                step_address(steps_in + FTD_N_W'(position)));
       end
     end
   end
@@ -712,14 +715,14 @@ module ftd_pi_llr_formal #(
   localparam int SIDE_ADDR = FTD_EXT_W + FTD_LLR_W + 4;
   localparam int TAG_W = 1 + FTD_N_W;
 
-  logic [STAGES-1:0] stage_valid;
-  logic [STAGES-1:0] stage_last;
-  logic [FTD_N_W-1:0] stage_addr[STAGES];
-  logic [FTD_N_W-1:0] stage_older[STAGES+1];
+  logic [ STAGES-1:0] stage_valid;
+  logic [ STAGES-1:0] stage_last;
+  logic [FTD_N_W-1:0] stage_addr  [  STAGES];
+  logic [FTD_N_W-1:0] stage_older [STAGES+1];
 
   assign stage_valid[0] = u_engine.u_llr.u_lambda.valid_s0;
-  assign stage_last[0] = u_engine.u_llr.u_lambda.last_s0;
-  assign stage_addr[0] = u_engine.u_llr.u_lambda.addr_s0;
+  assign stage_last[0]  = u_engine.u_llr.u_lambda.last_s0;
+  assign stage_addr[0]  = u_engine.u_llr.u_lambda.addr_s0;
 
   for (genvar stage = 1; stage < LAMBDA_STAGES; stage++) begin : g_lambda_stage
     assign stage_valid[stage] = u_engine.u_llr.u_lambda.valid_pipe[stage];
@@ -729,8 +732,8 @@ module ftd_pi_llr_formal #(
 
   for (genvar stage = LAMBDA_STAGES; stage < STAGES; stage++) begin : g_ext_stage
     assign stage_valid[stage] = u_engine.u_llr.u_ext.valid_pipe[stage];
-    assign stage_last[stage] = u_engine.u_llr.u_ext.tag_pipe[TAG_W*(stage-LAMBDA_STAGES)+FTD_N_W];
-    assign stage_addr[stage] = u_engine.u_llr.u_ext.tag_pipe[TAG_W*(stage-LAMBDA_STAGES)+:FTD_N_W];
+    assign stage_last[stage]  = u_engine.u_llr.u_ext.tag_pipe[TAG_W*(stage-LAMBDA_STAGES)+FTD_N_W];
+    assign stage_addr[stage]  = u_engine.u_llr.u_ext.tag_pipe[TAG_W*(stage-LAMBDA_STAGES)+:FTD_N_W];
   end
 
   assign stage_older[STAGES] = '0;

@@ -216,6 +216,10 @@ module ftd_eng_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       ftd_eng_xr_valid |-> ftd_eng_xr_addr < ftd_csr_n);
 
+  a_write_in_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_eng_xw_valid |-> half_running && !ftd_seq_half_start && ftd_llr_xw_addr < ftd_csr_n);
+
   a_every_address :
   assert property (@(posedge clk) disable iff (!rst_n)
       ftd_llr_half_done && !abandoned |-> reads == {1'b0, ftd_csr_n} &&
