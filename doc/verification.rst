@@ -721,9 +721,9 @@ read once and written once per half-iteration, and always written after its
 read. The wrapper places the real ``ftd_pi`` and ``ftd_engine`` side by side,
 so the sequencer, the step join, the join FIFO and all of ``ftd_llr`` run as
 in the product. The second engine of ``ftd_pi`` takes its restarts, flushes
-and entries freely, so the engine under test competes for the RAM port. It is
-read with ``read_slang``, which flattens the design, and the script then cuts
-these parts free:
+and entries freely, so the engine under test competes for the RAM port. The
+proof is read with ``read_slang``, which flattens the design, and its script
+then cuts these parts free:
 
 * ``ftd_bm`` and ``ftd_siso``, whose outputs are constrained to their
   interface rules below;
@@ -746,7 +746,7 @@ The wrapper keeps its inputs to these rules:
 * ``ftd_bm`` hands out steps 0 to N - 1 in order within a half, with any
   gaps;
 * ``ftd_siso`` returns every step it has taken exactly once, last step
-  first, with the address it took it with and the last flag on step 0.
+  first, with the address that came with it and the last flag on step 0.
 
 N is 20, which is below one window of 64 steps, so the core returns the
 steps of a half in descending order. The table then spans three words, more
@@ -764,6 +764,10 @@ properties run in every simulation as ``a_read_once``,
 ``a_write_after_read``, ``a_read_in_range``, ``a_write_in_half`` and
 ``a_every_address`` in the engine checker, which keeps one flag per address
 instead of a watched one.
+
+In one run of ``make formal`` on a loaded machine, ``ftd_pi_llr`` took 212 s
+of wall-clock time and 61 s of processor time, and ``ftd_pi_llr_reach`` took
+176 s and 60 s. The whole target then took 10.9 minutes.
 
 The proof was run against three faults planted in copies of the RTL, and
 it failed on each. With the dummy steps of an abandoned half reading the
