@@ -673,8 +673,8 @@ step in which the operation ends is given in the table.
        free
      - In every half the watched extrinsic address is read exactly once and
        written exactly once, the write comes after the read, every read and
-       write falls inside a running half and below N, and the permutation
-       RAM is read only inside the table
+       write falls inside a running half and below N, and the engines read
+       the permutation RAM only inside the table
      - Full (smtbmc yices, induction over 3 steps). ``ftd_pi_llr_reach``
        ends a whole constituent-2 half with the watched address written,
        and an abandoned half, in step 62
