@@ -415,6 +415,82 @@ long run_case(const CaseSpec& spec) {
   return score.failures;
 }
 
+// An idle period longer than the 24-bit idle count, then an idle limit
+// written. The cycles already counted reach any limit, so the flush starts
+// in the cycle after the limit arrives, and it runs once.
+long run_idle_case(const std::string& name, const ftd::Profile& profile) {
+  constexpr uint32_t kIdleMax = (1u << 24) - 1;
+  constexpr uint32_t kPreloadIdle = kIdleMax - 50;
+  constexpr int kIdleCycles = 150;
+  constexpr uint32_t kIdleLimit = kIdleMax;
+  constexpr int kFlushLength = kLanes == 2 ? 87 : 143;
+  constexpr int kQuietAfter = 2000;
+  Score score;
+  Bench bench(71);
+  Vftd_in& top = bench.top();
+  ftd::Rng rng(71);
+  std::printf("case %s (LANES=%d)\n", name.c_str(), kLanes);
+
+  // Reset, apply and take a few beats
+  top.rst_n = 0;
+  for (int i = 0; i < 3; ++i) bench.tick();
+  top.rst_n = 1;
+  bench.set_profile(profile);
+  top.ftd_csr_apply = 1;
+  bench.tick();
+  top.ftd_csr_apply = 0;
+  for (int i = 0; i < 4; ++i) {
+    top.s_axis_tvalid = 1;
+    top.s_axis_tdata = rng.below(1u << (8 * kLanes));
+    bench.tick();
+  }
+  top.s_axis_tvalid = 0;
+
+  // Preload the idle count as after a long idle period, because counting
+  // to 2^24 takes minutes, then stay idle past the count's range
+  top.eval();
+  top.rootp->ftd_in__DOT__idle_count = kPreloadIdle;
+  top.eval();
+  std::printf("  idle count preloaded to %u, then %d idle cycles with no idle limit\n",
+              kPreloadIdle, kIdleCycles);
+  for (int i = 0; i < kIdleCycles && score.failures == 0; ++i) {
+    bench.tick();
+    if (top.ftd_in_flushing) {
+      score.fail("flush with no idle limit, %d cycles after the preload", i + 1);
+    }
+  }
+
+  // Set the limit: the flush starts at once and runs its fixed length
+  top.ftd_csr_flush_idle = kIdleLimit;
+  bench.tick();
+  ++score.checks;
+  if (!top.ftd_in_flushing) {
+    score.fail("no flush in the cycle after the idle limit of %u", kIdleLimit);
+  }
+  int length = 0;
+  while (top.ftd_in_flushing && length <= 2 * kFlushLength) {
+    ++length;
+    bench.tick();
+  }
+  std::printf("  flush of %d cycles\n", length);
+  ++score.checks;
+  if (length != kFlushLength) score.fail("flush of %d cycles, expected %d", length, kFlushLength);
+
+  // No beat since the flush, so the expired limit starts no second one
+  for (int i = 0; i < kQuietAfter && score.failures == 0; ++i) {
+    bench.tick();
+    if (top.ftd_in_flushing) score.fail("second flush with no beat taken, %d cycles later", i + 1);
+  }
+  ++score.checks;
+  if (bench.assertion_failed()) score.fail("assertion failed");
+  top.final();
+
+  std::printf("  %llu cycles, %ld checks\n", static_cast<unsigned long long>(bench.cycle()),
+              score.checks);
+  std::printf("  %s %s\n", score.failures == 0 ? "PASS" : "FAIL", name.c_str());
+  return score.failures;
+}
+
 ftd::Profile load(const std::string& dir, const char* file) {
   ftd::Profile profile;
   std::string error;
@@ -588,6 +664,12 @@ int main(int argc, char** argv) {
     if (!only.empty() && spec.name != only) continue;
     ++run;
     if (run_case(spec) != 0) ++failed;
+  }
+  const std::string idle_name = "idle_count_saturates";
+  if (only.empty() || only == idle_name) {
+    ++run;
+    ftd::Profile profile = load(dir, "profile_r12_n1784.txt");
+    if (run_idle_case(idle_name, profile) != 0) ++failed;
   }
   std::printf("in LANES=%d: %d of %d cases passed\n", kLanes, run - failed, run);
   if (run == 0 || failed != 0) {

@@ -7,7 +7,7 @@ IN_RTL := $(wildcard rtl/in/*.v)
 IN_SVA := rtl/sva/ftd_front_sva.sv
 IN_MODEL := dv/model/ftd_code.cpp dv/model/ftd_channel.cpp dv/model/ftd_sync_model.cpp
 IN_TB := dv/unit/in/tb_ftd_in.cpp
-IN_PRELOAD := dv/unit/sync/index_preload.vlt
+IN_PRELOAD := dv/unit/sync/index_preload.vlt dv/unit/in/idle_preload.vlt
 IN_DEPS := $(IN_RTL) $(IN_SVA) $(IN_PRELOAD) $(IN_MODEL) $(IN_TB) dv/unit/sync/front_stream.h \
 	$(wildcard rtl/include/*.vh) $(wildcard dv/model/*.h)
 IN_VERILATOR_FLAGS := --cc --exe --build -j 4 --assert $(VERILATOR_LANGUAGE) \
