@@ -10,6 +10,7 @@ rtl/csr/ftd_csr.v
 rtl/csr/ftd_csr_apply.v
 rtl/csr/ftd_csr_labels.v
 rtl/csr/ftd_csr_profile.v
+rtl/csr/ftd_csr_read.v
 rtl/csr/ftd_csr_stats.v
 rtl/ctl/ftd_ctl_sched.v
 rtl/ctl/ftd_ctl_seq.v

@@ -123,17 +123,13 @@ module ftd_csr #(
   localparam [FTD_CSR_RESP_W-1:0] RESP_SLVERR = FTD_RESP_SLVERR[FTD_CSR_RESP_W-1:0];
   localparam [FTD_APPLY_ERR_W-1:0] APPLY_OK = FTD_APPLY_OK[FTD_APPLY_ERR_W-1:0];
   localparam [FTD_CSR_STRB_W-1:0] STRB_ALL = {FTD_CSR_STRB_W{1'b1}};
-  localparam integer STAT_LAST_INT = FTD_STATS - 1;
-  localparam [STAT_INDEX_W-1:0] STAT_LAST = STAT_LAST_INT[STAT_INDEX_W-1:0];
+  localparam [FTD_CSR_ADDR_W-1:0] STAT_FIRST_WORD = FTD_REG_STAT_FRAMES >> 2;
+  localparam [STAT_INDEX_W-1:0] STAT_FIRST = STAT_FIRST_WORD[STAT_INDEX_W-1:0];
 
-  // Write and read channel states
+  // Write channel states
   localparam [STATE_W-1:0] W_IDLE = 2'd0;
   localparam [STATE_W-1:0] W_APPLY = 2'd1;
   localparam [STATE_W-1:0] W_RESP = 2'd2;
-  localparam [STATE_W-1:0] R_IDLE = 2'd0;
-  localparam [STATE_W-1:0] R_DECODE = 2'd1;
-  localparam [STATE_W-1:0] R_TABLE = 2'd2;
-  localparam [STATE_W-1:0] R_RESP = 2'd3;
 
   localparam [FTD_CSR_DATA_W-1:0] BUILD_VALUE = {
     FTD_BUILD_VERSION[FTD_BUILD_VERSION_W-1:0],
@@ -163,8 +159,8 @@ module ftd_csr #(
   input wire [FTD_CSR_PROT_W-1:0] s_axil_arprot;
   output wire s_axil_rvalid;
   input wire s_axil_rready;
-  output reg [FTD_CSR_DATA_W-1:0] s_axil_rdata;
-  output reg [FTD_CSR_RESP_W-1:0] s_axil_rresp;
+  output wire [FTD_CSR_DATA_W-1:0] s_axil_rdata;
+  output wire [FTD_CSR_RESP_W-1:0] s_axil_rresp;
   output wire irq;
   input wire [FTD_SYMIDX_W-1:0] ftd_in_symbols;
   input wire ftd_in_flushing;
@@ -261,14 +257,15 @@ module ftd_csr #(
   wire table_write;
 
   // Read channel
-  reg [STATE_W-1:0] read_state;
-  reg [FTD_CSR_ADDR_W-1:0] read_addr;
+  wire [FTD_CSR_ADDR_W-1:0] read_addr;
   reg [FTD_CSR_DATA_W-1:0] read_word;
   reg read_hit;
   wire [FTD_CSR_DATA_W-1:0] profile_word;
   wire profile_hit;
   wire read_stall;
   wire table_read;
+  wire table_start;
+  wire [FTD_CSR_DATA_W-1:0] table_word;
 
   // Control and status
   reg ctrl_quiesce;
@@ -302,6 +299,9 @@ module ftd_csr #(
   reg [FTD_IRQ_W-1:0] irq_enable;
   wire [FTD_IRQ_W-1:0] irq_events;
   wire [FTD_STATS*FTD_STAT_W-1:0] counters;
+  wire [STAT_INDEX_W-1:0] stat_index;
+  wire stat_hit;
+  wire [FTD_STAT_W-1:0] stat_word;
 
   // Accept one write at a time
   // The readies are gated by the reset itself, so they are low in reset and
@@ -642,9 +642,8 @@ module ftd_csr #(
       FTD_REG_PI_COMMIT: read_word = {FTD_CSR_DATA_W{1'b0}};
       FTD_REG_PI_INJECT: read_word[FTD_PI_INJECT_W-1:0] = pi_inject;
       default: begin
-        if ((read_addr >= FTD_REG_STAT_FRAMES) && (read_addr <= FTD_REG_STAT_ITERATIONS) &&
-            (read_addr[1:0] == 2'b00)) begin
-          read_word = counters[stat_index(read_addr[2+:STAT_INDEX_W])*FTD_STAT_W+:FTD_STAT_W];
+        if (stat_hit) begin
+          read_word = stat_word;
         end else begin
           read_word = profile_word;
           read_hit  = profile_hit;
@@ -653,13 +652,11 @@ module ftd_csr #(
     endcase
   end
 
-  function [STAT_INDEX_W-1:0] stat_index;
-    input [STAT_INDEX_W-1:0] word;
-    begin
-      stat_index = word - FTD_REG_STAT_FRAMES[2+:STAT_INDEX_W];
-      if (stat_index > STAT_LAST) stat_index = STAT_LAST;
-    end
-  endfunction
+  // Select the counter
+  assign stat_hit = (read_addr >= FTD_REG_STAT_FRAMES) && (read_addr <= FTD_REG_STAT_ITERATIONS) &&
+      (read_addr[1:0] == 2'b00);
+  assign stat_index = read_addr[2+:STAT_INDEX_W] - STAT_FIRST;
+  assign stat_word = counters[stat_index*FTD_STAT_W+:FTD_STAT_W];
 
   // Address map
   function mapped;
@@ -672,66 +669,46 @@ module ftd_csr #(
     end
   endfunction
 
-  // Answer the read from the registers, or from the table once its word is read
+  // Read the table word at the entry index
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_state <= R_IDLE;
-      read_addr <= {FTD_CSR_ADDR_W{1'b0}};
-      s_axil_rdata <= {FTD_CSR_DATA_W{1'b0}};
-      s_axil_rresp <= RESP_OKAY;
       ftd_csr_pi_rd_valid <= 1'b0;
     end else begin
-      ftd_csr_pi_rd_valid <= 1'b0;
-      case (read_state)
-        R_IDLE: begin
-          if (s_axil_arvalid && s_axil_arready) begin
-            read_addr  <= s_axil_araddr;
-            read_state <= R_DECODE;
-          end
-        end
-
-        R_DECODE: begin
-          if (!read_stall) begin
-            if (table_read) begin
-              if (!ftd_pi_busy) begin
-                ftd_csr_pi_rd_valid <= 1'b1;
-                read_state <= R_TABLE;
-              end
-            end else begin
-              s_axil_rdata <= read_hit ? read_word : {FTD_CSR_DATA_W{1'b0}};
-              s_axil_rresp <= read_hit ? RESP_OKAY : RESP_SLVERR;
-              read_state   <= R_RESP;
-            end
-          end
-        end
-
-        R_TABLE: begin
-          if (ftd_pi_rd_done) begin
-            s_axil_rdata <= {
-              ftd_pi_rd_flags[FTD_PI_FLAG_UNCORR],
-              ftd_pi_rd_flags[FTD_PI_FLAG_CORR],
-              {(FTD_PI_DATA_CORRECTED - FTD_PI_ENTRY_W) {1'b0}},
-              ftd_pi_rd_data
-            };
-            s_axil_rresp <= RESP_OKAY;
-            read_state <= R_RESP;
-          end
-        end
-
-        default: begin
-          if (s_axil_rready) read_state <= R_IDLE;
-        end
-      endcase
+      ftd_csr_pi_rd_valid <= table_start;
     end
   end
 
   always @(posedge clk) begin
-    if ((read_state == R_DECODE) && !read_stall && table_read && !ftd_pi_busy) begin
-      ftd_csr_pi_rd_index <= pi_addr;
-    end
+    if (table_start) ftd_csr_pi_rd_index <= pi_addr;
   end
 
-  assign s_axil_arready = rst_n && (read_state == R_IDLE);
-  assign s_axil_rvalid  = read_state == R_RESP;
+  assign table_word = {
+    ftd_pi_rd_flags[FTD_PI_FLAG_UNCORR],
+    ftd_pi_rd_flags[FTD_PI_FLAG_CORR],
+    {(FTD_PI_DATA_CORRECTED - FTD_PI_ENTRY_W) {1'b0}},
+    ftd_pi_rd_data
+  };
+
+  // Read channel
+  ftd_csr_read u_read (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr(s_axil_araddr),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .read_addr(read_addr),
+      .read_word(read_word),
+      .read_hit(read_hit),
+      .read_stall(read_stall),
+      .table_read(table_read),
+      .table_start(table_start),
+      .table_word(table_word),
+      .ftd_pi_busy(ftd_pi_busy),
+      .ftd_pi_rd_done(ftd_pi_rd_done)
+  );
 
 endmodule
