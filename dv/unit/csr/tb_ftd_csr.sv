@@ -333,9 +333,27 @@ module tb_ftd_csr #(
   int unsigned checks = 0;
   longint unsigned cycle = 0;
 
+  // A case of a known issue runs with its errors counted apart. The test
+  // fails when such a case passes, so that the known-issues list is updated.
+  int unsigned known_errors = 0;
+  bit known_case = 1'b0;
+
   task automatic fail(input string what);
-    errors++;
-    if (errors <= 40) $display("ERROR at cycle %0d: %s", cycle, what);
+    if (known_case) begin
+      known_errors++;
+      if (known_errors <= 10) $display("KNOWN ISSUE at cycle %0d: %s", cycle, what);
+    end else begin
+      errors++;
+      if (errors <= 40) $display("ERROR at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  task automatic known_issue(input string name, input int unsigned errors_before);
+    if (known_errors == errors_before) begin
+      fail({"expected failure passed, remove it from the known issues: ", name});
+    end else begin
+      $display("  XFAIL %s", name);
+    end
   endtask
 
   task automatic expect_equal(input string what, input logic [255:0] got, input logic [255:0] want);
@@ -1321,6 +1339,68 @@ module tb_ftd_csr #(
     settle();
   endtask
 
+  // Table reads taken with and after the write that stores a word
+  // A read taken one cycle after the store finds the permutation RAM busy
+  // with the word, and must wait for the port.
+  task automatic test_table_read_store();
+    logic [31:0] data;
+    logic [1:0] resp;
+    int base;
+    $display("- table reads taken with and after the store of a word");
+    write_reg(CTRL, CTRL_QUIESCE);
+    settle();
+
+    // Fill two whole words, so the entry after the first one is known
+    base = 8 * $urandom_range(0, PI_WORDS - 2);
+    write_reg(PI_ADDR, 32'(base));
+    for (int i = 0; i < 16; i++) write_reg(PI_DATA, $urandom);
+    write_reg(PI_COMMIT, 32'h0);
+
+    // Rewrite the first word, with the read taken 0 to 3 cycles after its last entry
+    random_timing = 1'b0;
+    for (int delay = 0; delay < 4; delay++) begin
+      write_reg(PI_ADDR, 32'(base));
+      for (int i = 0; i < 7; i++) write_reg(PI_DATA, $urandom);
+      fork
+        axi_write(PI_DATA, $urandom, 4'hF, resp);
+        begin
+          repeat (delay) @(cb);
+          axi_read(PI_DATA, data, resp);
+        end
+      join
+      expect_equal($sformatf("read taken %0d cycles after the store", delay), ar_cycle - fire_cycle,
+                   delay);
+
+      // Read the stored word back
+      for (int i = 0; i < 8; i++) begin
+        write_reg(PI_ADDR, 32'(base + i));
+        read_reg(PI_DATA);
+      end
+    end
+
+    // A read taken the cycle before the store must return the old entry
+    // Expected failure: the table read waits behind the store, so it
+    // returns the new entry.
+    begin
+      int unsigned known_before = known_errors;
+      write_reg(PI_ADDR, 32'(base));
+      for (int i = 0; i < 7; i++) write_reg(PI_DATA, $urandom);
+      known_case = 1'b1;
+      fork
+        begin
+          @(cb);
+          axi_write(PI_DATA, 32'(model_table[base+7] ^ 14'h1), 4'hF, resp);
+        end
+        axi_read(PI_DATA, data, resp);
+      join
+      known_case = 1'b0;
+      expect_equal("read taken the cycle before the store", fire_cycle - ar_cycle, 1);
+      known_issue("table read taken the cycle before a store returns the stored entry",
+                  known_before);
+    end
+    random_timing = 1'b1;
+  endtask
+
   task automatic test_apply_errors();
     logic [31:0] profile[logic [11:0]];
     $display("- apply refused for every check in turn");
@@ -2010,6 +2090,7 @@ module tb_ftd_csr #(
     test_read_write();
     test_errors();
     test_table();
+    test_table_read_store();
     test_apply_errors();
     test_apply_accepted();
     test_write_first();
@@ -2027,7 +2108,8 @@ module tb_ftd_csr #(
     settle(10);
     expect_equal("writes left unanswered", write_expect_q.size(), 0);
     expect_equal("reads left unanswered", read_expect_q.size(), 0);
-    $display("tb_ftd_csr: %0d checks, %0d writes taken, %0d errors", checks, fires, errors);
+    $display("tb_ftd_csr: %0d checks, %0d writes taken, %0d errors, %0d in expected failures",
+             checks, fires, errors, known_errors);
     if (errors == 0 && checks > 0) begin
       $display("PASS");
       $finish;
