@@ -83,7 +83,9 @@ level.
        interrupt races, accesses held through reset and taken in the first
        cycle after it, reset in the middle of accesses, the flush request,
        ``FLUSH_IDLE``, ``FLUSHING`` holding ``QUIESCED`` low and refusing an
-       apply, the ``FLUSHED`` interrupt
+       apply, the ``FLUSHED`` interrupt, table reads taken with the write
+       that stores a word and up to three cycles after it, and one taken the
+       cycle before it (an expected failure, reported as ``XFAIL``)
    * - ``test-bm``
      - ``ftd_bm``, ``tb_bm.cpp``
      - Copy-in with gaps and words for other engines, derandomizing, tail
@@ -118,7 +120,8 @@ level.
        gain changes, full-scale and fixed gain, an apply while a gain change
        waits, reset in mid-division with an apply in the first cycle after
        it, the symbol index wrapping inside a codeword and inside a marker,
-       one and two lanes
+       an idle period past the 24-bit idle count (preloaded) ended by a
+       ``FLUSH_IDLE`` write, one and two lanes
    * - ``unit-sync``
      - ``ftd_in`` and ``ftd_sync``, ``tb_ftd_sync.cpp``
      - Acquisition at every confirmation count, slips, polarity flip, missed
@@ -427,16 +430,16 @@ both builds.
      - Line points hit
      - Branch points hit
    * - ``ftd_in``
-     - 38 of 38
-     - 52 of 52
+     - 56 of 56
+     - 68 of 68
    * - ``ftd_sync``
-     - 85 of 85
-     - 166 of 166
+     - 92 of 92
+     - 172 of 172
    * - ``ftd_ring``
-     - 39 of 40
-     - 72 of 72
+     - 44 of 44
+     - 78 of 78
    * - ``ftd_ctl``
-     - 27 of 28
+     - 28 of 28
      - 56 of 56
    * - ``ftd_bm``
      - 37 of 37
@@ -451,11 +454,11 @@ both builds.
      - 30 of 30
      - 50 of 50
    * - ``ftd_out``
-     - 38 of 39
-     - 72 of 72
+     - 41 of 41
+     - 78 of 78
    * - ``ftd_csr``
-     - 97 of 97
-     - 154 of 156
+     - 99 of 99
+     - 160 of 160
    * - ``ftd_engine``
      - 5 of 5
      - 10 of 10
@@ -466,8 +469,8 @@ both builds.
      - none
      - none
    * - Total
-     - 508 of 511 (99.4 %)
-     - 974 of 976 (99.8 %)
+     - 544 of 544 (100 %)
+     - 1,014 of 1,014 (100 %)
 
 Every one of the 52 cover points below was hit. The counters make a test
 build slower, because the generated model is 14 % (``ftd_csr``) to 55 %
