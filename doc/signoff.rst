@@ -143,5 +143,13 @@ in ``syn/models``.
 - ``gates-harness`` builds the top-level harness on the netlist with
   Verilator and runs a rate 1/3 case of 3 frames against the model.
 
-``gates-reset`` passes on the small-build netlist of ``make synth``.
-``gates-harness`` has not been run yet.
+Both tests pass on the small-build netlist of ``make synth`` taken before
+the read channel of ``ftd_csr`` was moved into its own module and its dead
+statistics clamp removed (a change proved equivalent by Yosys). The
+harness case ends with 3 frame records that match the model and decode as
+sent, in 72,902 cycles and 40 s of run time. Building it is the slow part.
+Verilator needs about 50 minutes for the 240,000-cell netlist and the C++
+compile another 30 minutes on a loaded 8-core machine, so ``make gates``
+stays outside CI. The netlist build passes the harness compiler flags
+without ``-O2``, because that flag would override Verilator's ``OPT_SLOW``
+and compile the cold code at full optimization.
