@@ -1,14 +1,21 @@
 [options]
-mode bmc
-depth 24
+mode prove
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 read_verilog -sv -formal ftd_csr.v ftd_csr_apply.v ftd_csr_labels.v ftd_csr_profile.v ftd_csr_stats.v
 read_verilog -sv -formal ftd_csr_formal.sv
 prep -top ftd_csr_formal
+setundef -anyseq
+# Lower the design here and free the undefined bits that techmap leaves,
+# because the AIGER writer refuses them.
+flatten
+memory_map
+opt -full
+techmap
+opt -fast
 setundef -anyseq
 
 [files]
