@@ -653,8 +653,8 @@ step in which the operation ends is given in the table.
      - All ready and valid signals are low in reset, one write and one read
        at a time, a response only for a request taken, responses hold while
        stalled
-     - Bounded, depth 24 (smtbmc yices). ``ftd_csr_reach`` takes a stalled
-       write response in step 4 and a stalled read response in step 5
+     - Full (abc pdr). ``ftd_csr_reach`` takes a stalled write response in
+       step 4 and a stalled read response in step 5
    * - ``ftd_ring``
      - ``ftd_ring`` and ``ftd_ctl_sched`` with two engines and two lanes,
        full ring size with the ring RAM replaced by free read data
@@ -676,6 +676,13 @@ master holds a request until it is taken. The output proof also assumes that
 no run of drops reaches the full count of ``RUN_W`` bits. Sequence numbers
 are compared in their low 8 bits, which cannot wrap within 18 cycles.
 
+The output proof stays bounded. An induction step may start in a state that
+no reset reaches, such as an egress queue that counts more than its four
+entries while the parser is part way through a record. A full proof
+therefore needs invariants over every token, run and egress entry of
+``ftd_out``, and whole sequence numbers in place of the low 8 bits, which a
+long run of drops would wrap.
+
 The ring wrapper reads the queue state inside ``ftd_ring`` by hierarchical
 names, so its proofs are read with ``read_slang``. It replaces the ring RAM
 wrapper with a model whose read data is free in every cycle, because the
@@ -695,12 +702,15 @@ depth, so it is checked only by the same assertion in the plumbing checker
 (``a_drop_forced``), which sees 172 such drops in ``test-ring-large``.
 
 ``make formal`` runs the proofs one at a time and took 3.6 minutes on a
-loaded machine, 82 s of it for ``ftd_ring``. The proofs were checked against
-planted faults in copies of the RTL (an off-by-one in the record split of
-``ftd_out``, an inverted pointer wrap in ``ftd_fifo``, a late limit stop in
-``ftd_ctl_seq``, and in ``ftd_ring`` a readiness measured from the write
-position instead of the committed word and a full-queue drop without a full
-queue), and each one failed.
+loaded machine, 82 s of it for ``ftd_ring``. The full ``ftd_csr`` proof took
+46 s in a later run of ``make formal``, 12 s of it processor time. The
+proofs were checked against planted faults in copies of the RTL (an
+off-by-one in the record split of ``ftd_out``, an inverted pointer wrap in
+``ftd_fifo``, a late limit stop in ``ftd_ctl_seq``, and in ``ftd_ring`` a
+readiness measured from the write position instead of the committed word and
+a full-queue drop without a full queue, and in ``ftd_csr`` a write address
+taken while another is held and a write response raised while an apply
+runs), and each one failed.
 
 One proof the test plan asks for is not written yet: the extrinsic accesses
 of ``ftd_pi`` with ``ftd_llr`` (each address read once and written once per
