@@ -656,8 +656,8 @@ step in which the operation ends is given in the table.
      - All ready and valid signals are low in reset, one write and one read
        at a time, a response only for a request taken, responses hold while
        stalled
-     - Bounded, depth 24 (smtbmc yices). ``ftd_csr_reach`` takes a stalled
-       write response in step 4 and a stalled read response in step 5
+     - Full (abc pdr). ``ftd_csr_reach`` takes a stalled write response in
+       step 4 and a stalled read response in step 5
    * - ``ftd_ring``
      - ``ftd_ring`` and ``ftd_ctl_sched`` with two engines and two lanes,
        full ring size (109,520 symbols) and full queue depth (32) with the
@@ -690,6 +690,13 @@ of at least 1, a release names a bank whose frame has finished, and the AXI4
 master holds a request until it is taken. The output proof also assumes that
 no run of drops reaches the full count of ``RUN_W`` bits. Sequence numbers
 are compared in their low 8 bits, which cannot wrap within 18 cycles.
+
+The output proof stays bounded. An induction step may start in a state that
+no reset reaches, such as an egress queue that counts more than its four
+entries while the parser is part way through a record. A full proof
+therefore needs invariants over every token, run and egress entry of
+``ftd_out``, and whole sequence numbers in place of the low 8 bits, which a
+long run of drops would wrap.
 
 The ring wrapper reads the queue state inside ``ftd_ring`` by hierarchical
 names, so its proofs are read with ``read_slang``. It replaces the ring RAM
@@ -736,12 +743,13 @@ a full queue needs 33 frames and lies beyond the cover run's depth. The
 plumbing checker (``a_drop_forced``) sees 172 such drops in
 ``test-ring-large``.
 
-``make formal`` runs the proofs one at a time and took 2.8 minutes on a
-loaded machine, 48 s of it for ``ftd_ring``, which took 59 s when held to
-one core. The proofs were checked against planted faults in copies of the
-RTL (an off-by-one in the record split of ``ftd_out``, an inverted pointer
-wrap in ``ftd_fifo``, a late limit stop in ``ftd_ctl_seq``), and each one
-failed. The full ``ftd_ring`` proof was checked against five faults in a
+``make formal`` runs the proofs one at a time. The ``ftd_ring`` proof took
+59 s held to one core and the full ``ftd_csr`` proof 46 s (12 s of processor
+time) on a loaded machine. The proofs were checked against planted faults in
+copies of the RTL (an off-by-one in the record split of ``ftd_out``, an
+inverted pointer wrap in ``ftd_fifo``, a late limit stop in ``ftd_ctl_seq``,
+and in ``ftd_csr`` a write address taken while another is held and a write
+response raised while an apply runs), and each one failed. The full ``ftd_ring`` proof was checked against five faults in a
 copy of ``ftd_ring``, and its induction step failed on each:
 
 - readiness measured from the write position instead of the committed word
