@@ -77,7 +77,8 @@ Input drive, output load    ``BUFx2_ASAP7_75t_R``, 3 fF
 Synthesis and repair        WC (slow) corner
 Sign-off corners            WC and BC, extracted parasitics
 Core utilization            50 % (30 % for ``ftd_ring``, 25 % for ``ftd_pi``,
-                            35 % for ``ftd_siso_seed``)
+                            35 % for ``ftd_siso_seed`` and
+                            ``ftd_siso_inbuf``)
 Macro halo                  2 um
 ==========================  ================================================
 
@@ -95,6 +96,52 @@ following:
 The units larger than about 40,000 cells (``ftd_sync``, ``ftd_llr`` and
 ``ftd_siso``) are split where the hierarchy allows. ``ftd_siso`` is laid out
 as its recursion unit, input buffer, seed store and scheduler.
+
+RAM mapping
+-----------
+
+With ``FTD_ASAP7_MACROS`` defined, the RAM wrappers in ``rtl/common`` build
+each array from the fake macros of the PDK. The wrapper tiles the array with
+every macro shape and keeps the one with the smallest footprint, counted as
+the LEF size plus the 2 um halo on every side. A register file
+(``fakeregfile_*``) can also pack 2, 4 or 8 words into one macro word, written
+through its bit mask, and the fold with the fewest tiles is used. Four 48-bit
+words, for example, fill three 64-bit columns exactly. The single-port macros
+(``fakeram*``) have no write mask and are never folded. A single-port array
+is built from register files, with both ports on the one address, when they
+take less area.
+
+An array of more than 4,096 bits always goes to macros, because the flow
+refuses a larger array in flops. A smaller array goes to a macro only when
+the footprint is below 0.76 um2 per bit, the cell area of a flop array. That
+figure comes from the flow's synthesis of ``ftd_siso_inbuf``: 11,705 um2 of
+cells with its six banks in flops and 264 um2 of cells beside the macros,
+over 14,976 bits. Read latency, held read data and the old word on a read of
+the address being written are the same in every mapping, and
+``test-common-ram-macros`` checks each shape of the design on the macro
+models.
+
+The table gives the mapping of each array and the next best candidate. The
+footprint is in um2 for one instance. The two decision banks and the six
+input-buffer banks are separate instances, because each has its own ports.
+
+=================  =============  ======================  ====  =====  =========  ==============================
+Array              Words x bits   Macro                   Fold  Tiles  Footprint  Next best
+=================  =============  ======================  ====  =====  =========  ==============================
+Ring               13,690 x 48    ``fakeregfile_128x64``     4     81     37,644  49,727 (fold 1, 107 tiles)
+Channel RAM        6,690 x 48     ``fakeregfile_128x64``     4     42     19,519  25,734 (``fakeram_256x64``)
+Permutation RAM    1,115 x 120    ``fakeregfile_128x64``     1     18      8,365  9,117 (``fakeram_256x128``)
+Extrinsic RAM      8,920 x 7      ``fakeregfile_128x64``     8      9      4,183  7,119 (``fakeregfile_64x64``)
+Seed store         278 x 64       ``fakeregfile_128x64``     1      3      1,394  1,978 (``fakeregfile_64x64``)
+Alpha buffer       64 x 192       ``fakeregfile_64x64``      1      3      1,187  1,394 (``fakeregfile_128x64``)
+Decision bank      279 x 32       ``fakeregfile_128x64``     2      2        929  1,187 (``fakeregfile_64x64``)
+Input buffer bank  64 x 39        ``fakeregfile_64x64``      1      1        396  419 (``fakeregfile_32x46``)
+Reorder buffer     128 x 5        ``fakeregfile_32x46``      4      1        210  486 (flops)
+=================  =============  ======================  ====  =====  =========  ==============================
+
+In flops, an input-buffer bank takes about 1,907 um2 of cells, so the six
+macros save about 9,000 um2 per engine. The folded ring needs 26 fewer
+macros than one word per row.
 
 Results
 -------
@@ -124,7 +171,7 @@ finished detailed routing.
 
 The other units have not been laid out to the end. Their cell
 counts after synthesis by the flow are ``ftd_in`` 13,547 and ``ftd_csr``
-10,812. ``ftd_ring`` (107
+10,812. ``ftd_ring`` (81
 ``fakeregfile_128x64`` macros), ``ftd_sync``, ``ftd_llr`` and the
 ``ftd_siso`` sub-units were not started.
 

@@ -16,8 +16,16 @@ module ftd_ram_1r1w #(
 
 `ifdef FTD_ASAP7_MACROS
 
-  // Arrays of up to this many bits stay in flops
+  // Arrays of more than this many bits always go to macros
   localparam MACRO_MIN_BITS = 4096;
+
+  // Flop array cell area per bit, in units of 0.01 um2
+  // Smaller arrays go to a macro only when its footprint is below this
+  // estimate, which is taken from the flow's synthesis of the input buffer.
+  localparam FLOP_BIT_AREA = 76;
+
+  // Largest fold tried
+  localparam FOLD_MAX = 8;
 
   // Candidate macros
   localparam MACRO_COUNT = 3;
@@ -64,18 +72,41 @@ module ftd_ram_1r1w #(
     end
   endfunction
 
+  // Tiles for a given fold
+  function integer fold_tiles;
+    input integer index;
+    input integer words;
+    input integer bits;
+    input integer fold;
+    integer macro_words;
+    begin
+      macro_words = (words + fold - 1) / fold;
+      fold_tiles = ((macro_words + macro_depth(index) - 1) / macro_depth(index)) *
+          ((fold * bits + macro_width(index) - 1) / macro_width(index));
+    end
+  endfunction
+
   // Words packed into one macro word
-  // Narrow words share a macro word and are written through the bit mask,
-  // so no read-modify-write is needed.
+  // Folded words share macro words and are written through the bit mask, so
+  // no read-modify-write is needed. A folded word can straddle two macro
+  // columns (four 48-bit words fill three 64-bit columns), and then both
+  // columns are written. The smallest fold wins a tie.
   function integer macro_fold;
     input integer index;
+    input integer words;
     input integer bits;
-    integer width;
+    integer fold;
+    integer tiles;
+    integer best_tiles;
     begin
-      width = macro_width(index);
       macro_fold = 1;
-      while (2 * macro_fold * bits <= width) begin
-        macro_fold = 2 * macro_fold;
+      best_tiles = fold_tiles(index, words, bits, 1);
+      for (fold = 2; fold <= FOLD_MAX && fold <= words; fold = 2 * fold) begin
+        tiles = fold_tiles(index, words, bits, fold);
+        if (tiles < best_tiles) begin
+          macro_fold = fold;
+          best_tiles = tiles;
+        end
       end
     end
   endfunction
@@ -85,13 +116,8 @@ module ftd_ram_1r1w #(
     input integer index;
     input integer words;
     input integer bits;
-    integer fold;
-    integer macro_words;
     begin
-      fold = macro_fold(index, bits);
-      macro_words = (words + fold - 1) / fold;
-      macro_tiles = ((macro_words + macro_depth(index) - 1) / macro_depth(index)) *
-          ((fold * bits + macro_width(index) - 1) / macro_width(index));
+      macro_tiles = fold_tiles(index, words, bits, macro_fold(index, words, bits));
     end
   endfunction
 
@@ -115,12 +141,14 @@ module ftd_ram_1r1w #(
     end
   endfunction
 
-  localparam USE_MACRO = (WIDTH * DEPTH > MACRO_MIN_BITS) ? 1 : 0;
   localparam MACRO = macro_choice(DEPTH, WIDTH);
+  localparam MACRO_AREA = macro_tiles(MACRO, DEPTH, WIDTH) * macro_footprint(MACRO);
+  localparam USE_MACRO =
+      (WIDTH * DEPTH > MACRO_MIN_BITS || MACRO_AREA < WIDTH * DEPTH * FLOP_BIT_AREA) ? 1 : 0;
   localparam MACRO_DEPTH = macro_depth(MACRO);
   localparam MACRO_WIDTH = macro_width(MACRO);
   localparam MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
-  localparam FOLD = macro_fold(MACRO, WIDTH);
+  localparam FOLD = macro_fold(MACRO, DEPTH, WIDTH);
   localparam SLOT_BITS = $clog2(FOLD);
   localparam SLOT_WIDTH = (FOLD > 1) ? SLOT_BITS : 1;
   localparam MACRO_WORDS = (DEPTH + FOLD - 1) / FOLD;

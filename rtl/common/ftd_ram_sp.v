@@ -15,16 +15,28 @@ module ftd_ram_sp #(
 
 `ifdef FTD_ASAP7_MACROS
 
-  // Arrays of up to this many bits stay in flops
+  // Arrays of more than this many bits always go to macros
   localparam MACRO_MIN_BITS = 4096;
 
+  // Flop array cell area per bit, in units of 0.01 um2
+  localparam FLOP_BIT_AREA = 76;
+
+  // Largest fold tried
+  localparam FOLD_MAX = 8;
+
   // Candidate macros
-  localparam MACRO_COUNT = 5;
+  // The register files are 1R1W, and both of their ports are given the one
+  // address. Only they have a write mask, so only they can fold words. Keep
+  // their rows equal to those of ftd_ram_1r1w, which builds them.
+  localparam MACRO_COUNT = 8;
   localparam FAKERAM_256X64 = 0;
   localparam FAKERAM_256X128 = 1;
   localparam FAKERAM7_2048X39 = 2;
   localparam FAKERAM7_256X32 = 3;
   localparam FAKERAM_512X8 = 4;
+  localparam FAKEREGFILE_128X64 = 5;
+  localparam FAKEREGFILE_64X64 = 6;
+  localparam FAKEREGFILE_32X46 = 7;
 
   // Macro words
   function integer macro_depth;
@@ -36,6 +48,9 @@ module ftd_ram_sp #(
         FAKERAM7_2048X39: macro_depth = 2048;
         FAKERAM7_256X32: macro_depth = 256;
         FAKERAM_512X8: macro_depth = 512;
+        FAKEREGFILE_128X64: macro_depth = 128;
+        FAKEREGFILE_64X64: macro_depth = 64;
+        FAKEREGFILE_32X46: macro_depth = 32;
         default: macro_depth = 1;
       endcase
     end
@@ -51,6 +66,9 @@ module ftd_ram_sp #(
         FAKERAM7_2048X39: macro_width = 39;
         FAKERAM7_256X32: macro_width = 32;
         FAKERAM_512X8: macro_width = 8;
+        FAKEREGFILE_128X64: macro_width = 64;
+        FAKEREGFILE_64X64: macro_width = 64;
+        FAKEREGFILE_32X46: macro_width = 46;
         default: macro_width = 1;
       endcase
     end
@@ -66,8 +84,48 @@ module ftd_ram_sp #(
         FAKERAM7_2048X39: macro_footprint = (203 + 40) * (1666 + 40);
         FAKERAM7_256X32: macro_footprint = (84 + 40) * (420 + 40);
         FAKERAM_512X8: macro_footprint = (42 + 40) * (420 + 40);
+        FAKEREGFILE_128X64: macro_footprint = (84 + 40) * (336 + 40);
+        FAKEREGFILE_64X64: macro_footprint = (84 + 40) * (280 + 40);
+        FAKEREGFILE_32X46: macro_footprint = (61 + 40) * (168 + 40);
         default: macro_footprint = 0;
       endcase
+    end
+  endfunction
+
+  // Tiles for a given fold
+  function integer fold_tiles;
+    input integer index;
+    input integer words;
+    input integer bits;
+    input integer fold;
+    integer macro_words;
+    begin
+      macro_words = (words + fold - 1) / fold;
+      fold_tiles = ((macro_words + macro_depth(index) - 1) / macro_depth(index)) *
+          ((fold * bits + macro_width(index) - 1) / macro_width(index));
+    end
+  endfunction
+
+  // Words packed into one macro word of a register file
+  function integer macro_fold;
+    input integer index;
+    input integer words;
+    input integer bits;
+    integer fold;
+    integer tiles;
+    integer best_tiles;
+    begin
+      macro_fold = 1;
+      best_tiles = fold_tiles(index, words, bits, 1);
+      if (index >= FAKEREGFILE_128X64) begin
+        for (fold = 2; fold <= FOLD_MAX && fold <= words; fold = 2 * fold) begin
+          tiles = fold_tiles(index, words, bits, fold);
+          if (tiles < best_tiles) begin
+            macro_fold = fold;
+            best_tiles = tiles;
+          end
+        end
+      end
     end
   endfunction
 
@@ -77,8 +135,7 @@ module ftd_ram_sp #(
     input integer words;
     input integer bits;
     begin
-      macro_tiles = ((words + macro_depth(index) - 1) / macro_depth(index)) *
-          ((bits + macro_width(index) - 1) / macro_width(index));
+      macro_tiles = fold_tiles(index, words, bits, macro_fold(index, words, bits));
     end
   endfunction
 
@@ -102,8 +159,12 @@ module ftd_ram_sp #(
     end
   endfunction
 
-  localparam USE_MACRO = (WIDTH * DEPTH > MACRO_MIN_BITS) ? 1 : 0;
   localparam MACRO = macro_choice(DEPTH, WIDTH);
+  localparam MACRO_AREA = macro_tiles(MACRO, DEPTH, WIDTH) * macro_footprint(MACRO);
+  localparam ON_MACROS =
+      (WIDTH * DEPTH > MACRO_MIN_BITS || MACRO_AREA < WIDTH * DEPTH * FLOP_BIT_AREA) ? 1 : 0;
+  localparam USE_REGFILE = (ON_MACROS != 0 && MACRO >= FAKEREGFILE_128X64) ? 1 : 0;
+  localparam USE_MACRO = (ON_MACROS != 0 && MACRO < FAKEREGFILE_128X64) ? 1 : 0;
   localparam MACRO_DEPTH = macro_depth(MACRO);
   localparam MACRO_WIDTH = macro_width(MACRO);
   localparam MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
@@ -115,12 +176,13 @@ module ftd_ram_sp #(
 
 `else
 
+  localparam USE_REGFILE = 0;
   localparam USE_MACRO = 0;
 
 `endif
 
   generate
-    if (USE_MACRO == 0) begin : g_flops
+    if (USE_MACRO == 0 && USE_REGFILE == 0) begin : g_flops
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_q;
 
@@ -137,6 +199,22 @@ module ftd_ram_sp #(
     end
 
 `ifdef FTD_ASAP7_MACROS
+    if (USE_REGFILE != 0) begin : g_regfile
+      ftd_ram_1r1w #(
+          .WIDTH(WIDTH),
+          .DEPTH(DEPTH),
+          .ADDR_WIDTH(ADDR_WIDTH)
+      ) u_ram (
+          .clk(clk),
+          .re(en && !we),
+          .raddr(addr),
+          .rdata(rdata),
+          .we(en && we),
+          .waddr(addr),
+          .wdata(wdata)
+      );
+    end
+
     if (USE_MACRO != 0) begin : g_macro
       wire [FULL_ADDR_WIDTH-1:0] full_addr;
       wire [MACRO_ADDR_WIDTH-1:0] macro_addr;

@@ -10,6 +10,7 @@ PNR_BLOCKS ?= ftd_ctl_sched ftd_ctl_seq ftd_out ftd_bm ftd_in ftd_pi ftd_csr \
 PNR_UTILIZATION_ftd_ring := 30
 PNR_UTILIZATION_ftd_pi := 25
 PNR_UTILIZATION_ftd_siso_seed := 35
+PNR_UTILIZATION_ftd_siso_inbuf := 35
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_BLOCKS))
 

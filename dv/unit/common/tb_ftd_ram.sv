@@ -3,7 +3,7 @@
 module tb_ftd_ram;
 
   localparam int SP_LANES = 7;
-  localparam int TP_LANES = 9;
+  localparam int TP_LANES = 10;
   localparam int WATCHDOG_CYCLES = 100000;
 
   logic clk;
@@ -233,6 +233,20 @@ module tb_ftd_ram;
       .reads_checked(tp_reads[8]),
       .holds_checked(tp_holds[8]),
       .collisions(tp_collisions[8])
+  );
+
+  // Reorder buffer
+  tb_ram_1r1w_lane #(
+      .WIDTH(5),
+      .DEPTH(128),
+      .ADDR_WIDTH(7)
+  ) u_tp9 (
+      .clk(clk),
+      .done(tp_done[9]),
+      .errors(tp_errors[9]),
+      .reads_checked(tp_reads[9]),
+      .holds_checked(tp_holds[9]),
+      .collisions(tp_collisions[9])
   );
 
   // Clock
