@@ -114,15 +114,15 @@ take less area.
 An array of more than 4,096 bits always goes to macros, because the flow
 refuses a larger array in flops. A smaller array goes to a macro only when
 the footprint is below 0.76 um2 per bit, the cell area of a flop array. That
-figure comes from the flow's synthesis of ``ftd_siso_inbuf``: 11,705 um2 of
-cells with its six banks in flops and 264 um2 of cells beside the macros,
-over 14,976 bits. Read latency, held read data and the old word on a read of
+figure comes from the synthesis step of ``make pnr-ftd_siso_inbuf``, run once
+with the six banks in flops (11,705 um2 of cells) and once on macros (264 um2
+of cells beside the macros), over 14,976 bits. Read latency, held read data and the old word on a read of
 the address being written are the same in every mapping, and
 ``test-common-ram-macros`` checks each shape of the design on the macro
 models.
 
 The table gives the mapping of each array and the next best candidate. The
-footprint is in um2 for one instance. The two decision banks and the six
+footprint is computed from the LEF sizes, in um2 for one instance. The two decision banks and the six
 input-buffer banks are separate instances, because each has its own ports.
 
 =================  =============  ======================  ====  =====  =========  ==============================
@@ -140,8 +140,10 @@ Reorder buffer     128 x 5        ``fakeregfile_32x46``      4      1        210
 =================  =============  ======================  ====  =====  =========  ==============================
 
 In flops, an input-buffer bank takes about 1,907 um2 of cells, so the six
-macros save about 9,000 um2 per engine. The folded ring needs 26 fewer
-macros than one word per row.
+macros save about 9,000 um2 per engine. The synthesis step of
+``make pnr-ftd_ring`` gives 3,295 um2 of cells beside the 81 folded macros
+and 3,179 um2 beside 107 macros of one word per row, so the fold adds
+116 um2 of cells and saves 12,083 um2 of footprint.
 
 Results
 -------
