@@ -167,9 +167,21 @@ assignment. The wrap point is always a multiple of eight, as it would be
 after a long run from reset. Descriptor start positions and LLR indices are
 compared with the model's positions plus the preloaded value, modulo 2^32.
 LLRs that ``ftd_in`` puts out for indices before the preloaded value belong
-to symbols that a long run would have sent, and they are skipped. The
-top-level harness does not preload the index, so the wrap has not been run
-through the whole design.
+to symbols that a long run would have sent, and they are skipped.
+
+The ``wrap`` test of the top-level harness (option ``--index-wrap K``)
+writes the same two registers and the symbol count of the plumbing checker
+through the public variables of ``dv/harness/index_preload.vlt``. It does
+this after the first reset and before the profile is applied, so that
+acquisition starts at the preloaded index. The wrap is placed in the middle
+of the codeword of frame K as sent (counted from 0), rounded down to a
+multiple of eight. The model is given the same index, and ``SYMBOLS`` must
+read the preloaded value before the first beat and the wrapped index after
+the last. The record header carries no symbol position, so the index reaches
+the records only through the ring positions of the frames. Besides the
+comparison of every record with the model and of every undamaged frame with
+the block as sent, the test fails unless a frame record whose codeword spans
+the wrap has left and the input has run past the wrap.
 
 Synchronization target
 ----------------------
@@ -268,6 +280,7 @@ NAME               Stimulus
 ``flushmiss``      Input stopped just before the last trailing marker with a miss limit of 1, ``CTRL.FLUSH``
 ``flushresume``    ``CTRL.FLUSH`` at a random point of a frame with the input running on, beats discarded during the flush, acquisition again on the same stream
 ``flushquiesced``  As ``flush``, with ``CTRL.QUIESCE`` set before the flush, so the frame it closes is not accepted
+``wrap``           Symbol index preloaded after reset so that it wraps inside the codeword of the third frame sent
 =================  ==================================================================
 
 In the flush tests the harness stops the input at a stream position worked
@@ -572,7 +585,7 @@ the hits of every property.
    * - Symbol index wrap
      - ``ftd_in_symbols`` passing 2^32 with a frame open
      - ``unit-in`` and ``unit-sync`` index_wrap cases, ``test-ring-*`` wrap
-       phase
+       phase, ``harness-*-wrap``
    * - Reset in mid-traffic
      - ``rst_n`` asserted with a frame in flight
      - Every unit testbench with a reset case, ``harness-*-reset``

@@ -10,6 +10,7 @@
 #include "Vftd_dut.h"
 #include "ftd_coverage.h"
 #include "verilated.h"
+#include "verilated_syms.h"
 
 namespace ftd {
 
@@ -205,6 +206,46 @@ void Bench::release_reset() {
   rst_n_ = true;
   top_->rst_n = 1;
   edges_since_release_ = 0;
+}
+
+// Reach the registers through Verilator's public scopes rather than the
+// generated class, so that the netlist build, which has none of them, still
+// compiles and fails here at run time.
+bool Bench::preload_index(uint32_t index) {
+  struct Target {
+    const char* scope;
+    const char* name;
+  };
+  const Target targets[] = {{"u_in", "ftd_in_symbols"}, {"u_sync.u_prep", "count"}, {"u_plumb_sva", "written"}};
+  const std::string top = "top.ftd_" + build_.name + ".u_top.";
+
+  // Check the block is out of reset with no beat taken
+  if (!active_ || model_.sync().symbols() != 0) {
+    error("symbol index preload needs the block out of reset with no beat taken");
+    return false;
+  }
+
+  // Write every index register
+  for (const Target& target : targets) {
+    const std::string scope_name = top + target.scope;
+    const VerilatedScope* scope = context_->scopeFind(scope_name.c_str());
+    VerilatedVar* var = scope != nullptr ? scope->varFind(target.name) : nullptr;
+    if (var == nullptr || var->vltype() != VLVT_UINT32 || !var->isPublicRW()) {
+      error("cannot preload " + scope_name + "." + target.name + ": not a public 32-bit variable in this build");
+      return false;
+    }
+    *static_cast<uint32_t*>(var->datap()) = index;
+  }
+  top_->eval();
+  if (!model_.preload_index(index)) {
+    error("the model took a symbol before the preload");
+    return false;
+  }
+
+  char text[96];
+  std::snprintf(text, sizeof(text), "symbol index preloaded to 0x%08x", index);
+  note(text);
+  return true;
 }
 
 // Sampling and checks
@@ -928,7 +969,7 @@ void Bench::final_checks(bool clear_stats) {
   expect(reg::kRingFill, 0, "nothing waits");
   expect(reg::kNextSeq, sync.next_seq(), "frames accepted");
   expect(reg::kOutSeq, expected_seq_, "records released");
-  expect(reg::kSymbols, sync.symbols(), "symbols received since reset");
+  expect(reg::kSymbols, sync.symbol_index(sync.symbols()), "symbol index after the last beat");
   expect(reg::kStatFrames, stats_.frame_records, "frame records since reset");
   expect(reg::kStatDropped, stats_.dropped_frames, "frames in drop records");
   expect(reg::kStatCrcFail, stats_.crc_fail, "frame records with CRC fail");

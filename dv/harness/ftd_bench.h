@@ -70,6 +70,13 @@ class Bench {
   bool active() const { return active_; }
   uint64_t first_active_cycle() const { return first_active_cycle_; }
 
+  // Symbol index preload, after reset and before the first beat. It writes
+  // the index registers of ftd_in and ftd_sync and the plumbing checker's
+  // count, and the model's index. False when a register is not found.
+  bool preload_index(uint32_t index);
+  // Symbols still to be sent ahead of a frame's first codeword symbol
+  uint64_t symbols_before_codeword(int frame) { return transmitter_.codeword_position(frame) - transmitter_.position(); }
+
   // Register access, blocking. Returns the response and checks it against the model.
   int write(uint32_t address, uint32_t data, uint8_t strobes = 0xf);
   uint32_t read(uint32_t address, int* resp = nullptr);

@@ -117,6 +117,18 @@ void CornerMonitor::record(const Record& seen, const SyncFrame* frame, const Sen
 
   if (frame == nullptr) return;
   if (options_.saturated) count_saturation(*frame);
+
+  // Count frames whose codeword spans the index wrap
+  const uint64_t codeword = static_cast<uint64_t>(profile_.cw_len());
+  if (options_.wrap_frame >= 0 && frame->start < wrap_position_ && frame->start + codeword > wrap_position_) {
+    const SyncModel& sync = bench_.model().sync();
+    const bool as_sent = sent != nullptr && !sent->damaged && pack_decisions(sent->info) == seen.payload;
+    ++wrap_frames_;
+    if (as_sent) ++wrap_as_sent_;
+    std::printf("[%10llu] frame %u: codeword from symbol index 0x%08x to 0x%08x, across the wrap%s\n",
+                static_cast<unsigned long long>(bench_.cycle()), seen.seq, sync.symbol_index(frame->start),
+                sync.symbol_index(frame->start + codeword - 1), as_sent ? ", decoded as sent" : "");
+  }
   if (sent == nullptr || (!options_.slips && !options_.flip)) return;
 
   // Check the slip field against the slip inserted
@@ -202,6 +214,27 @@ void CornerMonitor::watch_ring(uint32_t target) {
       peak_fill_all_busy_ = fill;
       if (fill % 2048 < 64) bench_.note("ring fill " + std::to_string(fill) + " words with every engine busy");
     }
+  }
+}
+
+void CornerMonitor::preload_wrap() {
+  const uint64_t codeword = static_cast<uint64_t>(profile_.cw_len());
+
+  // Put index 0 on a ring word boundary, as after a long run from reset
+  wrap_position_ = (bench_.symbols_before_codeword(options_.wrap_frame) + codeword / 2) & ~static_cast<uint64_t>(7);
+  preloaded_index_ = static_cast<uint32_t>((1ull << 32) - wrap_position_);
+  bench_.note("index wrap: sent frame " + std::to_string(options_.wrap_frame) + " has its codeword " +
+              std::to_string(bench_.symbols_before_codeword(options_.wrap_frame)) + " symbols from the first beat, " +
+              "the index wraps " + std::to_string(wrap_position_) + " symbols from it");
+  if (!bench_.preload_index(preloaded_index_)) return;
+
+  // Check that SYMBOLS reads the preloaded index
+  uint32_t symbols = bench_.read(reg::kSymbols);
+  if (symbols != preloaded_index_) {
+    char text[120];
+    std::snprintf(text, sizeof(text), "SYMBOLS reads 0x%08x after the preload, expected 0x%08x", symbols,
+                  preloaded_index_);
+    bench_.error(text);
   }
 }
 
@@ -291,6 +324,19 @@ void CornerMonitor::finish() {
     if (symbol_share < kMinSaturatedShare || llr_share < kMinSaturatedShare)
       bench_.error("saturated: fewer than " + std::to_string(static_cast<int>(100 * kMinSaturatedShare)) +
                    " % of the codeword symbols at a limit");
+  }
+
+  if (options_.wrap_frame >= 0) {
+    const SyncModel& sync = bench_.model().sync();
+    std::snprintf(text, sizeof(text),
+                  "index wrap: preloaded 0x%08x, %llu symbols received, SYMBOLS now 0x%08x, %llu frame records "
+                  "across the wrap, %llu decoded as sent",
+                  preloaded_index_, static_cast<unsigned long long>(sync.symbols()),
+                  sync.symbol_index(sync.symbols()), static_cast<unsigned long long>(wrap_frames_),
+                  static_cast<unsigned long long>(wrap_as_sent_));
+    bench_.note(text);
+    if (sync.symbols() <= wrap_position_) bench_.error("index wrap: the input stopped before the index wrapped");
+    if (wrap_frames_ == 0) bench_.error("index wrap: no frame record has its codeword across the wrap");
   }
 
   if (options_.first_stop) {

@@ -19,6 +19,7 @@ struct CornerOptions {
   bool saturated = false;    // saturated
   bool first_stop = false;   // firststop
   bool first_beat = false;   // resetbeat
+  int wrap_frame = -1;       // --index-wrap: frame whose codeword spans the index wrap
 };
 
 // Parse one --check name
@@ -34,6 +35,10 @@ class CornerMonitor {
 
   // Run until target frames are accepted, polling STATUS and RING_FILL
   void watch_ring(uint32_t target);
+
+  // Preload the symbol index so that it wraps in the middle of the chosen
+  // frame's codeword. Call it after reset and before the first beat.
+  void preload_wrap();
 
   // Read STATUS and check lock and polarity
   void check_polarity(bool inverted, const std::string& when);
@@ -86,6 +91,12 @@ class CornerMonitor {
 
   // firststop
   uint64_t first_stops_ = 0;
+
+  // Index wrap
+  uint32_t preloaded_index_ = 0;
+  uint64_t wrap_position_ = 0;   // model position of symbol index 0 after the wrap
+  uint64_t wrap_frames_ = 0;     // frame records whose codeword spans the wrap
+  uint64_t wrap_as_sent_ = 0;
 };
 
 // Reset with a read, a write and an ingress beat that must all be taken in

@@ -75,7 +75,8 @@ void usage() {
       "            --perf-limit CYCLES_PER_BIT,\n"
       "            --end marker|before|codeword|resume (stop the input after or before the last trailing\n"
       "            marker or inside the codeword after it, or flush with the input running on),\n"
-      "            --flush control|idle, --flush-idle CYCLES, --quiesce-first (set QUIESCE before the flush)\n"
+      "            --flush control|idle, --flush-idle CYCLES, --quiesce-first (set QUIESCE before the flush),\n"
+      "            --index-wrap K (preload the symbol index so that it wraps inside sent frame K's codeword)\n"
 
       "  checks    --allow-drops, --min-drops K, --expect-clean, --watchdog C, --max-cycles C, --max-errors E,\n"
       "            --verbose, --no-rand-reset\n"
@@ -245,6 +246,7 @@ bool parse(int argc, char** argv, Options& options) {
       else return false;
     } else if (arg == "--quiesce-first") options.quiesce_first = true;
     else if (arg == "--flush-idle") options.flush_idle = static_cast<uint32_t>(std::strtoul(value().c_str(), nullptr, 0));
+    else if (arg == "--index-wrap") options.corners.wrap_frame = std::atoi(value().c_str());
     else if (arg == "--perf") options.perf = true;
     else if (arg == "--perf-limit") options.perf_limit = std::atof(value().c_str());
     else if (arg == "--allow-drops") options.bench.allow_drops = true;
@@ -672,6 +674,11 @@ int main(int argc, char** argv) {
     std::printf("FAIL ftd_harness: --check resetbeat needs --reset-at\n");
     return 2;
   }
+  if (options.corners.wrap_frame >= 0 && (options.reset_at >= 0 || options.axi_rules)) {
+    std::printf("FAIL ftd_harness: --index-wrap preloads after the first reset only, so it takes no --reset-at "
+                "or --axi-rules\n");
+    return 2;
+  }
 
   // Throughput runs use the stated operating point
   if (options.perf) {
@@ -714,6 +721,7 @@ int main(int argc, char** argv) {
   if (options.axi_rules) axi_rules(bench, profile, pi);
   else {
     check_reset_values(bench);
+    if (options.corners.wrap_frame >= 0) corners.preload_wrap();
     configure(bench, profile, pi, options);
   }
 

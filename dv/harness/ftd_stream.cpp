@@ -32,6 +32,11 @@ int8_t Transmitter::next() {
   return symbol;
 }
 
+uint64_t Transmitter::codeword_position(int frame) {
+  while (static_cast<int>(sent_.size()) <= frame) generate();
+  return sent_[frame].codeword_pos;
+}
+
 const SentFrame* Transmitter::frame_at_marker(uint64_t marker_pos) const {
   auto it = std::lower_bound(sent_.begin(), sent_.end(), marker_pos,
                              [](const SentFrame& frame, uint64_t pos) { return frame.marker_pos < pos; });

@@ -49,6 +49,9 @@ class Transmitter {
   uint64_t position() const { return position_; }
   int frames_started() const { return static_cast<int>(sent_.size()); }
 
+  // Stream position of a frame's first codeword symbol, generating ahead as needed
+  uint64_t codeword_position(int frame);
+
   // Frame whose marker starts at a stream position, or null
   const SentFrame* frame_at_marker(uint64_t marker_pos) const;
   const Profile& profile(int index) const { return profiles_[index]; }

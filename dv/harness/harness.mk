@@ -14,8 +14,9 @@ HARNESS_MODEL_SOURCES := $(addprefix $(HARNESS_MODEL_DIR)/,ftd_code.cpp ftd_chan
   ftd_engine_model.cpp ftd_sync_model.cpp ftd_system_model.cpp)
 HARNESS_SOURCES := $(addprefix $(HARNESS_DIR)/,ftd_harness.cpp ftd_bench.cpp ftd_stream.cpp ftd_corners.cpp) \
   $(HARNESS_MODEL_SOURCES)
+HARNESS_PRELOAD := $(HARNESS_DIR)/index_preload.vlt
 HARNESS_DEPS := $(HARNESS_SOURCES) $(wildcard $(HARNESS_DIR)/*.h $(HARNESS_MODEL_DIR)/*.h) \
-  $(wildcard rtl/*.f rtl/*/*.v rtl/*/*.sv rtl/include/*.vh) $(HARNESS_DIR)/harness.mk
+  $(wildcard rtl/*.f rtl/*/*.v rtl/*/*.sv rtl/include/*.vh) $(HARNESS_DIR)/harness.mk $(HARNESS_PRELOAD)
 
 # Checkers, with the bind file last
 HARNESS_SVA := $(filter-out rtl/sva/ftd_bind.sv $(COVER_SVA),$(wildcard rtl/sva/*.sv)) $(wildcard rtl/sva/ftd_bind.sv)
@@ -29,7 +30,7 @@ $$(HARNESS_BIN_$(1)): $(HARNESS_DEPS) | check-top-$(1)
 	@echo "harness $(1): verilating $(TOP_$(1)) with $$(words $(HARNESS_SVA)) checker files"
 	$(VERILATOR) --cc --exe --build -j $(HARNESS_JOBS) -O3 --assert \
 	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-	  $(VERILATOR_LANGUAGE) -Irtl/include $(LINT_WAIVERS) $(LINT_SVA_WAIVERS) \
+	  $(VERILATOR_LANGUAGE) -Irtl/include $(LINT_WAIVERS) $(LINT_SVA_WAIVERS) $(HARNESS_PRELOAD) \
 	  $(TEST_BUILD_FLAGS) -f $(FLIST_$(1)) $(HARNESS_SVA) --top-module $(TOP_$(1)) --prefix Vftd_dut \
 	  -Mdir $(BUILD)/harness_$(1) -o ftd_harness \
 	  -CFLAGS "$(HARNESS_CFLAGS) -DFTD_BUILD_NAME=\\\"$(1)\\\"" \
@@ -124,9 +125,10 @@ HARNESS_CI_ARGS_flushresume := --n 256 --rate 1/3 --frames 3 --ebn0 3 --end resu
   --seed 64
 HARNESS_CI_ARGS_flushquiesced := --n 256 --rate 1/3 --frames 3 --ebn0 3 --end marker --flush control --quiesce-first \
   --expect-clean --seed 65
+HARNESS_CI_ARGS_wrap := --n 256 --rate 1/3 --frames 6 --ebn0 3 --index-wrap 2 --expect-clean --seed 66
 HARNESS_CI := r12 r13 r14 r16 invert slips flip misses backpressure gaps drops reset early registers change \
   saturated stops eccfix ecctable budget acquire v128 heldmax firstcrc flush idleflush flushmiss \
-  flushresume flushquiesced
+  flushresume flushquiesced wrap
 
 $(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_CI), \
   $(eval $(call $(call harness_kind,harness-$(build)-$(test)),harness-$(build)-$(test),$(build),$(HARNESS_CI_ARGS_$(test))))))

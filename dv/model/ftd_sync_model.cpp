@@ -47,6 +47,7 @@ void SyncModel::reset() {
   accept_ = false;
   state_ = kSyncIdle;
   polarity_ = false;
+  index_base_ = 0;
   symbol_.clear();
   time_.clear();
   energy_prefix_.assign(1, 0);
@@ -88,6 +89,12 @@ void SyncModel::apply(const SyncParams& params) {
 
   start_acquisition(from);
   stream_start_ = from;
+}
+
+bool SyncModel::preload_index(uint32_t index) {
+  if (!symbol_.empty()) return false;
+  index_base_ = index;
+  return true;
 }
 
 void SyncModel::set_accept(bool accept) { accept_ = accept; }

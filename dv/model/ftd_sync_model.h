@@ -92,7 +92,7 @@ enum FrameFlag {
 struct SyncFrame {
   bool accepted = false;
   uint32_t seq = 0;          // ftd_sync_desc_seq
-  uint64_t start = 0;        // ftd_sync_desc_start (the RTL carries bits 31:0)
+  uint64_t start = 0;        // ftd_sync_desc_start is symbol_index(start)
   uint64_t lead = 0;         // M0
   uint64_t trail = 0;        // M1
   uint64_t decided_at = 0;   // index of the last symbol the trailing window needed
@@ -134,6 +134,15 @@ class SyncModel {
   bool flush();
   bool flush_armed() const { return symbols() != stream_start_; }
   uint64_t flushes() const { return flushes_; }
+
+  // Index preload of the wrap tests, after reset and before the first symbol.
+  // Positions in this model still count from 0. Returns false, changing
+  // nothing, once a symbol has been pushed.
+  bool preload_index(uint32_t index);
+
+  // Symbol index of a stream position, modulo 2^32 as ftd_in_symbols, the
+  // descriptor start and SYMBOLS carry it
+  uint32_t symbol_index(uint64_t position) const { return static_cast<uint32_t>(index_base_ + position); }
 
   // Stream so far
   uint64_t symbols() const { return static_cast<uint64_t>(symbol_.size()); }
@@ -207,6 +216,7 @@ class SyncModel {
   int state_ = kSyncIdle;
   bool polarity_ = false;
 
+  uint32_t index_base_ = 0;    // symbol index of position 0
   std::vector<int8_t> symbol_;
   std::vector<uint64_t> time_;
   std::vector<int64_t> energy_prefix_;   // sum of y^2 over indices below i

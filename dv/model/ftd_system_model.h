@@ -227,6 +227,9 @@ class SystemModel {
 
   void push_beat(const int8_t* symbols, int count, uint64_t time);
 
+  // Symbol index preload after reset, before the first beat
+  bool preload_index(uint32_t index) { return sync_.preload_index(index); }
+
   // End of stream; false when the trigger does nothing
   bool flush();
 
