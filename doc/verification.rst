@@ -830,8 +830,48 @@ Not yet run
 Every unit's rows are active now, and CI runs them with ``make mutants``.
 The three ``ftd_siso`` rows whose lines were rewritten were removed as gone
 and redrawn (M031 to M033), and so was the ``ftd_engine`` row M011 (redrawn
-as M034). Of the 30 rows, 27 were killed by their tests. M010 survived and
-was proved equivalent with eqy (``dv/mutants/equiv/M010.eqy``). M009 and
-M030 survived and are waived, each with its reason in the table: both change
-the default of a register or net that is always assigned before it is read,
-and neither has an equivalence proof.
+as M034). Of the 30 rows, 27 were killed by their tests. The other three
+survived and were proved equivalent, so no row is waived.
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+Each proof has its own script in ``dv/mutants/equiv``. You run it from the
+repository root after making the two copies that its opening comment names,
+the unchanged file (gold) and a copy with the row's new text (gate).
+
+=====  ===============  ================================  ==========================================
+Row    Script           Tool and mode                     Result
+=====  ===============  ================================  ==========================================
+M009   ``M009.sby``     sby, miter, ``abc pdr``, prove    Outputs equal from reset for every input sequence
+M010   ``M010.eqy``     eqy, sby strategy, depth 2        Equal for ENGINES 4 and 1
+M030   ``M030.eqy``     eqy, sat strategy, depth 1        All 191 partitions equal, registers matched
+=====  ===============  ================================  ==========================================
+
+M009 changes the reset value of ``s2_met`` in the sequencer. The register
+is read only in the decision after a constituent-1 half and in the hand-over
+after it, and the sequencer reaches both only through a constituent-2
+decision, which writes the register. eqy cannot show this, because it
+matches the register in both designs and compares it right after reset.
+The script therefore builds a Yosys miter of the whole sequencer, assumes
+reset in the first cycle and leaves reset and every other input free
+afterwards, so a reset in mid-traffic is covered. PDR then proves that no
+output ever differs, with no invariant written by hand. To check that the
+proof can fail, put another fault in the gate copy. A reset value of all
+ones for ``ftd_seq_bound`` fails at once, and ``s2_met`` set to 1 at the
+constituent-2 decision fails after eight cycles.
+
+M030 changes the default of ``lane_insert`` in the acquisition decision.
+Each bit is read only together with ``lane_acq`` of the same lane, and the
+lane walk assigns both in the same branch, so the default never reaches a
+register or an output. The lane walk and the nets of the best value must be
+left unmatched (``gold-nomatch`` in the script). Otherwise eqy compares
+``lane_insert`` itself, or cuts ``lane_acq`` off from it, and reports a
+difference. The candidate list is proved as its own module pair, and its
+inputs are compared in the decision. Equality for every register state
+implies equality from reset, since gold and gate have the same registers
+with the same reset values. Every other default on the line is equivalent
+for the same reason, so the failing checks change nearby lines instead.
+``lane_insert[lane] = 1'b1`` in the walk fails 17 partitions, and an OR in
+place of the AND on the list's insert input fails the partition of that
+input.
