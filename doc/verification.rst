@@ -867,11 +867,11 @@ lane walk assigns both in the same branch, so the default never reaches a
 register or an output. The lane walk and the nets of the best value must be
 left unmatched (``gold-nomatch`` in the script). Otherwise eqy compares
 ``lane_insert`` itself, or cuts ``lane_acq`` off from it, and reports a
-difference. The candidate list is proved as its own module pair, and its
-inputs are compared in the decision. Equality for every register state
-implies equality from reset, since gold and gate have the same registers
-with the same reset values. Every other default on the line is equivalent
-for the same reason, so the failing checks change nearby lines instead.
-``lane_insert[lane] = 1'b1`` in the walk fails 17 partitions, and an OR in
-place of the AND on the list's insert input fails the partition of that
-input.
+difference. The candidate list is read as a black box, since the fault
+leaves it unchanged, and its inputs are compared in the decision. Equality
+for every register state implies equality from reset, since gold and gate
+have the same registers with the same reset values. Every other default on
+the line is equivalent for the same reason, so the failing checks change
+nearby lines instead. ``lane_insert[lane] = 1'b1`` in the walk fails 17
+partitions, and an OR in place of the AND on the list's insert input fails
+the partition of that input.
