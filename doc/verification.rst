@@ -839,6 +839,8 @@ Equivalence proofs
 Each proof has its own script in ``dv/mutants/equiv``. You run it from the
 repository root after making the two copies that its opening comment names,
 the unchanged file (gold) and a copy with the row's new text (gate).
+``ftd_ctl_seq`` and ``ftd_sync_decide`` have no parameters, so their proofs
+hold for the large and the small build alike.
 
 =====  ===============  ================================  ==========================================
 Row    Script           Tool and mode                     Result
