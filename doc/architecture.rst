@@ -182,8 +182,11 @@ produces one depunctured step per cycle.
 
 ``ftd_pi`` reads the permutation RAM for all engines through one port under
 round-robin arbitration, decodes SECDED and refills each engine's prefetch
-FIFO. Each engine's stream restarts at ``pi(0)`` at the start of every
-constituent-2 half and is flushed at a frame's end. An entry from an
+FIFO. A register read takes the port in the cycle after its request, ahead
+of a word store, which then waits one cycle. The engines get every cycle
+that neither uses, and stores and register reads come only while the block
+is quiesced. Each engine's stream restarts at ``pi(0)`` at the start of
+every constituent-2 half and is flushed at a frame's end. An entry from an
 uncorrectable word is flagged and never used as an address.
 
 ``ftd_siso`` stores each step in the input buffer (six banks of 64 entries,
@@ -667,9 +670,6 @@ Permutation table (``ftd_pi``)
    * - ftd_pi_rd_flags
      - 2
      - {uncorrectable, corrected}
-   * - ftd_pi_busy
-     - 1
-     - A load or commit is in progress
    * - ftd_seq_pi_restart
      - 1/eng
      - Restart the engine's stream at pi(0)

@@ -84,8 +84,9 @@ level.
        cycle after it, reset in the middle of accesses, the flush request,
        ``FLUSH_IDLE``, ``FLUSHING`` holding ``QUIESCED`` low and refusing an
        apply, the ``FLUSHED`` interrupt, table reads taken with the write
-       that stores a word and up to three cycles after it, and one taken the
-       cycle before it (an expected failure, reported as ``XFAIL``)
+       that stores a word and up to three cycles after it, one taken the
+       cycle before it, and one taken between a store and a ``PI_ADDR``
+       write
    * - ``test-bm``
      - ``ftd_bm``, ``tb_bm.cpp``
      - Copy-in with gaps and words for other engines, derandomizing, tail
@@ -107,7 +108,8 @@ level.
      - Table lengths not a multiple of eight, single and double errors on
        data and check bits, restart and flush per engine, one and four
        engines, reset under traffic with an access in the first cycle after
-       it
+       it, register reads requested from two cycles before to two cycles
+       after the last load of a word
    * - ``test-engine``
      - ``ftd_engine``, ``tb_engine.cpp``
      - Whole frames through one engine in both builds: fixed, S2, CRC,

@@ -49,7 +49,6 @@ module ftd_csr_formal #(
     ftd_pi_rd_done,
     ftd_pi_rd_data,
     ftd_pi_rd_flags,
-    ftd_pi_busy,
     ftd_pi_ecc_corr,
     ftd_pi_ecc_uncorr,
     ftd_csr_pi_load_valid,
@@ -153,7 +152,6 @@ module ftd_csr_formal #(
   input logic ftd_pi_rd_done;
   input logic [FTD_PI_ENTRY_W-1:0] ftd_pi_rd_data;
   input logic [FTD_PI_FLAGS_W-1:0] ftd_pi_rd_flags;
-  input logic ftd_pi_busy;
   input logic ftd_pi_ecc_corr;
   input logic ftd_pi_ecc_uncorr;
   output logic ftd_csr_pi_load_valid;
@@ -249,7 +247,6 @@ module ftd_csr_formal #(
       .ftd_pi_rd_done(ftd_pi_rd_done),
       .ftd_pi_rd_data(ftd_pi_rd_data),
       .ftd_pi_rd_flags(ftd_pi_rd_flags),
-      .ftd_pi_busy(ftd_pi_busy),
       .ftd_pi_ecc_corr(ftd_pi_ecc_corr),
       .ftd_pi_ecc_uncorr(ftd_pi_ecc_uncorr),
       .ftd_csr_pi_load_valid(ftd_csr_pi_load_valid),

@@ -110,7 +110,6 @@ module ftd_pi_llr_formal #(
   logic pi_rd_done;
   logic [FTD_PI_ENTRY_W-1:0] pi_rd_data;
   logic [FTD_PI_FLAGS_W-1:0] pi_rd_flags;
-  logic pi_busy;
   logic ecc_corr;
   logic ecc_uncorr;
   logic engine_ready;
@@ -137,7 +136,6 @@ module ftd_pi_llr_formal #(
       .ftd_pi_rd_done(pi_rd_done),
       .ftd_pi_rd_data(pi_rd_data),
       .ftd_pi_rd_flags(pi_rd_flags),
-      .ftd_pi_busy(pi_busy),
       .ftd_seq_pi_restart(restart),
       .ftd_seq_pi_flush(flush),
       .ftd_pi_addr_valid(addr_valid),

@@ -51,7 +51,6 @@ module ftd_csr #(
     ftd_pi_rd_done,
     ftd_pi_rd_data,
     ftd_pi_rd_flags,
-    ftd_pi_busy,
     ftd_pi_ecc_corr,
     ftd_pi_ecc_uncorr,
     ftd_csr_pi_load_valid,
@@ -186,7 +185,6 @@ module ftd_csr #(
   input wire ftd_pi_rd_done;
   input wire [FTD_PI_ENTRY_W-1:0] ftd_pi_rd_data;
   input wire [FTD_PI_FLAGS_W-1:0] ftd_pi_rd_flags;
-  input wire ftd_pi_busy;
   input wire ftd_pi_ecc_corr;
   input wire ftd_pi_ecc_uncorr;
   output reg ftd_csr_pi_load_valid;
@@ -707,7 +705,6 @@ module ftd_csr #(
       .table_read(table_read),
       .table_start(table_start),
       .table_word(table_word),
-      .ftd_pi_busy(ftd_pi_busy),
       .ftd_pi_rd_done(ftd_pi_rd_done)
   );
 

@@ -17,7 +17,6 @@ module ftd_csr_read (
     table_read,
     table_start,
     table_word,
-    ftd_pi_busy,
     ftd_pi_rd_done
 );
 
@@ -50,13 +49,14 @@ module ftd_csr_read (
   input wire table_read;
   output wire table_start;
   input wire [FTD_CSR_DATA_W-1:0] table_word;
-  input wire ftd_pi_busy;
   input wire ftd_pi_rd_done;
 
   reg [STATE_W-1:0] read_state;
 
-  // Start the table read once the port is free
-  assign table_start = (read_state == R_DECODE) && !read_stall && table_read && !ftd_pi_busy;
+  // Request the table word in the decode cycle
+  // The request is never delayed, because a store taken after the read
+  // address must not reach the word read.
+  assign table_start = (read_state == R_DECODE) && !read_stall && table_read;
 
   // Answer from the registers, or from the table once its word is read
   always @(posedge clk or negedge rst_n) begin
@@ -77,7 +77,7 @@ module ftd_csr_read (
         R_DECODE: begin
           if (!read_stall) begin
             if (table_read) begin
-              if (!ftd_pi_busy) read_state <= R_TABLE;
+              read_state <= R_TABLE;
             end else begin
               s_axil_rdata <= read_hit ? read_word : {FTD_CSR_DATA_W{1'b0}};
               s_axil_rresp <= read_hit ? RESP_OKAY : RESP_SLVERR;

@@ -16,7 +16,6 @@ module ftd_pi #(
     ftd_pi_rd_done,
     ftd_pi_rd_data,
     ftd_pi_rd_flags,
-    ftd_pi_busy,
     ftd_seq_pi_restart,
     ftd_seq_pi_flush,
     ftd_pi_addr_valid,
@@ -46,7 +45,6 @@ module ftd_pi #(
   output reg ftd_pi_rd_done;
   output reg [FTD_PI_ENTRY_W-1:0] ftd_pi_rd_data;
   output reg [FTD_PI_FLAGS_W-1:0] ftd_pi_rd_flags;
-  output wire ftd_pi_busy;
   input wire [ENGINES-1:0] ftd_seq_pi_restart;
   input wire [ENGINES-1:0] ftd_seq_pi_flush;
   output wire [ENGINES-1:0] ftd_pi_addr_valid;
@@ -164,12 +162,16 @@ module ftd_pi #(
     end
   endgenerate
 
-  // Hold the word for the next cycle, when it always gets the port
+  // Hold the word for the next cycle
+  // A register read requested with or before the store's trigger takes the
+  // port first and the store waits one cycle, so the read never sees a word
+  // stored after its request. Stores are at least two cycles apart, so the
+  // held word is written before the next one replaces it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_pending <= 1'b0;
     end else begin
-      write_pending <= write_trigger;
+      write_pending <= write_trigger || (write_pending && read_pending);
     end
   end
 
@@ -180,18 +182,14 @@ module ftd_pi #(
     end
   end
 
-  assign ftd_pi_busy = write_pending;
-
-  // Hold a register read until the port is free
+  // Serve a register read in the next cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_pending <= 1'b0;
       read_index   <= {FTD_N_W{1'b0}};
-    end else if (ftd_csr_pi_rd_valid) begin
-      read_pending <= 1'b1;
-      read_index   <= ftd_csr_pi_rd_index;
-    end else if (!write_pending) begin
-      read_pending <= 1'b0;
+    end else begin
+      read_pending <= ftd_csr_pi_rd_valid;
+      if (ftd_csr_pi_rd_valid) read_index <= ftd_csr_pi_rd_index;
     end
   end
 
@@ -236,9 +234,9 @@ module ftd_pi #(
 
   // Drive the single port
   assign ram_en = write_pending || read_pending || engine_read;
-  assign ram_we = write_pending;
-  assign ram_addr = write_pending ? write_word :
-      read_pending ? read_index[FTD_N_W-1:FTD_PI_SLOT_W] :
+  assign ram_we = write_pending && !read_pending;
+  assign ram_addr = read_pending ? read_index[FTD_N_W-1:FTD_PI_SLOT_W] :
+      write_pending ? write_word :
       fetch_word[grant_engine*FTD_PI_ADDR_W+:FTD_PI_ADDR_W];
 
   ftd_ram_sp #(

@@ -5,6 +5,7 @@ module ftd_pi_port_sva #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic write_trigger,
     input logic write_pending,
     input logic read_pending,
     input logic [ENGINES-1:0] fetch_request,
@@ -17,9 +18,16 @@ module ftd_pi_port_sva #(
 
   logic [ENGINES-1:0] waited;
 
-  // One user of the port per cycle, the write first
+  // One user of the port per cycle, the register read first
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fetch_grant));
+
+  // A store held behind a register read keeps its word
+  a_held_store_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) (write_pending && read_pending) |-> !write_trigger);
+
+  a_store_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) (write_pending && read_pending) |=> write_pending);
 
   a_write_first :
   assert property (@(posedge clk) disable iff (!rst_n) write_pending |-> fetch_grant == '0);
@@ -60,6 +68,7 @@ bind ftd_pi ftd_pi_port_sva #(
 ) u_pi_port_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .write_trigger(write_trigger),
     .write_pending(write_pending),
     .read_pending(read_pending),
     .fetch_request(fetch_request),

@@ -131,7 +131,6 @@ module ftd_top #(
   wire ftd_pi_rd_done;
   wire [FTD_PI_ENTRY_W-1:0] ftd_pi_rd_data;
   wire [FTD_PI_FLAGS_W-1:0] ftd_pi_rd_flags;
-  wire ftd_pi_busy;
   wire ftd_pi_ecc_corr;
   wire ftd_pi_ecc_uncorr;
 
@@ -293,7 +292,6 @@ module ftd_top #(
       .ftd_pi_rd_done(ftd_pi_rd_done),
       .ftd_pi_rd_data(ftd_pi_rd_data),
       .ftd_pi_rd_flags(ftd_pi_rd_flags),
-      .ftd_pi_busy(ftd_pi_busy),
       .ftd_pi_ecc_corr(ftd_pi_ecc_corr),
       .ftd_pi_ecc_uncorr(ftd_pi_ecc_uncorr),
       .ftd_csr_pi_load_valid(ftd_csr_pi_load_valid),
@@ -510,7 +508,6 @@ module ftd_top #(
       .ftd_pi_rd_done(ftd_pi_rd_done),
       .ftd_pi_rd_data(ftd_pi_rd_data),
       .ftd_pi_rd_flags(ftd_pi_rd_flags),
-      .ftd_pi_busy(ftd_pi_busy),
       .ftd_seq_pi_restart(ftd_seq_pi_restart),
       .ftd_seq_pi_flush(ftd_seq_pi_flush),
       .ftd_pi_addr_valid(ftd_pi_addr_valid),

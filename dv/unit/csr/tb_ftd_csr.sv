@@ -158,7 +158,6 @@ module tb_ftd_csr #(
   logic pi_rd_done;
   logic [13:0] pi_rd_data;
   logic [1:0] pi_rd_flags;
-  logic pi_busy;
   logic pi_load_valid;
   logic [13:0] pi_load_index;
   logic [13:0] pi_load_data;
@@ -259,7 +258,6 @@ module tb_ftd_csr #(
       .ftd_pi_rd_done(pi_rd_done),
       .ftd_pi_rd_data(pi_rd_data),
       .ftd_pi_rd_flags(pi_rd_flags),
-      .ftd_pi_busy(pi_busy),
       .ftd_pi_ecc_corr(pi_ecc_corr),
       .ftd_pi_ecc_uncorr(pi_ecc_uncorr),
       .ftd_csr_pi_load_valid(pi_load_valid),
@@ -772,7 +770,8 @@ module tb_ftd_csr #(
   int unsigned table_reads_seen = 0;
   logic [17:0] inject_seen;
   int pi_read_delay = -1;
-  logic [13:0] pi_read_index;
+  logic [13:0] pi_read_entry;
+  int pi_read_errors;
   int pi_last_word = 0;
 
   function automatic int injected_errors(input logic [17:0] inject);
@@ -785,12 +784,19 @@ module tb_ftd_csr #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pi_busy <= 1'b0;
       pi_rd_done <= 1'b0;
       pi_read_delay <= -1;
     end else begin
       int word;
       pi_rd_done <= 1'b0;
+
+      // Take the entry of a read before a store in the same cycle
+      if (pi_rd_valid) begin
+        word = int'(pi_rd_index) / 8;
+        pi_read_entry = pi_ram[word][pi_rd_index[2:0]];
+        pi_read_errors = pi_ram_errors[word];
+      end
+
       if (pi_load_valid) begin
         loads_seen++;
         pi_stage[pi_load_index[2:0]] = pi_load_data;
@@ -810,21 +816,18 @@ module tb_ftd_csr #(
         inject_seen = pi_inject;
       end
       if (pi_load_valid) pi_last_word = int'(pi_load_index) / 8;
-      pi_busy <= (pi_load_valid && pi_load_index[2:0] == 3'd7) || pi_commit;
 
       // Answer a read after a random delay
       if (pi_rd_valid) begin
         table_reads_seen++;
         if (pi_read_delay >= 0) fail("second table read before the first was answered");
-        pi_read_index <= pi_rd_index;
         pi_read_delay <= $urandom_range(1, 5);
       end else if (pi_read_delay > 0) begin
         pi_read_delay <= pi_read_delay - 1;
       end else if (pi_read_delay == 0) begin
-        word = int'(pi_read_index) / 8;
         pi_rd_done <= 1'b1;
-        pi_rd_data <= pi_ram[word][pi_read_index[2:0]];
-        pi_rd_flags <= {pi_ram_errors[word] >= 2, pi_ram_errors[word] == 1};
+        pi_rd_data <= pi_read_entry;
+        pi_rd_flags <= {pi_read_errors >= 2, pi_read_errors == 1};
         pi_read_delay <= -1;
       end
     end
@@ -1339,9 +1342,7 @@ module tb_ftd_csr #(
     settle();
   endtask
 
-  // Table reads taken with and after the write that stores a word
-  // A read taken one cycle after the store finds the permutation RAM busy
-  // with the word, and must wait for the port.
+  // Table reads taken around the write that stores a word
   task automatic test_table_read_store();
     logic [31:0] data;
     logic [1:0] resp;
@@ -1378,26 +1379,38 @@ module tb_ftd_csr #(
       end
     end
 
-    // A read taken the cycle before the store must return the old entry
-    // Expected failure: the table read waits behind the store, so it
-    // returns the new entry.
+    // Take a read the cycle before the store, which must return the old entry
+    write_reg(PI_ADDR, 32'(base));
+    for (int i = 0; i < 7; i++) write_reg(PI_DATA, $urandom);
+    fork
+      begin
+        @(cb);
+        axi_write(PI_DATA, 32'(model_table[base+7] ^ 14'h1), 4'hF, resp);
+      end
+      axi_read(PI_DATA, data, resp);
+    join
+    expect_equal("read taken the cycle before the store", fire_cycle - ar_cycle, 1);
+
+    // Take a read between a store and a PI_ADDR write, which must use the old address
     begin
-      int unsigned known_before = known_errors;
+      longint unsigned store_cycle;
       write_reg(PI_ADDR, 32'(base));
       for (int i = 0; i < 7; i++) write_reg(PI_DATA, $urandom);
-      known_case = 1'b1;
       fork
         begin
-          @(cb);
-          axi_write(PI_DATA, 32'(model_table[base+7] ^ 14'h1), 4'hF, resp);
+          axi_write(PI_DATA, $urandom, 4'hF, resp);
+          store_cycle = fire_cycle;
+          axi_write(PI_ADDR, 32'(base), 4'hF, resp);
         end
-        axi_read(PI_DATA, data, resp);
+        begin
+          @(cb);
+          axi_read(PI_DATA, data, resp);
+        end
       join
-      known_case = 1'b0;
-      expect_equal("read taken the cycle before the store", fire_cycle - ar_cycle, 1);
-      known_issue("table read taken the cycle before a store returns the stored entry",
-                  known_before);
+      expect_equal("read taken the cycle after the store", ar_cycle - store_cycle, 1);
+      expect_equal("address written the cycle after the read", fire_cycle - ar_cycle, 1);
     end
+
     random_timing = 1'b1;
   endtask
 

@@ -30,7 +30,6 @@ module tb_ftd_pi #(
   logic rd_done;
   logic [ENTRY_W-1:0] rd_data;
   logic [1:0] rd_flags;
-  logic busy;
   logic [ENGINES-1:0] restart;
   logic [ENGINES-1:0] flush;
   logic [ENGINES-1:0] addr_valid;
@@ -56,7 +55,6 @@ module tb_ftd_pi #(
       .ftd_pi_rd_done(rd_done),
       .ftd_pi_rd_data(rd_data),
       .ftd_pi_rd_flags(rd_flags),
-      .ftd_pi_busy(busy),
       .ftd_seq_pi_restart(restart),
       .ftd_seq_pi_flush(flush),
       .ftd_pi_addr_valid(addr_valid),
@@ -88,7 +86,7 @@ module tb_ftd_pi #(
   int unsigned uncorr_reads;
   int unsigned stall_cycles;
   int unsigned stall_allowance;
-  int unsigned busy_cycles;
+  int unsigned store_cycles;
 
   // Per-engine stream state
   bit streams_enabled;
@@ -125,7 +123,7 @@ module tb_ftd_pi #(
     forever begin
       @(posedge clk);
       if (rst_n) begin
-        if (busy) busy_cycles++;
+        if (u_dut.ram_en && u_dut.ram_we) store_cycles++;
         if (ecc_corr) corr_events++;
         if (ecc_uncorr) uncorr_events++;
         if (u_dut.ram_en && !u_dut.ram_we) begin
@@ -266,7 +264,7 @@ module tb_ftd_pi #(
     for (int w = 0; w < WORDS; w++) word_fault[w] = FAULT_NONE;
     singles_loaded = 0;
     doubles_loaded = 0;
-    busy_cycles = 0;
+    store_cycles = 0;
     @(negedge clk);
     csr_n = 14'(n);
     for (int w = 0; w < words; w++) begin
@@ -296,8 +294,8 @@ module tb_ftd_pi #(
       inject = '0;
     end
     repeat (4) @(negedge clk);
-    if (busy_cycles != words)
-      fail($sformatf("busy for %0d cycles while %0d words were written", busy_cycles, words));
+    if (store_cycles != words)
+      fail($sformatf("%0d stores while %0d words were written", store_cycles, words));
     $display("[%0d] loaded N = %0d: %0d words, %0d single and %0d double faults", cycle, n, words,
              singles_loaded, doubles_loaded);
   endtask
@@ -367,6 +365,46 @@ module tb_ftd_pi #(
     end
     $display("[%0d] register reads: %0d entries, %0d corrected, %0d uncorrectable", cycle, count,
              expect_corr, expect_uncorr);
+  endtask
+
+  // Rewrite a clean word with a register read requested around its store
+  // A read requested up to the cycle of the store's last load returns the old
+  // entry, and a read requested later returns the new one.
+  task automatic read_around_store();
+    for (int offset = -2; offset <= 2; offset++) begin
+      int word;
+      int slot;
+      int old_entry;
+      int new_entry[8];
+      int want;
+      int answered;
+      do word = $urandom_range(table_n / 8 - 1); while (word_fault[word] != FAULT_NONE);
+      slot = $urandom_range(7);
+      old_entry = table_entry[8*word+slot];
+      for (int s = 0; s < 8; s++) new_entry[s] = table_entry[8*word+(s+1)%8];
+
+      // Load the word, with the read placed relative to the last load
+      want = (offset <= 0) ? old_entry : new_entry[slot];
+      answered = 0;
+      for (int cycle_index = 0; cycle_index < 20; cycle_index++) begin
+        @(negedge clk);
+        if (rd_done) begin
+          answered++;
+          if (rd_data != 14'(want))
+            fail($sformatf("read %0d cycles from the store: %0d, expected %0d", offset, rd_data,
+                           want));
+        end
+        load_valid = cycle_index < 8;
+        load_index = 14'(8 * word + cycle_index % 8);
+        load_data  = 14'(new_entry[cycle_index%8]);
+        rd_valid   = cycle_index == 7 + offset;
+        rd_index   = 14'(8 * word + slot);
+      end
+      for (int s = 0; s < 8; s++) table_entry[8*word+s] = new_entry[s];
+      if (answered != 1)
+        fail($sformatf("read %0d cycles from the store answered %0d times", offset, answered));
+    end
+    $display("[%0d] register reads around a store checked", cycle);
   endtask
 
   // Run the engines for a while, then let the streams drain and compare events
@@ -469,6 +507,7 @@ module tb_ftd_pi #(
     // Shortest table, clean, full-rate streams
     load_table(256, 0);
     read_entries(300);
+    read_around_store();
     run_streams(8000, 100, 100, 0);
     run_streams(8000, 30, 100, 50);
 
