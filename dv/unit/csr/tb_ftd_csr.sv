@@ -1347,7 +1347,7 @@ module tb_ftd_csr #(
     logic [31:0] data;
     logic [1:0] resp;
     int base;
-    $display("- table reads taken with and after the store of a word");
+    $display("- table reads taken around the store of a word");
     write_reg(CTRL, CTRL_QUIESCE);
     settle();
 
