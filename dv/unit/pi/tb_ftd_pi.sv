@@ -264,7 +264,7 @@ module tb_ftd_pi #(
     for (int w = 0; w < WORDS; w++) word_fault[w] = FAULT_NONE;
     singles_loaded = 0;
     doubles_loaded = 0;
-    store_cycles = 0;
+    store_cycles   = 0;
     @(negedge clk);
     csr_n = 14'(n);
     for (int w = 0; w < words; w++) begin
@@ -375,7 +375,7 @@ module tb_ftd_pi #(
       int word;
       int slot;
       int old_entry;
-      int new_entry[8];
+      int new_entry [8];
       int want;
       int answered;
       do word = $urandom_range(table_n / 8 - 1); while (word_fault[word] != FAULT_NONE);
@@ -391,8 +391,8 @@ module tb_ftd_pi #(
         if (rd_done) begin
           answered++;
           if (rd_data != 14'(want))
-            fail($sformatf("read %0d cycles from the store: %0d, expected %0d", offset, rd_data,
-                           want));
+            fail($sformatf(
+                 "read %0d cycles from the store: %0d, expected %0d", offset, rd_data, want));
         end
         load_valid = cycle_index < 8;
         load_index = 14'(8 * word + cycle_index % 8);
