@@ -27,6 +27,9 @@ constexpr uint64_t kFlushCyclesLarge = 87;
 constexpr uint64_t kFlushCyclesSmall = 143;
 constexpr int kSynchronizerStages = 2;
 
+// Frames one drop record covers at most
+constexpr int kDropRecordMax = 65535;
+
 const char* reason_name(int reason) {
   static const char* names[] = {"limit", "S2", "CRC", "combined", "budget", "table", "dropped"};
   return reason >= 0 && reason <= 6 ? names[reason] : "unknown";
@@ -102,6 +105,7 @@ void Bench::step() {
   if (taken && edges_since_release_ == 3) first_active_cycle_ = cycle_;
   if (taken) process(now);
   active_ = rst_n_ && edges_since_release_ >= 2;
+  if (options_.poll != 0 && active_ && !read_.busy && cycle_ % options_.poll == 0) post_poll();
   ++cycle_;
   drive();
   top_->clk = 0;
@@ -179,6 +183,10 @@ void Bench::assert_reset() {
   previous_r_held_ = false;
   write_ = WriteState();
   read_ = ReadState();
+  ready_gap_ = 0;
+  split_run_open_ = false;
+  poll_epoch_ = cycle_;
+  poll_floor_.clear();
   model_.reset();
   expected_seq_ = 0;
   index_base_set_ = false;
@@ -301,6 +309,10 @@ void Bench::process(const Sample& now) {
       write_taken_cycle_ = cycle_;
       write_.expect = model_.write(write_.address, write_.data, write_.strobes, quiesced_now());
       if (write_.address == reg::kCtrl) model_.update_accept();
+      if (write_.address == reg::kCtrl && (write_.data & reg::kCtrlStatsClear)) {
+        poll_epoch_ = cycle_;
+        poll_floor_.clear();
+      }
       if (write_.expect.flush) trigger_flush("CTRL.FLUSH", cycle_ + kFlushWriteDelay);
       progress_cycle_ = cycle_;
     }
@@ -309,7 +321,8 @@ void Bench::process(const Sample& now) {
   // Read address, after the write of the same cycle
   if (read_.busy && !read_.taken && now.arvalid && now.arready) {
     read_.taken = true;
-    read_taken_cycle_ = cycle_;
+    read_.taken_cycle = cycle_;
+    if (!read_.poll) read_taken_cycle_ = cycle_;
     read_.expect = model_.read(read_.address, quiesced_now());
     read_.quiesce_stable = cycle_ - quiesced_changed_ > kQuiesceSettle && !flush_near();
   }
@@ -344,6 +357,15 @@ void Bench::process(const Sample& now) {
       compare_read(now.rdata, now.rresp);
       read_.busy = false;
     }
+  }
+
+  // Measure gaps inside a record while the sink is ready
+  if (!record_words_.empty() && now.tready && !now.tvalid) {
+    ++ready_gap_;
+    ++counts_.ready_gaps;
+    counts_.ready_gap_max = std::max(counts_.ready_gap_max, ready_gap_);
+  } else {
+    ready_gap_ = 0;
   }
 
   // Egress word
@@ -429,6 +451,15 @@ void Bench::drive() {
       break;
     case kEgressStall:
       ready = false;
+      break;
+    case kEgressLong:
+      // Stalls of up to stall_max cycles between short ready windows
+      if (stall_left_ == 0) {
+        stalled_ = !stalled_;
+        stall_left_ = 1 + static_cast<int>(rng_.below(stalled_ ? options_.stall_max : 3000));
+      }
+      --stall_left_;
+      ready = !stalled_;
       break;
     default:
       break;
@@ -678,6 +709,17 @@ void Bench::check_drop_record(const Record& seen) {
   expected.seq = seq;
   const SyncFrame* first = model_.frame(seq);
   if (first != nullptr) expected.time = first->time;
+
+  // A run split over several records carries the time of its first frame in
+  // every record. A new run that happens to start there carries its own.
+  if (split_run_open_ && seq == split_run_end_ && seen.time == split_run_time_) expected.time = split_run_time_;
+  if (seen.count == kDropRecordMax) {
+    if (!(split_run_open_ && seq == split_run_end_)) split_run_time_ = expected.time;
+    split_run_open_ = true;
+    split_run_end_ = seq + static_cast<uint32_t>(seen.count);
+  } else {
+    split_run_open_ = false;
+  }
   std::vector<std::string> differences = compare_records(expected, seen);
   if (!differences.empty()) {
     std::string text = "drop record at sequence " + std::to_string(seq) + " malformed:";
@@ -740,6 +782,7 @@ int Bench::write(uint32_t address, uint32_t data, uint8_t strobes) {
 }
 
 uint32_t Bench::read(uint32_t address, int* resp) {
+  if (read_.busy) run_until([this] { return !read_.busy; }, 2000, "a counter poll");
   post_read(address);
   wait_axi();
   if (resp != nullptr) *resp = last_read_resp_;
@@ -747,6 +790,11 @@ uint32_t Bench::read(uint32_t address, int* resp) {
 }
 
 void Bench::compare_read(uint32_t data, int resp) {
+  if (read_.poll) {
+    if (resp != read_.expect.resp) error("counter poll of " + register_name(read_.address) + " answered SLVERR");
+    check_poll(data);
+    return;
+  }
   last_read_data_ = data;
   last_read_resp_ = resp;
   uint32_t mask = read_.expect.mask;
@@ -763,6 +811,70 @@ void Bench::compare_read(uint32_t data, int resp) {
                   read_.expect.data, mask);
     error(text);
   }
+}
+
+// Counter polls in traffic
+
+// Read the counters in turn between the blocking accesses of the test
+void Bench::post_poll() {
+  static const uint32_t addresses[] = {reg::kStatFrames, reg::kStatDropped, reg::kStatCrcFail, reg::kStatIterations,
+                                       reg::kStatLocks,  reg::kNextSeq,     reg::kOutSeq,      reg::kSymbols,
+                                       reg::kRingFill,   reg::kIrqStatus};
+  post_read(addresses[poll_index_++ % (sizeof(addresses) / sizeof(addresses[0]))]);
+  read_.poll = true;
+}
+
+// A counter must never fall between clears and never run ahead of the
+// events seen at the ports, whatever its lag
+void Bench::check_poll(uint32_t data) {
+  ++counts_.polls;
+  if (read_.taken_cycle <= poll_epoch_) return;
+  const SyncModel& sync = model_.sync();
+  const uint32_t address = read_.address;
+  uint64_t ceiling = UINT32_MAX;
+  switch (address) {
+    case reg::kStatFrames:
+      ceiling = stats_.frame_records;
+      break;
+    case reg::kStatDropped:
+      ceiling = stats_.dropped_frames;
+      break;
+    case reg::kStatCrcFail:
+      ceiling = stats_.crc_fail;
+      break;
+    case reg::kStatIterations:
+      ceiling = stats_.iterations;
+      break;
+    case reg::kStatLocks:
+      ceiling = sync.locks() - sync_base_[0];
+      break;
+    case reg::kNextSeq:
+    case reg::kOutSeq:
+      ceiling = sync.next_seq();
+      break;
+    case reg::kSymbols:
+      ceiling = sync.symbols();
+      break;
+    case reg::kRingFill:
+      ceiling = 16383;
+      break;
+    case reg::kIrqStatus:
+      // Check only that no unknown bit is set, because the test clears bits
+      if (data >> reg::kIrqBits) error("IRQ_STATUS sets a bit past its event bits");
+      return;
+    default:
+      return;
+  }
+  bool monotonic = address != reg::kRingFill;
+  uint32_t floor = monotonic && poll_floor_.count(address) ? poll_floor_[address] : 0;
+  if (data < floor || data > ceiling) {
+    char text[200];
+    std::snprintf(text, sizeof(text), "poll of %s taken in cycle %llu: %u, outside %u to %llu",
+                  register_name(address).c_str(), static_cast<unsigned long long>(read_.taken_cycle), data, floor,
+                  static_cast<unsigned long long>(ceiling));
+    error(text);
+  }
+  if (monotonic) poll_floor_[address] = data;
 }
 
 std::string Bench::register_name(uint32_t address) const {

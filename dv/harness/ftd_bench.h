@@ -4,6 +4,7 @@
 
 #include <cstdint>
 #include <functional>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -17,7 +18,7 @@ class Vftd_dut;
 namespace ftd {
 
 enum IngressPattern { kIngressAuto = 0, kIngressLine, kIngressGaps };
-enum EgressPattern { kEgressReady = 0, kEgressRandom, kEgressBursty, kEgressStall };
+enum EgressPattern { kEgressReady = 0, kEgressRandom, kEgressBursty, kEgressStall, kEgressLong };
 enum WriteOrder { kOrderTogether = 0, kOrderAddressFirst, kOrderDataFirst, kOrderRandom };
 
 struct BenchOptions {
@@ -26,6 +27,8 @@ struct BenchOptions {
   int ingress = kIngressAuto;
   double duty = 1.0;               // ingress beats per cycle for gaps and auto
   int egress = kEgressReady;
+  uint32_t stall_max = 300000;     // longest stall of the long pattern
+  uint64_t poll = 0;               // cycles between counter polls, 0 for none
   int write_order = kOrderRandom;
   bool random_response_ready = true;
   bool allow_drops = false;
@@ -51,6 +54,9 @@ struct BenchCounts {
   uint64_t last_release = 0;
   uint64_t released_bits = 0;     // N of every frame record after the first
   std::vector<uint64_t> release_cycles;  // header cycle of every frame record
+  uint64_t ready_gap_max = 0;     // longest gap inside a record with the sink ready
+  uint64_t ready_gaps = 0;        // cycles of such gaps
+  uint64_t polls = 0;             // counter reads checked in traffic
 };
 
 class Bench {
@@ -157,6 +163,8 @@ class Bench {
     AccessResult expect;
     uint64_t posted = 0;
     bool quiesce_stable = true;
+    bool poll = false;
+    uint64_t taken_cycle = 0;
   };
   struct Sample {
     bool rst_n = false;
@@ -191,6 +199,8 @@ class Bench {
   void check_frame_record(const Record& record);
   void check_drop_record(const Record& record);
   void compare_read(uint32_t data, int resp);
+  void post_poll();
+  void check_poll(uint32_t data);
   std::string register_name(uint32_t address) const;
 
   BenchOptions options_;
@@ -234,6 +244,15 @@ class Bench {
   uint64_t record_start_cycle_ = 0;
   uint32_t expected_seq_ = 0;
   uint64_t discarded_records_ = 0;
+  uint64_t ready_gap_ = 0;
+  uint32_t split_run_end_ = 0;    // sequence after a drop record of the most frames one may hold
+  uint64_t split_run_time_ = 0;
+  bool split_run_open_ = false;
+
+  // Counter polls
+  size_t poll_index_ = 0;
+  uint64_t poll_epoch_ = 0;       // cycle of the last reset or STATS_CLEAR
+  std::map<uint32_t, uint32_t> poll_floor_;
 
   // Register access
   WriteState write_;

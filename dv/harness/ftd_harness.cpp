@@ -69,7 +69,8 @@ void usage() {
       "  channel   --ebn0 DB | --noiseless, --amplitude A, --seed S, --invert, --flip K,\n"
       "            --slip K:D (D symbols inserted, negative deletes), --erase K,\n"
       "            --inject W:1|2|3 (table word W with a data bit, data and check bit, or check bit inverted)\n"
-      "  traffic   --frames K, --ingress auto|line|gaps, --duty D, --egress ready|random|bursty|stall\n"
+      "  traffic   --frames K, --ingress auto|line|gaps, --duty D, --egress ready|random|bursty|stall|long,\n"
+      "            --stall-max C (longest stall of --egress long), --poll C (counter reads every C cycles)\n"
       "  scenarios --reset-at K [--reset-mid-record], --early-access, --axi-rules,\n"
       "            --change-profile FILE | --change-n N --change-rate R [--change-frames K], --perf,\n"
       "            --perf-limit CYCLES_PER_BIT,\n"
@@ -222,7 +223,13 @@ bool parse(int argc, char** argv, Options& options) {
       else if (mode == "random") options.bench.egress = kEgressRandom;
       else if (mode == "bursty") options.bench.egress = kEgressBursty;
       else if (mode == "stall") options.bench.egress = kEgressStall;
+      else if (mode == "long") options.bench.egress = kEgressLong;
       else return false;
+    } else if (arg == "--stall-max") {
+      options.bench.stall_max = static_cast<uint32_t>(std::strtoul(value().c_str(), nullptr, 0));
+      if (options.bench.stall_max == 0) return false;
+    } else if (arg == "--poll") {
+      options.bench.poll = std::strtoull(value().c_str(), nullptr, 0);
     } else if (arg == "--reset-at") options.reset_at = std::atoi(value().c_str());
     else if (arg == "--reset-mid-record") options.reset_mid_record = true;
     else if (arg == "--early-access") options.early_access = true;
@@ -695,7 +702,8 @@ int main(int argc, char** argv) {
   // Pace the ingress unless the test asks for line rate or gaps
   options.bench.duty = options.duty > 0 ? options.duty : paced_duty(profile, build);
   if (options.bench.ingress == kIngressLine) options.bench.duty = 1.0;
-  if (options.bench.egress == kEgressStall || options.min_drops > 0) options.bench.allow_drops = true;
+  if (options.bench.egress == kEgressStall || options.bench.egress == kEgressLong || options.min_drops > 0)
+    options.bench.allow_drops = true;
 
   std::printf("ftd_harness: build %s, profile %s (N %d, C %d, B %d, %d iterations), %d frames, seed %llu, "
               "duty %.3f\n",
@@ -825,6 +833,11 @@ int main(int argc, char** argv) {
   } else if (options.perf) {
     bench.error("too few frame records for two whole rounds of the engines, no throughput measured");
   }
+
+  std::printf("egress: longest gap inside a record with the sink ready %llu cycles (%llu in all), %llu counter "
+              "polls checked\n",
+              static_cast<unsigned long long>(counts.ready_gap_max), static_cast<unsigned long long>(counts.ready_gaps),
+              static_cast<unsigned long long>(counts.polls));
 
   bool pass = bench.errors() == 0 && counts.frame_records + counts.dropped_frames > 0;
   if (counts.frame_records + counts.dropped_frames == 0 && bench.errors() == 0)

@@ -71,7 +71,7 @@ HARNESS_XFAIL :=
 define harness_xfail_test
 .PHONY: $(1)
 $(1): $$(HARNESS_BIN_$(2))
-	@status=0; $$(HARNESS_BIN_$(2)) --build $(2) $(3) || status=$$$$?; \
+	@status=0; $$(HARNESS_BIN_$(2)) --build $(2) $(3) $$(call coverage_file,$(1)) || status=$$$$?; \
 	if [ $$$$status -eq 0 ]; then echo "XPASS $(1): passes, take it off HARNESS_XFAIL"; \
 	elif [ $$$$status -eq 1 ]; then echo "XFAIL $(1): expected failure, listed in the README known issues"; \
 	else echo "ERROR $(1): exit status $$$$status"; exit 1; fi
@@ -165,3 +165,15 @@ $(eval $(call harness_test,harness-perf-v128-small,small,--perf --frames 24 --se
 
 .PHONY: harness-perf
 harness-perf: harness-perf-large harness-perf-small harness-perf-v128-large harness-perf-v128-small
+
+# Random sweep on fixed seeds, outside CI. Each seed draws one command line,
+# which the log records with its result.
+SWEEP_FIRST ?= 1
+SWEEP_RUNS ?= 20
+define harness_sweep
+.PHONY: harness-sweep-$(1)
+harness-sweep-$(1): $$(HARNESS_BIN_$(1))
+	$(PYTHON) $(HARNESS_DIR)/sweep.py --binary $$(HARNESS_BIN_$(1)) --build $(1) --first $(SWEEP_FIRST) \
+	  --runs $(SWEEP_RUNS) --log $(BUILD)/sweep_$(1).log
+endef
+$(foreach build,$(HARNESS_BUILDS),$(eval $(call harness_sweep,$(build))))

@@ -1,0 +1,172 @@
+#!/usr/bin/env python3
+# Random harness sweep
+
+import argparse
+import random
+import subprocess
+import sys
+import time
+
+RATES = ["1/2", "1/3", "1/4", "1/6"]
+
+# Eb/N0 in dB where decoding is hopeless, marginal and clean, per rate
+SNR = {
+    "1/2": (-0.5, 1.3, 4.0),
+    "1/3": (-1.0, 0.8, 3.5),
+    "1/4": (-1.2, 0.6, 3.5),
+    "1/6": (-1.5, 0.4, 3.0),
+}
+
+CRC = {
+    16: ["crc = 16", "crc_poly = 0x1021", "crc_init = 0xffff"],
+    32: ["crc = 32", "crc_poly = 0x04c11db7", "crc_init = 0xffffffff"],
+}
+
+# Symbol-iterations one run may cost, so that a run takes a minute or two
+BUDGET = {"large": 1.0e6, "small": 3.0e5}
+
+
+def draw(build, seed):
+    rng = random.Random(seed * 7919 + (1 if build == "small" else 0))
+    args = ["--seed", str(seed)]
+
+    # Pick the code
+    n = rng.choice([256, 256, 1784, 1784, 3568, 8920, 8920, rng.randint(256, 8920)])
+    rate = rng.choice(RATES)
+    stop = rng.choice(["fixed", "s2", "crc", "combined"])
+    crc = rng.choice([0, 16, 32])
+    if stop in ("crc", "combined") and crc == 0:
+        crc = rng.choice([16, 32])
+    iters = rng.choice([1, 2, 4, 8, 8, 10, 16, 32])
+    if n > 4000:
+        iters = min(iters, 10)
+    args += ["--n", str(n), "--rate", rate, "--iters", str(iters), "--stop", stop]
+    for line in CRC.get(crc, []):
+        args += ["--set", line]
+    if stop in ("s2", "combined"):
+        args += ["--set", "theta = %d" % rng.choice([0, 8, 24, 64, 200])]
+    marker = rng.choice([16, 32, 64, 64, 96, 128, 192])
+    args += ["--marker-len", str(marker)]
+    args += ["--set", "acq_len = %d" % rng.choice([0, 32, 64, 80, 128])]
+    args += ["--set", "kappa = %d" % rng.choice([16, 32, 40, 63])]
+    if rng.random() < 0.2:
+        args += ["--set", "gain_avg = %d" % rng.randint(0, 7)]
+
+    # Pick the channel, hopeless to clean
+    low, mid, high = SNR[rate]
+    regime = rng.choice(["hopeless", "marginal", "clean", "clean"])
+    ebn0 = {"hopeless": rng.uniform(low - 1.0, low), "marginal": rng.uniform(low, high),
+            "clean": rng.uniform(high, high + 4.0)}[regime]
+    if marker < 64 and regime == "hopeless":
+        marker_args = ["--marker-len", "96"]
+        args += marker_args
+        marker = 96
+    args += ["--ebn0", "%.2f" % ebn0]
+
+    # Size the run to its budget
+    cost = n * iters * (3 if rate == "1/6" else 2)
+    frames = int(max(3, min(60, BUDGET[build] / cost)))
+    scenario = rng.choice(["plain", "backpressure", "longstall", "stall", "line", "gaps", "slips", "flip",
+                           "invert", "erase", "reset", "change", "flush", "idleflush", "flushresume",
+                           "early"])
+    if rng.random() < 0.5:
+        args += ["--poll", str(rng.choice([7, 50, 300]))]
+    drops = False
+    if scenario == "backpressure":
+        args += ["--egress", rng.choice(["random", "bursty"])]
+    elif scenario == "longstall":
+        args += ["--egress", "long", "--stall-max", str(rng.choice([2000, 30000, 200000]))]
+    elif scenario == "stall":
+        args += ["--egress", "stall", "--ingress", rng.choice(["auto", "line"])]
+        drops = True
+    elif scenario == "line":
+        args += ["--ingress", "line", "--egress", rng.choice(["ready", "random", "bursty"])]
+        drops = True
+    elif scenario == "gaps":
+        args += ["--ingress", "gaps", "--duty", "%.2f" % rng.uniform(0.02, 0.5)]
+    elif scenario == "slips":
+        for frame in sorted(rng.sample(range(2, frames + 2), min(3, frames))):
+            args += ["--slip", "%d:%d" % (frame, rng.choice([-3, -2, -1, 1, 2, 3]))]
+    elif scenario == "flip":
+        args += ["--flip", str(rng.randint(2, frames + 1))]
+    elif scenario == "invert":
+        args += ["--invert"]
+    elif scenario == "erase":
+        args += ["--erase", str(rng.randint(1, frames)), "--miss-limit", str(rng.randint(1, 4))]
+    elif scenario == "reset":
+        frames = max(frames, 4)
+        args += ["--reset-at", str(rng.randint(1, frames - 2)), "--egress", rng.choice(["ready", "random"])]
+        if rng.random() < 0.5:
+            args += ["--check", "resetbeat"]
+    elif scenario == "change":
+        args += ["--change-n", str(rng.choice([256, 1784, rng.randint(256, 8920)])),
+                 "--change-rate", rng.choice(RATES), "--change-frames", str(rng.randint(2, 6))]
+        frames = min(frames, 6)
+    elif scenario in ("flush", "idleflush"):
+        frames = max(2, min(frames, 8))
+        args += ["--end", rng.choice(["marker", "before", "codeword"])]
+        if scenario == "flush":
+            args += ["--flush", "control"]
+            if rng.random() < 0.3:
+                args += ["--quiesce-first"]
+        else:
+            args += ["--flush", "idle", "--flush-idle", str(rng.choice([1, 50, 1000, 30000]))]
+        if rng.random() < 0.5:
+            args += ["--change-n", str(rng.choice([256, 1784])), "--change-rate", rng.choice(RATES),
+                     "--change-frames", str(rng.randint(2, 4))]
+    elif scenario == "flushresume":
+        frames = max(2, min(frames, 8))
+        args += ["--end", "resume", "--flush", "control"]
+    elif scenario == "early":
+        args += ["--early-access"]
+    if drops:
+        args += ["--allow-drops"]
+    args += ["--frames", str(frames)]
+    return scenario, regime, args
+
+
+def main():
+    parser = argparse.ArgumentParser(description="random harness sweep on fixed seeds")
+    parser.add_argument("--binary", required=True)
+    parser.add_argument("--build", required=True, choices=["large", "small"])
+    parser.add_argument("--first", type=int, default=1)
+    parser.add_argument("--runs", type=int, default=10)
+    parser.add_argument("--log", default=None)
+    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--coverage", default="/dev/null", help="coverage data file of every run")
+    options = parser.parse_args()
+
+    failures = 0
+    log = open(options.log, "a") if options.log else None
+    for seed in range(options.first, options.first + options.runs):
+        scenario, regime, args = draw(options.build, seed)
+        command = [options.binary, "--build", options.build] + args
+        run = command + ["+verilator+coverage+file+" + options.coverage]
+        start = time.time()
+        try:
+            result = subprocess.run(run, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                    timeout=options.timeout)
+            output, status = result.stdout, result.returncode
+        except subprocess.TimeoutExpired as expired:
+            output, status = (expired.stdout or b"").decode() if isinstance(expired.stdout, bytes) else \
+                (expired.stdout or ""), -1
+        summary = [line for line in output.splitlines() if line.startswith(("PASS", "FAIL"))]
+        verdict = summary[-1] if summary else "FAIL no summary line, exit status %d" % status
+        if status != 0:
+            failures += 1
+        line = "%s %s seed %d %s %s %.0fs: %s\n  %s" % (
+            "ok  " if status == 0 else "FAIL", options.build, seed, scenario, regime, time.time() - start, verdict,
+            " ".join(command[1:]))
+        print(line, flush=True)
+        if log:
+            log.write(line + "\n")
+            if status != 0:
+                errors = [text for text in output.splitlines() if text.startswith("ERROR")][:6]
+                log.write("".join("    " + text + "\n" for text in errors))
+            log.flush()
+    print("sweep %s: %d runs, %d failed" % (options.build, options.runs, failures))
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
