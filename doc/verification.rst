@@ -268,6 +268,7 @@ NAME               Stimulus
 ``flushmiss``      Input stopped just before the last trailing marker with a miss limit of 1, ``CTRL.FLUSH``
 ``flushresume``    ``CTRL.FLUSH`` at a random point of a frame with the input running on, beats discarded during the flush, acquisition again on the same stream
 ``flushquiesced``  As ``flush``, with ``CTRL.QUIESCE`` set before the flush, so the frame it closes is not accepted
+``longstall``      Egress stalls of up to 20,000 cycles, counters polled every 7 cycles
 =================  ==================================================================
 
 In the flush tests the harness stops the input at a stream position worked
@@ -386,9 +387,35 @@ drops, the budget table, combined stopping met at its first evaluation
 (``firstcombined``), and 80 frames of N = 512 with all engines held at
 32 iterations. The frames of that last case are short, so the queue of 32
 frames fills before the ring reaches its guard, and its drops are made by
-the full queue. ``make perf`` measures cycles per decoded bit at N = 8,920, rate 1/3 and 8 fixed iterations with a free egress,
+the full queue. It also runs 300 frames of N = 256 with S2 stopping under
+bursty backpressure (``stops300``), and 400 frames at line rate under
+egress stalls of up to 30,000 cycles (``stalls400``), both with the counters
+polled. ``make perf`` measures cycles per decoded bit at N = 8,920, rate 1/3 and 8 fixed iterations with a free egress,
 at V = 80 against the targets of 4.3 (large) and 17.0 (small), and at
 V = 128 for the record.
+
+Two harness options serve the stress runs. ``--egress long`` alternates
+ready windows of up to 3,000 cycles with stalls of up to ``--stall-max``
+cycles. ``--poll C`` reads a statistics counter, ``NEXT_SEQ``, ``OUT_SEQ``,
+``SYMBOLS``, ``RING_FILL`` or ``IRQ_STATUS`` every C cycles in traffic,
+between the test's own accesses. The interface chapter gives no lag for
+these registers, so each read is only checked to be no lower than the last
+read of the same register since reset or ``STATS_CLEAR``, and no higher
+than the events seen so far at the ports and in the model. Every run prints
+the longest gap inside a record with ``m_axis_tready`` high, which the
+interface chapter does not bound.
+
+``make harness-sweep-large`` and ``make harness-sweep-small`` run a random
+sweep with ``dv/harness/sweep.py``. Each seed from ``SWEEP_FIRST`` on
+(``SWEEP_RUNS`` of them) draws one command line: N from 256 to 8,920, a
+rate, a stop mode with or without a CRC-16 or CRC-32, an iteration maximum,
+marker and acquisition lengths, an Eb/N0 from hopeless to clean, and one
+scenario (backpressure, long or late-released stalls, line-rate or sparse
+input, slips, a flip, an inverted stream, an erased marker, a reset in
+traffic, a profile change, a flush, an idle flush, a flush in traffic, an
+access in the first cycle after reset). Half of the runs poll the counters.
+The log in ``$(BUILD)/sweep_BUILD.log`` gives each command line with its
+result, so that a failing seed can be run again alone.
 
 Coverage
 --------

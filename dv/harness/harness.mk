@@ -124,9 +124,11 @@ HARNESS_CI_ARGS_flushresume := --n 256 --rate 1/3 --frames 3 --ebn0 3 --end resu
   --seed 64
 HARNESS_CI_ARGS_flushquiesced := --n 256 --rate 1/3 --frames 3 --ebn0 3 --end marker --flush control --quiesce-first \
   --expect-clean --seed 65
+HARNESS_CI_ARGS_longstall := --n 256 --rate 1/3 --frames 10 --ebn0 3 --egress long --stall-max 20000 --poll 7 \
+  --seed 71
 HARNESS_CI := r12 r13 r14 r16 invert slips flip misses backpressure gaps drops reset early registers change \
   saturated stops eccfix ecctable budget acquire v128 heldmax firstcrc flush idleflush flushmiss \
-  flushresume flushquiesced
+  flushresume flushquiesced longstall
 
 $(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_CI), \
   $(eval $(call $(call harness_kind,harness-$(build)-$(test)),harness-$(build)-$(test),$(build),$(HARNESS_CI_ARGS_$(test))))))
@@ -148,7 +150,11 @@ HARNESS_LONG_ARGS_combined := --profile dv/tests/cases/profile_r13_n1000.txt --s
   --ebn0 1.2 --seed 47
 HARNESS_LONG_ARGS_firstcombined := --profile dv/tests/cases/profile_r13_n1000.txt --stop combined --set theta=0 \
   --frames 12 --ebn0 8 --check firststop --seed 48
-HARNESS_LONG := typical r13crc n8920 slips line budget heldmax combined firstcombined
+HARNESS_LONG_ARGS_stops300 := --n 256 --rate 1/2 --frames 300 --iters 4 --stop s2 --set "theta = 24" --ebn0 2.5 \
+  --egress bursty --poll 50 --seed 101
+HARNESS_LONG_ARGS_stalls400 := --n 256 --rate 1/3 --frames 400 --ingress line --egress long --stall-max 30000 \
+  --poll 50 --allow-drops --seed 102
+HARNESS_LONG := typical r13crc n8920 slips line budget heldmax combined firstcombined stops300 stalls400
 
 $(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_LONG), \
   $(eval $(call harness_test,harness-long-$(build)-$(test),$(build),$(HARNESS_LONG_ARGS_$(test))))))

@@ -23,7 +23,7 @@ CRC = {
 }
 
 # Symbol-iterations one run may cost, so that a run takes a minute or two
-BUDGET = {"large": 1.0e6, "small": 3.0e5}
+BUDGET = {"large": 4.0e5, "small": 3.0e5}
 
 
 def draw(build, seed):
@@ -154,9 +154,10 @@ def main():
         verdict = summary[-1] if summary else "FAIL no summary line, exit status %d" % status
         if status != 0:
             failures += 1
-        line = "%s %s seed %d %s %s %.0fs: %s\n  %s" % (
+        egress = [text for text in output.splitlines() if text.startswith("egress:")]
+        line = "%s %s seed %d %s %s %.0fs: %s\n  %s%s" % (
             "ok  " if status == 0 else "FAIL", options.build, seed, scenario, regime, time.time() - start, verdict,
-            " ".join(command[1:]))
+            " ".join(command[1:]), "".join("\n  " + text for text in egress))
         print(line, flush=True)
         if log:
             log.write(line + "\n")
