@@ -72,7 +72,7 @@ HARNESS_XFAIL :=
 define harness_xfail_test
 .PHONY: $(1)
 $(1): $$(HARNESS_BIN_$(2))
-	@status=0; $$(HARNESS_BIN_$(2)) --build $(2) $(3) || status=$$$$?; \
+	@status=0; $$(HARNESS_BIN_$(2)) --build $(2) $(3) $$(call coverage_file,$(1)) || status=$$$$?; \
 	if [ $$$$status -eq 0 ]; then echo "XPASS $(1): passes, take it off HARNESS_XFAIL"; \
 	elif [ $$$$status -eq 1 ]; then echo "XFAIL $(1): expected failure, listed in the README known issues"; \
 	else echo "ERROR $(1): exit status $$$$status"; exit 1; fi
@@ -126,9 +126,11 @@ HARNESS_CI_ARGS_flushresume := --n 256 --rate 1/3 --frames 3 --ebn0 3 --end resu
 HARNESS_CI_ARGS_flushquiesced := --n 256 --rate 1/3 --frames 3 --ebn0 3 --end marker --flush control --quiesce-first \
   --expect-clean --seed 65
 HARNESS_CI_ARGS_wrap := --n 256 --rate 1/3 --frames 6 --ebn0 3 --index-wrap 2 --expect-clean --seed 66
+HARNESS_CI_ARGS_longstall := --n 256 --rate 1/3 --frames 10 --ebn0 3 --egress long --stall-max 20000 --poll 7 \
+  --seed 71
 HARNESS_CI := r12 r13 r14 r16 invert slips flip misses backpressure gaps drops reset early registers change \
   saturated stops eccfix ecctable budget acquire v128 heldmax firstcrc flush idleflush flushmiss \
-  flushresume flushquiesced wrap
+  flushresume flushquiesced wrap longstall
 
 $(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_CI), \
   $(eval $(call $(call harness_kind,harness-$(build)-$(test)),harness-$(build)-$(test),$(build),$(HARNESS_CI_ARGS_$(test))))))
@@ -150,7 +152,11 @@ HARNESS_LONG_ARGS_combined := --profile dv/tests/cases/profile_r13_n1000.txt --s
   --ebn0 1.2 --seed 47
 HARNESS_LONG_ARGS_firstcombined := --profile dv/tests/cases/profile_r13_n1000.txt --stop combined --set theta=0 \
   --frames 12 --ebn0 8 --check firststop --seed 48
-HARNESS_LONG := typical r13crc n8920 slips line budget heldmax combined firstcombined
+HARNESS_LONG_ARGS_stops300 := --n 256 --rate 1/2 --frames 300 --iters 4 --stop s2 --set "theta = 24" --ebn0 2.5 \
+  --egress bursty --poll 50 --seed 101
+HARNESS_LONG_ARGS_stalls400 := --n 256 --rate 1/3 --frames 400 --ingress line --egress long --stall-max 30000 \
+  --poll 50 --allow-drops --seed 102
+HARNESS_LONG := typical r13crc n8920 slips line budget heldmax combined firstcombined stops300 stalls400
 
 $(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_LONG), \
   $(eval $(call harness_test,harness-long-$(build)-$(test),$(build),$(HARNESS_LONG_ARGS_$(test))))))
@@ -167,3 +173,15 @@ $(eval $(call harness_test,harness-perf-v128-small,small,--perf --frames 24 --se
 
 .PHONY: harness-perf
 harness-perf: harness-perf-large harness-perf-small harness-perf-v128-large harness-perf-v128-small
+
+# Random sweep on fixed seeds, outside CI. Each seed draws one command line,
+# which the log records with its result.
+SWEEP_FIRST ?= 1
+SWEEP_RUNS ?= 20
+define harness_sweep
+.PHONY: harness-sweep-$(1)
+harness-sweep-$(1): $$(HARNESS_BIN_$(1))
+	$(PYTHON) $(HARNESS_DIR)/sweep.py --binary $$(HARNESS_BIN_$(1)) --build $(1) --first $(SWEEP_FIRST) \
+	  --runs $(SWEEP_RUNS) --log $(BUILD)/sweep_$(1).log
+endef
+$(foreach build,$(HARNESS_BUILDS),$(eval $(call harness_sweep,$(build))))
