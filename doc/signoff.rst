@@ -37,18 +37,18 @@ all engines, and ``top`` holds the engine registers outside its units.
 Unit           Large     Small
 ==========  ========  ========
 ``in``          +521      +521
-``sync``        +309      +710
-``ring``      +1,830    +1,829
-``ctl``       +1,726    +1,720
+``sync``        +326      +720
+``ring``      +1,830    +1,685
+``ctl``       +1,664    +1,719
 ``bm``        +2,064    +2,072
 ``siso``      +1,014    +1,014
 ``llr``       +1,673    +1,951
-``pi``        +1,843    +1,855
-``out``       +1,012    +1,175
-``csr``       +1,348    +1,403
+``pi``        +1,838    +1,774
+``out``       +1,009    +1,175
+``csr``       +1,376    +1,407
 ``top``       +2,387    +2,387
 outputs       +1,796    +1,796
-worst           +309      +521
+worst           +326      +521
 ==========  ========  ========
 
 The worst path of the small build ends in the gain divider of ``ftd_in``,
@@ -192,13 +192,11 @@ in ``syn/models``.
 - ``gates-harness`` builds the top-level harness on the netlist with
   Verilator and runs a rate 1/3 case of 3 frames against the model.
 
-Both tests pass on the small-build netlist of ``make synth`` taken before
-the read channel of ``ftd_csr`` was moved into its own module and its dead
-statistics clamp removed (a change proved equivalent by Yosys). The
-harness case ends with 3 frame records that match the model and decode as
-sent, in 72,902 cycles and 40 s of run time. Building it is the slow part.
-Verilator needs about 50 minutes for the 240,000-cell netlist and the C++
-compile another 30 minutes on a loaded 8-core machine, so ``make gates``
-stays outside CI. The netlist build passes the harness compiler flags
-without ``-O2``, because that flag would override Verilator's ``OPT_SLOW``
-and compile the cold code at full optimization.
+Both tests pass on the small-build netlist of ``make synth`` on the present
+RTL (177,838 cells). The harness case ends with 3 frame records that match
+the model and decode as sent, in 72,902 cycles. ``make gates`` took 33
+minutes on a loaded 8-core machine, nearly all of it in building the
+Verilator model of the netlist, so it stays outside CI. The netlist build
+passes the harness compiler flags without ``-O2``, because that flag would
+override Verilator's ``OPT_SLOW`` and compile the cold code at full
+optimization.

@@ -9,6 +9,7 @@ PNR_BLOCKS ?= ftd_ctl_sched ftd_ctl_seq ftd_out ftd_bm ftd_in ftd_pi ftd_csr \
 # Floorplan of the units with macros
 PNR_UTILIZATION_ftd_ring := 30
 PNR_UTILIZATION_ftd_pi := 25
+PNR_UTILIZATION_ftd_in := 40
 PNR_UTILIZATION_ftd_siso_seed := 35
 PNR_UTILIZATION_ftd_siso_inbuf := 35
 
