@@ -493,14 +493,14 @@ both builds.
      - 58 of 58
      - 90 of 90
    * - ``ftd_pi``
-     - 30 of 30
-     - 50 of 50
+     - 28 of 28
+     - 52 of 52
    * - ``ftd_out``
      - 41 of 41
      - 78 of 78
    * - ``ftd_csr``
      - 99 of 99
-     - 160 of 160
+     - 158 of 158
    * - ``ftd_engine``
      - 5 of 5
      - 10 of 10
@@ -511,7 +511,7 @@ both builds.
      - none
      - none
    * - Total
-     - 544 of 544 (100 %)
+     - 542 of 542 (100 %)
      - 1,014 of 1,014 (100 %)
 
 Every one of the 52 cover points below was hit. The counters make a test
