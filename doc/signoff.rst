@@ -76,9 +76,9 @@ Output delay                900 ps maximum, -50 ps minimum, every output
 Input drive, output load    ``BUFx2_ASAP7_75t_R``, 3 fF
 Synthesis and repair        WC (slow) corner
 Sign-off corners            WC and BC, extracted parasitics
-Core utilization            50 % (30 % for ``ftd_ring``, 25 % for ``ftd_pi``,
-                            35 % for ``ftd_siso_seed`` and
-                            ``ftd_siso_inbuf``)
+Core utilization            50 % (40 % for ``ftd_in``, 30 % for
+                            ``ftd_ring``, 25 % for ``ftd_pi``, 35 % for
+                            ``ftd_siso_seed`` and ``ftd_siso_inbuf``)
 Macro halo                  2 um
 ==========================  ================================================
 
@@ -159,23 +159,31 @@ Unit                Cells  Die area  Cell area  Macros  WC setup  WC hold  BC se
 ``ftd_ctl_seq``       803       269         96       0    +1,953    +17.4    +2,043    +31.0  pass
 ``ftd_bm``          8,147     2,163      1,030       0    +2,012    +21.5    +2,045    +29.7  pass
 ``ftd_out``        18,996     5,038      2,538       0    +1,785    +72.1    +1,897    +36.3  pass
+``ftd_siso_sched``  2,196       726        286       0    +2,034     +5.7    +2,073    +20.9  pass
+``ftd_siso_inbuf``  3,835     5,422      1,840       6    +1,370    +39.3    +1,580    +20.9  pass
+``ftd_siso_seed``   7,705     5,125      1,761       3    +2,029    +65.9    +2,081    +37.9  pass
+``ftd_pi`` (a)     10,869    34,705      8,486       5    +1,719   +176.9    +1,890    +80.5  pass
 =================  ======  ========  =========  ======  ========  =======  ========  =======  ======
 
 Every layout has every net routed and no violation left by the detailed
 router. The worst setup paths start at input ports, so the setup slack is
-set by the 900 ps input delay rather than by the logic of the unit.
+set by the 900 ps input delay rather than by the logic of the unit. The
+macros are six ``fakeregfile_64x64`` in ``ftd_siso_inbuf``, three
+``fakeregfile_128x64`` in ``ftd_siso_seed`` and five ``fakeram_256x128`` in
+``ftd_pi`` (a).
 
-The first layout of ``ftd_pi`` (8,973 cells after synthesis, five
-``fakeram_256x128`` macros) stopped in clock tree synthesis at 35 %
-utilization. Hold repair inserted 1,338 buffers for 996 endpoints, and one
-of them could not be placed legally. The second attempt, at 25 %, had not
-finished detailed routing.
+(a) ``ftd_pi`` was laid out on the RAM mapping that came before the one
+above, with the permutation RAM in five ``fakeram_256x128``. Its first
+attempt at 35 % utilization stopped in clock tree synthesis, because one of
+1,338 hold buffers could not be placed, and the second at 25 % passed. The
+present mapping builds the RAM from 18 ``fakeregfile_128x64``, and that
+layout had not finished.
 
-The other units have not been laid out to the end. Their cell
-counts after synthesis by the flow are ``ftd_in`` 13,547 and ``ftd_csr``
-10,812. ``ftd_ring`` (81
-``fakeregfile_128x64`` macros), ``ftd_sync``, ``ftd_llr`` and the
-``ftd_siso`` sub-units were not started.
+The first layout of ``ftd_in`` (13,547 cells after synthesis, 50 %
+utilization, 53 % after placement) was killed for lack of memory in
+detailed routing, after two hours with 513 violations left. It is laid out
+at 40 % instead. ``ftd_csr`` and ``ftd_llr`` had not finished, and
+``ftd_siso_unit``, ``ftd_ring`` and ``ftd_sync`` had not been started.
 
 Gate level
 ----------

@@ -72,6 +72,7 @@ make synth       # ASAP7 synthesis of both builds, cells per unit, memory report
 make synth-acs   # synthesis and slow-corner timing of one recursion unit and its ACS loop
 make pnr         # unit layouts with the OpenROAD flow, timed at both corners (pnr-UNIT for one)
 make gates       # gate-level tests of the small-build netlist: reset from X, one harness case
+make harness-sweep-large # seeded random harness runs, SWEEP_FIRST and SWEEP_RUNS (long)
 ```
 
 The test command used by CI is
@@ -97,80 +98,117 @@ after `make harness-large`.
 | Throughput, small build, V = 128 | not claimed | 17.060 | `make perf` |
 | Storage arrays of 512 bits or more, large build | 2.6 Mbit or less | 2,583,976 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
 | Storage arrays of 512 bits or more, small build | 1.25 Mbit or less | 1,241,520 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
-| Worst slack at 3.0 ns before placement, slow corner, large build | 0 or more | +309 ps (into `ftd_sync`) | `make sta-large` |
+| Worst slack at 3.0 ns before placement, slow corner, large build | 0 or more | +326 ps (into `ftd_sync`) | `make sta-large` |
 | Same, small build | 0 or more | +521 ps (into `ftd_in`) | `make sta-small` |
-| Unit layouts at 3.0 ns, routed and timed at the WC and BC corners | every unit passes | `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm` and `ftd_out` pass at full size (349, 269, 2,163 and 5,038 um2, no macros), the other units not finished | `make pnr` |
+| Cells and area (cells plus macros), large build | reported | 492,937 cells, 167,243 um2 (siso 250,568, llr 86,996, sync 48,457 cells) | `make synth` |
+| Cells and area (cells plus macros), small build | reported | 177,838 cells, 70,393 um2 (siso 57,443, sync 33,183, ring 21,625 cells) | `make synth` |
+| Unit layouts at 3.0 ns, routed and timed at the WC and BC corners | every unit passes | `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_siso_sched`, `ftd_siso_inbuf` and `ftd_siso_seed` pass at full size (dies of 349, 269, 2,163, 5,038, 726, 5,422 and 5,125 um2). `ftd_pi` passed on its former RAM mapping (34,705 um2 die at 25 %). The other units are not finished, see the known issues | `make pnr` |
 | Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass | `make gates-reset` |
-| Cells, large build | reported | 773,047 (siso 522,415, llr 99,127, sync 48,627) | `make synth` |
-| Cells, small build | reported | 248,011 (siso 125,392, sync 33,348, ring 21,874) | `make synth` |
+| Small-build netlist in the top-level harness (rate 1/3, N = 256, 3 frames) | matches the model | 3 frame records, all match the model and decode as sent | `make gates-harness` |
 | Wrong acquisition, single marker, N = 1,784, F = 96, B = 5,460, at Eb/N0 = -0.634 dB where the union bound is 1e-2 | bound plus two standard errors | 7.50e-3 small (limit 1.158e-2), 8.25e-3 large (limit 1.165e-2), 12,000 trials each, RTL and model agree in every trial | `make sync-target` |
 | Gap to the floating-point decoder at FER 1e-2, N = 1,784, rate 1/2 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.16 dB small (2,000 frames per point) | `make model_accuracy` |
 | Same at rate 1/6 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.25 dB small (2,000 frames per point) | `make model_accuracy` |
-| Line coverage of the shipped RTL, both builds | 90 % or more | 100.0 % (544 of 544 line points) | `make coverage` |
-| Branch coverage of the shipped RTL, both builds | 90 % or more | 99.7 % (1,011 of 1,014 branch points) | `make coverage` |
+| Line coverage of the shipped RTL, both builds | 90 % or more | 100.0 % (542 of 542 line points) | `make coverage` |
+| Branch coverage of the shipped RTL, both builds | 90 % or more | 100.0 % (1,014 of 1,014 branch points) | `make coverage` |
 | Cover points of the test plan hit | all 52 | 52 of 52 | `make coverage` |
+| Formal proofs | pass, full where possible | 5 full: `ftd_fifo`, `ftd_ctl` and `ftd_csr` handshakes (abc pdr), `ftd_ring` (induction, bitwuzla), `ftd_pi_llr` at N = 20 (induction, yices). 1 bounded: `ftd_out` to 18 cycles. 4 cover runs reach their targets | `make formal` |
+| Mutants | killed, or proved equivalent, at most two waived | 30 run, 27 killed, 3 proved equivalent, none waived | `make mutants` |
+| `.ci/run` on this 8-core machine | about 30 minutes | 55 minutes (lint 39 s, elab 30 s, test 2,088 s with 83 targets, coverage 52 s, formal 299 s, mutants 773 s), with four layouts, a synthesis and a gate-level build running beside it | `.ci/run` |
+| `.ci/run` held to two cores | well inside 2 hours | 81 minutes (lint 39 s, elab 25 s, test 2,690 s, coverage 61 s, formal 199 s, mutants 1,833 s) | `.ci/run` under `taskset -c 6,7` |
+| Release sweep: seeded random harness runs | no mismatch, loss or hang | 131 runs (86 small, 45 large), 2,580 frame records and 24 drop records, no failure | `make harness-sweep-large`, `make harness-sweep-small` |
 
-The synthesis and throughput figures were taken on the design as landed, with
-the unit decisions recorded in the specification. `make synth` counts arrays
-that Yosys infers as memories, so the ingress line, which is built as a shift
-register, is added by hand above. The accuracy figures come from the
-fixed-point model, which matches the RTL bit for bit in every top-level test.
-They were taken with the gain averaged over 16 markers (the reset value of
-`PROF_GAIN`), on three points per curve (1.1, 1.3 and 1.5 dB at rate 1/2,
-and -0.2, 0.1 and 0.4 dB at rate 1/6) with 2,000 frames each. The points just
-below FER 1e-2 hold only a few frame errors, so the gaps are good to a few
-hundredths of a dB.
+The synthesis figures come from `make synth` on the present RTL, with the
+RAM mapping of the sign-off chapter. `make synth` counts arrays that Yosys
+infers as memories, so the ingress line, which is built as a shift register,
+is added by hand above. The throughput figures were taken on the design as
+landed, with the unit decisions recorded in the specification. The accuracy
+figures come from the fixed-point model, which matches the RTL bit for bit
+in every top-level test. They were taken with the gain averaged over 16
+markers (the reset value of `PROF_GAIN`), on three points per curve (1.1,
+1.3 and 1.5 dB at rate 1/2, and -0.2, 0.1 and 0.4 dB at rate 1/6) with 2,000
+frames each. The points just below FER 1e-2 hold only a few frame errors, so
+the gaps are good to a few hundredths of a dB. The two-core CI time was taken
+on an earlier commit, before the extrinsic-access and full ring and
+register-file proofs and the `wrap` and `longstall` harness tests were added.
+
+## Release status
+
+Release 1.0 is withheld. Coverage, the formal proofs, the accuracy and
+synchronization measurements and the gate-level tests have run, and no data
+corruption or hang is known, but the layouts have not all run. `ftd_in`, `ftd_csr`, `ftd_llr` and
+`ftd_pi` on its present RAM mapping were still being laid out, and
+`ftd_siso_unit`, `ftd_ring` and `ftd_sync` had not been started. The release
+can be stated once each unit of `PNR_BLOCKS` passes `make pnr`, or has its
+best figures from two failed attempts in the known-issues list.
 
 ## Known issues
 
 - The throughput figures rest on short runs: two rounds of the four engines
   in the large build and three frame periods in the small build, measured
   from the second round on because the engines start together.
-- `make pnr` has laid out only `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm` and
-  `ftd_out`, and all four pass. The first layout of `ftd_pi` stopped in
-  clock tree synthesis because a hold buffer could not be placed at 35 %
-  utilization, and its second attempt at 25 % had not finished routing.
-  `ftd_in`, `ftd_csr`, `ftd_ring`, `ftd_sync`, `ftd_llr` and the `ftd_siso`
-  sub-units have not been laid out.
+- `make pnr` has passed seven units and `ftd_pi` on its former mapping (see
+  the sign-off chapter). The RAM mapping then moved the permutation RAM from
+  five `fakeram_256x128` to 18 `fakeregfile_128x64`, so `ftd_pi` must be laid
+  out again. The first layout of `ftd_in` (50 % utilization) was killed for
+  lack of memory in detailed routing after two hours with 513 violations
+  left, and it is being laid out again at 40 %. `ftd_csr` and `ftd_llr` had
+  not finished, and `ftd_siso_unit`, `ftd_ring` (81 macros) and `ftd_sync`
+  (48,457 cells) had not been started.
 - Timing before placement uses gain-based buffering in OpenSTA without
   placement or wires, so it is an estimate. The asynchronous reset is not
   timed there.
-- `gates-harness` (the top-level harness on the gate-level netlist in
-  Verilator) has not been run.
-- Three branches of the shipped RTL are not reached by any test: the clamp
-  of the statistics index and a table read while the permutation RAM is
-  busy in `ftd_csr`, and the saturation of the idle count in `ftd_in`
-  (2^24 idle cycles).
+- The engine's own level (its channel RAM of 42 macros, the join and the
+  control registers) and the glue of `ftd_siso` outside its four sub-units
+  (branch metrics, the alpha buffer and the termination) are in no unit
+  layout.
+- The flop area of 0.76 um2 per bit that decides between flops and a macro
+  for small arrays was measured on one array (the input-buffer bank) and is
+  compared with the macro footprint including its halo, not with die area
+  at the target utilization.
+- `ftd_ram_sp` repeats the macro table and tiling functions of
+  `ftd_ram_1r1w`, and the two must be kept in step by hand.
+- The output proof is bounded to 18 cycles. A full proof needs invariants
+  over every token, run and egress entry of `ftd_out` and whole sequence
+  numbers, and the set written for it did not decide within 25 minutes.
+- The extrinsic-access proof (`ftd_pi_llr`) is full but runs at N = 20,
+  within one window, with `ftd_bm`, `ftd_siso` and the SECDED decoder
+  replaced by their interface rules. The table load path is left to
+  `test-pi`.
+- The ring proof is full but leaves the ring RAM's read data free, so copy
+  contents are checked in simulation only. Its cover run does not reach a
+  drop by a full queue (33 frames), which the plumbing checker sees in
+  simulation.
 - Coverage counts Verilator's line points, which stand for procedural blocks
   and branch arms, so continuous assignments are not measured and the top
   level has no points. Toggle and expression coverage are not collected.
-- `.ci/run` took 35 minutes on an 8-core machine from a clean clone with an
-  empty HOME (lint 47 s, elab 26 s, test 1,303 s, coverage 46 s, formal
-  170 s, mutants 515 s), with two layouts and a synthesis running beside it.
-  It has not been timed on an idle machine or on two cores.
-- Three of the formal proofs are bounded, not full: the output stage to a
-  depth of 18 cycles, the AXI4-Lite handshakes of the register file to 24
-  cycles and the ring queue to 15 cycles. A drop by a full queue lies beyond
-  the ring proof's depth and is checked in simulation only. The extrinsic
-  accesses of the permutation unit have no proof yet. The verification
-  chapter lists what each proof covers.
+- M009 is proved equivalent by a SymbiYosys miter from reset, not by eqy or
+  mcy, because eqy starts its partitions from an arbitrary state. The three
+  equivalence proofs (M009, M010, M030) are run by hand from their scripts in
+  `dv/mutants/equiv`, not by a make target or CI. The line column of several
+  mutation rows is out of date, and `run.sh` finds each row by its old text,
+  which is unique in its file.
+- The two-core CI time was measured on an earlier commit, before the new
+  proofs and harness tests. `make formal` is the stage that grew most.
 - An unbroken run of more than 2^48 - 1 drops (over six years at the
   highest frame rate) is outside what the block supports. The output proof
-  assumes no run reaches that count.
-- The ring uses 107 small register-file macros on ASAP7 and each input-buffer
-  bank (2,496 bits) is built from flops, about 10,500 um2 per engine. Both
-  are placement and area risks for `make pnr`. A `fakeregfile_64x64` per
-  bank would take about 2,400 um2 per engine with its halo, but the RAM
-  wrapper keeps arrays of 4,096 bits or less in flops.
-- Two mutants survive and are waived with their reasons (M009, a reset
-  value in the sequencer, and M030, a default in the acquisition decision),
-  without an equivalence proof. M010 survived and was proved equivalent.
+  assumes no run reaches that count. No drop run long enough to be split
+  over several drop records (65,536 frames) has been run at the top level,
+  only in `test-out-large` and `test-out-small`.
 - The interface chapter gives no lag for `STATUS.SYNC_STATE` and
-  `STATUS.POLARITY` after a synchronizer decision. A read right after a
-  marker decision can show the old polarity, so the top-level tests read it
-  64 cycles later.
-- The symbol-index wrap is tested in the unit testbenches of `ftd_in`,
-  `ftd_sync` and `ftd_ring` only, with the index preloaded by the
-  testbench. No top-level test crosses the wrap.
+  `STATUS.POLARITY` after a synchronizer decision, nor for the statistics,
+  sequence and `SYMBOLS` registers. The top-level tests read the status 64
+  cycles after a decision, and counter polls during traffic check only that
+  a counter never falls and never runs ahead of the ports.
+- The interface chapter gives no bound on gaps inside an output record or on
+  a record's delay with the sink ready. The harness measures the longest gap
+  inside a record (0 cycles in every run that logged it) but cannot fail on
+  it.
+- The symbol-index wrap is reached only by preloading the index from the
+  testbench, in the unit testbenches of `ftd_in`, `ftd_sync` and `ftd_ring`
+  and in `harness-*-wrap`, never by a run of 2^32 symbols. The top-level
+  test crosses the wrap once, inside a codeword, with paced input and no
+  drops or flush near the wrap.
+- The random sweep is short: 3 to 60 frames per run, 3 frames per run at
+  N = 8,920, and only 4 runs with a reset in mid-traffic.
 - The algorithmic permutation in the test profiles is typed from public facts
   and only checked to be a permutation.
