@@ -121,7 +121,8 @@ The synthesis figures come from `make synth` on the present RTL, with the
 RAM mapping of the sign-off chapter. `make synth` counts arrays that Yosys
 infers as memories, so the ingress line, which is built as a shift register,
 is added by hand above. The throughput figures were taken on the design as
-landed, with the unit decisions recorded in the specification. The accuracy
+landed, with the unit decisions recorded in the specification, and were not
+measured again after the RAM mapping and the table-read ordering changed. The accuracy
 figures come from the fixed-point model, which matches the RTL bit for bit
 in every top-level test. They were taken with the gain averaged over 16
 markers (the reset value of `PROF_GAIN`), on three points per curve (1.1,
@@ -135,11 +136,12 @@ register-file proofs and the `wrap` and `longstall` harness tests were added.
 
 Release 1.0 is withheld. Coverage, the formal proofs, the accuracy and
 synchronization measurements and the gate-level tests have run, and no data
-corruption or hang is known, but the layouts have not all run. `ftd_in`, `ftd_csr`, `ftd_llr` and
-`ftd_pi` on its present RAM mapping were still being laid out, and
-`ftd_siso_unit`, `ftd_ring` and `ftd_sync` had not been started. The release
-can be stated once each unit of `PNR_BLOCKS` passes `make pnr`, or has its
-best figures from two failed attempts in the known-issues list.
+corruption or hang is known, but the layouts have not all run. `ftd_in`,
+`ftd_csr`, `ftd_llr` and `ftd_pi` on its present RAM mapping were still
+being laid out, and `ftd_siso_unit`, `ftd_ring` and `ftd_sync` had not been
+started. The release can be stated once each unit of `PNR_BLOCKS` passes
+`make pnr`, or has its best figures from two failed attempts in the
+known-issues list.
 
 ## Known issues
 
@@ -187,8 +189,11 @@ best figures from two failed attempts in the known-issues list.
   `dv/mutants/equiv`, not by a make target or CI. The line column of several
   mutation rows is out of date, and `run.sh` finds each row by its old text,
   which is unique in its file.
-- The two-core CI time was measured on an earlier commit, before the new
-  proofs and harness tests. `make formal` is the stage that grew most.
+- `.ci/run` took 55 minutes on this 8-core machine against an aim of half
+  an hour, with four layouts, a synthesis and a gate-level build running
+  beside it. It has not been timed on an idle machine. The two-core time
+  was measured on an earlier commit, before the new proofs and harness
+  tests, and `make formal` is the stage that grew most.
 - An unbroken run of more than 2^48 - 1 drops (over six years at the
   highest frame rate) is outside what the block supports. The output proof
   assumes no run reaches that count. No drop run long enough to be split
