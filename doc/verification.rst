@@ -856,9 +856,9 @@ properties run in every simulation as ``a_read_once``,
 ``a_every_address`` in the engine checker, which keeps one flag per address
 instead of a watched one.
 
-In one run of ``make formal`` on a loaded machine, ``ftd_pi_llr`` took 212 s
-of wall-clock time and 61 s of processor time, and ``ftd_pi_llr_reach`` took
-176 s and 60 s. The whole target then took 10.9 minutes.
+In the ``make formal`` stage of ``.ci/run`` on a loaded 8-core machine,
+``ftd_pi_llr`` took 55 s and ``ftd_pi_llr_reach`` 79 s, and the whole target
+with its ten runs took 299 s.
 
 The proof was run against three faults planted in copies of the RTL, and
 it failed on each. With the dummy steps of an abandoned half reading the
