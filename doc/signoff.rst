@@ -162,6 +162,7 @@ Unit                Cells  Die area  Cell area  Macros  WC setup  WC hold  BC se
 ``ftd_siso_sched``  2,196       726        286       0    +2,034     +5.7    +2,073    +20.9  pass
 ``ftd_siso_inbuf``  3,835     5,422      1,840       6    +1,370    +39.3    +1,580    +20.9  pass
 ``ftd_siso_seed``   7,705     5,125      1,761       3    +2,029    +65.9    +2,081    +37.9  pass
+``ftd_csr`` (b)    15,273     3,800      1,963       0    +1,509    +28.7    +1,687    +26.9  pass
 ``ftd_pi`` (a)     10,869    34,705      8,486       5    +1,719   +176.9    +1,890    +80.5  pass
 =================  ======  ========  =========  ======  ========  =======  ========  =======  ======
 
@@ -179,11 +180,21 @@ attempt at 35 % utilization stopped in clock tree synthesis, because one of
 present mapping builds the RAM from 18 ``fakeregfile_128x64``, and that
 layout had not finished.
 
+(b) ``ftd_csr`` was laid out before the table-read change, which removed
+its ``ftd_pi_busy`` input and sends a table read in its decode cycle.
+
+The first layout of ``ftd_llr`` (one engine's unit, four
+``fakeregfile_128x64`` and one ``fakeregfile_32x46``) stopped in clock tree
+synthesis. Hold repair found 867 endpoints with hold violations, inserted
+5,767 buffers and stopped at its buffer limit with the worst path, into the
+CRC register of ``ftd_llr_check``, still at -67 ps. A second attempt was
+not run.
+
 The first layout of ``ftd_in`` (13,547 cells after synthesis, 50 %
 utilization, 53 % after placement) was killed for lack of memory in
 detailed routing, after two hours with 513 violations left. It is laid out
-at 40 % instead. ``ftd_csr`` and ``ftd_llr`` had not finished, and
-``ftd_siso_unit``, ``ftd_ring`` and ``ftd_sync`` had not been started.
+at 40 % instead. ``ftd_siso_unit`` and ``ftd_ring`` had been started but
+not finished, and ``ftd_sync`` had not been started.
 
 Gate level
 ----------
