@@ -190,11 +190,17 @@ synthesis. Hold repair found 867 endpoints with hold violations, inserted
 CRC register of ``ftd_llr_check``, still at -67 ps. A second attempt was
 not run.
 
+The first layout of ``ftd_ring`` (81 ``fakeregfile_128x64``, 30 %
+utilization) stopped in detailed placement. Repair after global placement
+inserted 5,779 buffers for slew and load in 729 nets, and over a thousand of
+them could not be placed legally between the macros. A second attempt was
+not run.
+
 The first layout of ``ftd_in`` (13,547 cells after synthesis, 50 %
 utilization, 53 % after placement) was killed for lack of memory in
 detailed routing, after two hours with 513 violations left. It is laid out
-at 40 % instead. ``ftd_siso_unit`` and ``ftd_ring`` had been started but
-not finished, and ``ftd_sync`` had not been started.
+at 40 % instead, and that layout and those of ``ftd_siso_unit`` and
+``ftd_sync`` had not finished.
 
 Gate level
 ----------

@@ -102,7 +102,7 @@ after `make harness-large`.
 | Same, small build | 0 or more | +521 ps (into `ftd_in`) | `make sta-small` |
 | Cells and area (cells plus macros), large build | reported | 492,937 cells, 167,243 um2 (siso 250,568, llr 86,996, sync 48,457 cells) | `make synth` |
 | Cells and area (cells plus macros), small build | reported | 177,838 cells, 70,393 um2 (siso 57,443, sync 33,183, ring 21,625 cells) | `make synth` |
-| Unit layouts at 3.0 ns, routed and timed at the WC and BC corners | every unit passes | `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed` and `ftd_csr` pass at full size (dies of 349, 269, 2,163, 5,038, 726, 5,422, 5,125 and 3,800 um2). `ftd_pi` passed on its former RAM mapping (34,705 um2 die at 25 %). `ftd_llr` failed hold repair in its first attempt (-67 ps). The other units are not finished, see the known issues | `make pnr` |
+| Unit layouts at 3.0 ns, routed and timed at the WC and BC corners | every unit passes | `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed` and `ftd_csr` pass at full size (dies of 349, 269, 2,163, 5,038, 726, 5,422, 5,125 and 3,800 um2). `ftd_pi` passed on its former RAM mapping (34,705 um2 die at 25 %). `ftd_llr` failed hold repair (-67 ps) and `ftd_ring` detailed placement in their first attempts. The other units are not finished, see the known issues | `make pnr` |
 | Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass | `make gates-reset` |
 | Small-build netlist in the top-level harness (rate 1/3, N = 256, 3 frames) | matches the model | 3 frame records, all match the model and decode as sent | `make gates-harness` |
 | Wrong acquisition, single marker, N = 1,784, F = 96, B = 5,460, at Eb/N0 = -0.634 dB where the union bound is 1e-2 | bound plus two standard errors | 7.50e-3 small (limit 1.158e-2), 8.25e-3 large (limit 1.165e-2), 12,000 trials each, RTL and model agree in every trial | `make sync-target` |
@@ -136,10 +136,10 @@ register-file proofs and the `wrap` and `longstall` harness tests were added.
 
 Release 1.0 is withheld. Coverage, the formal proofs, the accuracy and
 synchronization measurements and the gate-level tests have run, and no data
-corruption or hang is known, but the layouts have not all run. `ftd_in` and
-`ftd_pi` on its present RAM mapping were still being laid out, `ftd_llr`
-failed its first attempt, `ftd_siso_unit` and `ftd_ring` had not finished
-and `ftd_sync` had not been started. The release can be stated once each
+corruption or hang is known, but the layouts have not all run. `ftd_in`,
+`ftd_pi` on its present RAM mapping, `ftd_siso_unit` and `ftd_sync` were
+still being laid out, and `ftd_llr` and `ftd_ring` failed their first
+attempts and have had no second. The release can be stated once each
 unit of `PNR_BLOCKS` passes `make pnr`, or has its best figures from two
 failed attempts in the known-issues list.
 
@@ -158,8 +158,10 @@ failed attempts in the known-issues list.
   The first layout of `ftd_llr` stopped in clock tree synthesis, where hold
   repair reached its buffer limit with the path into the CRC register of
   `ftd_llr_check` at -67 ps (867 endpoints, 5,767 buffers); a second attempt
-  was not run. `ftd_siso_unit` and `ftd_ring` (81 macros) were not finished
-  and `ftd_sync` (48,457 cells) was not started.
+  was not run. The first layout of `ftd_ring` (81 macros, 30 %) stopped in
+  detailed placement, with over a thousand of its 5,779 slew and load
+  buffers unplaceable between the macros; a second attempt was not run.
+  `ftd_siso_unit` and `ftd_sync` (48,457 cells) were not finished.
 - Timing before placement uses gain-based buffering in OpenSTA without
   placement or wires, so it is an estimate. The asynchronous reset is not
   timed there.
