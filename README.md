@@ -114,7 +114,7 @@ after `make harness-large`.
 | Formal proofs | pass, full where possible | 5 full: `ftd_fifo`, `ftd_ctl` and `ftd_csr` handshakes (abc pdr), `ftd_ring` (induction, bitwuzla), `ftd_pi_llr` at N = 20 (induction, yices). 1 bounded: `ftd_out` to 18 cycles. 4 cover runs reach their targets | `make formal` |
 | Mutants | killed, or proved equivalent, at most two waived | 30 run, 27 killed, 3 proved equivalent, none waived | `make mutants` |
 | `.ci/run` on this 8-core machine | about 30 minutes | 55 minutes (lint 39 s, elab 30 s, test 2,088 s with 83 targets, coverage 52 s, formal 299 s, mutants 773 s), with four layouts, a synthesis and a gate-level build running beside it | `.ci/run` |
-| `.ci/run` held to two cores | well inside 2 hours | 81 minutes (lint 39 s, elab 25 s, test 2,690 s, coverage 61 s, formal 199 s, mutants 1,833 s) | `.ci/run` under `taskset -c 6,7` |
+| `.ci/run` held to two cores | well inside 2 hours | 61 minutes (lint 36 s, elab 22 s, test 2,030 s, coverage 42 s, formal 261 s, mutants 1,274 s) | `.ci/run` under `taskset -c 6,7` |
 | Release sweep: seeded random harness runs | no mismatch, loss or hang | 131 runs (86 small, 45 large), 2,580 frame records and 24 drop records, no failure | `make harness-sweep-large`, `make harness-sweep-small` |
 
 The synthesis figures come from `make synth` on the present RTL, with the
@@ -128,9 +128,10 @@ in every top-level test. They were taken with the gain averaged over 16
 markers (the reset value of `PROF_GAIN`), on three points per curve (1.1,
 1.3 and 1.5 dB at rate 1/2, and -0.2, 0.1 and 0.4 dB at rate 1/6) with 2,000
 frames each. The points just below FER 1e-2 hold only a few frame errors, so
-the gaps are good to a few hundredths of a dB. The two-core CI time was taken
-on an earlier commit, before the extrinsic-access and full ring and
-register-file proofs and the `wrap` and `longstall` harness tests were added.
+the gaps are good to a few hundredths of a dB. The two CI times were taken
+from clean clones with an empty HOME, the two-core one on the commit that
+added the CI timings to this README, while layouts ran on the other six
+cores.
 
 ## Release status
 
@@ -197,9 +198,7 @@ failed attempts in the known-issues list.
   which is unique in its file.
 - `.ci/run` took 55 minutes on this 8-core machine against an aim of half
   an hour, with four layouts, a synthesis and a gate-level build running
-  beside it. It has not been timed on an idle machine. The two-core time
-  was measured on an earlier commit, before the new proofs and harness
-  tests, and `make formal` is the stage that grew most.
+  beside it. It has not been timed on an idle machine.
 - An unbroken run of more than 2^48 - 1 drops (over six years at the
   highest frame rate) is outside what the block supports. The output proof
   assumes no run reaches that count. No drop run long enough to be split
