@@ -101,8 +101,10 @@ def excluded(exclusions, file, line, kind):
 
 def unit_of(file):
     parts = file.split("/")
-    if len(parts) < 3 or parts[0] != "rtl" or parts[1] in ("sva", "include"):
+    if len(parts) < 3 or parts[0] != "rtl" or parts[1] == "sva":
         return None
+    if parts[1] == "include":
+        return "common"
     for folder, unit in UNITS:
         if parts[1] == folder:
             return unit
