@@ -103,6 +103,7 @@ help:
 	@echo "  gates      reset from X in Icarus and one harness test on the small netlist"
 	@echo "  synth-acs  synthesis and slow-corner timing of one recursion unit and its ACS loop"
 	@echo "  mutants    deliberate one-line bugs on copies of the RTL, each run against its test"
+	@echo "  mutants-equiv  proofs of the mutants marked equivalent, failing on any not proved"
 	@echo "  formal     SymbiYosys proofs in dv/formal, each with its result and mode"
 	@echo "  clean      remove $(BUILD)"
 	@echo "Variables: BUILD=$(BUILD) ACS_TOP=$(ACS_TOP) ACS_LOGMAP=$(ACS_LOGMAP)"

@@ -111,6 +111,15 @@ words, for example, fill three 64-bit columns exactly. The single-port macros
 is built from register files, with both ports on the one address, when they
 take less area.
 
+Both wrappers include the macro table and the functions that tile, fold and
+choose from ``rtl/include/ftd_ram_macros.vh``. ``ftd_ram_1r1w`` chooses among
+the register files and ``ftd_ram_sp`` among every macro, with the single-port
+macros winning a tie. To add a macro shape, you extend that table and the
+instance list of the wrapper that builds it. When the table was moved there,
+every wrapper instance of both builds was synthesized before and after the
+move as ``syn/synth.tcl`` does, and the netlists of the 59 wrapper modules of
+the large build and the 17 of the small build were identical.
+
 An array of more than 4,096 bits always goes to macros, because the flow
 refuses a larger array in flops. A smaller array goes to a macro only when
 the footprint is below 0.76 um2 per bit, the cell area of a flop array. That

@@ -940,8 +940,9 @@ error and on any line gone. A build error or a wall-clock time-out is not
 a kill. The per-mutant limit is five times the clean run and at least 600 s,
 or ``MUTANT_TIMEOUT`` seconds.
 
-The table only grows, and only the status and note columns are edited by
-hand. When a unit's tests pass, set the status of its rows to ``active`` in
+The table only grows. The status and note columns are edited by hand, and
+the line of a row is moved when edits above its old text move it. When a
+unit's tests pass, set the status of its rows to ``active`` in
 the same change. A row leaves the table only when it does not build or its
 line is gone. You then replace the row with a line ``# removed ID (build)``
 or ``# removed ID (gone)`` and draw a replacement of the same class::
@@ -964,19 +965,37 @@ survived and were proved equivalent, so no row is waived.
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
-Each proof has its own script in ``dv/mutants/equiv``. You run it from the
-repository root after making the two copies that its opening comment names,
-the unchanged file (gold) and a copy with the row's new text (gate).
-``ftd_ctl_seq`` and ``ftd_sync_decide`` have no parameters, so their proofs
-hold for the large and the small build alike.
+Every row marked ``equivalent`` is proved by its scripts in
+``dv/mutants/equiv``, which are named after the row. To run them, type::
 
-=====  ===============  ================================  ==========================================
-Row    Script           Tool and mode                     Result
-=====  ===============  ================================  ==========================================
-M009   ``M009.sby``     sby, miter, ``abc pdr``, prove    Outputs equal from reset for every input sequence
-M010   ``M010.eqy``     eqy, sby strategy, depth 2        Equal for ENGINES 4 and 1
-M030   ``M030.eqy``     eqy, sat strategy, depth 1        All 191 partitions equal, registers matched
-=====  ===============  ================================  ==========================================
+   make mutants-equiv
+
+``dv/mutants/equiv/run.sh`` copies the row's file to
+``$(BUILD)/mutants_equiv/ID/gold.v``, puts the row's new text on the line
+that holds its old text in ``gate.v`` and runs each script of the row in that
+folder. A proof passes only when the tool exits cleanly and reports
+``PASS``. The target fails when a tool is missing, when a row has no script
+or its old text cannot be found, and on any proof that fails, times out
+(``EQUIV_TIMEOUT``, 900 s unless set) or ends undecided. CI runs the target
+after ``make mutants``. ``ftd_ctl_seq`` and ``ftd_sync_decide`` have no
+parameters, so their proofs hold for the large and the small build alike.
+
+=====  ========================  ===================================  ==========================================
+Row    Script                    Tool and mode                        Result
+=====  ========================  ===================================  ==========================================
+M009   ``M009.sby``              sby, miter, ``abc pdr``, prove       Outputs equal from reset for every input sequence
+M010   ``M010_large.eqy``,       eqy, sat strategy, depth 1, with     Equal for ENGINES 4 and 1, every partition
+       ``M010_small.eqy``        sby at depth 2 as the fallback       proved by the sat strategy
+M030   ``M030.eqy``              eqy, sat strategy, depth 1, with     All 191 partitions equal, registers matched
+                                 sby at depth 2 as the fallback
+=====  ========================  ===================================  ==========================================
+
+The four runs took 98 s of wall time on one core of a loaded machine
+(``taskset -c 7 make mutants-equiv``), 57 s of it processor time.
+The target was also run on a copy of the table in which the three rows held
+faults that are not equivalent (a reset value of 1 for ``ftd_eng_done``, a
+default of all ones for ``taken`` in the scheduler and
+``lane_insert[lane] = 1'b1`` in the walk), and all four proofs failed.
 
 M009 changes the reset value of ``s2_met`` in the sequencer. The register
 is read only in the decision after a constituent-1 half and in the hand-over

@@ -1,9 +1,8 @@
-# Sequential equivalence of mutant M009 (a deliberate test bug) with the sequencer.
-# From the repository root, copy rtl/ctl/ftd_ctl_seq.v to build/M009/gold.v,
-# put a second copy with the row's new text on the line that holds its old text
-# in build/M009/gate.v, and run sby -f dv/mutants/equiv/M009.sby -d build/M009/sby.
-# Reset is asserted in the first cycle and is free afterwards, like every other
-# input, so a reset in mid-traffic is covered. PDR finds its own invariant.
+# Mutant M009 against the sequencer
+
+# Reset is assumed in the first cycle and is free afterwards, like every
+# other input, so a reset in mid-traffic is covered. PDR finds its own
+# invariant.
 
 [options]
 mode prove
@@ -52,7 +51,7 @@ module top (
 endmodule
 
 [files]
-build/M009/gold.v
-build/M009/gate.v
+gold.v
+gate.v
 rtl/include/ftd_defs.vh
 rtl/include/ftd_eng_defs.vh

@@ -1,18 +1,16 @@
-# Equivalence of mutant M030 (a deliberate test bug) with the acquisition decision.
-# From the repository root, copy rtl/sync/ftd_sync_decide.v to build/M030/gold.v,
-# put a second copy with the row's new text on the line that holds its old text
-# in build/M030/gate.v, and run eqy -f dv/mutants/equiv/M030.eqy.
+# Mutant M030 against the acquisition decision
+
 # The candidate list is read as a black box in both designs, because the
 # mutant leaves it unchanged. Its inputs are still proved equal.
 
 [gold]
 read_verilog -Irtl/include -lib rtl/sync/ftd_sync_list.v
-read_verilog -Irtl/include build/M030/gold.v
+read_verilog -Irtl/include gold.v
 prep -top ftd_sync_decide
 
 [gate]
 read_verilog -Irtl/include -lib rtl/sync/ftd_sync_list.v
-read_verilog -Irtl/include build/M030/gate.v
+read_verilog -Irtl/include gate.v
 prep -top ftd_sync_decide
 
 # Leave the lane walk and the best value unmatched
