@@ -55,7 +55,7 @@ standard.
 ## Build and test
 
 The tools are Verilator 5, Icarus Verilog, Yosys with slang, slang, Verible,
-SymbiYosys and OpenROAD with its ASAP7 platform (`FLOW_HOME`). `.ci/run`
+SymbiYosys, eqy and OpenROAD with its ASAP7 platform (`FLOW_HOME`). `.ci/run`
 installs the Debian packages it needs (make, g++, python3, perl, ccache) and
 stops with an error when one of the EDA tools is not on `PATH`.
 
@@ -65,6 +65,7 @@ make elab        # Yosys elaboration: no latch, loop, undriven or multiply drive
 make test        # unit tests, then the top-level harness tests of both builds
 make coverage    # line, branch and cover point coverage merged from the test runs
 make mutants     # deliberate one-line bugs applied to copies of the RTL, each run against its test
+make mutants-equiv # proofs of the mutants marked equivalent, failing on any not proved
 make formal      # SymbiYosys proofs in dv/formal, each printed with its result and mode
 make perf        # throughput at N = 8,920, rate 1/3, 8 fixed iterations, V = 80 and V = 128
 make sync-target # wrong acquisition in single-marker mode against the union bound (long)
@@ -76,7 +77,7 @@ make harness-sweep-large # seeded random harness runs, SWEEP_FIRST and SWEEP_RUN
 ```
 
 The test command used by CI is
-`make lint elab test coverage formal mutants TEST_JOBS=N MUTANT_JOBS=N BUILD_JOBS=4`
+`make lint elab test coverage formal mutants mutants-equiv TEST_JOBS=N MUTANT_JOBS=N BUILD_JOBS=4`
 with N half the number of processors, run one target at a time so that each
 stage is timed, with ccache shared by the test and mutant builds
 (`OBJCACHE=ccache`). `TEST_JOBS` runs that many test targets at once and
@@ -112,7 +113,7 @@ after `make harness-large`.
 | Branch coverage of the shipped RTL, both builds | 90 % or more | 100.0 % (1,014 of 1,014 branch points) | `make coverage` |
 | Cover points of the test plan hit | all 52 | 52 of 52 | `make coverage` |
 | Formal proofs | pass, full where possible | 5 full: `ftd_fifo`, `ftd_ctl` and `ftd_csr` handshakes (abc pdr), `ftd_ring` (induction, bitwuzla), `ftd_pi_llr` at N = 20 (induction, yices). 1 bounded: `ftd_out` to 18 cycles. 4 cover runs reach their targets | `make formal` |
-| Mutants | killed, or proved equivalent, at most two waived | 30 run, 27 killed, 3 proved equivalent, none waived | `make mutants` |
+| Mutants | killed, or proved equivalent, at most two waived | 30 run, 27 killed, 3 proved equivalent, none waived | `make mutants`, `make mutants-equiv` |
 | `.ci/run` on this 8-core machine | about 30 minutes | 55 minutes (lint 39 s, elab 30 s, test 2,088 s with 83 targets, coverage 52 s, formal 299 s, mutants 773 s), with four layouts, a synthesis and a gate-level build running beside it | `.ci/run` |
 | `.ci/run` held to two cores | well inside 2 hours | 61 minutes (lint 36 s, elab 22 s, test 2,030 s, coverage 42 s, formal 261 s, mutants 1,274 s) | `.ci/run` under `taskset -c 6,7` |
 | Release sweep: seeded random harness runs | no mismatch, loss or hang | 131 runs (86 small, 45 large), 2,580 frame records and 24 drop records, no failure | `make harness-sweep-large`, `make harness-sweep-small` |
@@ -174,8 +175,6 @@ failed attempts in the known-issues list.
   for small arrays was measured on one array (the input-buffer bank) and is
   compared with the macro footprint including its halo, not with die area
   at the target utilization.
-- `ftd_ram_sp` repeats the macro table and tiling functions of
-  `ftd_ram_1r1w`, and the two must be kept in step by hand.
 - The output proof is bounded to 18 cycles. A full proof needs invariants
   over every token, run and egress entry of `ftd_out` and whole sequence
   numbers, and the set written for it did not decide within 25 minutes.
@@ -191,11 +190,10 @@ failed attempts in the known-issues list.
   and branch arms, so continuous assignments are not measured and the top
   level has no points. Toggle and expression coverage are not collected.
 - M009 is proved equivalent by a SymbiYosys miter from reset, not by eqy or
-  mcy, because eqy starts its partitions from an arbitrary state. The three
-  equivalence proofs (M009, M010, M030) are run by hand from their scripts in
-  `dv/mutants/equiv`, not by a make target or CI. The line column of several
-  mutation rows is out of date, and `run.sh` finds each row by its old text,
-  which is unique in its file.
+  mcy, because eqy starts its partitions from an arbitrary state.
+- `make lint` reads the RAM wrappers without `FTD_ASAP7_MACROS`, so their
+  macro path is compiled only by `test-common-ram-macros` at its own sizes and
+  by the syntheses.
 - `.ci/run` took 55 minutes on this 8-core machine against an aim of half
   an hour, with four layouts, a synthesis and a gate-level build running
   beside it. It has not been timed on an idle machine.
