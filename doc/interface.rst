@@ -78,6 +78,12 @@ and ``m_axis_tready`` is low. Backpressure may last any time. Ingress is never
 stopped by it, and when it lasts long enough the ring fills and frames are
 dropped.
 
+A record leaves in one piece. Once its first word has been taken,
+``m_axis_tvalid`` is high in every cycle in which ``m_axis_tready`` is high,
+until its last word has been taken. With ``m_axis_tready`` held high, a record
+of W words therefore takes W consecutive cycles. When a record starts depends
+on the decoding of its frame and is not specified beyond the iteration bound.
+
 Register access
 ~~~~~~~~~~~~~~~
 
@@ -513,6 +519,46 @@ Offset  Register          Counts
 0x160   STAT_SLIPS        Accepted frames with a nonzero slip
 0x164   STAT_ITERATIONS   Sum of the iterations of released frame records
 ======  ================  ==========================================
+
+Update lag
+~~~~~~~~~~
+
+The registers below follow events that you can time at the ports. Each
+includes an event from the cycle given by its lag, counted from the cycle in
+which the event is seen, and never before the event. A read returns the values
+of the cycle after its address is taken, so a read taken L - 1 or more cycles
+after the event includes it, where L is the lag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 46 12
+
+   * - Registers and fields
+     - Event, counted from
+     - Lag
+   * - ``SYMBOLS``
+     - A beat, from the cycle in which it is taken
+     - 8
+   * - ``STAT_FRAMES``, ``STAT_DROPPED``, ``STAT_CRC_FAIL``,
+       ``STAT_ITERATIONS``, ``OUT_SEQ``, and the ``FRAME``, ``DROP`` and
+       ``CRC_FAIL`` bits of ``IRQ_STATUS``
+     - A record, from the cycle in which its last word is taken
+     - 8
+   * - ``STATUS.SYNC_STATE``, ``STATUS.POLARITY``, ``NEXT_SEQ``,
+       ``STAT_LOCKS``, ``STAT_LOSSES``, ``STAT_MISSES``, ``STAT_SLIPS``, and
+       the ``LOCK`` and ``LOSS`` bits of ``IRQ_STATUS``
+     - A synchronizer decision, from the cycle of the beat that carries the
+       last symbol it needs (symbol ``P + 16 + F - 1`` in tracking, symbol
+       ``j0 + n_conf*B + F - 2`` in acquisition)
+     - 64
+
+The block runs on one clock, so an event at the ports reaches its register
+through a few pipeline stages, and 8 cycles leaves room for them. A decision
+first passes the correlator and window search, and 64 cycles is well under
+the shortest frame period, so every decision shows before the next one is
+made. A decision made by a flush shows from the cycle in which
+``STATUS.FLUSHING`` reads 0 again. An apply may discard a decision that is
+still within its lag, as the table of requests that meet states.
 
 Software header
 ---------------

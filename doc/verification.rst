@@ -287,6 +287,11 @@ NAME               Stimulus
 ``flushquiesced``  As ``flush``, with ``CTRL.QUIESCE`` set before the flush, so the frame it closes is not accepted
 ``wrap``           Symbol index preloaded after reset so that it wraps inside the codeword of the third frame sent
 ``longstall``      Egress stalls of up to 20,000 cycles, counters polled every 7 cycles
+``lagsync``        Lock, erased markers, a loss, a slip and a polarity flip, each register of
+                   the synchronizer read at its lag bound
+``lagout``         CRC fails and drops under a stalled egress, each record counter read at
+                   its lag bound
+``nogap``          Random egress ready, records checked for gaps while the sink is ready
 =================  ==================================================================
 
 In the flush tests the harness stops the input at a stream position worked
@@ -364,7 +369,7 @@ iterations than its bound, or a bound above the iteration maximum.
      - Flag 0 must follow the stronger marker of each frame, be clear before
        the frame that holds the flip and set after it, and change exactly
        once. ``STATUS.POLARITY`` is read while locked before and after the
-       flip, 64 cycles after the marker decision. The flip must be placed in
+       flip, at the lag bound after the marker decision. The flip must be placed in
        the third frame sent or later, so that it falls after the first
        accepted frame.
    * - Saturated inputs with kappa 63
@@ -416,12 +421,10 @@ Two harness options serve the stress runs. ``--egress long`` alternates
 ready windows of up to 3,000 cycles with stalls of up to ``--stall-max``
 cycles. ``--poll C`` reads a statistics counter, ``NEXT_SEQ``, ``OUT_SEQ``,
 ``SYMBOLS``, ``RING_FILL`` or ``IRQ_STATUS`` every C cycles in traffic,
-between the test's own accesses. The interface chapter gives no lag for
-these registers, so each read is only checked to be no lower than the last
-read of the same register since reset or ``STATS_CLEAR``, and no higher
-than the events seen so far at the ports and in the model. Every run prints
-the longest gap inside a record with ``m_axis_tready`` high, which the
-interface chapter does not bound.
+between the test's own accesses. Each read must be no lower than the last
+read of the same register since reset or ``STATS_CLEAR``, no higher than the
+events seen so far at the ports and in the model, and no lower than the
+events whose lag bound has passed.
 
 ``make harness-sweep-large`` and ``make harness-sweep-small`` run a random
 sweep with ``dv/harness/sweep.py``. Each seed from ``SWEEP_FIRST`` on
@@ -434,6 +437,31 @@ traffic, a profile change, a flush, an idle flush, a flush in traffic, an
 access in the first cycle after reset). Half of the runs poll the counters.
 The log in ``$(BUILD)/sweep_BUILD.log`` gives each command line with its
 result, so that a failing seed can be run again alone.
+
+Register lag and egress gaps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every run checks the update lags and the gap rule of the interface chapter.
+The bench keeps, for each register of the lag table, the events it has seen
+with the cycle by which each must show. A beat and the last word of a record
+are timed at the ports. A synchronizer decision is timed at the beat that
+carries its last symbol, which the model gives for every lock, loss, miss and
+frame, and a decision of a flush is due when ``FLUSHING`` falls. After each
+event the bench reads one of the registers that the event changes so that
+the read returns the values of the bound cycle exactly. It picks the register
+read least often at its bound so far, and it skips the read when the test's
+own access holds the read channel. Every read in traffic, polls included, is
+then checked against the events due by the cycle it returns. Decisions still
+within their lag when an apply is taken may be discarded, so they are not
+required. ``IRQ_STATUS`` bits are required only for events after the last
+write that cleared them.
+
+The bench fails a run at the first cycle inside a record (after its first
+word and before its last) in which ``m_axis_tready`` is high and
+``m_axis_tvalid`` is low. ``lagsync`` and ``lagout`` fail unless each of their
+registers was read at its bound at least once, and ``nogap`` fails unless the
+sink became ready inside a record at least 20 times. Each run prints the
+reads checked in traffic and those taken at the bound.
 
 Coverage
 --------

@@ -31,6 +31,13 @@ constexpr int kSynchronizerStages = 2;
 // Frames one drop record covers at most
 constexpr int kDropRecordMax = 65535;
 
+// SYMBOLS is probed once per this many symbols
+constexpr uint64_t kSymbolProbeSpacing = 4096;
+
+// A read taken in cycle r returns the values of cycle r + 1, so a probe is
+// posted two cycles before the cycle it must see
+constexpr uint64_t kProbeLead = 2;
+
 const char* reason_name(int reason) {
   static const char* names[] = {"limit", "S2", "CRC", "combined", "budget", "table", "dropped"};
   return reason >= 0 && reason <= 6 ? names[reason] : "unknown";
@@ -73,6 +80,7 @@ Bench::Bench(const BenchOptions& options, const StreamOptions& stream, int argc,
   top_->s_axil_rready = 0;
   top_->eval();
   power_up();
+  restart_lag(false);
 }
 
 Bench::~Bench() {
@@ -106,7 +114,8 @@ void Bench::step() {
   if (taken && edges_since_release_ == 3) first_active_cycle_ = cycle_;
   if (taken) process(now);
   active_ = rst_n_ && edges_since_release_ >= 2;
-  if (options_.poll != 0 && active_ && !read_.busy && cycle_ % options_.poll == 0) post_poll();
+  if (options_.probe && active_ && !read_.busy && !holding_polls_) post_probe();
+  if (options_.poll != 0 && active_ && !read_.busy && !holding_polls_ && cycle_ % options_.poll == 0) post_poll();
   ++cycle_;
   drive();
   top_->clk = 0;
@@ -208,6 +217,8 @@ void Bench::assert_reset() {
   flush_count_ = 0;
   flushes_at_clear_ = 0;
   index_skips_.clear();
+  previous_tready_ = false;
+  restart_lag(false);
 }
 
 void Bench::release_reset() {
@@ -329,8 +340,13 @@ void Bench::process(const Sample& now) {
     uint32_t accepted = sync.next_seq();
     uint64_t locks = sync.locks();
     uint64_t losses = sync.losses();
+    uint64_t received = sync.symbols();
     model_.push_beat(symbols, build_.lanes, now.time);
     if (sync.next_seq() != accepted) progress_cycle_ = cycle_;
+    track_sync(cycle_ + kLagSyncDecision);
+    counter_lag_[reg::kSymbols].add(cycle_ + kLagPortEvent, sync.symbols());
+    if (sync.symbols() / kSymbolProbeSpacing != received / kSymbolProbeSpacing)
+      schedule_probe({reg::kSymbols}, cycle_ + kLagPortEvent);
 
     // Report synchronizer events as the model sees them
     if (sync.losses() != losses) note("model: lock lost at symbol " + std::to_string(sync.symbols()));
@@ -353,7 +369,11 @@ void Bench::process(const Sample& now) {
       if (write_.address == reg::kCtrl && (write_.data & reg::kCtrlStatsClear)) {
         poll_epoch_ = cycle_;
         poll_floor_.clear();
+        restart_lag(true);
       }
+      if (write_.address == reg::kIrqStatus && write_.expect.resp == reg::kRespOkay)
+        for (int bit = 0; bit < reg::kIrqBits; ++bit)
+          if ((write_.data >> bit) & 1) irq_lag_[bit].clear(cycle_);
       if (write_.expect.flush) trigger_flush("CTRL.FLUSH", cycle_ + kFlushWriteDelay);
       progress_cycle_ = cycle_;
     }
@@ -375,7 +395,17 @@ void Bench::process(const Sample& now) {
     } else {
       if (!write_.response_seen) {
         write_.response_seen = true;
-        if (write_.expect.applied) model_.apply_taken();
+        if (write_.expect.applied) {
+          // Decisions still in flight when the apply was taken may be discarded
+          for (uint32_t address : {reg::kNextSeq, reg::kStatLocks, reg::kStatLosses, reg::kStatMisses,
+                                   reg::kStatSlips})
+            counter_lag_[address].forgive_pending(write_taken_cycle_);
+          status_lag_.forgive_pending(write_taken_cycle_);
+          irq_lag_[reg::kIrqLock].forgive_pending(write_taken_cycle_);
+          irq_lag_[reg::kIrqLoss].forgive_pending(write_taken_cycle_);
+          model_.apply_taken();
+          track_sync(cycle_ + kLagPortEvent);
+        }
       }
       if (now.bready) {
         last_write_resp_ = now.bresp;
@@ -400,8 +430,12 @@ void Bench::process(const Sample& now) {
     }
   }
 
-  // Measure gaps inside a record while the sink is ready
+  // Fail on a gap inside a record while the sink is ready
+  if (!record_words_.empty() && now.tready && !previous_tready_) ++counts_.ready_resumes;
+  previous_tready_ = now.tready;
   if (!record_words_.empty() && now.tready && !now.tvalid) {
+    if (ready_gap_ == 0)
+      error("gap inside a record with m_axis_tready high, after word " + std::to_string(record_words_.size()));
     ++ready_gap_;
     ++counts_.ready_gaps;
     counts_.ready_gap_max = std::max(counts_.ready_gap_max, ready_gap_);
@@ -580,6 +614,7 @@ void Bench::begin_flush() {
   uint32_t accepted = sync.next_seq();
   size_t decided = sync.frames().size();
   model_.flush();
+  track_sync(flush_end_);
   std::string outcome = "no frame pending";
   if (sync.frames().size() > decided) {
     const SyncFrame& frame = sync.frames().back();
@@ -657,10 +692,14 @@ void Bench::handle_record() {
     error("unreadable record: " + problem);
     return;
   }
+  const BenchCounts before = counts_;
+  const uint32_t covered = expected_seq_;
   if (record.type == kRecordFrame)
     check_frame_record(record);
   else
     check_drop_record(record);
+  if (expected_seq_ != covered) counter_lag_[reg::kOutSeq].add(cycle_ + kLagPortEvent, expected_seq_);
+  track_record(before);
 }
 
 void Bench::check_frame_record(const Record& seen) {
@@ -796,6 +835,7 @@ void Bench::check_drop_record(const Record& seen) {
 // Register access
 
 void Bench::post_write(uint32_t address, uint32_t data, uint8_t strobes, int order) {
+  finish_probe();
   write_ = WriteState();
   write_.busy = true;
   write_.address = address;
@@ -806,6 +846,7 @@ void Bench::post_write(uint32_t address, uint32_t data, uint8_t strobes, int ord
 }
 
 void Bench::post_read(uint32_t address) {
+  finish_probe();
   read_ = ReadState();
   read_.busy = true;
   read_.address = address;
@@ -823,7 +864,8 @@ int Bench::write(uint32_t address, uint32_t data, uint8_t strobes) {
 }
 
 uint32_t Bench::read(uint32_t address, int* resp) {
-  if (read_.busy) run_until([this] { return !read_.busy; }, 2000, "a counter poll");
+  finish_probe();
+  if (read_.busy) run_until([this] { return !read_.busy; }, 2000, "a register read");
   post_read(address);
   wait_axi();
   if (resp != nullptr) *resp = last_read_resp_;
@@ -866,12 +908,22 @@ void Bench::post_poll() {
 }
 
 // A counter must never fall between clears and never run ahead of the
-// events seen at the ports, whatever its lag
+// events seen at the ports. It must also include every event older than its
+// lag bound.
 void Bench::check_poll(uint32_t data) {
   ++counts_.polls;
-  if (read_.taken_cycle <= poll_epoch_) return;
-  const SyncModel& sync = model_.sync();
   const uint32_t address = read_.address;
+  if (read_.probe) {
+    ++counts_.probes;
+    if (read_.taken_cycle + 1 == read_.probe_due) {
+      ++counts_.probes_at_bound;
+      ++exact_probes_[address];
+    }
+  }
+  if (read_.taken_cycle <= poll_epoch_) return;
+  check_lag(address, data);
+  const SyncModel& sync = model_.sync();
+  uint64_t value = data;
   uint64_t ceiling = UINT32_MAX;
   switch (address) {
     case reg::kStatFrames:
@@ -889,11 +941,22 @@ void Bench::check_poll(uint32_t data) {
     case reg::kStatLocks:
       ceiling = sync.locks() - sync_base_[0];
       break;
+    case reg::kStatLosses:
+      ceiling = sync.losses() - sync_base_[1];
+      break;
+    case reg::kStatMisses:
+      ceiling = sync.misses() - sync_base_[2];
+      break;
+    case reg::kStatSlips:
+      ceiling = sync.slips() - sync_base_[3];
+      break;
     case reg::kNextSeq:
     case reg::kOutSeq:
       ceiling = sync.next_seq();
       break;
     case reg::kSymbols:
+      // Compare stream positions, so that a preloaded index may wrap
+      value = static_cast<uint32_t>(data - sync.symbol_index(0));
       ceiling = sync.symbols();
       break;
     case reg::kRingFill:
@@ -907,15 +970,174 @@ void Bench::check_poll(uint32_t data) {
       return;
   }
   bool monotonic = address != reg::kRingFill;
-  uint32_t floor = monotonic && poll_floor_.count(address) ? poll_floor_[address] : 0;
-  if (data < floor || data > ceiling) {
+  uint64_t floor = monotonic && poll_floor_.count(address) ? poll_floor_[address] : 0;
+  if (value < floor || value > ceiling) {
     char text[200];
-    std::snprintf(text, sizeof(text), "poll of %s taken in cycle %llu: %u, outside %u to %llu",
-                  register_name(address).c_str(), static_cast<unsigned long long>(read_.taken_cycle), data, floor,
+    std::snprintf(text, sizeof(text), "poll of %s taken in cycle %llu: %llu, outside %llu to %llu",
+                  register_name(address).c_str(), static_cast<unsigned long long>(read_.taken_cycle),
+                  static_cast<unsigned long long>(value), static_cast<unsigned long long>(floor),
                   static_cast<unsigned long long>(ceiling));
     error(text);
   }
-  if (monotonic) poll_floor_[address] = data;
+  if (monotonic) poll_floor_[address] = static_cast<uint32_t>(value);
+}
+
+// Register lag
+
+// Check a read against the events that must show in the cycle it returns
+void Bench::check_lag(uint32_t address, uint32_t data) {
+  const uint64_t seen = read_.taken_cycle + 1;
+  char text[240];
+  if (address == reg::kStatus) {
+    int state = static_cast<int>((data >> reg::kStatusSyncShift) & 3);
+    bool polarity = (data & reg::kStatusPolarity) != 0;
+    if (!status_lag_.allowed(seen, state, polarity)) {
+      std::snprintf(text, sizeof(text),
+                    "STATUS read in cycle %llu: sync state %d, polarity %d, not a state of the synchronizer "
+                    "decisions due by then (bound %llu cycles after the decision beat)",
+                    static_cast<unsigned long long>(read_.taken_cycle), state, polarity,
+                    static_cast<unsigned long long>(kLagSyncDecision));
+      error(text);
+    }
+    return;
+  }
+  if (address == reg::kIrqStatus) {
+    for (int bit : {reg::kIrqFrame, reg::kIrqDrop, reg::kIrqCrcFail, reg::kIrqLock, reg::kIrqLoss}) {
+      if (!irq_lag_[bit].must_be_set(seen) || ((data >> bit) & 1)) continue;
+      std::snprintf(text, sizeof(text), "IRQ_STATUS read in cycle %llu: bit %d clear after its event was due",
+                    static_cast<unsigned long long>(read_.taken_cycle), bit);
+      error(text);
+    }
+    return;
+  }
+  auto lag = counter_lag_.find(address);
+  if (lag == counter_lag_.end()) return;
+  uint64_t value = data;
+  if (address == reg::kSymbols) value = static_cast<uint32_t>(data - model_.sync().symbol_index(0));
+  uint64_t floor = lag->second.floor(seen);
+  if (value < floor) {
+    std::snprintf(text, sizeof(text), "%s read in cycle %llu: %llu, but %llu is due by cycle %llu (lag bound)",
+                  register_name(address).c_str(), static_cast<unsigned long long>(read_.taken_cycle),
+                  static_cast<unsigned long long>(value), static_cast<unsigned long long>(floor),
+                  static_cast<unsigned long long>(seen));
+    error(text);
+  }
+}
+
+// Restart the lag trackers at a reset, or the statistics at STATS_CLEAR
+void Bench::restart_lag(bool stats_only) {
+  const SyncModel& sync = model_.sync();
+  counter_lag_[reg::kStatFrames].restart(counts_.frame_records);
+  counter_lag_[reg::kStatDropped].restart(counts_.dropped_frames);
+  counter_lag_[reg::kStatCrcFail].restart(counts_.crc_fail);
+  counter_lag_[reg::kStatIterations].restart(counts_.iterations);
+  counter_lag_[reg::kStatLocks].restart(sync.locks());
+  counter_lag_[reg::kStatLosses].restart(sync.losses());
+  counter_lag_[reg::kStatMisses].restart(sync.misses());
+  counter_lag_[reg::kStatSlips].restart(sync.slips());
+  if (stats_only) return;
+
+  counter_lag_[reg::kNextSeq].restart(0);
+  counter_lag_[reg::kOutSeq].restart(0);
+  counter_lag_[reg::kSymbols].restart(0);
+  status_lag_.restart(sync.state(), sync.polarity());
+  for (IrqLag& bit : irq_lag_) bit.restart();
+  sync_seen_ = SyncSeen{sync.locks(), sync.losses(), sync.misses(), sync.slips(),
+                        sync.next_seq(), sync.state(), sync.polarity()};
+  probe_queue_.clear();
+}
+
+// Record the synchronizer's changes since the last call, due by the given cycle
+void Bench::track_sync(uint64_t due) {
+  const SyncModel& sync = model_.sync();
+  const SyncSeen now{sync.locks(), sync.losses(), sync.misses(), sync.slips(),
+                     sync.next_seq(), sync.state(), sync.polarity()};
+  std::vector<uint32_t> changed;
+
+  // Status first, so that it is probed ahead of the counters
+  if (now.state != sync_seen_.state || (now.state == kSyncLocked && now.polarity != sync_seen_.polarity)) {
+    status_lag_.add(due, now.state, now.polarity);
+    changed.push_back(reg::kStatus);
+  }
+
+  // Counters and interrupt bits
+  auto count = [&](uint32_t address, uint64_t before, uint64_t after) {
+    if (after == before) return;
+    counter_lag_[address].add(due, after);
+    changed.push_back(address);
+  };
+  count(reg::kNextSeq, sync_seen_.next_seq, now.next_seq);
+  count(reg::kStatLocks, sync_seen_.locks, now.locks);
+  count(reg::kStatLosses, sync_seen_.losses, now.losses);
+  count(reg::kStatMisses, sync_seen_.misses, now.misses);
+  count(reg::kStatSlips, sync_seen_.slips, now.slips);
+  if (now.locks != sync_seen_.locks) irq_lag_[reg::kIrqLock].add(cycle_, due);
+  if (now.losses != sync_seen_.losses) irq_lag_[reg::kIrqLoss].add(cycle_, due);
+  if (now.locks != sync_seen_.locks || now.losses != sync_seen_.losses) changed.push_back(reg::kIrqStatus);
+
+  if (!changed.empty()) {
+    last_decision_cycle_ = cycle_;
+    schedule_probe(changed, due);
+  }
+  sync_seen_ = now;
+}
+
+// Record the counters a record changes, due a port lag after its last word
+void Bench::track_record(const BenchCounts& before) {
+  const uint64_t due = cycle_ + kLagPortEvent;
+  std::vector<uint32_t> changed;
+  if (counts_.frame_records != before.frame_records) {
+    counter_lag_[reg::kStatFrames].add(due, counts_.frame_records);
+    counter_lag_[reg::kStatIterations].add(due, counts_.iterations);
+    irq_lag_[reg::kIrqFrame].add(cycle_, due);
+    changed = {reg::kStatFrames, reg::kStatIterations, reg::kOutSeq, reg::kIrqStatus};
+  }
+  if (counts_.crc_fail != before.crc_fail) {
+    counter_lag_[reg::kStatCrcFail].add(due, counts_.crc_fail);
+    irq_lag_[reg::kIrqCrcFail].add(cycle_, due);
+    changed.insert(changed.begin(), reg::kStatCrcFail);
+  }
+  if (counts_.drop_records != before.drop_records) {
+    counter_lag_[reg::kStatDropped].add(due, counts_.dropped_frames);
+    irq_lag_[reg::kIrqDrop].add(cycle_, due);
+    changed = {reg::kStatDropped, reg::kOutSeq, reg::kIrqStatus};
+  }
+  schedule_probe(changed, due);
+}
+
+// Queue one read at the bound, of the candidate probed there least so far
+void Bench::schedule_probe(const std::vector<uint32_t>& candidates, uint64_t due) {
+  if (!options_.probe || candidates.empty() || due < cycle_ + kProbeLead) return;
+  uint32_t address = candidates.front();
+  for (uint32_t candidate : candidates)
+    if (probes_at_bound(candidate) < probes_at_bound(address)) address = candidate;
+  const uint64_t post = due - kProbeLead;
+  if (probe_queue_.count(post) == 0) probe_queue_.insert({post, Probe{address, due}});
+}
+
+// Post the probe of this cycle, dropping those the test's own accesses delayed
+void Bench::post_probe() {
+  while (!probe_queue_.empty() && probe_queue_.begin()->first < cycle_) probe_queue_.erase(probe_queue_.begin());
+  if (probe_queue_.empty() || probe_queue_.begin()->first != cycle_) return;
+  const Probe probe = probe_queue_.begin()->second;
+  probe_queue_.erase(probe_queue_.begin());
+  post_read(probe.address);
+  read_.poll = true;
+  read_.probe = true;
+  read_.probe_due = probe.due;
+}
+
+// Let a poll or probe in flight finish before the test's own access
+void Bench::finish_probe() {
+  if (!active_ || !read_.busy || !read_.poll) return;
+  holding_polls_ = true;
+  run_until([this] { return !read_.busy; }, 2000, "a register probe");
+  holding_polls_ = false;
+}
+
+uint64_t Bench::probes_at_bound(uint32_t address) const {
+  auto it = exact_probes_.find(address);
+  return it == exact_probes_.end() ? 0 : it->second;
 }
 
 std::string Bench::register_name(uint32_t address) const {

@@ -9,6 +9,7 @@
 #include <string>
 #include <vector>
 
+#include "ftd_register_lag.h"
 #include "ftd_stream.h"
 #include "ftd_system_model.h"
 
@@ -29,6 +30,7 @@ struct BenchOptions {
   int egress = kEgressReady;
   uint32_t stall_max = 300000;     // longest stall of the long pattern
   uint64_t poll = 0;               // cycles between counter polls, 0 for none
+  bool probe = true;               // register reads at the lag bound after events
   int write_order = kOrderRandom;
   bool random_response_ready = true;
   bool allow_drops = false;
@@ -56,7 +58,10 @@ struct BenchCounts {
   std::vector<uint64_t> release_cycles;  // header cycle of every frame record
   uint64_t ready_gap_max = 0;     // longest gap inside a record with the sink ready
   uint64_t ready_gaps = 0;        // cycles of such gaps
+  uint64_t ready_resumes = 0;     // cycles inside a record in which the sink became ready
   uint64_t polls = 0;             // counter reads checked in traffic
+  uint64_t probes = 0;            // of them, reads timed from an event
+  uint64_t probes_at_bound = 0;   // and taken exactly at the lag bound
 };
 
 class Bench {
@@ -129,6 +134,11 @@ class Bench {
   uint64_t flush_end_cycle() const { return flush_end_; }       // first cycle with FLUSHING 0 again
   uint64_t flushes() const { return flush_count_; }
   uint64_t irq_rise_cycle() const { return irq_rise_cycle_; }
+
+  // Register lag: the beat cycle of the model's last synchronizer decision,
+  // and the probes of a register taken exactly at its bound
+  uint64_t last_decision_cycle() const { return last_decision_cycle_; }
+  uint64_t probes_at_bound(uint32_t address) const;
   void clear_flushed();
 
   // Checks
@@ -171,7 +181,22 @@ class Bench {
     uint64_t posted = 0;
     bool quiesce_stable = true;
     bool poll = false;
+    bool probe = false;
+    uint64_t probe_due = 0;
     uint64_t taken_cycle = 0;
+  };
+  struct SyncSeen {
+    uint64_t locks = 0;
+    uint64_t losses = 0;
+    uint64_t misses = 0;
+    uint64_t slips = 0;
+    uint32_t next_seq = 0;
+    int state = 0;
+    bool polarity = false;
+  };
+  struct Probe {
+    uint32_t address;
+    uint64_t due;
   };
   struct Sample {
     bool rst_n = false;
@@ -208,6 +233,13 @@ class Bench {
   void compare_read(uint32_t data, int resp);
   void post_poll();
   void check_poll(uint32_t data);
+  void check_lag(uint32_t address, uint32_t data);
+  void restart_lag(bool stats_only);
+  void track_sync(uint64_t due);
+  void track_record(const BenchCounts& before);
+  void schedule_probe(const std::vector<uint32_t>& candidates, uint64_t due);
+  void post_probe();
+  void finish_probe();
   std::string register_name(uint32_t address) const;
 
   BenchOptions options_;
@@ -260,6 +292,17 @@ class Bench {
   size_t poll_index_ = 0;
   uint64_t poll_epoch_ = 0;       // cycle of the last reset or STATS_CLEAR
   std::map<uint32_t, uint32_t> poll_floor_;
+
+  // Register lag
+  std::map<uint32_t, CounterLag> counter_lag_;
+  StatusLag status_lag_;
+  IrqLag irq_lag_[reg::kIrqBits];
+  SyncSeen sync_seen_;
+  uint64_t last_decision_cycle_ = 0;
+  std::multimap<uint64_t, Probe> probe_queue_;   // by the cycle to post
+  std::map<uint32_t, uint64_t> exact_probes_;
+  bool previous_tready_ = false;
+  bool holding_polls_ = false;    // the test waits to start its own access
 
   // Register access
   WriteState write_;

@@ -13,7 +13,6 @@ namespace {
 constexpr int kSymbolLimit = 127;
 constexpr int kLlrLimit = 31;
 constexpr uint64_t kRingPoll = 256;
-constexpr uint64_t kStatusSettle = 64;
 
 // A saturated run must put at least this share of its codeword symbols at
 // each limit, so that a stream that only grazes the limits does not pass.
@@ -24,7 +23,23 @@ constexpr double kMinSaturatedShare = 0.25;
 // and the frame that is dropped just before one.
 constexpr uint32_t kFillMargin = 512;
 
-const char* kCheckNames = "heldmax, slips, flip, saturated, firststop, resetbeat";
+// nogap must see the sink become ready inside a record this many times
+constexpr uint64_t kMinReadyResumes = 20;
+
+const char* kCheckNames = "heldmax, slips, flip, saturated, firststop, resetbeat, lagsync, lagout, nogap";
+
+struct LagRegister {
+  uint32_t address;
+  const char* name;
+};
+
+const LagRegister kSyncLagRegisters[] = {{reg::kStatus, "STATUS"},          {reg::kNextSeq, "NEXT_SEQ"},
+                                         {reg::kSymbols, "SYMBOLS"},        {reg::kStatLocks, "STAT_LOCKS"},
+                                         {reg::kStatLosses, "STAT_LOSSES"}, {reg::kStatMisses, "STAT_MISSES"},
+                                         {reg::kStatSlips, "STAT_SLIPS"}};
+const LagRegister kOutLagRegisters[] = {{reg::kStatFrames, "STAT_FRAMES"},   {reg::kStatDropped, "STAT_DROPPED"},
+                                        {reg::kStatCrcFail, "STAT_CRC_FAIL"}, {reg::kStatIterations, "STAT_ITERATIONS"},
+                                        {reg::kOutSeq, "OUT_SEQ"},           {reg::kIrqStatus, "IRQ_STATUS"}};
 
 }  // namespace
 
@@ -35,6 +50,9 @@ bool parse_corner_check(const std::string& name, CornerOptions& options) {
   else if (name == "saturated") options.saturated = true;
   else if (name == "firststop") options.first_stop = true;
   else if (name == "resetbeat") options.first_beat = true;
+  else if (name == "lagsync") options.lag_sync = true;
+  else if (name == "lagout") options.lag_out = true;
+  else if (name == "nogap") options.no_gap = true;
   else return false;
   return true;
 }
@@ -239,8 +257,9 @@ void CornerMonitor::preload_wrap() {
 }
 
 void CornerMonitor::check_polarity(bool inverted, const std::string& when) {
-  // Let the status catch up with the marker decision the model has just made
-  bench_.run(kStatusSettle);
+  // Read the status at the lag bound after the model's last decision
+  const uint64_t due = bench_.last_decision_cycle() + kLagSyncDecision;
+  bench_.run_until([&] { return bench_.cycle() + 2 >= due; }, kLagSyncDecision, "the status lag bound");
   uint32_t status = bench_.read(reg::kStatus);
   int state = static_cast<int>((status >> reg::kStatusSyncShift) & 3);
   bool polarity = (status & reg::kStatusPolarity) != 0;
@@ -307,6 +326,30 @@ void CornerMonitor::finish() {
                 std::to_string(change_seq_) + ", " + std::to_string(polarity_reads_) + " STATUS reads");
     if (polarity_changes_ != 1) bench_.error("flip: expected exactly one polarity change in the records");
     if (polarity_reads_ < 2) bench_.error("flip: STATUS.POLARITY was not read on both sides of the flip");
+  }
+
+  // Check that every register of the case was read at its lag bound
+  auto lag_check = [&](const char* name, const LagRegister* registers, size_t count) {
+    std::string line = std::string(name) + ": reads at the lag bound:";
+    bool missing = false;
+    for (size_t i = 0; i < count; ++i) {
+      uint64_t hits = bench_.probes_at_bound(registers[i].address);
+      line += " " + std::string(registers[i].name) + " " + std::to_string(hits);
+      if (hits == 0) missing = true;
+    }
+    bench_.note(line);
+    if (missing) bench_.error(std::string(name) + ": a register was never read at its lag bound");
+  };
+  if (options_.lag_sync) lag_check("lagsync", kSyncLagRegisters, sizeof(kSyncLagRegisters) / sizeof(kSyncLagRegisters[0]));
+  if (options_.lag_out) lag_check("lagout", kOutLagRegisters, sizeof(kOutLagRegisters) / sizeof(kOutLagRegisters[0]));
+
+  if (options_.no_gap) {
+    const BenchCounts& counts = bench_.counts();
+    bench_.note("nogap: " + std::to_string(counts.ready_resumes) + " times the sink became ready inside a record, " +
+                std::to_string(counts.ready_gaps) + " gap cycles with the sink ready");
+    if (counts.ready_resumes < kMinReadyResumes)
+      bench_.error("nogap: the sink became ready inside a record fewer than " + std::to_string(kMinReadyResumes) +
+                   " times");
   }
 
   if (options_.saturated) {

@@ -19,6 +19,9 @@ struct CornerOptions {
   bool saturated = false;    // saturated
   bool first_stop = false;   // firststop
   bool first_beat = false;   // resetbeat
+  bool lag_sync = false;     // lagsync
+  bool lag_out = false;      // lagout
+  bool no_gap = false;       // nogap
   int wrap_frame = -1;       // --index-wrap: frame whose codeword spans the index wrap
 };
 

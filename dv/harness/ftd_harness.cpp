@@ -842,10 +842,11 @@ int main(int argc, char** argv) {
     bench.error("too few frame records for two whole rounds of the engines, no throughput measured");
   }
 
-  std::printf("egress: longest gap inside a record with the sink ready %llu cycles (%llu in all), %llu counter "
-              "polls checked\n",
+  std::printf("egress: longest gap inside a record with the sink ready %llu cycles (%llu in all); %llu register "
+              "reads checked in traffic, %llu of them probes after an event, %llu taken at the lag bound\n",
               static_cast<unsigned long long>(counts.ready_gap_max), static_cast<unsigned long long>(counts.ready_gaps),
-              static_cast<unsigned long long>(counts.polls));
+              static_cast<unsigned long long>(counts.polls), static_cast<unsigned long long>(counts.probes),
+              static_cast<unsigned long long>(counts.probes_at_bound));
 
   bool pass = bench.errors() == 0 && counts.frame_records + counts.dropped_frames > 0;
   if (counts.frame_records + counts.dropped_frames == 0 && bench.errors() == 0)
