@@ -523,11 +523,11 @@ Offset  Register          Counts
 Update lag
 ~~~~~~~~~~
 
-The registers below follow events that you can time at the ports. Each
-includes an event from the cycle given by its lag, counted from the cycle in
-which the event is seen, and never before the event. A read returns the values
-of the cycle after its address is taken, so a read taken L - 1 or more cycles
-after the event includes it, where L is the lag.
+The registers below follow events that you can time at the ports. An event
+counted from cycle t shows in its registers from cycle t + L on, where L is
+the lag in the table, and never before cycle t + 1. A read returns the values
+of the cycle after its address is taken, so a read taken in cycle t + L - 1 or
+later includes the event.
 
 .. list-table::
    :header-rows: 1

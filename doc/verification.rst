@@ -288,7 +288,8 @@ NAME               Stimulus
 ``wrap``           Symbol index preloaded after reset so that it wraps inside the codeword of the third frame sent
 ``longstall``      Egress stalls of up to 20,000 cycles, counters polled every 7 cycles
 ``lagsync``        Lock, erased markers, a loss, a slip and a polarity flip, each register of
-                   the synchronizer read at its lag bound
+                   the synchronizer read at its lag bound, the input stopped on the beat
+                   that decides the last frame
 ``lagout``         CRC fails and drops under a stalled egress, each record counter read at
                    its lag bound
 ``nogap``          Random egress ready, records checked for gaps while the sink is ready
@@ -450,8 +451,9 @@ frame, and a decision of a flush is due when ``FLUSHING`` falls. After each
 event the bench reads one of the registers that the event changes so that
 the read returns the values of the bound cycle exactly. It picks the register
 read least often at its bound so far, and it skips the read when the test's
-own access holds the read channel. Every read in traffic, polls included, is
-then checked against the events due by the cycle it returns. Decisions still
+own access holds the read channel. Every read of these registers, the
+test's own and the polls included, is then checked against the events due by
+the cycle it returns. Decisions still
 within their lag when an apply is taken may be discarded, so they are not
 required. ``IRQ_STATUS`` bits are required only for events after the last
 write that cleared them.
@@ -460,7 +462,11 @@ The bench fails a run at the first cycle inside a record (after its first
 word and before its last) in which ``m_axis_tready`` is high and
 ``m_axis_tvalid`` is low. ``lagsync`` and ``lagout`` fail unless each of their
 registers was read at its bound at least once, and ``nogap`` fails unless the
-sink became ready inside a record at least 20 times. Each run prints the
+sink became ready inside a record at least 20 times. ``lagsync`` stops the
+input on the beat that carries the last symbol of the last frame's decision
+(option ``--end decision``), so that the decision must reach the registers
+with no beat behind it, and fails unless a register was read at the bound
+after it. Each run prints the
 reads checked in traffic and those taken at the bound.
 
 Coverage

@@ -880,6 +880,7 @@ void Bench::compare_read(uint32_t data, int resp) {
   }
   last_read_data_ = data;
   last_read_resp_ = resp;
+  if (read_.taken_cycle > poll_epoch_) check_lag(read_.address, data);
   uint32_t mask = read_.expect.mask;
   if (read_.address == reg::kStatus && !read_.quiesce_stable) mask &= ~reg::kStatusQuiesced;
   char text[200];

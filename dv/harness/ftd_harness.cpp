@@ -20,7 +20,10 @@ constexpr uint32_t kDefaultFlushIdle = 1000;
 // A read taken in cycle r returns the values of cycle r + 1
 constexpr uint64_t kReadSeesNext = 1;
 
-enum StreamEnd { kEndDrain = 0, kEndAfterMarker, kEndBeforeMarker, kEndInCodeword, kEndResume };
+// Offsets searched on either side of a predicted marker
+constexpr uint64_t kTrackHalfWindow = 16;
+
+enum StreamEnd { kEndDrain = 0, kEndAfterMarker, kEndBeforeMarker, kEndInCodeword, kEndResume, kEndAfterDecision };
 enum FlushTrigger { kFlushByControl = 0, kFlushByIdle };
 
 struct Options {
@@ -74,8 +77,9 @@ void usage() {
       "  scenarios --reset-at K [--reset-mid-record], --early-access, --axi-rules,\n"
       "            --change-profile FILE | --change-n N --change-rate R [--change-frames K], --perf,\n"
       "            --perf-limit CYCLES_PER_BIT,\n"
-      "            --end marker|before|codeword|resume (stop the input after or before the last trailing\n"
-      "            marker or inside the codeword after it, or flush with the input running on),\n"
+      "            --end marker|before|codeword|resume|decision (stop the input after or before the last\n"
+      "            trailing marker, inside the codeword after it or on the beat that decides it, or flush\n"
+      "            with the input running on),\n"
       "            --flush control|idle, --flush-idle CYCLES, --quiesce-first (set QUIESCE before the flush),\n"
       "            --index-wrap K (preload the symbol index so that it wraps inside sent frame K's codeword)\n"
 
@@ -245,6 +249,7 @@ bool parse(int argc, char** argv, Options& options) {
       else if (mode == "before") options.stream_end = kEndBeforeMarker;
       else if (mode == "codeword") options.stream_end = kEndInCodeword;
       else if (mode == "resume") options.stream_end = kEndResume;
+      else if (mode == "decision") options.stream_end = kEndAfterDecision;
       else return false;
     } else if (arg == "--flush") {
       std::string mode = value();
@@ -441,11 +446,23 @@ void end_stream(Bench& bench, const Options& options, uint32_t target, Rng& rng)
   } else if (options.stream_end == kEndInCodeword) {
     stop += marker + static_cast<uint64_t>(params.cw_len) / 2;
     where = "in the codeword after";
+  } else if (options.stream_end == kEndAfterDecision) {
+    stop += kTrackHalfWindow + marker;
+    where = "on the beat that decides the trailing marker of";
   }
   bench.note(std::string("stopping the input ") + where + " frame " + std::to_string(target - 1));
   bench.stop_ingress_at(stop);
   bench.run_until([&] { return !bench.ingress_enabled(); }, 400ull * period + 100000, "the input to stop");
   if (bench.aborted()) return;
+
+  // Leave the read channel to the probe at the lag bound of that decision
+  if (options.stream_end == kEndAfterDecision) {
+    if (sync.next_seq() != target) bench.error("the input stopped before the model decided the last frame");
+    const uint64_t probes = bench.counts().probes_at_bound;
+    bench.run(2 * kLagSyncDecision);
+    if (bench.counts().probes_at_bound == probes)
+      bench.error("no register was read at the lag bound of the decision with the input stopped");
+  }
 
   // Trigger the flush, or let FLUSH_IDLE expire while STATUS is polled
   uint32_t quiesce = options.quiesce_first ? reg::kCtrlQuiesce : 0;

@@ -204,15 +204,16 @@ failed attempts in the known-issues list.
   assumes no run reaches that count. No drop run long enough to be split
   over several drop records (65,536 frames) has been run at the top level,
   only in `test-out-large` and `test-out-small`.
-- The interface chapter gives no lag for `STATUS.SYNC_STATE` and
-  `STATUS.POLARITY` after a synchronizer decision, nor for the statistics,
-  sequence and `SYMBOLS` registers. The top-level tests read the status 64
-  cycles after a decision, and counter polls during traffic check only that
-  a counter never falls and never runs ahead of the ports.
-- The interface chapter gives no bound on gaps inside an output record or on
-  a record's delay with the sink ready. The harness measures the longest gap
-  inside a record (0 cycles in every run that logged it) but cannot fail on
-  it.
+- The update lags of the interface chapter are checked by one read after
+  each event, taken at the bound, of one of the registers the event changes.
+  A register is therefore read at its bound only as often as the tests give
+  it events, at least once for each register in `lagsync` and `lagout`. The
+  lags of `RING_FILL`, `STATUS.ENGINE_BUSY`, `STAT_ECC_CORR` and
+  `STAT_ECC_UNCORR` are not specified, because their events cannot be timed
+  at the ports.
+- The interface chapter forbids gaps inside a record while the sink is
+  ready, but does not bound when a record starts after its frame has been
+  decoded, since that moment cannot be seen at the ports.
 - The symbol-index wrap is reached only by preloading the index from the
   testbench, in the unit testbenches of `ftd_in`, `ftd_sync` and `ftd_ring`
   and in `harness-*-wrap`, never by a run of 2^32 symbols. The top-level
