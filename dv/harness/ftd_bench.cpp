@@ -1055,13 +1055,16 @@ void Bench::track_sync(uint64_t due) {
                      sync.next_seq(), sync.state(), sync.polarity()};
   std::vector<uint32_t> changed;
 
-  // Status first, so that it is probed ahead of the counters
+  // Add the status and interrupt bits first, so that they win a tie for the probe
   if (now.state != sync_seen_.state || (now.state == kSyncLocked && now.polarity != sync_seen_.polarity)) {
     status_lag_.add(due, now.state, now.polarity);
     changed.push_back(reg::kStatus);
   }
+  if (now.locks != sync_seen_.locks) irq_lag_[reg::kIrqLock].add(cycle_, due);
+  if (now.losses != sync_seen_.losses) irq_lag_[reg::kIrqLoss].add(cycle_, due);
+  if (now.locks != sync_seen_.locks || now.losses != sync_seen_.losses) changed.push_back(reg::kIrqStatus);
 
-  // Counters and interrupt bits
+  // Add the counters
   auto count = [&](uint32_t address, uint64_t before, uint64_t after) {
     if (after == before) return;
     counter_lag_[address].add(due, after);
@@ -1072,9 +1075,6 @@ void Bench::track_sync(uint64_t due) {
   count(reg::kStatLosses, sync_seen_.losses, now.losses);
   count(reg::kStatMisses, sync_seen_.misses, now.misses);
   count(reg::kStatSlips, sync_seen_.slips, now.slips);
-  if (now.locks != sync_seen_.locks) irq_lag_[reg::kIrqLock].add(cycle_, due);
-  if (now.losses != sync_seen_.losses) irq_lag_[reg::kIrqLoss].add(cycle_, due);
-  if (now.locks != sync_seen_.locks || now.losses != sync_seen_.losses) changed.push_back(reg::kIrqStatus);
 
   if (!changed.empty()) {
     last_decision_cycle_ = cycle_;

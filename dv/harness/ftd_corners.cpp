@@ -36,7 +36,7 @@ struct LagRegister {
 const LagRegister kSyncLagRegisters[] = {{reg::kStatus, "STATUS"},          {reg::kNextSeq, "NEXT_SEQ"},
                                          {reg::kSymbols, "SYMBOLS"},        {reg::kStatLocks, "STAT_LOCKS"},
                                          {reg::kStatLosses, "STAT_LOSSES"}, {reg::kStatMisses, "STAT_MISSES"},
-                                         {reg::kStatSlips, "STAT_SLIPS"}};
+                                         {reg::kStatSlips, "STAT_SLIPS"},   {reg::kIrqStatus, "IRQ_STATUS"}};
 const LagRegister kOutLagRegisters[] = {{reg::kStatFrames, "STAT_FRAMES"},   {reg::kStatDropped, "STAT_DROPPED"},
                                         {reg::kStatCrcFail, "STAT_CRC_FAIL"}, {reg::kStatIterations, "STAT_ITERATIONS"},
                                         {reg::kOutSeq, "OUT_SEQ"},           {reg::kIrqStatus, "IRQ_STATUS"}};

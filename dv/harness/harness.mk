@@ -128,8 +128,9 @@ HARNESS_CI_ARGS_flushquiesced := --n 256 --rate 1/3 --frames 3 --ebn0 3 --end ma
 HARNESS_CI_ARGS_wrap := --n 256 --rate 1/3 --frames 6 --ebn0 3 --index-wrap 2 --expect-clean --seed 66
 HARNESS_CI_ARGS_longstall := --n 256 --rate 1/3 --frames 10 --ebn0 3 --egress long --stall-max 20000 --poll 7 \
   --seed 71
-HARNESS_CI_ARGS_lagsync := --n 512 --rate 1/3 --frames 10 --ebn0 4 --track-thresh 600 --miss-limit 2 \
-  --erase 3 --erase 6 --erase 7 --slip 4:1 --flip 8 --end decision --flush control --check lagsync --seed 81
+HARNESS_CI_ARGS_lagsync := --n 512 --rate 1/3 --frames 12 --ebn0 4 --track-thresh 600 --miss-limit 2 \
+  --erase 3 --erase 6 --erase 7 --erase 10 --erase 11 --slip 4:1 --flip 8 --end decision --flush control \
+  --check lagsync --seed 81
 HARNESS_CI_ARGS_lagout := --n 256 --rate 1/2 --frames 48 --ebn0 0.5 --ingress line --egress stall --iters 2 \
   --set crc=16 --set crc_poly=0x8005 --min-drops 1 --check lagout --seed 82
 HARNESS_CI_ARGS_nogap := --n 512 --rate 1/3 --frames 6 --ebn0 3 --egress random --expect-clean --check nogap --seed 83
