@@ -690,9 +690,13 @@ step in which the operation ends is given in the table.
        over, only the frame record of the watched number carries its time
        mark, every number handed over has left when the stage is idle, the
        egress holds while stalled
-     - Bounded, depth 18 (abc bmc3). ``ftd_out_reach`` ends a whole frame
-       record in step 14 and starts the second record of a split run in
-       step 17
+     - Bounded, depth 18 (abc bmc3). ``ftd_out_reach`` ends a whole frame record in step 14 and starts the
+       second record of a split run in step 17
+   * - ``ftd_out_full``
+     - As ``ftd_out``, with drop runs of at most 31 frames
+     - The properties of ``ftd_out``, a frame record carries the time of
+       its own frame, and the invariants listed below
+     - Full (smtbmc bitwuzla, induction of depth 1)
    * - ``ftd_csr``
      - ``ftd_csr`` with one engine, one lane, max-log
      - All ready and valid signals are low in reset, one write and one read
@@ -729,16 +733,73 @@ The assumptions are the rules of the neighbouring units: contexts and drops
 never meet, a context goes only to an empty bank, an engine reports a bank
 only once it holds a frame, a copy starts only on a free engine with a bound
 of at least 1, a release names a bank whose frame has finished, and the AXI4
-master holds a request until it is taken. The output proof also assumes that
-no run of drops reaches the full count of ``RUN_W`` bits. Sequence numbers
-are compared in their low 8 bits, which cannot wrap within 18 cycles.
+master holds a request until it is taken. The output proofs also assume that
+no run of drops reaches the full count of ``RUN_W`` bits.
 
-The output proof stays bounded. An induction step may start in a state that
-no reset reaches, such as an egress queue that counts more than its four
-entries while the parser is part way through a record. A full proof
-therefore needs invariants over every token, run and egress entry of
-``ftd_out``, and whole sequence numbers in place of the low 8 bits, which a
-long run of drops would wrap.
+``ftd_out`` is the bounded run. It compares sequence numbers in their low 8
+bits, which cannot wrap within 18 cycles, and lets a run of drops grow to the
+full count of ``RUN_W`` bits less one. ``ftd_out_full`` proves the same
+properties in every reachable state by induction. Its wrapper
+(``ftd_out_full_formal.sv``) is read with ``read_slang``, because its
+invariants name the state inside ``ftd_out``. It also compares sequence
+numbers in their low 8 bits, which wrap as the 32-bit counter does, and it
+tags every frame it hands over with its 8-bit number in the upper word of its
+time, so a frame record must carry its own frame's number there. When the
+watched number comes round again, 256 frames later, the watch starts again,
+since its earlier record has left by then. The proof assumes that no run of
+drops exceeds 31 frames. The frames between the egress and the last frame
+handed over then number under 256, so their 8-bit numbers never meet.
+
+At this size the full proof covers every step of each record, the split of
+a run into records, the joining of drops into a run, and the closing of a
+run by a frame or by its due record. The upper 24 bits of the sequence
+number, runs longer than 31 frames, records of 65,535 frames, more than one
+engine, the payload words, the summary outputs and the header fields other
+than type, count, sequence and time are left to ``test-out-large``,
+``test-out-small`` and the plumbing checker, which compares whole sequence
+numbers in every simulation.
+
+The invariants tie every token, run, bank and output word of ``ftd_out`` to
+the frames handed over:
+
+- The four FIFOs of the stage keep their count, flags and pointers in
+  agreement.
+- Every word in the egress queue and in the word stage carries, in the
+  wrapper only, its place in its record and the record's sequence number,
+  span and kind. Its data, last flag and payload, tail and release flags
+  agree with them, and each word follows the one before it in the same
+  record or starts the next record at the next number.
+- The parser's position and sequence numbers agree with the oldest word,
+  the record sequencer continues the last word, and the number after the
+  last record started equals the stage's next sequence number.
+- The summary count equals the records started whose last word has not
+  left, and the egress queue with the word stage never holds more than
+  four words.
+- The held token and the tokens in the queue cover the numbers from the
+  next sequence number to the last frame handed over, in order and without
+  a gap. A frame token points to a bank that holds a context with that
+  frame's number, and each held context has exactly one token. A drop token
+  points to the run of its rank in the run queue, or to the open run after
+  the last queued one, and the head run has frames left after the part
+  already sent.
+- Two drop tokens stand next to each other only at the head, after a run
+  was closed because its record was due. The open run belongs to the last
+  token and never counts more drops than the wrapper has seen in a row.
+- A bank is held from its context to its release, and between its start
+  and its release it is found in exactly one place: the record sequencer,
+  the word stage with its release flag, or the release output.
+- The watched number, while handed over and not yet covered, lies between
+  the parser's next number and the last frame handed over, and any token
+  or record whose numbers include it has its kind.
+
+Each invariant holds in every reachable state and is checked like a
+property. Together they are strong enough that every assertion follows from
+all of them one cycle earlier. Note that a run is measured from its first
+frame (its tag) to its last, with the part already sent as a lower bound,
+because sums of the form (a + b) + (c - b) stall the solvers. With whole
+sequence numbers the induction did not decide in the time tried (5 to 10
+minutes in bitwuzla and yices, 6 minutes in ``abc pdr``), so the full proof
+stays at 8 bits.
 
 The ring wrapper reads the queue state inside ``ftd_ring`` by hierarchical
 names, so its proofs are read with ``read_slang``. It replaces the ring RAM

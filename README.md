@@ -111,7 +111,7 @@ after `make harness-large`.
 | Line coverage of the shipped RTL, both builds | 90 % or more | 100.0 % (542 of 542 line points) | `make coverage` |
 | Branch coverage of the shipped RTL, both builds | 90 % or more | 100.0 % (1,014 of 1,014 branch points) | `make coverage` |
 | Cover points of the test plan hit | all 52 | 52 of 52 | `make coverage` |
-| Formal proofs | pass, full where possible | 5 full: `ftd_fifo`, `ftd_ctl` and `ftd_csr` handshakes (abc pdr), `ftd_ring` (induction, bitwuzla), `ftd_pi_llr` at N = 20 (induction, yices). 1 bounded: `ftd_out` to 18 cycles. 4 cover runs reach their targets | `make formal` |
+| Formal proofs | pass, full where possible | 6 full: `ftd_fifo`, `ftd_ctl` and `ftd_csr` handshakes (abc pdr), `ftd_ring` (induction, bitwuzla), `ftd_pi_llr` at N = 20 (induction, yices), `ftd_out_full` with runs of up to 31 drops (induction, bitwuzla). 1 bounded: `ftd_out` to 18 cycles. 4 cover runs reach their targets | `make formal` |
 | Mutants | killed, or proved equivalent, at most two waived | 30 run, 27 killed, 3 proved equivalent, none waived | `make mutants` |
 | `.ci/run` on this 8-core machine | about 30 minutes | 55 minutes (lint 39 s, elab 30 s, test 2,088 s with 83 targets, coverage 52 s, formal 299 s, mutants 773 s), with four layouts, a synthesis and a gate-level build running beside it | `.ci/run` |
 | `.ci/run` held to two cores | well inside 2 hours | 61 minutes (lint 36 s, elab 22 s, test 2,030 s, coverage 42 s, formal 261 s, mutants 1,274 s) | `.ci/run` under `taskset -c 6,7` |
@@ -176,9 +176,11 @@ failed attempts in the known-issues list.
   at the target utilization.
 - `ftd_ram_sp` repeats the macro table and tiling functions of
   `ftd_ram_1r1w`, and the two must be kept in step by hand.
-- The output proof is bounded to 18 cycles. A full proof needs invariants
-  over every token, run and egress entry of `ftd_out` and whole sequence
-  numbers, and the set written for it did not decide within 25 minutes.
+- The output proofs compare sequence numbers in their low 8 bits, and the
+  full one (`ftd_out_full`) assumes drop runs of at most 31 frames. With
+  whole sequence numbers its induction did not decide in 5 to 10 minutes.
+  The upper 24 bits rest on simulation, and longer runs on the bounded
+  proof (18 cycles) and on simulation.
 - The extrinsic-access proof (`ftd_pi_llr`) is full but runs at N = 20,
   within one window, with `ftd_bm`, `ftd_siso` and the SECDED decoder
   replaced by their interface rules. The table load path is left to
