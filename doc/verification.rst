@@ -801,6 +801,94 @@ sequence numbers the induction did not decide in the time tried (5 to 10
 minutes in bitwuzla and yices, 6 minutes in ``abc pdr``), so the full proof
 stays at 8 bits.
 
+``make formal`` ran ``ftd_out_full`` in 198 s on a machine loaded to three
+times its cores, and a run of the proof alone took 100 s of processor time,
+so it runs in CI with the other proofs.
+
+The invariants were checked against faults planted one at a time in copies
+of ``ftd_out`` (and of ``ftd_fifo`` for the pointer fault). Each fault was
+run through the induction step of the full proof, except the first five,
+which were run from reset and give the step of the failure. The table gives
+the checks that failed. These runs are not part of ``make formal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Fault
+     - Checks that failed
+   * - Last record of a run one frame early (``run_left < PIECE_MAX``)
+     - Runs of the tokens, part of the head run sent (from reset, step 5)
+   * - Open run closed as due with runs still queued
+     - Closing of a due run (from reset, step 4)
+   * - Sequence number stepped by 2 after a frame record
+     - Next number after the sequencer, counter after a start, token chain
+       (from reset, step 5)
+   * - Start of a drop record clears bank 0
+     - Tokens per bank, place of a held bank (from reset, step 4)
+   * - Header sequence number one too high
+     - Parser against the oldest word, next number, watched record,
+       counter in the cycle after a start (from reset, step 4)
+   * - Release names the other bank
+     - Place of a held bank, bank held from start to release
+   * - Word issued into a full egress queue (``<=`` in ``can_issue``)
+     - Room in the egress queue
+   * - Tail flag on every payload word
+     - Flags of the word stage
+   * - Next token loaded at every start of a split run
+     - Token chain, runs of the tokens
+   * - Frame record takes the time of the run
+     - Time of the frame in the sequencer
+   * - Frame token names the other bank
+     - Token chain, tokens per bank
+   * - FIFO read pointer wraps to 1
+     - FIFO flags and pointers, token chain
+   * - Release flag on drop records
+     - Flags of the word stage, bank of the release
+   * - Drop extends a run that is not open
+     - Token chain
+   * - Last flag on the last header word of a frame with payload
+     - Flags of the word stage
+   * - Header index stepped by 2
+     - Word chain
+   * - Payload state encoded as 3
+     - Legal sequencer state
+   * - Sequence number advanced only after the last record of a run
+     - Next number after the sequencer, counter after a start, token chain
+   * - Context stored in the other bank
+     - Token chain, tokens per bank, place of a held bank
+   * - Result stored in the other bank
+     - Result flag against the finished bank
+   * - Every record formatted as a frame
+     - Header type, time of the frame in the sequencer, token chain, bank
+       held from start to release
+   * - New run counted from 2
+     - Token chain
+   * - Time bit 0 of a context cleared
+     - Time mark of a held context
+   * - Summary entry only for frame records
+     - Summary count
+   * - Header ended one word late
+     - Word flags and chain, summary count, header index
+   * - Payload ended one word late
+     - Word flags and chain, summary count, payload index, place of a held
+       bank
+   * - Next token loaded only at a start
+     - Next token held while the token queue fills
+   * - Open run never marked open
+     - Token chain, runs of the tokens, a closed run as the last token
+
+Two faults were not caught. A run closed by a frame but not by a new run
+(``close_open`` without ``new_run``) passed 10 cycles from reset. It is
+equivalent under the proof's rules, because a new run starts while another
+is open only at the full count. A start allowed with two records in the
+summary queue left the induction step undecided after 150 s. No fault was
+tried that fails these invariants: the release flag implying a valid word,
+the engine bit of the sequencer's bank, adjacent drop tokens, the watched
+number inside a token, the open run as the last token, the bounds of the
+open run, the held bank of a context, a result only for a held context, a
+finished bank being held, and the window of the watched number.
+
 The ring wrapper reads the queue state inside ``ftd_ring`` by hierarchical
 names, so its proofs are read with ``read_slang``. It replaces the ring RAM
 wrapper with a model whose read data is free in every cycle, because the
@@ -919,7 +1007,9 @@ instead of a watched one.
 
 In the ``make formal`` stage of ``.ci/run`` on a loaded 8-core machine,
 ``ftd_pi_llr`` took 55 s and ``ftd_pi_llr_reach`` 79 s, and the whole target
-with its ten runs took 299 s.
+with its ten runs took 299 s. With ``ftd_out_full`` added, ``make formal``
+passed its eleven runs in 781 s on a machine loaded to three times its
+cores. ``.ci/run`` has not been timed again since.
 
 The proof was run against three faults planted in copies of the RTL, and
 it failed on each. With the dummy steps of an abandoned half reading the
