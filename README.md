@@ -200,7 +200,9 @@ failed attempts in the known-issues list.
   which is unique in its file.
 - `.ci/run` took 55 minutes on this 8-core machine against an aim of half
   an hour, with four layouts, a synthesis and a gate-level build running
-  beside it. It has not been timed on an idle machine.
+  beside it. It has not been timed on an idle machine, nor since the full
+  output proof joined `make formal` (781 s for the whole target on a loaded
+  machine, against 299 s before).
 - An unbroken run of more than 2^48 - 1 drops (over six years at the
   highest frame rate) is outside what the block supports. The output proof
   assumes no run reaches that count. No drop run long enough to be split
