@@ -204,8 +204,8 @@ failed attempts in the known-issues list.
   output proof joined `make formal` (781 s for the whole target on a loaded
   machine, against 299 s before).
 - An unbroken run of more than 2^48 - 1 drops (over six years at the
-  highest frame rate) is outside what the block supports. The output proof
-  assumes no run reaches that count. No drop run long enough to be split
+  highest frame rate) is outside what the block supports. The output proofs
+  assume no run reaches that count. No drop run long enough to be split
   over several drop records (65,536 frames) has been run at the top level,
   only in `test-out-large` and `test-out-small`.
 - The interface chapter gives no lag for `STATUS.SYNC_STATE` and
