@@ -727,9 +727,13 @@ step in which the operation ends is given in the table.
        over, only the frame record of the watched number carries its time
        mark, every number handed over has left when the stage is idle, the
        egress holds while stalled
-     - Bounded, depth 18 (abc bmc3). ``ftd_out_reach`` ends a whole frame
-       record in step 14 and starts the second record of a split run in
-       step 17
+     - Bounded, depth 18 (abc bmc3). ``ftd_out_reach`` ends a whole frame record in step 14 and starts the
+       second record of a split run in step 17
+   * - ``ftd_out_full``
+     - As ``ftd_out``, with drop runs of at most 31 frames
+     - The properties of ``ftd_out``, a frame record carries the time of
+       its own frame, and the invariants listed below
+     - Full (smtbmc bitwuzla, induction of depth 1)
    * - ``ftd_csr``
      - ``ftd_csr`` with one engine, one lane, max-log
      - All ready and valid signals are low in reset, one write and one read
@@ -766,16 +770,161 @@ The assumptions are the rules of the neighbouring units: contexts and drops
 never meet, a context goes only to an empty bank, an engine reports a bank
 only once it holds a frame, a copy starts only on a free engine with a bound
 of at least 1, a release names a bank whose frame has finished, and the AXI4
-master holds a request until it is taken. The output proof also assumes that
-no run of drops reaches the full count of ``RUN_W`` bits. Sequence numbers
-are compared in their low 8 bits, which cannot wrap within 18 cycles.
+master holds a request until it is taken. The output proofs also assume that
+no run of drops reaches the full count of ``RUN_W`` bits.
 
-The output proof stays bounded. An induction step may start in a state that
-no reset reaches, such as an egress queue that counts more than its four
-entries while the parser is part way through a record. A full proof
-therefore needs invariants over every token, run and egress entry of
-``ftd_out``, and whole sequence numbers in place of the low 8 bits, which a
-long run of drops would wrap.
+``ftd_out`` is the bounded run. It compares sequence numbers in their low 8
+bits, which cannot wrap within 18 cycles, and lets a run of drops grow to the
+full count of ``RUN_W`` bits less one. ``ftd_out_full`` proves the same
+properties in every reachable state by induction. Its wrapper
+(``ftd_out_full_formal.sv``) is read with ``read_slang``, because its
+invariants name the state inside ``ftd_out``. It also compares sequence
+numbers in their low 8 bits, which wrap as the 32-bit counter does, and it
+tags every frame it hands over with its 8-bit number in the upper word of its
+time, so a frame record must carry its own frame's number there. When the
+watched number comes round again, 256 frames later, the watch starts again,
+since its earlier record has left by then. The proof assumes that no run of
+drops exceeds 31 frames. The frames between the egress and the last frame
+handed over then number under 256, so their 8-bit numbers never meet.
+
+At this size the full proof covers every step of each record, the split of
+a run into records, the joining of drops into a run, and the closing of a
+run by a frame or by its due record. The upper 24 bits of the sequence
+number, runs longer than 31 frames, records of 65,535 frames, more than one
+engine, the payload words, the summary outputs and the header fields other
+than type, count, sequence and time are left to ``test-out-large``,
+``test-out-small`` and the plumbing checker, which compares whole sequence
+numbers in every simulation.
+
+The invariants tie every token, run, bank and output word of ``ftd_out`` to
+the frames handed over:
+
+- The four FIFOs of the stage keep their count, flags and pointers in
+  agreement.
+- Every word in the egress queue and in the word stage carries, in the
+  wrapper only, its place in its record and the record's sequence number,
+  span and kind. Its data, last flag and payload, tail and release flags
+  agree with them, and each word follows the one before it in the same
+  record or starts the next record at the next number.
+- The parser's position and sequence numbers agree with the oldest word,
+  the record sequencer continues the last word, and the number after the
+  last record started equals the stage's next sequence number.
+- The summary count equals the records started whose last word has not
+  left, and the egress queue with the word stage never holds more than
+  four words.
+- The held token and the tokens in the queue cover the numbers from the
+  next sequence number to the last frame handed over, in order and without
+  a gap. A frame token points to a bank that holds a context with that
+  frame's number, and each held context has exactly one token. A drop token
+  points to the run of its rank in the run queue, or to the open run after
+  the last queued one, and the head run has frames left after the part
+  already sent.
+- Two drop tokens stand next to each other only at the head, after a run
+  was closed because its record was due. The open run belongs to the last
+  token and never counts more drops than the wrapper has seen in a row.
+- A bank is held from its context to its release, and between its start
+  and its release it is found in exactly one place: the record sequencer,
+  the word stage with its release flag, or the release output.
+- The watched number, while handed over and not yet covered, lies between
+  the parser's next number and the last frame handed over, and any token
+  or record whose numbers include it has its kind.
+
+Each invariant holds in every reachable state and is checked like a
+property. Together they are strong enough that every assertion follows from
+all of them one cycle earlier. Note that a run is measured from its first
+frame (its tag) to its last, with the part already sent as a lower bound,
+because sums of the form (a + b) + (c - b) stall the solvers. With whole
+sequence numbers the induction did not decide in the time tried (5 to 10
+minutes in bitwuzla and yices, 6 minutes in ``abc pdr``), so the full proof
+stays at 8 bits.
+
+``make formal`` ran ``ftd_out_full`` in 198 s on a machine loaded to three
+times its cores, and a run of the proof alone took 100 s of processor time,
+so it runs in CI with the other proofs.
+
+The invariants were checked against faults planted one at a time in copies
+of ``ftd_out`` (and of ``ftd_fifo`` for the pointer fault). Each fault was
+run through the induction step of the full proof, except the first five,
+which were run from reset and give the step of the failure. The table gives
+the checks that failed. These runs are not part of ``make formal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Fault
+     - Checks that failed
+   * - Last record of a run one frame early (``run_left < PIECE_MAX``)
+     - Runs of the tokens, part of the head run sent (from reset, step 5)
+   * - Open run closed as due with runs still queued
+     - Closing of a due run (from reset, step 4)
+   * - Sequence number stepped by 2 after a frame record
+     - Next number after the sequencer, counter after a start, token chain
+       (from reset, step 5)
+   * - Start of a drop record clears bank 0
+     - Tokens per bank, place of a held bank (from reset, step 4)
+   * - Header sequence number one too high
+     - Parser against the oldest word, next number, watched record,
+       counter in the cycle after a start (from reset, step 4)
+   * - Release names the other bank
+     - Place of a held bank, bank held from start to release
+   * - Word issued into a full egress queue (``<=`` in ``can_issue``)
+     - Room in the egress queue
+   * - Tail flag on every payload word
+     - Flags of the word stage
+   * - Next token loaded at every start of a split run
+     - Token chain, runs of the tokens
+   * - Frame record takes the time of the run
+     - Time of the frame in the sequencer
+   * - Frame token names the other bank
+     - Token chain, tokens per bank
+   * - FIFO read pointer wraps to 1
+     - FIFO flags and pointers, token chain
+   * - Release flag on drop records
+     - Flags of the word stage, bank of the release
+   * - Drop extends a run that is not open
+     - Token chain
+   * - Last flag on the last header word of a frame with payload
+     - Flags of the word stage
+   * - Header index stepped by 2
+     - Word chain
+   * - Payload state encoded as 3
+     - Legal sequencer state
+   * - Sequence number advanced only after the last record of a run
+     - Next number after the sequencer, counter after a start, token chain
+   * - Context stored in the other bank
+     - Token chain, tokens per bank, place of a held bank
+   * - Result stored in the other bank
+     - Result flag against the finished bank
+   * - Every record formatted as a frame
+     - Header type, time of the frame in the sequencer, token chain, bank
+       held from start to release
+   * - New run counted from 2
+     - Token chain
+   * - Time bit 0 of a context cleared
+     - Time mark of a held context
+   * - Summary entry only for frame records
+     - Summary count
+   * - Header ended one word late
+     - Word flags and chain, summary count, header index
+   * - Payload ended one word late
+     - Word flags and chain, summary count, payload index, place of a held
+       bank
+   * - Next token loaded only at a start
+     - Next token held while the token queue fills
+   * - Open run never marked open
+     - Token chain, runs of the tokens, a closed run as the last token
+
+Two faults were not caught. A run closed by a frame but not by a new run
+(``close_open`` without ``new_run``) passed 10 cycles from reset. It is
+equivalent under the proof's rules, because a new run starts while another
+is open only at the full count. A start allowed with two records in the
+summary queue left the induction step undecided after 150 s. No fault was
+tried that fails these invariants: the release flag implying a valid word,
+the engine bit of the sequencer's bank, adjacent drop tokens, the watched
+number inside a token, the open run as the last token, the bounds of the
+open run, the held bank of a context, a result only for a held context, a
+finished bank being held, and the window of the watched number.
 
 The ring wrapper reads the queue state inside ``ftd_ring`` by hierarchical
 names, so its proofs are read with ``read_slang``. It replaces the ring RAM
@@ -895,7 +1044,9 @@ instead of a watched one.
 
 In the ``make formal`` stage of ``.ci/run`` on a loaded 8-core machine,
 ``ftd_pi_llr`` took 55 s and ``ftd_pi_llr_reach`` 79 s, and the whole target
-with its ten runs took 299 s.
+with its ten runs took 299 s. With ``ftd_out_full`` added, ``make formal``
+passed its eleven runs in 781 s on a machine loaded to three times its
+cores. ``.ci/run`` has not been timed again since.
 
 The proof was run against three faults planted in copies of the RTL, and
 it failed on each. With the dummy steps of an abandoned half reading the

@@ -112,7 +112,7 @@ after `make harness-large`.
 | Line coverage of the shipped RTL, both builds | 90 % or more | 100.0 % (542 of 542 line points) | `make coverage` |
 | Branch coverage of the shipped RTL, both builds | 90 % or more | 100.0 % (1,014 of 1,014 branch points) | `make coverage` |
 | Cover points of the test plan hit | all 52 | 52 of 52 | `make coverage` |
-| Formal proofs | pass, full where possible | 5 full: `ftd_fifo`, `ftd_ctl` and `ftd_csr` handshakes (abc pdr), `ftd_ring` (induction, bitwuzla), `ftd_pi_llr` at N = 20 (induction, yices). 1 bounded: `ftd_out` to 18 cycles. 4 cover runs reach their targets | `make formal` |
+| Formal proofs | pass, full where possible | 6 full: `ftd_fifo`, `ftd_ctl` and `ftd_csr` handshakes (abc pdr), `ftd_ring` (induction, bitwuzla), `ftd_pi_llr` at N = 20 (induction, yices), `ftd_out_full` with runs of up to 31 drops (induction, bitwuzla). 1 bounded: `ftd_out` to 18 cycles. 4 cover runs reach their targets | `make formal` |
 | Mutants | killed, or proved equivalent, at most two waived | 30 run, 27 killed, 3 proved equivalent, none waived | `make mutants`, `make mutants-equiv` |
 | `.ci/run` on this 8-core machine | about 30 minutes | 55 minutes (lint 39 s, elab 30 s, test 2,088 s with 83 targets, coverage 52 s, formal 299 s, mutants 773 s), with four layouts, a synthesis and a gate-level build running beside it | `.ci/run` |
 | `.ci/run` held to two cores | well inside 2 hours | 61 minutes (lint 36 s, elab 22 s, test 2,030 s, coverage 42 s, formal 261 s, mutants 1,274 s) | `.ci/run` under `taskset -c 6,7` |
@@ -175,9 +175,11 @@ failed attempts in the known-issues list.
   for small arrays was measured on one array (the input-buffer bank) and is
   compared with the macro footprint including its halo, not with die area
   at the target utilization.
-- The output proof is bounded to 18 cycles. A full proof needs invariants
-  over every token, run and egress entry of `ftd_out` and whole sequence
-  numbers, and the set written for it did not decide within 25 minutes.
+- The output proofs compare sequence numbers in their low 8 bits, and the
+  full one (`ftd_out_full`) assumes drop runs of at most 31 frames. With
+  whole sequence numbers its induction did not decide in 5 to 10 minutes.
+  The upper 24 bits rest on simulation, and longer runs on the bounded
+  proof (18 cycles) and on simulation.
 - The extrinsic-access proof (`ftd_pi_llr`) is full but runs at N = 20,
   within one window, with `ftd_bm`, `ftd_siso` and the SECDED decoder
   replaced by their interface rules. The table load path is left to
@@ -196,10 +198,12 @@ failed attempts in the known-issues list.
   by the syntheses.
 - `.ci/run` took 55 minutes on this 8-core machine against an aim of half
   an hour, with four layouts, a synthesis and a gate-level build running
-  beside it. It has not been timed on an idle machine.
+  beside it. It has not been timed on an idle machine, nor since the full
+  output proof joined `make formal` (781 s for the whole target on a loaded
+  machine, against 299 s before).
 - An unbroken run of more than 2^48 - 1 drops (over six years at the
-  highest frame rate) is outside what the block supports. The output proof
-  assumes no run reaches that count. No drop run long enough to be split
+  highest frame rate) is outside what the block supports. The output proofs
+  assume no run reaches that count. No drop run long enough to be split
   over several drop records (65,536 frames) has been run at the top level,
   only in `test-out-large` and `test-out-small`.
 - The update lags of the interface chapter are checked by one read after
