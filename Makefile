@@ -45,10 +45,12 @@ VERILATOR_TB_FLAGS := --binary --timing --assert -Wall -j 0 \
   $(LINT_WAIVERS) $(LINT_SVA_WAIVERS) -MAKEFLAGS "OPT_FAST=-O0"
 SIM_FLAGS := +verilator+rand+reset+2
 
-# Parallel tests: test targets at once, and compile jobs of each Verilator build
-# Verilator also groups its output into BUILD_JOBS files, so the mutant builds
-# keep the value of the test builds to share their cached objects.
-TEST_JOBS ?= 1
+# Parallel tests
+# Under make -j every test target, compile and formal proof takes its slot
+# from make's own jobserver, which Verilator's build joins. TEST_JOBS sets the
+# number of slots for the tests alone, and BUILD_JOBS the compile jobs of a
+# Verilator build run without -j.
+TEST_JOBS ?=
 BUILD_JOBS ?= 2
 TEST_RESULTS := $(BUILD)/results
 
@@ -65,7 +67,10 @@ COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_REPORT := $(BUILD)/coverage_report
 COVERAGE_MIN := 90
 COVER_SVA := $(wildcard rtl/sva/ftd_cover_*.sv)
-TEST_BUILD_FLAGS := --build-jobs $(BUILD_JOBS) -CFLAGS -I$(CURDIR)/dv/common
+# Keep every generated C++ file apart, so that a build spreads over the free
+# slots and a mutant recompiles only the files that its fault changes.
+# Verilator would otherwise merge them into BUILD_JOBS files.
+TEST_BUILD_FLAGS := --build-jobs $(BUILD_JOBS) --output-groups 0 -CFLAGS -I$(CURDIR)/dv/common
 ifeq ($(COVERAGE),1)
 TEST_BUILD_FLAGS += --coverage-line --coverage-user $(COVER_SVA)
 $(shell mkdir -p $(COVERAGE_DIR))
@@ -116,7 +121,9 @@ $(addprefix check-top-,$(BUILDS)): check-top-%:
 	@if ! grep -qx "rtl/top/$(TOP_$*).v" $(FLIST_$*); then \
 	  echo "ERROR: build $*: $(FLIST_$*) does not list rtl/top/$(TOP_$*).v"; exit 1; fi
 
-lint: $(addprefix lint-,$(BUILDS))
+# Under make -j the builds run side by side, each printed whole when it ends
+lint:
+	@$(MAKE) --no-print-directory --output-sync=target $(addprefix lint-,$(BUILDS))
 
 $(addprefix lint-,$(BUILDS)): lint-%: check-top-%
 	@mkdir -p $(BUILD)/lint
@@ -134,7 +141,8 @@ $(addprefix lint-,$(BUILDS)): lint-%: check-top-%
 	  | tee $(BUILD)/lint/$*_slang_sva.log
 	@echo "lint $*: PASS"
 
-elab: $(addprefix elab-,$(BUILDS))
+elab:
+	@$(MAKE) --no-print-directory --output-sync=target $(addprefix elab-,$(BUILDS))
 
 $(addprefix elab-,$(BUILDS)): elab-%: check-top-%
 	@mkdir -p $(BUILD)/elab
@@ -142,14 +150,14 @@ $(addprefix elab-,$(BUILDS)): elab-%: check-top-%
 	ELAB_NAME=$* ELAB_TOP=$(TOP_$*) ELAB_FLIST=$(FLIST_$*) \
 	  $(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
 
-# Run a list of test targets, TEST_JOBS at a time, count the results and fail
-# on any failure. A single make runs them all, so that a binary shared by
-# several tests is built once. With the top-level tests, the harness builds
-# start first because they take longest.
+# Run a list of test targets, count the results and fail on any failure.
+# A single make runs them all, so that a binary shared by several tests is
+# built once. With the top-level tests, the harness builds start first
+# because they take longest.
 define run_tests
 	@rm -rf $(TEST_RESULTS); mkdir -p $(TEST_RESULTS); \
-	echo "test: $(words $(1)) targets, $(TEST_JOBS) at a time"; \
-	$(MAKE) --no-print-directory -k -j $(TEST_JOBS) --output-sync=target \
+	echo "test: $(words $(1)) targets, $(or $(TEST_JOBS),$(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS))),1) at a time"; \
+	$(MAKE) --no-print-directory -k $(if $(TEST_JOBS),-j $(TEST_JOBS)) --output-sync=target \
 	  $(if $(2),$(foreach build,$(BUILDS),$(HARNESS_BIN_$(build)))) \
 	  $(addprefix $(TEST_RESULTS)/,$(addsuffix .pass,$(1))) || true; \
 	passed=0; failed=0; failures=""; \

@@ -24,6 +24,17 @@ alone. You can run any single target from the tables below by name, for
 example ``make unit-llr``. ``make help`` lists the registered targets. All
 build products go to ``$(BUILD)``, which is ``build`` unless you set it.
 
+Without ``-j`` every target runs in turn. With ``make -j N`` up to N jobs run
+at once, and a job is a test run, one compile of a Verilator build, a lint or
+elaboration build, a formal proof, or the build and run of a mutant. The
+Verilator builds join make's jobserver, so N bounds the compiles of every
+build together. Each build compiles its generated C++ files one by one rather
+than merged into a few large files, so the top-level harness, which has the
+largest files, spreads over the free slots. ``TEST_JOBS`` sets the number of
+slots for the tests alone. ``BUILD_JOBS`` (2 unless set) is the number of
+compile jobs of a Verilator build that runs without a jobserver. CI runs
+every stage with N equal to the number of processors.
+
 Reference models
 ----------------
 
@@ -785,7 +796,8 @@ a full queue needs 33 frames and lies beyond the cover run's depth. The
 plumbing checker (``a_drop_forced``) sees 172 such drops in
 ``test-ring-large``.
 
-``make formal`` runs the proofs one at a time. The ``ftd_ring`` proof took
+``make formal`` runs the proofs one at a time, or side by side under
+``make -j``. The ``ftd_ring`` proof took
 59 s held to one core and the full ``ftd_csr`` proof 46 s (12 s of processor
 time) on a loaded machine. The proofs were checked against planted faults in
 copies of the RTL (an off-by-one in the record split of ``ftd_out``, an
@@ -918,13 +930,16 @@ CI. To run them, type::
 copy of it unchanged. Then for each row it copies the snapshot to
 ``$(BUILD)/mutants/ID``, finds the old text, replaces that one line with the
 new text and runs the target with a build folder inside the copy. The clean
-runs and the rows run ``MUTANT_JOBS`` at a time. Every copy has the layout
-and build flags of the tree, so with ccache (``OBJCACHE=ccache``) the clean
-runs reuse the objects of ``make test`` and a mutant recompiles only the
-files that its fault changes. The old text must be at the row's line, or on
-exactly one line of the file when edits above have moved it (the result then
-gives the new line number). When a row names several targets, it is killed
-if any of them fails. The result is one of the following.
+runs and the rows run ``MUTANT_JOBS`` at a time, and a row starts as soon as
+the clean run of its target is done. Under ``make -j`` a copy takes its
+compiles and runs from make's job slots, and the targets of one row run side
+by side. Every copy has the layout and build flags of the tree, so with
+ccache (``OBJCACHE=ccache``) the clean runs reuse the objects of
+``make test`` and a mutant recompiles only the files that its fault changes. The
+old text must be at the row's line, or on exactly one line of the file when
+edits above have moved it (the result then gives the new line number). When
+a row names several targets, it is killed if any of them fails. The result
+is one of the following.
 
 ============  =============================================================
 Result        Meaning

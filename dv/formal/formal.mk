@@ -2,37 +2,49 @@
 
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_PROOFS := $(sort $(wildcard dv/formal/*.sby))
+FORMAL_NAMES := $(basename $(notdir $(FORMAL_PROOFS)))
 FORMAL_TOOLS := sby yosys yosys-abc yices-smt2 bitwuzla
 
-.PHONY: formal
+.PHONY: formal $(addprefix formal-,$(FORMAL_NAMES))
 
 # Run every proof, print its result and mode, and fail on anything but a pass
+# The proofs are independent, so make -j runs them side by side. Each one
+# leaves a result file, which the count below reads.
 formal:
 	@mkdir -p $(FORMAL_BUILD)
 	@for tool in $(FORMAL_TOOLS); do \
 	  if ! command -v $$tool > /dev/null; then echo "ERROR: formal: $$tool is not on PATH"; exit 1; fi; \
 	done
 	@if [ -z "$(FORMAL_PROOFS)" ]; then echo "ERROR: formal: no proofs in dv/formal"; exit 1; fi
+	@rm -f $(FORMAL_BUILD)/*.result
+	@$(MAKE) --no-print-directory -k --output-sync=target $(addprefix formal-,$(FORMAL_NAMES)) || true
 	@passed=0; failed=0; failures=""; \
-	for proof in $(FORMAL_PROOFS); do \
-	  name=$$(basename $$proof .sby); \
-	  mode=$$(sed -n 's/^mode *//p' $$proof); \
-	  depth=$$(sed -n 's/^depth *//p' $$proof); \
-	  engine=$$(sed -n '/^\[engines\]/{n;p}' $$proof); \
-	  case "$$mode" in \
-	    prove) kind="full ($$engine)" ;; \
-	    cover) kind="cover, depth $$depth ($$engine)" ;; \
-	    *) kind="bounded, depth $$depth ($$engine)" ;; \
-	  esac; \
-	  echo "formal: $$name: $$kind, running"; \
-	  start=$$(date +%s); \
-	  (cd dv/formal && sby -f -d ../../$(FORMAL_BUILD)/$$name $$name.sby) > $(FORMAL_BUILD)/$$name.log 2>&1 || true; \
-	  result=$$(cut -d' ' -f1 $(FORMAL_BUILD)/$$name/status 2>/dev/null || echo ERROR); \
-	  echo "formal: $$name: $$result, $$kind, $$(( $$(date +%s) - start )) s"; \
+	for name in $(FORMAL_NAMES); do \
+	  result=$$(cat $(FORMAL_BUILD)/$$name.result 2>/dev/null || echo ERROR); \
 	  if [ "$$result" = PASS ]; then passed=$$((passed + 1)); \
-	  else failed=$$((failed + 1)); failures="$$failures $$name"; \
-	    grep -E "Assert failed|ERROR|Error" $(FORMAL_BUILD)/$$name.log | head -5; fi; \
+	  else failed=$$((failed + 1)); failures="$$failures $$name"; fi; \
 	done; \
 	if [ $$failed -ne 0 ]; then echo "formal failed:$$failures"; fi; \
 	echo "formal: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# One proof, failing unless sby reports a pass
+$(addprefix formal-,$(FORMAL_NAMES)): formal-%: dv/formal/%.sby
+	@mkdir -p $(FORMAL_BUILD)
+	@mode=$$(sed -n 's/^mode *//p' $<); \
+	depth=$$(sed -n 's/^depth *//p' $<); \
+	engine=$$(sed -n '/^\[engines\]/{n;p}' $<); \
+	case "$$mode" in \
+	  prove) kind="full ($$engine)" ;; \
+	  cover) kind="cover, depth $$depth ($$engine)" ;; \
+	  *) kind="bounded, depth $$depth ($$engine)" ;; \
+	esac; \
+	echo "formal: $*: $$kind, running"; \
+	start=$$(date +%s); \
+	rm -f $(FORMAL_BUILD)/$*.result; \
+	(cd dv/formal && sby -f -d ../../$(FORMAL_BUILD)/$* $*.sby) > $(FORMAL_BUILD)/$*.log 2>&1 || true; \
+	result=$$(cut -d' ' -f1 $(FORMAL_BUILD)/$*/status 2>/dev/null || echo ERROR); \
+	echo "$$result" > $(FORMAL_BUILD)/$*.result; \
+	echo "formal: $*: $$result, $$kind, $$(( $$(date +%s) - start )) s"; \
+	if [ "$$result" != PASS ]; then \
+	  grep -E "Assert failed|ERROR|Error" $(FORMAL_BUILD)/$*.log | head -5; exit 1; fi

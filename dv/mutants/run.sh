@@ -57,6 +57,16 @@ done | grep -v "^${BUILD#"$ROOT"/}/" > "$WORK/files"
 tar -cf - -T "$WORK/files" | tar -C "$WORK/source" -xf - || die "cannot copy the tree"
 echo "mutants: source snapshot of $(wc -l < "$WORK/files") files"
 
+# Share the job slots of the calling make
+# Only its -j and jobserver are passed on, so that the variables given to
+# the calling make never reach a copy. Without a jobserver each Verilator
+# build compiles with BUILD_JOBS jobs.
+slots=$(grep -oE -- '(-j[0-9]+|--jobserver-auth=[^ ]+)' <<< "${MAKEFLAGS:-}" | tr '\n' ' ')
+case "$slots" in
+  *--jobserver-auth=*) echo "mutants: builds and runs share the job slots of make (${slots%% *})" ;;
+  *) slots="" ;;
+esac
+
 # Run targets in a copy of the snapshot, with the build folder inside it
 # Every copy has the layout of the tree and the flags of make test, so the
 # compiler cache finds the objects of the test builds for the clean runs and
@@ -65,7 +75,7 @@ run_targets() {
   local tree=$1 limit=$2 log=$3 targets=$4
   (
     cd "$tree" &&
-      env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL timeout --kill-after=30 "$limit" \
+      env -u MFLAGS -u MAKELEVEL MAKEFLAGS="$slots" timeout --kill-after=30 "$limit" \
         "$MAKE" --no-print-directory BUILD=build BUILD_JOBS="${BUILD_JOBS:-2}" ${targets//,/ }
   ) > "$log" 2>&1
 }
@@ -93,11 +103,11 @@ for targets in $(cut -f9 <<< "$selected" | sort -u); do
       limit=0
       echo "mutants: clean run of $targets FAILED, see $WORK/clean-$name.log"
     fi
-    echo "$limit" > "$WORK/clean-$name.limit"
+    echo "$limit" > "$WORK/clean-$name.limit.tmp"
+    mv "$WORK/clean-$name.limit.tmp" "$WORK/clean-$name.limit"
     rm -rf "$WORK/clean-$name"
   ) &
 done
-wait
 
 # Copy, find the line, apply, run and classify one row
 # A line whose old text now appears once elsewhere in the file has moved, not
@@ -105,6 +115,11 @@ wait
 run_row() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 targets=$6
   local dir="$WORK/$id" limit places where="" status detail
+
+  # Wait for the clean run of the same targets, which sets the time limit
+  while [ ! -f "$WORK/clean-${targets//,/-}.limit" ]; do
+    sleep 2
+  done
   limit=$(cat "$WORK/clean-${targets//,/-}.limit")
   mkdir -p "$dir"
   if [ "$limit" -eq 0 ]; then
@@ -147,7 +162,7 @@ run_row() {
   rm -rf "$dir/tree"
 }
 
-# Run the rows, JOBS at a time
+# Run the rows, JOBS at a time, each one as soon as its clean run is done
 while IFS=$'\t' read -r id unit file line old new class operator targets status draw note; do
   throttle
   echo "mutants: $id start ($unit, $class, $operator, $file:$line, $targets)"
