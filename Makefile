@@ -115,11 +115,13 @@ help:
 	@echo "Top-level tests: $(TOP_TESTS)"
 
 # Every target that reads a build first checks that its top exists
+check_top = if [ ! -f rtl/top/$(TOP_$(1)).v ]; then \
+	  echo "ERROR: build $(1): top module file rtl/top/$(TOP_$(1)).v is missing"; exit 1; fi; \
+	if ! grep -qx "rtl/top/$(TOP_$(1)).v" $(FLIST_$(1)); then \
+	  echo "ERROR: build $(1): $(FLIST_$(1)) does not list rtl/top/$(TOP_$(1)).v"; exit 1; fi
+
 $(addprefix check-top-,$(BUILDS)): check-top-%:
-	@if [ ! -f rtl/top/$(TOP_$*).v ]; then \
-	  echo "ERROR: build $*: top module file rtl/top/$(TOP_$*).v is missing"; exit 1; fi
-	@if ! grep -qx "rtl/top/$(TOP_$*).v" $(FLIST_$*); then \
-	  echo "ERROR: build $*: $(FLIST_$*) does not list rtl/top/$(TOP_$*).v"; exit 1; fi
+	@$(call check_top,$*)
 
 # Under make -j the builds run side by side, each printed whole when it ends
 lint:
@@ -153,7 +155,9 @@ $(addprefix elab-,$(BUILDS)): elab-%: check-top-%
 # Run a list of test targets, count the results and fail on any failure.
 # A single make runs them all, so that a binary shared by several tests is
 # built once. With the top-level tests, the harness builds start first
-# because they take longest.
+# because they take longest. They check their top in their own recipe,
+# because make -j starts a goal whose prerequisite has just finished only
+# after it has started every later goal.
 define run_tests
 	@rm -rf $(TEST_RESULTS); mkdir -p $(TEST_RESULTS); \
 	echo "test: $(words $(1)) targets, $(or $(TEST_JOBS),$(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS))),1) at a time"; \

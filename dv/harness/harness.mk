@@ -25,7 +25,8 @@ HARNESS_SVA := $(filter-out rtl/sva/ftd_bind.sv $(COVER_SVA),$(wildcard rtl/sva/
 define harness_build
 HARNESS_BIN_$(1) := $(BUILD)/harness_$(1)/ftd_harness
 
-$$(HARNESS_BIN_$(1)): $(HARNESS_DEPS) | check-top-$(1)
+$$(HARNESS_BIN_$(1)): $(HARNESS_DEPS)
+	@$$(call check_top,$(1))
 	@mkdir -p $(BUILD)/harness_$(1)
 	@echo "harness $(1): verilating $(TOP_$(1)) with $$(words $(HARNESS_SVA)) checker files"
 	$(VERILATOR) --cc --exe --build -j $(HARNESS_JOBS) -O3 --assert \
