@@ -67,10 +67,12 @@ COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_REPORT := $(BUILD)/coverage_report
 COVERAGE_MIN := 90
 COVER_SVA := $(wildcard rtl/sva/ftd_cover_*.sv)
-# Keep every generated C++ file apart, so that a build spreads over the free
-# slots and a mutant recompiles only the files that its fault changes.
-# Verilator would otherwise merge them into BUILD_JOBS files.
-TEST_BUILD_FLAGS := --build-jobs $(BUILD_JOBS) --output-groups 0 -CFLAGS -I$(CURDIR)/dv/common
+# Merge each model's generated C++ into a fixed number of files, whatever
+# BUILD_JOBS is, so that the mutant builds find the cached objects of the test
+# builds. Compiling every file apart doubles the compile time of the
+# SystemVerilog testbenches, because each file parses the same large headers.
+OUTPUT_GROUPS := 4
+TEST_BUILD_FLAGS := --build-jobs $(BUILD_JOBS) --output-groups $(OUTPUT_GROUPS) -CFLAGS -I$(CURDIR)/dv/common
 ifeq ($(COVERAGE),1)
 TEST_BUILD_FLAGS += --coverage-line --coverage-user $(COVER_SVA)
 $(shell mkdir -p $(COVERAGE_DIR))

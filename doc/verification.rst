@@ -28,12 +28,13 @@ Without ``-j`` every target runs in turn. With ``make -j N`` up to N jobs run
 at once, and a job is a test run, one compile of a Verilator build, a lint or
 elaboration build, a formal proof, or the build and run of a mutant. The
 Verilator builds join make's jobserver, so N bounds the compiles of every
-build together. Each build compiles its generated C++ files one by one rather
-than merged into a few large files, so the top-level harness, which has the
-largest files, spreads over the free slots. ``TEST_JOBS`` sets the number of
-slots for the tests alone. ``BUILD_JOBS`` (2 unless set) is the number of
-compile jobs of a Verilator build that runs without a jobserver. CI runs
-every stage with N equal to the number of processors.
+build together. The harness builds start first, because they are the
+longest. ``TEST_JOBS`` sets the number of slots for the tests alone.
+``BUILD_JOBS`` (2 unless set) is the number of compile jobs of a Verilator
+build that runs without a jobserver. Each model's C++ is merged into four
+files whatever the job counts, so the mutant builds reuse the cached objects
+of the test builds. CI runs every stage with N equal to the number of
+processors.
 
 Reference models
 ----------------
