@@ -77,12 +77,13 @@ make harness-sweep-large # seeded random harness runs, SWEEP_FIRST and SWEEP_RUN
 ```
 
 The test command used by CI is
-`make lint elab test coverage formal mutants mutants-equiv TEST_JOBS=N MUTANT_JOBS=N BUILD_JOBS=4`
-with N half the number of processors, run one target at a time so that each
+`make -j N lint elab test coverage formal mutants mutants-equiv MUTANT_JOBS=N`
+with N the number of processors, run one target at a time so that each
 stage is timed, with ccache shared by the test and mutant builds
-(`OBJCACHE=ccache`). `TEST_JOBS` runs that many test targets at once and
-`MUTANT_JOBS` that many mutants, and both default to 1. `BUILD_JOBS` is the
-number of compile jobs of each Verilator build (2 unless set). Every test binary carries coverage counters, so `make coverage` only
+(`OBJCACHE=ccache`). The test runs, Verilator compiles and proofs share
+make's N job slots, and `MUTANT_JOBS` sets how many mutant copies run at
+once (1 unless set). `TEST_JOBS` can cap the test targets run at once, and
+`BUILD_JOBS` sets the compile jobs of a Verilator build run without `-j`. Every test binary carries coverage counters, so `make coverage` only
 merges the data that `make test` leaves in `build/coverage`. The harness
 can also be run alone, for example
 `build/harness_large/ftd_harness --build large --n 1784 --rate 1/6 --ebn0 0.4 --frames 40 --seed 11`
@@ -121,9 +122,7 @@ after `make harness-large`.
 The synthesis figures come from `make synth` on the present RTL, with the
 RAM mapping of the sign-off chapter. `make synth` counts arrays that Yosys
 infers as memories, so the ingress line, which is built as a shift register,
-is added by hand above. The throughput figures were taken on the design as
-landed, with the unit decisions recorded in the specification, and were not
-measured again after the RAM mapping and the table-read ordering changed. The accuracy
+is added by hand above. The throughput figures were taken again on the present RTL and are unchanged. The accuracy
 figures come from the fixed-point model, which matches the RTL bit for bit
 in every top-level test. They were taken with the gain averaged over 16
 markers (the reset value of `PROF_GAIN`), on three points per curve (1.1,
