@@ -71,6 +71,7 @@ constraints in ``syn/pnr/constraint.sdc``.
 Setting                     Value
 ==========================  ================================================
 Clock ``clk``               3,000 ps
+Port delay reference        clock pin of the first flop of the unit
 Input delay                 900 ps maximum, 50 ps minimum, every data input
 Output delay                900 ps maximum, -50 ps minimum, every output
 Input drive, output load    ``BUFx2_ASAP7_75t_R``, 3 fF
@@ -82,8 +83,24 @@ Core utilization            50 % (40 % for ``ftd_in``, 30 % for
 Macro halo                  2 um
 ==========================  ================================================
 
+The port delays are taken from the clock pin of one flop of the unit rather
+than from the clock port. In the subsystem every unit is fed by one balanced
+clock tree, so the neighbouring flops that drive the inputs and capture the
+outputs see about the same insertion delay as the unit's own flops. Before
+clock tree synthesis the clock is ideal and the reference pin adds nothing.
+Afterwards it carries the insertion delay of the unit's tree at each corner,
+so a port path is timed like a path between two flops of the unit. If the
+delays were taken from the clock port, every input would look early by the
+whole insertion delay, and hold repair would pad each input path by about
+that much. A fixed latency on a virtual clock does not fit either, because
+the measured insertion delay runs from about 45 ps (``ftd_ctl_seq`` at BC)
+to 305 ps (``ftd_llr`` at WC). Note that the model holds only if the
+top-level tree balances the units to within their port hold slack.
+
 After the flow, ``syn/pnr/signoff.tcl`` reloads the final database with the
-parasitics extracted by OpenRCX at both corners and writes
+constraints of ``syn/pnr/constraint.sdc`` (not the copy written by the flow,
+so that you can time an existing layout again after a constraint change) and
+the parasitics extracted by OpenRCX at both corners, and writes
 ``signoff.rpt`` beside the flow reports. ``syn/pnr/check.py`` reads it with the
 violation count of the detailed router and fails a unit on any of the
 following:

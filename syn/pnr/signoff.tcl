@@ -1,7 +1,12 @@
 # Sign-off report of one laid-out unit
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+
+# Time against the unit constraints of the source tree
+# The copy is read instead of the SDC written by the flow, so that a layout
+# made before a constraint change is signed off against the present one.
+file copy -force $::env(SDC_FILE) $::env(RESULTS_DIR)/signoff.sdc
+load_design 6_final.odb signoff.sdc
 
 # Use the extracted parasitics at both corners
 set spef $::env(RESULTS_DIR)/6_final.spef
