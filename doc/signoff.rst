@@ -110,6 +110,9 @@ following:
 - a violation left by the detailed router,
 - negative setup or hold slack at either corner.
 
+The slack is the worst over both path groups, the data paths of ``clk`` and
+the recovery and removal checks of the asynchronous reset.
+
 The units larger than about 40,000 cells (``ftd_sync``, ``ftd_llr`` and
 ``ftd_siso``) are split where the hierarchy allows. ``ftd_siso`` is laid out
 as its recursion unit, input buffer, seed store and scheduler.

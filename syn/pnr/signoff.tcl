@@ -41,9 +41,11 @@ foreach net [$block getNets] {
 puts $out "routing: signal_nets $signal_nets open_nets $open_nets"
 
 # Report the worst slack at each corner
+# The paths are sorted by slack because the list holds the worst path of each
+# path group (clk and asynchronous), in group order otherwise.
 foreach corner $::env(CORNERS) {
-  set setup [get_property [lindex [find_timing_paths -path_delay max -corner $corner] 0] slack]
-  set hold [get_property [lindex [find_timing_paths -path_delay min -corner $corner] 0] slack]
+  set setup [get_property [lindex [find_timing_paths -path_delay max -corner $corner -sort_by_slack] 0] slack]
+  set hold [get_property [lindex [find_timing_paths -path_delay min -corner $corner -sort_by_slack] 0] slack]
   puts $out [format "timing: corner %s setup_ps %.1f hold_ps %.1f" $corner $setup $hold]
 }
 
