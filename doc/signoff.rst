@@ -170,28 +170,33 @@ Results
 
 The table gives the layouts finished so far. Slack is in ps, areas are in
 um2, and the cell count includes the buffers and clock tree of the flow but
-not the tap and filler cells.
+not the tap and filler cells. Every layout in the table except ``ftd_llr``
+was made with the port delays taken from the clock port and has been timed
+again by ``syn/pnr/signoff.tcl`` against the present constraints. These
+layouts still hold the hold buffers that their inputs needed under the
+former constraints.
 
-=================  ======  ========  =========  ======  ========  =======  ========  =======  ======
-Unit                Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result
-=================  ======  ========  =========  ======  ========  =======  ========  =======  ======
-``ftd_ctl_sched``   1,270       349        146       0    +2,097     +3.3    +2,104    +23.5  pass
-``ftd_ctl_seq``       803       269         96       0    +1,953    +17.4    +2,043    +31.0  pass
-``ftd_bm``          8,147     2,163      1,030       0    +2,012    +21.5    +2,045    +29.7  pass
-``ftd_out``        18,996     5,038      2,538       0    +1,785    +72.1    +1,897    +36.3  pass
-``ftd_siso_sched``  2,196       726        286       0    +2,034     +5.7    +2,073    +20.9  pass
-``ftd_siso_inbuf``  3,835     5,422      1,840       6    +1,370    +39.3    +1,580    +20.9  pass
-``ftd_siso_seed``   7,705     5,125      1,761       3    +2,029    +65.9    +2,081    +37.9  pass
-``ftd_csr`` (b)    15,273     3,800      1,963       0    +1,509    +28.7    +1,687    +26.9  pass
-``ftd_pi`` (a)     10,869    34,705      8,486       5    +1,719   +176.9    +1,890    +80.5  pass
-=================  ======  ========  =========  ======  ========  =======  ========  =======  ======
+==================  ======  ========  =========  ======  ========  =======  ========  =======  ======
+Unit                 Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result
+==================  ======  ========  =========  ======  ========  =======  ========  =======  ======
+``ftd_ctl_sched``    1,270       349        146       0      +818    +77.3    +1,017    +10.4  pass
+``ftd_ctl_seq``        803       269         96       0    +1,754    +80.0    +1,935    +13.2  pass
+``ftd_bm``           8,147     2,163      1,030       0    +1,270    +68.1    +1,699     +9.5  pass
+``ftd_out``         18,996     5,038      2,538       0    +1,128    +67.1    +1,667     +5.2  pass
+``ftd_in``          24,609     7,834      3,144       0      +518    +77.1    +1,326    +10.0  pass
+``ftd_siso_sched``   2,196       726        286       0      +722    +73.8      +977     +9.7  pass
+``ftd_siso_inbuf``   3,835     5,422      1,840       6    +1,517   +110.0    +1,670    +55.2  pass
+``ftd_siso_seed``    7,705     5,125      1,761       3      +820    +81.6    +1,022     +5.0  pass
+``ftd_csr`` (b)     15,273     3,800      1,963       0      +447    +78.0      +737    +11.0  pass
+``ftd_pi`` (a)      10,869    34,705      8,486       5    +1,044    +64.0    +1,599     +7.2  pass
+==================  ======  ========  =========  ======  ========  =======  ========  =======  ======
 
 Every layout has every net routed and no violation left by the detailed
-router. The worst setup paths start at input ports, so the setup slack is
-set by the 900 ps input delay rather than by the logic of the unit. The
-macros are six ``fakeregfile_64x64`` in ``ftd_siso_inbuf``, three
-``fakeregfile_128x64`` in ``ftd_siso_seed`` and five ``fakeram_256x128`` in
-``ftd_pi`` (a).
+router. At BC the worst hold path of most units runs from a flop straight
+to an output port, and its slack (5 to 13 ps) is what the top-level clock
+tree can spend on skew between two neighbouring units. The macros are six
+``fakeregfile_64x64`` in ``ftd_siso_inbuf``, three ``fakeregfile_128x64`` in
+``ftd_siso_seed`` and five ``fakeram_256x128`` in ``ftd_pi`` (a).
 
 (a) ``ftd_pi`` was laid out on the RAM mapping that came before the one
 above, with the permutation RAM in five ``fakeram_256x128``. Its first
@@ -219,8 +224,8 @@ not run.
 The first layout of ``ftd_in`` (13,547 cells after synthesis, 50 %
 utilization, 53 % after placement) was killed for lack of memory in
 detailed routing, after two hours with 513 violations left. It is laid out
-at 40 % instead, and that layout and those of ``ftd_siso_unit`` and
-``ftd_sync`` had not finished.
+at 40 % instead, and that layout passed. The layouts of ``ftd_siso_unit``
+and ``ftd_sync`` had not finished.
 
 Gate level
 ----------
