@@ -212,8 +212,13 @@ The first layout of ``ftd_llr`` (one engine's unit, four
 ``fakeregfile_128x64`` and one ``fakeregfile_32x46``) stopped in clock tree
 synthesis. Hold repair found 867 endpoints with hold violations, inserted
 5,767 buffers and stopped at its buffer limit with the worst path, into the
-CRC register of ``ftd_llr_check``, still at -67 ps. A second attempt was
-not run.
+CRC register of ``ftd_llr_check``, still at -67 ps. Every one of the
+violating paths started at an input port. The port delays were then taken
+from the clock port, so every input was assumed to change about the
+insertion delay of the unit's tree (264 to 305 ps at WC, about 200 ps at BC)
+before the capturing flops were clocked. With the port delays taken from a flop clock pin, the same
+placement has no hold violation after clock tree synthesis, and the second
+attempt needed no hold buffer there.
 
 The first layout of ``ftd_ring`` (81 ``fakeregfile_128x64``, 30 %
 utilization) stopped in detailed placement. Repair after global placement
