@@ -71,6 +71,7 @@ constraints in ``syn/pnr/constraint.sdc``.
 Setting                     Value
 ==========================  ================================================
 Clock ``clk``               3,000 ps
+Port delay reference        clock pin of the first flop of the unit
 Input delay                 900 ps maximum, 50 ps minimum, every data input
 Output delay                900 ps maximum, -50 ps minimum, every output
 Input drive, output load    ``BUFx2_ASAP7_75t_R``, 3 fF
@@ -82,8 +83,24 @@ Core utilization            50 % (40 % for ``ftd_in``, 30 % for
 Macro halo                  2 um
 ==========================  ================================================
 
+The port delays are taken from the clock pin of one flop of the unit rather
+than from the clock port. In the subsystem every unit is fed by one balanced
+clock tree, so the neighbouring flops that drive the inputs and capture the
+outputs see about the same insertion delay as the unit's own flops. Before
+clock tree synthesis the clock is ideal and the reference pin adds nothing.
+Afterwards it carries the insertion delay of the unit's tree at each corner,
+so a port path is timed like a path between two flops of the unit. If the
+delays were taken from the clock port, every input would look early by the
+whole insertion delay, and hold repair would pad each input path by about
+that much. A fixed latency on a virtual clock does not fit either, because
+the measured insertion delay runs from about 45 ps (``ftd_ctl_seq`` at BC)
+to 305 ps (``ftd_llr`` at WC). Note that the model holds only if the
+top-level tree balances the units to within their port hold slack.
+
 After the flow, ``syn/pnr/signoff.tcl`` reloads the final database with the
-parasitics extracted by OpenRCX at both corners and writes
+constraints of ``syn/pnr/constraint.sdc`` (not the copy written by the flow,
+so that you can time an existing layout again after a constraint change) and
+the parasitics extracted by OpenRCX at both corners, and writes
 ``signoff.rpt`` beside the flow reports. ``syn/pnr/check.py`` reads it with the
 violation count of the detailed router and fails a unit on any of the
 following:
@@ -92,6 +109,9 @@ following:
 - a signal net with two or more pins and no wire,
 - a violation left by the detailed router,
 - negative setup or hold slack at either corner.
+
+The slack is the worst over both path groups, the data paths of ``clk`` and
+the recovery and removal checks of the asynchronous reset.
 
 The units larger than about 40,000 cells (``ftd_sync``, ``ftd_llr`` and
 ``ftd_siso``) are split where the hierarchy allows. ``ftd_siso`` is laid out
@@ -159,28 +179,33 @@ Results
 
 The table gives the layouts finished so far. Slack is in ps, areas are in
 um2, and the cell count includes the buffers and clock tree of the flow but
-not the tap and filler cells.
+not the tap and filler cells. Every layout in the table except ``ftd_llr``
+was made with the port delays taken from the clock port and has been timed
+again by ``syn/pnr/signoff.tcl`` against the present constraints. These
+layouts still hold the hold buffers that their inputs needed under the
+former constraints.
 
-=================  ======  ========  =========  ======  ========  =======  ========  =======  ======
-Unit                Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result
-=================  ======  ========  =========  ======  ========  =======  ========  =======  ======
-``ftd_ctl_sched``   1,270       349        146       0    +2,097     +3.3    +2,104    +23.5  pass
-``ftd_ctl_seq``       803       269         96       0    +1,953    +17.4    +2,043    +31.0  pass
-``ftd_bm``          8,147     2,163      1,030       0    +2,012    +21.5    +2,045    +29.7  pass
-``ftd_out``        18,996     5,038      2,538       0    +1,785    +72.1    +1,897    +36.3  pass
-``ftd_siso_sched``  2,196       726        286       0    +2,034     +5.7    +2,073    +20.9  pass
-``ftd_siso_inbuf``  3,835     5,422      1,840       6    +1,370    +39.3    +1,580    +20.9  pass
-``ftd_siso_seed``   7,705     5,125      1,761       3    +2,029    +65.9    +2,081    +37.9  pass
-``ftd_csr`` (b)    15,273     3,800      1,963       0    +1,509    +28.7    +1,687    +26.9  pass
-``ftd_pi`` (a)     10,869    34,705      8,486       5    +1,719   +176.9    +1,890    +80.5  pass
-=================  ======  ========  =========  ======  ========  =======  ========  =======  ======
+==================  ======  ========  =========  ======  ========  =======  ========  =======  ======
+Unit                 Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result
+==================  ======  ========  =========  ======  ========  =======  ========  =======  ======
+``ftd_ctl_sched``    1,270       349        146       0      +818    +77.3    +1,017    +10.4  pass
+``ftd_ctl_seq``        803       269         96       0    +1,754    +80.0    +1,935    +13.2  pass
+``ftd_bm``           8,147     2,163      1,030       0    +1,270    +68.1    +1,699     +9.5  pass
+``ftd_out``         18,996     5,038      2,538       0    +1,128    +67.1    +1,667     +5.2  pass
+``ftd_in``          24,609     7,834      3,144       0      +518    +77.1    +1,326    +10.0  pass
+``ftd_siso_sched``   2,196       726        286       0      +722    +73.8      +977     +9.7  pass
+``ftd_siso_inbuf``   3,835     5,422      1,840       6    +1,517   +110.0    +1,670    +55.2  pass
+``ftd_siso_seed``    7,705     5,125      1,761       3      +820    +81.6    +1,022     +5.0  pass
+``ftd_csr`` (b)     15,273     3,800      1,963       0      +447    +78.0      +737    +11.0  pass
+``ftd_pi`` (a)      10,869    34,705      8,486       5    +1,044    +64.0    +1,599     +7.2  pass
+==================  ======  ========  =========  ======  ========  =======  ========  =======  ======
 
 Every layout has every net routed and no violation left by the detailed
-router. The worst setup paths start at input ports, so the setup slack is
-set by the 900 ps input delay rather than by the logic of the unit. The
-macros are six ``fakeregfile_64x64`` in ``ftd_siso_inbuf``, three
-``fakeregfile_128x64`` in ``ftd_siso_seed`` and five ``fakeram_256x128`` in
-``ftd_pi`` (a).
+router. At BC the worst hold path of most units runs from a flop straight
+to an output port, and its slack (5 to 13 ps) is what the top-level clock
+tree can spend on skew between two neighbouring units. The macros are six
+``fakeregfile_64x64`` in ``ftd_siso_inbuf``, three ``fakeregfile_128x64`` in
+``ftd_siso_seed`` and five ``fakeram_256x128`` in ``ftd_pi`` (a).
 
 (a) ``ftd_pi`` was laid out on the RAM mapping that came before the one
 above, with the permutation RAM in five ``fakeram_256x128``. Its first
@@ -196,8 +221,13 @@ The first layout of ``ftd_llr`` (one engine's unit, four
 ``fakeregfile_128x64`` and one ``fakeregfile_32x46``) stopped in clock tree
 synthesis. Hold repair found 867 endpoints with hold violations, inserted
 5,767 buffers and stopped at its buffer limit with the worst path, into the
-CRC register of ``ftd_llr_check``, still at -67 ps. A second attempt was
-not run.
+CRC register of ``ftd_llr_check``, still at -67 ps. Every one of the
+violating paths started at an input port. The port delays were then taken
+from the clock port, so every input was assumed to change about the
+insertion delay of the unit's tree (264 to 305 ps at WC, about 200 ps at BC)
+before the capturing flops were clocked. With the port delays taken from a flop clock pin, the same
+placement has no hold violation after clock tree synthesis, and the second
+attempt needed no hold buffer there.
 
 The first layout of ``ftd_ring`` (81 ``fakeregfile_128x64``, 30 %
 utilization) stopped in detailed placement. Repair after global placement
@@ -208,8 +238,8 @@ not run.
 The first layout of ``ftd_in`` (13,547 cells after synthesis, 50 %
 utilization, 53 % after placement) was killed for lack of memory in
 detailed routing, after two hours with 513 violations left. It is laid out
-at 40 % instead, and that layout and those of ``ftd_siso_unit`` and
-``ftd_sync`` had not finished.
+at 40 % instead, and that layout passed. The layouts of ``ftd_siso_unit``
+and ``ftd_sync`` had not finished.
 
 Gate level
 ----------
