@@ -24,7 +24,10 @@ constexpr double kMinSaturatedShare = 0.25;
 // and the frame that is dropped just before one.
 constexpr uint32_t kFillMargin = 512;
 
-const char* kCheckNames = "heldmax, slips, flip, saturated, firststop, resetbeat";
+const char* kCheckNames = "heldmax, slips, flip, saturated, firststop, resetbeat, droprun";
+
+// Frames one drop record covers at most
+constexpr int kDropRecordMax = 65535;
 
 }  // namespace
 
@@ -35,6 +38,7 @@ bool parse_corner_check(const std::string& name, CornerOptions& options) {
   else if (name == "saturated") options.saturated = true;
   else if (name == "firststop") options.first_stop = true;
   else if (name == "resetbeat") options.first_beat = true;
+  else if (name == "droprun") options.drop_run = true;
   else return false;
   return true;
 }
@@ -83,10 +87,12 @@ void CornerMonitor::record(const Record& seen, const SyncFrame* frame, const Sen
     ++drop_records_;
     dropped_frames_ += static_cast<uint64_t>(std::max(seen.count, 0));
     next_seq_ = seen.seq + static_cast<uint32_t>(std::max(seen.count, 1));
+    if (options_.drop_run) held_run_record(seen, frame);
     return;
   }
   ++frame_records_;
   next_seq_ = seen.seq + 1;
+  if (options_.drop_run && held_run_open_) close_held_run();
 
   // Check iterations against the bound and the bound against the maximum
   const int maximum = bench_.model().active_profile().iter_max;
@@ -252,6 +258,55 @@ void CornerMonitor::check_polarity(bool inverted, const std::string& when) {
                  std::to_string(inverted));
 }
 
+// The egress is held from the start, so every drop up to the first frame
+// after the run belongs to one run. The run must leave as records of 65,535
+// frames and a last shorter one, each with the time of the run's first frame.
+void CornerMonitor::held_run_record(const Record& seen, const SyncFrame* frame) {
+  const std::string tag = "drop record at sequence " + std::to_string(seen.seq) + ": ";
+  if (held_run_closed_) return;
+  if (!held_run_open_) {
+    held_run_open_ = true;
+    held_run_first_ = seen.seq;
+    held_run_time_ = frame != nullptr ? frame->time : 0;
+    if (frame == nullptr) bench_.error(tag + "first frame of the run unknown to the model");
+  } else if (held_run_last_count_ != kDropRecordMax) {
+    bench_.error(tag + "follows a record of " + std::to_string(held_run_last_count_) +
+                 " frames inside one run, only the last record of a run may cover fewer than 65,535");
+  }
+  if (seen.time != held_run_time_) {
+    char text[160];
+    std::snprintf(text, sizeof(text), "time 0x%016llx, expected 0x%016llx of frame %u, the first of the run",
+                  static_cast<unsigned long long>(seen.time), static_cast<unsigned long long>(held_run_time_),
+                  held_run_first_);
+    bench_.error(tag + text);
+  }
+  ++held_run_records_;
+  held_run_frames_ += static_cast<uint64_t>(std::max(seen.count, 0));
+  held_run_last_count_ = seen.count;
+  bench_.note("droprun: record " + std::to_string(held_run_records_) + " of the held run covers " +
+              std::to_string(seen.count) + " frames from sequence " + std::to_string(seen.seq));
+}
+
+void CornerMonitor::close_held_run() {
+  held_run_open_ = false;
+  held_run_closed_ = true;
+  const uint64_t end = held_run_first_ + held_run_frames_;
+  bench_.note("droprun: held run of " + std::to_string(held_run_frames_) + " frames from sequence " +
+              std::to_string(held_run_first_) + " in " + std::to_string(held_run_records_) + " records");
+
+  // Check that the run holds every frame the queue and the engines could not keep
+  const uint64_t kept = static_cast<uint64_t>(kQueueDepth) + 4ull * static_cast<uint64_t>(engines_);
+  if (egress_released_ && end + kept < accepted_at_release_)
+    bench_.error("droprun: the held run ends at sequence " + std::to_string(end) + ", but " +
+                 std::to_string(accepted_at_release_) + " frames were accepted before the egress was released");
+}
+
+void CornerMonitor::release_egress(uint32_t accepted) {
+  egress_released_ = true;
+  accepted_at_release_ = accepted;
+  bench_.note("droprun: egress released with " + std::to_string(accepted) + " frames accepted");
+}
+
 void CornerMonitor::finish() {
   if (bench_.aborted()) return;
   const uint32_t accepted = bench_.model().sync().next_seq();
@@ -268,6 +323,17 @@ void CornerMonitor::finish() {
   if (next_seq_ != accepted || frame_records_ + dropped_frames_ < accepted)
     bench_.error("records cover sequence numbers up to " + std::to_string(next_seq_) + ", " +
                  std::to_string(accepted) + " frames were accepted");
+
+  if (options_.drop_run) {
+    if (held_run_open_) close_held_run();
+    std::snprintf(text, sizeof(text), "droprun: %llu frames in %llu records in the held run",
+                  static_cast<unsigned long long>(held_run_frames_),
+                  static_cast<unsigned long long>(held_run_records_));
+    bench_.note(text);
+    if (!egress_released_) bench_.error("droprun needs --egress stall");
+    if (held_run_records_ < 2 || held_run_frames_ <= static_cast<uint64_t>(kDropRecordMax))
+      bench_.error("droprun: the held run was not split over several records");
+  }
 
   if (options_.held_max) {
     const uint32_t guard_words = static_cast<uint32_t>(kRingGuardLimit / 8);

@@ -19,6 +19,7 @@ struct CornerOptions {
   bool saturated = false;    // saturated
   bool first_stop = false;   // firststop
   bool first_beat = false;   // resetbeat
+  bool drop_run = false;     // droprun
   int wrap_frame = -1;       // --index-wrap: frame whose codeword spans the index wrap
 };
 
@@ -43,6 +44,9 @@ class CornerMonitor {
   // Read STATUS and check lock and polarity
   void check_polarity(bool inverted, const std::string& when);
 
+  // Note the end of an egress hold, with the frames accepted by then
+  void release_egress(uint32_t accepted);
+
   // Restart the sequence count after a reset
   void restart() { next_seq_ = 0; }
 
@@ -51,6 +55,8 @@ class CornerMonitor {
 
  private:
   int32_t marker_correlation(uint64_t offset) const;
+  void held_run_record(const Record& seen, const SyncFrame* frame);
+  void close_held_run();
   void count_saturation(const SyncFrame& frame);
 
   Bench& bench_;
@@ -91,6 +97,17 @@ class CornerMonitor {
 
   // firststop
   uint64_t first_stops_ = 0;
+
+  // droprun: the run open while the egress is held
+  bool held_run_open_ = false;
+  bool held_run_closed_ = false;
+  uint32_t held_run_first_ = 0;
+  uint64_t held_run_time_ = 0;
+  uint64_t held_run_frames_ = 0;
+  uint64_t held_run_records_ = 0;
+  int held_run_last_count_ = 0;
+  bool egress_released_ = false;
+  uint32_t accepted_at_release_ = 0;
 
   // Index wrap
   uint32_t preloaded_index_ = 0;

@@ -44,6 +44,7 @@ struct Options {
   int change_frames = -1;
   int reset_at = -1;
   bool reset_mid_record = false;
+  int resets = 0;
   bool early_access = false;
   bool axi_rules = false;
   bool perf = false;
@@ -71,7 +72,8 @@ void usage() {
       "            --inject W:1|2|3 (table word W with a data bit, data and check bit, or check bit inverted)\n"
       "  traffic   --frames K, --ingress auto|line|gaps, --duty D, --egress ready|random|bursty|stall|long,\n"
       "            --stall-max C (longest stall of --egress long), --poll C (counter reads every C cycles)\n"
-      "  scenarios --reset-at K [--reset-mid-record], --early-access, --axi-rules,\n"
+      "  scenarios --reset-at K [--reset-mid-record], --resets R (R resets at random points of the traffic),\n"
+      "            --early-access, --axi-rules,\n"
       "            --change-profile FILE | --change-n N --change-rate R [--change-frames K], --perf,\n"
       "            --perf-limit CYCLES_PER_BIT,\n"
       "            --end marker|before|codeword|resume (stop the input after or before the last trailing\n"
@@ -233,6 +235,7 @@ bool parse(int argc, char** argv, Options& options) {
       options.bench.poll = std::strtoull(value().c_str(), nullptr, 0);
     } else if (arg == "--reset-at") options.reset_at = std::atoi(value().c_str());
     else if (arg == "--reset-mid-record") options.reset_mid_record = true;
+    else if (arg == "--resets") options.resets = std::atoi(value().c_str());
     else if (arg == "--early-access") options.early_access = true;
     else if (arg == "--axi-rules") options.axi_rules = true;
     else if (arg == "--change-profile") options.change_path = value();
@@ -511,6 +514,136 @@ void flush_in_traffic(Bench& bench, const Options& options, uint32_t target, Rng
   drain(bench);
 }
 
+// Points of the traffic where a reset can fall
+enum ResetPoint { kResetIngress = 0, kResetDecoding, kResetStall, kResetWrite, kResetFlush, kResetConfigure, kResetPoints };
+const char* const kResetPointNames[kResetPoints] = {"ingress", "decoding", "egress stall", "register write", "flush",
+                                                    "configuration"};
+
+// Reset the block in one of three ways, then check the registers
+void reset_and_check(Bench& bench, CornerMonitor& corners, Rng& rng) {
+  const uint32_t style = rng.below(4);
+  if (style == 0)
+    reset_with_first_transfers(bench, rng);
+  else
+    reset_block(bench, style == 1, rng);
+  corners.restart();
+  check_reset_values(bench);
+}
+
+// Write the table, the profile and the apply, and reset at a random one of those writes
+void configure_with_reset(Bench& bench, const Profile& profile, const std::vector<uint16_t>& pi, Rng& rng) {
+  std::vector<std::pair<uint32_t, uint32_t>> writes = {{reg::kIrqEnable, kIrqAll}, {reg::kPiAddr, 0}};
+  for (uint16_t entry : pi) writes.push_back({reg::kPiData, entry});
+  writes.push_back({reg::kPiCommit, 0});
+  const size_t profile_first = writes.size();
+  for (const auto& entry : profile_registers(profile)) writes.push_back(entry);
+  writes.push_back({reg::kCtrl, reg::kCtrlQuiesce | reg::kCtrlApply});
+
+  // Pick the table, the profile or the apply, then a write inside it
+  size_t cut = writes.size() - 1;
+  const uint32_t part = rng.below(3);
+  if (part == 0) cut = rng.below(static_cast<uint32_t>(profile_first));
+  if (part == 1) cut = profile_first + rng.below(static_cast<uint32_t>(writes.size() - 1 - profile_first));
+  for (size_t k = 0; k < cut && !bench.aborted(); ++k) bench.write(writes[k].first, writes[k].second);
+
+  // Post the chosen write and reset before, at or after it is taken
+  bench.post_write(writes[cut].first, writes[cut].second, 0xf, kOrderRandom);
+  bench.run(rng.below(6));
+  bench.note("reset at configuration write " + std::to_string(cut) + " of " + std::to_string(writes.size()) +
+             " (" + (part == 0 ? "table" : part == 1 ? "profile" : "apply") + ")");
+}
+
+// Resets at random points of the traffic. After each one the registers must
+// hold their reset values, and the block is configured again and must release
+// a frame record that matches the model before the next reset.
+void random_resets(Bench& bench, CornerMonitor& corners, const Profile& profile, const std::vector<uint16_t>& pi,
+                   const Options& options, Rng& rng) {
+  const BuildConfig build = build_config(options.bench.build);
+  const uint64_t period = static_cast<uint64_t>(profile.frame_len());
+  const int egress = options.bench.egress;
+  uint64_t done[kResetPoints] = {};
+
+  for (int reset = 0; reset < options.resets && !bench.aborted(); ++reset) {
+    // Run until a frame record of this configuration has left
+    const uint64_t records = bench.counts().frame_records;
+    bench.run_until([&] { return bench.counts().frame_records > records; },
+                    400ull * period + 4000000ull, "a frame record after the restart");
+    if (bench.aborted()) break;
+
+    // Pick the point and run to it
+    const int point = static_cast<int>(rng.below(kResetPoints));
+    switch (point) {
+      case kResetIngress:
+        bench.run(rng.below(static_cast<uint32_t>(period / build.lanes)));
+        break;
+      case kResetDecoding: {
+        uint64_t limit = bench.cycle() + 400ull * period + 4000000ull;
+        while (!bench.aborted() && ((bench.read(reg::kStatus) >> reg::kStatusBusyShift) & 0xf) == 0) {
+          if (bench.cycle() > limit) {
+            bench.error("no engine busy before the reset");
+            break;
+          }
+          bench.run(rng.below(64));
+        }
+        bench.run(rng.below(4000));
+        break;
+      }
+      case kResetStall:
+        if (rng.below(2)) {
+          bench.set_egress(kEgressRandom);
+          bench.run_until([&] { return bench.partial_words() > 0; }, 400ull * period + 4000000ull,
+                          "a record leaving the egress");
+        }
+        bench.set_egress(kEgressStall);
+        bench.run(rng.below(static_cast<uint32_t>(8 * period)));
+        break;
+      case kResetWrite: {
+        const uint32_t targets[] = {reg::kIrqStatus, reg::kIrqEnable, reg::kCtrl, reg::kFlushIdle, reg::kProfN,
+                                    reg::kProfDec, reg::kPiData};
+        const uint32_t address = targets[rng.below(sizeof(targets) / sizeof(targets[0]))];
+        uint32_t data = static_cast<uint32_t>(rng.next());
+        if (address == reg::kCtrl) data &= reg::kCtrlQuiesce | reg::kCtrlStatsClear;
+        if (address == reg::kFlushIdle) data &= 0xffff;
+        bench.run(rng.below(static_cast<uint32_t>(period / build.lanes)));
+        bench.post_write(address, data, 0xf, kOrderRandom);
+        bench.run(rng.below(6));
+        break;
+      }
+      case kResetFlush:
+        bench.run(rng.below(static_cast<uint32_t>(period / build.lanes)));
+        bench.post_write(reg::kCtrl, reg::kCtrlFlush, 0xf, kOrderRandom);
+        bench.run(rng.below(build.lanes == 1 ? 160 : 100));
+        break;
+      default:
+        break;
+    }
+    ++done[point];
+    bench.note("reset " + std::to_string(reset + 1) + " of " + std::to_string(options.resets) + " during " +
+               kResetPointNames[point] + ", " + std::to_string(bench.outstanding()) + " frames in flight, " +
+               std::to_string(bench.partial_words()) + " words of a record sent");
+    reset_and_check(bench, corners, rng);
+    bench.set_egress(egress);
+
+    // Cut the next configuration short with another reset
+    if (point == kResetConfigure) {
+      configure_with_reset(bench, profile, pi, rng);
+      reset_and_check(bench, corners, rng);
+    }
+    configure(bench, profile, pi, options);
+  }
+
+  // Check that the last restart releases a frame record as well
+  const uint64_t records = bench.counts().frame_records;
+  bench.run_until([&] { return bench.counts().frame_records > records; }, 400ull * period + 4000000ull,
+                  "a frame record after the last restart");
+
+  std::string text = "resets:";
+  for (int point = 0; point < kResetPoints; ++point)
+    text += std::string(" ") + kResetPointNames[point] + " " + std::to_string(done[point]) + ",";
+  text.back() = ' ';
+  bench.note(text + "in " + std::to_string(options.resets) + " resets");
+}
+
 void expect_resp(Bench& bench, int resp, int want, const std::string& what) {
   if (resp != want)
     bench.error(what + ": response " + std::to_string(resp) + ", expected " + std::to_string(want));
@@ -681,6 +814,11 @@ int main(int argc, char** argv) {
     std::printf("FAIL ftd_harness: --check resetbeat needs --reset-at\n");
     return 2;
   }
+  if (options.resets > 0 && (options.reset_at >= 0 || options.axi_rules || options.stream_end != kEndDrain ||
+                             options.bench.egress == kEgressStall)) {
+    std::printf("FAIL ftd_harness: --resets takes no --reset-at, --axi-rules, --end or --egress stall\n");
+    return 2;
+  }
   if (options.corners.wrap_frame >= 0 && (options.reset_at >= 0 || options.axi_rules)) {
     std::printf("FAIL ftd_harness: --index-wrap preloads after the first reset only, so it takes no --reset-at "
                 "or --axi-rules\n");
@@ -709,7 +847,8 @@ int main(int argc, char** argv) {
   // Pace the ingress unless the test asks for line rate or gaps
   options.bench.duty = options.duty > 0 ? options.duty : paced_duty(profile, build);
   if (options.bench.ingress == kIngressLine) options.bench.duty = 1.0;
-  if (options.bench.egress == kEgressStall || options.bench.egress == kEgressLong || options.min_drops > 0)
+  if (options.bench.egress == kEgressStall || options.bench.egress == kEgressLong || options.min_drops > 0 ||
+      options.resets > 0)
     options.bench.allow_drops = true;
 
   std::printf("ftd_harness: build %s, profile %s (N %d, C %d, B %d, %d iterations), %d frames, seed %llu, "
@@ -739,6 +878,7 @@ int main(int argc, char** argv) {
     bench.note("egress stalled until the ring overflows");
     bench.run_until([&] { return bench.model().sync().next_seq() >= target || bench.aborted(); },
                     400ull * profile.frame_len() * (target + 4), "frames accepted under a stalled egress");
+    corners.release_egress(bench.model().sync().next_seq());
     bench.set_egress(kEgressReady);
   }
 
@@ -759,6 +899,9 @@ int main(int argc, char** argv) {
     check_reset_values(bench);
     configure(bench, profile, pi, options);
   }
+
+  // Resets at random points of the traffic
+  if (options.resets > 0 && !bench.aborted()) random_resets(bench, corners, profile, pi, options, rng);
 
   // Watch the ring fill, and the polarity on both sides of a flip
   if (options.corners.held_max) corners.watch_ring(target);
