@@ -435,6 +435,82 @@ access in the first cycle after reset). Half of the runs poll the counters.
 The log in ``$(BUILD)/sweep_BUILD.log`` gives each command line with its
 result, so that a failing seed can be run again alone.
 
+A sweep run is sized to a budget of symbol iterations, which gives only 3
+frames at N = 8,920. ``SWEEP_SCALE`` multiplies that budget,
+``SWEEP_MAX_FRAMES`` caps the frames of a run (60 unless set) and ``SWEEP_N``
+fixes N while every other draw of the seed stays the same. The long runs at
+the largest frame size were made with
+``make harness-sweep-large SWEEP_N=8920 SWEEP_SCALE=3 SWEEP_MAX_FRAMES=12``.
+
+Long drop runs
+~~~~~~~~~~~~~~
+
+``make harness-droprun-small`` holds the egress from the first cycle while
+frames come in at line rate. Once the decision banks are full, every accepted
+frame is dropped, so one run grows until the test has seen 65,800 frames
+accepted. The egress is then released and the stream drained. To make the
+most drops per cycle, the frames are the shortest that the apply checks
+allow at N = 256: a 32-symbol marker and a codeword punctured to the
+systematic symbol of each step (``punct = 0x01``, C = 264, B = 296). The
+drop rules do not depend on the code rate. ``harness-droprun-large`` runs
+the same case in the large build.
+
+With ``--check droprun`` the harness takes every drop record from the first
+one to the first frame record after it as the held run, and fails unless
+
+* the run covers more than 65,535 frames;
+* every record of the run but the last covers exactly 65,535 frames;
+* every record carries the time of the run's first frame as the model gives
+  it;
+* the run reaches the frames accepted before the release, less 32 for the
+  queue and four per engine.
+
+As in every run, the records must cover the accepted sequence numbers with
+no gap and no repeat, every covered frame must be one that the model accepted
+and that a drop rule allows, and ``STAT_DROPPED`` must equal the frames
+covered. No variant of this test is short enough for CI. At one symbol per
+cycle, 65,536 frames of the shortest length take 19 million cycles.
+
+Resets in traffic
+~~~~~~~~~~~~~~~~~
+
+The harness option ``--resets R`` resets the block R times in mid-traffic.
+Before each reset it waits for a frame record of the present configuration,
+and in three cases of four also for a frame in flight. It then picks one of
+the points below at random.
+
+=================  ==============================================================
+Point              Where the reset falls
+=================  ==============================================================
+ingress            Any cycle within one frame period of the input
+decoding           Up to 4,000 cycles after ``STATUS.ENGINE_BUSY`` read nonzero
+egress stall       Within a stall of up to eight frame periods, half of the time
+                   with a record partly sent
+register write     0 to 5 cycles after a write was presented to ``IRQ_STATUS``,
+                   ``IRQ_ENABLE``, ``CTRL`` (``QUIESCE``, ``STATS_CLEAR``),
+                   ``FLUSH_IDLE``, ``PROF_N``, ``PROF_DEC`` or ``PI_DATA``
+flush              Within the flush started by ``CTRL.FLUSH`` with the input running
+configuration      A second reset during the configuration after the first, 0 to
+                   5 cycles after one write of the table, the profile or the apply
+                   was presented
+=================  ==============================================================
+
+The reset is a plain one in half of the cases, one with a read of ``ID`` and
+a write of ``PROF_N`` held through it in a quarter, and in the last quarter
+the reset of the ``reset`` test, with beats and both accesses in the first
+cycle after it. The harness checks the control outputs in every cycle of the
+reset, reads every register against its reset value afterwards, configures
+the block again and requires a frame record that matches the model before
+the next reset. A record cut by the reset, or any record of a frame from
+before it, fails the comparison because sequence numbers restart at 0.
+
+``make harness-resets-large`` and ``make harness-resets-small`` run seeds
+from ``RESETS_FIRST`` on (``RESETS_RUNS`` of them) through ``sweep.py
+--resets``. Each seed draws N from 256 to 3,568, a rate, a stop mode, 1 to 8
+iterations, a marker length, an Eb/N0 from marginal to clean, the egress
+pattern, sparse input in three runs of ten, counter polls in half of the
+runs, and 6 to 16 resets. The log is ``$(BUILD)/resets_BUILD.log``.
+
 Coverage
 --------
 

@@ -553,15 +553,17 @@ void configure_with_reset(Bench& bench, const Profile& profile, const std::vecto
              " (" + (part == 0 ? "table" : part == 1 ? "profile" : "apply") + ")");
 }
 
-// Resets at random points of the traffic. After each one the registers must
-// hold their reset values, and the block is configured again and must release
-// a frame record that matches the model before the next reset.
+// Resets at the points of the traffic in random order. After each one the
+// registers must hold their reset values, and the block is configured again
+// and must release a frame record that matches the model before the next reset.
 void random_resets(Bench& bench, CornerMonitor& corners, const Profile& profile, const std::vector<uint16_t>& pi,
                    const Options& options, Rng& rng) {
   const BuildConfig build = build_config(options.bench.build);
   const uint64_t period = static_cast<uint64_t>(profile.frame_len());
   const int egress = options.bench.egress;
   uint64_t done[kResetPoints] = {};
+  int order[kResetPoints];
+  for (int point = 0; point < kResetPoints; ++point) order[point] = point;
 
   for (int reset = 0; reset < options.resets && !bench.aborted(); ++reset) {
     // Run until a frame record of this configuration has left
@@ -570,8 +572,16 @@ void random_resets(Bench& bench, CornerMonitor& corners, const Profile& profile,
                     400ull * period + 4000000ull, "a frame record after the restart");
     if (bench.aborted()) break;
 
-    // Pick the point and run to it
-    const int point = static_cast<int>(rng.below(kResetPoints));
+    // Take the points in a fresh random order every six resets
+    if (reset % kResetPoints == 0) {
+      for (int k = kResetPoints - 1; k > 0; --k)
+        std::swap(order[k], order[rng.below(static_cast<uint32_t>(k + 1))]);
+    }
+
+    // Run to the point, mostly with a frame in flight
+    const int point = order[reset % kResetPoints];
+    if (point != kResetConfigure && rng.below(4) != 0)
+      bench.run_until([&] { return bench.outstanding() > 0; }, 400ull * period + 4000000ull, "a frame in flight");
     switch (point) {
       case kResetIngress:
         bench.run(rng.below(static_cast<uint32_t>(period / build.lanes)));

@@ -175,13 +175,32 @@ $(eval $(call harness_test,harness-perf-v128-small,small,--perf --frames 24 --se
 harness-perf: harness-perf-large harness-perf-small harness-perf-v128-large harness-perf-v128-small
 
 # Random sweep on fixed seeds, outside CI. Each seed draws one command line,
-# which the log records with its result.
+# which the log records with its result. SWEEP_SCALE lengthens every run,
+# SWEEP_N fixes N and SWEEP_MAX_FRAMES caps the frames of a run.
 SWEEP_FIRST ?= 1
 SWEEP_RUNS ?= 20
+SWEEP_SCALE ?= 1
+SWEEP_N ?= 0
+SWEEP_MAX_FRAMES ?= 60
+RESETS_FIRST ?= 1
+RESETS_RUNS ?= 10
 define harness_sweep
-.PHONY: harness-sweep-$(1)
+.PHONY: harness-sweep-$(1) harness-resets-$(1)
 harness-sweep-$(1): $$(HARNESS_BIN_$(1))
 	$(PYTHON) $(HARNESS_DIR)/sweep.py --binary $$(HARNESS_BIN_$(1)) --build $(1) --first $(SWEEP_FIRST) \
-	  --runs $(SWEEP_RUNS) --log $(BUILD)/sweep_$(1).log
+	  --runs $(SWEEP_RUNS) --scale $(SWEEP_SCALE) --n $(SWEEP_N) --max-frames $(SWEEP_MAX_FRAMES) \
+	  --log $(BUILD)/sweep_$(1).log
+
+harness-resets-$(1): $$(HARNESS_BIN_$(1))
+	$(PYTHON) $(HARNESS_DIR)/sweep.py --binary $$(HARNESS_BIN_$(1)) --build $(1) --resets --first $(RESETS_FIRST) \
+	  --runs $(RESETS_RUNS) --log $(BUILD)/resets_$(1).log
 endef
 $(foreach build,$(HARNESS_BUILDS),$(eval $(call harness_sweep,$(build))))
+
+# An unbroken drop run of more than 65,535 frames under a held egress, split
+# over two records, outside CI. The codeword keeps only the systematic symbol
+# of each step, because the shortest frames at line rate drop the most frames
+# per cycle.
+HARNESS_DROPRUN_ARGS := --n 256 --rate 1/2 --set "punct = 0x01" --marker-len 32 --iters 1 --ebn0 6 \
+  --ingress line --egress stall --frames 65800 --check droprun --seed 81
+$(foreach build,$(HARNESS_BUILDS),$(eval $(call harness_test,harness-droprun-$(build),$(build),$(HARNESS_DROPRUN_ARGS))))

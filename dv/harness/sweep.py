@@ -26,12 +26,14 @@ CRC = {
 BUDGET = {"large": 4.0e5, "small": 3.0e5}
 
 
-def draw(build, seed):
+def draw(build, seed, scale=1.0, force_n=None, max_frames=60):
     rng = random.Random(seed * 7919 + (1 if build == "small" else 0))
     args = ["--seed", str(seed)]
 
-    # Pick the code
+    # Pick the code, drawing N even when it is forced so that the other draws stay the same
     n = rng.choice([256, 256, 1784, 1784, 3568, 8920, 8920, rng.randint(256, 8920)])
+    if force_n:
+        n = force_n
     rate = rng.choice(RATES)
     stop = rng.choice(["fixed", "s2", "crc", "combined"])
     crc = rng.choice([0, 16, 32])
@@ -65,7 +67,7 @@ def draw(build, seed):
 
     # Size the run to its budget
     cost = n * iters * (3 if rate == "1/6" else 2)
-    frames = int(max(3, min(60, BUDGET[build] / cost)))
+    frames = int(max(3, min(max_frames, scale * BUDGET[build] / cost)))
     scenario = rng.choice(["plain", "backpressure", "longstall", "stall", "line", "gaps", "slips", "flip",
                            "invert", "erase", "reset", "change", "flush", "idleflush", "flushresume",
                            "early"])
@@ -125,6 +127,35 @@ def draw(build, seed):
     return scenario, regime, args
 
 
+def draw_resets(build, seed):
+    rng = random.Random(seed * 6007 + (1 if build == "small" else 0))
+    args = ["--seed", str(seed)]
+
+    # Pick a short code, so that every restart releases frames soon
+    n = rng.choice([256, 256, 512, 1000, 1784, rng.randint(256, 3568)])
+    rate = rng.choice(RATES)
+    stop = rng.choice(["fixed", "s2", "crc", "combined"])
+    crc = rng.choice([16, 32]) if stop in ("crc", "combined") else rng.choice([0, 16])
+    args += ["--n", str(n), "--rate", rate, "--iters", str(rng.choice([1, 2, 4, 8])), "--stop", stop]
+    for line in CRC.get(crc, []):
+        args += ["--set", line]
+    if stop in ("s2", "combined"):
+        args += ["--set", "theta = %d" % rng.choice([0, 24, 200])]
+    args += ["--marker-len", str(rng.choice([32, 64, 96, 192]))]
+    low, mid, high = SNR[rate]
+    args += ["--ebn0", "%.2f" % rng.uniform(mid, high + 3.0)]
+
+    # Pick the traffic and the number of resets
+    args += ["--egress", rng.choice(["ready", "random", "bursty"])]
+    if rng.random() < 0.3:
+        args += ["--ingress", "gaps", "--duty", "%.2f" % rng.uniform(0.05, 0.5)]
+    if rng.random() < 0.5:
+        args += ["--poll", str(rng.choice([7, 50, 300]))]
+    resets = rng.randint(6, 16)
+    args += ["--resets", str(resets), "--frames", str(rng.randint(2, 4))]
+    return "resets", "%d resets" % resets, args
+
+
 def main():
     parser = argparse.ArgumentParser(description="random harness sweep on fixed seeds")
     parser.add_argument("--binary", required=True)
@@ -134,12 +165,19 @@ def main():
     parser.add_argument("--log", default=None)
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--coverage", default="/dev/null", help="coverage data file of every run")
+    parser.add_argument("--scale", type=float, default=1.0, help="factor on the frames of every run")
+    parser.add_argument("--n", type=int, default=0, help="N of every run, 0 to draw it")
+    parser.add_argument("--max-frames", type=int, default=60, help="most frames of a run")
+    parser.add_argument("--resets", action="store_true", help="draw runs with resets at random points")
     options = parser.parse_args()
 
     failures = 0
     log = open(options.log, "a") if options.log else None
     for seed in range(options.first, options.first + options.runs):
-        scenario, regime, args = draw(options.build, seed)
+        if options.resets:
+            scenario, regime, args = draw_resets(options.build, seed)
+        else:
+            scenario, regime, args = draw(options.build, seed, options.scale, options.n, options.max_frames)
         command = [options.binary, "--build", options.build] + args
         run = command + ["+verilator+coverage+file+" + options.coverage]
         start = time.time()
