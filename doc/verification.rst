@@ -287,6 +287,7 @@ NAME               Stimulus
 ``flushquiesced``  As ``flush``, with ``CTRL.QUIESCE`` set before the flush, so the frame it closes is not accepted
 ``wrap``           Symbol index preloaded after reset so that it wraps inside the codeword of the third frame sent
 ``longstall``      Egress stalls of up to 20,000 cycles, counters polled every 7 cycles
+``resets``         Six resets in traffic, one at each point of the table under "Resets in traffic"
 =================  ==================================================================
 
 In the flush tests the harness stops the input at a stream position worked
@@ -448,12 +449,12 @@ Long drop runs
 ``make harness-droprun-small`` holds the egress from the first cycle while
 frames come in at line rate. Once the decision banks are full, every accepted
 frame is dropped, so one run grows until the test has seen 65,800 frames
-accepted. The egress is then released and the stream drained. To make the
-most drops per cycle, the frames are the shortest that the apply checks
-allow at N = 256: a 32-symbol marker and a codeword punctured to the
-systematic symbol of each step (``punct = 0x01``, C = 264, B = 296). The
-drop rules do not depend on the code rate. ``harness-droprun-large`` runs
-the same case in the large build.
+accepted. The egress is then released and the stream drained. To make many
+drops per cycle, the frames are short: N = 256, a 32-symbol marker and a
+codeword punctured to the systematic symbol of each step (``punct = 0x01``,
+C = 264, B = 296), which the apply checks allow. The drop rules do not
+depend on the code rate. ``harness-droprun-large`` runs the same case in the
+large build.
 
 With ``--check droprun`` the harness takes every drop record from the first
 one to the first frame record after it as the held run, and fails unless
@@ -468,16 +469,32 @@ one to the first frame record after it as the held run, and fails unless
 As in every run, the records must cover the accepted sequence numbers with
 no gap and no repeat, every covered frame must be one that the model accepted
 and that a drop rule allows, and ``STAT_DROPPED`` must equal the frames
-covered. No variant of this test is short enough for CI. At one symbol per
-cycle, 65,536 frames of the shortest length take 19 million cycles.
+covered.
+
+=========================  ==========================================================
+Target                     Result
+=========================  ==========================================================
+``harness-droprun-small``  Pass. 65,800 frames accepted, 34 frame records, a held run
+                           of 65,766 frames from sequence 2 in two drop records
+                           (65,535 and 231 frames), 19.5 million cycles, 35 minutes
+                           (868 s of processor time, 0.5 GB) on a loaded machine
+``harness-droprun-large``  Not run
+=========================  ==========================================================
+
+No variant of this test is short enough for CI. Even the shortest frames
+that the apply checks allow (B = 276) need 18 million cycles for 65,536
+frames in the small build and 9 million in the large one, which takes many
+minutes at the speeds above. In CI the split is covered by ``test-out-large``
+and ``test-out-small`` only.
 
 Resets in traffic
 ~~~~~~~~~~~~~~~~~
 
 The harness option ``--resets R`` resets the block R times in mid-traffic.
 Before each reset it waits for a frame record of the present configuration,
-and in three cases of four also for a frame in flight. It then picks one of
-the points below at random.
+and in three cases of four also for a frame in flight. The reset then falls
+at one of the points below, taken in a new random order for every six
+resets, so that a run of six or more meets each of them.
 
 =================  ==============================================================
 Point              Where the reset falls
@@ -696,7 +713,8 @@ the hits of every property.
        phase, ``harness-*-wrap``
    * - Reset in mid-traffic
      - ``rst_n`` asserted with a frame in flight
-     - Every unit testbench with a reset case, ``harness-*-reset``
+     - Every unit testbench with a reset case, ``harness-*-reset``,
+       ``harness-*-resets``
    * - Frame accepted on a cut-short window
      - ``ftd_sync`` trailing marker decided by a flush
      - ``harness-model-check``, ``harness-*-flush``

@@ -128,9 +128,10 @@ HARNESS_CI_ARGS_flushquiesced := --n 256 --rate 1/3 --frames 3 --ebn0 3 --end ma
 HARNESS_CI_ARGS_wrap := --n 256 --rate 1/3 --frames 6 --ebn0 3 --index-wrap 2 --expect-clean --seed 66
 HARNESS_CI_ARGS_longstall := --n 256 --rate 1/3 --frames 10 --ebn0 3 --egress long --stall-max 20000 --poll 7 \
   --seed 71
+HARNESS_CI_ARGS_resets := --n 256 --rate 1/3 --frames 3 --ebn0 4 --resets 6 --egress random --seed 91
 HARNESS_CI := r12 r13 r14 r16 invert slips flip misses backpressure gaps drops reset early registers change \
   saturated stops eccfix ecctable budget acquire v128 heldmax firstcrc flush idleflush flushmiss \
-  flushresume flushquiesced wrap longstall
+  flushresume flushquiesced wrap longstall resets
 
 $(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_CI), \
   $(eval $(call $(call harness_kind,harness-$(build)-$(test)),harness-$(build)-$(test),$(build),$(HARNESS_CI_ARGS_$(test))))))

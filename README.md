@@ -73,6 +73,8 @@ make synth-acs   # synthesis and slow-corner timing of one recursion unit and it
 make pnr         # unit layouts with the OpenROAD flow, timed at both corners (pnr-UNIT for one)
 make gates       # gate-level tests of the small-build netlist: reset from X, one harness case
 make harness-sweep-large # seeded random harness runs, SWEEP_FIRST and SWEEP_RUNS (long)
+make harness-resets-large # seeded runs with resets at random points of the traffic (long)
+make harness-droprun-small # an unbroken drop run split over two drop records (long)
 ```
 
 The test command used by CI is
