@@ -515,7 +515,15 @@ void flush_in_traffic(Bench& bench, const Options& options, uint32_t target, Rng
 }
 
 // Points of the traffic where a reset can fall
-enum ResetPoint { kResetIngress = 0, kResetDecoding, kResetStall, kResetWrite, kResetFlush, kResetConfigure, kResetPoints };
+enum ResetPoint {
+  kResetIngress = 0,
+  kResetDecoding,
+  kResetStall,
+  kResetWrite,
+  kResetFlush,
+  kResetConfigure,
+  kResetPoints
+};
 const char* const kResetPointNames[kResetPoints] = {"ingress", "decoding", "egress stall", "register write", "flush",
                                                     "configuration"};
 
