@@ -441,7 +441,10 @@ frames at N = 8,920. ``SWEEP_SCALE`` multiplies that budget,
 ``SWEEP_MAX_FRAMES`` caps the frames of a run (60 unless set) and ``SWEEP_N``
 fixes N while every other draw of the seed stays the same. The long runs at
 the largest frame size were made with
-``make harness-sweep-large SWEEP_N=8920 SWEEP_SCALE=3 SWEEP_MAX_FRAMES=12``.
+``make harness-sweep-large SWEEP_N=8920 SWEEP_SCALE=3 SWEEP_MAX_FRAMES=12
+SWEEP_FIRST=1001``. They gave 18 runs with 5 to 14 frame records each, 171
+in all, with no failure, in 58 minutes on a loaded machine. The small build
+was not run at this size.
 
 Long drop runs
 ~~~~~~~~~~~~~~
@@ -527,6 +530,18 @@ from ``RESETS_FIRST`` on (``RESETS_RUNS`` of them) through ``sweep.py
 iterations, a marker length, an Eb/N0 from marginal to clean, the egress
 pattern, sparse input in three runs of ten, counter polls in half of the
 runs, and 6 to 16 resets. The log is ``$(BUILD)/resets_BUILD.log``.
+
+The figures below were measured on a loaded machine. The sweeps ran from
+seed 1, and the CI tests run in both builds as part of ``make test``.
+
+=========================  ====  ======  =============  ========  ===========
+Target                     Runs  Resets  Frame records  Failures  Time
+=========================  ====  ======  =============  ========  ===========
+``harness-resets-large``   33    337     455            0         49 minutes
+``harness-resets-small``   30    338     454            0         31 minutes
+``harness-large-resets``   1     6       9              0         52 s
+``harness-small-resets``   1     6       9              0         57 s
+=========================  ====  ======  =============  ========  ===========
 
 Coverage
 --------

@@ -118,6 +118,9 @@ after `make harness-large`.
 | `.ci/run` on this 8-core machine | about 30 minutes | 55 minutes (lint 39 s, elab 30 s, test 2,088 s with 83 targets, coverage 52 s, formal 299 s, mutants 773 s), with four layouts, a synthesis and a gate-level build running beside it | `.ci/run` |
 | `.ci/run` held to two cores | well inside 2 hours | 61 minutes (lint 36 s, elab 22 s, test 2,030 s, coverage 42 s, formal 261 s, mutants 1,274 s) | `.ci/run` under `taskset -c 6,7` |
 | Release sweep: seeded random harness runs | no mismatch, loss or hang | 131 runs (86 small, 45 large), 2,580 frame records and 24 drop records, no failure | `make harness-sweep-large`, `make harness-sweep-small` |
+| Drop run split over records, small build | records split as the interface chapter states, every frame covered once | 65,766 dropped frames in one held run, left as two drop records of 65,535 and 231 frames with the time of the first, 34 frame records matching the model | `make harness-droprun-small` |
+| Resets at random points of the traffic | no mismatch, loss or hang, reset values after every reset | 33 runs with 337 resets and 455 frame records in the large build, 30 runs with 338 resets and 454 frame records in the small build, no failure | `make harness-resets-large`, `make harness-resets-small` |
+| Sweep at N = 8,920, large build | no mismatch, loss or hang | 18 runs, 171 frame records (5 to 14 per run), no failure | `make harness-sweep-large SWEEP_N=8920 SWEEP_SCALE=3 SWEEP_MAX_FRAMES=12 SWEEP_FIRST=1001` |
 
 The synthesis figures come from `make synth` on the present RTL, with the
 RAM mapping of the sign-off chapter. `make synth` counts arrays that Yosys
@@ -203,9 +206,12 @@ failed attempts in the known-issues list.
   beside it. It has not been timed on an idle machine.
 - An unbroken run of more than 2^48 - 1 drops (over six years at the
   highest frame rate) is outside what the block supports. The output proof
-  assumes no run reaches that count. No drop run long enough to be split
-  over several drop records (65,536 frames) has been run at the top level,
-  only in `test-out-large` and `test-out-small`.
+  assumes no run reaches that count. A drop run split over several drop
+  records has been run at the top level once, in the small build and outside
+  CI (`harness-droprun-small`, 35 minutes), on frames punctured to the
+  systematic symbols to shorten the run. `harness-droprun-large` has not been
+  run, and in CI the split is covered only by `test-out-large` and
+  `test-out-small`.
 - The interface chapter gives no lag for `STATUS.SYNC_STATE` and
   `STATUS.POLARITY` after a synchronizer decision, nor for the statistics,
   sequence and `SYMBOLS` registers. The top-level tests read the status 64
@@ -220,7 +226,9 @@ failed attempts in the known-issues list.
   and in `harness-*-wrap`, never by a run of 2^32 symbols. The top-level
   test crosses the wrap once, inside a codeword, with paced input and no
   drops or flush near the wrap.
-- The random sweep is short: 3 to 60 frames per run, 3 frames per run at
-  N = 8,920, and only 4 runs with a reset in mid-traffic.
+- The random sweep is short: 3 to 60 frames per run. At N = 8,920 the large
+  build has had 18 runs of 5 to 14 frames and the small build 3 frames per
+  run. The reset sweep draws N up to 3,568 only, and no reset run has
+  dropped a frame.
 - The algorithmic permutation in the test profiles is typed from public facts
   and only checked to be a permutation.
