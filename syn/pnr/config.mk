@@ -27,6 +27,13 @@ export ADDITIONAL_LIBS = $(foreach macro,$(FTD_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Backward recursion unit
+# The acquisition and backward units are laid out apart from the forward
+# unit, because FORWARD changes the butterfly wiring inside ftd_siso_unit.
+ifeq ($(BLOCK),ftd_siso_unit_backward)
+export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_siso_unit_backward.v
+endif
+
 # Slow corner for synthesis and repair, both corners for sign-off
 export CORNER = WC
 export CORNERS = WC BC

@@ -4,7 +4,7 @@ PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
 
 # Units in layout order, smallest first
 PNR_BLOCKS ?= ftd_ctl_sched ftd_ctl_seq ftd_out ftd_bm ftd_in ftd_pi ftd_csr \
-  ftd_siso_sched ftd_siso_seed ftd_siso_inbuf ftd_siso_unit ftd_ring ftd_sync ftd_llr
+  ftd_siso_sched ftd_siso_seed ftd_siso_inbuf ftd_siso_unit ftd_siso_unit_backward ftd_ring ftd_sync ftd_llr
 
 # Floorplan of the units with macros
 PNR_UTILIZATION_ftd_ring := 30
