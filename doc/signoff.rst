@@ -95,7 +95,10 @@ following:
 
 The units larger than about 40,000 cells (``ftd_sync``, ``ftd_llr`` and
 ``ftd_siso``) are split where the hierarchy allows. ``ftd_siso`` is laid out
-as its recursion unit, input buffer, seed store and scheduler.
+as its recursion units, input buffer, seed store and scheduler. The
+acquisition and backward units set ``FORWARD`` to 0, which changes the
+butterfly wiring, so they are laid out apart from the forward unit as
+``ftd_siso_unit_backward``, a wrapper in ``syn/pnr``.
 
 RAM mapping
 -----------

@@ -163,7 +163,8 @@ failed attempts in the known-issues list.
   was not run. The first layout of `ftd_ring` (81 macros, 30 %) stopped in
   detailed placement, with over a thousand of its 5,779 slew and load
   buffers unplaceable between the macros; a second attempt was not run.
-  `ftd_siso_unit` and `ftd_sync` (48,457 cells) were not finished.
+  `ftd_siso_unit`, `ftd_siso_unit_backward` and `ftd_sync` (48,457 cells)
+  were not finished.
 - Timing before placement uses gain-based buffering in OpenSTA without
   placement or wires, so it is an estimate. The asynchronous reset is not
   timed there.
