@@ -76,10 +76,10 @@ Output delay                900 ps maximum, -50 ps minimum, every output
 Input drive, output load    ``BUFx2_ASAP7_75t_R``, 3 fF
 Synthesis and repair        WC (slow) corner
 Sign-off corners            WC and BC, extracted parasitics
-Core utilization            50 % (40 % for ``ftd_in``, 30 % for
-                            ``ftd_ring``, 25 % for ``ftd_pi``, 35 % for
+Core utilization            50 % (40 % for ``ftd_in``, 25 % for
+                            ``ftd_pi``, 35 % for ``ftd_ring``,
                             ``ftd_siso_seed`` and ``ftd_siso_inbuf``)
-Macro halo                  2 um
+Macro halo                  2 um (4 um in x for ``ftd_ring``)
 ==========================  ================================================
 
 After the flow, ``syn/pnr/signoff.tcl`` reloads the final database with the
@@ -96,6 +96,29 @@ following:
 The units larger than about 40,000 cells (``ftd_sync``, ``ftd_llr`` and
 ``ftd_siso``) are split where the hierarchy allows. ``ftd_siso`` is laid out
 as its recursion unit, input buffer, seed store and scheduler.
+
+The ring floorplan
+------------------
+
+The ring RAM of ``ftd_ring`` is 81 ``fakeregfile_128x64`` (27 rows of three
+columns), which leave 3,762 um2 of standard cells, so the unit is almost all
+macro. The macro placer packs them side by side in bands with the pins
+(all on one long edge, in M4) facing the channels. With the default 2 um
+halo two neighbours are 4 um apart, and the tap step cuts the rows 2 um from
+every macro edge, so a band two macros deep holds no row at all. The
+buffers that repair inserts at the macro pins then land up to 40 um from the
+nearest row, while detailed placement moves a cell at most about 27 um
+(500 sites or 100 rows).
+
+The ring is therefore placed with a 4 um halo across the columns
+(``PNR_HALO_ftd_ring`` in ``syn/pnr/pnr.mk``), so every channel keeps a 4 um
+strip of rows and no pin is more than a few um from a legal site. The
+vertical halo stays at 2 um, because no pin faces the gap between bands.
+The die size is set by the utilization alone, so the wider halo costs no
+area, and the utilization was raised from 30 % to 35 % at the same time. At
+40 % the macro placer also fits the 81 macros with 8 um channels, but that
+floorplan has not been taken through the flow. The RAM mapping is unchanged, because with the 4 um halo
+``fakeregfile_128x64`` at fold 4 still has the smallest footprint.
 
 RAM mapping
 -----------

@@ -7,11 +7,17 @@ PNR_BLOCKS ?= ftd_ctl_sched ftd_ctl_seq ftd_out ftd_bm ftd_in ftd_pi ftd_csr \
   ftd_siso_sched ftd_siso_seed ftd_siso_inbuf ftd_siso_unit ftd_ring ftd_sync ftd_llr
 
 # Floorplan of the units with macros
-PNR_UTILIZATION_ftd_ring := 30
+PNR_UTILIZATION_ftd_ring := 35
 PNR_UTILIZATION_ftd_pi := 25
 PNR_UTILIZATION_ftd_in := 40
 PNR_UTILIZATION_ftd_siso_seed := 35
 PNR_UTILIZATION_ftd_siso_inbuf := 35
+
+# Wider macro halos, as x and y in um
+# The ring macros are packed in columns, and the default 2 um halo leaves no
+# row between two of them, so buffers at their pins cannot be legalized. A
+# 4 um halo across the columns leaves a 4 um strip of rows in every channel.
+PNR_HALO_ftd_ring := 4 2
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_BLOCKS))
 
@@ -28,6 +34,7 @@ $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	$(MAKE) -C $$FLOW_HOME DESIGN_CONFIG=$(PNR_CONFIG) BLOCK=$* \
 	  WORK_HOME=$(abspath $(BUILD))/pnr/$* \
 	  $(if $(PNR_UTILIZATION_$*),CORE_UTILIZATION=$(PNR_UTILIZATION_$*)) \
+	  $(if $(PNR_HALO_$*),'MACRO_PLACE_HALO=$(PNR_HALO_$*)') \
 	  > $(BUILD)/pnr/$*/flow.log 2>&1 || { tail -30 $(BUILD)/pnr/$*/flow.log; exit 1; }
 	@echo "pnr $*: sign-off timing at both corners"
 	$(MAKE) -C $$FLOW_HOME DESIGN_CONFIG=$(PNR_CONFIG) BLOCK=$* \
