@@ -216,16 +216,15 @@ not run.
 The first layout of ``ftd_ring`` (81 ``fakeregfile_128x64``, 30 %
 utilization) stopped in detailed placement. Repair after global placement
 inserted 5,779 buffers for slew and load in 729 nets, and over a thousand of
-them could not be placed legally between the macros (see the ring
-floorplan above). The second layout of ``make pnr-ftd_ring``, at 35 % with
-the 4 um channels
-(77,960 um2 die against 90,760 um2), placed every cell, with at most 7.8 um
-of displacement. Its repair step inserted 6,079 buffers in 773 nets. The
-worst setup path after placement (-510 ps) runs through a chain of 159
+them could not be placed legally between the macros (see the ring floorplan
+above). The second layout of ``make pnr-ftd_ring``, at 35 % with the 4 um
+channels (77,960 um2 die against 90,760 um2), placed every cell, with at most
+7.8 um of displacement. Its repair step inserted 6,079 buffers in 773 nets.
+The worst setup path after placement (-510 ps) runs through a chain of 159
 buffers on one slot mask of the ring RAM, a net of 1,296 macro pins. Repair
-after clock tree synthesis removed 13 buffers and reached +6.9 ps.
-Hold repair inserted 3,823 buffers and left +0.02 ps. That layout had not
-finished routing.
+after clock tree synthesis removed 13 buffers and reached +6.9 ps. Hold
+repair inserted 3,823 buffers and left +0.02 ps. That layout had not finished
+routing.
 
 The first layout of ``ftd_in`` (13,547 cells after synthesis, 50 %
 utilization, 53 % after placement) was killed for lack of memory in
