@@ -223,8 +223,11 @@ channels (77,960 um2 die against 90,760 um2), placed every cell, with at most
 The worst setup path after placement (-510 ps) runs through a chain of 159
 buffers on one slot mask of the ring RAM, a net of 1,296 macro pins. Repair
 after clock tree synthesis removed 13 buffers and reached +6.9 ps. Hold
-repair inserted 3,823 buffers and left +0.02 ps. That layout had not finished
-routing.
+repair inserted 3,823 buffers and left +0.02 ps. Global routing ended with no
+overflow and with +7.1 ps of setup and +27.8 ps of hold slack at the slow
+corner, on estimated parasitics, with 40,685 cells and 28,606 um2 of cell
+area (macros included, tap cells not). Detailed routing and sign-off had not
+finished.
 
 The first layout of ``ftd_in`` (13,547 cells after synthesis, 50 %
 utilization, 53 % after placement) was killed for lack of memory in
