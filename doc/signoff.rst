@@ -77,10 +77,10 @@ Output delay                900 ps maximum, -50 ps minimum, every output
 Input drive, output load    ``BUFx2_ASAP7_75t_R``, 3 fF
 Synthesis and repair        WC (slow) corner
 Sign-off corners            WC and BC, extracted parasitics
-Core utilization            50 % (40 % for ``ftd_in``, 30 % for
-                            ``ftd_ring``, 25 % for ``ftd_pi``, 35 % for
+Core utilization            50 % (40 % for ``ftd_in``, 25 % for
+                            ``ftd_pi``, 35 % for ``ftd_ring``,
                             ``ftd_siso_seed`` and ``ftd_siso_inbuf``)
-Macro halo                  2 um
+Macro halo                  2 um (4 um in x for ``ftd_ring``)
 ==========================  ================================================
 
 The port delays are taken from the clock pin of one flop of the unit rather
@@ -119,6 +119,29 @@ as its recursion units, input buffer, seed store and scheduler. The
 acquisition and backward units set ``FORWARD`` to 0, which changes the
 butterfly wiring, so they are laid out apart from the forward unit as
 ``ftd_siso_unit_backward``, a wrapper in ``syn/pnr``.
+
+The ring floorplan
+------------------
+
+The ring RAM of ``ftd_ring`` is 81 ``fakeregfile_128x64`` (27 rows of three
+columns), which leave 3,762 um2 of standard cells, so the unit is almost all
+macro. The macro placer packs them side by side in bands with the pins
+(all on one long edge, in M4) facing the channels. With the default 2 um
+halo two neighbours are 4 um apart, and the tap step cuts the rows 2 um from
+every macro edge, so a band two macros deep holds no row at all. The
+buffers that repair inserts at the macro pins then land up to 40 um from the
+nearest row, while detailed placement moves a cell at most about 27 um
+(500 sites or 100 rows).
+
+The ring is therefore placed with a 4 um halo across the columns
+(``PNR_HALO_ftd_ring`` in ``syn/pnr/pnr.mk``), so every channel keeps a 4 um
+strip of rows and no pin is more than a few um from a legal site. The
+vertical halo stays at 2 um, because no pin faces the gap between bands.
+The die size is set by the utilization alone, so the wider halo costs no
+area, and the utilization was raised from 30 % to 35 % at the same time. At
+40 % the macro placer also fits the 81 macros with 8 um channels, but that
+floorplan has not been taken through the flow. The RAM mapping is unchanged, because with the 4 um halo
+``fakeregfile_128x64`` at fold 4 still has the smallest footprint.
 
 RAM mapping
 -----------
@@ -235,8 +258,18 @@ attempt needed no hold buffer there.
 The first layout of ``ftd_ring`` (81 ``fakeregfile_128x64``, 30 %
 utilization) stopped in detailed placement. Repair after global placement
 inserted 5,779 buffers for slew and load in 729 nets, and over a thousand of
-them could not be placed legally between the macros. A second attempt was
-not run.
+them could not be placed legally between the macros (see the ring floorplan
+above). The second layout of ``make pnr-ftd_ring``, at 35 % with the 4 um
+channels (77,960 um2 die against 90,760 um2), placed every cell, with at most
+7.8 um of displacement. Its repair step inserted 6,079 buffers in 773 nets.
+The worst setup path after placement (-510 ps) runs through a chain of 159
+buffers on one slot mask of the ring RAM, a net of 1,296 macro pins. Repair
+after clock tree synthesis removed 13 buffers and reached +6.9 ps. Hold
+repair inserted 3,823 buffers and left +0.02 ps. Global routing ended with no
+overflow and with +7.1 ps of setup and +27.8 ps of hold slack at the slow
+corner, on estimated parasitics, with 40,685 cells and 28,606 um2 of cell
+area (macros included, tap cells not). Detailed routing and sign-off had not
+finished.
 
 The first layout of ``ftd_in`` (13,547 cells after synthesis, 50 %
 utilization, 53 % after placement) was killed for lack of memory in
