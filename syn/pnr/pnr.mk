@@ -14,10 +14,13 @@ PNR_UTILIZATION_ftd_siso_seed := 35
 PNR_UTILIZATION_ftd_siso_inbuf := 35
 
 # Wider macro halos, as x and y in um
-# The ring macros are packed in columns, and the default 2 um halo leaves no
-# row between two of them, so buffers at their pins cannot be legalized. A
-# 4 um halo across the columns leaves a 4 um strip of rows in every channel.
+# The register-file macros of the ring and the permutation RAM are packed in
+# columns, and the default 2 um halo leaves no row between two of them, so
+# buffers at their pins cannot be legalized and the router meets a wall of
+# pins. A 4 um halo across the columns leaves a 4 um strip of rows in every
+# channel.
 PNR_HALO_ftd_ring := 4 2
+PNR_HALO_ftd_pi := 4 2
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_BLOCKS))
 
