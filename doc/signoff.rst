@@ -80,7 +80,9 @@ Sign-off corners            WC and BC, extracted parasitics
 Core utilization            50 % (40 % for ``ftd_in``, 25 % for
                             ``ftd_pi``, 35 % for ``ftd_ring``,
                             ``ftd_siso_seed`` and ``ftd_siso_inbuf``)
-Macro halo                  2 um (4 um in x for ``ftd_ring``)
+Macro halo                  2 um (4 um in x for ``ftd_ring`` and ``ftd_pi``)
+Timing repair               flow defaults (50 ps setup margin and the last
+                            pass for ``ftd_sync``)
 ==========================  ================================================
 
 The port delays are taken from the clock pin of one flop of the unit rather
@@ -108,7 +110,8 @@ following:
 - a missing report or figure, or a line it cannot parse,
 - a signal net with two or more pins and no wire,
 - a violation left by the detailed router,
-- negative setup or hold slack at either corner.
+- negative setup or hold slack at either corner, where the report's three
+  decimals keep the sign of a slack that rounds to zero.
 
 The slack is the worst over both path groups, the data paths of ``clk`` and
 the recovery and removal checks of the asynchronous reset.
@@ -203,13 +206,12 @@ and 3,179 um2 beside 107 macros of one word per row, so the fold adds
 Results
 -------
 
-The table gives the layouts finished so far. Slack is in ps, areas are in
-um2, and the cell count includes the buffers and clock tree of the flow but
-not the tap and filler cells. Every layout in the table except ``ftd_llr``
-was made with the port delays taken from the clock port and has been timed
-again by ``syn/pnr/signoff.tcl`` against the present constraints. These
-layouts still hold the hold buffers that their inputs needed under the
-former constraints.
+The table gives the layouts that passed. Slack is in ps, areas are in um2,
+and the cell count includes the buffers and clock tree of the flow but not
+the tap and filler cells. Every row is timed by ``syn/pnr/signoff.tcl``
+against the present constraints. Apart from ``ftd_llr``, these layouts were
+made while the port delays were still taken from the clock port, so they
+still hold the hold buffers that their inputs needed then.
 
 ==================  ======  ========  =========  ======  ========  =======  ========  =======  ======
 Unit                 Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result
@@ -222,60 +224,111 @@ Unit                 Cells  Die area  Cell area  Macros  WC setup  WC hold  BC s
 ``ftd_siso_sched``   2,196       726        286       0      +722    +73.8      +977     +9.7  pass
 ``ftd_siso_inbuf``   3,835     5,422      1,840       6    +1,517   +110.0    +1,670    +55.2  pass
 ``ftd_siso_seed``    7,705     5,125      1,761       3      +820    +81.6    +1,022     +5.0  pass
+``ftd_siso_unit``   16,383     4,208      1,967       0      +294    +75.9      +774     +9.1  pass
 ``ftd_csr`` (b)     15,273     3,800      1,963       0      +447    +78.0      +737    +11.0  pass
 ``ftd_pi`` (a)      10,869    34,705      8,486       5    +1,044    +64.0    +1,599     +7.2  pass
 ==================  ======  ========  =========  ======  ========  =======  ========  =======  ======
 
-Every layout has every net routed and no violation left by the detailed
-router. At BC the worst hold path of most units runs from a flop straight
-to an output port, and its slack (5 to 13 ps) is what the top-level clock
-tree can spend on skew between two neighbouring units. The macros are six
-``fakeregfile_64x64`` in ``ftd_siso_inbuf``, three ``fakeregfile_128x64`` in
-``ftd_siso_seed`` and five ``fakeram_256x128`` in ``ftd_pi`` (a).
+Every layout in the table has every net routed and no violation left by the
+detailed router. At BC the worst hold path of most units runs from a flop
+straight to an output port, and its slack (5 to 13 ps) is what the
+top-level clock tree can spend on skew between two neighbouring units. The
+macros are six ``fakeregfile_64x64`` in ``ftd_siso_inbuf``, three
+``fakeregfile_128x64`` in ``ftd_siso_seed`` and five ``fakeram_256x128`` in
+``ftd_pi`` (a). The ``ftd_siso_unit`` row is the forward unit.
 
 (a) ``ftd_pi`` was laid out on the RAM mapping that came before the one
 above, with the permutation RAM in five ``fakeram_256x128``. Its first
 attempt at 35 % utilization stopped in clock tree synthesis, because one of
-1,338 hold buffers could not be placed, and the second at 25 % passed. The
-present mapping builds the RAM from 18 ``fakeregfile_128x64``, and that
-layout had not finished.
+1,338 hold buffers could not be placed, and the second at 25 % passed.
 
 (b) ``ftd_csr`` was laid out before the table-read change, which removed
-its ``ftd_pi_busy`` input and sends a table read in its decode cycle.
+its ``ftd_pi_busy`` input and sends a table read in its decode cycle. A
+layout of the present RTL was stopped in detailed routing to free memory.
 
-The first layout of ``ftd_llr`` (one engine's unit, four
-``fakeregfile_128x64`` and one ``fakeregfile_32x46``) stopped in clock tree
-synthesis. Hold repair found 867 endpoints with hold violations, inserted
-5,767 buffers and stopped at its buffer limit with the worst path, into the
-CRC register of ``ftd_llr_check``, still at -67 ps. Every one of the
-violating paths started at an input port. The port delays were then taken
-from the clock port, so every input was assumed to change about the
-insertion delay of the unit's tree (264 to 305 ps at WC, about 200 ps at BC)
-before the capturing flops were clocked. With the port delays taken from a flop clock pin, the same
-placement has no hold violation after clock tree synthesis, and the second
-attempt needed no hold buffer there.
+Unfinished and failed layouts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The first layout of ``ftd_ring`` (81 ``fakeregfile_128x64``, 30 %
+The other blocks of ``PNR_BLOCKS`` have no passing layout. Their best
+figures are given below. Figures before detailed routing are taken at the
+slow corner on estimated parasitics.
+
+``ftd_llr`` (one engine's unit, four ``fakeregfile_128x64`` and one
+``fakeregfile_32x46``). The first layout stopped in clock tree synthesis.
+Hold repair found 867 endpoints with hold violations, inserted 5,767 buffers
+and stopped at its buffer limit with the worst path, into the CRC register
+of ``ftd_llr_check``, still at -67 ps. Every one of the violating paths
+started at an input port. The port delays were then taken from the clock
+port, so every input was assumed to change about the insertion delay of the
+unit's tree (264 to 305 ps at WC, about 200 ps at BC) before the capturing
+flops were clocked. With the port delays taken from a flop clock pin, the
+same placement has no hold violation after clock tree synthesis. The second
+layout (10,368 um2 die) needed no hold
+buffer in clock tree synthesis and 7 after global routing, where it had
++1,023 ps of setup and +0.03 ps of hold slack.
+Detailed routing finished with every net routed and no violation, and
+sign-off gives +1,039 ps setup and +44.4 ps hold at WC and +1,159 ps setup
+and -0.012 ps hold at BC (27,712 cells, 4,995 um2 of cells and macros), so
+the second layout fails by 0.012 ps of hold at BC. The flow repairs hold at
+the WC corner only, so the BC hold slack of a path from a flop straight to
+an output is left to chance. Hold repair at both corners is the likely fix
+and has not been made.
+
+``ftd_ring`` (81 ``fakeregfile_128x64``). The first layout (30 %
 utilization) stopped in detailed placement. Repair after global placement
 inserted 5,779 buffers for slew and load in 729 nets, and over a thousand of
 them could not be placed legally between the macros (see the ring floorplan
-above). The second layout of ``make pnr-ftd_ring``, at 35 % with the 4 um
-channels (77,960 um2 die against 90,760 um2), placed every cell, with at most
-7.8 um of displacement. Its repair step inserted 6,079 buffers in 773 nets.
-The worst setup path after placement (-510 ps) runs through a chain of 159
-buffers on one slot mask of the ring RAM, a net of 1,296 macro pins. Repair
-after clock tree synthesis removed 13 buffers and reached +6.9 ps. Hold
-repair inserted 3,823 buffers and left +0.02 ps. Global routing ended with no
-overflow and with +7.1 ps of setup and +27.8 ps of hold slack at the slow
-corner, on estimated parasitics, with 40,685 cells and 28,606 um2 of cell
-area (macros included, tap cells not). Detailed routing and sign-off had not
-finished.
+above). The second layout, at 35 % with the 4 um channels (77,960 um2 die
+against 90,760 um2), placed every cell, with at most 7.8 um of
+displacement. Its repair step inserted 6,079 buffers in 773 nets. The worst
+setup path after placement (-510 ps) runs through a chain of 159 buffers on
+one slot mask of the ring RAM, a net of 1,296 macro pins. Repair after clock
+tree synthesis removed 13 buffers and reached +6.9 ps, and hold repair
+inserted 3,823 buffers and left +0.02 ps. Global routing ended with no
+overflow and with +7.1 ps of setup and +27.8 ps of hold slack, with 40,685
+cells and 28,606 um2 of cell area (macros included). Detailed routing was
+killed for lack of memory at 13 GB, a tenth of the way through its first
+pass (no violation so far), while other layouts shared the machine. The
+ring needs a detailed route on a machine to itself. Decoding each row's
+slot mask together with its row write inside ``ftd_ram_1r1w`` would cut
+each mask net to about 48 pins and remove the buffer chain, because a
+macro ignores its mask without a write. That change has not been made.
 
-The first layout of ``ftd_in`` (13,547 cells after synthesis, 50 %
-utilization, 53 % after placement) was killed for lack of memory in
-detailed routing, after two hours with 513 violations left. It is laid out
-at 40 % instead, and that layout passed. The layouts of ``ftd_siso_unit``
-and ``ftd_sync`` had not finished.
+``ftd_pi`` on the present mapping (18 ``fakeregfile_128x64``, 25 %). With
+the default 2 um halo the macros are packed 4 um apart, and detailed
+routing ended its first pass with 6,336 violations (most of them
+end-of-line keep-outs and shorts on M2 and M3 at the macro pins). That run
+was stopped to free memory. The second layout uses the ring's 4 um channels
+(``PNR_HALO_ftd_pi``) and ended its first pass with 3,491 violations.
+PI_STATUS
+
+``ftd_sync`` (48,457 cells after synthesis). The first layout, with the
+port delays taken from the clock port, ended global routing 15 ps short of
+setup at WC (5 endpoints, into the correlator's partial differences
+``u_corr.part_differ_s1``) and was stopped in detailed routing to free
+memory. The second layout started from the same placement with the present
+constraints, a 50 ps setup margin for repair and its last pass
+(``PNR_FLOW_ftd_sync``). After clock tree synthesis it was 130 ps short
+(453 endpoints), the worst path running from the input
+``ftd_csr_frame_len`` through the frame-length arithmetic into the best
+candidate time of ``u_decide``, and it was stopped. Under the present
+constraints an input path has 2,100 ps less the skew to the reference flop,
+while the former constraints gave it the whole insertion delay (about
+330 ps) on top, which is why the first layout came so close. Registering
+the profile inputs of ``ftd_sync``, which change only at an apply, or
+pipelining that arithmetic, is the likely fix. Neither has been made.
+
+``ftd_siso_unit_backward`` (the acquisition and backward recursion units).
+Global routing ended with +286 ps of setup at WC. Detailed routing was
+stopped twice to free memory, and no layout finished.
+
+``ftd_siso`` as a whole, with its sub-units as hard blocks, was tried once
+and did not land. Its power grid could not reach the sub-units, because
+their abstracts block M7 above their M6 supply pins, and the sub-unit
+inputs needed about 230 to 270 ps of hold repair at the block boundaries,
+where the top-level tree does not balance the blocks' internal latency.
+The glue of ``ftd_siso`` and the engine's own level are therefore in no
+layout.
 
 Gate level
 ----------
@@ -296,7 +349,11 @@ Both tests pass on the small-build netlist of ``make synth`` on the present
 RTL (177,838 cells). The harness case ends with 3 frame records that match
 the model and decode as sent, in 72,902 cycles. ``make gates`` took 33
 minutes on a loaded 8-core machine, nearly all of it in building the
-Verilator model of the netlist, so it stays outside CI. The netlist build
+Verilator model of the netlist, so it stays outside CI. The harness has
+since gained the update-lag and record-gap checks, and ``gates-harness`` has
+not been run again with them. The netlist itself is unchanged, because the
+only RTL change since, the shared macro table of the RAM wrappers, gives
+byte-identical wrapper netlists. The netlist build
 passes the harness compiler flags without ``-O2``, because that flag would
 override Verilator's ``OPT_SLOW`` and compile the cold code at full
 optimization.

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Sign-off table of the unit layouts."""
 
+import math
 import argparse
 import json
 import re
@@ -67,7 +68,7 @@ def check_block(work, block):
     for corner in CORNERS:
         for check in ("setup", "hold"):
             slack = figures.get(f"{corner}_{check}")
-            if slack is not None and slack < 0:
+            if slack is not None and math.copysign(1.0, slack) < 0:
                 errors.append(f"{check} slack {slack} ps at {corner}")
     return figures, errors
 

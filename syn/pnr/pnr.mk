@@ -22,6 +22,11 @@ PNR_UTILIZATION_ftd_siso_inbuf := 35
 PNR_HALO_ftd_ring := 4 2
 PNR_HALO_ftd_pi := 4 2
 
+# Harder timing repair for ftd_sync
+# Its correlator paths ended 15 ps short after global routing with the
+# default repair, so repair aims 50 ps past zero and keeps its last pass.
+PNR_FLOW_ftd_sync := SKIP_LAST_GASP=0 SETUP_SLACK_MARGIN=50
+
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_BLOCKS))
 
 pnr: $(addprefix pnr-,$(PNR_BLOCKS))
@@ -38,6 +43,7 @@ $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	  WORK_HOME=$(abspath $(BUILD))/pnr/$* \
 	  $(if $(PNR_UTILIZATION_$*),CORE_UTILIZATION=$(PNR_UTILIZATION_$*)) \
 	  $(if $(PNR_HALO_$*),'MACRO_PLACE_HALO=$(PNR_HALO_$*)') \
+	  $(PNR_FLOW_$*) \
 	  > $(BUILD)/pnr/$*/flow.log 2>&1 || { tail -30 $(BUILD)/pnr/$*/flow.log; exit 1; }
 	@echo "pnr $*: sign-off timing at both corners"
 	$(MAKE) -C $$FLOW_HOME DESIGN_CONFIG=$(PNR_CONFIG) BLOCK=$* \

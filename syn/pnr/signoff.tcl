@@ -46,7 +46,8 @@ puts $out "routing: signal_nets $signal_nets open_nets $open_nets"
 foreach corner $::env(CORNERS) {
   set setup [get_property [lindex [find_timing_paths -path_delay max -corner $corner -sort_by_slack] 0] slack]
   set hold [get_property [lindex [find_timing_paths -path_delay min -corner $corner -sort_by_slack] 0] slack]
-  puts $out [format "timing: corner %s setup_ps %.1f hold_ps %.1f" $corner $setup $hold]
+  # Print three decimals, so that a slack rounded to zero keeps its sign
+  puts $out [format "timing: corner %s setup_ps %.3f hold_ps %.3f" $corner $setup $hold]
 }
 
 # Report the die, the cells and the macros

@@ -106,9 +106,9 @@ after `make harness-large`.
 | Same, small build | 0 or more | +521 ps (into `ftd_in`) | `make sta-small` |
 | Cells and area (cells plus macros), large build | reported | 492,937 cells, 167,243 um2 (siso 250,568, llr 86,996, sync 48,457 cells) | `make synth` |
 | Cells and area (cells plus macros), small build | reported | 177,838 cells, 70,393 um2 (siso 57,443, sync 33,183, ring 21,625 cells) | `make synth` |
-| Unit layouts at 3.0 ns, routed and timed at the WC and BC corners | every unit passes | `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed` and `ftd_csr` pass at full size (dies of 349, 269, 2,163, 5,038, 726, 5,422, 5,125 and 3,800 um2). `ftd_pi` passed on its former RAM mapping (34,705 um2 die at 25 %). `ftd_llr` failed hold repair (-67 ps) and `ftd_ring` detailed placement in their first attempts. The other units are not finished, see the known issues | `make pnr` |
+| Unit layouts at 3.0 ns, routed and timed at the WC and BC corners | every unit passes | 11 pass at full size: `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_in`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed` and `ftd_siso_unit` (forward), plus `ftd_csr` on the RTL before the table-read change and `ftd_pi` on its former RAM mapping (dies of 349 to 34,705 um2, worst slack +294 ps setup and +5.0 ps hold). Not passed: `ftd_llr`, `ftd_ring`, `ftd_sync`, `ftd_pi` on its present mapping and `ftd_siso_unit_backward`, see the known issues | `make pnr` |
 | Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass | `make gates-reset` |
-| Small-build netlist in the top-level harness (rate 1/3, N = 256, 3 frames) | matches the model | 3 frame records, all match the model and decode as sent | `make gates-harness` |
+| Small-build netlist in the top-level harness (rate 1/3, N = 256, 3 frames) | matches the model | 3 frame records, all match the model and decode as sent (harness before the lag and gap checks) | `make gates-harness` |
 | Wrong acquisition, single marker, N = 1,784, F = 96, B = 5,460, at Eb/N0 = -0.634 dB where the union bound is 1e-2 | bound plus two standard errors | 7.50e-3 small (limit 1.158e-2), 8.25e-3 large (limit 1.165e-2), 12,000 trials each, RTL and model agree in every trial | `make sync-target` |
 | Gap to the floating-point decoder at FER 1e-2, N = 1,784, rate 1/2 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.16 dB small (2,000 frames per point) | `make model_accuracy` |
 | Same at rate 1/6 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.25 dB small (2,000 frames per point) | `make model_accuracy` |
@@ -117,8 +117,8 @@ after `make harness-large`.
 | Cover points of the test plan hit | all 52 | 52 of 52 | `make coverage` |
 | Formal proofs | pass, full where possible | 6 full: `ftd_fifo`, `ftd_ctl` and `ftd_csr` handshakes (abc pdr), `ftd_ring` (induction, bitwuzla), `ftd_pi_llr` at N = 20 (induction, yices), `ftd_out_full` with runs of up to 31 drops (induction, bitwuzla). 1 bounded: `ftd_out` to 18 cycles. 4 cover runs reach their targets | `make formal` |
 | Mutants | killed, or proved equivalent, at most two waived | 30 run, 27 killed, 3 proved equivalent, none waived | `make mutants`, `make mutants-equiv` |
-| `.ci/run` on this 8-core machine | about 30 minutes | 55 minutes (lint 39 s, elab 30 s, test 2,088 s with 83 targets, coverage 52 s, formal 299 s, mutants 773 s), with four layouts, a synthesis and a gate-level build running beside it | `.ci/run` |
-| `.ci/run` held to two cores | well inside 2 hours | 61 minutes (lint 36 s, elab 22 s, test 2,030 s, coverage 42 s, formal 261 s, mutants 1,274 s) | `.ci/run` under `taskset -c 6,7` |
+| `.ci/run` on this 8-core machine | about 30 minutes | 47 minutes held to four cores (lint 38 s, elab 30 s, test 1,741 s with 91 targets, coverage 43 s, formal 230 s, mutants 700 s, mutants-equiv 31 s), with three to five layouts running beside it | `.ci/run` under `taskset -c 4-7` |
+| `.ci/run` held to two cores | well inside 2 hours | 61 minutes on an earlier commit, before the parallel stages and the new tests (lint 36 s, elab 22 s, test 2,030 s, coverage 42 s, formal 261 s, mutants 1,274 s) | `.ci/run` under `taskset -c 6,7` |
 | Release sweep: seeded random harness runs | no mismatch, loss or hang | 131 runs (86 small, 45 large), 2,580 frame records and 24 drop records, no failure | `make harness-sweep-large`, `make harness-sweep-small` |
 | Drop run split over records, small build | records split as the interface chapter states, every frame covered once | 65,766 dropped frames in one held run, left as two drop records of 65,535 and 231 frames with the time of the first, 34 frame records matching the model | `make harness-droprun-small` |
 | Resets at random points of the traffic | no mismatch, loss or hang, reset values after every reset | 33 runs with 337 resets and 455 frame records in the large build, 30 runs with 338 resets and 454 frame records in the small build, no failure | `make harness-resets-large`, `make harness-resets-small` |
@@ -127,55 +127,81 @@ after `make harness-large`.
 The synthesis figures come from `make synth` on the present RTL, with the
 RAM mapping of the sign-off chapter. `make synth` counts arrays that Yosys
 infers as memories, so the ingress line, which is built as a shift register,
-is added by hand above. The throughput figures were taken again on the present RTL and are unchanged. The accuracy
-figures come from the fixed-point model, which matches the RTL bit for bit
+is added by hand above. The throughput figures were taken again on the
+present RTL and are unchanged. The accuracy figures come from the fixed-point model, which matches the RTL bit for bit
 in every top-level test. They were taken with the gain averaged over 16
 markers (the reset value of `PROF_GAIN`), on three points per curve (1.1,
 1.3 and 1.5 dB at rate 1/2, and -0.2, 0.1 and 0.4 dB at rate 1/6) with 2,000
 frames each. The points just below FER 1e-2 hold only a few frame errors, so
-the gaps are good to a few hundredths of a dB. The two CI times were taken
-from clean clones with an empty HOME, the two-core one on the commit that
-added the CI timings to this README, while layouts ran on the other six
-cores.
+the gaps are good to a few hundredths of a dB. The CI times were taken from
+clean clones with an empty HOME while layouts ran on the other cores. The
+four-core run is of the present tests, proofs and RTL. The two-core run is
+older and has not been repeated.
 
 ## Release status
 
 Release 1.0 is withheld. Coverage, the formal proofs, the accuracy and
 synchronization measurements and the gate-level tests have run, and no data
-corruption or hang is known, but the layouts have not all run. `ftd_in`,
-`ftd_pi` on its present RAM mapping, `ftd_siso_unit` and `ftd_sync` were
-still being laid out, and `ftd_llr` and `ftd_ring` failed their first
-attempts and have had no second. The release can be stated once each
-unit of `PNR_BLOCKS` passes `make pnr`, or has its best figures from two
-failed attempts in the known-issues list.
+corruption or hang is known, but five layout blocks have not passed.
+`ftd_llr`, `ftd_ring` and `ftd_sync` have failed two attempts each and need
+changes (hold repair at both corners for `ftd_llr`, a detailed route with
+more memory for the ring, a register stage or a pipelined frame-length path
+in `ftd_sync`). `ftd_pi` on its present mapping is in its second attempt, and `ftd_siso_unit_backward`
+has no finished attempt. The glue of `ftd_siso` and the engine's own level
+are in no layout. The best figures of each are in the known issues and the
+sign-off chapter.
 
 ## Known issues
 
 - The throughput figures rest on short runs: two rounds of the four engines
   in the large build and three frame periods in the small build, measured
   from the second round on because the engines start together.
-- `make pnr` has passed eight units and `ftd_pi` on its former mapping (see
-  the sign-off chapter). `ftd_csr` passed on the RTL before the table-read
-  change, which removed one of its inputs. The RAM mapping moved the
-  permutation RAM from five `fakeram_256x128` to 18 `fakeregfile_128x64`, so
-  `ftd_pi` must be laid out again. The first layout of `ftd_in` (50 %
-  utilization) was killed for lack of memory in detailed routing after two
-  hours with 513 violations left, and it is being laid out again at 40 %.
-  The first layout of `ftd_llr` stopped in clock tree synthesis, where hold
-  repair reached its buffer limit with the path into the CRC register of
-  `ftd_llr_check` at -67 ps (867 endpoints, 5,767 buffers); a second attempt
-  was not run. The first layout of `ftd_ring` (81 macros, 30 %) stopped in
-  detailed placement, with over a thousand of its 5,779 slew and load
-  buffers unplaceable between the macros; a second attempt was not run.
-  `ftd_siso_unit`, `ftd_siso_unit_backward` and `ftd_sync` (48,457 cells)
-  were not finished.
+- `make pnr` has passed 11 layouts (see the sign-off chapter for each
+  figure). `ftd_csr` passed on the RTL before the table-read change, which
+  removed one of its inputs, and `ftd_pi` on its former RAM mapping (five
+  `fakeram_256x128`); a layout of each on the present RTL did not finish.
+- `ftd_llr`: the first layout stopped in clock tree synthesis at its hold
+  buffer limit (-67 ps, 867 endpoints), because the port delays were then
+  taken from the clock port. The second, with the present constraints,
+  needed 7 hold buffers and had +1,023 ps setup and +0.03 ps hold after
+  global routing (10,368 um2 die).
+  Its detailed route finished clean, and sign-off fails by 0.012 ps of
+  hold at BC (WC +1,039 ps setup and +44.4 ps hold, BC +1,159 ps setup,
+  27,712 cells). The flow repairs hold at WC only.
+- `ftd_ring`: the first layout (30 %) stopped in detailed placement with
+  1,180 buffers unplaceable between the 81 macros. The second (35 %, 4 um
+  channels, 77,960 um2 die) reached +7.1 ps setup and +27.8 ps hold after
+  global routing, and its detailed route was killed for lack of memory at
+  13 GB in its first pass. The slot masks of the ring RAM reach 1,296 macro
+  pins each and are built as long buffer chains.
+- `ftd_sync`: the first layout was 15 ps short of setup after global
+  routing (into `u_corr`), under the former port constraints. The second,
+  with the present constraints and a 50 ps repair margin, was 130 ps short
+  after clock tree synthesis, from the input `ftd_csr_frame_len` into
+  `u_decide`. Both were stopped before detailed routing finished.
+- `ftd_pi` on its present mapping (18 `fakeregfile_128x64`): the first
+  layout ended its first routing pass with 6,336 violations and was stopped
+  for memory. PI_KNOWN
+- `ftd_siso_unit_backward` (the acquisition and backward units, which
+  differ from the forward unit in their butterfly wiring) had +286 ps setup
+  after global routing, and its detailed routing was stopped for memory.
+  BACKWARD_KNOWN
+- The port constraints of the layouts assume that the top-level clock tree
+  balances the units to within their port hold slack at BC (5 to 13 ps),
+  and they take the delays from the first flop of the unit, so that flop's
+  skew to the others counts against every port path.
+- Detailed routing of the macro-heavy units (`ftd_ring`, `ftd_pi`) needs 7
+  to over 13 GB, so only one or two fit on this 23 GB machine at once.
 - Timing before placement uses gain-based buffering in OpenSTA without
   placement or wires, so it is an estimate. The asynchronous reset is not
   timed there.
 - The engine's own level (its channel RAM of 42 macros, the join and the
-  control registers) and the glue of `ftd_siso` outside its four sub-units
+  control registers) and the glue of `ftd_siso` outside its sub-units
   (branch metrics, the alpha buffer and the termination) are in no unit
-  layout.
+  layout. A layout of `ftd_siso` with its sub-units as hard blocks was tried
+  and did not land: the abstracts block M7 over the sub-units' M6 supply
+  pins, and the block inputs needed 230 to 270 ps of hold repair because
+  the top-level tree does not balance the blocks' internal latency.
 - The flop area of 0.76 um2 per bit that decides between flops and a macro
   for small arrays was measured on one array (the input-buffer bank) and is
   compared with the macro footprint including its halo, not with die area
@@ -185,6 +211,9 @@ failed attempts in the known-issues list.
   whole sequence numbers its induction did not decide in 5 to 10 minutes.
   The upper 24 bits rest on simulation, and longer runs on the bounded
   proof (18 cycles) and on simulation.
+  Ten of the full proof's invariants were not shown to fail on any planted
+  fault (listed in the verification chapter), and two planted faults were
+  not caught (one equivalent under the proof's rules, one undecided).
 - The extrinsic-access proof (`ftd_pi_llr`) is full but runs at N = 20,
   within one window, with `ftd_bm`, `ftd_siso` and the SECDED decoder
   replaced by their interface rules. The table load path is left to
@@ -201,11 +230,12 @@ failed attempts in the known-issues list.
 - `make lint` reads the RAM wrappers without `FTD_ASAP7_MACROS`, so their
   macro path is compiled only by `test-common-ram-macros` at its own sizes and
   by the syntheses.
-- `.ci/run` took 55 minutes on this 8-core machine against an aim of half
-  an hour, with four layouts, a synthesis and a gate-level build running
-  beside it. It has not been timed on an idle machine, nor since the full
-  output proof joined `make formal` (781 s for the whole target on a loaded
-  machine, against 299 s before).
+- `.ci/run` took 47 minutes held to four cores of this machine, against an
+  aim of half an hour, with three to five layouts running beside it. It has
+  not been timed on the whole machine idle.
+- The full output proof (`dv/formal/ftd_out_full_formal.sv`) repeats about
+  70 lines of the bounded proof's wrapper (the unit's instance and its
+  input rules), and the two must be kept in step by hand.
 - An unbroken run of more than 2^48 - 1 drops (over six years at the
   highest frame rate) is outside what the block supports. The output proofs
   assume no run reaches that count. A drop run split over several drop
