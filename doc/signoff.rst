@@ -300,7 +300,7 @@ routing ended its first pass with 6,336 violations (most of them
 end-of-line keep-outs and shorts on M2 and M3 at the macro pins). That run
 was stopped to free memory. The second layout uses the ring's 4 um channels
 (``PNR_HALO_ftd_pi``) and ended its first pass with 3,491 violations.
-PI_STATUS
+Its detailed routing had not finished.
 
 ``ftd_sync`` (48,457 cells after synthesis). The first layout, with the
 port delays taken from the clock port, ended global routing 15 ps short of

@@ -146,10 +146,10 @@ corruption or hang is known, but five layout blocks have not passed.
 `ftd_llr`, `ftd_ring` and `ftd_sync` have failed two attempts each and need
 changes (hold repair at both corners for `ftd_llr`, a detailed route with
 more memory for the ring, a register stage or a pipelined frame-length path
-in `ftd_sync`). `ftd_pi` on its present mapping is in its second attempt, and `ftd_siso_unit_backward`
-has no finished attempt. The glue of `ftd_siso` and the engine's own level
-are in no layout. The best figures of each are in the known issues and the
-sign-off chapter.
+in `ftd_sync`). `ftd_pi` on its present mapping is in its second attempt,
+and `ftd_siso_unit_backward` has no finished attempt. The glue of `ftd_siso`
+and the engine's own level are in no layout. The best figures of each are
+in the known issues and the sign-off chapter.
 
 ## Known issues
 
@@ -181,11 +181,12 @@ sign-off chapter.
   `u_decide`. Both were stopped before detailed routing finished.
 - `ftd_pi` on its present mapping (18 `fakeregfile_128x64`): the first
   layout ended its first routing pass with 6,336 violations and was stopped
-  for memory. PI_KNOWN
+  for memory.
+  The second, with the ring's 4 um channels, ended its first pass with
+  3,491 violations and had not finished.
 - `ftd_siso_unit_backward` (the acquisition and backward units, which
   differ from the forward unit in their butterfly wiring) had +286 ps setup
   after global routing, and its detailed routing was stopped for memory.
-  BACKWARD_KNOWN
 - The port constraints of the layouts assume that the top-level clock tree
   balances the units to within their port hold slack at BC (5 to 13 ps),
   and they take the delays from the first flop of the unit, so that flop's
