@@ -85,8 +85,8 @@ stage is timed, with ccache shared by the test and mutant builds
 (`OBJCACHE=ccache`). The test runs, Verilator compiles and proofs share
 make's N job slots, and `MUTANT_JOBS` sets how many mutant copies run at
 once (1 unless set). `TEST_JOBS` can cap the test targets run at once, and
-`BUILD_JOBS` sets the compile jobs of a Verilator build run without `-j`. Every test binary carries coverage counters, so `make coverage` only
-merges the data that `make test` leaves in `build/coverage`. The harness
+`BUILD_JOBS` sets the compile jobs of a Verilator build run without `-j`.
+Every test binary carries coverage counters, so `make coverage` only merges the data that `make test` leaves in `build/coverage`. The harness
 can also be run alone, for example
 `build/harness_large/ftd_harness --build large --n 1784 --rate 1/6 --ebn0 0.4 --frames 40 --seed 11`
 after `make harness-large`.
@@ -106,7 +106,7 @@ after `make harness-large`.
 | Same, small build | 0 or more | +521 ps (into `ftd_in`) | `make sta-small` |
 | Cells and area (cells plus macros), large build | reported | 492,937 cells, 167,243 um2 (siso 250,568, llr 86,996, sync 48,457 cells) | `make synth` |
 | Cells and area (cells plus macros), small build | reported | 177,838 cells, 70,393 um2 (siso 57,443, sync 33,183, ring 21,625 cells) | `make synth` |
-| Unit layouts at 3.0 ns, routed and timed at the WC and BC corners | every unit passes | 11 pass at full size: `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_in`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed` and `ftd_siso_unit` (forward), plus `ftd_csr` on the RTL before the table-read change and `ftd_pi` on its former RAM mapping (dies of 349 to 34,705 um2, worst slack +294 ps setup and +5.0 ps hold). Not passed: `ftd_llr`, `ftd_ring`, `ftd_sync`, `ftd_pi` on its present mapping and `ftd_siso_unit_backward`, see the known issues | `make pnr` |
+| Unit layouts at 3.0 ns, routed and timed at the WC and BC corners | every unit passes | 9 pass at full size on the present RTL: `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_in`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed` and `ftd_siso_unit` (forward), and 2 on earlier RTL: `ftd_csr` before the table-read change and `ftd_pi` on its former RAM mapping (dies of 349 to 34,705 um2, worst slack +294 ps setup and +5.0 ps hold). Not passed: `ftd_llr`, `ftd_ring`, `ftd_sync`, `ftd_pi` on its present mapping and `ftd_siso_unit_backward`, see the known issues | `make pnr` |
 | Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass | `make gates-reset` |
 | Small-build netlist in the top-level harness (rate 1/3, N = 256, 3 frames) | matches the model | 3 frame records, all match the model and decode as sent (harness before the lag and gap checks) | `make gates-harness` |
 | Wrong acquisition, single marker, N = 1,784, F = 96, B = 5,460, at Eb/N0 = -0.634 dB where the union bound is 1e-2 | bound plus two standard errors | 7.50e-3 small (limit 1.158e-2), 8.25e-3 large (limit 1.165e-2), 12,000 trials each, RTL and model agree in every trial | `make sync-target` |
@@ -156,8 +156,8 @@ in the known issues and the sign-off chapter.
 - The throughput figures rest on short runs: two rounds of the four engines
   in the large build and three frame periods in the small build, measured
   from the second round on because the engines start together.
-- `make pnr` has passed 11 layouts (see the sign-off chapter for each
-  figure). `ftd_csr` passed on the RTL before the table-read change, which
+- `make pnr` has passed 11 layouts, 9 of them on the present RTL (see the
+  sign-off chapter for each figure). `ftd_csr` passed on the RTL before the table-read change, which
   removed one of its inputs, and `ftd_pi` on its former RAM mapping (five
   `fakeram_256x128`); a layout of each on the present RTL did not finish.
 - `ftd_llr`: the first layout stopped in clock tree synthesis at its hold
