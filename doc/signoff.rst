@@ -226,7 +226,7 @@ Unit                 Cells  Die area  Cell area  Macros  WC setup  WC hold  BC s
 ``ftd_siso_seed``    7,705     5,125      1,761       3      +820    +81.6    +1,022     +5.0  pass
 ``ftd_siso_unit``   16,383     4,208      1,967       0      +294    +75.9      +774     +9.1  pass
 ``ftd_csr`` (b)     15,273     3,800      1,963       0      +447    +78.0      +737    +11.0  pass
-``ftd_pi`` (a)      10,869    34,705      8,486       5    +1,044    +64.0    +1,599     +7.2  pass
+``ftd_pi``         12,128    26,830      6,702      18    +1,255    +37.1    +1,703    +18.7  pass
 ==================  ======  ========  =========  ======  ========  =======  ========  =======  ======
 
 Every layout in the table has every net routed and no violation left by the
@@ -234,13 +234,20 @@ detailed router. At BC the worst hold path of most units runs from a flop
 straight to an output port, and its slack (5 to 13 ps) is what the
 top-level clock tree can spend on skew between two neighbouring units. The
 macros are six ``fakeregfile_64x64`` in ``ftd_siso_inbuf``, three
-``fakeregfile_128x64`` in ``ftd_siso_seed`` and five ``fakeram_256x128`` in
-``ftd_pi`` (a). The ``ftd_siso_unit`` row is the forward unit.
+``fakeregfile_128x64`` in ``ftd_siso_seed`` and 18 ``fakeregfile_128x64`` in
+``ftd_pi``. The ``ftd_siso_unit`` row is the forward unit.
 
-(a) ``ftd_pi`` was laid out on the RAM mapping that came before the one
-above, with the permutation RAM in five ``fakeram_256x128``. Its first
-attempt at 35 % utilization stopped in clock tree synthesis, because one of
-1,338 hold buffers could not be placed, and the second at 25 % passed.
+``ftd_pi`` has been laid out on three RAM mappings. On the former one (five
+``fakeram_256x128``) the layout at 35 % utilization stopped in clock tree
+synthesis, because one of 1,338 hold buffers could not be placed, and the
+one at 25 % passed with a 34,705 um2 die. On the present 18
+``fakeregfile_128x64`` with the default 2 um halo the macros are packed
+4 um apart, and detailed routing ended its first pass with 6,336 violations
+(most of them end-of-line keep-outs and shorts on M2 and M3 at the macro
+pins). That run was stopped to free memory. With the ring's 4 um channels
+(``PNR_HALO_ftd_pi``) the first pass ended with 3,491 violations, the router
+cleared them in five more passes, and the layout in the table passed with a
+die 23 % smaller than on the former mapping.
 
 (b) ``ftd_csr`` was laid out before the table-read change, which removed
 its ``ftd_pi_busy`` input and sends a table read in its decode cycle. A
@@ -293,14 +300,6 @@ ring needs a detailed route on a machine to itself. Decoding each row's
 slot mask together with its row write inside ``ftd_ram_1r1w`` would cut
 each mask net to about 48 pins and remove the buffer chain, because a
 macro ignores its mask without a write. That change has not been made.
-
-``ftd_pi`` on the present mapping (18 ``fakeregfile_128x64``, 25 %). With
-the default 2 um halo the macros are packed 4 um apart, and detailed
-routing ended its first pass with 6,336 violations (most of them
-end-of-line keep-outs and shorts on M2 and M3 at the macro pins). That run
-was stopped to free memory. The second layout uses the ring's 4 um channels
-(``PNR_HALO_ftd_pi``) and ended its first pass with 3,491 violations.
-Its detailed routing had not finished.
 
 ``ftd_sync`` (48,457 cells after synthesis). The first layout, with the
 port delays taken from the clock port, ended global routing 15 ps short of
