@@ -213,21 +213,22 @@ against the present constraints. Apart from ``ftd_llr``, these layouts were
 made while the port delays were still taken from the clock port, so they
 still hold the hold buffers that their inputs needed then.
 
-==================  ======  ========  =========  ======  ========  =======  ========  =======  ======
-Unit                 Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result
-==================  ======  ========  =========  ======  ========  =======  ========  =======  ======
-``ftd_ctl_sched``    1,270       349        146       0      +818    +77.3    +1,017    +10.4  pass
-``ftd_ctl_seq``        803       269         96       0    +1,754    +80.0    +1,935    +13.2  pass
-``ftd_bm``           8,147     2,163      1,030       0    +1,270    +68.1    +1,699     +9.5  pass
-``ftd_out``         18,996     5,038      2,538       0    +1,128    +67.1    +1,667     +5.2  pass
-``ftd_in``          24,609     7,834      3,144       0      +518    +77.1    +1,326    +10.0  pass
-``ftd_siso_sched``   2,196       726        286       0      +722    +73.8      +977     +9.7  pass
-``ftd_siso_inbuf``   3,835     5,422      1,840       6    +1,517   +110.0    +1,670    +55.2  pass
-``ftd_siso_seed``    7,705     5,125      1,761       3      +820    +81.6    +1,022     +5.0  pass
-``ftd_siso_unit``   16,383     4,208      1,967       0      +294    +75.9      +774     +9.1  pass
-``ftd_csr`` (b)     15,273     3,800      1,963       0      +447    +78.0      +737    +11.0  pass
-``ftd_pi``         12,128    26,830      6,702      18    +1,255    +37.1    +1,703    +18.7  pass
-==================  ======  ========  =========  ======  ========  =======  ========  =======  ======
+==========================  ======  ========  =========  ======  ========  =======  ========  =======  ======
+Unit                         Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result
+==========================  ======  ========  =========  ======  ========  =======  ========  =======  ======
+``ftd_ctl_sched``            1,270       349        146       0      +818    +77.3    +1,017    +10.4  pass
+``ftd_ctl_seq``                803       269         96       0    +1,754    +80.0    +1,935    +13.2  pass
+``ftd_bm``                   8,147     2,163      1,030       0    +1,270    +68.1    +1,699     +9.5  pass
+``ftd_out``                 18,996     5,038      2,538       0    +1,128    +67.1    +1,667     +5.2  pass
+``ftd_in``                  24,609     7,834      3,144       0      +518    +77.1    +1,326    +10.0  pass
+``ftd_siso_sched``           2,196       726        286       0      +722    +73.8      +977     +9.7  pass
+``ftd_siso_inbuf``           3,835     5,422      1,840       6    +1,517   +110.0    +1,670    +55.2  pass
+``ftd_siso_seed``            7,705     5,125      1,761       3      +820    +81.6    +1,022     +5.0  pass
+``ftd_siso_unit``           16,383     4,208      1,967       0      +294    +75.9      +774     +9.1  pass
+``ftd_siso_unit_backward``  16,528     4,374      2,008       0      +280    +74.2      +773     +6.9  pass
+``ftd_csr`` (a)             15,273     3,800      1,963       0      +447    +78.0      +737    +11.0  pass
+``ftd_pi``                  12,128    26,830      6,702      18    +1,255    +37.1    +1,703    +18.7  pass
+==========================  ======  ========  =========  ======  ========  =======  ========  =======  ======
 
 Every layout in the table has every net routed and no violation left by the
 detailed router. At BC the worst hold path of most units runs from a flop
@@ -235,7 +236,8 @@ straight to an output port, and its slack (5 to 13 ps) is what the
 top-level clock tree can spend on skew between two neighbouring units. The
 macros are six ``fakeregfile_64x64`` in ``ftd_siso_inbuf``, three
 ``fakeregfile_128x64`` in ``ftd_siso_seed`` and 18 ``fakeregfile_128x64`` in
-``ftd_pi``. The ``ftd_siso_unit`` row is the forward unit.
+``ftd_pi``. The ``ftd_siso_unit`` row is the forward unit, and
+``ftd_siso_unit_backward`` the acquisition and backward units.
 
 ``ftd_pi`` has been laid out on three RAM mappings. On the former one (five
 ``fakeram_256x128``) the layout at 35 % utilization stopped in clock tree
@@ -249,14 +251,15 @@ pins). That run was stopped to free memory. With the ring's 4 um channels
 cleared them in five more passes, and the layout in the table passed with a
 die 23 % smaller than on the former mapping.
 
-(b) ``ftd_csr`` was laid out before the table-read change, which removed
+(a) ``ftd_csr`` was laid out before the table-read change, which removed
 its ``ftd_pi_busy`` input and sends a table read in its decode cycle. A
 layout of the present RTL was stopped in detailed routing to free memory.
 
 Unfinished and failed layouts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The other blocks of ``PNR_BLOCKS`` have no passing layout. Their best
+The other three blocks of ``PNR_BLOCKS`` have no passing layout after two
+attempts each. Their best
 figures are given below. Figures before detailed routing are taken at the
 slow corner on estimated parasitics.
 
@@ -316,10 +319,6 @@ while the former constraints gave it the whole insertion delay (about
 330 ps) on top, which is why the first layout came so close. Registering
 the profile inputs of ``ftd_sync``, which change only at an apply, or
 pipelining that arithmetic, is the likely fix. Neither has been made.
-
-``ftd_siso_unit_backward`` (the acquisition and backward recursion units).
-Global routing ended with +286 ps of setup at WC. Detailed routing was
-stopped twice to free memory, and no layout finished.
 
 ``ftd_siso`` as a whole, with its sub-units as hard blocks, was tried once
 and did not land. Its power grid could not reach the sub-units, because

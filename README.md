@@ -106,7 +106,7 @@ after `make harness-large`.
 | Same, small build | 0 or more | +521 ps (into `ftd_in`) | `make sta-small` |
 | Cells and area (cells plus macros), large build | reported | 492,937 cells, 167,243 um2 (siso 250,568, llr 86,996, sync 48,457 cells) | `make synth` |
 | Cells and area (cells plus macros), small build | reported | 177,838 cells, 70,393 um2 (siso 57,443, sync 33,183, ring 21,625 cells) | `make synth` |
-| Unit layouts at 3.0 ns, routed and timed at the WC and BC corners | every unit passes | 10 pass at full size on the present RTL: `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_in`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed`, `ftd_siso_unit` (forward) and `ftd_pi` (18 macros, 26,830 um2 die), and `ftd_csr` on the RTL before the table-read change (dies of 269 to 26,830 um2, worst slack +294 ps setup and +5.0 ps hold). Not passed: `ftd_llr` (-0.012 ps hold at BC), `ftd_ring` and `ftd_sync` after two attempts each, and `ftd_siso_unit_backward` unfinished, see the known issues | `make pnr` |
+| Unit layouts at 3.0 ns, routed and timed at the WC and BC corners | every unit passes | 11 pass at full size on the present RTL: `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_in`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed`, `ftd_siso_unit` (forward), `ftd_siso_unit_backward` and `ftd_pi` (18 macros, 26,830 um2 die), and `ftd_csr` on the RTL before the table-read change (dies of 269 to 26,830 um2, worst slack +280 ps setup and +5.0 ps hold). Not passed: `ftd_llr` (-0.012 ps hold at BC), `ftd_ring` and `ftd_sync` after two attempts each, see the known issues | `make pnr` |
 | Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass | `make gates-reset` |
 | Small-build netlist in the top-level harness (rate 1/3, N = 256, 3 frames) | matches the model | 3 frame records, all match the model and decode as sent (harness before the lag and gap checks) | `make gates-harness` |
 | Wrong acquisition, single marker, N = 1,784, F = 96, B = 5,460, at Eb/N0 = -0.634 dB where the union bound is 1e-2 | bound plus two standard errors | 7.50e-3 small (limit 1.158e-2), 8.25e-3 large (limit 1.165e-2), 12,000 trials each, RTL and model agree in every trial | `make sync-target` |
@@ -140,23 +140,21 @@ older and has not been repeated.
 
 ## Release status
 
-Release 1.0 is withheld. Coverage, the formal proofs, the accuracy and
-synchronization measurements and the gate-level tests have run, and no data
-corruption or hang is known, but the layouts have not all run.
-`ftd_siso_unit_backward` (the acquisition and backward recursion units) has
-no finished layout. `ftd_llr`, `ftd_ring` and `ftd_sync` have failed two
-attempts each, and their best figures are in the known issues. They need
-changes: hold repair at both corners for `ftd_llr`, a detailed route with
-more memory for the ring, and a register stage or a pipelined frame-length
-path in `ftd_sync`. The glue of `ftd_siso` and the engine's own level are in
-no layout.
+This is release 1.0. Coverage, the formal proofs, the accuracy and
+synchronization measurements, the gate-level tests and the layouts of every
+block of `PNR_BLOCKS` have run, each target stands beside its measured
+figure above, and no data corruption or hang is known. Three layout targets
+are missed after two attempts each, with their best figures in the known
+issues: `ftd_llr` (0.012 ps of hold at BC), `ftd_ring` (detailed route
+killed for memory) and `ftd_sync` (setup on the frame-length input path).
+The glue of `ftd_siso` and the engine's own level are in no layout.
 
 ## Known issues
 
 - The throughput figures rest on short runs: two rounds of the four engines
   in the large build and three frame periods in the small build, measured
   from the second round on because the engines start together.
-- `make pnr` has passed 11 layouts, 10 of them on the present RTL (see the
+- `make pnr` has passed 12 layouts, 11 of them on the present RTL (see the
   sign-off chapter for each figure). `ftd_csr` passed on the RTL before the
   table-read change, which removed one of its inputs, and a layout of the
   present RTL was stopped in detailed routing to free memory.
@@ -179,9 +177,6 @@ no layout.
   with the present constraints and a 50 ps repair margin, was 130 ps short
   after clock tree synthesis, from the input `ftd_csr_frame_len` into
   `u_decide`. Both were stopped before detailed routing finished.
-- `ftd_siso_unit_backward` (the acquisition and backward units, which
-  differ from the forward unit in their butterfly wiring) had +286 ps setup
-  after global routing, and its detailed routing was stopped for memory.
 - The port constraints of the layouts assume that the top-level clock tree
   balances the units to within their port hold slack at BC (5 to 13 ps),
   and they take the delays from the first flop of the unit, so that flop's
