@@ -232,7 +232,7 @@ Unit                         Cells  Die area  Cell area  Macros  WC setup  WC ho
 
 Every layout in the table has every net routed and no violation left by the
 detailed router. At BC the worst hold path of most units runs from a flop
-straight to an output port, and its slack (5 to 13 ps) is what the
+straight to an output port, and its slack (5 to 19 ps) is what the
 top-level clock tree can spend on skew between two neighbouring units. The
 macros are six ``fakeregfile_64x64`` in ``ftd_siso_inbuf``, three
 ``fakeregfile_128x64`` in ``ftd_siso_seed`` and 18 ``fakeregfile_128x64`` in

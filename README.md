@@ -178,7 +178,7 @@ The glue of `ftd_siso` and the engine's own level are in no layout.
   after clock tree synthesis, from the input `ftd_csr_frame_len` into
   `u_decide`. Both were stopped before detailed routing finished.
 - The port constraints of the layouts assume that the top-level clock tree
-  balances the units to within their port hold slack at BC (5 to 13 ps),
+  balances the units to within their port hold slack at BC (5 to 19 ps),
   and they take the delays from the first flop of the unit, so that flop's
   skew to the others counts against every port path.
 - Detailed routing of the macro-heavy units (`ftd_ring`, `ftd_pi`) needs 7
