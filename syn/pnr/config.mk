@@ -40,6 +40,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Hold repair margin in ps
+# Hold is repaired 10 ps past the hold uncertainty, because the wires of the
+# detailed route can take a few picoseconds from a repaired path.
+export HOLD_SLACK_MARGIN ?= 10
+
 # Floorplan
 export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO ?= 1

@@ -3,6 +3,14 @@
 set clock_period 3000
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# Clock uncertainty
+# The units are laid out alone, and each port path assumes that the flop on
+# the other side of the port sits at the same insertion delay. The subsystem's
+# tree balances the units only to within some tens of picoseconds, so setup
+# keeps 50 ps for that skew and for jitter, and hold keeps 20 ps for the skew.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
+
 # Port timing reference
 # The port delays are taken from the clock pin of one flop of the unit, not
 # from the clock port. In the subsystem the neighbouring units sit on the same
