@@ -34,6 +34,13 @@ ifeq ($(BLOCK),ftd_siso_unit_backward)
 export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_siso_unit_backward.v
 endif
 
+# Engine channel RAM
+# The engine's channel RAM is laid out alone, as the wrapper instance the
+# engine holds, because the engine level is too large for one layout.
+ifeq ($(BLOCK),ftd_engine_channel)
+export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_engine_channel.v
+endif
+
 # Slow corner for synthesis and repair, both corners for sign-off
 export CORNER = WC
 export CORNERS = WC BC
@@ -59,3 +66,6 @@ export SKIP_LAST_GASP ?= 1
 
 # Threads per layout
 export NUM_CORES ?= 2
+ifeq ($(BLOCK),ftd_siso)
+export NUM_CORES = 4
+endif

@@ -4,7 +4,8 @@ PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
 
 # Units in layout order, smallest first
 PNR_BLOCKS ?= ftd_ctl_sched ftd_ctl_seq ftd_out ftd_bm ftd_in ftd_pi ftd_csr \
-  ftd_siso_sched ftd_siso_seed ftd_siso_inbuf ftd_siso_unit ftd_siso_unit_backward ftd_ring ftd_sync ftd_llr
+  ftd_siso_sched ftd_siso_seed ftd_siso_inbuf ftd_siso_unit ftd_siso_unit_backward ftd_ring ftd_sync ftd_llr \
+  ftd_engine_channel ftd_siso
 
 # Floorplan of the units with macros
 PNR_UTILIZATION_ftd_ring := 35
@@ -12,6 +13,8 @@ PNR_UTILIZATION_ftd_pi := 25
 PNR_UTILIZATION_ftd_in := 40
 PNR_UTILIZATION_ftd_siso_seed := 35
 PNR_UTILIZATION_ftd_siso_inbuf := 35
+PNR_UTILIZATION_ftd_siso := 35
+PNR_UTILIZATION_ftd_engine_channel := 35
 
 # Wider macro halos, as x and y in um
 # The register-file macros of the ring and the permutation RAM are packed in
@@ -21,6 +24,7 @@ PNR_UTILIZATION_ftd_siso_inbuf := 35
 # channel.
 PNR_HALO_ftd_ring := 4 2
 PNR_HALO_ftd_pi := 4 2
+PNR_HALO_ftd_engine_channel := 4 2
 
 # Harder timing repair for ftd_sync
 # Its correlator paths ended 15 ps short after global routing with the
