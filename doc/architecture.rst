@@ -71,10 +71,10 @@ Units
      -  
    * - ftd_out
      - 1
-     - In-order release, drop coalescing, header, egress
+     - In-order release, header, egress, and the drop run queue with its record split (ftd_out_drops)
    * - ftd_csr
      - 1
-     - AXI4-Lite registers, shadow profile and apply, labels, quiesce, statistics, interrupt
+     - AXI4-Lite write channel and control register (ftd_csr_write), read channel, shadow profile and apply, labels, quiesce, statistics, interrupt
 
 ``ftd_engine`` holds one engine's ``ftd_ctl`` sequencer, ``ftd_bm``,
 ``ftd_siso``, ``ftd_llr``, its channel RAM and its slice of ``ftd_pi``

@@ -12,6 +12,7 @@ rtl/csr/ftd_csr_labels.v
 rtl/csr/ftd_csr_profile.v
 rtl/csr/ftd_csr_read.v
 rtl/csr/ftd_csr_stats.v
+rtl/csr/ftd_csr_write.v
 rtl/ctl/ftd_ctl_sched.v
 rtl/ctl/ftd_ctl_seq.v
 rtl/engine/ftd_engine.v
@@ -26,6 +27,7 @@ rtl/llr/ftd_llr_lambda.v
 rtl/llr/ftd_llr_maxstar.v
 rtl/llr/ftd_llr_reorder.v
 rtl/out/ftd_out.v
+rtl/out/ftd_out_drops.v
 rtl/pi/ftd_pi.v
 rtl/pi/ftd_pi_ecc_check.v
 rtl/pi/ftd_pi_ecc_fix.v

@@ -6,7 +6,7 @@ depth 12
 smtbmc yices
 
 [script]
-read_verilog -sv -formal ftd_csr.v ftd_csr_apply.v ftd_csr_labels.v ftd_csr_profile.v ftd_csr_read.v ftd_csr_stats.v
+read_verilog -sv -formal ftd_csr.v ftd_csr_apply.v ftd_csr_labels.v ftd_csr_profile.v ftd_csr_read.v ftd_csr_stats.v ftd_csr_write.v
 read_verilog -sv -formal ftd_csr_formal.sv
 prep -top ftd_csr_formal
 setundef -anyseq
@@ -18,6 +18,7 @@ setundef -anyseq
 ../../rtl/csr/ftd_csr_profile.v
 ../../rtl/csr/ftd_csr_read.v
 ../../rtl/csr/ftd_csr_stats.v
+../../rtl/csr/ftd_csr_write.v
 ../../rtl/include/ftd_defs.vh
 ../../rtl/include/ftd_eng_defs.vh
 ../../rtl/include/ftd_front_defs.vh

@@ -480,8 +480,8 @@ module ftd_out_full_formal (
 
   assign token_count = u_out.u_tokens.count_q;
   assign token_read  = u_out.u_tokens.read_ptr;
-  assign run_count   = u_out.u_runs.count_q;
-  assign run_read    = u_out.u_runs.read_ptr;
+  assign run_count   = u_out.u_drops.u_runs.count_q;
+  assign run_read    = u_out.u_drops.u_runs.read_ptr;
 
   always @(*) begin
     logic [2:0] slot;
@@ -532,17 +532,17 @@ module ftd_out_full_formal (
         if (token_drop[position]) begin
           if (drops_before < 4'(run_count)) begin
             run_slot = run_read + 2'(drops_before);
-            run_entry = u_out.u_runs.entries[run_slot];
+            run_entry = u_out.u_drops.u_runs.entries[run_slot];
             base = run_entry[RUN_W+32+:SEQ_CHECK_W];
             high = SEQ_CHECK_W'(run_entry[RUN_W-1:0]);
             if (run_entry[RUN_W-1:0] > RUN_W'(RUN_LIMIT)) tokens_run_ok = 1'b0;
             if (drops_before == 4'd0) begin
-              low = SEQ_CHECK_W'(u_out.run_sent);
+              low = SEQ_CHECK_W'(u_out.u_drops.run_sent);
             end
           end else if ((drops_before == 4'(run_count)) && u_out.open_valid) begin
-            base = u_out.open_time[32+:SEQ_CHECK_W];
-            high = SEQ_CHECK_W'(u_out.open_count);
-            if (u_out.open_count > RUN_W'(RUN_LIMIT)) tokens_run_ok = 1'b0;
+            base = u_out.u_drops.open_time[32+:SEQ_CHECK_W];
+            high = SEQ_CHECK_W'(u_out.u_drops.open_count);
+            if (u_out.u_drops.open_count > RUN_W'(RUN_LIMIT)) tokens_run_ok = 1'b0;
           end else begin
             tokens_run_ok = 1'b0;
           end
@@ -607,10 +607,10 @@ module ftd_out_full_formal (
     if (4'(u_out.u_tokens.write_ptr) != ((4'(u_out.u_tokens.read_ptr) + 4'(u_out.u_tokens.count_q) >= 4'(TOKEN_DEPTH)) ?
         4'(u_out.u_tokens.read_ptr) + 4'(u_out.u_tokens.count_q) - 4'(TOKEN_DEPTH) :
         4'(u_out.u_tokens.read_ptr) + 4'(u_out.u_tokens.count_q))) fifos_ok = 1'b0;
-    if (u_out.u_runs.count_q > 3'(RUN_DEPTH)) fifos_ok = 1'b0;
-    if (u_out.u_runs.full_q != (u_out.u_runs.count_q == 3'(RUN_DEPTH))) fifos_ok = 1'b0;
-    if (u_out.u_runs.empty_q != (u_out.u_runs.count_q == 3'd0)) fifos_ok = 1'b0;
-    if (u_out.u_runs.write_ptr != u_out.u_runs.read_ptr + 2'(u_out.u_runs.count_q)) fifos_ok = 1'b0;
+    if (u_out.u_drops.u_runs.count_q > 3'(RUN_DEPTH)) fifos_ok = 1'b0;
+    if (u_out.u_drops.u_runs.full_q != (u_out.u_drops.u_runs.count_q == 3'(RUN_DEPTH))) fifos_ok = 1'b0;
+    if (u_out.u_drops.u_runs.empty_q != (u_out.u_drops.u_runs.count_q == 3'd0)) fifos_ok = 1'b0;
+    if (u_out.u_drops.u_runs.write_ptr != u_out.u_drops.u_runs.read_ptr + 2'(u_out.u_drops.u_runs.count_q)) fifos_ok = 1'b0;
     if (u_out.u_egress.count_q > 3'(EGRESS_DEPTH)) fifos_ok = 1'b0;
     if (u_out.u_egress.full_q != (u_out.u_egress.count_q == 3'(EGRESS_DEPTH))) fifos_ok = 1'b0;
     if (u_out.u_egress.empty_q != (u_out.u_egress.count_q == 3'd0)) fifos_ok = 1'b0;
@@ -660,10 +660,10 @@ module ftd_out_full_formal (
       assert (!u_out.open_valid || (list_length != 4'd0 && last_drop));
       assert (u_out.open_valid || !last_drop || (list_length == 4'd1));
       assert (u_out.next_valid || (token_count <= 3'd1));
-      assert (!u_out.open_valid || ((u_out.open_count != '0) && (u_out.open_count <= drops_in_row)));
-      assert ((u_out.run_sent == '0) ||
-              (u_out.next_valid && u_out.next_is_drop && u_out.run_valid && (u_out.run_sent < u_out.run_frames)));
-      assert (!u_out.close_due ||
+      assert (!u_out.open_valid || ((u_out.u_drops.open_count != '0) && (u_out.u_drops.open_count <= drops_in_row)));
+      assert ((u_out.u_drops.run_sent == '0) ||
+              (u_out.next_valid && u_out.next_is_drop && u_out.run_valid && (u_out.u_drops.run_sent < u_out.u_drops.run_frames)));
+      assert (!u_out.u_drops.close_due ||
               (!sequencer_busy && u_out.next_valid && u_out.next_is_drop && (!u_out.open_valid || (run_count == 3'd0))));
 
       // Banks

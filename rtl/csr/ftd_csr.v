@@ -114,21 +114,12 @@ module ftd_csr #(
   localparam integer PI_ENTRIES = FTD_PI_WORDS * FTD_PI_PER_WORD;
   localparam integer BUSY_W = FTD_STATUS_ENGINE_BUSY_W;
   localparam integer STAT_INDEX_W = 4;
-  localparam integer STATE_W = 2;
 
   localparam [FTD_N_W-1:0] PI_END = PI_ENTRIES[FTD_N_W-1:0];
   localparam [FTD_PI_SLOT_W-1:0] SLOT_LAST = {FTD_PI_SLOT_W{1'b1}};
-  localparam [FTD_CSR_RESP_W-1:0] RESP_OKAY = FTD_RESP_OKAY[FTD_CSR_RESP_W-1:0];
-  localparam [FTD_CSR_RESP_W-1:0] RESP_SLVERR = FTD_RESP_SLVERR[FTD_CSR_RESP_W-1:0];
   localparam [FTD_APPLY_ERR_W-1:0] APPLY_OK = FTD_APPLY_OK[FTD_APPLY_ERR_W-1:0];
-  localparam [FTD_CSR_STRB_W-1:0] STRB_ALL = {FTD_CSR_STRB_W{1'b1}};
   localparam [FTD_CSR_ADDR_W-1:0] STAT_FIRST_WORD = FTD_REG_STAT_FRAMES >> 2;
   localparam [STAT_INDEX_W-1:0] STAT_FIRST = STAT_FIRST_WORD[STAT_INDEX_W-1:0];
-
-  // Write channel states
-  localparam [STATE_W-1:0] W_IDLE = 2'd0;
-  localparam [STATE_W-1:0] W_APPLY = 2'd1;
-  localparam [STATE_W-1:0] W_RESP = 2'd2;
 
   localparam [FTD_CSR_DATA_W-1:0] BUILD_VALUE = {
     FTD_BUILD_VERSION[FTD_BUILD_VERSION_W-1:0],
@@ -151,7 +142,7 @@ module ftd_csr #(
   input wire [FTD_CSR_STRB_W-1:0] s_axil_wstrb;
   output wire s_axil_bvalid;
   input wire s_axil_bready;
-  output reg [FTD_CSR_RESP_W-1:0] s_axil_bresp;
+  output wire [FTD_CSR_RESP_W-1:0] s_axil_bresp;
   input wire s_axil_arvalid;
   output wire s_axil_arready;
   input wire [FTD_CSR_ADDR_W-1:0] s_axil_araddr;
@@ -235,24 +226,11 @@ module ftd_csr #(
   output wire [BUDGET_W-1:0] ftd_csr_budget;
 
   // Write channel
-  reg [STATE_W-1:0] write_state;
-  reg aw_held;
-  reg [FTD_CSR_ADDR_W-1:0] aw_addr_held;
-  reg w_held;
-  reg [FTD_CSR_DATA_W-1:0] w_data_held;
-  reg [FTD_CSR_STRB_W-1:0] w_strb_held;
-  wire unused_prot;
-  wire aw_present;
-  wire w_present;
-  wire write_fire;
+  wire write_en;
   wire [FTD_CSR_ADDR_W-1:0] write_addr;
   wire [FTD_CSR_DATA_W-1:0] write_data;
-  wire [FTD_CSR_STRB_W-1:0] write_strb;
-  wire write_whole;
-  wire write_mapped;
-  wire write_en;
-  wire write_refused;
-  wire table_write;
+  wire apply_busy;
+  wire unused_prot;
 
   // Read channel
   wire [FTD_CSR_ADDR_W-1:0] read_addr;
@@ -266,9 +244,8 @@ module ftd_csr #(
   wire [FTD_CSR_DATA_W-1:0] table_word;
 
   // Control and status
-  reg ctrl_quiesce;
-  reg quiesce_pending;
-  reg quiesce_written;
+  wire ctrl_quiesce;
+  wire quiesce_pending;
   reg profile_valid;
   reg applied_table;
   reg table_loaded;
@@ -301,96 +278,35 @@ module ftd_csr #(
   wire stat_hit;
   wire [FTD_STAT_W-1:0] stat_word;
 
-  // Accept one write at a time
-  // The readies are gated by the reset itself, so they are low in reset and
-  // an access held through reset is taken in the first cycle after it.
-  assign s_axil_awready = rst_n && (write_state == W_IDLE) && !aw_held;
-  assign s_axil_wready = rst_n && (write_state == W_IDLE) && !w_held;
-  assign s_axil_bvalid = write_state == W_RESP;
+  // Write channel
+  ftd_csr_write u_write (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr(s_axil_awaddr),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_wdata(s_axil_wdata),
+      .s_axil_wstrb(s_axil_wstrb),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_bresp(s_axil_bresp),
+      .quiesced(quiesced),
+      .pi_addr_in_range(pi_addr_in_range),
+      .apply_done(apply_done),
+      .apply_error(apply_error),
+      .write_en(write_en),
+      .write_addr(write_addr),
+      .write_data(write_data),
+      .apply_start(apply_start),
+      .apply_busy(apply_busy),
+      .stats_clear(stats_clear),
+      .ctrl_quiesce(ctrl_quiesce),
+      .quiesce_pending(quiesce_pending)
+  );
 
   assign unused_prot = ^{s_axil_awprot, s_axil_arprot};
-  assign aw_present = aw_held || (s_axil_awvalid && s_axil_awready);
-  assign w_present = w_held || (s_axil_wvalid && s_axil_wready);
-  assign write_fire = (write_state == W_IDLE) && aw_present && w_present;
-  assign write_addr = aw_held ? aw_addr_held : s_axil_awaddr;
-  assign write_data = w_held ? w_data_held : s_axil_wdata;
-  assign write_strb = w_held ? w_strb_held : s_axil_wstrb;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aw_held <= 1'b0;
-      w_held  <= 1'b0;
-    end else begin
-      aw_held <= aw_present && !write_fire;
-      w_held  <= w_present && !write_fire;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s_axil_awvalid && s_axil_awready) aw_addr_held <= s_axil_awaddr;
-    if (s_axil_wvalid && s_axil_wready) begin
-      w_data_held <= s_axil_wdata;
-      w_strb_held <= s_axil_wstrb;
-    end
-  end
-
-  // Decode the write
-  assign write_whole = write_strb == STRB_ALL;
-  assign write_mapped = mapped(write_addr);
-  assign table_write = (write_addr == FTD_REG_PI_ADDR) || (write_addr == FTD_REG_PI_DATA) ||
-      (write_addr == FTD_REG_PI_COMMIT);
-  assign write_refused = !write_whole || !write_mapped || (table_write && !quiesced) ||
-      ((write_addr == FTD_REG_PI_DATA) && !pi_addr_in_range);
-  assign write_en = write_fire && !write_refused;
-
-  assign apply_start = write_en && (write_addr == FTD_REG_CTRL) && write_data[FTD_CTRL_APPLY];
-  assign stats_clear = write_en && (write_addr == FTD_REG_CTRL) && write_data[FTD_CTRL_STATS_CLEAR];
-
-  // Answer at once, or after the apply has finished
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_state  <= W_IDLE;
-      s_axil_bresp <= RESP_OKAY;
-    end else begin
-      case (write_state)
-        W_IDLE: begin
-          if (write_fire) begin
-            write_state  <= apply_start ? W_APPLY : W_RESP;
-            s_axil_bresp <= write_refused ? RESP_SLVERR : RESP_OKAY;
-          end
-        end
-
-        W_APPLY: begin
-          if (apply_done) begin
-            write_state  <= W_RESP;
-            s_axil_bresp <= (apply_error == APPLY_OK) ? RESP_OKAY : RESP_SLVERR;
-          end
-        end
-
-        default: begin
-          if (s_axil_bready) write_state <= W_IDLE;
-        end
-      endcase
-    end
-  end
-
-  // Control register
-  // The QUIESCE bit of a write that also applies is taken only after the
-  // apply pulse, so the profile never changes while frames can be accepted.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctrl_quiesce <= 1'b1;
-      quiesce_written <= 1'b1;
-      quiesce_pending <= 1'b0;
-    end else begin
-      if (write_en && (write_addr == FTD_REG_CTRL)) begin
-        quiesce_written <= write_data[FTD_CTRL_QUIESCE];
-        if (!write_data[FTD_CTRL_APPLY]) ctrl_quiesce <= write_data[FTD_CTRL_QUIESCE];
-      end
-      quiesce_pending <= (write_state == W_APPLY) && apply_done;
-      if (quiesce_pending) ctrl_quiesce <= quiesce_written;
-    end
-  end
 
   // Flush request and idle limit
   always @(posedge clk or negedge rst_n) begin
@@ -413,7 +329,7 @@ module ftd_csr #(
       applied_table <= 1'b0;
       table_loaded <= 1'b0;
     end else begin
-      if ((write_state == W_APPLY) && apply_done) begin
+      if (apply_busy && apply_done) begin
         apply_err <= apply_error;
         if (apply_error == APPLY_OK) begin
           profile_valid <= 1'b1;
@@ -617,7 +533,7 @@ module ftd_csr #(
   // Select the read data
   // Reads wait while an apply runs, so a read taken with the apply write
   // returns the result of the apply.
-  assign read_stall = (write_state == W_APPLY) || quiesce_pending;
+  assign read_stall = apply_busy || quiesce_pending;
   assign table_read = (read_addr == FTD_REG_PI_DATA) && quiesced && pi_addr_in_range;
 
   always @(*) begin
@@ -655,17 +571,6 @@ module ftd_csr #(
       (read_addr[1:0] == 2'b00);
   assign stat_index = read_addr[2+:STAT_INDEX_W] - STAT_FIRST;
   assign stat_word = counters[stat_index*FTD_STAT_W+:FTD_STAT_W];
-
-  // Address map
-  function mapped;
-    input [FTD_CSR_ADDR_W-1:0] address;
-    begin
-      mapped = (address[1:0] == 2'b00) && ((address <= FTD_REG_FLUSH_IDLE) ||
-          ((address >= FTD_REG_PROF_N) && (address <= FTD_REG_PROF_BUDGET3)) ||
-          ((address >= FTD_REG_PI_ADDR) && (address <= FTD_REG_PI_INJECT)) ||
-          ((address >= FTD_REG_STAT_FRAMES) && (address <= FTD_REG_STAT_ITERATIONS)));
-    end
-  endfunction
 
   // Read the table word at the entry index
   always @(posedge clk or negedge rst_n) begin

@@ -51,16 +51,10 @@ module ftd_out #(
   localparam integer TOKEN_W = SLOT_W + 1;
   localparam integer TOKEN_DEPTH = 4 * ENGINES + 3;
   localparam integer TOKEN_COUNT_W = $clog2(TOKEN_DEPTH + 1);
-  localparam integer RUN_DEPTH = 2 * ENGINES + 2;
-  localparam integer RUN_FILL_W = $clog2(RUN_DEPTH + 1);
-  localparam integer RUN_ENTRY_W = FTD_TIME_W + RUN_W;
   localparam integer CTX_W = FTD_TIME_W + FTD_SNR_W + FTD_DESC_SLIP_W + FTD_DESC_FLAGS_W;
   localparam integer SUMMARY_W = 2 + FTD_ITER_W + FTD_DROP_COUNT_W;
   localparam integer EGRESS_W = FTD_OUT_W + 1;
   localparam integer HDR_LAST_INT = FTD_HDR_WORDS - 1;
-  localparam [RUN_W-1:0] COUNT_MAX = {RUN_W{1'b1}};
-  localparam [RUN_W-1:0] COUNT_ONE = 1;
-  localparam [RUN_W-1:0] PIECE_MAX = RECORD_MAX;
   localparam [FTD_SEQ_W-1:0] SEQ_ONE = 1;
   localparam [FTD_HDR_INDEX_W-1:0] HDR_LAST = HDR_LAST_INT[FTD_HDR_INDEX_W-1:0];
   localparam [FTD_EGRESS_COUNT_W:0] EGRESS_DEPTH = FTD_EGRESS_DEPTH[FTD_EGRESS_COUNT_W:0];
@@ -128,25 +122,14 @@ module ftd_out #(
   reg [SLOT_W-1:0] next_slot;
 
   // Drop runs
-  reg open_valid;
-  reg [FTD_TIME_W-1:0] open_time;
-  reg [RUN_W-1:0] open_count;
-  wire run_valid;
-  wire [RUN_ENTRY_W-1:0] run_head;
-  reg close_due;
-  wire extend_open;
   wire new_run;
-  wire close_open;
-  wire [RUN_W-1:0] closed_count;
-  wire [FTD_TIME_W-1:0] run_time;
-  wire [RUN_W-1:0] run_frames;
-  reg [RUN_W-1:0] run_sent;
-  wire [RUN_W-1:0] run_left;
+  wire open_valid;
+  wire drop_waiting;
+  wire drop_start;
+  wire run_valid;
   wire run_last;
-  wire [RUN_W-1:0] piece_wide;
-  wire [RUN_W-FTD_DROP_COUNT_W-1:0] unused_piece_bits;
+  wire [FTD_TIME_W-1:0] run_time;
   wire [FTD_DROP_COUNT_W-1:0] piece_frames;
-  wire run_pop;
 
   // Record sequencer
   reg [FTD_OUT_STATE_W-1:0] state;
@@ -211,8 +194,6 @@ module ftd_out #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire token_ready;
   wire [TOKEN_COUNT_W-1:0] token_count;
-  wire run_ready;
-  wire [RUN_FILL_W-1:0] run_count;
   wire egress_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -345,73 +326,29 @@ module ftd_out #(
     end
   end
 
-  // Coalesce consecutive drops
-  // Only the open run grows. It is closed into the run queue by the next
-  // frame, by a full count, or when its record is due, and a record starts
-  // only from the queue, so a run never grows once its record has started.
-  // A full count needs years of drops and then takes the queue's spare entry.
-  assign extend_open = ftd_ring_drop_valid && open_valid && (open_count != COUNT_MAX);
-  assign new_run = ftd_ring_drop_valid && !extend_open;
-  assign close_open = open_valid && (ftd_ctl_ctx_valid || new_run || close_due);
-  assign closed_count = extend_open ? open_count + 1'b1 : open_count;
+  // Queue drops as runs and split them into records
+  assign drop_waiting = (state == FTD_OUT_IDLE) && next_valid && next_is_drop;
+  assign drop_start   = start && next_is_drop;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_valid <= 1'b0;
-      close_due  <= 1'b0;
-    end else begin
-      if (new_run) begin
-        open_valid <= 1'b1;
-      end else if (close_open) begin
-        open_valid <= 1'b0;
-      end
-      close_due <= (state == FTD_OUT_IDLE) && next_valid && next_is_drop && !run_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (new_run) begin
-      open_time  <= ftd_ring_drop_time;
-      open_count <= COUNT_ONE;
-    end else if (extend_open) begin
-      open_count <= open_count + 1'b1;
-    end
-  end
-
-  ftd_fifo #(
-      .WIDTH(RUN_ENTRY_W),
-      .DEPTH(RUN_DEPTH),
-      .COUNT_WIDTH(RUN_FILL_W)
-  ) u_runs (
+  ftd_out_drops #(
+      .ENGINES(ENGINES),
+      .RUN_W(RUN_W),
+      .RECORD_MAX(RECORD_MAX)
+  ) u_drops (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(close_open),
-      .in_ready(run_ready),
-      .in_data({open_time, closed_count}),
-      .out_valid(run_valid),
-      .out_ready(run_pop),
-      .out_data(run_head),
-      .count(run_count)
+      .ftd_ring_drop_valid(ftd_ring_drop_valid),
+      .ftd_ring_drop_time(ftd_ring_drop_time),
+      .ftd_ctl_ctx_valid(ftd_ctl_ctx_valid),
+      .drop_waiting(drop_waiting),
+      .drop_start(drop_start),
+      .new_run(new_run),
+      .open_valid(open_valid),
+      .run_valid(run_valid),
+      .run_last(run_last),
+      .run_time(run_time),
+      .piece_frames(piece_frames)
   );
-
-  assign run_time = run_head[RUN_W+:FTD_TIME_W];
-  assign run_frames = run_head[RUN_W-1:0];
-
-  // Split a long run into records of at most RECORD_MAX frames
-  assign run_left = run_frames - run_sent;
-  assign run_last = run_left <= PIECE_MAX;
-  assign piece_wide = run_last ? run_left : PIECE_MAX;
-  assign piece_frames = piece_wide[FTD_DROP_COUNT_W-1:0];
-  assign unused_piece_bits = piece_wide[RUN_W-1:FTD_DROP_COUNT_W];
-  assign run_pop = start && next_is_drop && run_last;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      run_sent <= {RUN_W{1'b0}};
-    end else if (start && next_is_drop) begin
-      run_sent <= run_last ? {RUN_W{1'b0}} : run_sent + PIECE_MAX;
-    end
-  end
 
   // Start the record whose turn it is
   always @(*) begin

@@ -2,7 +2,7 @@
 
 CSR_BUILD := $(BUILD)/csr
 CSR_RTL := rtl/csr/ftd_csr.v rtl/csr/ftd_csr_profile.v rtl/csr/ftd_csr_apply.v rtl/csr/ftd_csr_labels.v \
-  rtl/csr/ftd_csr_read.v rtl/csr/ftd_csr_stats.v
+  rtl/csr/ftd_csr_read.v rtl/csr/ftd_csr_stats.v rtl/csr/ftd_csr_write.v
 CSR_SVA := rtl/sva/ftd_csr_sva.sv
 CSR_TB := dv/unit/csr/tb_ftd_csr.sv
 

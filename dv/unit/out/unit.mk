@@ -1,7 +1,7 @@
 # Output stage
 
 OUT_BUILD := $(BUILD)/unit/out
-OUT_RTL := rtl/common/ftd_fifo.v rtl/out/ftd_out.v
+OUT_RTL := rtl/common/ftd_fifo.v rtl/out/ftd_out.v rtl/out/ftd_out_drops.v
 OUT_SVA := rtl/sva/ftd_fifo_sva.sv rtl/sva/ftd_ram_sva.sv rtl/sva/ftd_plumb_sva.sv rtl/sva/ftd_bind.sv
 OUT_TB := dv/unit/out/tb_ftd_out.sv
 
