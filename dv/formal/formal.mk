@@ -42,7 +42,7 @@ $(addprefix formal-,$(FORMAL_NAMES)): formal-%: dv/formal/%.sby
 	echo "formal: $*: $$kind, running"; \
 	start=$$(date +%s); \
 	rm -f $(FORMAL_BUILD)/$*.result; \
-	(cd dv/formal && sby -f -d ../../$(FORMAL_BUILD)/$* $*.sby) > $(FORMAL_BUILD)/$*.log 2>&1 || true; \
+	(cd dv/formal && sby -f -d $(abspath $(FORMAL_BUILD))/$* $*.sby) > $(FORMAL_BUILD)/$*.log 2>&1 || true; \
 	result=$$(cut -d' ' -f1 $(FORMAL_BUILD)/$*/status 2>/dev/null || echo ERROR); \
 	echo "$$result" > $(FORMAL_BUILD)/$*.result; \
 	echo "formal: $*: $$result, $$kind, $$(( $$(date +%s) - start )) s"; \
