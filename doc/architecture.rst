@@ -108,6 +108,14 @@ full. The copy reads one word per cycle and realigns it with the word read
 before, so the engine receives codeword symbols 8j to 8j+7 in beat j. An
 inverted frame is negated on the way.
 
+The ring RAM registers its write port beside each macro row, so a word
+reaches the array one cycle after the ring writes it. The readiness check is
+registered and the copy starts in the cycle after the assignment, so the
+copy reads a committed word three cycles after its write at the earliest,
+one cycle later than the delayed write needs. The copy therefore has no
+bypass. Lanes past the codeword can come from a word still being written,
+and they are cleared.
+
 End of stream
 ~~~~~~~~~~~~~
 

@@ -179,6 +179,19 @@ the address being written are the same in every mapping, and
 ``test-common-ram-macros`` checks each shape of the design on the macro
 models.
 
+The ring sets ``WRITE_STAGE`` on its ``ftd_ram_1r1w``, which registers the
+write enable, word address, slot selects and data beside each macro row. Each
+slot select then drives the 48 mask pins of one row instead of 1,296 pins
+across the array, and no write address bit reaches more than three macros.
+A write reaches the array one cycle later, so a read in the cycle after the
+write still returns the old word, and the flop model is delayed the same way.
+The row registers are cleared in a cycle without a write to their row,
+because synthesis would otherwise merge them into one. In a synthesis of
+``ftd_ring`` alone as ``syn/synth.tcl`` does, they add 1,620 flops and about
+730 um2 of cells. Every other instance leaves ``WRITE_STAGE`` at 0, and its
+netlist, synthesized alone as ``syn/synth.tcl`` does and also elaborated on
+flops, was identical before and after the parameter was added.
+
 The table gives the mapping of each array and the next best candidate. The
 footprint is computed from the LEF sizes, in um2 for one instance. The two decision banks and the six
 input-buffer banks are separate instances, because each has its own ports.
@@ -299,10 +312,9 @@ overflow and with +7.1 ps of setup and +27.8 ps of hold slack, with 40,685
 cells and 28,606 um2 of cell area (macros included). Detailed routing was
 killed for lack of memory at 13 GB, a tenth of the way through its first
 pass (no violation so far), while other layouts shared the machine. The
-ring needs a detailed route on a machine to itself. Decoding each row's
-slot mask together with its row write inside ``ftd_ram_1r1w`` would cut
-each mask net to about 48 pins and remove the buffer chain, because a
-macro ignores its mask without a write. That change has not been made.
+ring needs a detailed route on a machine to itself. Since that layout, the
+ring RAM registers its write port beside each macro row (see RAM mapping),
+which cuts each mask net to 48 pins. The ring has not been laid out since.
 
 ``ftd_sync`` (48,457 cells after synthesis). The first layout, with the
 port delays taken from the clock port, ended global routing 15 ps short of

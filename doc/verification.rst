@@ -82,7 +82,9 @@ level.
    * - ``test-common-ram``, ``test-common-ram-macros``
      - RAM wrappers, ``tb_ftd_ram.sv``
      - Every RAM shape of the design, on behavioral arrays and on the ASAP7
-       macro models, read-during-write and held read data
+       macro models, read-during-write and held read data, reads of a word in
+       the cycle of its write and the two cycles after, and the registered
+       write port of the ring on six shapes
    * - ``test-common-rst-sync``
      - ``ftd_rst_sync``, ``tb_ftd_rst_sync.sv``
      - Assertion between edges, release after two edges, a pulse shorter

@@ -5,7 +5,8 @@
 module ftd_ram_1r1w #(
     parameter WIDTH = 8,
     parameter DEPTH = 64,
-    parameter ADDR_WIDTH = 6
+    parameter ADDR_WIDTH = 6,
+    parameter WRITE_STAGE = 0
 ) (
     input wire clk,
     input wire re,

@@ -224,10 +224,14 @@ module ftd_ring #(
   end
 
   // Ring store
+  // The write lands a cycle late, from a register beside each macro row. A
+  // committed word is read three or more cycles after its write, so the copy
+  // never sees the old word.
   ftd_ram_1r1w #(
       .WIDTH(FTD_RING_WORD_W),
       .DEPTH(FTD_RING_WORDS),
-      .ADDR_WIDTH(FTD_RING_ADDR_W)
+      .ADDR_WIDTH(FTD_RING_ADDR_W),
+      .WRITE_STAGE(1)
   ) u_ram (
       .clk(clk),
       .re(ram_re),

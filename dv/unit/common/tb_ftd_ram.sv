@@ -3,7 +3,8 @@
 module tb_ftd_ram;
 
   localparam int SP_LANES = 7;
-  localparam int TP_LANES = 10;
+  localparam int TP_LANES = 16;
+  localparam int RAW_MIN = 100;
   localparam int WATCHDOG_CYCLES = 100000;
 
   logic clk;
@@ -16,6 +17,7 @@ module tb_ftd_ram;
   int unsigned tp_reads[TP_LANES];
   int unsigned tp_holds[TP_LANES];
   int unsigned tp_collisions[TP_LANES];
+  int unsigned tp_raw[TP_LANES][3];
   int unsigned cycle;
 
   // Channel RAM
@@ -120,7 +122,8 @@ module tb_ftd_ram;
       .errors(tp_errors[0]),
       .reads_checked(tp_reads[0]),
       .holds_checked(tp_holds[0]),
-      .collisions(tp_collisions[0])
+      .collisions(tp_collisions[0]),
+      .raw_checked(tp_raw[0])
   );
 
   // Extrinsic RAM
@@ -134,7 +137,8 @@ module tb_ftd_ram;
       .errors(tp_errors[1]),
       .reads_checked(tp_reads[1]),
       .holds_checked(tp_holds[1]),
-      .collisions(tp_collisions[1])
+      .collisions(tp_collisions[1]),
+      .raw_checked(tp_raw[1])
   );
 
   // Decision RAM
@@ -148,7 +152,8 @@ module tb_ftd_ram;
       .errors(tp_errors[2]),
       .reads_checked(tp_reads[2]),
       .holds_checked(tp_holds[2]),
-      .collisions(tp_collisions[2])
+      .collisions(tp_collisions[2]),
+      .raw_checked(tp_raw[2])
   );
 
   // Alpha buffer
@@ -162,7 +167,8 @@ module tb_ftd_ram;
       .errors(tp_errors[3]),
       .reads_checked(tp_reads[3]),
       .holds_checked(tp_holds[3]),
-      .collisions(tp_collisions[3])
+      .collisions(tp_collisions[3]),
+      .raw_checked(tp_raw[3])
   );
 
   // Seed store
@@ -176,7 +182,8 @@ module tb_ftd_ram;
       .errors(tp_errors[4]),
       .reads_checked(tp_reads[4]),
       .holds_checked(tp_holds[4]),
-      .collisions(tp_collisions[4])
+      .collisions(tp_collisions[4]),
+      .raw_checked(tp_raw[4])
   );
 
   // Shallow wide
@@ -190,7 +197,8 @@ module tb_ftd_ram;
       .errors(tp_errors[5]),
       .reads_checked(tp_reads[5]),
       .holds_checked(tp_holds[5]),
-      .collisions(tp_collisions[5])
+      .collisions(tp_collisions[5]),
+      .raw_checked(tp_raw[5])
   );
 
   // One macro
@@ -204,7 +212,8 @@ module tb_ftd_ram;
       .errors(tp_errors[6]),
       .reads_checked(tp_reads[6]),
       .holds_checked(tp_holds[6]),
-      .collisions(tp_collisions[6])
+      .collisions(tp_collisions[6]),
+      .raw_checked(tp_raw[6])
   );
 
   // Fold by eight
@@ -218,7 +227,8 @@ module tb_ftd_ram;
       .errors(tp_errors[7]),
       .reads_checked(tp_reads[7]),
       .holds_checked(tp_holds[7]),
-      .collisions(tp_collisions[7])
+      .collisions(tp_collisions[7]),
+      .raw_checked(tp_raw[7])
   );
 
   // Input buffer bank
@@ -232,7 +242,8 @@ module tb_ftd_ram;
       .errors(tp_errors[8]),
       .reads_checked(tp_reads[8]),
       .holds_checked(tp_holds[8]),
-      .collisions(tp_collisions[8])
+      .collisions(tp_collisions[8]),
+      .raw_checked(tp_raw[8])
   );
 
   // Reorder buffer
@@ -246,7 +257,104 @@ module tb_ftd_ram;
       .errors(tp_errors[9]),
       .reads_checked(tp_reads[9]),
       .holds_checked(tp_holds[9]),
-      .collisions(tp_collisions[9])
+      .collisions(tp_collisions[9]),
+      .raw_checked(tp_raw[9])
+  );
+
+  // Ring with the registered write port
+  tb_ram_1r1w_lane #(
+      .WIDTH(48),
+      .DEPTH(13690),
+      .ADDR_WIDTH(14),
+      .WRITE_STAGE(1)
+  ) u_tp10 (
+      .clk(clk),
+      .done(tp_done[10]),
+      .errors(tp_errors[10]),
+      .reads_checked(tp_reads[10]),
+      .holds_checked(tp_holds[10]),
+      .collisions(tp_collisions[10]),
+      .raw_checked(tp_raw[10])
+  );
+
+  // Fold by eight, registered write
+  tb_ram_1r1w_lane #(
+      .WIDTH(5),
+      .DEPTH(1000),
+      .ADDR_WIDTH(10),
+      .WRITE_STAGE(1)
+  ) u_tp11 (
+      .clk(clk),
+      .done(tp_done[11]),
+      .errors(tp_errors[11]),
+      .reads_checked(tp_reads[11]),
+      .holds_checked(tp_holds[11]),
+      .collisions(tp_collisions[11]),
+      .raw_checked(tp_raw[11])
+  );
+
+  // One macro, registered write
+  tb_ram_1r1w_lane #(
+      .WIDTH(46),
+      .DEPTH(100),
+      .ADDR_WIDTH(7),
+      .WRITE_STAGE(1)
+  ) u_tp12 (
+      .clk(clk),
+      .done(tp_done[12]),
+      .errors(tp_errors[12]),
+      .reads_checked(tp_reads[12]),
+      .holds_checked(tp_holds[12]),
+      .collisions(tp_collisions[12]),
+      .raw_checked(tp_raw[12])
+  );
+
+  // Shallow wide, registered write
+  tb_ram_1r1w_lane #(
+      .WIDTH(138),
+      .DEPTH(32),
+      .ADDR_WIDTH(5),
+      .WRITE_STAGE(1)
+  ) u_tp13 (
+      .clk(clk),
+      .done(tp_done[13]),
+      .errors(tp_errors[13]),
+      .reads_checked(tp_reads[13]),
+      .holds_checked(tp_holds[13]),
+      .collisions(tp_collisions[13]),
+      .raw_checked(tp_raw[13])
+  );
+
+  // Input buffer bank, registered write
+  tb_ram_1r1w_lane #(
+      .WIDTH(39),
+      .DEPTH(64),
+      .ADDR_WIDTH(6),
+      .WRITE_STAGE(1)
+  ) u_tp14 (
+      .clk(clk),
+      .done(tp_done[14]),
+      .errors(tp_errors[14]),
+      .reads_checked(tp_reads[14]),
+      .holds_checked(tp_holds[14]),
+      .collisions(tp_collisions[14]),
+      .raw_checked(tp_raw[14])
+  );
+
+  // Flops, registered write
+  tb_ram_1r1w_lane #(
+      .WIDTH(8),
+      .DEPTH(16),
+      .ADDR_WIDTH(4),
+      .WRITE_STAGE(1)
+  ) u_tp15 (
+      .clk(clk),
+      .done(tp_done[15]),
+      .errors(tp_errors[15]),
+      .reads_checked(tp_reads[15]),
+      .holds_checked(tp_holds[15]),
+      .collisions(tp_collisions[15]),
+      .raw_checked(tp_raw[15])
   );
 
   // Clock
@@ -307,10 +415,13 @@ module tb_ftd_ram;
       end
     end
     for (int lane = 0; lane < TP_LANES; lane++) begin
-      $display("tb_ftd_ram: 1R1W lane %0d reads %0d holds %0d collisions %0d errors %0d", lane,
-               tp_reads[lane], tp_holds[lane], tp_collisions[lane], tp_errors[lane]);
+      $display(
+          "tb_ftd_ram: 1R1W lane %0d reads %0d holds %0d collisions %0d after a write %0d/%0d/%0d errors %0d",
+          lane, tp_reads[lane], tp_holds[lane], tp_collisions[lane], tp_raw[lane][0],
+          tp_raw[lane][1], tp_raw[lane][2], tp_errors[lane]);
       if (tp_errors[lane] != 0 || tp_reads[lane] < 1000 || tp_holds[lane] < 1000 ||
-          tp_collisions[lane] < 100) begin
+          tp_collisions[lane] < 100 || tp_raw[lane][0] < RAW_MIN || tp_raw[lane][1] < RAW_MIN ||
+          tp_raw[lane][2] < RAW_MIN) begin
         failed++;
       end
     end

@@ -4,14 +4,17 @@ module tb_ram_1r1w_lane #(
     parameter int WIDTH = 8,
     parameter int DEPTH = 64,
     parameter int ADDR_WIDTH = 6,
-    parameter int RANDOM_CYCLES = 20000
+    parameter int WRITE_STAGE = 0,
+    parameter int RANDOM_CYCLES = 20000,
+    parameter int RAW_ROUNDS = 400
 ) (
     input logic clk,
     output logic done,
     output int unsigned errors,
     output int unsigned reads_checked,
     output int unsigned holds_checked,
-    output int unsigned collisions
+    output int unsigned collisions,
+    output int unsigned raw_checked[3]
 );
 
   logic re;
@@ -25,11 +28,22 @@ module tb_ram_1r1w_lane #(
   logic [WIDTH-1:0] expected;
   bit expected_known;
   bit read_last_cycle;
+  int raw_distance;
+
+  // Writes of the last two cycles, newest first
+  bit history_write[2];
+  logic [ADDR_WIDTH-1:0] history_addr[2];
+
+  // Write taken but not yet in the array
+  bit pending_write;
+  logic [ADDR_WIDTH-1:0] pending_addr;
+  logic [WIDTH-1:0] pending_data;
 
   ftd_ram_1r1w #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH),
-      .ADDR_WIDTH(ADDR_WIDTH)
+      .ADDR_WIDTH(ADDR_WIDTH),
+      .WRITE_STAGE(WRITE_STAGE)
   ) u_dut (
       .clk(clk),
       .re(re),
@@ -58,6 +72,17 @@ module tb_ram_1r1w_lane #(
     return ADDR_WIDTH'($urandom_range(3));
   endfunction
 
+  // Draw a word unlike the one the address will hold before this write lands
+  function automatic logic [WIDTH-1:0] fresh_word(input logic [ADDR_WIDTH-1:0] addr);
+    logic [WIDTH-1:0] held;
+    logic [WIDTH-1:0] word;
+    held = (pending_write && pending_addr == addr) ? pending_data : model[addr];
+    do begin
+      word = random_word();
+    end while (word === held);
+    return word;
+  endfunction
+
   // Report a mismatch
   task automatic fail(input string what);
     errors++;
@@ -66,13 +91,25 @@ module tb_ram_1r1w_lane #(
     end
   endtask
 
+  // Put a write into the reference memory
+  task automatic land(input logic [ADDR_WIDTH-1:0] addr, input logic [WIDTH-1:0] data);
+    model[addr]   = data;
+    written[addr] = 1'b1;
+  endtask
+
   // Check rdata, then read the old word before applying the write
+  // With WRITE_STAGE set, a write taken at one edge reaches the array at the
+  // next, so a read in the cycle after the write still gets the old word.
   task automatic check_and_apply();
     if (expected_known) begin
       if (rdata !== expected) begin
-        fail($sformatf("rdata %h, expected %h", rdata, expected));
+        fail($sformatf(
+             "rdata %h, expected %h, last write %0d cycles before", rdata, expected, raw_distance));
       end else if (read_last_cycle) begin
         reads_checked++;
+        if (raw_distance >= 0) begin
+          raw_checked[raw_distance]++;
+        end
       end else begin
         holds_checked++;
       end
@@ -82,14 +119,34 @@ module tb_ram_1r1w_lane #(
     if (re) begin
       expected_known = written[raddr];
       expected = model[raddr];
+      raw_distance = -1;
+      if (we && waddr == raddr) begin
+        raw_distance = 0;
+      end else if (history_write[0] && history_addr[0] == raddr) begin
+        raw_distance = 1;
+      end else if (history_write[1] && history_addr[1] == raddr) begin
+        raw_distance = 2;
+      end
     end
     if (re && we && raddr == waddr && written[raddr]) begin
       collisions++;
     end
-    if (we) begin
-      model[waddr]   = wdata;
-      written[waddr] = 1'b1;
+
+    if (WRITE_STAGE != 0) begin
+      if (pending_write) begin
+        land(pending_addr, pending_data);
+      end
+      pending_write = we;
+      pending_addr  = waddr;
+      pending_data  = wdata;
+    end else if (we) begin
+      land(waddr, wdata);
     end
+
+    history_write[1] = history_write[0];
+    history_addr[1]  = history_addr[0];
+    history_write[0] = we;
+    history_addr[0]  = waddr;
   endtask
 
   // Drive one cycle's ports for the next edge
@@ -102,14 +159,31 @@ module tb_ram_1r1w_lane #(
     wdata <= random_word();
   endtask
 
+  // Drive a read and a write of chosen data
+  task automatic drive_word(input bit read, input logic [ADDR_WIDTH-1:0] read_at, input bit write,
+                            input logic [ADDR_WIDTH-1:0] write_at, input logic [WIDTH-1:0] data);
+    re <= read;
+    raddr <= read_at;
+    we <= write;
+    waddr <= write_at;
+    wdata <= data;
+  endtask
+
   initial begin
     done = 1'b0;
     errors = 0;
     reads_checked = 0;
     holds_checked = 0;
     collisions = 0;
+    raw_checked = '{default: 0};
     expected_known = 1'b0;
     read_last_cycle = 1'b0;
+    raw_distance = -1;
+    history_write = '{default: 1'b0};
+    history_addr = '{default: '0};
+    pending_write = 1'b0;
+    pending_addr = '0;
+    pending_data = '0;
     re = 1'b0;
     raddr = '0;
     we = 1'b0;
@@ -126,6 +200,31 @@ module tb_ram_1r1w_lane #(
         drive($urandom_range(1) == 1, ADDR_WIDTH'(word > 0 ? word - 1 : 0), 1'b1,
               ADDR_WIDTH'(word));
         word++;
+      end
+    end
+
+    // Read an address in the cycle of its write and in the two cycles after
+    // Odd rounds write the address again in the next cycle, so that two
+    // delayed writes to one word land in order.
+    for (int round = 0; round < RAW_ROUNDS; round++) begin
+      logic [ADDR_WIDTH-1:0] target;
+      logic [ADDR_WIDTH-1:0] other;
+      target = random_addr();
+      other  = ADDR_WIDTH'($urandom_range(DEPTH - 1));
+      @(posedge clk);
+      check_and_apply();
+      drive_word(1'b1, target, 1'b1, target, fresh_word(target));
+      @(posedge clk);
+      check_and_apply();
+      if (round % 2 == 1) begin
+        drive_word(1'b1, target, 1'b1, target, fresh_word(target));
+      end else begin
+        drive_word(1'b1, target, other != target, other, random_word());
+      end
+      repeat (2) begin
+        @(posedge clk);
+        check_and_apply();
+        drive(1'b1, target, 1'b0, random_addr());
       end
     end
 
