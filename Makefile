@@ -27,8 +27,15 @@ VVP ?= vvp
 PYTHON ?= python3
 export TMPDIR := /tmp
 
+# Radix-4 recursion unit, in neither build yet, so it is linted on its own
+RADIX4_TOP := ftd_siso_unit_radix4
+RADIX4_RTL := rtl/siso/ftd_siso_unit_radix4.v rtl/siso/ftd_siso_gamma.v rtl/siso/ftd_siso_acs_radix4.v
+RADIX4_SVA := rtl/sva/ftd_siso_radix4_sva.sv
+
 # Checkers, with the bind file last
-SVA_FILES := $(filter-out rtl/sva/ftd_bind.sv,$(wildcard rtl/sva/*.sv)) rtl/sva/ftd_bind.sv
+# slang rejects a bind to a module that is not loaded, so the radix-4 checker
+# stays out of the build lints.
+SVA_FILES := $(filter-out rtl/sva/ftd_bind.sv $(RADIX4_SVA),$(wildcard rtl/sva/*.sv)) rtl/sva/ftd_bind.sv
 
 # Lint options
 # Verilog files are read as Verilog-2005, checker and testbench files as SystemVerilog.
@@ -54,9 +61,10 @@ TEST_JOBS ?=
 BUILD_JOBS ?= 2
 TEST_RESULTS := $(BUILD)/results
 
-# Recursion unit timed by synth-acs
+# Recursion unit timed by synth-acs (ftd_siso_unit or ftd_siso_unit_radix4)
 ACS_TOP ?= ftd_siso_unit
 ACS_LOGMAP ?= 1
+ACS_OUT := $(BUILD)/synth/acs/$(ACS_TOP)_logmap$(ACS_LOGMAP)
 
 # Flags of every Verilator build of a test
 # With COVERAGE=1 every test binary carries line, branch and cover point
@@ -92,13 +100,13 @@ include dv/formal/formal.mk
 include syn/pnr/pnr.mk
 include dv/gates/gates.mk
 
-.PHONY: help lint elab test test-unit coverage coverage-run perf synth synth-acs clean \
+.PHONY: help lint lint-radix4 elab test test-unit coverage coverage-run perf synth synth-acs clean \
   $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS)) \
   $(addprefix check-top-,$(BUILDS)) $(addprefix sta-,$(BUILDS))
 
 help:
 	@echo "Targets:"
-	@echo "  lint       Verilator -Wall and slang on both builds, with and without checkers"
+	@echo "  lint       Verilator -Wall and slang on both builds and the radix-4 unit, with and without checkers"
 	@echo "  elab       Yosys elaboration of both builds, failing on latches, loops and bad drivers"
 	@echo "  test       unit tests (UNIT_TESTS), then top-level tests (TOP_TESTS)"
 	@echo "  test-unit  unit tests only"
@@ -128,7 +136,7 @@ $(addprefix check-top-,$(BUILDS)): check-top-%:
 
 # Under make -j the builds run side by side, each printed whole when it ends
 lint:
-	@$(MAKE) --no-print-directory --output-sync=target $(addprefix lint-,$(BUILDS))
+	@$(MAKE) --no-print-directory --output-sync=target $(addprefix lint-,$(BUILDS)) lint-radix4
 
 $(addprefix lint-,$(BUILDS)): lint-%: check-top-%
 	@mkdir -p $(BUILD)/lint
@@ -145,6 +153,30 @@ $(addprefix lint-,$(BUILDS)): lint-%: check-top-%
 	$(SLANG) $(SLANG_FLAGS) -f $(FLIST_$*) $(SVA_FILES) --top $(TOP_$*) 2>&1 \
 	  | tee $(BUILD)/lint/$*_slang_sva.log
 	@echo "lint $*: PASS"
+
+# Lint the radix-4 unit in both directions and both arithmetics
+lint-radix4:
+	@mkdir -p $(BUILD)/lint
+	@for forward in 1 0; do \
+	  for logmap in 1 0; do \
+	    name=radix4_forward$${forward}_logmap$${logmap}; \
+	    params="-GFORWARD=$$forward -GLOGMAP=$$logmap"; \
+	    echo "lint radix4 FORWARD=$$forward LOGMAP=$$logmap: verilator"; \
+	    $(VERILATOR) --lint-only -Wall $(VERILATOR_LANGUAGE) -Irtl/include $(LINT_WAIVERS) \
+	      $$params $(RADIX4_RTL) --top-module $(RADIX4_TOP) 2>&1 | tee $(BUILD)/lint/$${name}_verilator.log; \
+	    echo "lint radix4 FORWARD=$$forward LOGMAP=$$logmap: verilator with checkers"; \
+	    $(VERILATOR) --lint-only -Wall $(VERILATOR_LANGUAGE) -Irtl/include $(LINT_WAIVERS) \
+	      $(LINT_SVA_WAIVERS) $$params $(RADIX4_RTL) $(RADIX4_SVA) --top-module $(RADIX4_TOP) 2>&1 \
+	      | tee $(BUILD)/lint/$${name}_verilator_sva.log; \
+	    echo "lint radix4 FORWARD=$$forward LOGMAP=$$logmap: slang"; \
+	    $(SLANG) $(SLANG_FLAGS) $$params $(RADIX4_RTL) --top $(RADIX4_TOP) 2>&1 \
+	      | tee $(BUILD)/lint/$${name}_slang.log; \
+	    echo "lint radix4 FORWARD=$$forward LOGMAP=$$logmap: slang with checkers"; \
+	    $(SLANG) $(SLANG_FLAGS) $$params $(RADIX4_RTL) $(RADIX4_SVA) --top $(RADIX4_TOP) 2>&1 \
+	      | tee $(BUILD)/lint/$${name}_slang_sva.log; \
+	  done; \
+	done
+	@echo "lint radix4: PASS"
 
 elab:
 	@$(MAKE) --no-print-directory --output-sync=target $(addprefix elab-,$(BUILDS))
@@ -246,8 +278,8 @@ $(addprefix sta-,$(BUILDS)): sta-%:
 	  if (bad) {print "sta $*: FAIL"; exit 1} print "sta $*: PASS"}' $(BUILD)/synth/$*/timing.txt
 
 synth-acs:
-	@mkdir -p $(BUILD)/synth/acs
-	ACS_TOP=$(ACS_TOP) ACS_LOGMAP=$(ACS_LOGMAP) ACS_OUT=$(BUILD)/synth/acs sh syn/acs/run.sh
+	@mkdir -p $(ACS_OUT)
+	ACS_TOP=$(ACS_TOP) ACS_LOGMAP=$(ACS_LOGMAP) ACS_OUT=$(ACS_OUT) sh syn/acs/run.sh
 
 clean:
 	rm -rf -- "$(BUILD)"

@@ -24,6 +24,13 @@ module ftd_siso_acs_radix4 #(
   localparam integer HIGH_W = FTD_SM_W - LOW_W;
   localparam integer SUM_W = LOW_W + 2;
 
+  // First-level outcomes and carries into the high part
+  localparam integer OUTCOMES = 4;
+  localparam integer CARRIES = 3;
+  localparam [1:0] CARRY_DOWN = 2'd0;
+  localparam [1:0] CARRY_NONE = 2'd1;
+  localparam [1:0] CARRY_UP = 2'd2;
+
   input wire [FTD_SM_VEC_W-1:0] metrics;
   input wire [FTD_SISO_BRANCH_VEC_W-1:0] first_branch_0;
   input wire [FTD_SISO_BRANCH_VEC_W-1:0] first_branch_1;
@@ -38,7 +45,23 @@ module ftd_siso_acs_radix4 #(
   output wire [FTD_SM_VEC_W-1:0] mid_metrics;
   output wire [FTD_SM_VEC_W-1:0] next_metrics;
 
+  function [FTD_SM_W-1:0] widen_gamma;
+    input [FTD_SISO_GAMMA_W-1:0] value;
+    widen_gamma = {{(FTD_SM_W - FTD_SISO_GAMMA_W) {value[FTD_SISO_GAMMA_W-1]}}, value};
+  endfunction
+
+  function [FTD_SM_W-1:0] widen_diff;
+    input [FTD_SISO_GDIFF_W-1:0] value;
+    widen_diff = {{(FTD_SM_W - FTD_SISO_GDIFF_W) {value[FTD_SISO_GDIFF_W-1]}}, value};
+  endfunction
+
+  function [FTD_SM_W-1:0] widen_corr;
+    input [FTD_CORR_W-1:0] value;
+    widen_corr = {{(FTD_SM_W - FTD_CORR_W) {1'b0}}, value};
+  endfunction
+
   wire [FTD_STATES-1:0] first_pick;
+  wire [FTD_SM_VEC_W-1:0] first_selected;
   // verilator lint_off UNUSEDSIGNAL
   // Max-log has no corrections to pass on
   wire [FTD_STATES*FTD_CORR_W-1:0] first_corr;
@@ -52,10 +75,9 @@ module ftd_siso_acs_radix4 #(
       localparam integer SOURCE_1 = FORWARD ? state / 2 + FTD_STATES / 2 : SOURCE_0 + 1;
       wire [FTD_SM_W-1:0] metric_0;
       wire [FTD_SM_W-1:0] metric_1;
-      wire [FTD_SISO_GAMMA_W-1:0] branch_0;
-      wire [FTD_SISO_GAMMA_W-1:0] branch_1;
-      wire [FTD_SISO_GDIFF_W-1:0] branch_diff;
-      wire [FTD_SM_W-1:0] diff_ext;
+      wire [FTD_SM_W-1:0] branch_0;
+      wire [FTD_SM_W-1:0] branch_1;
+      wire [FTD_SM_W-1:0] branch_diff;
       wire [FTD_SM_W-1:0] metric_1_inv;
       wire [FTD_SM_W-1:0] csa_sum;
       wire [FTD_SM_W-2:0] csa_carry;
@@ -68,24 +90,21 @@ module ftd_siso_acs_radix4 #(
 
       assign metric_0 = metrics[SOURCE_0*FTD_SM_W+:FTD_SM_W];
       assign metric_1 = metrics[SOURCE_1*FTD_SM_W+:FTD_SM_W];
-      assign branch_0 = first_branch_0[state*FTD_SISO_GAMMA_W+:FTD_SISO_GAMMA_W];
-      assign branch_1 = first_branch_1[state*FTD_SISO_GAMMA_W+:FTD_SISO_GAMMA_W];
-      assign branch_diff = first_branch_diff[state*FTD_SISO_GDIFF_W+:FTD_SISO_GDIFF_W];
+      assign branch_0 = widen_gamma(first_branch_0[state*FTD_SISO_GAMMA_W+:FTD_SISO_GAMMA_W]);
+      assign branch_1 = widen_gamma(first_branch_1[state*FTD_SISO_GAMMA_W+:FTD_SISO_GAMMA_W]);
+      assign branch_diff = widen_diff(first_branch_diff[state*FTD_SISO_GDIFF_W+:FTD_SISO_GDIFF_W]);
 
       // Compare m0 - m1 + (g0 - g1) through a 3:2 compressor
-      assign diff_ext = {
-        {(FTD_SM_W - FTD_SISO_GDIFF_W) {branch_diff[FTD_SISO_GDIFF_W-1]}}, branch_diff
-      };
       assign metric_1_inv = ~metric_1;
-      assign csa_sum = metric_0 ^ metric_1_inv ^ diff_ext;
+      assign csa_sum = metric_0 ^ metric_1_inv ^ branch_diff;
       assign csa_carry = (metric_0[FTD_SM_W-2:0] & metric_1_inv[FTD_SM_W-2:0]) |
-          (metric_0[FTD_SM_W-2:0] & diff_ext[FTD_SM_W-2:0]) |
-          (metric_1_inv[FTD_SM_W-2:0] & diff_ext[FTD_SM_W-2:0]);
+          (metric_0[FTD_SM_W-2:0] & branch_diff[FTD_SM_W-2:0]) |
+          (metric_1_inv[FTD_SM_W-2:0] & branch_diff[FTD_SM_W-2:0]);
       assign compare = csa_sum + {csa_carry, 1'b1};
 
       // Path sums and select
-      assign path_0 = metric_0 + {{(FTD_SM_W - FTD_SISO_GAMMA_W) {branch_0[FTD_SISO_GAMMA_W-1]}}, branch_0};
-      assign path_1 = metric_1 + {{(FTD_SM_W - FTD_SISO_GAMMA_W) {branch_1[FTD_SISO_GAMMA_W-1]}}, branch_1};
+      assign path_0 = metric_0 + branch_0;
+      assign path_1 = metric_1 + branch_1;
       assign pick_1 = compare[FTD_SM_W-1];
       assign selected = pick_1 ? path_1 : path_0;
 
@@ -103,9 +122,9 @@ module ftd_siso_acs_radix4 #(
       end
 
       assign first_pick[state] = pick_1;
+      assign first_selected[state*FTD_SM_W+:FTD_SM_W] = selected;
       assign first_corr[state*FTD_CORR_W+:FTD_CORR_W] = correction;
-      assign mid_metrics[state*FTD_SM_W+:FTD_SM_W] = selected +
-          {{(FTD_SM_W - FTD_CORR_W) {1'b0}}, correction};
+      assign mid_metrics[state*FTD_SM_W+:FTD_SM_W] = selected + widen_corr(correction);
     end
   endgenerate
 
@@ -133,19 +152,15 @@ module ftd_siso_acs_radix4 #(
       wire [FTD_SM_W-1:0] second_0;
       wire [FTD_SM_W-1:0] second_1;
       wire [FTD_SM_W-1:0] second_diff;
-      wire [FTD_SM_W-1:0] path_00;
-      wire [FTD_SM_W-1:0] path_01;
-      wire [FTD_SM_W-1:0] path_10;
-      wire [FTD_SM_W-1:0] path_11;
       // verilator lint_off UNUSEDSIGNAL
       // Max-log reads only the sign bits
-      wire [4*FTD_SM_W-1:0] compare_vec;
+      wire [OUTCOMES*FTD_SM_W-1:0] compare_vec;
       // verilator lint_on UNUSEDSIGNAL
       wire decision_0;
       wire decision_1;
       wire [1:0] outcome;
-      wire [FTD_SM_W-1:0] path_0;
-      wire [FTD_SM_W-1:0] path_1;
+      wire [FTD_SM_W-1:0] selected_0;
+      wire [FTD_SM_W-1:0] selected_1;
 
       assign metric_00 = metrics[SOURCE_00*FTD_SM_W+:FTD_SM_W];
       assign metric_01 = metrics[SOURCE_01*FTD_SM_W+:FTD_SM_W];
@@ -153,41 +168,20 @@ module ftd_siso_acs_radix4 #(
       assign metric_11 = metrics[SOURCE_11*FTD_SM_W+:FTD_SM_W];
 
       // Widen the branch metrics of both steps
-      assign first_00 = {
-        {(FTD_SM_W - FTD_SISO_GAMMA_W) {first_branch_0[MID_0*FTD_SISO_GAMMA_W+FTD_SISO_GAMMA_W-1]}},
-        first_branch_0[MID_0*FTD_SISO_GAMMA_W+:FTD_SISO_GAMMA_W]
-      };
-      assign first_01 = {
-        {(FTD_SM_W - FTD_SISO_GAMMA_W) {first_branch_1[MID_0*FTD_SISO_GAMMA_W+FTD_SISO_GAMMA_W-1]}},
-        first_branch_1[MID_0*FTD_SISO_GAMMA_W+:FTD_SISO_GAMMA_W]
-      };
-      assign first_10 = {
-        {(FTD_SM_W - FTD_SISO_GAMMA_W) {first_branch_0[MID_1*FTD_SISO_GAMMA_W+FTD_SISO_GAMMA_W-1]}},
-        first_branch_0[MID_1*FTD_SISO_GAMMA_W+:FTD_SISO_GAMMA_W]
-      };
-      assign first_11 = {
-        {(FTD_SM_W - FTD_SISO_GAMMA_W) {first_branch_1[MID_1*FTD_SISO_GAMMA_W+FTD_SISO_GAMMA_W-1]}},
-        first_branch_1[MID_1*FTD_SISO_GAMMA_W+:FTD_SISO_GAMMA_W]
-      };
-      assign second_0 = {
-        {(FTD_SM_W - FTD_SISO_GAMMA_W) {second_branch_0[state*FTD_SISO_GAMMA_W+FTD_SISO_GAMMA_W-1]}},
-        second_branch_0[state*FTD_SISO_GAMMA_W+:FTD_SISO_GAMMA_W]
-      };
-      assign second_1 = {
-        {(FTD_SM_W - FTD_SISO_GAMMA_W) {second_branch_1[state*FTD_SISO_GAMMA_W+FTD_SISO_GAMMA_W-1]}},
-        second_branch_1[state*FTD_SISO_GAMMA_W+:FTD_SISO_GAMMA_W]
-      };
-      assign second_diff = {
-        {(FTD_SM_W - FTD_SISO_GDIFF_W) {second_branch_diff[state*FTD_SISO_GDIFF_W+FTD_SISO_GDIFF_W-1]}},
-        second_branch_diff[state*FTD_SISO_GDIFF_W+:FTD_SISO_GDIFF_W]
-      };
+      assign first_00 = widen_gamma(first_branch_0[MID_0*FTD_SISO_GAMMA_W+:FTD_SISO_GAMMA_W]);
+      assign first_01 = widen_gamma(first_branch_1[MID_0*FTD_SISO_GAMMA_W+:FTD_SISO_GAMMA_W]);
+      assign first_10 = widen_gamma(first_branch_0[MID_1*FTD_SISO_GAMMA_W+:FTD_SISO_GAMMA_W]);
+      assign first_11 = widen_gamma(first_branch_1[MID_1*FTD_SISO_GAMMA_W+:FTD_SISO_GAMMA_W]);
+      assign second_0 = widen_gamma(second_branch_0[state*FTD_SISO_GAMMA_W+:FTD_SISO_GAMMA_W]);
+      assign second_1 = widen_gamma(second_branch_1[state*FTD_SISO_GAMMA_W+:FTD_SISO_GAMMA_W]);
+      assign second_diff = widen_diff(second_branch_diff[state*FTD_SISO_GDIFF_W+:FTD_SISO_GDIFF_W]);
 
       // Form the compare value of every first-level outcome
       // Outcome 2 * i + j means intermediate state MID_0 took its source i and
       // MID_1 its source j.
       genvar outcome_index;
       for (
-          outcome_index = 0; outcome_index < 4; outcome_index = outcome_index + 1
+          outcome_index = 0; outcome_index < OUTCOMES; outcome_index = outcome_index + 1
       ) begin : g_outcome
         wire [FTD_SM_W-1:0] metric_a;
         wire [FTD_SM_W-1:0] metric_b_inv;
@@ -208,30 +202,24 @@ module ftd_siso_acs_radix4 #(
         assign compare_vec[outcome_index*FTD_SM_W+:FTD_SM_W] = csa_sum + {csa_carry, 1'b1};
       end
 
-      // Add each step-k metric to the branch sum of its path
-      assign path_00 = metric_00 + (first_00 + second_0);
-      assign path_01 = metric_01 + (first_01 + second_0);
-      assign path_10 = metric_10 + (first_10 + second_1);
-      assign path_11 = metric_11 + (first_11 + second_1);
-
       // Pick by the first-level decisions
       assign decision_0 = first_pick[MID_0];
       assign decision_1 = first_pick[MID_1];
       assign outcome = {decision_0, decision_1};
-      assign path_0 = decision_0 ? path_01 : path_00;
-      assign path_1 = decision_1 ? path_11 : path_10;
+      assign selected_0 = first_selected[MID_0*FTD_SM_W+:FTD_SM_W];
+      assign selected_1 = first_selected[MID_1*FTD_SM_W+:FTD_SM_W];
 
       if (LOGMAP != 0) begin : g_logmap
         wire [FTD_CORR_W-1:0] corr_0;
         wire [FTD_CORR_W-1:0] corr_1;
-        wire [4*LOW_W-1:0] low_vec;
-        wire [4*3-1:0] sign_vec;
-        wire [4*3-1:0] near_vec;
+        wire [OUTCOMES*LOW_W-1:0] low_vec;
+        wire [OUTCOMES*CARRIES-1:0] sign_vec;
+        wire [OUTCOMES*CARRIES-1:0] near_vec;
         wire [LOW_W-1:0] low;
-        wire [2:0] sign_opt;
-        wire [2:0] near_opt;
+        wire [CARRIES-1:0] sign_opt;
+        wire [CARRIES-1:0] near_opt;
         wire [SUM_W-1:0] low_sum;
-        wire [1:0] option;
+        wire [1:0] carry;
         wire sign;
         wire near;
         wire [FTD_SISO_CORR_IDX_W-1:0] index;
@@ -242,11 +230,13 @@ module ftd_siso_acs_radix4 #(
         assign corr_0 = first_corr[MID_0*FTD_CORR_W+:FTD_CORR_W];
         assign corr_1 = first_corr[MID_1*FTD_CORR_W+:FTD_CORR_W];
 
-        // Decode the sign and near flags of each outcome for high part - 1, + 0, + 1
+        // Decode sign and near flags for every outcome and carry
         // The first-level corrections move the compare value by at most 15,
         // so they change the part above the near range by at most one.
         genvar outcome_flag;
-        for (outcome_flag = 0; outcome_flag < 4; outcome_flag = outcome_flag + 1) begin : g_flags
+        for (
+            outcome_flag = 0; outcome_flag < OUTCOMES; outcome_flag = outcome_flag + 1
+        ) begin : g_flags
           wire [FTD_SM_W-1:0] value;
           wire [  HIGH_W-1:0] high;
           wire [  HIGH_W-1:0] high_down;
@@ -257,10 +247,10 @@ module ftd_siso_acs_radix4 #(
           assign high_down = high - 1'b1;
           assign high_up = high + 1'b1;
           assign low_vec[outcome_flag*LOW_W+:LOW_W] = value[LOW_W-1:0];
-          assign sign_vec[outcome_flag*3+:3] = {
+          assign sign_vec[outcome_flag*CARRIES+:CARRIES] = {
             high_up[HIGH_W-1], high[HIGH_W-1], high_down[HIGH_W-1]
           };
-          assign near_vec[outcome_flag*3+:3] = {
+          assign near_vec[outcome_flag*CARRIES+:CARRIES] = {
             high_up[HIGH_W-1] ? &high_up[HIGH_W-2:0] : ~|high_up[HIGH_W-2:0],
             high[HIGH_W-1] ? &high[HIGH_W-2:0] : ~|high[HIGH_W-2:0],
             high_down[HIGH_W-1] ? &high_down[HIGH_W-2:0] : ~|high_down[HIGH_W-2:0]
@@ -268,33 +258,36 @@ module ftd_siso_acs_radix4 #(
         end
 
         assign low = low_vec[outcome*LOW_W+:LOW_W];
-        assign sign_opt = sign_vec[outcome*3+:3];
-        assign near_opt = near_vec[outcome*3+:3];
+        assign sign_opt = sign_vec[outcome*CARRIES+:CARRIES];
+        assign near_opt = near_vec[outcome*CARRIES+:CARRIES];
 
         // Add the difference of the first-level corrections to the low part
-        assign low_sum = {2'b00, low} + {{(SUM_W - FTD_CORR_W) {1'b0}}, corr_0} -
-            {{(SUM_W - FTD_CORR_W) {1'b0}}, corr_1};
+        assign low_sum = {{(SUM_W - LOW_W) {1'b0}}, low} +
+            {{(SUM_W - FTD_CORR_W) {1'b0}}, corr_0} - {{(SUM_W - FTD_CORR_W) {1'b0}}, corr_1};
 
-        // Carry into the high part is -1, 0 or +1
-        assign option = low_sum[SUM_W-1] ? 2'd0 : (low_sum[SUM_W-2] ? 2'd2 : 2'd1);
-        assign sign = sign_opt[option];
-        assign near = near_opt[option];
+        // Pick the flags by the carry into the high part
+        assign carry = low_sum[SUM_W-1] ? CARRY_DOWN : (low_sum[SUM_W-2] ? CARRY_UP : CARRY_NONE);
+        assign sign = sign_opt[carry];
+        assign near = near_opt[carry];
 
         // Second lookup
         assign index = low_sum[FTD_SISO_CORR_LSB+:FTD_SISO_CORR_IDX_W] ^
             {FTD_SISO_CORR_IDX_W{sign}};
         assign correction = near ? corr_table[index*FTD_CORR_W+:FTD_CORR_W] : {FTD_CORR_W{1'b0}};
 
-        // Add both corrections to the winning path
-        assign corrected_0 = path_0 + {{(FTD_SM_W - FTD_CORR_W) {1'b0}}, corr_0};
-        assign corrected_1 = path_1 + {{(FTD_SM_W - FTD_CORR_W) {1'b0}}, corr_1};
+        // Add the second branch and the first correction to both paths
+        assign corrected_0 = selected_0 + second_0 + widen_corr(corr_0);
+        assign corrected_1 = selected_1 + second_1 + widen_corr(corr_1);
         assign next_metrics[state*FTD_SM_W+:FTD_SM_W] = (sign ? corrected_1 : corrected_0) +
-            {{(FTD_SM_W - FTD_CORR_W) {1'b0}}, correction};
+            widen_corr(
+            correction
+        );
       end else begin : g_maxlog
         wire sign;
 
         assign sign = compare_vec[outcome*FTD_SM_W+FTD_SM_W-1];
-        assign next_metrics[state*FTD_SM_W+:FTD_SM_W] = sign ? path_1 : path_0;
+        assign next_metrics[state*FTD_SM_W+:FTD_SM_W] = sign ? selected_1 + second_1 :
+            selected_0 + second_0;
       end
     end
   endgenerate
