@@ -22,7 +22,7 @@ run that covers it.
      - Branch metric difference formed outside the loop, compare value from a
        3:2 compressor in parallel with the path sums, correction added to the
        selected sum. The ACS is timed alone before the core is built
-     - ``make synth-acs`` (+1,304 ps). Timing of the whole core waits for ``make pnr``
+     - ``make synth-acs`` (+1,596 ps). Timing of the whole core waits for ``make pnr``
    * - Lambda trees comparing modulo sums: the spread of alpha plus gamma plus
        beta reaches 3,422, beyond what a 12-bit compare orders, so saturated
        inputs with kappa 63 pick wrong maxima. Correction entries of 63 also

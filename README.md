@@ -95,7 +95,7 @@ after `make harness-large`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| ACS loop slack at 3.0 ns, slow corner, before placement | 0 or more | +1,304 ps (recursion unit, log-MAP) | `make synth-acs` |
+| ACS loop slack at 3.0 ns, slow corner, before placement | 0 or more | +1,596 ps (recursion unit, log-MAP) | `make synth-acs` |
 | Throughput, large build, V = 80 | 4.3 cycles per bit or less | 4.221 | `make perf` |
 | Throughput, small build, V = 80 | 17.0 cycles per bit or less | 16.888 | `make perf` |
 | Throughput, large build, V = 128 | not claimed | 4.264 | `make perf` |
