@@ -45,6 +45,7 @@ module ftd_siso_acs_radix4 #(
   output wire [FTD_SM_VEC_W-1:0] mid_metrics;
   output wire [FTD_SM_VEC_W-1:0] next_metrics;
 
+  // Widen to the metric width
   function [FTD_SM_W-1:0] widen_gamma;
     input [FTD_SISO_GAMMA_W-1:0] value;
     widen_gamma = {{(FTD_SM_W - FTD_SISO_GAMMA_W) {value[FTD_SISO_GAMMA_W-1]}}, value};
@@ -129,10 +130,11 @@ module ftd_siso_acs_radix4 #(
   endgenerate
 
   // Second level into the final states
-  // The intermediate metrics are never formed on this path. The compare value
-  // of each of the four first-level outcomes is built from the step-k metrics
-  // and is picked by the first-level decisions, so the modulo compare still
-  // sees the same two intermediate path sums as two radix-2 steps would.
+  // The compare value of each of the four first-level outcomes is formed from
+  // the step-k metrics in parallel with the first level and picked by its
+  // decisions, so the second compare does not wait for the intermediate
+  // metrics. It still sees the same two intermediate path sums as two radix-2
+  // steps, because every sum is taken modulo 2^12.
   generate
     for (state = 0; state < FTD_STATES; state = state + 1) begin : g_second
       localparam integer MID_0 = FORWARD ? state / 2 : 2 * (state % (FTD_STATES / 2));
