@@ -13,11 +13,6 @@ namespace ftd {
 
 namespace {
 
-using ExactVector = std::array<int, kStates>;
-using GammaRow = std::array<int16_t, kBranches>;
-
-int wrap12(int value) { return value & kMetricMask; }
-
 int spread_of(const ExactVector& exact) {
   auto range = std::minmax_element(exact.begin(), exact.end());
   return *range.second - *range.first;
@@ -54,6 +49,10 @@ ExactVector exact_from_modulo(const MetricVector& modulo) {
   for (int s = 0; s < kStates; ++s) exact[s] = modulo[0] + signed12(modulo[s] - modulo[0]);
   return exact;
 }
+
+}  // namespace
+
+// Recursion steps
 
 void gamma_row(const EngineParams& params, int constituent, const StepInput& in,
                GammaRow& row) {
@@ -93,6 +92,8 @@ void beta_step(const EngineParams& params, const GammaRow& gamma,
   }
 }
 
+namespace {
+
 void fail(const char* message) {
   std::fprintf(stderr, "ftd_engine_model: %s\n", message);
   std::abort();
@@ -110,6 +111,8 @@ int reg_len_of(const EngineParams& params) {
 }  // namespace
 
 // Building blocks
+
+int wrap12(int value) { return value & kMetricMask; }
 
 int signed12(int value) {
   int wrapped = value & kMetricMask;

@@ -20,6 +20,8 @@ constexpr int kMetricMask = 4095;
 constexpr int kTailSteps = 4;
 
 using MetricVector = std::array<uint16_t, kStates>;
+using ExactVector = std::array<int, kStates>;     // unbounded shadow of a MetricVector
+using GammaRow = std::array<int16_t, kBranches>;  // gamma of branch 2s + a
 using SeedVector = std::array<uint8_t, kStates>;
 
 // Stop reasons and CRC results as in the record header
@@ -183,10 +185,23 @@ int maxstar12(int x0, int x1, const EngineParams& params);   // modulo 4096
 int maxstar_exact(int x0, int x1, const EngineParams& params);
 int branch_metric(uint8_t label, int a_sum, const int r[3]);  // gamma
 int signed12(int value);
+int wrap12(int value);
 SeedVector seed_from_metrics(const MetricVector& beta);
 MetricVector metrics_from_seed(const SeedVector& seed);
 int scale_three_quarters(int value);                          // t(v)
 int saturate(int value, int limit);
+
+// Branch metrics of one step, and one recursion step on modulo metrics with
+// their exact shadow. Forward: next(2j + a) from j (x0) and j + 8 (x1).
+// Backward: prev(s) from 2j (x0) and 2j + 1 (x1), j = s mod 8.
+void gamma_row(const EngineParams& params, int constituent, const StepInput& in,
+               GammaRow& row);
+void alpha_step(const EngineParams& params, const GammaRow& gamma,
+                const MetricVector& alpha, const ExactVector& alpha_exact,
+                MetricVector& next, ExactVector& next_exact);
+void beta_step(const EngineParams& params, const GammaRow& gamma,
+               const MetricVector& beta, const ExactVector& beta_exact,
+               MetricVector& prev, ExactVector& prev_exact);
 
 // Lambda trees and extrinsic for one step from alpha_k and beta_{k+1}
 StepOutput llr_step(const EngineParams& params, int constituent,
