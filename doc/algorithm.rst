@@ -414,6 +414,49 @@ The seed of vector ``beta_p`` is:
 
 A seed is restored as ``beta(s) = (-16 * seed(s)) mod 4096``.
 
+Radix-4 steps
+~~~~~~~~~~~~~
+
+A radix-4 recursion unit takes two steps per cycle, and a radix-4 step is
+exactly two radix-2 steps of the rules above. Every result of this chapter
+is therefore the same in the radix-4 configurations, and they are checked
+against the same fixed-point model.
+
+State ``s''`` at ``k + 2`` has four paths from ``k``, through its two
+predecessors ``s'`` at ``k + 1``. The unit groups the four candidates by
+``s'``. The first level is the radix-2 step into ``k + 1`` with the branch
+metrics of step k (add, compare, select and correct), and the second level
+is the radix-2 step from ``k + 1`` into ``k + 2`` with those of step
+``k + 1``. The backward recursion is grouped in the same way, from
+``k + 2`` down through ``k + 1`` to k.
+
+The second level may add its branch metric c to both candidates of a group
+before the first-level select. This changes nothing, because
+``maxstar(x, y) + c`` equals ``maxstar(x + c, y + c)`` exactly in modulo
+4096 arithmetic. The difference d, the selection and the correction are
+the same, and only the order of two modulo additions changes. Each modulo
+compare that decides the result also sees the same two quantities as in the
+radix-2 recursion, so the spread bound of the state metrics covers it.
+
+A flat four-way compare (six pairwise compares of the four candidates) is
+wrong, in max-log as well as log-MAP. Two candidates from different groups
+can differ by up to about 2,244, more than a 12-bit modulo compare can order, so
+it picks wrong maxima for saturated inputs. Cross-group compares may be
+formed in parallel, but a result is used only through the first-level
+decisions, which select the one compare whose operands are the two group
+winners.
+
+Where a run has an odd number of steps (odd N, odd V, a short last window
+of odd length, an acquisition cut short at N) the unit takes one radix-2
+step, from its first level. Where in the run the single step falls does
+not change any result. Seeds are recorded at the positions given above,
+from whichever level gives the metrics at that position. The termination
+keeps its four radix-2 steps.
+
+A test of a radix-4 unit must find, for every input, the metrics of two
+radix-2 steps of this chapter: the first level's at ``k + 1`` and the
+second level's at ``k + 2``, with the max* of the configuration.
+
 Output
 ~~~~~~
 

@@ -67,8 +67,8 @@ Units
      - 1 per engine
      - Lambda trees, extrinsic, S2 minimum, reorder, CRC, re-encoder, decision RAM
    * - ftd_pi
-     - 1 shared, slice per engine Permutation RAM with SECDED, load port, prefetch FIFOs, extrinsic RAMs
-     -  
+     - 1 shared, slice per engine
+     - Permutation RAM with SECDED, load port, prefetch FIFOs, extrinsic RAMs
    * - ftd_out
      - 1
      - In-order release, drop coalescing, header, egress
@@ -754,3 +754,411 @@ Mbit means 10^6 bits.
 The small build's drop-run queue (4 x 112 bits) is below 512 bits.
 ``make synth`` reports every array with its bits and gives both totals
 against the limits of 2.6 Mbit and 1.25 Mbit.
+
+Radix-4 configurations
+----------------------
+
+The radix-4 configurations take two trellis steps per cycle in every
+recursion unit, which halves the time an engine spends on a frame. They are
+under construction. What exists is the radix-4 ACS unit
+(``ftd_siso_acs_radix4`` inside ``ftd_siso_unit_radix4``) with its unit test
+and ``make synth-acs``. ``RADIX`` is not yet a parameter of ``ftd_top``, so
+the rest of this section specifies work that has not been built, and none of
+its figures has been measured.
+
+``RADIX`` (2 or 4) will be a fourth parameter of the one RTL tree. The
+shipped builds stay radix-2. Two test configurations set it to 4 and are
+otherwise the large and small builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - ``ENGINES``
+     - ``LANES``
+     - ``LOGMAP``
+     - ``RADIX``
+   * - large
+     - 4
+     - 2
+     - 1
+     - 2
+   * - small
+     - 1
+     - 1
+     - 0
+     - 2
+   * - large-r4
+     - 4
+     - 2
+     - 1
+     - 4
+   * - small-r4
+     - 1
+     - 1
+     - 0
+     - 4
+
+Every profile that a radix-2 build accepts is accepted unchanged. This
+includes every N (odd N and N not a multiple of the window among them),
+every V from 0 to 128 (odd V among them), every stopping mode and every
+permutation table. A radix-4 step is exactly two radix-2 steps (see the
+arithmetic chapter, section Radix-4 steps), so every frame matches the same
+fixed-point model bit for bit.
+
+Units at two steps per cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Unit
+     - Radix-4 design
+   * - ftd_siso
+     - Forward, backward and two acquisition units of 16 ACS each, in the
+       grouped two-level form. A run with an odd number of steps takes one
+       radix-2 step from the first level. The window stays 64 steps (32
+       cycles). The input buffer keeps six banks, now of 32 entries of two
+       steps (78 bits), written a pair per cycle in step order, and step k
+       stays in bank ``floor(k/64) mod 6``, so the four readers still use
+       four different banks. The forward unit writes both steps' alpha
+       into one alpha buffer entry (32 x 384 bits). Seeds are recorded at
+       the same step positions as in radix-2. The backward unit hands two
+       steps per cycle to ``ftd_llr`` with the alpha and beta of both. The
+       termination init keeps its four steps per constituent.
+   * - ftd_bm
+     - The channel RAM is split into two 1R1W banks of 3,345 x 48 bits,
+       holding the even and the odd words. The copy-in derandomizes 16
+       symbols per cycle and writes one word into each bank. A half reads up
+       to one word from each bank per cycle into a six-word buffer and
+       produces two depunctured steps per cycle.
+   * - ftd_llr
+     - Two lambda trees, and the extrinsic, scaling, clipping, S2 minimum,
+       hard decisions, CRC and re-encoder for two steps per cycle. The
+       decision reorder buffer holds 64 entries of two decisions and
+       releases two per cycle. A pair with one step missing (a single step)
+       is accepted.
+   * - ftd_pi
+     - The extrinsic RAM of each engine is split into four 1R1W banks of
+       2,230 x 7 bits by the two low address bits. Reads pass through
+       per-bank queues and a reorder buffer, and writes through per-bank
+       write queues, as given below. Each engine takes two permutation
+       entries per cycle in constituent-2 halves through a prefetch FIFO of
+       four words.
+   * - ftd_ring
+     - The ring word holds 16 symbols (6,845 x 96 bits). The copy reads one
+       word per cycle and delivers 16 symbols per cycle, with the realigner
+       and the polarity correction 16 lanes wide. The ring is written once
+       every 8 cycles in large-r4 and every 16 in small-r4, and the copy
+       bus carries 16 symbols (96 bits). The guard, the queue and the drop
+       rules are unchanged in symbols.
+   * - ftd_ctl
+     - Half timing as budgeted below. The sequencer's rules and the stopping
+       rules are unchanged, and the next frame's copy-in may overlap the
+       end of a last half, as given below.
+
+Extrinsic access
+~~~~~~~~~~~~~~~~
+
+In a constituent-1 half the two addresses of a pair are k and k + 1, which
+always fall in different banks, so reads and writes never wait. In a
+constituent-2 half ``pi(k)`` and ``pi(k + 1)`` can fall in one bank, and the
+input buffer gives no slack, because an acquisition unit reads a pair one
+cycle after it is written (the forward unit does at V = 0). The read path is
+therefore split from the writer.
+
+The issuer takes a pair of addresses from the permutation stream, gives it
+two reorder slots and pushes one request into the queue of each bank. Each
+bank serves one request per cycle and returns the a-priori to its slot. The
+input-buffer writer starts eight cycles after the first request of the half
+and takes pairs in step order, each with its two slots filled. A flagged
+permutation entry is not issued, and its slot is marked. The issuer stops
+while no slot is free or a queue is full. Constituent-1 halves use the same
+path with the addresses k and k + 1 and without the lead, and the writer
+takes each pair once it is complete.
+
+The extrinsic writes of ``ftd_llr`` enter one write queue per bank, and each
+bank writes one per cycle. A half ends only when every write queue is empty,
+so the next half needs no hazard logic. Each address is still read once and
+written once per half, and written after its read, because a step's write
+needs its read data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Figure
+     - Value
+     - Reason
+   * - Banks
+     - 4
+     - A pair needs two reads and two writes per cycle, so each bank carries
+       half a read and half a write per cycle on a random table. The
+       harness's table puts the two steps of every pair in banks of
+       different parity, so it never waits. Eight banks would double the
+       queue bits for a gain on random tables only.
+   * - Read lead
+     - 8 cycles
+     - A request that enters its queue behind three others is served within
+       four cycles, and the bank read and the slot write take three more,
+       so the writer does not wait for a request that found room.
+   * - Read queue
+     - 4 per bank
+     - Holds a burst of four requests to one bank above its rate. A deeper
+       queue would need a longer lead to help.
+   * - Reorder slots
+     - 16
+     - Two requests per cycle over the eight-cycle lead.
+   * - Write queue
+     - 6 per bank
+     - Four entries as for reads, and two for the writes of the cycle in
+       which the stall is decided, which may both go to one bank.
+   * - Prefetch FIFO
+     - 4 words
+     - With four engines in constituent-2 halves, round robin gives each
+       engine one word every four cycles, which it uses in exactly four.
+       From a freed word to the next word's arrival takes at most six cycles
+       (request, three other grants, two for the read), and the three full
+       words behind the one in use last twelve.
+
+With four engines in constituent-2 halves at once, the permutation port is
+busy in every cycle. SECDED and the abandon rule are unchanged.
+
+A table that puts long runs of pairs into one bank (for example
+``pi(k) = 8(k mod 1,115) + floor(k / 1,115)`` at N = 8,920) stalls nearly
+every cycle of a constituent-2 half, which gives about 12.5 cycles per bit
+in small-r4. No queue depth gives full speed for every table, so the
+targets are measured with the harness's table, and ``make perf`` reports
+the stall counts for a random table and for this one.
+
+Engine stall
+~~~~~~~~~~~~
+
+The engine stalls as a whole. The recursion units, the input buffer and its
+writer, the step stream to ``ftd_llr`` and the pipeline of ``ftd_llr`` up to
+the write queues hold their state, so no reader sees an entry that has not
+been written and no write is lost or reordered. The stall is asserted when
+the next pair for the input buffer will not be complete, or when a write
+queue holds four entries or more. It is computed a cycle ahead and leaves a
+flop, because it fans out to the whole core. ``ftd_bm`` holds its next pair,
+while the issuer, the bank queues, the banks and the permutation stream run
+on.
+
+Next frame during the last half
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the decision after a constituent-2 half makes the next half the last
+(limit, S2 or budget), the engine raises ``ftd_eng_free`` as soon as
+``ftd_bm`` has read that half's last channel word, provided a decision bank
+is empty. The next frame's copy-in then overlaps the rest of the half. Its
+termination init starts once the copy-in and the tail split are done and the
+last half has ended, because the last windows of that half still load their
+start vectors from the termination metrics. Its permutation stream restarts
+with the termination init, after the flush at the previous frame's end. A
+frame that ends on its CRC (CRC and combined modes) or is abandoned for a
+table error is not known in advance, so its engine is offered only when the
+frame ends, as in radix-2.
+
+Latency budget
+~~~~~~~~~~~~~~
+
+The budget is for N = 8,920, rate 1/3 (C = 26,772), 8 fixed iterations,
+V = 80 and the harness's table, with the output never stalled. The radix-2
+column is the small build. The 16.888 cycles per bit that ``make perf``
+measures for it are 150,641 cycles per frame, of which 894 lie outside the
+16 core halves (9,150 cycles each) and the copy-in (3,347). The core
+figures below are those of the RTL, and the items marked "about" are
+estimates from reading the RTL. With them the radix-2 column gives 16.889
+cycles per bit in the small build and 4.221 in the large one, against
+16.888 and 4.221 measured.
+
+.. list-table:: Cycles per half
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Item
+     - Radix-2
+     - Radix-4
+   * - Steps of the half (N, radix-4 ceil(N/2))
+     - 8,920
+     - 4,460
+   * - Acquisition lag (max(2V, 1), radix-4 max(V, 1))
+     - 160
+     - 80
+   * - Window
+     - 64
+     - 32
+   * - Core pipeline
+     - 6
+     - 6
+   * - Step stream start in ``ftd_bm`` and the join
+     - about 4
+     - about 4
+   * - Read lead, constituent 2 only
+     - 0
+     - 8
+   * - Write queue stage and drain
+     - 0
+     - 2
+   * - Output stage and decision (14 with log-MAP)
+     - about 17
+     - about 17
+   * - Decision reorder and CRC, constituent 1 only
+     - about 64
+     - about 32
+   * - Constituent-2 half
+     - 9,171
+     - 4,609
+   * - Constituent-1 half
+     - 9,235
+     - 4,633
+
+The decision reorder and CRC item is the time from the last decision to the
+CRC result. The last window's decisions are read after those of the window
+before, which take one window time, so the item halves with two decisions
+per cycle.
+
+.. list-table:: Cycles per frame
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Item
+     - Radix-2
+     - Radix-4
+   * - Eight constituent-2 halves
+     - 73,368
+     - 36,872
+   * - Eight constituent-1 halves
+     - 73,880
+     - 37,064
+   * - Copy-in (ceil(C/8), radix-4 ceil(C/16))
+     - 3,347
+     - 1,674
+   * - Tail split
+     - about 34
+     - about 34
+   * - Termination init
+     - about 10
+     - about 10
+   * - Hand-off (frame done, assignment, first copy word)
+     - about 9
+     - about 9
+   * - Overlap of the next copy-in with the last half (V + 89)
+     - 0
+     - -169
+   * - Frame, small and small-r4
+     - 150,648
+     - 75,494
+   * - Cycles per bit, small and small-r4 (target 8.5 for small-r4)
+     - 16.889
+     - 8.463
+   * - Cycles per bit, large and large-r4, per engine frame over four
+       engines (target 2.15 for large-r4)
+     - 4.221
+     - 2.115
+
+.. list-table:: Cycles per bit at V = 128 by the same budget (reported, not claimed)
+   :header-rows: 1
+
+   * - Configuration
+     - Radix-2
+     - Radix-4
+   * - small, small-r4
+     - 17.061
+     - 8.544
+   * - large, large-r4
+     - 4.264
+     - 2.135
+
+At V = 80 small-r4 has 326 cycles per frame in hand, about 20 per half,
+and any stage added to every half costs 16 cycles per frame. If the
+estimated items were not reduced at all, so that the radix-2 remainder of
+894 cycles stayed as it is and the overlap saved only the core's V + 38
+cycles, small-r4 would come to 75,794 cycles, or 8.497 cycles per bit, and
+keep 26 cycles. Large-r4 keeps about 1,250 cycles per engine frame. At
+V = 128 small-r4 does not reach 8.5, as the radix-2 small build does not
+reach 17.0 there. A random table adds up to six cycles of write drain per
+constituent-2 half and a few stall cycles. For the radix-4 configurations
+``make perf`` must print the cycles of every half and frame and the stall
+counts beside this budget.
+
+Radix-4 memory
+~~~~~~~~~~~~~~
+
+The radix-2 totals are those of the table in the Memory section, 2,585,512
+bits in the large build and 1,243,056 in the small build. The radix-4
+arrays keep their bits, and every queue that radix-4 adds or deepens is
+counted, including those below 512 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Radix-2
+     - Radix-4
+     - Bits added per engine
+   * - Ring
+     - 13,690 x 48
+     - 6,845 x 96
+     - 0 (shared)
+   * - Channel RAM
+     - 6,690 x 48
+     - 2 x 3,345 x 48
+     - 0
+   * - Extrinsic RAM
+     - 8,920 x 7
+     - 4 x 2,230 x 7
+     - 0
+   * - Input buffer
+     - 6 x 64 x 39
+     - 6 x 32 x 78
+     - 0
+   * - Alpha buffer
+     - 64 x 192
+     - 32 x 384
+     - 0
+   * - Decision reorder buffer
+     - 128 x 5
+     - 64 x 10
+     - 0
+   * - Extrinsic read queues (row, slot)
+     - none
+     - 4 x 4 x 16
+     - 256
+   * - Extrinsic reorder slots (a-priori, address, filled, flagged)
+     - none
+     - 16 x 23
+     - 368
+   * - Extrinsic write queues (row, value)
+     - none
+     - 4 x 6 x 19
+     - 456
+   * - Permutation prefetch FIFO
+     - 2 x 114
+     - 4 x 114
+     - 228
+   * - Channel word buffer
+     - 4 x 48
+     - 6 x 48
+     - 96
+   * - Total per engine
+     -
+     -
+     - 1,404
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - Bits
+     - Limit
+     - Margin
+   * - large-r4
+     - 2,591,128
+     - 2,600,000
+     - 8,872
+   * - small-r4
+     - 1,244,460
+     - 1,250,000
+     - 5,540

@@ -127,3 +127,76 @@ run that covers it.
        with every candidate and with the tracking peak
      - ``unit-sync`` and every harness test compare each frame time with the
        model
+
+Radix-4 recursion
+-----------------
+
+The radix-4 configurations were reviewed in the same way before their RTL,
+and the architecture chapter (Radix-4 configurations) was changed as stated.
+None of the tests named below exists yet except the radix-4 ACS unit test
+and ``make synth-acs``, and no result of those two is recorded here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Constituent-2 extrinsic reads issued out of order from bank queues,
+       on the claim that the input buffer is filled a window ahead. At
+       V = 80 an acquisition unit reads step 207 one cycle after it is
+       written (the forward unit does so at V = 0), so a read of pi(206)
+       still waiting in its queue leaves a stale a-priori in the entry, and
+       beta, the seeds and the LLRs differ from the model with no error
+     - major
+     - Reads run a fixed lead of eight cycles ahead of the input-buffer
+       writer into per-bank queues, each holds a reorder slot, pairs enter
+       the input buffer in step order, and the engine stalls while the
+       oldest pair is incomplete
+     - Top-level large-r4 and small-r4 runs against the model at V = 0, 80
+       and 128 with a table that keeps one bank busy for long runs, and an
+       assertion that no input-buffer entry is read before its pair is
+       written. Not run yet
+   * - Small-r4 throughput. The built half of N + max(2V, 1) + 70 cycles
+       halved to N/2 + max(V, 1) + 38, with the copy-in at C/16 and the other
+       894 cycles per frame unchanged, gives 8.4996 cycles per bit before any
+       queue stage, and the queue stages add at least 24 cycles per frame
+     - major
+     - Target kept at 8.5. Latency budget per half and per frame fixed
+       before the RTL. The decision reorder releases two decisions per
+       cycle, and the next frame's copy-in starts once a half known in
+       advance to be the last has read its last channel word (budget 8.463)
+     - ``make perf`` for large-r4 and small-r4, printing the cycles per half
+       and per frame against the budget. Not run yet
+   * - Bank queues claimed to keep full speed for any table. With eight
+       banks, N = 8,920 and pi(k) = 8(k mod 1,115) + floor(k / 1,115) both
+       steps of every constituent-2 pair share a bank, which gives about
+       12.5 cycles per bit in small-r4
+     - minor
+     - Every table decodes correctly, and the targets are measured with the
+       harness's table. Stall figures are reported for a random table and
+       for this one, which with four banks still puts both steps of a pair
+       in one bank
+     - Top-level runs with both tables against the model, stall counts
+       printed. Not run yet
+   * - ACS timing argument that the second level need not wait for the
+       first level's correction, although it adds the difference of the two
+       first-level corrections before its own look-up, so the loop is still
+       compare, add, look-up, add, look-up and add, about 2.8 to 2.9 ns
+       against 3.0 ns
+     - minor
+     - Argument and estimate restated. The radix-4 ACS is synthesized and
+       timed alone first, never approximated or run on a slower clock.
+       After two restructurings a miss is reported with its best slack and
+       large-r4 is listed as missing the clock
+     - ``make synth-acs`` for the radix-4 log-MAP and max-log units
+   * - Flat four-way compare built from six pairwise modulo compares.
+       Candidates from different groups differ by up to about 2,244, beyond
+       what a 12-bit compare orders, so a wrong maximum is picked
+     - minor
+     - Both arithmetics use the grouped form, and cross-group compares are
+       used only through the first-level decisions
+     - Radix-4 ACS unit test against two radix-2 steps of the model, with
+       saturated inputs, kappa 63 and correction entries of 15
