@@ -134,7 +134,10 @@ Radix-4 recursion
 The radix-4 configurations were reviewed in the same way before their RTL,
 and the architecture chapter (Radix-4 configurations) was changed as stated.
 None of the tests named below exists yet except the radix-4 ACS unit test
-and ``make synth-acs``, and no result of those two is recorded here.
+(``unit-siso-radix4``) and ``make synth-acs``. The unit test passes with no
+mismatch in all four settings of FORWARD and LOGMAP, and ``make synth-acs``
+gives the radix-4 loop +872 ps of slack in log-MAP and +1,828 ps in max-log
+at the slow corner.
 
 .. list-table::
    :header-rows: 1
@@ -191,7 +194,8 @@ and ``make synth-acs``, and no result of those two is recorded here.
        timed alone first, never approximated or run on a slower clock.
        After two restructurings a miss is reported with its best slack and
        large-r4 is listed as missing the clock
-     - ``make synth-acs`` for the radix-4 log-MAP and max-log units
+     - ``make synth-acs`` for the radix-4 log-MAP and max-log units (met
+       without a restructuring round)
    * - Flat four-way compare built from six pairwise modulo compares.
        Candidates from different groups differ by up to about 2,244, beyond
        what a 12-bit compare orders, so a wrong maximum is picked
