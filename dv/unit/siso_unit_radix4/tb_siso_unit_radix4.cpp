@@ -336,7 +336,7 @@ class Bench {
       } else if (action.kind == kRun) {
         expected_mid_ = action.mid;
         expected_metrics_ = action.single ? action.mid : action.next;
-        mid_known_ = true;
+        if (!skipping_) mid_known_ = true;
         ++run_cycles_;
       } else {
         ++gaps_;
