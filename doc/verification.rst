@@ -111,6 +111,22 @@ level.
        N = 1,784 and 8,920, saturated inputs with kappa 63, input stalls,
        reset in the first window, in acquisition and in the drain, against
        the model trace. ``unit-siso-long`` sweeps further outside CI
+   * - ``unit-siso-radix4``
+     - ``ftd_siso_acs_radix4``, ``tb_acs_radix4.cpp``
+     - The radix-4 ACS in all four settings of FORWARD and LOGMAP against two
+       radix-2 steps of the model: spreads at the bound and across the wrap,
+       compare values of plus and minus 2,047, saturated branch metrics with
+       kappa 63, 16 correction tables up to entries of 15, ties, every
+       correction-index boundary, and chained runs of 2,048 radix-4 steps on
+       real frames. The same suite also runs on two chained radix-2 ACS
+       butterflies, as a check of the testbench
+   * - ``unit-siso-unit-radix4``
+     - ``ftd_siso_unit_radix4``, ``tb_siso_unit_radix4.cpp``
+     - The radix-4 recursion unit in all four settings on frames of 1,023
+       steps (AWGN and saturated with kappa 63, both constituents, other
+       constituent-2 polynomials), zero, seed-like, random and frame start
+       vectors, stalls, gaps, a load with a run, and single steps at the
+       end and in the middle of a run, against the model's steps
    * - ``unit-llr``
      - ``ftd_llr``, ``tb_ftd_llr.cpp``
      - Extrinsic writes, S2 minimum, decisions, CRC-16 and CRC-32 pass and
