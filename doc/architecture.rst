@@ -96,7 +96,11 @@ the delay, so it costs no extra bits.
 ``ftd_sync`` computes two correlations per cycle with the shared sub-sums of
 a two-parallel filter and keeps a running sum of squares. It reports every
 located marker to ``ftd_in`` (position, correlation magnitude and energy) and
-issues a descriptor for every accepted frame.
+issues a descriptor for every accepted frame. It registers the profile values
+at its boundary, and its sub-units hold the constants derived from them (the
+correlator taps, B - 1 and the window steps) in registers of their own. A new
+profile is therefore in force two cycles after the apply, which is when the
+first beat after the apply reaches the correlator.
 
 ``ftd_ring`` packs the quantized LLRs eight to a word and writes a word every
 four cycles at full rate in the large build. A descriptor waits in the

@@ -316,9 +316,13 @@ constraints, a 50 ps setup margin for repair and its last pass
 candidate time of ``u_decide``, and it was stopped. Under the present
 constraints an input path has 2,100 ps less the skew to the reference flop,
 while the former constraints gave it the whole insertion delay (about
-330 ps) on top, which is why the first layout came so close. Registering
-the profile inputs of ``ftd_sync``, which change only at an apply, or
-pipelining that arithmetic, is the likely fix. Neither has been made.
+330 ps) on top, which is why the first layout came so close. The profile
+inputs of ``ftd_sync``, which change only at an apply, have since been
+registered at its boundary, and the constants derived from them are held in
+registers. With ``ftd_sync`` synthesized alone and timed before placement
+under the unit constraints, this moved the worst input path from -436 ps to
++257 ps (now from ``ftd_in_line`` into the correlator's first stage) and left
+the worst register path at +455 ps. The unit has not been laid out again.
 
 ``ftd_siso`` as a whole, with its sub-units as hard blocks, was tried once
 and did not land. Its power grid could not reach the sub-units, because

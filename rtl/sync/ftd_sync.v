@@ -45,6 +45,7 @@ module ftd_sync #(
 
   `include "ftd_defs.vh"
   `include "ftd_front_defs.vh"
+  `include "ftd_regs.vh"
 
   localparam integer BEAT_W = LANES * FTD_SYM_W;
   localparam [FTD_MODE_W-1:0] MODE_IDLE = FTD_MODE_IDLE[FTD_MODE_W-1:0];
@@ -91,6 +92,16 @@ module ftd_sync #(
   output wire ftd_sync_loss;
   output wire ftd_sync_miss;
   output wire ftd_sync_slip;
+
+  // Profile copies
+  reg [FTD_MARKER_MAX-1:0] marker;
+  reg [FTD_MARKER_LEN_W-1:0] marker_len;
+  reg [FTD_CW_W-1:0] cw_len;
+  reg [FTD_CW_W-1:0] frame_len;
+  reg [FTD_CONF_W-1:0] conf_count;
+  reg [FTD_MISS_W-1:0] miss_limit;
+  reg [FTD_ACC_W-1:0] acq_thresh;
+  reg [FTD_MAG_W-1:0] track_thresh;
 
   // Correlator to lanes
   wire corr_valid;
@@ -139,6 +150,33 @@ module ftd_sync #(
   wire window_armed;
   wire [FTD_SYMIDX_W-1:0] window_key;
 
+  // Register the profile at the boundary
+  // The copies take effect one cycle after an apply, and the constants that
+  // the sub-units derive from them two cycles after it. The first beat after
+  // an apply reaches the correlator no earlier, and acquisition restarts at
+  // that beat, so no decision sees an old value.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marker <= {FTD_MARKER_MAX{1'b0}};
+      marker_len <= {FTD_MARKER_LEN_W{1'b0}};
+      cw_len <= {FTD_CW_W{1'b0}};
+      frame_len <= {FTD_CW_W{1'b0}};
+      conf_count <= FTD_PROF_SYNC_RESET[FTD_SYNC_CONF_LSB+:FTD_CONF_W];
+      miss_limit <= FTD_PROF_SYNC_RESET[FTD_SYNC_MISS_LSB+:FTD_MISS_W];
+      acq_thresh <= {FTD_ACC_W{1'b0}};
+      track_thresh <= {FTD_MAG_W{1'b0}};
+    end else begin
+      marker <= ftd_csr_marker;
+      marker_len <= ftd_csr_marker_len;
+      cw_len <= ftd_csr_cw_len;
+      frame_len <= ftd_csr_frame_len;
+      conf_count <= ftd_csr_conf_count;
+      miss_limit <= ftd_csr_miss_limit;
+      acq_thresh <= ftd_csr_acq_thresh;
+      track_thresh <= ftd_csr_track_thresh;
+    end
+  end
+
   ftd_sync_corr #(
       .LANES(LANES)
   ) u_corr (
@@ -150,8 +188,8 @@ module ftd_sync #(
       .ftd_in_cap_time(ftd_in_cap_time),
       .ftd_in_cap_end(ftd_in_cap_end),
       .ftd_in_line(ftd_in_line),
-      .ftd_csr_marker(ftd_csr_marker),
-      .ftd_csr_marker_len(ftd_csr_marker_len),
+      .ftd_csr_marker(marker),
+      .ftd_csr_marker_len(marker_len),
       .ftd_sync_corr_valid(corr_valid),
       .ftd_sync_corr_first(corr_first),
       .ftd_sync_corr_high(corr_high),
@@ -168,8 +206,8 @@ module ftd_sync #(
       .clk(clk),
       .rst_n(rst_n),
       .ftd_csr_apply(ftd_csr_apply),
-      .ftd_csr_marker_len(ftd_csr_marker_len),
-      .ftd_csr_track_thresh(ftd_csr_track_thresh),
+      .ftd_csr_marker_len(marker_len),
+      .ftd_csr_track_thresh(track_thresh),
       .ftd_sync_corr_valid(corr_valid),
       .ftd_sync_corr_first(corr_first),
       .ftd_sync_corr_high(corr_high),
@@ -198,10 +236,10 @@ module ftd_sync #(
       .clk(clk),
       .rst_n(rst_n),
       .ftd_csr_apply(ftd_csr_apply),
-      .ftd_csr_conf_count(ftd_csr_conf_count),
-      .ftd_csr_miss_limit(ftd_csr_miss_limit),
-      .ftd_csr_frame_len(ftd_csr_frame_len),
-      .ftd_csr_acq_thresh(ftd_csr_acq_thresh),
+      .ftd_csr_conf_count(conf_count),
+      .ftd_csr_miss_limit(miss_limit),
+      .ftd_csr_frame_len(frame_len),
+      .ftd_csr_acq_thresh(acq_thresh),
       .ftd_sync_lane_valid(lane_valid),
       .ftd_sync_lane_offset(lane_offset),
       .ftd_sync_lane_corr(lane_corr),
@@ -241,9 +279,9 @@ module ftd_sync #(
       .rst_n(rst_n),
       .ftd_csr_apply(ftd_csr_apply),
       .ftd_csr_accept(ftd_csr_accept),
-      .ftd_csr_marker_len(ftd_csr_marker_len),
-      .ftd_csr_cw_len(ftd_csr_cw_len),
-      .ftd_csr_frame_len(ftd_csr_frame_len),
+      .ftd_csr_marker_len(marker_len),
+      .ftd_csr_cw_len(cw_len),
+      .ftd_csr_frame_len(frame_len),
       .ftd_in_snr(ftd_in_snr),
       .ftd_sync_received(received),
       .ftd_sync_ev_lock(ev_lock),

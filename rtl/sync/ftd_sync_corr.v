@@ -57,21 +57,31 @@ module ftd_sync_corr #(
   // Taps aligned to the line, tap p weighting the symbol p places back
   wire [FTD_MARKER_MAX-1:0] marker_reversed;
   wire [FTD_MARKER_LEN_W-1:0] tap_shift;
-  wire [FTD_LINE_LEN-1:0] tap_negate;
+  wire [FTD_LINE_LEN-1:0] tap_negate_next;
+  reg [FTD_LINE_LEN-1:0] tap_enable_next;
+  reg [FTD_LINE_LEN-1:0] tap_differ_next;
+  reg [FTD_LINE_LEN-1:0] tap_negate;
   reg [FTD_LINE_LEN-1:0] tap_enable;
   reg [FTD_LINE_LEN-1:0] tap_differ;
+
+  // Negated taps of each window
+  reg [FTD_MARKER_LEN_W-1:0] negated_all_next;
+  reg [FTD_MARKER_LEN_W-1:0] negated_differ_next;
+  reg [FTD_MARKER_LEN_W-1:0] negated_all;
+  reg [FTD_MARKER_LEN_W-1:0] negated_differ;
 
   // Symbols by distance from the newest
   reg [FTD_SYM_W-1:0] symbol[0:POSITIONS-1];
   reg [FTD_SYM_W-1:0] end_symbol;
   reg [FTD_SYM_W-1:0] past_end_symbol;
-  wire [FTD_MARKER_LEN_W-1:0] end_select;
+  reg [FTD_MARKER_LEN_W-1:0] end_select;
+  reg [FTD_MARKER_LEN_W-1:0] past_end_select;
+  reg [FTD_MARKER_LEN_W-1:0] len_plus_one;
 
   // Stage 1 sums of eight
   reg signed [FTD_GROUP_W-1:0] group_all[0:FTD_GROUPS-1];
   reg signed [FTD_GROUP_W-1:0] group_differ[0:FTD_GROUPS-1];
   reg signed [FTD_GROUP_W-1:0] group_sum;
-  reg [FTD_GROUP_W-1:0] group_count;
   reg signed [FTD_GROUP_W-1:0] part_all_s1[0:FTD_GROUPS-1];
   reg signed [FTD_GROUP_W-1:0] part_differ_s1[0:FTD_GROUPS-1];
   reg valid_s1;
@@ -142,18 +152,45 @@ module ftd_sync_corr #(
     end
   endgenerate
 
-  assign tap_shift  = LINE_LEN - ftd_csr_marker_len;
-  assign tap_negate = marker_reversed >> tap_shift;
+  assign tap_shift = LINE_LEN - ftd_csr_marker_len;
+  assign tap_negate_next = marker_reversed >> tap_shift;
 
   always @(*) begin : b_taps
     integer pos;
     for (pos = 0; pos < FTD_LINE_LEN; pos = pos + 1) begin
-      tap_enable[pos] = pos < ftd_csr_marker_len;
+      tap_enable_next[pos] = pos < ftd_csr_marker_len;
     end
-    tap_differ[0] = 1'b0;
+    tap_differ_next[0] = 1'b0;
     for (pos = 1; pos < FTD_LINE_LEN; pos = pos + 1) begin
-      tap_differ[pos] = tap_enable[pos] && (tap_negate[pos] != tap_negate[pos-1]);
+      tap_differ_next[pos] = tap_enable_next[pos] &&
+          (tap_negate_next[pos] != tap_negate_next[pos-1]);
     end
+  end
+
+  // Count the negated taps of both windows
+  always @(*) begin : b_negated
+    integer pos;
+    negated_all_next = {FTD_MARKER_LEN_W{1'b0}};
+    negated_differ_next = {FTD_MARKER_LEN_W{1'b0}};
+    for (pos = 0; pos < FTD_LINE_LEN; pos = pos + 1) begin
+      negated_all_next = negated_all_next +
+          {{(FTD_MARKER_LEN_W - 1) {1'b0}}, tap_enable_next[pos] && tap_negate_next[pos]};
+      negated_differ_next = negated_differ_next +
+          {{(FTD_MARKER_LEN_W - 1) {1'b0}}, tap_differ_next[pos] && tap_negate_next[pos]};
+    end
+  end
+
+  // Hold the taps and window ends in registers
+  // They follow the profile every cycle, so they need no reset.
+  always @(posedge clk) begin
+    tap_negate <= tap_negate_next;
+    tap_enable <= tap_enable_next;
+    tap_differ <= tap_differ_next;
+    negated_all <= negated_all_next;
+    negated_differ <= negated_differ_next;
+    end_select <= ftd_csr_marker_len - LANE_COUNT;
+    past_end_select <= ftd_csr_marker_len - LANE_COUNT + 1'b1;
+    len_plus_one <= ftd_csr_marker_len + 1'b1;
   end
 
   // Gather the beat and the line
@@ -169,8 +206,6 @@ module ftd_sync_corr #(
   end
 
   // Pick the symbols F and F+1 places back, which leave the windows
-  assign end_select = ftd_csr_marker_len - LANE_COUNT;
-
   always @(*) begin : b_window_end
     integer pos;
     end_symbol = {FTD_SYM_W{1'b0}};
@@ -179,20 +214,19 @@ module ftd_sync_corr #(
       if (end_select == pos[FTD_MARKER_LEN_W-1:0]) begin
         end_symbol = ftd_in_line[pos*FTD_SYM_W+:FTD_SYM_W];
       end
-      if (end_select + 1'b1 == pos[FTD_MARKER_LEN_W-1:0]) begin
+      if (past_end_select == pos[FTD_MARKER_LEN_W-1:0]) begin
         past_end_symbol = ftd_in_line[pos*FTD_SYM_W+:FTD_SYM_W];
       end
     end
   end
 
-  // Add groups of eight. A negated tap inverts the symbol and the group adds
+  // Add groups of eight. A negated tap inverts the symbol, and the totals add
   // back one per negated tap, so no tap needs its own incrementer.
   always @(*) begin : b_groups
     integer group;
     integer pos;
     for (group = 0; group < FTD_GROUPS; group = group + 1) begin
-      group_sum   = {FTD_GROUP_W{1'b0}};
-      group_count = {FTD_GROUP_W{1'b0}};
+      group_sum = {FTD_GROUP_W{1'b0}};
       for (pos = group * FTD_GROUP; pos < (group + 1) * FTD_GROUP; pos = pos + 1) begin
         term = $signed(
             {
@@ -200,16 +234,12 @@ module ftd_sync_corr #(
               symbol[pos] ^ {FTD_SYM_W{tap_negate[pos]}}
             }
         );
-        if (tap_enable[pos]) begin
-          group_sum   = group_sum + term;
-          group_count = group_count + {{(FTD_GROUP_W - 1) {1'b0}}, tap_negate[pos]};
-        end
+        if (tap_enable[pos]) group_sum = group_sum + term;
       end
-      group_all[group] = group_sum + $signed(group_count);
+      group_all[group] = group_sum;
     end
     for (group = 0; group < FTD_GROUPS; group = group + 1) begin
-      group_sum   = {FTD_GROUP_W{1'b0}};
-      group_count = {FTD_GROUP_W{1'b0}};
+      group_sum = {FTD_GROUP_W{1'b0}};
       for (pos = group * FTD_GROUP; pos < (group + 1) * FTD_GROUP; pos = pos + 1) begin
         term = $signed(
             {
@@ -217,12 +247,9 @@ module ftd_sync_corr #(
               symbol[pos] ^ {FTD_SYM_W{tap_negate[pos]}}
             }
         );
-        if (LANES > 1 && tap_differ[pos]) begin
-          group_sum   = group_sum + term;
-          group_count = group_count + {{(FTD_GROUP_W - 1) {1'b0}}, tap_negate[pos]};
-        end
+        if (LANES > 1 && tap_differ[pos]) group_sum = group_sum + term;
       end
-      group_differ[group] = group_sum + $signed(group_count);
+      group_differ[group] = group_sum;
     end
   end
 
@@ -239,7 +266,7 @@ module ftd_sync_corr #(
   assign fill_next = ftd_in_cap_first ? FILL_STEP :
       (fill_sum[FTD_FILL_COUNT_W] ? FILL_MAX : fill_sum[FTD_FILL_COUNT_W-1:0]);
   assign leave_end = fill_next > ftd_csr_marker_len;
-  assign leave_past_end = fill_next > ftd_csr_marker_len + 1'b1;
+  assign leave_past_end = fill_next > len_plus_one;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -347,11 +374,12 @@ module ftd_sync_corr #(
 
   // Finish both offsets. The lower one uses c = U - h - 2D + e, where U is the
   // newer offset, D the taps that differ from their neighbour and h, e the
-  // symbols only one of the two windows holds.
+  // symbols only one of the two windows holds. Each total starts from the
+  // count of its negated taps.
   always @(*) begin : b_totals
     integer block;
-    total_all = {SUM_W{1'b0}};
-    total_differ = {SUM_W{1'b0}};
+    total_all = {{(SUM_W - FTD_MARKER_LEN_W) {1'b0}}, negated_all};
+    total_differ = {{(SUM_W - FTD_MARKER_LEN_W) {1'b0}}, negated_differ};
     for (block = 0; block < FTD_BLOCKS; block = block + 1) begin
       total_all = total_all + widen(part_all_s2[block]);
       total_differ = total_differ + widen(part_differ_s2[block]);

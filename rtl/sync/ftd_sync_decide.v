@@ -109,9 +109,9 @@ module ftd_sync_decide (
   wire [FTD_ENERGY_W-1:0] lane_energy[0:1];
   wire [FTD_WREL_W-1:0] lane_wrel[0:1];
   wire [FTD_CONF_W-1:0] conf_less_one;
-  wire [FTD_INTERVAL_W-1:0] last_interval;
+  reg [FTD_INTERVAL_W-1:0] last_interval;
   wire unused_conf_bit;
-  wire [FTD_REL_W-1:0] last_rel;
+  reg [FTD_REL_W-1:0] last_rel;
   wire [FTD_MISS_W:0] miss_after;
   wire miss_at_limit;
 
@@ -193,11 +193,16 @@ module ftd_sync_decide (
   assign lane_wrel[0] = ftd_sync_lane_wrel[FTD_WREL_W-1:0];
   assign lane_wrel[1] = ftd_sync_lane_wrel[2*FTD_WREL_W-1:FTD_WREL_W];
   assign conf_less_one = ftd_csr_conf_count - 1'b1;
-  assign last_interval = conf_less_one[FTD_INTERVAL_W-1:0];
   assign unused_conf_bit = conf_less_one[FTD_CONF_W-1];
-  assign last_rel = ftd_csr_frame_len - 1'b1;
   assign miss_after = {1'b0, miss_count} + 1'b1;
   assign miss_at_limit = miss_after >= {1'b0, ftd_csr_miss_limit};
+
+  // Hold the last interval and offset of an attempt. They follow the profile
+  // every cycle, so they need no reset.
+  always @(posedge clk) begin
+    last_interval <= conf_less_one[FTD_INTERVAL_W-1:0];
+    last_rel <= ftd_csr_frame_len - 1'b1;
+  end
 
   // Place each lane in the attempt. After a lane ends an attempt or decides
   // a marker, the next lane is taken as the start of a new attempt, and that

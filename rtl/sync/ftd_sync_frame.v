@@ -54,8 +54,11 @@ module ftd_sync_frame #(
   `include "ftd_defs.vh"
   `include "ftd_front_defs.vh"
 
-  localparam [FTD_SYMIDX_W-1:0] HALF = FTD_TRACK_HALF;
-  localparam [FTD_SYMIDX_W-1:0] LANE_STEP = LANES;
+  localparam integer WINDOW_STEP_W = FTD_CW_W + 1;
+  localparam integer KEY_STEP_W = FTD_CW_W + 2;
+  localparam integer KEY_BACK_VALUE = FTD_TRACK_HALF + LANES;
+  localparam [WINDOW_STEP_W-1:0] WINDOW_BACK = FTD_TRACK_HALF[WINDOW_STEP_W-1:0];
+  localparam [KEY_STEP_W-1:0] KEY_BACK = KEY_BACK_VALUE[KEY_STEP_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -116,6 +119,8 @@ module ftd_sync_frame #(
   wire [FTD_SYMIDX_W-1:0] len;
   wire [FTD_SYMIDX_W-1:0] cw_len;
   wire [FTD_SYMIDX_W-1:0] frame_len;
+  reg [WINDOW_STEP_W-1:0] window_offset;
+  reg [KEY_STEP_W-1:0] key_offset;
   wire [FTD_SYMIDX_W-1:0] window_step;
   wire [FTD_SYMIDX_W-1:0] key_step;
   wire [FTD_SYMIDX_W-1:0] base;
@@ -140,8 +145,19 @@ module ftd_sync_frame #(
   assign len = {{(FTD_SYMIDX_W - FTD_MARKER_LEN_W) {1'b0}}, ftd_csr_marker_len};
   assign cw_len = {{(FTD_SYMIDX_W - FTD_CW_W) {1'b0}}, ftd_csr_cw_len};
   assign frame_len = {{(FTD_SYMIDX_W - FTD_CW_W) {1'b0}}, ftd_csr_frame_len};
-  assign window_step = frame_len - HALF;
-  assign key_step = window_step + len - LANE_STEP;
+
+  // Hold the window and key steps in two's complement. They follow the
+  // profile every cycle, so they need no reset.
+  always @(posedge clk) begin
+    window_offset <= {1'b0, ftd_csr_frame_len} - WINDOW_BACK;
+    key_offset <= {2'b00, ftd_csr_frame_len} +
+        {{(KEY_STEP_W - FTD_MARKER_LEN_W) {1'b0}}, ftd_csr_marker_len} - KEY_BACK;
+  end
+
+  assign window_step = {
+    {(FTD_SYMIDX_W - WINDOW_STEP_W) {window_offset[WINDOW_STEP_W-1]}}, window_offset
+  };
+  assign key_step = {{(FTD_SYMIDX_W - KEY_STEP_W) {key_offset[KEY_STEP_W-1]}}, key_offset};
 
   // Next window starts B - 16 after the marker it follows
   assign frame_close = ftd_sync_ev_decide && !ftd_sync_ev_loss;

@@ -38,6 +38,8 @@ module ftd_sync_prep #(
   localparam [FTD_SYMIDX_W-1:0] LANE_STEP = LANES;
   localparam [FTD_SYMIDX_W-1:0] SPAN = FTD_WIN_SPAN;
   localparam [FTD_SYMIDX_W-1:0] ONE = 1;
+  localparam integer LEN_STEP_W = FTD_MARKER_LEN_W + 1;
+  localparam [LEN_STEP_W-1:0] LANE_COUNT = LANES;
 
   input wire clk;
   input wire rst_n;
@@ -71,6 +73,7 @@ module ftd_sync_prep #(
   reg [FTD_SYMIDX_W-1:0] count;
   reg [FTD_SYMIDX_W-1:0] start_key;
   reg start_known;
+  reg [LEN_STEP_W-1:0] len_step;
   wire [FTD_SYMIDX_W-1:0] len_less_lanes;
   wire [FTD_SYMIDX_W-1:0] window_rel;
   wire [FTD_SYMIDX_W-1:0] window_rel_low;
@@ -80,9 +83,14 @@ module ftd_sync_prep #(
   wire [FTD_CORR_VAL_W-1:0] abs_low;
   wire [1:0] unused_abs_bits;
 
+  // Hold F less the lane count in two's complement. It follows the profile
+  // every cycle, so it needs no reset.
+  always @(posedge clk) begin
+    len_step <= {1'b0, ftd_csr_marker_len} - LANE_COUNT;
+  end
+
   // Lane 1 is offset n - F, lane 0 the one before it
-  assign len_less_lanes = {{(FTD_SYMIDX_W - FTD_MARKER_LEN_W) {1'b0}}, ftd_csr_marker_len} -
-      LANE_STEP;
+  assign len_less_lanes = {{(FTD_SYMIDX_W - LEN_STEP_W) {len_step[LEN_STEP_W-1]}}, len_step};
   assign window_rel = count - ftd_sync_window_key;
   assign window_rel_low = window_rel - ONE;
   assign abs_high = ftd_sync_corr_high[FTD_CORR_VAL_W-1] ? -ftd_sync_corr_high : ftd_sync_corr_high;
