@@ -75,14 +75,18 @@ Port delay reference        clock pin of the first flop of the unit
 Input delay                 900 ps maximum, 50 ps minimum, every data input
 Output delay                900 ps maximum, -50 ps minimum, every output
 Input drive, output load    ``BUFx2_ASAP7_75t_R``, 3 fF
+Clock uncertainty           50 ps for setup, 20 ps for hold
 Synthesis and repair        WC (slow) corner
 Sign-off corners            WC and BC, extracted parasitics
 Core utilization            50 % (40 % for ``ftd_in``, 25 % for
                             ``ftd_pi``, 35 % for ``ftd_ring``,
-                            ``ftd_siso_seed`` and ``ftd_siso_inbuf``)
-Macro halo                  2 um (4 um in x for ``ftd_ring`` and ``ftd_pi``)
-Timing repair               flow defaults (50 ps setup margin and the last
-                            pass for ``ftd_sync``)
+                            ``ftd_siso``, ``ftd_siso_seed``,
+                            ``ftd_siso_inbuf`` and ``ftd_engine_channel``)
+Macro halo                  2 um (4 um in x for ``ftd_ring``, ``ftd_pi``
+                            and ``ftd_engine_channel``)
+Timing repair               flow defaults, with a 10 ps hold margin (and a
+                            50 ps setup margin and the last pass for
+                            ``ftd_sync``)
 ==========================  ================================================
 
 The port delays are taken from the clock pin of one flop of the unit rather
@@ -98,6 +102,15 @@ that much. A fixed latency on a virtual clock does not fit either, because
 the measured insertion delay runs from about 45 ps (``ftd_ctl_seq`` at BC)
 to 305 ps (``ftd_llr`` at WC). Note that the model holds only if the
 top-level tree balances the units to within their port hold slack.
+
+The clock uncertainty stands for the skew between units on the
+subsystem's tree and for jitter. A unit is laid out alone, so every port
+path assumes that the flop on the other side sits at the insertion delay of
+the reference flop, and the uncertainty is the budget that the top-level
+tree may spend on the difference. Timing repair runs at both corners, so
+hold is repaired at BC as well as at WC, and the 10 ps hold margin
+(``HOLD_SLACK_MARGIN``) keeps the repaired paths above the uncertainty when
+the detailed route lengthens or shortens their wires.
 
 After the flow, ``syn/pnr/signoff.tcl`` reloads the final database with the
 constraints of ``syn/pnr/constraint.sdc`` (not the copy written by the flow,

@@ -71,6 +71,7 @@ make perf        # throughput at N = 8,920, rate 1/3, 8 fixed iterations, V = 80
 make sync-target # wrong acquisition in single-marker mode against the union bound (long)
 make synth       # ASAP7 synthesis of both builds, cells per unit, memory report and slow-corner timing
 make synth-acs   # synthesis and slow-corner timing of one recursion unit and its ACS loop
+                 # (ACS_TOP=ftd_siso_unit_radix4 for the radix-4 unit, ACS_LOGMAP=0 for max-log)
 make pnr         # unit layouts with the OpenROAD flow, timed at both corners (pnr-UNIT for one)
 make gates       # gate-level tests of the small-build netlist: reset from X, one harness case
 make harness-sweep-large # seeded random harness runs, SWEEP_FIRST and SWEEP_RUNS (long)
@@ -96,6 +97,7 @@ after `make harness-large`.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | ACS loop slack at 3.0 ns, slow corner, before placement | 0 or more | +1,596 ps (recursion unit, log-MAP) | `make synth-acs` |
+| Radix-4 ACS loop slack at 3.0 ns, slow corner, before placement | 0 or more | +872 ps log-MAP, +1,828 ps max-log (radix-4 recursion unit, 32,047 and 25,310 cells) | `make synth-acs ACS_TOP=ftd_siso_unit_radix4 ACS_LOGMAP=1` (and `=0`) |
 | Throughput, large build, V = 80 | 4.3 cycles per bit or less | 4.221 | `make perf` |
 | Throughput, small build, V = 80 | 17.0 cycles per bit or less | 16.888 | `make perf` |
 | Throughput, large build, V = 128 | not claimed | 4.264 | `make perf` |
@@ -151,6 +153,28 @@ The glue of `ftd_siso` and the engine's own level are in no layout.
 
 ## Known issues
 
+- The radix-4 recursion is under construction. The radix-4 ACS
+  (`ftd_siso_acs_radix4`) and recursion unit (`ftd_siso_unit_radix4`) exist
+  with their unit tests (`unit-siso-radix4`, `unit-siso-unit-radix4`) and
+  their timing (`make synth-acs`), and the architecture chapter specifies
+  the rest with its latency and memory budgets. `RADIX` is not yet a
+  parameter of the top level, so the large-r4 and small-r4 configurations
+  do not exist, and none of their throughput, memory or accuracy targets
+  has been measured. The radix-4 units are linted (`lint-radix4`) but are in
+  neither shipped file list.
+- The equivalence of the radix-4 ACS and two radix-2 steps rests on the
+  unit tests. No proof of it is in `make formal`.
+- `ftd_ram_1r1w` holds a second copy of its macro tiling (about 55 lines) for
+  the registered write port of the ring, so that every other instance keeps
+  its netlist. A new macro shape must be added to both copies.
+- The radix-4 testbenches repeat the rate table and case set-up of
+  `tb_ftd_siso.cpp` instead of sharing them.
+- The data inputs of `ftd_sync` from `ftd_in` (the symbol line and the
+  captured beat) still feed the correlator's first adder stage straight
+  from the port, about 40 levels of logic. Only the profile inputs were
+  registered at its boundary.
+- `ftd_out.v` and `ftd_csr.v` are 623 and 616 lines long, of which 546 and
+  550 are logic.
 - The throughput figures rest on short runs: two rounds of the four engines
   in the large build and three frame periods in the small build, measured
   from the second round on because the engines start together.
