@@ -45,8 +45,8 @@ standard.
 | Document | Contents |
 |---|---|
 | `doc/interface.rst` | Ports, registers, records, ordering, reset |
-| `doc/algorithm.rst` | The arithmetic, bit exact |
-| `doc/architecture.rst` | Units, schedule, memories, unit interfaces |
+| `doc/algorithm.rst` | The arithmetic, bit exact, and the radix-4 step |
+| `doc/architecture.rst` | Units, schedule, memories, unit interfaces, and the radix-4 configurations under construction |
 | `doc/design_review.rst` | Faults found in the plan and the tests that cover them |
 | `doc/verification.rst` | Test plan and cover points |
 | `doc/signoff.rst` | Timing before placement, unit layouts, gate-level tests |
@@ -104,30 +104,32 @@ after `make harness-large`.
 | Throughput, small build, V = 128 | not claimed | 17.060 | `make perf` |
 | Storage arrays of 512 bits or more, large build | 2.6 Mbit or less | 2,583,976 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
 | Storage arrays of 512 bits or more, small build | 1.25 Mbit or less | 1,241,520 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
-| Worst slack at 3.0 ns before placement, slow corner, large build | 0 or more | +326 ps (into `ftd_sync`) | `make sta-large` |
-| Same, small build | 0 or more | +521 ps (into `ftd_in`) | `make sta-small` |
-| Cells and area (cells plus macros), large build | reported | 492,937 cells, 167,243 um2 (siso 250,568, llr 86,996, sync 48,457 cells) | `make synth` |
-| Cells and area (cells plus macros), small build | reported | 177,838 cells, 70,393 um2 (siso 57,443, sync 33,183, ring 21,625 cells) | `make synth` |
+| Worst slack at 3.0 ns before placement, slow corner, large build | 0 or more | +326 ps (into `ftd_sync`), on the RTL before the `ftd_sync` boundary registers and the ring's write stage | `make sta-large` |
+| Same, small build | 0 or more | +521 ps (into `ftd_in`, `ftd_sync` +678 ps) | `make sta-small` |
+| Cells and area (cells plus macros), large build | reported | 492,937 cells, 167,243 um2 (siso 250,568, llr 86,996, sync 48,457 cells), on the RTL before the `ftd_sync` boundary registers and the ring's write stage | `make synth` |
+| Cells and area (cells plus macros), small build | reported | 181,095 cells, 71,242 um2 (siso 57,267, sync 33,370, ring 24,839 cells) | `make synth-small` |
 | Unit layouts at 3.0 ns, routed and timed at the WC and BC corners | every unit passes | 11 pass at full size on the present RTL: `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_in`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed`, `ftd_siso_unit` (forward), `ftd_siso_unit_backward` and `ftd_pi` (18 macros, 26,830 um2 die), and `ftd_csr` on the RTL before the table-read change (dies of 269 to 26,830 um2, worst slack +280 ps setup and +5.0 ps hold). Not passed: `ftd_llr` (-0.012 ps hold at BC), `ftd_ring` and `ftd_sync` after two attempts each, see the known issues | `make pnr` |
 | Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass | `make gates-reset` |
 | Small-build netlist in the top-level harness (rate 1/3, N = 256, 3 frames) | matches the model | 3 frame records, all match the model and decode as sent (harness before the lag and gap checks) | `make gates-harness` |
 | Wrong acquisition, single marker, N = 1,784, F = 96, B = 5,460, at Eb/N0 = -0.634 dB where the union bound is 1e-2 | bound plus two standard errors | 7.50e-3 small (limit 1.158e-2), 8.25e-3 large (limit 1.165e-2), 12,000 trials each, RTL and model agree in every trial | `make sync-target` |
 | Gap to the floating-point decoder at FER 1e-2, N = 1,784, rate 1/2 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.16 dB small (2,000 frames per point) | `make model_accuracy` |
 | Same at rate 1/6 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.25 dB small (2,000 frames per point) | `make model_accuracy` |
-| Line coverage of the shipped RTL, both builds | 90 % or more | 100.0 % (542 of 542 line points) | `make coverage` |
-| Branch coverage of the shipped RTL, both builds | 90 % or more | 100.0 % (1,014 of 1,014 branch points) | `make coverage` |
+| Line coverage of the RTL, both builds and the radix-4 units | 90 % or more | 100.0 % (561 of 561 line points) | `make coverage` |
+| Branch coverage of the RTL, both builds and the radix-4 units | 90 % or more | 100.0 % (1,048 of 1,048 branch points) | `make coverage` |
 | Cover points of the test plan hit | all 52 | 52 of 52 | `make coverage` |
 | Formal proofs | pass, full where possible | 6 full: `ftd_fifo`, `ftd_ctl` and `ftd_csr` handshakes (abc pdr), `ftd_ring` (induction, bitwuzla), `ftd_pi_llr` at N = 20 (induction, yices), `ftd_out_full` with runs of up to 31 drops (induction, bitwuzla). 1 bounded: `ftd_out` to 18 cycles. 4 cover runs reach their targets | `make formal` |
 | Mutants | killed, or proved equivalent, at most two waived | 30 run, 27 killed, 3 proved equivalent, none waived | `make mutants`, `make mutants-equiv` |
-| `.ci/run` on this 8-core machine | about 30 minutes | 47 minutes held to four cores (lint 38 s, elab 30 s, test 1,741 s with 91 targets, coverage 43 s, formal 230 s, mutants 700 s, mutants-equiv 31 s), with three to five layouts running beside it | `.ci/run` under `taskset -c 4-7` |
+| `.ci/run` on this 8-core machine | about 30 minutes | 13 minutes held to four cores (lint 11 s, elab 7 s, test 407 s with 93 targets, coverage 29 s, formal 57 s, mutants 275 s, mutants-equiv 11 s), with four layouts and a gate-level build running beside it | `.ci/run` under `taskset -c 4-7` |
 | `.ci/run` held to two cores | well inside 2 hours | 61 minutes on an earlier commit, before the parallel stages and the new tests (lint 36 s, elab 22 s, test 2,030 s, coverage 42 s, formal 261 s, mutants 1,274 s) | `.ci/run` under `taskset -c 6,7` |
 | Release sweep: seeded random harness runs | no mismatch, loss or hang | 131 runs (86 small, 45 large), 2,580 frame records and 24 drop records, no failure | `make harness-sweep-large`, `make harness-sweep-small` |
 | Drop run split over records, small build | records split as the interface chapter states, every frame covered once | 65,766 dropped frames in one held run, left as two drop records of 65,535 and 231 frames with the time of the first, 34 frame records matching the model | `make harness-droprun-small` |
 | Resets at random points of the traffic | no mismatch, loss or hang, reset values after every reset | 33 runs with 337 resets and 455 frame records in the large build, 30 runs with 338 resets and 454 frame records in the small build, no failure | `make harness-resets-large`, `make harness-resets-small` |
 | Sweep at N = 8,920, large build | no mismatch, loss or hang | 18 runs, 171 frame records (5 to 14 per run), no failure | `make harness-sweep-large SWEEP_N=8920 SWEEP_SCALE=3 SWEEP_MAX_FRAMES=12 SWEEP_FIRST=1001` |
 
-The synthesis figures come from `make synth` on the present RTL, with the
-RAM mapping of the sign-off chapter. `make synth` counts arrays that Yosys
+The small-build synthesis figures come from `make synth-small` on the
+present RTL, and the large-build ones from `make synth` on the RTL before
+the `ftd_sync` boundary registers and the ring's registered write port,
+with the RAM mapping of the sign-off chapter. `make synth` counts arrays that Yosys
 infers as memories, so the ingress line, which is built as a shift register,
 is added by hand above. The throughput figures were taken again on the
 present RTL and are unchanged. The accuracy figures come from the fixed-point model, which matches the RTL bit for bit
