@@ -372,15 +372,13 @@ in ``syn/models``.
 - ``gates-harness`` builds the top-level harness on the netlist with
   Verilator and runs a rate 1/3 case of 3 frames against the model.
 
-Both tests pass on the small-build netlist of ``make synth`` on the present
-RTL (177,838 cells). The harness case ends with 3 frame records that match
-the model and decode as sent, in 72,902 cycles. ``make gates`` took 33
-minutes on a loaded 8-core machine, nearly all of it in building the
-Verilator model of the netlist, so it stays outside CI. The harness has
-since gained the update-lag and record-gap checks, and ``gates-harness`` has
-not been run again with them. The netlist itself is unchanged, because the
-only RTL change since, the shared macro table of the RAM wrappers, gives
-byte-identical wrapper netlists. The netlist build
+Both tests pass on the small-build netlist of ``make synth-small`` on the
+present RTL (181,095 cells). The harness case runs with the update-lag and
+record-gap checks and ends with 3 frame records that match the model and
+decode as sent, in 72,902 cycles, with no gap inside a record and every
+register read at its lag bound matching. The Verilator build of the netlist
+takes most of the 30 or so minutes of ``make gates`` on a loaded machine,
+so it stays outside CI. The netlist build
 passes the harness compiler flags without ``-O2``, because that flag would
 override Verilator's ``OPT_SLOW`` and compile the cold code at full
 optimization.
