@@ -134,7 +134,12 @@ The units larger than about 40,000 cells (``ftd_sync``, ``ftd_llr`` and
 as its recursion units, input buffer, seed store and scheduler. The
 acquisition and backward units set ``FORWARD`` to 0, which changes the
 butterfly wiring, so they are laid out apart from the forward unit as
-``ftd_siso_unit_backward``, a wrapper in ``syn/pnr``.
+``ftd_siso_unit_backward``, a wrapper in ``syn/pnr``. ``ftd_siso`` is also
+laid out whole and flat, so that its glue (branch metrics, alpha buffer and
+termination) is timed. The engine level is too large for one layout, so its
+channel RAM, the largest part outside the units, is laid out alone as
+``ftd_engine_channel``, another wrapper in ``syn/pnr`` that holds the same
+RAM wrapper instance as the engine.
 
 The ring floorplan
 ------------------
@@ -232,130 +237,112 @@ and 3,179 um2 beside 107 macros of one word per row, so the fold adds
 Results
 -------
 
-The table gives the layouts that passed. Slack is in ps, areas are in um2,
-and the cell count includes the buffers and clock tree of the flow but not
-the tap and filler cells. Every row is timed by ``syn/pnr/signoff.tcl``
-against the present constraints. Apart from ``ftd_llr``, these layouts were
-made while the port delays were still taken from the clock port, so they
-still hold the hold buffers that their inputs needed then.
+Every layout below was made under the present constraints, with the clock
+uncertainty and the hold margin, and timed by ``syn/pnr/signoff.tcl``.
+Slack is in ps, areas are in um2, and the cell count includes the buffers
+and clock tree of the flow but not the tap and filler cells. The last
+column gives the commit whose RTL was laid out. The RTL of each unit is
+unchanged from that commit to the present one, except that the RAM wrapper
+has since gained the registered write port of the ring, which leaves the
+netlist of every other wrapper instance byte for byte as it was.
 
-==========================  ======  ========  =========  ======  ========  =======  ========  =======  ======
-Unit                         Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result
-==========================  ======  ========  =========  ======  ========  =======  ========  =======  ======
-``ftd_ctl_sched``            1,270       349        146       0      +818    +77.3    +1,017    +10.4  pass
-``ftd_ctl_seq``                803       269         96       0    +1,754    +80.0    +1,935    +13.2  pass
-``ftd_bm``                   8,147     2,163      1,030       0    +1,270    +68.1    +1,699     +9.5  pass
-``ftd_out``                 18,996     5,038      2,538       0    +1,128    +67.1    +1,667     +5.2  pass
-``ftd_in``                  24,609     7,834      3,144       0      +518    +77.1    +1,326    +10.0  pass
-``ftd_siso_sched``           2,196       726        286       0      +722    +73.8      +977     +9.7  pass
-``ftd_siso_inbuf``           3,835     5,422      1,840       6    +1,517   +110.0    +1,670    +55.2  pass
-``ftd_siso_seed``            7,705     5,125      1,761       3      +820    +81.6    +1,022     +5.0  pass
-``ftd_siso_unit``           16,383     4,208      1,967       0      +294    +75.9      +774     +9.1  pass
-``ftd_siso_unit_backward``  16,528     4,374      2,008       0      +280    +74.2      +773     +6.9  pass
-``ftd_csr`` (a)             15,273     3,800      1,963       0      +447    +78.0      +737    +11.0  pass
-``ftd_pi``                  12,128    26,830      6,702      18    +1,255    +37.1    +1,703    +18.7  pass
-==========================  ======  ========  =========  ======  ========  =======  ========  =======  ======
+==========================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
+Unit                         Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result  RTL
+==========================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
+``ftd_ctl_sched``            1,377       349        154       0      +788    +42.1      +976    +10.1  pass    a4644f8
+``ftd_ctl_seq``                813       269         97       0    +1,705    +25.8    +1,885     +9.3  pass    a4644f8
+``ftd_bm``                   7,895     2,163      1,012       0    +1,274    +15.5    +1,677     +8.3  pass    a4644f8
+``ftd_out``                 16,589     4,961      2,356       0    +1,187    +24.7    +1,655     +7.6  pass    09b3d89
+``ftd_csr``                 16,666     3,793      2,059       0      +285    +56.9      +585     +5.6  pass    09b3d89
+``ftd_in``                  26,536     7,834      3,284       0      +461    +15.1    +1,278     +9.5  pass    dfa9055
+``ftd_siso_sched``           2,371       726        299       0      +652    +30.4      +917    +12.4  pass    a4644f8
+``ftd_siso_inbuf``           3,390     5,422      1,807       6    +1,469    +90.2    +1,621    +30.6  pass    a4644f8
+``ftd_siso_seed``            6,621     5,125      1,682       3      +769    +19.9      +971    +10.4  pass    a4644f8
+``ftd_siso_unit``           16,333     4,208      1,963       0      +241    +68.6      +723    +10.9  pass    a4644f8
+``ftd_siso_unit_backward``  16,872     4,374      2,033       0      +238    +75.4      +723     +8.7  pass    a4644f8
+``ftd_pi``                  12,406    26,830      6,723      18    +1,209    +38.1    +1,654    +10.1  pass    a4644f8
+==========================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 
 Every layout in the table has every net routed and no violation left by the
-detailed router. At BC the worst hold path of most units runs from a flop
-straight to an output port, and its slack (5 to 19 ps) is what the
-top-level clock tree can spend on skew between two neighbouring units. The
-macros are six ``fakeregfile_64x64`` in ``ftd_siso_inbuf``, three
-``fakeregfile_128x64`` in ``ftd_siso_seed`` and 18 ``fakeregfile_128x64`` in
-``ftd_pi``. The ``ftd_siso_unit`` row is the forward unit, and
-``ftd_siso_unit_backward`` the acquisition and backward units.
+detailed router. The hold slack at BC sits near the 10 ps margin above the
+uncertainty on most units, which shows that hold repair works at the fast
+corner. The macros are six ``fakeregfile_64x64`` in ``ftd_siso_inbuf``,
+three ``fakeregfile_128x64`` in ``ftd_siso_seed`` and 18
+``fakeregfile_128x64`` in ``ftd_pi``. The ``ftd_siso_unit`` row is the
+forward unit, and ``ftd_siso_unit_backward`` the acquisition and backward
+units, which set ``FORWARD`` to 0.
 
-``ftd_pi`` has been laid out on three RAM mappings. On the former one (five
-``fakeram_256x128``) the layout at 35 % utilization stopped in clock tree
-synthesis, because one of 1,338 hold buffers could not be placed, and the
-one at 25 % passed with a 34,705 um2 die. On the present 18
-``fakeregfile_128x64`` with the default 2 um halo the macros are packed
-4 um apart, and detailed routing ended its first pass with 6,336 violations
-(most of them end-of-line keep-outs and shorts on M2 and M3 at the macro
-pins). That run was stopped to free memory. With the ring's 4 um channels
-(``PNR_HALO_ftd_pi``) the first pass ended with 3,491 violations, the router
-cleared them in five more passes, and the layout in the table passed with a
-die 23 % smaller than on the former mapping.
+Unfinished layouts
+~~~~~~~~~~~~~~~~~~
 
-(a) ``ftd_csr`` was laid out before the table-read change, which removed
-its ``ftd_pi_busy`` input and sends a table read in its decode cycle. A
-layout of the present RTL was stopped in detailed routing to free memory.
+The other blocks of ``PNR_BLOCKS`` have no passing layout under the present
+constraints. Figures before detailed routing are taken at the slow corner
+on estimated parasitics. Detailed routing of the larger units needs 8 to
+over 13 GB, so on this 23 GB machine only two of them fit at once, and one
+layout (``ftd_llr``, first run of this round) was ended by the kernel for
+lack of memory. The runs stopped for memory are not counted as attempts.
 
-Unfinished and failed layouts
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+``ftd_ring`` (81 ``fakeregfile_128x64``). The first two layouts were made
+under the former constraints. The first (30 % utilization) stopped in
+detailed placement with over a thousand buffers that could not be placed
+between the macros. The second (35 %, 4 um channels, 77,960 um2 die)
+reached +7.1 ps of setup and +27.8 ps of hold after global routing, its
+worst path running through a chain of 159 buffers on one slot mask of 1,296
+macro pins, and its detailed route was killed for memory at 13 GB. The third layout, on the
+registered write port, places the slot masks as nets of 48 pins. It had
++638 ps of setup after clock tree synthesis (36,584 cells before hold
+repair), and hold repair against the new uncertainty inserted 7,561
+buffers. Global routing then ran its overflow iterations for over an hour,
+and the layout was stopped at the 18th of 30 to give ``ftd_sync`` the
+memory it needed. No layout at a reduced ring depth has been made.
 
-The other three blocks of ``PNR_BLOCKS`` have no passing layout after two
-attempts each. Their best
-figures are given below. Figures before detailed routing are taken at the
-slow corner on estimated parasitics.
+``ftd_sync``. The first
+layout, under the former constraints, ended global routing 15 ps short of
+setup into the correlator. The second, with the port delays taken from a
+flop clock pin but no clock uncertainty, was 130 ps short after clock tree
+synthesis, from the input ``ftd_csr_frame_len`` through the frame-length
+arithmetic into ``u_decide``. The profile inputs are now registered at the
+unit's boundary and every constant derived from them is formed in a
+register (see the architecture chapter). The third layout, on that RTL
+(dfa9055) and under the present constraints, had 56,322 cells and +96 ps
+of setup after clock tree synthesis (658 hold buffers) and +50 ps after
+global routing. Its detailed route needed about 15 GB and ended its first
+pass with 15,825 violations. It was stopped in the second pass, at 12,211
+violations, because it could not finish in the time left beside the other
+layouts.
 
 ``ftd_llr`` (one engine's unit, four ``fakeregfile_128x64`` and one
-``fakeregfile_32x46``). The first layout stopped in clock tree synthesis.
-Hold repair found 867 endpoints with hold violations, inserted 5,767 buffers
-and stopped at its buffer limit with the worst path, into the CRC register
-of ``ftd_llr_check``, still at -67 ps. Every one of the violating paths
-started at an input port. The port delays were then taken from the clock
-port, so every input was assumed to change about the insertion delay of the
-unit's tree (264 to 305 ps at WC, about 200 ps at BC) before the capturing
-flops were clocked. With the port delays taken from a flop clock pin, the
-same placement has no hold violation after clock tree synthesis. The second
-layout (10,368 um2 die) needed no hold
-buffer in clock tree synthesis and 7 after global routing, where it had
-+1,023 ps of setup and +0.03 ps of hold slack.
-Detailed routing finished with every net routed and no violation, and
-sign-off gives +1,039 ps setup and +44.4 ps hold at WC and +1,159 ps setup
-and -0.012 ps hold at BC (27,712 cells, 4,995 um2 of cells and macros), so
-the second layout fails by 0.012 ps of hold at BC. The flow repairs hold at
-the WC corner only, so the BC hold slack of a path from a flop straight to
-an output is left to chance. Hold repair at both corners is the likely fix
-and has not been made.
+``fakeregfile_32x46``). The first layout stopped in clock tree synthesis at
+its hold buffer limit, because the port delays were then taken from the
+clock port. The second, with the port delays taken from a flop clock pin
+and no uncertainty, routed clean and failed by 0.012 ps of hold at BC. The
+third, under the present constraints (RTL of a4644f8, 27,939 cells, 10,368
+um2 die, 99 hold buffers in clock tree synthesis), routed clean with
++987 ps of setup and +27.6 ps of hold at WC and +1,109 ps of setup at BC,
+and fails by 2.4 ps of hold at BC. The failing path runs from the flop
+``ftd_llr_dw_valid`` of ``u_check`` through two gates into the write enable
+of a decision-bank macro, whose clock pin is reached 27 ps after the flop's
+at BC. The hold margin of 10 ps did not cover that skew after the detailed
+route. A larger hold margin for this unit, or a delay cell on the macro
+write enables, is the likely fix and has not been tried. An earlier run of
+this round was ended by the kernel for lack of memory in detailed
+routing.
 
-``ftd_ring`` (81 ``fakeregfile_128x64``). The first layout (30 %
-utilization) stopped in detailed placement. Repair after global placement
-inserted 5,779 buffers for slew and load in 729 nets, and over a thousand of
-them could not be placed legally between the macros (see the ring floorplan
-above). The second layout, at 35 % with the 4 um channels (77,960 um2 die
-against 90,760 um2), placed every cell, with at most 7.8 um of
-displacement. Its repair step inserted 6,079 buffers in 773 nets. The worst
-setup path after placement (-510 ps) runs through a chain of 159 buffers on
-one slot mask of the ring RAM, a net of 1,296 macro pins. Repair after clock
-tree synthesis removed 13 buffers and reached +6.9 ps, and hold repair
-inserted 3,823 buffers and left +0.02 ps. Global routing ended with no
-overflow and with +7.1 ps of setup and +27.8 ps of hold slack, with 40,685
-cells and 28,606 um2 of cell area (macros included). Detailed routing was
-killed for lack of memory at 13 GB, a tenth of the way through its first
-pass (no violation so far), while other layouts shared the machine. The
-ring needs a detailed route on a machine to itself. Since that layout, the
-ring RAM registers its write port beside each macro row (see RAM mapping),
-which cuts each mask net to 48 pins. The ring has not been laid out since.
+``ftd_engine_channel`` is the channel RAM of one engine (the wrapper
+instance the engine holds, 42 ``fakeregfile_128x64``), laid out as a block
+of its own because the engine level is too large for one layout. Its first
+layout was -1,058 ps short of setup after clock tree synthesis, repair after
+global routing reached +14.5 ps (5,536 cells), and it was stopped in the
+first pass of detailed routing, at 8.6 GB, to give ``ftd_ring`` memory.
 
-``ftd_sync`` (48,457 cells after synthesis). The first layout, with the
-port delays taken from the clock port, ended global routing 15 ps short of
-setup at WC (5 endpoints, into the correlator's partial differences
-``u_corr.part_differ_s1``) and was stopped in detailed routing to free
-memory. The second layout started from the same placement with the present
-constraints, a 50 ps setup margin for repair and its last pass
-(``PNR_FLOW_ftd_sync``). After clock tree synthesis it was 130 ps short
-(453 endpoints), the worst path running from the input
-``ftd_csr_frame_len`` through the frame-length arithmetic into the best
-candidate time of ``u_decide``, and it was stopped. Under the present
-constraints an input path has 2,100 ps less the skew to the reference flop,
-while the former constraints gave it the whole insertion delay (about
-330 ps) on top, which is why the first layout came so close. The profile
-inputs of ``ftd_sync``, which change only at an apply, have since been
-registered at its boundary, and the constants derived from them are held in
-registers. With ``ftd_sync`` synthesized alone and timed before placement
-under the unit constraints, this moved the worst input path from -436 ps to
-+257 ps (now from ``ftd_in_line`` into the correlator's first stage) and left
-the worst register path at +455 ps. The unit has not been laid out again.
-
-``ftd_siso`` as a whole, with its sub-units as hard blocks, was tried once
-and did not land. Its power grid could not reach the sub-units, because
-their abstracts block M7 above their M6 supply pins, and the sub-unit
-inputs needed about 230 to 270 ps of hold repair at the block boundaries,
-where the top-level tree does not balance the blocks' internal latency.
-The glue of ``ftd_siso`` and the engine's own level are therefore in no
-layout.
+``ftd_siso`` is laid out whole and flat, macros included, so that its glue
+(branch metrics, alpha buffer, termination) is timed. Its first layout had
+78,657 cells and +487 ps of setup after clock tree synthesis (807 hold
+buffers), and it was stopped in global routing because its detailed route
+(about 18 GB for 60,000 cells) could not share the machine with the other
+layouts. The earlier attempt with its sub-units as hard blocks did not
+land: their abstracts block M7 above their M6 supply pins, and the block
+inputs needed 230 to 270 ps of hold repair.
 
 Gate level
 ----------

@@ -108,7 +108,7 @@ after `make harness-large`.
 | Same, small build | 0 or more | +521 ps (into `ftd_in`, `ftd_sync` +678 ps) | `make sta-small` |
 | Cells and area (cells plus macros), large build | reported | 492,937 cells, 167,243 um2 (siso 250,568, llr 86,996, sync 48,457 cells), on the RTL before the `ftd_sync` boundary registers and the ring's write stage | `make synth` |
 | Cells and area (cells plus macros), small build | reported | 181,095 cells, 71,242 um2 (siso 57,267, sync 33,370, ring 24,839 cells) | `make synth-small` |
-| Unit layouts at 3.0 ns, routed and timed at the WC and BC corners | every unit passes | 11 pass at full size on the present RTL: `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_in`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed`, `ftd_siso_unit` (forward), `ftd_siso_unit_backward` and `ftd_pi` (18 macros, 26,830 um2 die), and `ftd_csr` on the RTL before the table-read change (dies of 269 to 26,830 um2, worst slack +280 ps setup and +5.0 ps hold). Not passed: `ftd_llr` (-0.012 ps hold at BC), `ftd_ring` and `ftd_sync` after two attempts each, see the known issues | `make pnr` |
+| Unit layouts at 3.0 ns with 50 ps setup and 20 ps hold uncertainty, routed and timed at the WC and BC corners | every block of `PNR_BLOCKS` passes | 12 of 17 pass: `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_csr`, `ftd_in`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed`, `ftd_siso_unit`, `ftd_siso_unit_backward` and `ftd_pi` (dies of 269 to 26,830 um2, worst slack +238 ps setup and +5.6 ps hold). `ftd_llr` fails by 2.4 ps of hold at BC. `ftd_sync`, `ftd_ring`, `ftd_engine_channel` and `ftd_siso` were stopped before the end of routing, see the known issues | `make pnr` |
 | Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass | `make gates-reset` |
 | Small-build netlist in the top-level harness (rate 1/3, N = 256, 3 frames) | matches the model | 3 frame records, all match the model and decode as sent, no gap inside a record, 8 register reads at their lag bound | `make gates-harness` |
 | Wrong acquisition, single marker, N = 1,784, F = 96, B = 5,460, at Eb/N0 = -0.634 dB where the union bound is 1e-2 | bound plus two standard errors | 7.50e-3 small (limit 1.158e-2), 8.25e-3 large (limit 1.165e-2), 12,000 trials each, RTL and model agree in every trial | `make sync-target` |
@@ -144,14 +144,19 @@ older and has not been repeated.
 
 ## Release status
 
-This is release 1.0. Coverage, the formal proofs, the accuracy and
-synchronization measurements, the gate-level tests and the layouts of every
-block of `PNR_BLOCKS` have run, each target stands beside its measured
-figure above, and no data corruption or hang is known. Three layout targets
-are missed after two attempts each, with their best figures in the known
-issues: `ftd_llr` (0.012 ps of hold at BC), `ftd_ring` (detailed route
-killed for memory) and `ftd_sync` (setup on the frame-length input path).
-The glue of `ftd_siso` and the engine's own level are in no layout.
+Release 1.0 is withheld until every block of `PNR_BLOCKS` passes `make pnr`
+at both corners under the present unit constraints, which add 50 ps of
+setup and 20 ps of hold uncertainty. The gate-level tests pass on the
+netlist of the present RTL, and no data corruption or hang is known. The
+layouts still missing, with their best figures (see the sign-off chapter):
+
+| Block | Best figure | Make target |
+|---|---|---|
+| `ftd_llr` | routed clean, 2.4 ps short of hold at BC | `make pnr-ftd_llr` |
+| `ftd_sync` | +50 ps setup after global routing, detailed route stopped in its second pass (12,211 violations) | `make pnr-ftd_sync` |
+| `ftd_ring` | +638 ps setup after clock tree synthesis, global routing stopped in its overflow iterations | `make pnr-ftd_ring` |
+| `ftd_engine_channel` | +14.5 ps setup after global routing, detailed route stopped in its first pass | `make pnr-ftd_engine_channel` |
+| `ftd_siso` (flat) | +487 ps setup after clock tree synthesis, stopped in global routing | `make pnr-ftd_siso` |
 
 ## Known issues
 
@@ -180,45 +185,32 @@ The glue of `ftd_siso` and the engine's own level are in no layout.
 - The throughput figures rest on short runs: two rounds of the four engines
   in the large build and three frame periods in the small build, measured
   from the second round on because the engines start together.
-- `make pnr` has passed 12 layouts, 11 of them on the present RTL (see the
-  sign-off chapter for each figure). `ftd_csr` passed on the RTL before the
-  table-read change, which removed one of its inputs, and a layout of the
-  present RTL was stopped in detailed routing to free memory.
-- `ftd_llr`: the first layout stopped in clock tree synthesis at its hold
-  buffer limit (-67 ps, 867 endpoints), because the port delays were then
-  taken from the clock port. The second, with the present constraints,
-  needed 7 hold buffers and had +1,023 ps setup and +0.03 ps hold after
-  global routing (10,368 um2 die).
-  Its detailed route finished clean, and sign-off fails by 0.012 ps of
-  hold at BC (WC +1,039 ps setup and +44.4 ps hold, BC +1,159 ps setup,
-  27,712 cells). The flow repairs hold at WC only.
-- `ftd_ring`: the first layout (30 %) stopped in detailed placement with
-  1,180 buffers unplaceable between the 81 macros. The second (35 %, 4 um
-  channels, 77,960 um2 die) reached +7.1 ps setup and +27.8 ps hold after
-  global routing, and its detailed route was killed for lack of memory at
-  13 GB in its first pass. The slot masks of the ring RAM reach 1,296 macro
-  pins each and are built as long buffer chains.
-- `ftd_sync`: the first layout was 15 ps short of setup after global
-  routing (into `u_corr`), under the former port constraints. The second,
-  with the present constraints and a 50 ps repair margin, was 130 ps short
-  after clock tree synthesis, from the input `ftd_csr_frame_len` into
-  `u_decide`. Both were stopped before detailed routing finished.
-- The port constraints of the layouts assume that the top-level clock tree
-  balances the units to within their port hold slack at BC (5 to 19 ps),
-  and they take the delays from the first flop of the unit, so that flop's
-  skew to the others counts against every port path.
-- Detailed routing of the macro-heavy units (`ftd_ring`, `ftd_pi`) needs 7
-  to over 13 GB, so only one or two fit on this 23 GB machine at once.
+- Detailed routing needs about 15 GB for `ftd_sync` and 8 to 9 GB for
+  `ftd_llr`, `ftd_pi` and `ftd_engine_channel`, and it needed over 13 GB for
+  `ftd_ring` before its write stage, so on this 23 GB machine only one or two
+  of them fit at once. Of the layouts in the release table, `ftd_sync`,
+  `ftd_ring`, `ftd_engine_channel` and `ftd_siso` were stopped to give
+  another layout memory or for time, and one `ftd_llr` run was ended by the
+  kernel. These runs are not counted as attempts.
+- `ftd_llr` fails hold at BC by 2.4 ps on a path from a flop of
+  `ftd_llr_check` into a decision-bank macro's write enable, where the
+  macro's clock pin is 27 ps later than the flop's. Its second layout,
+  before the clock uncertainty, failed the same check by 0.012 ps.
+- The third `ftd_ring` layout, with the registered write port, needed
+  7,561 hold buffers against the new hold uncertainty, and its global
+  routing was still removing overflow after an hour. No layout at a reduced
+  ring depth has been made.
+- The clock uncertainty (50 ps setup, 20 ps hold) is the budget for skew
+  between units on the subsystem's tree. That tree has not been built, so
+  the budget is assumed, not measured.
 - Timing before placement uses gain-based buffering in OpenSTA without
   placement or wires, so it is an estimate. The asynchronous reset is not
   timed there.
-- The engine's own level (its channel RAM of 42 macros, the join and the
-  control registers) and the glue of `ftd_siso` outside its sub-units
-  (branch metrics, the alpha buffer and the termination) are in no unit
-  layout. A layout of `ftd_siso` with its sub-units as hard blocks was tried
-  and did not land: the abstracts block M7 over the sub-units' M6 supply
-  pins, and the block inputs needed 230 to 270 ps of hold repair because
-  the top-level tree does not balance the blocks' internal latency.
+- The engine's own level outside its channel RAM (the join and the control
+  registers) is in no layout. A layout of `ftd_siso` with its sub-units as
+  hard blocks was tried in an earlier round and did not land: the abstracts
+  block M7 over the sub-units' M6 supply pins, and the block inputs needed
+  230 to 270 ps of hold repair.
 - The flop area of 0.76 um2 per bit that decides between flops and a macro
   for small arrays was measured on one array (the input-buffer bank) and is
   compared with the macro footprint including its halo, not with die area
