@@ -16,6 +16,12 @@ PNR_UTILIZATION_ftd_siso_inbuf := 35
 PNR_UTILIZATION_ftd_siso := 35
 PNR_UTILIZATION_ftd_engine_channel := 35
 
+# Sparser floorplan for ftd_sync
+# At the default density its detailed route ended its first pass with about
+# 16,000 violations around the correlator's pins and needed 15 GB, so the
+# correlator is spread out.
+PNR_UTILIZATION_ftd_sync := 40
+
 # Wider macro halos, as x and y in um
 # The register-file macros of the ring and the permutation RAM are packed in
 # columns, and the default 2 um halo leaves no row between two of them, so
@@ -30,6 +36,11 @@ PNR_HALO_ftd_engine_channel := 4 2
 # Its correlator paths ended 15 ps short after global routing with the
 # default repair, so repair aims 50 ps past zero and keeps its last pass.
 PNR_FLOW_ftd_sync := SKIP_LAST_GASP=0 SETUP_SLACK_MARGIN=50
+
+# Wider hold margin for ftd_llr
+# The decision-bank macros take their clock about 27 ps after the flops that
+# drive their write enables, which ate the default margin at BC.
+PNR_FLOW_ftd_llr := HOLD_SLACK_MARGIN=35
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_BLOCKS))
 
