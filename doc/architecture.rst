@@ -870,6 +870,131 @@ Units at two steps per cycle
        rules are unchanged, and the next frame's copy-in may overlap the
        end of a last half, as given below.
 
+Engine signals at radix-4
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At radix-4 the engine signals keep their radix-2 names. A signal that
+carries one value per step carries two, the value of step 2j in the low
+slice and that of step 2j + 1 in the high slice, so its width doubles. A
+pair always starts at an even step. When N is odd the last pair of a half
+holds step N - 1 alone, and its ``_single`` flag is set. Every unit takes
+``RADIX`` as a parameter, and the radix-2 widths and behaviour do not
+change. The constants are in ``rtl/include/ftd_radix4_defs.vh``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Signal
+     - Width
+     - Meaning at radix-4
+   * - ftd_ring_copy_data
+     - 96
+     - Codeword symbols 16j .. 16j+15, lane i at ``[6i +: 6]``
+   * - ftd_bm_pair_valid / _ready
+     - 1
+     - Pair stream out of ``ftd_bm``, pairs of a half in ascending order
+   * - ftd_bm_pair_rs, _r1, _r2, _r3
+     - 12
+     - Systematic and parity LLRs of both steps, zero when punctured
+   * - ftd_bm_pair_tx
+     - 8
+     - Transmitted flags of both steps
+   * - ftd_bm_pair_k
+     - 14
+     - Index 2j of the low step
+   * - ftd_bm_pair_single
+     - 1
+     - The pair holds step 2j only
+   * - ftd_bm_pair_last
+     - 1
+     - Last pair of the half
+   * - ftd_pi_addr_valid / _ready
+     - 1/eng
+     - Permutation stream, two entries per transfer
+   * - ftd_pi_addr_data
+     - 28/eng
+     - pi(2j) low, pi(2j + 1) high
+   * - ftd_pi_addr_err
+     - 2/eng
+     - Entry came from an uncorrectable word, one flag per entry
+   * - ftd_siso_in_valid / _ready
+     - 1
+     - Pair stream into the core
+   * - ftd_siso_in_apri
+     - 14
+     - a-priori of both steps
+   * - ftd_siso_in_rs ... _tx
+     - as bm
+     - As on the pair stream of ``ftd_bm``
+   * - ftd_siso_in_addr
+     - 28
+     - Extrinsic addresses of both steps
+   * - ftd_siso_in_single
+     - 1
+     - The pair holds its low step only
+   * - ftd_siso_out_valid
+     - 1
+     - Pair valid on the core output
+   * - ftd_siso_out_k
+     - 14
+     - Index 2j of the low step
+   * - ftd_siso_out_alpha
+     - 384
+     - alpha of steps 2j (low) and 2j + 1 (high)
+   * - ftd_siso_out_beta
+     - 384
+     - beta_{2j+1} (low) and beta_{2j+2} (high)
+   * - ftd_siso_out_apri ... _addr
+     - doubled
+     - The pair's inputs as stored
+   * - ftd_siso_out_single
+     - 1
+     - Only the low step is valid
+   * - ftd_siso_out_last
+     - 1
+     - Last pair of the half
+   * - ftd_eng_hold
+     - 1
+     - Engine hold from the write queues, leaves a flop
+   * - ftd_eng_starve
+     - 1
+     - The core waits for a pair that is not complete
+   * - ftd_llr_xw_valid
+     - 2
+     - Extrinsic write of each step
+   * - ftd_llr_xw_addr
+     - 28
+     - Addresses of both writes
+   * - ftd_llr_xw_data
+     - 14
+     - Values of both writes
+   * - ftd_pi_xw_done
+     - 1
+     - Pulse: ``ftd_llr_half_done`` has been seen and every write queue is
+       empty
+
+The core and ``ftd_llr`` treat ``ftd_eng_hold`` as a clock enable. While it
+is high the core keeps every register, including its outputs to
+``ftd_llr``, and ``ftd_llr`` keeps its pipeline and its extrinsic write
+outputs. A pair on the core output, and a write on the ``ftd_llr`` outputs,
+is taken in every cycle in which ``ftd_eng_hold`` is low. The core takes a
+pair from its input only when its input-buffer writer needs one, and its
+schedule waits (it asserts ``ftd_eng_starve``) while the pair is missing.
+A pair reaches the core output in step order within its window as in
+radix-2, in descending pair order within a window and ascending window
+order. A single pair is always the pair of step N - 1 with N odd.
+
+The sequencer takes ``ftd_pi_xw_done`` as the end of the half in place of
+``ftd_llr_half_done``. ``ftd_llr_min_abs``, ``ftd_llr_crc_pass`` and
+``ftd_llr_errors`` therefore stay valid from ``ftd_llr_half_done`` until
+the next ``ftd_seq_half_start``. An entry flag on a permutation entry that
+the half does not need (the high entry of the last transfer when N is odd)
+is ignored. The extrinsic access unit ``ftd_pi_xbank`` sets
+``ftd_eng_abandoned`` when a flagged entry is met, and from then on a pair
+carries its own step indices as addresses and a zero a-priori, and makes no
+extrinsic access.
+
 Extrinsic access
 ~~~~~~~~~~~~~~~~
 
