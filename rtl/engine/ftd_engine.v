@@ -58,6 +58,7 @@ module ftd_engine #(
 
   `include "ftd_defs.vh"
   `include "ftd_eng_defs.vh"
+  `include "ftd_radix4_defs.vh"
 
   localparam [FTD_ENG_JOIN_COUNT_W:0] JOIN_DEPTH = FTD_ENG_JOIN_DEPTH[FTD_ENG_JOIN_COUNT_W:0];
 
@@ -200,6 +201,16 @@ module ftd_engine #(
   wire [FTD_SEQ_MIN_W-1:0] ftd_llr_min_abs;
   wire ftd_llr_crc_pass;
   wire [FTD_SEQ_ERR_W-1:0] ftd_llr_errors;
+  wire ftd_bm_pair_valid;
+  wire [FTD_R4_PAIR_LLR_W-1:0] ftd_bm_pair_rs;
+  wire [FTD_R4_PAIR_LLR_W-1:0] ftd_bm_pair_r1;
+  wire [FTD_R4_PAIR_LLR_W-1:0] ftd_bm_pair_r2;
+  wire [FTD_R4_PAIR_LLR_W-1:0] ftd_bm_pair_r3;
+  wire [FTD_R4_PAIR_TX_W-1:0] ftd_bm_pair_tx;
+  wire [FTD_N_W-1:0] ftd_bm_pair_k;
+  wire ftd_bm_pair_single;
+  wire ftd_bm_pair_last;
+  wire ftd_bm_read_done;
   wire unused_engine;
 
   // Sequencer
@@ -281,6 +292,17 @@ module ftd_engine #(
       .ftd_bm_step_tx(ftd_bm_step_tx),
       .ftd_bm_step_k(ftd_bm_step_k),
       .ftd_bm_step_last(ftd_bm_step_last),
+      .ftd_bm_pair_valid(ftd_bm_pair_valid),
+      .ftd_bm_pair_ready(1'b0),
+      .ftd_bm_pair_rs(ftd_bm_pair_rs),
+      .ftd_bm_pair_r1(ftd_bm_pair_r1),
+      .ftd_bm_pair_r2(ftd_bm_pair_r2),
+      .ftd_bm_pair_r3(ftd_bm_pair_r3),
+      .ftd_bm_pair_tx(ftd_bm_pair_tx),
+      .ftd_bm_pair_k(ftd_bm_pair_k),
+      .ftd_bm_pair_single(ftd_bm_pair_single),
+      .ftd_bm_pair_last(ftd_bm_pair_last),
+      .ftd_bm_read_done(ftd_bm_read_done),
       .ftd_bm_busy(ftd_bm_busy)
   );
 
@@ -477,6 +499,8 @@ module ftd_engine #(
 
   // Status the shell itself does not use
   assign unused_engine = ^{ftd_bm_step_last, ftd_bm_busy, ftd_siso_half_done, ftd_eng_join_in_ready,
-                           ftd_seq_iter, ftd_seq_bound};
+                           ftd_seq_iter, ftd_seq_bound, ftd_bm_pair_valid, ftd_bm_pair_rs,
+                           ftd_bm_pair_r1, ftd_bm_pair_r2, ftd_bm_pair_r3, ftd_bm_pair_tx,
+                           ftd_bm_pair_k, ftd_bm_pair_single, ftd_bm_pair_last, ftd_bm_read_done};
 
 endmodule

@@ -1,6 +1,8 @@
 // Channel memory testbench top
 
-module tb_bm_top (
+module tb_bm_top #(
+    parameter int RADIX = 2
+) (
     input logic clk,
     input logic rst_n,
     input logic apply,
@@ -14,7 +16,7 @@ module tb_bm_top (
     input logic [23:0] derand_seed,
     input logic [4:0] derand_len,
     input logic copy_valid,
-    input logic [47:0] copy_data,
+    input logic [RADIX*24-1:0] copy_data,
     input logic copy_first,
     input logic copy_last,
     input logic copy_engine,
@@ -31,6 +33,19 @@ module tb_bm_top (
     output logic [3:0] step_tx,
     output logic [13:0] step_k,
     output logic step_last,
+    output logic pair_valid,
+    input logic pair_ready,
+    output logic [11:0] pair_rs,
+    output logic [11:0] pair_r1,
+    output logic [11:0] pair_r2,
+    output logic [11:0] pair_r3,
+    output logic [7:0] pair_tx,
+    output logic [13:0] pair_k,
+    output logic pair_single,
+    output logic pair_last,
+    output logic read_done,
+    output logic [1:0] bank_reads,
+    output logic channel_en,
     output logic busy
 );
 
@@ -40,7 +55,9 @@ module tb_bm_top (
   logic [47:0] ch_wdata;
   logic [47:0] ch_rdata;
 
-  ftd_bm u_bm (
+  ftd_bm #(
+      .RADIX(RADIX)
+  ) u_bm (
       .clk(clk),
       .rst_n(rst_n),
       .ftd_csr_apply(apply),
@@ -76,20 +93,41 @@ module tb_bm_top (
       .ftd_bm_step_tx(step_tx),
       .ftd_bm_step_k(step_k),
       .ftd_bm_step_last(step_last),
+      .ftd_bm_pair_valid(pair_valid),
+      .ftd_bm_pair_ready(pair_ready),
+      .ftd_bm_pair_rs(pair_rs),
+      .ftd_bm_pair_r1(pair_r1),
+      .ftd_bm_pair_r2(pair_r2),
+      .ftd_bm_pair_r3(pair_r3),
+      .ftd_bm_pair_tx(pair_tx),
+      .ftd_bm_pair_k(pair_k),
+      .ftd_bm_pair_single(pair_single),
+      .ftd_bm_pair_last(pair_last),
+      .ftd_bm_read_done(read_done),
       .ftd_bm_busy(busy)
   );
 
-  ftd_ram_sp #(
-      .WIDTH(48),
-      .DEPTH(6690),
-      .ADDR_WIDTH(13)
-  ) u_channel (
-      .clk(clk),
-      .en(ch_en),
-      .we(ch_we),
-      .addr(ch_addr),
-      .wdata(ch_wdata),
-      .rdata(ch_rdata)
-  );
+  assign channel_en = ch_en;
+
+  // Channel RAM of the engine, or the bank reads inside ftd_bm
+  if (RADIX == 2) begin : g_channel
+    ftd_ram_sp #(
+        .WIDTH(48),
+        .DEPTH(6690),
+        .ADDR_WIDTH(13)
+    ) u_channel (
+        .clk(clk),
+        .en(ch_en),
+        .we(ch_we),
+        .addr(ch_addr),
+        .wdata(ch_wdata),
+        .rdata(ch_rdata)
+    );
+
+    assign bank_reads = 2'b00;
+  end else begin : g_banks
+    assign ch_rdata   = 48'd0;
+    assign bank_reads = {u_bm.g_radix4.odd_read, u_bm.g_radix4.even_read};
+  end
 
 endmodule

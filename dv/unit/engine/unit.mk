@@ -13,7 +13,7 @@ ENGINE_WAIVERS := -Wno-UNUSEDPARAM -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND
 ENGINE_CC_FLAGS := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
   $(VERILATOR_LANGUAGE) -Irtl/include $(LINT_WAIVERS) $(LINT_SVA_WAIVERS) $(ENGINE_WAIVERS)
 
-BM_RTL := $(wildcard rtl/bm/*.v) rtl/common/ftd_ram_sp.v
+BM_RTL := $(wildcard rtl/bm/*.v) rtl/common/ftd_ram_sp.v rtl/common/ftd_ram_1r1w.v
 BM_TB := dv/unit/engine/tb_bm_top.sv dv/unit/engine/tb_bm.cpp
 
 ENGINE_RTL := rtl/engine/ftd_engine.v rtl/ctl/ftd_ctl_seq.v $(wildcard rtl/bm/*.v) \
@@ -41,6 +41,24 @@ $(ENGINE_BUILD)/bm/tb_bm: $(BM_RTL) $(BM_TB) $(ENGINE_MODEL) $(ENGINE_HEADERS)
 test-bm: $(ENGINE_BUILD)/bm/tb_bm
 	@echo "test-bm: run"
 	$(ENGINE_BUILD)/bm/tb_bm $(SIM_FLAGS) $(call coverage_file,test-bm) --seed 5 --cases 24 | tee $(ENGINE_BUILD)/bm.log
+
+# Channel memory at radix-4: banks, copy words of 16 symbols and the pair stream
+UNIT_TESTS += test-bm-r4
+
+.PHONY: test-bm-r4
+
+$(ENGINE_BUILD)/bm-r4/tb_bm: $(BM_RTL) $(BM_TB) $(ENGINE_MODEL) $(ENGINE_HEADERS)
+	@mkdir -p $(ENGINE_BUILD)
+	@echo "test-bm-r4: build"
+	$(VERILATOR) $(ENGINE_CC_FLAGS) $(TEST_BUILD_FLAGS) -GRADIX=4 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
+	  -CFLAGS "$(ENGINE_CFLAGS) -DFTD_RADIX=4" --top-module tb_bm_top \
+	  -Mdir $(ENGINE_BUILD)/bm-r4 -o tb_bm $(BM_RTL) $(BM_TB) $(abspath $(ENGINE_MODEL)) \
+	  > $(ENGINE_BUILD)/bm-r4-build.log 2>&1 || { cat $(ENGINE_BUILD)/bm-r4-build.log; exit 1; }
+
+test-bm-r4: $(ENGINE_BUILD)/bm-r4/tb_bm
+	@echo "test-bm-r4: run"
+	$(ENGINE_BUILD)/bm-r4/tb_bm $(SIM_FLAGS) $(call coverage_file,test-bm-r4) --profiles dv/tests/cases \
+	  --seed 7 --cases 24 | tee $(ENGINE_BUILD)/bm-r4.log
 
 # The two builds differ only in LOGMAP
 $(ENGINE_BUILD)/logmap/tb_engine $(ENGINE_BUILD)/maxlog/tb_engine: \
