@@ -105,6 +105,15 @@ level.
      - ``ftd_bm``, ``tb_bm.cpp``
      - Copy-in with gaps and words for other engines, derandomizing, tail
        split, both step streams of every half against the model
+   * - ``test-bm-r4``
+     - ``ftd_bm`` at radix-4, ``tb_bm.cpp``
+     - Received frames at every rate of the test profiles, again at odd N
+       with the derandomizer on, and random LLRs under random puncturing of
+       every period, copied 16 symbols per word with gaps. The tail bus and
+       every pair of both constituents are compared with the model under
+       random backpressure, and the second frame of each case is copied in
+       after ``ftd_bm_read_done`` while the first one's last pairs still
+       leave. ``test-bm-r4-long`` runs 2,000 cases outside CI
    * - ``unit-siso``
      - ``ftd_siso``, ``tb_ftd_siso.cpp``
      - Every V from 0 to 128, N a multiple of 64 and not, all four rates,

@@ -271,7 +271,7 @@ module ftd_bm #(
 
       assign ftd_bm_busy = setup_busy || copy_valid_s0 || copy_valid_s1 || read_busy;
 
-      // Idle pair stream
+      // Tie off the pair stream
       wire unused_radix2;
 
       assign ftd_bm_pair_valid = 1'b0;
@@ -419,7 +419,7 @@ module ftd_bm #(
           .ftd_bm_tail(ftd_bm_tail)
       );
 
-      // Channel banks of even and odd words
+      // Store even and odd words in two banks
       // A copy word holds channel words 2j and 2j + 1, so both banks are
       // written at address j.
       ftd_ram_1r1w #(
@@ -480,7 +480,7 @@ module ftd_bm #(
           .ftd_bm_read_busy(read_busy)
       );
 
-      // Idle step stream and shared channel RAM port
+      // Tie off the step stream and the shared channel RAM port
       assign ftd_bm_step_valid = 1'b0;
       assign ftd_bm_step_rs = {FTD_LLR_W{1'b0}};
       assign ftd_bm_step_r1 = {FTD_LLR_W{1'b0}};

@@ -33,7 +33,7 @@ module ftd_bm_read_radix4 (
   `include "ftd_eng_defs.vh"
   `include "ftd_radix4_defs.vh"
 
-  // Word buffer
+  // Buffer geometry
   localparam integer BUF_WORDS = FTD_R4_CH_BUF_WORDS;
   localparam integer PTR_W = 3;
   localparam integer COUNT_W = 3;
@@ -158,7 +158,7 @@ module ftd_bm_read_radix4 (
       room_one ? FETCH_ONE : FETCH_NONE;
   assign fetch_end = fetch_word + {{(FTD_CH_ADDR_W - FETCH_W) {1'b0}}, fetch_count};
 
-  // Even words sit in bank 0 and odd words in bank 1, each at word / 2
+  // Read even words from bank 0 and odd words from bank 1, each at word / 2
   assign fetch_odd = fetch_word[0];
   assign even_read = (fetch_count == FETCH_TWO) || ((fetch_count == FETCH_ONE) && !fetch_odd);
   assign odd_read = (fetch_count == FETCH_TWO) || ((fetch_count == FETCH_ONE) && fetch_odd);
@@ -192,7 +192,7 @@ module ftd_bm_read_radix4 (
     end
   end
 
-  // Buffer pointers, modulo six
+  // Move the buffer pointers modulo six
   assign write_next = (write_ptr == PTR_LAST) ? {PTR_W{1'b0}} : write_ptr + 1'b1;
   assign read_plus_one = (read_ptr == PTR_LAST) ? {PTR_W{1'b0}} : read_ptr + 1'b1;
   assign read_plus_two = (read_plus_one == PTR_LAST) ? {PTR_W{1'b0}} : read_plus_one + 1'b1;
@@ -222,6 +222,7 @@ module ftd_bm_read_radix4 (
     end
   end
 
+  // Store the words that arrive, the lower word first
   always @(posedge clk) begin
     if (inflight != FETCH_NONE) begin
       buffer[write_ptr] <= push_first;
@@ -231,9 +232,10 @@ module ftd_bm_read_radix4 (
     end
   end
 
+  // Take three words from the head
   assign window = {buffer[read_plus_two], buffer[read_plus_one], buffer[read_ptr]};
 
-  // Pair phases
+  // Step the puncture phase over the pair and the next pair
   assign phase_high = (phase == ftd_csr_punct_period) ? {FTD_BM_PHASE_W{1'b0}} : phase + 1'b1;
   assign next_phase = (phase_high == ftd_csr_punct_period) ? {FTD_BM_PHASE_W{1'b0}} :
       phase_high + 1'b1;
@@ -252,6 +254,7 @@ module ftd_bm_read_radix4 (
       ((ftd_csr_n[FTD_N_W-1:1] == {PAIR_INDEX_W{1'b0}}) && ftd_csr_n[0]) :
       ((pair_index + 1'b1 == last_pair) && odd_n);
   assign layout_mask[0] = ftd_csr_punct_masks[layout_phase*FTD_OUTS_REG+:FTD_OUTS_REG];
+  // Clear the high step of a single pair, which then takes no symbols
   assign layout_mask[1] = layout_single ? {FTD_OUTS_REG{1'b0}} :
       ftd_csr_punct_masks[layout_phase_high*FTD_OUTS_REG+:FTD_OUTS_REG];
 

@@ -28,6 +28,7 @@ struct Harness {
   std::unique_ptr<VerilatedContext> context;
   std::unique_ptr<Vtb_bm_top> top;
   long cycle = 0;
+  long watchdog_from = 0;
   int errors = 0;
 
   void tick() {
@@ -36,7 +37,7 @@ struct Harness {
     top->clk = 1;
     top->eval();
     ++cycle;
-    if (cycle > kWatchdogCycles) {
+    if (cycle - watchdog_from > kWatchdogCycles) {
       std::printf("FAIL tb_bm: watchdog after %ld cycles\n", cycle);
       std::exit(1);
     }
@@ -512,6 +513,7 @@ void run_case_radix4(Harness& h, ftd::Rng& rng, ftd::AwgnChannel& channel,
   for (int k = 0; k < n; ++k) identity[k] = static_cast<uint16_t>(k);
   ftd::EngineParams params = ftd::engine_params(profile, true, identity);
   int errors_before = h.errors;
+  h.watchdog_from = h.cycle;
 
   set_profile(h, profile);
 
@@ -569,11 +571,43 @@ void run_radix4(Harness& h, ftd::Rng& rng, int cases, const std::string& folder)
         random_derandomizer(rng, profile);
       }
     } else {
-      profile.n = 256 + static_cast<int>(rng.below(8920 - 256 + 1));
-      if (c % 3 == 0) profile.n = 256 + static_cast<int>(rng.below(600));
-      random_puncture(rng, profile);
-      profile.tail_mask = static_cast<uint8_t>(rng.below(256));
-      if (rng.below(4) != 0) random_derandomizer(rng, profile);
+      switch (c - 2 * file_count) {
+        case 0:  // six symbols per step at N = 8,920, which fills both banks
+          profile.n = 8920;
+          profile.punct_period = 1;
+          profile.punct_mask[0] = 0x7e;
+          profile.tail_mask = 0xff;
+          profile.derand_en = true;
+          profile.derand_len = 24;
+          profile.derand_taps = 0xe10000 | 0x87;
+          profile.derand_seed = 0x123456;
+          break;
+        case 1:  // one symbol every four steps, so most pairs carry none
+          profile.n = 8919;
+          profile.punct_period = 4;
+          profile.punct_mask[0] = 0x01;
+          profile.tail_mask = 0x11;
+          break;
+        case 2:  // short odd N, one-bit derandomizer, no tail
+          profile.n = 257;
+          profile.punct_period = 3;
+          profile.punct_mask[0] = 0x03;
+          profile.punct_mask[1] = 0x05;
+          profile.punct_mask[2] = 0x09;
+          profile.tail_mask = 0x00;
+          profile.derand_en = true;
+          profile.derand_len = 1;
+          profile.derand_taps = 1;
+          profile.derand_seed = 1;
+          break;
+        default:
+          profile.n = 256 + static_cast<int>(rng.below(8920 - 256 + 1));
+          if (c % 3 == 0) profile.n = 256 + static_cast<int>(rng.below(600));
+          random_puncture(rng, profile);
+          profile.tail_mask = static_cast<uint8_t>(rng.below(256));
+          if (rng.below(4) != 0) random_derandomizer(rng, profile);
+          break;
+      }
     }
     int gap_percent = (c % 4 == 1) ? 30 : 0;
     int ready_percent = (c % 2 == 0) ? 100 : 20 + static_cast<int>(rng.below(80));

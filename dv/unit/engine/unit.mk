@@ -14,7 +14,7 @@ ENGINE_CC_FLAGS := --cc --exe --build -j 0 --assert --x-assign unique --x-initia
   $(VERILATOR_LANGUAGE) -Irtl/include $(LINT_WAIVERS) $(LINT_SVA_WAIVERS) $(ENGINE_WAIVERS)
 
 BM_RTL := $(wildcard rtl/bm/*.v) rtl/common/ftd_ram_sp.v rtl/common/ftd_ram_1r1w.v
-BM_TB := dv/unit/engine/tb_bm_top.sv dv/unit/engine/tb_bm.cpp
+BM_TB := rtl/sva/ftd_bm_radix4_sva.sv dv/unit/engine/tb_bm_top.sv dv/unit/engine/tb_bm.cpp
 
 ENGINE_RTL := rtl/engine/ftd_engine.v rtl/ctl/ftd_ctl_seq.v $(wildcard rtl/bm/*.v) \
   $(wildcard rtl/pi/*.v) $(wildcard rtl/siso/*.v) $(wildcard rtl/llr/*.v) \
@@ -58,7 +58,15 @@ $(ENGINE_BUILD)/bm-r4/tb_bm: $(BM_RTL) $(BM_TB) $(ENGINE_MODEL) $(ENGINE_HEADERS
 test-bm-r4: $(ENGINE_BUILD)/bm-r4/tb_bm
 	@echo "test-bm-r4: run"
 	$(ENGINE_BUILD)/bm-r4/tb_bm $(SIM_FLAGS) $(call coverage_file,test-bm-r4) --profiles dv/tests/cases \
-	  --seed 7 --cases 24 | tee $(ENGINE_BUILD)/bm-r4.log
+	  --seed 7 --cases 40 | tee $(ENGINE_BUILD)/bm-r4.log
+
+# Longer sweep of the same bench, outside CI
+.PHONY: test-bm-r4-long
+
+test-bm-r4-long: $(ENGINE_BUILD)/bm-r4/tb_bm
+	@echo "test-bm-r4-long: run"
+	$(ENGINE_BUILD)/bm-r4/tb_bm $(SIM_FLAGS) --profiles dv/tests/cases --seed 11 --cases 2000 \
+	  | tee $(ENGINE_BUILD)/bm-r4-long.log
 
 # The two builds differ only in LOGMAP
 $(ENGINE_BUILD)/logmap/tb_engine $(ENGINE_BUILD)/maxlog/tb_engine: \
