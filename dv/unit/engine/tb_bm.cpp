@@ -445,6 +445,7 @@ void run_halves(Harness& h, ftd::Rng& rng, const ftd::Profile& profile,
       } else if (top->pair_valid) {
         h.error(check.label() + ": pair offered past the end of the half");
       }
+      if (top->load_done && copy.words == 0) h.error(check.label() + ": load_done without a copy-in");
       if (top->load_done) next_loaded = true;
       h.tick();
       if (h.cycle - start > 40L * n + 20000) {
@@ -458,6 +459,7 @@ void run_halves(Harness& h, ftd::Rng& rng, const ftd::Profile& profile,
       top->eval();
       if (top->pair_valid) h.error(check.label() + ": pair offered past the end of the half");
       if (top->read_done) h.error(check.label() + ": read_done after the last pair");
+      if (top->load_done && copy.words == 0) h.error(check.label() + ": load_done without a copy-in");
       if (top->load_done) next_loaded = true;
       h.tick();
     }
