@@ -2,7 +2,8 @@
 
 module ftd_ring #(
     parameter ENGINES = 4,
-    parameter LANES   = 2
+    parameter LANES   = 2,
+    parameter RADIX   = 2
 ) (
     clk,
     rst_n,
@@ -37,20 +38,29 @@ module ftd_ring #(
 
   `include "ftd_defs.vh"
   `include "ftd_plumb_defs.vh"
+  `include "ftd_radix4_defs.vh"
 
-  localparam integer SLOTS = FTD_RING_LANES / LANES;
+  // Ring word
+  localparam integer RING_LANES = (RADIX == 4) ? FTD_R4_LANES : FTD_RING_LANES;
+  localparam integer LANE_W = $clog2(RING_LANES);
+  localparam integer WORD_W = (RADIX == 4) ? FTD_R4_WORD_W : FTD_RING_WORD_W;
+  localparam integer RING_WORDS_INT = (RADIX == 4) ? FTD_R4_RING_WORDS : FTD_RING_WORDS;
+  localparam integer ADDR_W = (RADIX == 4) ? FTD_R4_RING_ADDR_W : FTD_RING_ADDR_W;
+  localparam integer WORD_POS_W = FTD_RING_POS_W - LANE_W;
+
+  localparam integer SLOTS = RING_LANES / LANES;
   localparam integer BEAT_W = LANES * FTD_LLR_W;
-  localparam integer PACK_W = FTD_RING_WORD_W - BEAT_W;
-  localparam integer LAST_SLOT_INT = FTD_RING_LANES - LANES;
-  localparam integer LAST_WORD_INT = FTD_RING_WORDS - 1;
+  localparam integer PACK_W = WORD_W - BEAT_W;
+  localparam integer LAST_SLOT_INT = RING_LANES - LANES;
+  localparam integer LAST_WORD_INT = RING_WORDS_INT - 1;
   localparam integer LAST_POS_INT = FTD_RING_LAP - LANES;
   localparam integer AHEAD_INT = FTD_RING_LAP - FTD_RING_AHEAD;
   localparam integer WORD_AHEAD_INT = FTD_RING_WORD_LAP - FTD_RING_WORD_AHEAD;
   localparam integer FILL_MAX_INT = (1 << FTD_FILL_W) - 1;
-  localparam [FTD_RING_LANE_W-1:0] LAST_SLOT_LANE = LAST_SLOT_INT[FTD_RING_LANE_W-1:0];
-  localparam [FTD_RING_LANE_W-1:0] LANE_STEP = LANES[FTD_RING_LANE_W-1:0];
-  localparam [FTD_RING_ADDR_W-1:0] LAST_WORD = LAST_WORD_INT[FTD_RING_ADDR_W-1:0];
-  localparam [FTD_RING_ADDR_W-1:0] RING_WORDS_ADDR = FTD_RING_WORDS[FTD_RING_ADDR_W-1:0];
+  localparam [LANE_W-1:0] LAST_SLOT_LANE = LAST_SLOT_INT[LANE_W-1:0];
+  localparam [LANE_W-1:0] LANE_STEP = LANES[LANE_W-1:0];
+  localparam [ADDR_W-1:0] LAST_WORD = LAST_WORD_INT[ADDR_W-1:0];
+  localparam [ADDR_W-1:0] RING_WORDS_ADDR = RING_WORDS_INT[ADDR_W-1:0];
   localparam [FTD_RING_POS_W-1:0] LAST_POS = LAST_POS_INT[FTD_RING_POS_W-1:0];
   localparam [FTD_RING_POS_W-1:0] POS_STEP = LANES[FTD_RING_POS_W-1:0];
   localparam [FTD_RING_POS_W-1:0] LAP = FTD_RING_LAP[FTD_RING_POS_W-1:0];
@@ -61,7 +71,7 @@ module ftd_ring #(
   localparam [FTD_RING_WORD_POS_W-1:0] WORD_LAP = FTD_RING_WORD_LAP[FTD_RING_WORD_POS_W-1:0];
   localparam [FTD_RING_WORD_POS_W-1:0] WORD_AHEAD_DIST = WORD_AHEAD_INT[FTD_RING_WORD_POS_W-1:0];
   localparam [FTD_RING_WORD_POS_W-1:0] FILL_MAX = FILL_MAX_INT[FTD_RING_WORD_POS_W-1:0];
-  localparam [FTD_RING_WORD_POS_W-1:0] RING_WORDS = FTD_RING_WORDS[FTD_RING_WORD_POS_W-1:0];
+  localparam [WORD_POS_W-1:0] RING_WORDS = RING_WORDS_INT[WORD_POS_W-1:0];
   localparam integer START_LSB = FTD_DESC_CTX_W;
   localparam integer TIME_LSB = FTD_SNR_W + FTD_DESC_SLIP_W + FTD_DESC_FLAGS_W;
   localparam integer SNR_LSB = FTD_DESC_SLIP_W + FTD_DESC_FLAGS_W;
@@ -90,7 +100,7 @@ module ftd_ring #(
   output reg ftd_ring_drop_valid;
   output reg [FTD_TIME_W-1:0] ftd_ring_drop_time;
   output wire ftd_ring_copy_valid;
-  output wire [FTD_RING_WORD_W-1:0] ftd_ring_copy_data;
+  output wire [WORD_W-1:0] ftd_ring_copy_data;
   output wire ftd_ring_copy_first;
   output wire ftd_ring_copy_last;
   output wire [ENGINES-1:0] ftd_ring_copy_engine;
@@ -98,8 +108,8 @@ module ftd_ring #(
   output wire ftd_ring_idle;
 
   // Write position
-  reg [FTD_RING_LANE_W-1:0] write_lane;
-  reg [FTD_RING_ADDR_W-1:0] write_word;
+  reg [LANE_W-1:0] write_lane;
+  reg [ADDR_W-1:0] write_word;
   reg [FTD_RING_POS_W-1:0] write_pos;
   reg [FTD_RING_DELTA_W-1:0] write_index;
   reg [PACK_W-1:0] pack;
@@ -155,11 +165,11 @@ module ftd_ring #(
   // Copy
   wire copy_busy;
   reg [FTD_RING_WORD_POS_W-1:0] copy_word_pos;
-  wire [FTD_RING_WORD_POS_W-1:0] head_word_pos;
-  wire [FTD_RING_ADDR_W-1:0] head_word;
+  wire [WORD_POS_W-1:0] head_word_pos;
+  wire [ADDR_W-1:0] head_word;
   wire ram_re;
-  wire [FTD_RING_ADDR_W-1:0] ram_raddr;
-  wire [FTD_RING_WORD_W-1:0] ram_rdata;
+  wire [ADDR_W-1:0] ram_raddr;
+  wire [WORD_W-1:0] ram_rdata;
 
   // Fill
   wire [FTD_RING_WORD_POS_W-1:0] oldest_word_pos;
@@ -174,16 +184,16 @@ module ftd_ring #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_lane  <= {FTD_RING_LANE_W{1'b0}};
-      write_word  <= {FTD_RING_ADDR_W{1'b0}};
+      write_lane  <= {LANE_W{1'b0}};
+      write_word  <= {ADDR_W{1'b0}};
       write_pos   <= {FTD_RING_POS_W{1'b0}};
       write_index <= {FTD_RING_DELTA_W{1'b0}};
     end else if (ftd_in_llr_valid) begin
-      write_lane  <= word_done ? {FTD_RING_LANE_W{1'b0}} : write_lane + LANE_STEP;
+      write_lane  <= word_done ? {LANE_W{1'b0}} : write_lane + LANE_STEP;
       write_pos   <= (write_pos == LAST_POS) ? {FTD_RING_POS_W{1'b0}} : write_pos + POS_STEP;
       write_index <= ftd_in_llr_index[FTD_RING_DELTA_W-1:0] + INDEX_STEP;
       if (word_done) begin
-        write_word <= (write_word == LAST_WORD) ? {FTD_RING_ADDR_W{1'b0}} : write_word + 1'b1;
+        write_word <= (write_word == LAST_WORD) ? {ADDR_W{1'b0}} : write_word + 1'b1;
       end
     end
   end
@@ -192,7 +202,7 @@ module ftd_ring #(
   generate
     for (slot = 0; slot < SLOTS - 1; slot = slot + 1) begin : g_pack
       localparam integer SLOT_LANE_INT = slot * LANES;
-      localparam [FTD_RING_LANE_W-1:0] SLOT_LANE = SLOT_LANE_INT[FTD_RING_LANE_W-1:0];
+      localparam [LANE_W-1:0] SLOT_LANE = SLOT_LANE_INT[LANE_W-1:0];
 
       always @(posedge clk) begin
         if (ftd_in_llr_valid && (write_lane == SLOT_LANE)) begin
@@ -205,7 +215,7 @@ module ftd_ring #(
   // Write the part-filled word at the end of a stream
   // The position is kept, so the next stream fills the rest of this word and
   // writes it again whole, with the flushed lanes still held in pack.
-  assign tail_write = ftd_in_flush_done && (write_lane != {FTD_RING_LANE_W{1'b0}});
+  assign tail_write = ftd_in_flush_done && (write_lane != {LANE_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -228,9 +238,9 @@ module ftd_ring #(
   // committed word is read three or more cycles after its write, so the copy
   // never sees the old word.
   ftd_ram_1r1w #(
-      .WIDTH(FTD_RING_WORD_W),
-      .DEPTH(FTD_RING_WORDS),
-      .ADDR_WIDTH(FTD_RING_ADDR_W),
+      .WIDTH(WORD_W),
+      .DEPTH(RING_WORDS_INT),
+      .ADDR_WIDTH(ADDR_W),
       .WRITE_STAGE(1)
   ) u_ram (
       .clk(clk),
@@ -357,8 +367,7 @@ module ftd_ring #(
 
   // Measure the head against the write and commit positions
   // A flushed word commits up to its last symbol until the word fills.
-  assign commit_pos = tail_held ? tail_pos :
-      {write_pos[FTD_RING_POS_W-1:FTD_RING_LANE_W], {FTD_RING_LANE_W{1'b0}}};
+  assign commit_pos = tail_held ? tail_pos : {write_pos[FTD_RING_POS_W-1:LANE_W], {LANE_W{1'b0}}};
   assign write_wide = {1'b0, write_pos};
   assign commit_wide = {1'b0, commit_pos};
   assign head_wide = {1'b0, head_start_s1};
@@ -402,25 +411,27 @@ module ftd_ring #(
   end
 
   // Start the copy at the head word
-  assign head_word_pos = head_start[FTD_RING_POS_W-1:FTD_RING_LANE_W];
-  assign head_word = (head_word_pos >= RING_WORDS) ? head_word_pos[FTD_RING_ADDR_W-1:0] - RING_WORDS_ADDR :
-      head_word_pos[FTD_RING_ADDR_W-1:0];
+  assign head_word_pos = head_start[FTD_RING_POS_W-1:LANE_W];
+  assign head_word = (head_word_pos >= RING_WORDS) ? head_word_pos[ADDR_W-1:0] - RING_WORDS_ADDR :
+      head_word_pos[ADDR_W-1:0];
 
+  // Keep the copied frame's start for the fill
   always @(posedge clk) begin
     if (ftd_ctl_assign) begin
-      copy_word_pos <= head_word_pos;
+      copy_word_pos <= head_start[FTD_RING_POS_W-1:FTD_RING_LANE_W];
     end
   end
 
   ftd_ring_copy #(
-      .ENGINES(ENGINES)
+      .ENGINES(ENGINES),
+      .RADIX  (RADIX)
   ) u_copy (
       .clk(clk),
       .rst_n(rst_n),
       .ftd_csr_cw_len(ftd_csr_cw_len),
       .start(ftd_ctl_assign),
       .start_word(head_word),
-      .start_lane(head_start[FTD_RING_LANE_W-1:0]),
+      .start_lane(head_start[LANE_W-1:0]),
       .start_invert(head_entry[FTD_FLAG_INVERTED]),
       .start_engine(ftd_ctl_assign_engine),
       .busy(copy_busy),
@@ -436,7 +447,9 @@ module ftd_ring #(
 
   // Measure the fill from the oldest frame
   // A frame counts from the cycle after its descriptor arrives, so the entry
-  // stays in view until the sampled head catches up with the queue.
+  // stays in view until the sampled head catches up with the queue. The fill
+  // counts eight-symbol units at either radix, so the budget thresholds keep
+  // their meaning at radix-4.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       push_recent <= 1'b0;

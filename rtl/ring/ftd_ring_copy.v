@@ -1,7 +1,8 @@
 // Ring copy-out
 
 module ftd_ring_copy #(
-    parameter ENGINES = 4
+    parameter ENGINES = 4,
+    parameter RADIX   = 2
 ) (
     clk,
     rst_n,
@@ -24,39 +25,48 @@ module ftd_ring_copy #(
 
   `include "ftd_defs.vh"
   `include "ftd_plumb_defs.vh"
+  `include "ftd_radix4_defs.vh"
 
-  localparam integer LAST_WORD_INT = FTD_RING_WORDS - 1;
-  localparam [FTD_RING_ADDR_W-1:0] LAST_WORD = LAST_WORD_INT[FTD_RING_ADDR_W-1:0];
-  localparam [FTD_RING_BEATS_W-1:0] BEAT_ONE = 1;
+  // Ring word
+  localparam integer RING_LANES = (RADIX == 4) ? FTD_R4_LANES : FTD_RING_LANES;
+  localparam integer LANE_W = $clog2(RING_LANES);
+  localparam integer WORD_W = (RADIX == 4) ? FTD_R4_WORD_W : FTD_RING_WORD_W;
+  localparam integer RING_WORDS_INT = (RADIX == 4) ? FTD_R4_RING_WORDS : FTD_RING_WORDS;
+  localparam integer ADDR_W = (RADIX == 4) ? FTD_R4_RING_ADDR_W : FTD_RING_ADDR_W;
+  localparam integer BEATS_W = FTD_CW_W - LANE_W;
+
+  localparam integer LAST_WORD_INT = RING_WORDS_INT - 1;
+  localparam [ADDR_W-1:0] LAST_WORD = LAST_WORD_INT[ADDR_W-1:0];
+  localparam [BEATS_W-1:0] BEAT_ONE = 1;
 
   input wire clk;
   input wire rst_n;
   input wire [FTD_CW_W-1:0] ftd_csr_cw_len;
   input wire start;
-  input wire [FTD_RING_ADDR_W-1:0] start_word;
-  input wire [FTD_RING_LANE_W-1:0] start_lane;
+  input wire [ADDR_W-1:0] start_word;
+  input wire [LANE_W-1:0] start_lane;
   input wire start_invert;
   input wire [ENGINES-1:0] start_engine;
   output reg busy;
   output wire ram_re;
-  output wire [FTD_RING_ADDR_W-1:0] ram_raddr;
-  input wire [FTD_RING_WORD_W-1:0] ram_rdata;
+  output wire [ADDR_W-1:0] ram_raddr;
+  input wire [WORD_W-1:0] ram_rdata;
   output reg ftd_ring_copy_valid;
-  output reg [FTD_RING_WORD_W-1:0] ftd_ring_copy_data;
+  output reg [WORD_W-1:0] ftd_ring_copy_data;
   output reg ftd_ring_copy_first;
   output reg ftd_ring_copy_last;
   output reg [ENGINES-1:0] ftd_ring_copy_engine;
 
   // Frame being copied
   reg reading;
-  reg [FTD_RING_ADDR_W-1:0] read_addr;
-  reg [FTD_RING_BEATS_W-1:0] read_index;
-  reg [FTD_RING_BEATS_W-1:0] beats;
-  reg [FTD_RING_LANE_W-1:0] lane;
-  reg [FTD_RING_LANE_W-1:0] tail_lanes;
+  reg [ADDR_W-1:0] read_addr;
+  reg [BEATS_W-1:0] read_index;
+  reg [BEATS_W-1:0] beats;
+  reg [LANE_W-1:0] lane;
+  reg [LANE_W-1:0] tail_lanes;
   reg invert;
   reg [ENGINES-1:0] engine;
-  wire [FTD_RING_BEATS_W-1:0] beats_next;
+  wire [BEATS_W-1:0] beats_next;
   wire read_last;
 
   // Realignment
@@ -64,17 +74,17 @@ module ftd_ring_copy #(
   reg word_first_s1;
   reg word_second_s1;
   reg word_last_s1;
-  reg [FTD_RING_WORD_W-1:0] prev_word;
-  wire [2*FTD_RING_WORD_W-1:0] word_pair;
+  reg [WORD_W-1:0] prev_word;
+  wire [2*WORD_W-1:0] word_pair;
   reg beat_valid_s2;
   reg beat_first_s2;
   reg beat_last_s2;
-  reg [FTD_RING_WORD_W-1:0] beat_s2;
-  reg [FTD_RING_WORD_W-1:0] beat_out;
+  reg [WORD_W-1:0] beat_s2;
+  reg [WORD_W-1:0] beat_out;
 
   // Latch the frame
-  assign beats_next = ftd_csr_cw_len[FTD_CW_W-1:FTD_RING_LANE_W] +
-      {{(FTD_RING_BEATS_W - 1) {1'b0}}, (ftd_csr_cw_len[FTD_RING_LANE_W-1:0] != {FTD_RING_LANE_W{1'b0}})};
+  assign beats_next = ftd_csr_cw_len[FTD_CW_W-1:LANE_W] +
+      {{(BEATS_W - 1) {1'b0}}, (ftd_csr_cw_len[LANE_W-1:0] != {LANE_W{1'b0}})};
   assign read_last = (read_index == beats);
 
   always @(posedge clk or negedge rst_n) begin
@@ -99,7 +109,7 @@ module ftd_ring_copy #(
   always @(posedge clk) begin
     if (start) begin
       beats <= beats_next;
-      tail_lanes <= ftd_csr_cw_len[FTD_RING_LANE_W-1:0];
+      tail_lanes <= ftd_csr_cw_len[LANE_W-1:0];
       lane <= start_lane;
       invert <= start_invert;
       engine <= start_engine;
@@ -112,9 +122,9 @@ module ftd_ring_copy #(
   always @(posedge clk) begin
     if (start) begin
       read_addr  <= start_word;
-      read_index <= {FTD_RING_BEATS_W{1'b0}};
+      read_index <= {BEATS_W{1'b0}};
     end else if (reading) begin
-      read_addr  <= (read_addr == LAST_WORD) ? {FTD_RING_ADDR_W{1'b0}} : read_addr + 1'b1;
+      read_addr  <= (read_addr == LAST_WORD) ? {ADDR_W{1'b0}} : read_addr + 1'b1;
       read_index <= read_index + 1'b1;
     end
   end
@@ -131,7 +141,7 @@ module ftd_ring_copy #(
       word_last_s1   <= 1'b0;
     end else begin
       word_valid_s1  <= reading;
-      word_first_s1  <= reading && (read_index == {FTD_RING_BEATS_W{1'b0}});
+      word_first_s1  <= reading && (read_index == {BEATS_W{1'b0}});
       word_second_s1 <= reading && (read_index == BEAT_ONE);
       word_last_s1   <= reading && read_last;
     end
@@ -160,7 +170,7 @@ module ftd_ring_copy #(
 
   always @(posedge clk) begin
     if (word_valid_s1) begin
-      beat_s2 <= word_pair[lane*FTD_LLR_W+:FTD_RING_WORD_W];
+      beat_s2 <= word_pair[lane*FTD_LLR_W+:WORD_W];
     end
   end
 
@@ -168,8 +178,8 @@ module ftd_ring_copy #(
   integer index;
 
   always @(*) begin
-    for (index = 0; index < FTD_RING_LANES; index = index + 1) begin
-      if (beat_last_s2 && (tail_lanes != {FTD_RING_LANE_W{1'b0}}) && (index >= tail_lanes)) begin
+    for (index = 0; index < RING_LANES; index = index + 1) begin
+      if (beat_last_s2 && (tail_lanes != {LANE_W{1'b0}}) && (index >= tail_lanes)) begin
         beat_out[index*FTD_LLR_W+:FTD_LLR_W] = {FTD_LLR_W{1'b0}};
       end else if (invert) begin
         beat_out[index*FTD_LLR_W+:FTD_LLR_W] = -beat_s2[index*FTD_LLR_W+:FTD_LLR_W];

@@ -6,6 +6,7 @@
 module ftd_plumb_sva #(
     parameter int ENGINES = 4,
     parameter int LANES = 2,
+    parameter int RING_LANES = 8,
     parameter bit RING_CHECKS = 1,
     parameter bit OUT_CHECKS = 1
 ) (
@@ -73,6 +74,7 @@ module ftd_plumb_sva #(
 );
 
   localparam int QUEUE_DEPTH = 32;
+  localparam logic [31:0] LANE_MASK = 32'(RING_LANES - 1);
   localparam int RING_SYMBOLS = 109520;
   localparam int GUARD_DIST = RING_SYMBOLS - 512;
   localparam int COPY_SLACK = 64;
@@ -169,21 +171,21 @@ module ftd_plumb_sva #(
   end
 
   // Follow the symbols committed to the ring RAM
-  // Words end on multiples of eight symbols. A flush commits the part-filled
-  // word up to its last symbol until a later beat fills that word.
+  // Words end on multiples of RING_LANES symbols. A flush commits the
+  // part-filled word up to its last symbol until a later beat fills that word.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flushed <= 1'b0;
       flushed_at <= '0;
-    end else if (ftd_in_flush_done && (written[2:0] != 3'd0)) begin
+    end else if (ftd_in_flush_done && ((written & LANE_MASK) != '0)) begin
       flushed <= 1'b1;
       flushed_at <= written;
-    end else if (ftd_in_llr_valid && ((ftd_in_llr_index[2:0] + 3'(LANES)) == 3'd0)) begin
+    end else if (ftd_in_llr_valid && (((ftd_in_llr_index + LANES) & LANE_MASK) == '0)) begin
       flushed <= 1'b0;
     end
   end
 
-  assign committed = flushed ? flushed_at : {written[31:3], 3'd0};
+  assign committed = flushed ? flushed_at : (written & ~LANE_MASK);
   assign head_committed = committed - head_start;
 
   assign head_age = written - head_start;

@@ -4,7 +4,10 @@ module tb_ftd_ring;
 
   parameter int ENGINES = 4;
   parameter int LANES = 2;
+  parameter int RADIX = 2;
 
+  localparam int WORD = (RADIX == 4) ? 16 : 8;
+  localparam int FILL_UNIT = 8;
   localparam int RING_SYMBOLS = 109520;
   localparam int GUARD_DIST = RING_SYMBOLS - 512;
   localparam int QUEUE_DEPTH = 32;
@@ -59,7 +62,7 @@ module tb_ftd_ring;
   logic drop_valid;
   logic [63:0] drop_time;
   logic copy_valid;
-  logic [47:0] copy_data;
+  logic [WORD*6-1:0] copy_data;
   logic copy_first;
   logic copy_last;
   logic [ENGINES-1:0] copy_engine;
@@ -78,7 +81,8 @@ module tb_ftd_ring;
 
   ftd_ring #(
       .ENGINES(ENGINES),
-      .LANES  (LANES)
+      .LANES  (LANES),
+      .RADIX  (RADIX)
   ) u_ring (
       .clk(clk),
       .rst_n(rst_n),
@@ -143,6 +147,7 @@ module tb_ftd_ring;
   ftd_plumb_sva #(
       .ENGINES(ENGINES),
       .LANES(LANES),
+      .RING_LANES(WORD),
       .RING_CHECKS(1'b1),
       .OUT_CHECKS(1'b0)
   ) u_plumb_sva (
@@ -302,7 +307,7 @@ module tb_ftd_ring;
 
   // Results
   int unsigned errors = 0;
-  int unsigned offsets_seen[8][2];
+  int unsigned offsets_seen[WORD][2];
   int unsigned late_ready;
   int unsigned late_commit;
   int unsigned guard_drops;
@@ -353,10 +358,10 @@ module tb_ftd_ring;
     return result;
   endfunction
 
-  // Ring words from a frame start to the write position
+  // Fill units from a frame start to the write position
   function automatic int fill_for(input int unsigned start);
     longint words;
-    words = longint'(written) / 8 - longint'(start) / 8;
+    words = longint'(written) / longint'(FILL_UNIT) - longint'(start) / longint'(FILL_UNIT);
     if (words < 0) begin
       return 0;
     end
@@ -368,10 +373,10 @@ module tb_ftd_ring;
 
   // Symbols the ring may hand out: whole words, or up to a flushed symbol
   function automatic int unsigned model_commit();
-    if (flush_open && ((written >> 3) == (flush_point >> 3))) begin
+    if (flush_open && ((written / WORD) == (flush_point / WORD))) begin
       return flush_point;
     end
-    return written & ~32'd7;
+    return written & ~32'(WORD - 1);
   endfunction
 
   // Fill of the oldest frame waiting or being copied
@@ -401,7 +406,7 @@ module tb_ftd_ring;
       then = written_at[(int'(cycle)-lag)&(LAG_SIZE-1)];
       fill_candidates.push_back(fill_model_at[(int'(cycle)-lag)&(LAG_SIZE-1)]);
       if (present && (since(then, oldest) >= 0)) begin
-        fill_candidates.push_back(int'(then / 8 - oldest / 8));
+        fill_candidates.push_back(int'(then / FILL_UNIT - oldest / FILL_UNIT));
       end
     end
   endfunction
@@ -458,7 +463,7 @@ module tb_ftd_ring;
                                                input int lane);
     int unsigned offset;
     logic [5:0] value;
-    offset = 8 * beat + 32'(lane);
+    offset = WORD * beat + 32'(lane);
     if (offset >= f_len[seq]) begin
       return 6'd0;
     end
@@ -514,7 +519,7 @@ module tb_ftd_ring;
       fail("copy beat with no frame assigned");
       return;
     end
-    beats = (f_len[copy_seq] + 7) / 8;
+    beats = (f_len[copy_seq] + WORD - 1) / WORD;
     if (copy_engine != (ENGINES'(1) << copy_target)) begin
       fail($sformatf(
            "frame %0d copied to engines %b, assigned to %0d", copy_seq, copy_engine, copy_target));
@@ -526,7 +531,7 @@ module tb_ftd_ring;
       fail($sformatf(
            "frame %0d beat %0d of %0d last flag %0b", copy_seq, copy_beat, beats, copy_last));
     end
-    for (int lane = 0; lane < 8; lane++) begin
+    for (int lane = 0; lane < WORD; lane++) begin
       lane_value = expected_lane(copy_seq, copy_beat, lane);
       if (copy_data[6*lane+:6] !== lane_value) begin
         int got;
@@ -607,7 +612,7 @@ module tb_ftd_ring;
         flush_point = written;
         flush_open  = 1'b1;
         flushes++;
-        if (written % 8 != 0) begin
+        if (written % WORD != 0) begin
           flush_mid_word++;
         end
       end
@@ -699,18 +704,18 @@ module tb_ftd_ring;
                  f_len[popped]
                  ));
           end
-          if (since(written & ~32'd7, f_start[popped] + f_len[popped]) < 0) begin
+          if (since(written & ~32'(WORD - 1), f_start[popped] + f_len[popped]) < 0) begin
             flush_ready++;
           end
           if (f_issue_written[popped] < f_start[popped] + f_len[popped]) begin
             late_ready++;
-          end else if (f_issue_written[popped] < ((f_start[popped] + f_len[popped] + 7) & ~32'd7)) begin
+          end else if (f_issue_written[popped] < ((f_start[popped] + f_len[popped] + WORD - 1) & ~32'(WORD - 1))) begin
             late_commit++;
           end
           if ((target < 0) || !eng_free[target] || engine_busy[target]) begin
             fail($sformatf("frame %0d assigned to engine %0d, which is not free", popped, target));
           end
-          offsets_seen[f_start[popped]%8][f_flags[popped][0]]++;
+          offsets_seen[f_start[popped]%WORD][f_flags[popped][0]]++;
           copy_active = 1'b1;
           copy_seq = popped;
           copy_beat = 0;
@@ -792,7 +797,7 @@ module tb_ftd_ring;
       for (int engine = 0; engine < ENGINES; engine++) begin
         if (assign_pulse && assign_engine[engine]) begin
           engine_busy[engine] = 1'b1;
-          free_drop_left[engine] = rand_range(0, int'((f_len[copy_seq] + 7) / 8) + 4);
+          free_drop_left[engine] = rand_range(0, int'((f_len[copy_seq] + WORD - 1) / WORD) + 4);
         end else if (engine_busy[engine] && eng_free[engine]) begin
           if (free_drop_left[engine] > 0) begin
             free_drop_left[engine]--;
@@ -862,7 +867,7 @@ module tb_ftd_ring;
     int unsigned last_end;
     last_end = next_start + f_len_next();
     if (late_after) begin
-      return (written >= last_end) && (written < ((last_end + 7) & ~32'd7));
+      return (written >= last_end) && (written < ((last_end + WORD - 1) & ~32'(WORD - 1)));
     end
     return (written + LANES >= last_end - 2) && (written < last_end);
   endfunction
@@ -900,7 +905,7 @@ module tb_ftd_ring;
     f_snr.push_back(16'(rand32()));
     f_slip.push_back(slip);
     if (sweep) begin
-      f_flags.push_back(8'((rand32() & 32'h1e) | ((sweep_count / 8) % 2)));
+      f_flags.push_back(8'((rand32() & 32'h1e) | ((sweep_count / WORD) % 2)));
     end else begin
       f_flags.push_back(8'(rand32() & 32'h1f));
     end
@@ -921,10 +926,10 @@ module tb_ftd_ring;
     end
     next_start = next_start + 32'(cw_len) + 32'(rand_range(gap_min, gap_max));
 
-    // Step the start lane through all eight values when sweeping
+    // Step the start lane through every lane of a word when sweeping
     if (sweep) begin
       sweep_count++;
-      next_start = (next_start & ~32'd7) + 8 + (sweep_count % 8);
+      next_start = (next_start & ~32'(WORD - 1)) + WORD + (sweep_count % WORD);
     end
     plan_lead = rand_range(lead_min, lead_max);
     late_pause_done = 1'b0;
@@ -942,9 +947,9 @@ module tb_ftd_ring;
     int unsigned last_end;
     last_end = next_start + f_len_next();
     if (round % 4 == 3) begin
-      stop_at = last_end + 32'(rand_range(0, 9));
+      stop_at = last_end + 32'(rand_range(0, WORD + 1));
     end else begin
-      stop_at = last_end + 32'(rand_range(0, 7 - int'((last_end - 1) % 8)));
+      stop_at = last_end + 32'(rand_range(0, WORD - 1 - int'((last_end - 1) % WORD)));
     end
     stop_at = stop_at + stop_at % LANES;
     plan_lead = -rand_range(0, 40);
@@ -1053,7 +1058,8 @@ module tb_ftd_ring;
     for (int index = 0; index < HIST_SIZE; index++) begin
       hist[index] = 6'd0;
     end
-    $display("tb_ftd_ring: ENGINES %0d, LANES %0d, seed %0d", ENGINES, LANES, seed);
+    $display("tb_ftd_ring: ENGINES %0d, LANES %0d, RADIX %0d, seed %0d", ENGINES, LANES, RADIX,
+             seed);
 
     iter_max = 6'd8;
     budget   = '0;
@@ -1079,8 +1085,10 @@ module tb_ftd_ring;
     traffic(304);
     sweep = 1'b1;
     issue_at_copy_end = 1'b1;
-    lead_min = 240;
-    lead_max = 300;
+
+    // Lead by more at radix-4, where the copy of a frame ends sooner
+    lead_min = (RADIX == 4) ? 280 : 240;
+    lead_max = (RADIX == 4) ? 340 : 300;
     decode_min = 5;
     decode_max = 60;
     gap_min = 1;
@@ -1091,7 +1099,7 @@ module tb_ftd_ring;
       fail($sformatf("only %0d frames arrived as a copy ended", copy_end_issues));
     end
     seen_all = 1'b1;
-    for (int lane = 0; lane < 8; lane++) begin
+    for (int lane = 0; lane < WORD; lane++) begin
       for (int polarity = 0; polarity < 2; polarity++) begin
         seen_all = seen_all && (offsets_seen[lane][polarity] > 0);
       end
@@ -1197,7 +1205,7 @@ module tb_ftd_ring;
       decode_min = 5;
       decode_max = 200;
       gap_min = (round % 2 == 0) ? 1 : 16;
-      gap_max = (round % 2 == 0) ? 7 : 80;
+      gap_max = (round % 2 == 0) ? WORD - 1 : 80;
       repeat (rand_range(500, 3000)) @(posedge clk);
       flush_stream(round);
     end
@@ -1227,7 +1235,7 @@ module tb_ftd_ring;
     traffic(1203);
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
-    index_base = 32'(-int'((next_start + 32'(cw_len) / 2) & ~32'd7));
+    index_base = 32'(-int'((next_start + 32'(cw_len) / 2) & ~32'(WORD - 1)));
     @(negedge clk);
     rst_n = 1'b1;
     // verilator lint_off MULTIDRIVEN
