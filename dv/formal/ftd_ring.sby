@@ -20,4 +20,5 @@ ftd_ram_free.sv
 ../../rtl/ctl/ftd_ctl_sched.v
 ../../rtl/include/ftd_defs.vh
 ../../rtl/include/ftd_plumb_defs.vh
+../../rtl/include/ftd_radix4_defs.vh
 ftd_ring_formal.sv

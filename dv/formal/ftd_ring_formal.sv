@@ -1,7 +1,8 @@
 // Ring queue and readiness proof
 
 module ftd_ring_formal #(
-    parameter int INDEX_W = 20
+    parameter int INDEX_W = 20,
+    parameter int RADIX   = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,7 +25,8 @@ module ftd_ring_formal #(
   localparam int QUEUE_DEPTH = 32;
   localparam int GUARD_DIST = 109520 - 512;
   localparam int AHEAD = 4096;
-  localparam int WORD = 8;
+  localparam int WORD = (RADIX == 4) ? 16 : 8;
+  localparam int LANE_W = $clog2(WORD);
   localparam int DELTA_MAX = 1 << 17;
   localparam int CW_MIN = 16;
   localparam int CW_MAX = 53544;
@@ -53,7 +55,7 @@ module ftd_ring_formal #(
   logic drop_valid;
   logic [63:0] drop_time;
   logic copy_valid;
-  logic [47:0] copy_data;
+  logic [WORD*6-1:0] copy_data;
   logic copy_first;
   logic copy_last;
   logic [1:0] copy_engine;
@@ -62,7 +64,8 @@ module ftd_ring_formal #(
 
   ftd_ring #(
       .ENGINES(2),
-      .LANES  (LANES)
+      .LANES  (LANES),
+      .RADIX  (RADIX)
   ) u_ring (
       .clk(clk),
       .rst_n(rst_n),
@@ -151,7 +154,7 @@ module ftd_ring_formal #(
   // part-filled word up to its last symbol.
   logic [INDEX_W-1:0] written;
   logic [INDEX_W-1:0] committed;
-  logic [2:0] lane;
+  logic [LANE_W-1:0] lane;
   logic desc_recent;
   logic [15:0] cw_len_first;
 
@@ -159,13 +162,13 @@ module ftd_ring_formal #(
     if (!rst_n) begin
       written <= '0;
       committed <= '0;
-      lane <= 3'd0;
+      lane <= '0;
       desc_recent <= 1'b0;
     end else begin
       if (llr_valid) begin
         written <= llr_index + LANES;
-        lane <= lane + 3'(LANES);
-        if (lane == 3'(8 - LANES)) begin
+        lane <= lane + LANE_W'(LANES);
+        if (lane == LANE_W'(WORD - LANES)) begin
           committed <= llr_index + LANES;
         end
       end else if (flush_done) begin
@@ -342,13 +345,13 @@ module ftd_ring_formal #(
       assert (u_ring.write_pos == track_pos);
       assert (u_ring.write_index == written[RING_DELTA_W-1:0]);
       assert (u_ring.write_lane == lane);
-      assert (written[2:0] == lane);
-      assert (track_pos[2:0] == lane);
+      assert (written[LANE_W-1:0] == lane);
+      assert (track_pos[LANE_W-1:0] == lane);
       assert (!lane[0]);
       assert (track_pos < RING_POS_W'(LAP));
       assert (lag <= INDEX_W'(lane));
       assert (u_ring.tail_held || (lag == INDEX_W'(lane)));
-      assert (!u_ring.tail_held || (lane != 3'd0));
+      assert (!u_ring.tail_held || (lane != '0));
       assert (u_ring.commit_pos == track_pos - RING_POS_W'(lag));
       assert (desc_recent == u_ring.desc_valid_s1);
     end
