@@ -175,6 +175,11 @@ level.
        written and a second flush in the same word, reset in mid-traffic
        with a beat and a frame right after it, a frame that spans the wrap
        of the symbol index
+   * - ``test-ring-large-r4``, ``test-ring-small-r4``
+     - ``ftd_ring`` at ``RADIX`` = 4 and the scheduler, ``tb_ftd_ring.sv``
+     - The cases of ``test-ring-large`` and ``test-ring-small`` with 16
+       symbols per ring word and per copy word, every one of the 16 start
+       lanes copied with both polarities
    * - ``test-out-large``, ``test-out-small``
      - ``ftd_out``, ``tb_ftd_out.sv``
      - Frames finishing in any order, drops between frames and in long runs,
@@ -893,6 +898,10 @@ step in which the operation ends is given in the table.
        included
      - Full (smtbmc bitwuzla, induction of depth 1). ``ftd_ring_reach`` drops
        a frame at the guard in step 7 and ends a whole copy in step 13
+   * - ``ftd_ring_r4``
+     - As ``ftd_ring``, with ``RADIX`` = 4 (16 symbols per ring word)
+     - The properties of ``ftd_ring``
+     - Full (smtbmc bitwuzla, induction of depth 1)
    * - ``ftd_pi_llr``
      - ``ftd_pi`` with two engines and one ``ftd_engine`` (its sequencer,
        join and ``ftd_llr``), N = 20, with ``ftd_bm`` and ``ftd_siso`` cut
@@ -1077,9 +1086,10 @@ change, and a codeword start is less than 2^17 symbols behind the write
 index or less than 4,088 symbols ahead of it. The last rule is tighter than
 the ahead window of 4,096 symbols because readiness is measured from the
 word boundary, so a start that leads by 4,089 to 4,095 symbols would read as
-a frame a whole lap old. The synchronizer leads by about 120 symbols. A
-start far behind the write index is allowed so that the cover run reaches a
-guard drop within its depth.
+a frame a whole lap old. At radix-4 the ring word holds 16 symbols, so the
+lead is kept below 4,080 symbols. The synchronizer leads by about 120
+symbols. A start far behind the write index is allowed so that the cover run
+reaches a guard drop within its depth.
 
 The ring proof closes by induction because the wrapper also asserts how the
 ring's state matches its own counts. Each of these invariants holds in
@@ -1128,7 +1138,10 @@ copy of ``ftd_ring``, and its induction step failed on each:
 
 The first, third and fourth also fail the 15-cycle bounded check from
 reset, at steps 6, 7 and 6. The other two need a full queue or a write
-position near the end of its lap, which lie beyond that depth.
+position near the end of its lap, which lie beyond that depth. The induction
+step of ``ftd_ring_r4`` fails when the radix-4 ring commits its words at
+eight-symbol boundaries. Run side by side under ``make -j2``, ``ftd_ring``
+took 27 s and ``ftd_ring_r4`` 29 s.
 
 Extrinsic accesses
 ~~~~~~~~~~~~~~~~~~

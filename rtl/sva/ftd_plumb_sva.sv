@@ -74,7 +74,7 @@ module ftd_plumb_sva #(
 );
 
   localparam int QUEUE_DEPTH = 32;
-  localparam logic [31:0] LANE_MASK = 32'(RING_LANES - 1);
+  localparam logic [31:0] LANE_MASK = RING_LANES - 1;
   localparam int RING_SYMBOLS = 109520;
   localparam int GUARD_DIST = RING_SYMBOLS - 512;
   localparam int COPY_SLACK = 64;
