@@ -3,7 +3,9 @@
 module ftd_ring #(
     parameter ENGINES = 4,
     parameter LANES   = 2,
-    parameter RADIX   = 2
+    parameter RADIX   = 2,
+    // Symbols held, smaller only in the reduced layout
+    parameter SYMBOLS = 109520
 ) (
     clk,
     rst_n,
@@ -44,7 +46,7 @@ module ftd_ring #(
   localparam integer RING_LANES = (RADIX == 4) ? FTD_R4_LANES : FTD_RING_LANES;
   localparam integer LANE_W = $clog2(RING_LANES);
   localparam integer WORD_W = (RADIX == 4) ? FTD_R4_WORD_W : FTD_RING_WORD_W;
-  localparam integer RING_WORDS_INT = (RADIX == 4) ? FTD_R4_RING_WORDS : FTD_RING_WORDS;
+  localparam integer RING_WORDS_INT = SYMBOLS / RING_LANES;
   localparam integer ADDR_W = (RADIX == 4) ? FTD_R4_RING_ADDR_W : FTD_RING_ADDR_W;
   localparam integer WORD_POS_W = FTD_RING_POS_W - LANE_W;
 
@@ -53,9 +55,12 @@ module ftd_ring #(
   localparam integer PACK_W = WORD_W - BEAT_W;
   localparam integer LAST_SLOT_INT = RING_LANES - LANES;
   localparam integer LAST_WORD_INT = RING_WORDS_INT - 1;
-  localparam integer LAST_POS_INT = FTD_RING_LAP - LANES;
-  localparam integer AHEAD_INT = FTD_RING_LAP - FTD_RING_AHEAD;
-  localparam integer WORD_AHEAD_INT = FTD_RING_WORD_LAP - FTD_RING_WORD_AHEAD;
+  localparam integer LAP_INT = 2 * SYMBOLS;
+  localparam integer WORD_LAP_INT = LAP_INT / FTD_RING_LANES;
+  localparam integer GUARD_DIST_INT = SYMBOLS - FTD_RING_GUARD;
+  localparam integer LAST_POS_INT = LAP_INT - LANES;
+  localparam integer AHEAD_INT = LAP_INT - FTD_RING_AHEAD;
+  localparam integer WORD_AHEAD_INT = WORD_LAP_INT - FTD_RING_WORD_AHEAD;
   localparam integer FILL_MAX_INT = (1 << FTD_FILL_W) - 1;
   localparam [LANE_W-1:0] LAST_SLOT_LANE = LAST_SLOT_INT[LANE_W-1:0];
   localparam [LANE_W-1:0] LANE_STEP = LANES[LANE_W-1:0];
@@ -63,12 +68,12 @@ module ftd_ring #(
   localparam [ADDR_W-1:0] RING_WORDS_ADDR = RING_WORDS_INT[ADDR_W-1:0];
   localparam [FTD_RING_POS_W-1:0] LAST_POS = LAST_POS_INT[FTD_RING_POS_W-1:0];
   localparam [FTD_RING_POS_W-1:0] POS_STEP = LANES[FTD_RING_POS_W-1:0];
-  localparam [FTD_RING_POS_W-1:0] LAP = FTD_RING_LAP[FTD_RING_POS_W-1:0];
+  localparam [FTD_RING_POS_W-1:0] LAP = LAP_INT[FTD_RING_POS_W-1:0];
   localparam [FTD_RING_POS_W-1:0] AHEAD_DIST = AHEAD_INT[FTD_RING_POS_W-1:0];
-  localparam [FTD_RING_POS_W-1:0] GUARD_DIST = FTD_RING_GUARD_DIST[FTD_RING_POS_W-1:0];
+  localparam [FTD_RING_POS_W-1:0] GUARD_DIST = GUARD_DIST_INT[FTD_RING_POS_W-1:0];
   localparam [FTD_RING_DELTA_W-1:0] INDEX_STEP = LANES[FTD_RING_DELTA_W-1:0];
-  localparam signed [FTD_RING_DELTA_W+1:0] LAP_WIDE = FTD_RING_LAP[FTD_RING_DELTA_W+1:0];
-  localparam [FTD_RING_WORD_POS_W-1:0] WORD_LAP = FTD_RING_WORD_LAP[FTD_RING_WORD_POS_W-1:0];
+  localparam signed [FTD_RING_DELTA_W+1:0] LAP_WIDE = LAP_INT[FTD_RING_DELTA_W+1:0];
+  localparam [FTD_RING_WORD_POS_W-1:0] WORD_LAP = WORD_LAP_INT[FTD_RING_WORD_POS_W-1:0];
   localparam [FTD_RING_WORD_POS_W-1:0] WORD_AHEAD_DIST = WORD_AHEAD_INT[FTD_RING_WORD_POS_W-1:0];
   localparam [FTD_RING_WORD_POS_W-1:0] FILL_MAX = FILL_MAX_INT[FTD_RING_WORD_POS_W-1:0];
   localparam [WORD_POS_W-1:0] RING_WORDS = RING_WORDS_INT[WORD_POS_W-1:0];
@@ -424,7 +429,8 @@ module ftd_ring #(
 
   ftd_ring_copy #(
       .ENGINES(ENGINES),
-      .RADIX  (RADIX)
+      .RADIX  (RADIX),
+      .WORDS  (RING_WORDS_INT)
   ) u_copy (
       .clk(clk),
       .rst_n(rst_n),

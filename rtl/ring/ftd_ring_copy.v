@@ -2,7 +2,8 @@
 
 module ftd_ring_copy #(
     parameter ENGINES = 4,
-    parameter RADIX   = 2
+    parameter RADIX   = 2,
+    parameter WORDS   = 13690
 ) (
     clk,
     rst_n,
@@ -31,11 +32,10 @@ module ftd_ring_copy #(
   localparam integer RING_LANES = (RADIX == 4) ? FTD_R4_LANES : FTD_RING_LANES;
   localparam integer LANE_W = $clog2(RING_LANES);
   localparam integer WORD_W = (RADIX == 4) ? FTD_R4_WORD_W : FTD_RING_WORD_W;
-  localparam integer RING_WORDS_INT = (RADIX == 4) ? FTD_R4_RING_WORDS : FTD_RING_WORDS;
   localparam integer ADDR_W = (RADIX == 4) ? FTD_R4_RING_ADDR_W : FTD_RING_ADDR_W;
   localparam integer BEATS_W = FTD_CW_W - LANE_W;
 
-  localparam integer LAST_WORD_INT = RING_WORDS_INT - 1;
+  localparam integer LAST_WORD_INT = WORDS - 1;
   localparam [ADDR_W-1:0] LAST_WORD = LAST_WORD_INT[ADDR_W-1:0];
   localparam [BEATS_W-1:0] BEAT_ONE = 1;
 

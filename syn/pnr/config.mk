@@ -41,6 +41,13 @@ ifeq ($(BLOCK),ftd_engine_channel)
 export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_engine_channel.v
 endif
 
+# Ring at reduced depth
+# The full ring ran out of memory or routing resources on this machine, so
+# it is also laid out at a third of its depth through this wrapper.
+ifeq ($(BLOCK),ftd_ring_reduced)
+export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_ring_reduced.v
+endif
+
 # Slow corner for synthesis and repair, both corners for sign-off
 export CORNER = WC
 export CORNERS = WC BC

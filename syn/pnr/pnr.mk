@@ -4,11 +4,12 @@ PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
 
 # Units in layout order, smallest first
 PNR_BLOCKS ?= ftd_ctl_sched ftd_ctl_seq ftd_out ftd_bm ftd_in ftd_pi ftd_csr \
-  ftd_siso_sched ftd_siso_seed ftd_siso_inbuf ftd_siso_unit ftd_siso_unit_backward ftd_ring ftd_sync ftd_llr \
+  ftd_siso_sched ftd_siso_seed ftd_siso_inbuf ftd_siso_unit ftd_siso_unit_backward ftd_ring ftd_ring_reduced ftd_sync ftd_llr \
   ftd_engine_channel ftd_siso
 
 # Floorplan of the units with macros
 PNR_UTILIZATION_ftd_ring := 35
+PNR_UTILIZATION_ftd_ring_reduced := 35
 PNR_UTILIZATION_ftd_pi := 25
 PNR_UTILIZATION_ftd_in := 40
 PNR_UTILIZATION_ftd_siso_seed := 35
@@ -29,6 +30,7 @@ PNR_UTILIZATION_ftd_sync := 40
 # pins. A 4 um halo across the columns leaves a 4 um strip of rows in every
 # channel.
 PNR_HALO_ftd_ring := 4 2
+PNR_HALO_ftd_ring_reduced := 4 2
 PNR_HALO_ftd_pi := 4 2
 PNR_HALO_ftd_engine_channel := 4 2
 
