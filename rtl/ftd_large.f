@@ -32,6 +32,8 @@ rtl/pi/ftd_pi.v
 rtl/pi/ftd_pi_ecc_check.v
 rtl/pi/ftd_pi_ecc_fix.v
 rtl/pi/ftd_pi_stream.v
+rtl/pi/ftd_pi_xbank.v
+rtl/pi/ftd_pi_xqueue.v
 rtl/pi/ftd_pi_xram.v
 rtl/ring/ftd_ring.v
 rtl/ring/ftd_ring_copy.v

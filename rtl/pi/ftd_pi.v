@@ -1,7 +1,8 @@
 // Shared permutation table
 
 module ftd_pi #(
-    parameter ENGINES = 4
+    parameter ENGINES = 4,
+    parameter RADIX   = 2
 ) (
     clk,
     rst_n,
@@ -29,6 +30,7 @@ module ftd_pi #(
   `include "ftd_defs.vh"
   `include "ftd_eng_defs.vh"
 
+  localparam integer STEPS = RADIX / 2;
   localparam integer ENGINE_W = (ENGINES > 1) ? $clog2(ENGINES) : 1;
   localparam [FTD_PI_SLOT_W-1:0] SLOT_END = {FTD_PI_SLOT_W{1'b1}};
 
@@ -49,8 +51,8 @@ module ftd_pi #(
   input wire [ENGINES-1:0] ftd_seq_pi_flush;
   output wire [ENGINES-1:0] ftd_pi_addr_valid;
   input wire [ENGINES-1:0] ftd_pi_addr_ready;
-  output wire [ENGINES*FTD_PI_ENTRY_W-1:0] ftd_pi_addr_data;
-  output wire [ENGINES-1:0] ftd_pi_addr_err;
+  output wire [ENGINES*STEPS*FTD_PI_ENTRY_W-1:0] ftd_pi_addr_data;
+  output wire [ENGINES*STEPS-1:0] ftd_pi_addr_err;
   output reg ftd_pi_ecc_corr;
   output reg ftd_pi_ecc_uncorr;
 
@@ -321,7 +323,9 @@ module ftd_pi #(
   genvar engine;
   generate
     for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_stream
-      ftd_pi_stream u_stream (
+      ftd_pi_stream #(
+          .RADIX(RADIX)
+      ) u_stream (
           .clk(clk),
           .rst_n(rst_n),
           .last_word(last_word),
@@ -340,8 +344,8 @@ module ftd_pi #(
           .return_data(fixed_s2),
           .addr_valid(ftd_pi_addr_valid[engine]),
           .addr_ready(ftd_pi_addr_ready[engine]),
-          .addr_data(ftd_pi_addr_data[engine*FTD_PI_ENTRY_W+:FTD_PI_ENTRY_W]),
-          .addr_err(ftd_pi_addr_err[engine])
+          .addr_data(ftd_pi_addr_data[engine*STEPS*FTD_PI_ENTRY_W+:STEPS*FTD_PI_ENTRY_W]),
+          .addr_err(ftd_pi_addr_err[engine*STEPS+:STEPS])
       );
     end
   endgenerate

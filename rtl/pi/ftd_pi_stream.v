@@ -1,6 +1,8 @@
 // Permutation prefetch stream of one engine
 
-module ftd_pi_stream (
+module ftd_pi_stream #(
+    parameter RADIX = 2
+) (
     clk,
     rst_n,
     last_word,
@@ -25,12 +27,19 @@ module ftd_pi_stream (
 
   `include "ftd_defs.vh"
   `include "ftd_eng_defs.vh"
+  `include "ftd_radix4_defs.vh"
 
+  localparam integer STEPS = RADIX / 2;
+  localparam integer FIFO_WORDS = (RADIX == 4) ? FTD_R4_PI_FIFO_WORDS : FTD_PI_FIFO_WORDS;
+  localparam integer PTR_W = (FIFO_WORDS > 1) ? $clog2(FIFO_WORDS) : 1;
+  localparam integer COUNT_W = $clog2(FIFO_WORDS + 1);
   localparam integer ENTRY_W = FTD_PI_DATA_W + 2;
   localparam integer ENTRY_ERR = FTD_PI_DATA_W;
   localparam integer ENTRY_LAST = FTD_PI_DATA_W + 1;
-  localparam [FTD_PI_FIFO_COUNT_W-1:0] FIFO_FULL = FTD_PI_FIFO_WORDS[FTD_PI_FIFO_COUNT_W-1:0];
+  localparam [COUNT_W-1:0] FIFO_FULL = FIFO_WORDS[COUNT_W-1:0];
   localparam [FTD_PI_SLOT_W-1:0] SLOT_END = {FTD_PI_SLOT_W{1'b1}};
+  localparam [FTD_PI_SLOT_W-1:0] SLOT_STEP = STEPS[FTD_PI_SLOT_W-1:0];
+  localparam [FTD_PI_SLOT_W-1:0] PAIR_MASK = SLOT_STEP - 1'b1;
 
   input wire clk;
   input wire rst_n;
@@ -50,21 +59,21 @@ module ftd_pi_stream (
   input wire [FTD_PI_DATA_W-1:0] return_data;
   output wire addr_valid;
   input wire addr_ready;
-  output wire [FTD_PI_ENTRY_W-1:0] addr_data;
-  output wire addr_err;
+  output wire [STEPS*FTD_PI_ENTRY_W-1:0] addr_data;
+  output wire [STEPS-1:0] addr_err;
 
   reg active;
   reg [FTD_PI_EPOCH_W-1:0] epoch;
   reg fetch_more;
   reg [FTD_PI_ADDR_W-1:0] word_index;
   reg [FTD_PI_INFLIGHT_W-1:0] inflight;
-  reg [FTD_PI_FIFO_COUNT_W-1:0] count;
-  reg write_ptr;
-  reg read_ptr;
+  reg [COUNT_W-1:0] count;
+  reg [PTR_W-1:0] write_ptr;
+  reg [PTR_W-1:0] read_ptr;
   reg [FTD_PI_SLOT_W-1:0] slot;
-  reg [ENTRY_W-1:0] entries[0:FTD_PI_FIFO_WORDS-1];
+  reg [ENTRY_W-1:0] entries[0:FIFO_WORDS-1];
 
-  wire [FTD_PI_FIFO_COUNT_W:0] committed;
+  wire [COUNT_W:0] committed;
   wire push;
   wire pop;
   wire take;
@@ -72,7 +81,7 @@ module ftd_pi_stream (
   wire [FTD_PI_SLOT_W-1:0] end_slot;
 
   // Ask for a word while the FIFO has room for everything in flight
-  assign committed = {1'b0, count} + {1'b0, inflight};
+  assign committed = {1'b0, count} + {{(COUNT_W + 1 - FTD_PI_INFLIGHT_W) {1'b0}}, inflight};
   assign fetch_request = active && fetch_more && (committed < {1'b0, FIFO_FULL});
   assign fetch_word = word_index;
   assign fetch_last = (word_index == last_word);
@@ -117,32 +126,35 @@ module ftd_pi_stream (
   end
 
   // Hand out entries of the head word
+  // At radix-4 a transfer carries an even slot and the one above it, so the
+  // word ends with the transfer that holds its last slot.
   assign head = entries[read_ptr];
   assign end_slot = head[ENTRY_LAST] ? last_slot : SLOT_END;
-  assign addr_valid = (count != {FTD_PI_FIFO_COUNT_W{1'b0}});
-  assign addr_err = head[ENTRY_ERR];
-  assign addr_data = head[ENTRY_ERR] ? {FTD_PI_ENTRY_W{1'b0}} : head[slot*FTD_PI_ENTRY_W+:FTD_PI_ENTRY_W];
+  assign addr_valid = (count != {COUNT_W{1'b0}});
+  assign addr_err = {STEPS{head[ENTRY_ERR]}};
+  assign addr_data = head[ENTRY_ERR] ? {(STEPS * FTD_PI_ENTRY_W) {1'b0}} :
+      head[slot*FTD_PI_ENTRY_W+:STEPS*FTD_PI_ENTRY_W];
   assign take = addr_valid && addr_ready;
-  assign pop = take && (slot == end_slot);
+  assign pop = take && ((slot | PAIR_MASK) == (end_slot | PAIR_MASK));
 
   // FIFO pointers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count <= {FTD_PI_FIFO_COUNT_W{1'b0}};
-      write_ptr <= 1'b0;
-      read_ptr <= 1'b0;
+      count <= {COUNT_W{1'b0}};
+      write_ptr <= {PTR_W{1'b0}};
+      read_ptr <= {PTR_W{1'b0}};
       slot <= {FTD_PI_SLOT_W{1'b0}};
     end else if (restart || flush) begin
-      count <= {FTD_PI_FIFO_COUNT_W{1'b0}};
-      write_ptr <= 1'b0;
-      read_ptr <= 1'b0;
+      count <= {COUNT_W{1'b0}};
+      write_ptr <= {PTR_W{1'b0}};
+      read_ptr <= {PTR_W{1'b0}};
       slot <= {FTD_PI_SLOT_W{1'b0}};
     end else begin
       if (push) begin
-        write_ptr <= !write_ptr;
+        write_ptr <= write_ptr + 1'b1;
       end
       if (pop) begin
-        read_ptr <= !read_ptr;
+        read_ptr <= read_ptr + 1'b1;
       end
       if (push && !pop) begin
         count <= count + 1'b1;
@@ -152,7 +164,7 @@ module ftd_pi_stream (
       if (pop) begin
         slot <= {FTD_PI_SLOT_W{1'b0}};
       end else if (take) begin
-        slot <= slot + 1'b1;
+        slot <= slot + SLOT_STEP;
       end
     end
   end

@@ -1,6 +1,8 @@
 // Permutation prefetch checker
 
-module ftd_pi_sva (
+module ftd_pi_sva #(
+    parameter int RADIX = 2
+) (
     clk,
     rst_n,
     last_word,
@@ -23,6 +25,11 @@ module ftd_pi_sva (
 
   `include "ftd_defs.vh"
   `include "ftd_eng_defs.vh"
+  `include "ftd_radix4_defs.vh"
+
+  localparam int STEPS = RADIX / 2;
+  localparam int FIFO_WORDS = (RADIX == 4) ? FTD_R4_PI_FIFO_WORDS : FTD_PI_FIFO_WORDS;
+  localparam int COUNT_W = $clog2(FIFO_WORDS + 1);
 
   input logic clk;
   input logic rst_n;
@@ -36,12 +43,12 @@ module ftd_pi_sva (
   input logic return_any;
   input logic push;
   input logic pop;
-  input logic [FTD_PI_FIFO_COUNT_W-1:0] count;
+  input logic [COUNT_W-1:0] count;
   input logic [FTD_PI_INFLIGHT_W-1:0] inflight;
   input logic addr_valid;
   input logic addr_ready;
-  input logic [FTD_PI_ENTRY_W-1:0] addr_data;
-  input logic addr_err;
+  input logic [STEPS*FTD_PI_ENTRY_W-1:0] addr_data;
+  input logic [STEPS-1:0] addr_err;
 
   logic [FTD_N_W:0] taken;
   logic [FTD_N_W:0] stream_length;
@@ -55,21 +62,19 @@ module ftd_pi_sva (
     end else if (restart || flush) begin
       taken <= '0;
     end else if (addr_valid && addr_ready) begin
-      taken <= taken + 1'b1;
+      taken <= taken + (FTD_N_W + 1)'(STEPS);
     end
   end
 
   // FIFO occupancy
   a_count_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= FTD_PI_FIFO_WORDS);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= FIFO_WORDS);
 
   a_room_for_inflight :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(count) + 32'(inflight) <= FTD_PI_FIFO_WORDS);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) + 32'(inflight) <= FIFO_WORDS);
 
   a_push_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      push && !pop |-> 32'(count) < FTD_PI_FIFO_WORDS);
+  assert property (@(posedge clk) disable iff (!rst_n) push && !pop |-> 32'(count) < FIFO_WORDS);
 
   a_pop_has_word :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> count != 0);
@@ -100,7 +105,7 @@ module ftd_pi_sva (
   assert property (@(posedge clk) disable iff (!rst_n) restart || flush |=> !addr_valid);
 
   a_flagged_entry_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) addr_valid && addr_err |-> addr_data == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) addr_valid && (addr_err != '0) |-> addr_data == '0);
 
   a_controls_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({fetch_request, addr_valid}));
@@ -110,19 +115,25 @@ module ftd_pi_sva (
       {addr_data, addr_err}
   ));
 
+  // Both entries of a transfer carry the flag of their word
+  a_flags_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) addr_valid |-> (addr_err == '0) || (&addr_err));
+
   // Coverage
   c_full :
-  cover property (@(posedge clk) disable iff (!rst_n) 32'(count) == FTD_PI_FIFO_WORDS);
+  cover property (@(posedge clk) disable iff (!rst_n) 32'(count) == FIFO_WORDS);
 
   c_restart_with_inflight :
   cover property (@(posedge clk) disable iff (!rst_n) restart && inflight != 0);
 
   c_flagged_entry :
-  cover property (@(posedge clk) disable iff (!rst_n) addr_valid && addr_ready && addr_err);
+  cover property (@(posedge clk) disable iff (!rst_n) addr_valid && addr_ready && (addr_err != '0));
 
 endmodule
 
-bind ftd_pi_stream ftd_pi_sva u_pi_sva (
+bind ftd_pi_stream ftd_pi_sva #(
+    .RADIX(RADIX)
+) u_pi_sva (
     .clk(clk),
     .rst_n(rst_n),
     .last_word(last_word),

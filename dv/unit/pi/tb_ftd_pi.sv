@@ -1,9 +1,11 @@
 // Permutation table testbench
 
 module tb_ftd_pi #(
-    parameter int ENGINES = 4
+    parameter int ENGINES = 4,
+    parameter int RADIX   = 2
 );
 
+  localparam int STEPS = RADIX / 2;
   localparam int ENTRY_W = 14;
   localparam int N_MAX = 8920;
   localparam int WORDS = 1115;
@@ -34,13 +36,14 @@ module tb_ftd_pi #(
   logic [ENGINES-1:0] flush;
   logic [ENGINES-1:0] addr_valid;
   logic [ENGINES-1:0] addr_ready;
-  logic [ENGINES*ENTRY_W-1:0] addr_data;
-  logic [ENGINES-1:0] addr_err;
+  logic [ENGINES*STEPS*ENTRY_W-1:0] addr_data;
+  logic [ENGINES*STEPS-1:0] addr_err;
   logic ecc_corr;
   logic ecc_uncorr;
 
   ftd_pi #(
-      .ENGINES(ENGINES)
+      .ENGINES(ENGINES),
+      .RADIX  (RADIX)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -148,25 +151,32 @@ module tb_ftd_pi #(
                  ));
           end
           if (addr_valid[e] && addr_ready[e] && stream_on[e] && next_k[e] < table_n) begin
-            int k;
-            int unsigned got;
-            k   = next_k[e];
-            got = 32'(addr_data[e*ENTRY_W+:ENTRY_W]);
-            if (word_fault[k/8] == FAULT_DOUBLE) begin
-              flagged_entries++;
-              if (!addr_err[e])
-                fail($sformatf("engine %0d: entry %0d of a double-error word not flagged", e, k));
-              if (got != 0) fail($sformatf("engine %0d: flagged entry %0d carries %0d", e, k, got));
-            end else begin
-              if (addr_err[e])
-                fail($sformatf("engine %0d: entry %0d flagged without a double error", e, k));
-              if (got != table_entry[k]) begin
-                fail($sformatf(
-                     "engine %0d: entry %0d is %0d, expected %0d", e, k, got, table_entry[k]));
+            // A transfer holds STEPS entries, and the high entry of the last
+            // transfer of an odd table belongs to no step.
+            for (int s = 0; s < STEPS && next_k[e] + s < table_n; s++) begin
+              int k;
+              int unsigned got;
+              bit flagged;
+              k = next_k[e] + s;
+              got = 32'(addr_data[(e*STEPS+s)*ENTRY_W+:ENTRY_W]);
+              flagged = addr_err[e*STEPS+s];
+              if (word_fault[k/8] == FAULT_DOUBLE) begin
+                flagged_entries++;
+                if (!flagged)
+                  fail($sformatf("engine %0d: entry %0d of a double-error word not flagged", e, k));
+                if (got != 0)
+                  fail($sformatf("engine %0d: flagged entry %0d carries %0d", e, k, got));
+              end else begin
+                if (flagged)
+                  fail($sformatf("engine %0d: entry %0d flagged without a double error", e, k));
+                if (got != table_entry[k]) begin
+                  fail($sformatf(
+                       "engine %0d: entry %0d is %0d, expected %0d", e, k, got, table_entry[k]));
+                end
               end
+              entries_checked++;
             end
-            entries_checked++;
-            next_k[e] = k + 1;
+            next_k[e] = (next_k[e] + STEPS < table_n) ? next_k[e] + STEPS : table_n;
             if (next_k[e] == table_n) streams_completed++;
           end
           if (full_ready && stream_on[e] && addr_ready[e] && !addr_valid[e] &&
@@ -496,7 +506,7 @@ module tb_ftd_pi #(
     clear_streams();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    $display("[%0d] reset released, %0d engines", cycle, ENGINES);
+    $display("[%0d] reset released, %0d engines, radix %0d", cycle, ENGINES, RADIX);
 
     // Table not a multiple of eight, all faults
     load_table(1783, 6);
@@ -558,8 +568,8 @@ module tb_ftd_pi #(
              entries_checked, flagged_entries, streams_completed, restarts_issued, flushes_issued);
     $display("events: %0d corrected, %0d uncorrectable", corr_events, uncorr_events);
     if (flagged_entries == 0) fail("no flagged entry was delivered");
-    if (errors == 0) $display("PASS tb_ftd_pi (%0d engines)", ENGINES);
-    else $display("FAIL tb_ftd_pi (%0d engines): %0d errors", ENGINES, errors);
+    if (errors == 0) $display("PASS tb_ftd_pi (%0d engines, radix %0d)", ENGINES, RADIX);
+    else $display("FAIL tb_ftd_pi (%0d engines, radix %0d): %0d errors", ENGINES, RADIX, errors);
     $finish;
   end
 
