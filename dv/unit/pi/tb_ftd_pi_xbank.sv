@@ -10,6 +10,9 @@ module tb_ftd_pi_xbank;
   localparam int DONE_LATENCY = 12;
   localparam int WINDOW_PAIRS = 32;
   localparam int SCATTER_REACH = 48;
+  localparam int BANKS = 4;
+  localparam int WRITE_QUEUE = 6;
+  localparam int HOLD_LEVEL = 4;
 
   // Table kinds of the model
   localparam int TABLE_RANDOM = 0;
@@ -135,6 +138,9 @@ module tb_ftd_pi_xbank;
   logic [11:0] pair_r3[PAIRS_MAX];
   logic [7:0] pair_tx[PAIRS_MAX];
 
+  // Write queue occupancy as the bank rule gives it
+  int queue_level[BANKS];
+
   // Progress of the half
   bit running;
   int pi_next;
@@ -259,6 +265,27 @@ module tb_ftd_pi_xbank;
         if (in_valid && in_ready) check_pair();
         if (bm_taken) bm_next++;
 
+        // Hold follows the occupancy of the write queues
+        begin
+          bit level_reached;
+          level_reached = 1'b0;
+          for (int bank = 0; bank < BANKS; bank++) begin
+            if (queue_level[bank] >= HOLD_LEVEL) level_reached = 1'b1;
+          end
+          if (hold != level_reached)
+            fail($sformatf(
+                 "hold %0d with write queue levels %0d %0d %0d %0d",
+                 hold,
+                 queue_level[0],
+                 queue_level[1],
+                 queue_level[2],
+                 queue_level[3]
+                 ));
+          for (int bank = 0; bank < BANKS; bank++) begin
+            if (queue_level[bank] > 0) queue_level[bank]--;
+          end
+        end
+
         // Extrinsic writes land while the engine is not held
         writes_taken = !hold;
         if (!hold) begin
@@ -269,6 +296,10 @@ module tb_ftd_pi_xbank;
               memory[address] = xw_data[EXT_W*step+:EXT_W];
               memory_known[address] = 1'b1;
               writes_landed++;
+              queue_level[int'(address[1:0])]++;
+              if (queue_level[int'(address[1:0])] > WRITE_QUEUE)
+                fail($sformatf("write queue %0d over %0d entries", int'(address[1:0]), WRITE_QUEUE
+                     ));
             end
           end
         end
@@ -283,6 +314,10 @@ module tb_ftd_pi_xbank;
             fail($sformatf("end of half %0d cycles after the output stage", cycle - done_cycle));
           if (xw_valid != 2'b00 || write_addr_pending.size() != 0)
             fail("end of half with writes outstanding");
+          for (int bank = 0; bank < BANKS; bank++) begin
+            if (queue_level[bank] != 0)
+              fail($sformatf("end of half with write queue %0d busy", bank));
+          end
         end
       end
     end
@@ -557,6 +592,7 @@ module tb_ftd_pi_xbank;
     flag_pair = -1;
     abandon_pair = -1;
     for (int k = 0; k < N_MAX; k++) memory_known[k] = 1'b0;
+    for (int bank = 0; bank < BANKS; bank++) queue_level[bank] = 0;
     csr_n = 14'd256;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -620,6 +656,7 @@ module tb_ftd_pi_xbank;
     running = 1'b0;
     half_start = 1'b0;
     repeat (2) @(negedge clk);
+    for (int bank = 0; bank < BANKS; bank++) queue_level[bank] = 0;
     #2 rst_n = 1'b1;
     $display("[%0d] reset under traffic released", cycle);
     for (int k = 0; k < N_MAX; k++) memory_known[k] = 1'b0;
