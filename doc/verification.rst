@@ -140,6 +140,23 @@ level.
        engines, reset under traffic with an access in the first cycle after
        it, register reads requested from two cycles before to two cycles
        after the last load of a word
+   * - ``test-pi-r4``
+     - ``ftd_pi`` at radix-4, ``tb_ftd_pi.sv``
+     - The same suite with two entries per transfer and four-word prefetch
+       FIFOs, one and four engines, odd table lengths, and at most eight
+       stalled cycles per restart when every engine takes a pair in every
+       cycle
+   * - ``test-pi-xbank``
+     - ``ftd_pi_xbank``, ``tb_ftd_pi_xbank.sv``
+     - Halves of both constituents on the harness table (N = 1,784, no hold
+       and no starve in constituent-2 halves at full rate), random tables,
+       the table pi(k) = 8(k mod M) + floor(k/M) at N = 1,784, N = 1,001 and
+       256, every pair checked in order against the last value written to its
+       address, every write counted, the hold checked against the occupancy
+       of each write queue, flags on the low, high and both entries and an
+       ignored flag on the unused entry of the last pair, reset in mid-half
+       with a half started in the first cycle after it. The hold and starve
+       cycles of every half are printed
    * - ``test-engine``
      - ``ftd_engine``, ``tb_engine.cpp``
      - Whole frames through one engine in both builds: fixed, S2, CRC,

@@ -305,9 +305,8 @@ module ftd_pi_xbank (
   end
 
   // Allocate, fill and free the slots
-  // A slot that needs no read is filled when it is allocated. A slot is never
-  // allocated and freed in one cycle, because the writer frees only the head
-  // entry and the issuer waits while all entries are in use.
+  // Allocation sets the filled flag of a slot that needs no read and clears
+  // the others, so a freed slot keeps its stale flag until it is reused.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_filled <= {FTD_R4_SLOTS{1'b0}};
@@ -331,8 +330,6 @@ module ftd_pi_xbank (
         alloc_ptr <= alloc_ptr + 1'b1;
       end
       if (take) begin
-        slot_filled[head_low] <= 1'b0;
-        slot_filled[head_high] <= 1'b0;
         free_ptr <= free_ptr + 1'b1;
       end
       used <= used + {{(USED_W - 1) {1'b0}}, issue} - {{(USED_W - 1) {1'b0}}, take};
