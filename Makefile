@@ -15,6 +15,18 @@ FLIST_small := rtl/ftd_small.f
 MEMORY_LIMIT_large := 2600000
 MEMORY_LIMIT_small := 1250000
 
+# Radix-4 test configurations
+# These are ftd_top itself with its parameters overridden, read from the file
+# list of the build they otherwise match. They stay out of lint and elab until
+# ftd_top takes RADIX.
+RADIX4_BUILDS := large-r4 small-r4
+TOP_large-r4 := ftd_top
+TOP_small-r4 := ftd_top
+FLIST_large-r4 := rtl/ftd_large.f
+FLIST_small-r4 := rtl/ftd_small.f
+PARAMS_large-r4 := -GENGINES=4 -GLANES=2 -GLOGMAP=1 -GRADIX=4
+PARAMS_small-r4 := -GENGINES=1 -GLANES=1 -GLOGMAP=0 -GRADIX=4
+
 # Tools
 VERILATOR ?= verilator
 VERILATOR_COVERAGE ?= verilator_coverage
@@ -101,8 +113,8 @@ include syn/pnr/pnr.mk
 include dv/gates/gates.mk
 
 .PHONY: help lint lint-radix4 elab test test-unit coverage coverage-run perf synth synth-acs clean \
-  $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS)) \
-  $(addprefix check-top-,$(BUILDS)) $(addprefix sta-,$(BUILDS))
+  $(addprefix lint-,$(BUILDS) $(RADIX4_BUILDS)) $(addprefix elab-,$(BUILDS) $(RADIX4_BUILDS)) \
+  $(addprefix synth-,$(BUILDS)) $(addprefix check-top-,$(BUILDS) $(RADIX4_BUILDS)) $(addprefix sta-,$(BUILDS))
 
 help:
 	@echo "Targets:"
@@ -111,7 +123,8 @@ help:
 	@echo "  test       unit tests (UNIT_TESTS), then top-level tests (TOP_TESTS)"
 	@echo "  test-unit  unit tests only"
 	@echo "  coverage   line, branch and cover point coverage merged from the tests"
-	@echo "  perf       throughput of both builds at N = 8920, rate 1/3, 8 fixed iterations"
+	@echo "  lint-CONFIG, elab-CONFIG  one build, or a radix-4 configuration (large-r4, small-r4)"
+	@echo "  perf       throughput of both builds and both radix-4 configurations at N = 8920, rate 1/3, 8 fixed iterations"
 	@echo "  synth      ASAP7 synthesis of both builds with cells per unit, memory and timing"
 	@echo "  sta-BUILD  slow-corner timing of one synthesized build at 3.0 ns"
 	@echo "  pnr        unit layouts with the OpenROAD flow and their sign-off table"
@@ -125,32 +138,38 @@ help:
 	@echo "Unit tests: $(UNIT_TESTS)"
 	@echo "Top-level tests: $(TOP_TESTS)"
 
-# Every target that reads a build first checks that its top exists
+# Every target that reads a build first checks that its top exists and
+# declares every parameter the build overrides. slang and Yosys ignore an
+# override of a parameter that does not exist.
 check_top = if [ ! -f rtl/top/$(TOP_$(1)).v ]; then \
 	  echo "ERROR: build $(1): top module file rtl/top/$(TOP_$(1)).v is missing"; exit 1; fi; \
 	if ! grep -qx "rtl/top/$(TOP_$(1)).v" $(FLIST_$(1)); then \
-	  echo "ERROR: build $(1): $(FLIST_$(1)) does not list rtl/top/$(TOP_$(1)).v"; exit 1; fi
+	  echo "ERROR: build $(1): $(FLIST_$(1)) does not list rtl/top/$(TOP_$(1)).v"; exit 1; fi; \
+	for param in $(patsubst -G%,%,$(PARAMS_$(1))); do \
+	  if ! grep -Eq "^ *parameter +$${param%%=*}\b" rtl/top/$(TOP_$(1)).v; then \
+	    echo "ERROR: build $(1): $(TOP_$(1)) has no parameter $${param%%=*}"; exit 1; fi; \
+	done
 
-$(addprefix check-top-,$(BUILDS)): check-top-%:
+$(addprefix check-top-,$(BUILDS) $(RADIX4_BUILDS)): check-top-%:
 	@$(call check_top,$*)
 
 # Under make -j the builds run side by side, each printed whole when it ends
 lint:
 	@$(MAKE) --no-print-directory --output-sync=target $(addprefix lint-,$(BUILDS)) lint-radix4
 
-$(addprefix lint-,$(BUILDS)): lint-%: check-top-%
+$(addprefix lint-,$(BUILDS) $(RADIX4_BUILDS)): lint-%: check-top-%
 	@mkdir -p $(BUILD)/lint
 	@echo "lint $*: verilator"
-	$(VERILATOR) --lint-only -Wall $(VERILATOR_LANGUAGE) -Irtl/include $(LINT_WAIVERS) \
+	$(VERILATOR) --lint-only -Wall $(VERILATOR_LANGUAGE) -Irtl/include $(LINT_WAIVERS) $(PARAMS_$*) \
 	  -f $(FLIST_$*) --top-module $(TOP_$*) 2>&1 | tee $(BUILD)/lint/$*_verilator.log
 	@echo "lint $*: verilator with checkers"
 	$(VERILATOR) --lint-only -Wall $(VERILATOR_LANGUAGE) -Irtl/include $(LINT_WAIVERS) \
-	  $(LINT_SVA_WAIVERS) -f $(FLIST_$*) $(SVA_FILES) --top-module $(TOP_$*) 2>&1 \
+	  $(LINT_SVA_WAIVERS) $(PARAMS_$*) -f $(FLIST_$*) $(SVA_FILES) --top-module $(TOP_$*) 2>&1 \
 	  | tee $(BUILD)/lint/$*_verilator_sva.log
 	@echo "lint $*: slang"
-	$(SLANG) $(SLANG_FLAGS) -f $(FLIST_$*) --top $(TOP_$*) 2>&1 | tee $(BUILD)/lint/$*_slang.log
+	$(SLANG) $(SLANG_FLAGS) $(PARAMS_$*) -f $(FLIST_$*) --top $(TOP_$*) 2>&1 | tee $(BUILD)/lint/$*_slang.log
 	@echo "lint $*: slang with checkers"
-	$(SLANG) $(SLANG_FLAGS) -f $(FLIST_$*) $(SVA_FILES) --top $(TOP_$*) 2>&1 \
+	$(SLANG) $(SLANG_FLAGS) $(PARAMS_$*) -f $(FLIST_$*) $(SVA_FILES) --top $(TOP_$*) 2>&1 \
 	  | tee $(BUILD)/lint/$*_slang_sva.log
 	@echo "lint $*: PASS"
 
@@ -181,10 +200,10 @@ lint-radix4:
 elab:
 	@$(MAKE) --no-print-directory --output-sync=target $(addprefix elab-,$(BUILDS))
 
-$(addprefix elab-,$(BUILDS)): elab-%: check-top-%
+$(addprefix elab-,$(BUILDS) $(RADIX4_BUILDS)): elab-%: check-top-%
 	@mkdir -p $(BUILD)/elab
 	@echo "elab $*: yosys"
-	ELAB_NAME=$* ELAB_TOP=$(TOP_$*) ELAB_FLIST=$(FLIST_$*) \
+	ELAB_NAME=$* ELAB_TOP=$(TOP_$*) ELAB_FLIST=$(FLIST_$*) ELAB_PARAMS="$(PARAMS_$*)" \
 	  $(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
 
 # Run a list of test targets, count the results and fail on any failure.

@@ -4,9 +4,13 @@ yosys -import
 
 set name $::env(ELAB_NAME)
 set top $::env(ELAB_TOP)
+set params {}
+if {[info exists ::env(ELAB_PARAMS)]} {
+  set params $::env(ELAB_PARAMS)
+}
 
 # Read and flatten the build
-read_slang -D SYNTHESIS -I rtl/include -f $::env(ELAB_FLIST) --top $top
+read_slang -D SYNTHESIS -I rtl/include {*}$params -f $::env(ELAB_FLIST) --top $top
 hierarchy -check -top $top
 yosys proc
 flatten

@@ -97,6 +97,7 @@ void Bench::step() {
   top_->eval();
   Sample now = sample();
   check_outputs(now);
+  if (cycle_hook_ && active_) cycle_hook_(cycle_);
 
   context_->timeInc(1);
   top_->clk = 1;
@@ -236,7 +237,7 @@ bool Bench::preload_index(uint32_t index) {
     const char* name;
   };
   const Target targets[] = {{"u_in", "ftd_in_symbols"}, {"u_sync.u_prep", "count"}, {"u_plumb_sva", "written"}};
-  const std::string top = "top.ftd_" + build_.name + ".u_top.";
+  const std::string top = top_scope();
 
   // Check the block is out of reset with no beat taken
   if (!active_ || model_.sync().symbols() != 0) {
@@ -265,6 +266,25 @@ bool Bench::preload_index(uint32_t index) {
   std::snprintf(text, sizeof(text), "symbol index preloaded to 0x%08x", index);
   note(text);
   return true;
+}
+
+// The radix-4 configurations are ftd_top itself, with no wrapper around it
+std::string Bench::top_scope() const {
+  if (build_.radix == 4) return "top.ftd_top.";
+  return "top.ftd_" + build_.name + ".u_top.";
+}
+
+std::vector<Bench::PublicBit> Bench::public_bits(const std::string& name) const {
+  std::vector<PublicBit> found;
+  const VerilatedScopeNameMap* scopes = context_->scopeNameMap();
+  if (scopes == nullptr) return found;
+  for (const auto& entry : *scopes) {
+    VerilatedVar* var = entry.second->varFind(name.c_str());
+    if (var == nullptr || var->vltype() != VLVT_UINT8 || var->udims() != 0 || var->entBits() != 1) continue;
+    found.push_back({entry.first, static_cast<const uint8_t*>(var->datap())});
+  }
+  std::sort(found.begin(), found.end(), [](const PublicBit& a, const PublicBit& b) { return a.scope < b.scope; });
+  return found;
 }
 
 // Sampling and checks

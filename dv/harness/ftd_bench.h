@@ -123,6 +123,21 @@ class Bench {
   using RecordHook = std::function<void(const Record&, const SyncFrame*, const SentFrame*)>;
   void set_record_hook(const RecordHook& hook) { record_hook_ = hook; }
 
+  // Observer called once per cycle while the block is out of reset, with the
+  // values the flops take at the coming edge
+  using CycleHook = std::function<void(uint64_t cycle)>;
+  void set_cycle_hook(const CycleHook& hook) { cycle_hook_ = hook; }
+
+  // Public 1-bit variables of the design with this name, each with its scope,
+  // sorted by scope name
+  struct PublicBit {
+    std::string scope;
+    const uint8_t* value;
+  };
+  std::vector<PublicBit> public_bits(const std::string& name) const;
+  // Scope of ftd_top, with a trailing dot
+  std::string top_scope() const;
+
   // Stream end: stop the input at a stream position, and the flush as the bench expects it
   void stop_ingress_at(uint64_t position) { stop_at_ = position; }
   bool ingress_enabled() const { return ingress_enabled_; }
@@ -327,6 +342,7 @@ class Bench {
   bool quiesced_rose_ = false;
   uint64_t sync_base_[4] = {};    // locks, losses, misses, slips at STATS_CLEAR
   RecordHook record_hook_;
+  CycleHook cycle_hook_;
 
   // Stream end
   uint64_t stop_at_ = UINT64_MAX;

@@ -9,6 +9,7 @@
 
 #include "ftd_bench.h"
 #include "ftd_corners.h"
+#include "ftd_halves.h"
 
 using namespace ftd;
 
@@ -52,6 +53,7 @@ struct Options {
   bool axi_rules = false;
   bool perf = false;
   double perf_limit = 0.0;
+  bool halves = false;
   bool expect_clean = false;
   int min_drops = 0;
   double duty = -1.0;
@@ -66,7 +68,7 @@ struct Options {
 
 void usage() {
   std::printf(
-      "usage: ftd_harness --build large|small [options]\n"
+      "usage: ftd_harness --build large|small|large-r4|small-r4 [options]\n"
       "  code      --profile FILE | --n N --rate 1/2|1/3|1/4|1/6, --iters I, --stop fixed|s2|crc|combined,\n"
       "            --marker-len F, --conf C, --miss-limit M, --acq-thresh A, --track-thresh T,\n"
       "            --set KEY=VALUE (any profile-file line)\n"
@@ -78,7 +80,8 @@ void usage() {
       "  scenarios --reset-at K [--reset-mid-record], --resets R (R resets at random points of the traffic),\n"
       "            --early-access, --axi-rules,\n"
       "            --change-profile FILE | --change-n N --change-rate R [--change-frames K], --perf,\n"
-      "            --perf-limit CYCLES_PER_BIT,\n"
+      "            --perf-limit CYCLES_PER_BIT, --halves (cycles of every half and frame, and the engine stalls;\n"
+      "            on in radix-4 --perf runs),\n"
       "            --end marker|before|codeword|resume|decision (stop the input after or before the last\n"
       "            trailing marker, inside the codeword after it or on the beat that decides it, or flush\n"
       "            with the input running on),\n"
@@ -264,6 +267,7 @@ bool parse(int argc, char** argv, Options& options) {
     else if (arg == "--index-wrap") options.corners.wrap_frame = std::atoi(value().c_str());
     else if (arg == "--perf") options.perf = true;
     else if (arg == "--perf-limit") options.perf_limit = std::atof(value().c_str());
+    else if (arg == "--halves") options.halves = true;
     else if (arg == "--allow-drops") options.bench.allow_drops = true;
     else if (arg == "--min-drops") options.min_drops = std::atoi(value().c_str());
     else if (arg == "--expect-clean") options.expect_clean = true;
@@ -838,6 +842,10 @@ int main(int argc, char** argv) {
     std::printf("FAIL ftd_harness: bad command line\n");
     return 2;
   }
+  if (!known_build(options.bench.build)) {
+    std::printf("FAIL ftd_harness: unknown build %s\n", options.bench.build.c_str());
+    return 2;
+  }
 #if defined(FTD_BUILD_NAME)
   if (options.bench.build != FTD_BUILD_NAME) {
     std::printf("FAIL ftd_harness: this binary is the %s build, not %s\n", FTD_BUILD_NAME, options.bench.build.c_str());
@@ -870,6 +878,12 @@ int main(int argc, char** argv) {
     options.bench.ingress = kIngressLine;
     options.bench.egress = kEgressReady;
     options.bench.allow_drops = true;
+    if (build.radix == 4) options.halves = true;
+  }
+  if (options.halves && (options.reset_at >= 0 || options.resets > 0)) {
+    std::printf("FAIL ftd_harness: --halves follows the halves from the first reset on, so it takes no --reset-at or "
+                "--resets\n");
+    return 2;
   }
 
   Profile profile;
@@ -878,6 +892,10 @@ int main(int argc, char** argv) {
     return 2;
   }
   std::vector<uint16_t> pi = make_perm(profile);
+  if (!is_permutation(pi, profile.n)) {
+    std::printf("FAIL ftd_harness: the %s table of N %d is not a permutation\n", profile.perm.c_str(), profile.n);
+    return 2;
+  }
 
   // Pace the ingress unless the test asks for line rate or gaps
   options.bench.duty = options.duty > 0 ? options.duty : paced_duty(profile, build);
@@ -886,11 +904,11 @@ int main(int argc, char** argv) {
       options.resets > 0)
     options.bench.allow_drops = true;
 
-  std::printf("ftd_harness: build %s, profile %s (N %d, C %d, B %d, %d iterations), %d frames, seed %llu, "
-              "duty %.3f\n",
+  std::printf("ftd_harness: build %s, profile %s (N %d, C %d, B %d, V %d, %d iterations, %s table), %d frames, "
+              "seed %llu, duty %.3f\n",
               build.name.c_str(), profile.name.c_str(), profile.n, profile.cw_len(), profile.frame_len(),
-              profile.iter_max, options.frames, static_cast<unsigned long long>(options.bench.seed),
-              options.bench.duty);
+              profile.acq_len, profile.iter_max, profile.perm.c_str(), options.frames,
+              static_cast<unsigned long long>(options.bench.seed), options.bench.duty);
   std::fflush(stdout);
 
   Bench bench(options.bench, options.stream, argc, argv);
@@ -900,6 +918,8 @@ int main(int argc, char** argv) {
 
   // Bring the block up
   reset_block(bench, options.early_access, rng);
+  HalfMonitor halves(bench);
+  if (options.halves && halves.attach()) bench.set_cycle_hook([&](uint64_t cycle) { halves.sample(cycle); });
   if (options.axi_rules) axi_rules(bench, profile, pi);
   else {
     check_reset_values(bench);
@@ -1019,6 +1039,7 @@ int main(int argc, char** argv) {
   } else if (options.perf) {
     bench.error("too few frame records for two whole rounds of the engines, no throughput measured");
   }
+  if (options.halves) halves.report(profile);
 
   std::printf("egress: longest gap inside a record with the sink ready %llu cycles (%llu in all); %llu register "
               "reads checked in traffic, %llu of them probes after an event, %llu taken at the lag bound\n",

@@ -5,6 +5,7 @@ HARNESS_MODEL_DIR := dv/model
 BUILD ?= build
 VERILATOR ?= verilator
 HARNESS_BUILDS := large small
+HARNESS_RADIX4_BUILDS := large-r4 small-r4
 HARNESS_JOBS ?= 2
 # Verilator's OPT_* settings give the optimization, so the cold code stays at -O0
 HARNESS_CFLAGS := -std=c++17 -Wall -I$(CURDIR)/$(HARNESS_DIR) -I$(CURDIR)/$(HARNESS_MODEL_DIR)
@@ -12,9 +13,9 @@ HARNESS_CXXFLAGS := -O2 $(HARNESS_CFLAGS)
 
 HARNESS_MODEL_SOURCES := $(addprefix $(HARNESS_MODEL_DIR)/,ftd_code.cpp ftd_channel.cpp \
   ftd_engine_model.cpp ftd_sync_model.cpp ftd_system_model.cpp)
-HARNESS_SOURCES := $(addprefix $(HARNESS_DIR)/,ftd_harness.cpp ftd_bench.cpp ftd_stream.cpp ftd_corners.cpp) \
-  $(HARNESS_MODEL_SOURCES)
-HARNESS_PRELOAD := $(HARNESS_DIR)/index_preload.vlt
+HARNESS_SOURCES := $(addprefix $(HARNESS_DIR)/,ftd_harness.cpp ftd_bench.cpp ftd_stream.cpp ftd_corners.cpp \
+  ftd_halves.cpp) $(HARNESS_MODEL_SOURCES)
+HARNESS_PRELOAD := $(HARNESS_DIR)/index_preload.vlt $(HARNESS_DIR)/half_probe.vlt
 HARNESS_DEPS := $(HARNESS_SOURCES) $(wildcard $(HARNESS_DIR)/*.h $(HARNESS_MODEL_DIR)/*.h) \
   $(wildcard rtl/*.f rtl/*/*.v rtl/*/*.sv rtl/include/*.vh) $(HARNESS_DIR)/harness.mk $(HARNESS_PRELOAD)
 
@@ -32,7 +33,7 @@ $$(HARNESS_BIN_$(1)): $(HARNESS_DEPS)
 	$(VERILATOR) --cc --exe --build -j $(HARNESS_JOBS) -O3 --assert \
 	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	  $(VERILATOR_LANGUAGE) -Irtl/include $(LINT_WAIVERS) $(LINT_SVA_WAIVERS) $(HARNESS_PRELOAD) \
-	  $(TEST_BUILD_FLAGS) -f $(FLIST_$(1)) $(HARNESS_SVA) --top-module $(TOP_$(1)) --prefix Vftd_dut \
+	  $(TEST_BUILD_FLAGS) $(PARAMS_$(1)) -f $(FLIST_$(1)) $(HARNESS_SVA) --top-module $(TOP_$(1)) --prefix Vftd_dut \
 	  -Mdir $(BUILD)/harness_$(1) -o ftd_harness \
 	  -CFLAGS "$(HARNESS_CFLAGS) -DFTD_BUILD_NAME=\\\"$(1)\\\"" \
 	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
@@ -43,7 +44,7 @@ $$(HARNESS_BIN_$(1)): $(HARNESS_DEPS)
 .PHONY: harness-$(1)
 harness-$(1): $$(HARNESS_BIN_$(1))
 endef
-$(foreach build,$(HARNESS_BUILDS),$(eval $(call harness_build,$(build))))
+$(foreach build,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS),$(eval $(call harness_build,$(build))))
 
 # Model self-check, no RTL
 HARNESS_MODEL_CHECK := $(BUILD)/harness_model/ftd_model_check
@@ -144,6 +145,61 @@ $(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_CI), \
   $(eval $(call $(call harness_kind,harness-$(build)-$(test)),harness-$(build)-$(test),$(build),$(HARNESS_CI_ARGS_$(test))))))
 TOP_TESTS += $(foreach build,$(HARNESS_BUILDS),$(addprefix harness-$(build)-,$(HARNESS_CI)))
 
+# Radix-4 configurations against the same model
+# The reduced set joins TOP_TESTS when HARNESS_RADIX4 is 1, and harness-r4-full
+# runs every case. The stride table, pi(k) = 8(k mod M) + floor(k / M) with
+# M = N / 8, keeps one extrinsic bank busy for M steps in a row. Every table is
+# read in the constituent-2 halves, so the table errors strike there.
+HARNESS_R4_ARGS_oddn := --n 1001 --rate 1/3 --frames 6 --ebn0 3 --set acq_len=79 --expect-clean --seed 201
+HARNESS_R4_ARGS_v0 := --n 1000 --rate 1/2 --frames 5 --ebn0 3 --set acq_len=0 --set perm=stride --expect-clean \
+  --seed 202
+HARNESS_R4_ARGS_v128 := --n 2000 --rate 1/3 --frames 4 --ebn0 2 --set acq_len=128 --set perm=stride --expect-clean \
+  --seed 203
+HARNESS_R4_ARGS_ecctable := --n 1001 --rate 1/2 --frames 3 --ebn0 3 --inject 60:2 --seed 204
+HARNESS_R4_ARGS_slipflip := --n 640 --rate 1/2 --frames 10 --ebn0 4 --slip 2:1 --slip 3:-1 --slip 4:2 --slip 5:-2 \
+  --slip 6:3 --slip 7:-3 --flip 8 --check slips --check flip --seed 205
+HARNESS_R4_ARGS_saturated := $(HARNESS_CI_ARGS_saturated)
+HARNESS_R4_ARGS_stops := $(HARNESS_CI_ARGS_stops)
+HARNESS_R4_ARGS_resets := $(HARNESS_CI_ARGS_resets)
+HARNESS_R4_ARGS_r16 := $(HARNESS_CI_ARGS_r16)
+HARNESS_R4_ARGS_random := --n 1784 --rate 1/3 --frames 4 --ebn0 2 --set perm=random --expect-clean --seed 206
+HARNESS_R4_ARGS_stride := --n 4000 --rate 1/3 --frames 3 --ebn0 2 --set perm=stride --expect-clean --seed 207
+HARNESS_R4_ARGS_oddv := --n 1784 --rate 1/2 --frames 4 --ebn0 3 --set acq_len=127 --expect-clean --seed 208
+HARNESS_R4_ARGS_v1 := --n 257 --rate 1/3 --frames 6 --ebn0 3 --set acq_len=1 --set perm=random --expect-clean --seed 209
+HARNESS_R4_ARGS_eccfix := --n 1001 --rate 1/2 --frames 3 --ebn0 3 --inject 60:1 --expect-clean --seed 210
+HARNESS_R4_ARGS_ecclast := --n 1001 --rate 1/2 --frames 3 --ebn0 3 --inject 125:2 --seed 211
+HARNESS_R4_ARGS_firstcrc := $(HARNESS_CI_ARGS_firstcrc)
+HARNESS_R4_ARGS_firstcombined := --profile dv/tests/cases/profile_r13_n1000.txt --stop combined --set theta=0 \
+  --frames 6 --ebn0 8 --check firststop --seed 213
+HARNESS_R4_ARGS_combined := --profile dv/tests/cases/profile_r13_n1000.txt --stop combined --frames 8 --ebn0 1.2 \
+  --seed 212
+HARNESS_R4_ARGS_heldmax := $(HARNESS_CI_ARGS_heldmax)
+HARNESS_R4_ARGS_budget := $(HARNESS_CI_ARGS_budget)
+HARNESS_R4_ARGS_flush := $(HARNESS_CI_ARGS_flush)
+HARNESS_R4_ARGS_flushresume := $(HARNESS_CI_ARGS_flushresume)
+HARNESS_R4_ARGS_wrap := $(HARNESS_CI_ARGS_wrap)
+HARNESS_R4_ARGS_reset := $(HARNESS_CI_ARGS_reset)
+HARNESS_R4_ARGS_backpressure := $(HARNESS_CI_ARGS_backpressure)
+HARNESS_R4_CI := oddn v0 v128 ecctable slipflip saturated stops resets
+HARNESS_R4_FULL := $(HARNESS_R4_CI) r16 random stride oddv v1 eccfix ecclast firstcrc firstcombined combined \
+  heldmax budget flush flushresume wrap reset backpressure
+
+$(foreach build,$(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_R4_FULL), \
+  $(eval $(call $(call harness_kind,harness-r4-$(build)-$(test)),harness-r4-$(build)-$(test),$(build), \
+    $(HARNESS_R4_ARGS_$(test))))))
+HARNESS_R4_CI_TESTS := $(foreach build,$(HARNESS_RADIX4_BUILDS),$(addprefix harness-r4-$(build)-,$(HARNESS_R4_CI)))
+HARNESS_RADIX4 ?= 0
+ifeq ($(HARNESS_RADIX4),1)
+TOP_TESTS += $(HARNESS_R4_CI_TESTS)
+endif
+
+.PHONY: harness-r4 harness-r4-full
+harness-r4:
+	$(call run_tests,$(HARNESS_R4_CI_TESTS),)
+
+harness-r4-full:
+	$(call run_tests,$(foreach build,$(HARNESS_RADIX4_BUILDS),$(addprefix harness-r4-$(build)-,$(HARNESS_R4_FULL))),)
+
 # Longer runs, outside CI
 HARNESS_LONG_ARGS_typical := --n 1784 --rate 1/6 --marker-len 192 --iters 10 --ebn0 0.4 --frames 40 --seed 11
 HARNESS_LONG_ARGS_r13crc := --profile dv/tests/cases/profile_r13_n1000.txt --frames 40 --ebn0 1.5 --seed 41
@@ -179,8 +235,25 @@ $(eval $(call harness_test,harness-perf-small,small,--perf --perf-limit 17.0 --f
 $(eval $(call harness_test,harness-perf-v128-large,large,--perf --frames 40 --set acq_len=128 --seed 53))
 $(eval $(call harness_test,harness-perf-v128-small,small,--perf --frames 24 --set acq_len=128 --seed 54))
 
+# The radix-4 runs also print every half and frame against the latency budget, with the stall counts
+$(eval $(call harness_test,harness-perf-large-r4,large-r4,--perf --perf-limit 2.15 --frames 40 --seed 51))
+$(eval $(call harness_test,harness-perf-small-r4,small-r4,--perf --perf-limit 8.5 --frames 24 --seed 52))
+
 .PHONY: harness-perf
-harness-perf: harness-perf-large harness-perf-small harness-perf-v128-large harness-perf-v128-small
+harness-perf: harness-perf-large harness-perf-small harness-perf-v128-large harness-perf-v128-small \
+  harness-perf-large-r4 harness-perf-small-r4
+
+# Stall counts of a random and of the stride table at the perf settings, outside CI
+HARNESS_PERF_FRAMES_large-r4 := 40
+HARNESS_PERF_FRAMES_small-r4 := 24
+HARNESS_PERF_TABLES := random stride
+$(foreach build,$(HARNESS_RADIX4_BUILDS),$(foreach table,$(HARNESS_PERF_TABLES), \
+  $(eval $(call harness_test,harness-perf-$(table)-$(build),$(build),--perf --frames $(HARNESS_PERF_FRAMES_$(build)) \
+    --set perm=$(table) --seed 55))))
+
+.PHONY: harness-perf-table
+harness-perf-table:
+	$(call run_tests,$(foreach build,$(HARNESS_RADIX4_BUILDS),$(addprefix harness-perf-,$(addsuffix -$(build),$(HARNESS_PERF_TABLES)))),)
 
 # Random sweep on fixed seeds, outside CI. Each seed draws one command line,
 # which the log records with its result. SWEEP_SCALE lengthens every run,

@@ -194,7 +194,7 @@ bool apply_key(const std::string& key, const std::string& value, Profile& profil
            parse_int(words[i].substr(colon + 1), profile.budget[i].fill);
     }
   } else if (key == "perm") {
-    ok = value == "random" || value == "ccsds";
+    ok = value == "random" || value == "ccsds" || value == "stride";
     profile.perm = value;
   } else if (key == "perm_seed") {
     ok = parse_number(value, profile.perm_seed);
@@ -359,6 +359,8 @@ std::string check_profile(const Profile& profile) {
   if (profile.theta < 0 || profile.theta > 4095) return "theta out of range";
   if (profile.crc_en && profile.crc_width() >= profile.n) return "CRC wider than the block";
   if (static_cast<int>(profile.marker.size()) != profile.marker_len) return "marker length";
+  if (profile.perm == "ccsds" && perm_ccsds(profile.n).empty()) return "no algorithmic permutation for this N";
+  if (profile.perm == "stride" && profile.n % 8 != 0) return "stride permutation needs N a multiple of 8";
   for (const BudgetEntry& entry : profile.budget) {
     if (entry.cap < 0 || entry.cap > 63 || entry.fill < 0 || entry.fill > 16383)
       return "budget entry out of range";
@@ -581,8 +583,19 @@ std::vector<uint16_t> perm_ccsds(int n) {
   return pi;
 }
 
+// Step k goes to 8(k mod M) + floor(k / M) with M = N / 8, so runs of M
+// consecutive steps share their low three address bits
+std::vector<uint16_t> perm_stride(int n) {
+  if (n <= 0 || n % 8 != 0) return {};
+  const int m = n / 8;
+  std::vector<uint16_t> pi(n);
+  for (int k = 0; k < n; ++k) pi[k] = static_cast<uint16_t>(8 * (k % m) + k / m);
+  return pi;
+}
+
 std::vector<uint16_t> make_perm(const Profile& profile) {
   if (profile.perm == "ccsds") return perm_ccsds(profile.n);
+  if (profile.perm == "stride") return perm_stride(profile.n);
   return perm_random(profile.n, profile.perm_seed);
 }
 

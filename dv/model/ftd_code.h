@@ -83,7 +83,7 @@ struct Profile {
   // Budget table, an entry with cap 0 is off
   BudgetEntry budget[4];
 
-  // Permutation source
+  // Permutation source: random, ccsds or stride
   std::string perm = "random";
   uint64_t perm_seed = 1;
 
@@ -155,6 +155,7 @@ void crc_append(const Profile& profile, std::vector<uint8_t>& bits);
 // Permutations
 std::vector<uint16_t> perm_random(int n, uint64_t seed);
 std::vector<uint16_t> perm_ccsds(int n);  // empty when n is not 1784 * {1, 2, 4, 5}
+std::vector<uint16_t> perm_stride(int n);  // empty when n is not a multiple of 8
 std::vector<uint16_t> make_perm(const Profile& profile);
 bool is_permutation(const std::vector<uint16_t>& pi, int n);
 

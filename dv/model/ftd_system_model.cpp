@@ -66,12 +66,17 @@ bool is_shadow(uint32_t address) { return shadow_masks().count(address) != 0; }
 BuildConfig build_config(const std::string& name) {
   BuildConfig build;
   build.name = name;
-  if (name == "small") {
+  if (name == "small" || name == "small-r4") {
     build.engines = 1;
     build.lanes = 1;
     build.logmap = false;
   }
+  if (name == "large-r4" || name == "small-r4") build.radix = 4;
   return build;
+}
+
+bool known_build(const std::string& name) {
+  return name == "large" || name == "small" || name == "large-r4" || name == "small-r4";
 }
 
 // Profile and registers

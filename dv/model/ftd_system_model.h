@@ -13,14 +13,16 @@
 
 namespace ftd {
 
-// Build parameters of the two wrappers
+// Build parameters of the two wrappers and the two radix-4 configurations
 struct BuildConfig {
   std::string name;
   int engines = 4;
   int lanes = 2;
   bool logmap = true;
+  int radix = 2;
 };
-BuildConfig build_config(const std::string& name);  // "large" or "small"
+BuildConfig build_config(const std::string& name);  // "large", "small", "large-r4" or "small-r4"
+bool known_build(const std::string& name);
 
 // Register map
 namespace reg {

@@ -573,6 +573,20 @@ void test_permutations() {
     check(is_permutation(pi, n), "algorithmic permutation of %d", n);
   }
   check(perm_ccsds(1000).empty(), "algorithmic permutation accepted N = 1000");
+
+  // Check the stride table and its bank runs
+  for (int n : {256, 1000, 2000, 8920}) {
+    std::vector<uint16_t> pi = perm_stride(n);
+    check(is_permutation(pi, n), "stride permutation of %d", n);
+    const int m = n / 8;
+    int longest = 0;
+    for (int k = 0, run = 0; k < n; ++k) {
+      run = k > 0 && pi[k] % 8 == pi[k - 1] % 8 ? run + 1 : 1;
+      longest = std::max(longest, run);
+    }
+    check(longest == m, "stride permutation of %d: longest run in one bank %d, expected %d", n, longest, m);
+  }
+  check(perm_stride(1001).empty(), "stride permutation accepted N = 1001");
   end("permutations");
 }
 
