@@ -448,7 +448,8 @@ bursty backpressure (``stops300``), and 400 frames at line rate under
 egress stalls of up to 30,000 cycles (``stalls400``), both with the counters
 polled. ``make perf`` measures cycles per decoded bit at N = 8,920, rate 1/3 and 8 fixed iterations with a free egress,
 at V = 80 against the targets of 4.3 (large) and 17.0 (small), and at
-V = 128 for the record.
+V = 128 for the record. It also measures the radix-4 configurations, as
+described under "Radix-4 configurations" below.
 
 Two harness options serve the stress runs. ``--egress long`` alternates
 ready windows of up to 3,000 cycles with stalls of up to ``--stall-max``
@@ -609,6 +610,124 @@ Target                     Runs  Resets  Frame records  Failures  Time
 ``harness-large-resets``   1     6       9              0         52 s
 ``harness-small-resets``   1     6       9              0         57 s
 =========================  ====  ======  =============  ========  ===========
+
+Radix-4 configurations
+~~~~~~~~~~~~~~~~~~~~~~
+
+The harness also builds the two radix-4 configurations of the architecture
+chapter. Each one is ``ftd_top`` itself, read from the file list of the build
+it otherwise matches, with its parameters set on the Verilator command line,
+so it has no wrapper file. You select it with ``--build large-r4`` or
+``--build small-r4``. The model is the one the radix-2 builds use, unchanged,
+and every frame record must match it bit for bit.
+
+=============  ======================================  ===================
+Configuration  Parameters of ``ftd_top``               File list
+=============  ======================================  ===================
+large-r4       ``ENGINES=4 LANES=2 LOGMAP=1 RADIX=4``  ``rtl/ftd_large.f``
+small-r4       ``ENGINES=1 LANES=1 LOGMAP=0 RADIX=4``  ``rtl/ftd_small.f``
+=============  ======================================  ===================
+
+``make lint-large-r4``, ``lint-small-r4``, ``elab-large-r4`` and
+``elab-small-r4`` run the lint and elaboration steps of the shipped builds on
+these configurations. They are not yet part of ``make lint`` and ``make
+elab``. Every target of a radix-4 configuration first checks that ``ftd_top``
+declares each parameter it overrides, because slang and Yosys ignore an
+override of a parameter that does not exist.
+
+The tests below run in both configurations as ``harness-r4-large-NAME``
+and ``harness-r4-small-NAME``. ``make harness-r4`` runs the reduced set,
+``make harness-r4-full`` runs all of them, and ``make test HARNESS_RADIX4=1``
+adds the reduced set to the top-level tests. A NAME shared with the radix-2
+table above has the same arguments as there.
+
+=================  =======  ========================================================
+NAME               Reduced  Stimulus
+=================  =======  ========================================================
+``oddn``           yes      N = 1,001 and V = 79 with a random table, so the last
+                            pair of every half holds one step
+``v0``             yes      V = 0 with the stride table at N = 1,000
+``v128``           yes      V = 128 with the stride table at N = 2,000
+``ecctable``       yes      Double-bit error in table word 60 at N = 1,001, frames
+                            abandoned with reason table
+``slipflip``       yes      Slips of -3 to +3 symbols and a polarity flip, with the
+                            ``slips`` and ``flip`` checks
+``saturated``      yes      As in the radix-2 builds
+``stops``          yes      As in the radix-2 builds
+``resets``         yes      As in the radix-2 builds
+``r16``                     As in the radix-2 builds
+``random``                  Random table at N = 1,784
+``stride``                  Stride table at N = 4,000 and V = 80
+``oddv``                    V = 127 at N = 1,784
+``v1``                      V = 1 at N = 257
+``eccfix``                  Single-bit error in table word 60 at N = 1,001, corrected
+``ecclast``                 Double-bit error in the last table word at N = 1,001,
+                            which holds only the entry of step N - 1
+``firstcrc``                As in the radix-2 builds
+``firstcombined``           Combined stopping with theta 0 at 8 dB, every frame
+                            stopped after iteration 1
+``combined``                Combined stopping at 1.2 dB
+``heldmax``                 As in the radix-2 builds
+``budget``                  As in the radix-2 builds
+``flush``                   As in the radix-2 builds
+``flushresume``             As in the radix-2 builds
+``wrap``                    As in the radix-2 builds
+``reset``                   As in the radix-2 builds
+``backpressure``            As in the radix-2 builds
+=================  =======  ========================================================
+
+The stride table (``--set perm=stride``, N a multiple of 8) is
+``pi(k) = 8(k mod M) + floor(k / M)`` with M = N/8. It sends M consecutive
+steps to one extrinsic bank, which is the case that stalls a constituent-2
+half in nearly every cycle. ``model_selftest`` checks that it is a
+permutation whose longest run in one bank is exactly M, and the harness
+refuses to start with any table that is not a permutation. The permutation
+table is read only in constituent-2 halves, so the table errors of
+``ecctable`` and ``ecclast`` strike there.
+
+``harness-perf-large-r4`` (limit 2.15 cycles per bit) and
+``harness-perf-small-r4`` (limit 8.5) run at the settings of the radix-2
+perf targets and are part of ``make perf``. At radix 4 a perf run also
+follows every half of every engine (option ``--halves``) through public
+signals that ``dv/harness/half_probe.vlt`` declares. The harness looks them
+up by name and fails the run unless it finds exactly one of each per engine.
+
+==========================  ================  ==========================================
+Signal                      Module            Use
+==========================  ================  ==========================================
+``ftd_seq_half_start``      ``ftd_ctl_seq``   Start of a half
+``ftd_seq_half_c2``         ``ftd_ctl_seq``   Constituent of the half
+``ftd_seq_half_first``      ``ftd_ctl_seq``   First half of its constituent, which
+                                              marks a new frame
+``ftd_pi_xw_done``          ``ftd_ctl_seq``   End of the half
+``ftd_eng_hold``            ``ftd_pi_xbank``  Cycles counted as hold stalls
+``ftd_eng_starve``          ``ftd_pi_xbank``  Cycles counted as starved
+==========================  ================  ==========================================
+
+The run prints one ``HALVES`` line per frame and engine with the cycles of
+each half, counted from the start of the half to the start of the next half
+of the frame (the last half to its end), and the cycles from the frame's
+first half to the next frame's first half, with the hold and starve cycles.
+A summary line per engine gives the range of each figure beside the latency
+budget of the architecture chapter, worked out for the profile of the run.
+With ``--halves`` a radix-2 build ends a half on ``ftd_llr_half_done`` and
+prints no stall counts.
+
+``make harness-perf-table`` runs the same measurement with a random table
+(``harness-perf-random-CONFIG``) and with the stride table at N = 8,920
+(``harness-perf-stride-CONFIG``), with no limit, to report the stall counts.
+It is not part of CI.
+
+None of these targets has been run on radix-4 RTL yet. To check the half
+counts, the small build was run with ``--perf --halves``:
+
+=============================  ========  ======
+Figure                         Measured  Budget
+=============================  ========  ======
+Constituent-1 half             9,233     9,235
+Constituent-2 half             9,172     9,171
+Frame                          150,638   150,648
+=============================  ========  ======
 
 Coverage
 --------

@@ -184,10 +184,12 @@ HARNESS_R4_CI := oddn v0 v128 ecctable slipflip saturated stops resets
 HARNESS_R4_FULL := $(HARNESS_R4_CI) r16 random stride oddv v1 eccfix ecclast firstcrc firstcombined combined \
   heldmax budget flush flushresume wrap reset backpressure
 
+harness_r4_name = harness-r4-$(patsubst %-r4,%,$(1))-$(2)
+harness_r4_test = $(call $(call harness_kind,$(1)),$(1),$(2),$(3))
 $(foreach build,$(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_R4_FULL), \
-  $(eval $(call $(call harness_kind,harness-r4-$(build)-$(test)),harness-r4-$(build)-$(test),$(build), \
-    $(HARNESS_R4_ARGS_$(test))))))
-HARNESS_R4_CI_TESTS := $(foreach build,$(HARNESS_RADIX4_BUILDS),$(addprefix harness-r4-$(build)-,$(HARNESS_R4_CI)))
+  $(eval $(call harness_r4_test,$(call harness_r4_name,$(build),$(test)),$(build),$(HARNESS_R4_ARGS_$(test))))))
+HARNESS_R4_CI_TESTS := $(foreach build,$(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_R4_CI), \
+  $(call harness_r4_name,$(build),$(test))))
 HARNESS_RADIX4 ?= 0
 ifeq ($(HARNESS_RADIX4),1)
 TOP_TESTS += $(HARNESS_R4_CI_TESTS)
@@ -198,7 +200,8 @@ harness-r4:
 	$(call run_tests,$(HARNESS_R4_CI_TESTS),)
 
 harness-r4-full:
-	$(call run_tests,$(foreach build,$(HARNESS_RADIX4_BUILDS),$(addprefix harness-r4-$(build)-,$(HARNESS_R4_FULL))),)
+	$(call run_tests,$(foreach build,$(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_R4_FULL), \
+	  $(call harness_r4_name,$(build),$(test)))),)
 
 # Longer runs, outside CI
 HARNESS_LONG_ARGS_typical := --n 1784 --rate 1/6 --marker-len 192 --iters 10 --ebn0 0.4 --frames 40 --seed 11
