@@ -648,6 +648,9 @@ NAME               Reduced  Stimulus
                             pair of every half holds one step
 ``v0``             yes      V = 0 with the stride table at N = 1,000
 ``v128``           yes      V = 128 with the stride table at N = 2,000
+``ringwrap``       yes      Twelve frames of N = 4,000 with the stride table, which
+                            pass the end of the ring. Fails unless a codeword lies
+                            across it (``--check ringwrap``)
 ``ecctable``       yes      Double-bit error in table word 60 at N = 1,001, frames
                             abandoned with reason table
 ``slipflip``       yes      Slips of -3 to +3 symbols and a polarity flip, with the
@@ -657,7 +660,6 @@ NAME               Reduced  Stimulus
 ``resets``         yes      As in the radix-2 builds
 ``r16``                     As in the radix-2 builds
 ``random``                  Random table at N = 1,784
-``stride``                  Stride table at N = 4,000 and V = 80
 ``oddv``                    V = 127 at N = 1,784
 ``v1``                      V = 1 at N = 257
 ``eccfix``                  Single-bit error in table word 60 at N = 1,001, corrected

@@ -26,7 +26,8 @@ constexpr uint32_t kFillMargin = 512;
 // nogap must see the sink become ready inside a record this many times
 constexpr uint64_t kMinReadyResumes = 20;
 
-const char* kCheckNames = "heldmax, slips, flip, saturated, firststop, resetbeat, lagsync, lagout, nogap, droprun";
+const char* kCheckNames =
+    "heldmax, slips, flip, saturated, firststop, resetbeat, lagsync, lagout, nogap, droprun, ringwrap";
 
 struct LagRegister {
   uint32_t address;
@@ -57,6 +58,7 @@ bool parse_corner_check(const std::string& name, CornerOptions& options) {
   else if (name == "lagout") options.lag_out = true;
   else if (name == "nogap") options.no_gap = true;
   else if (name == "droprun") options.drop_run = true;
+  else if (name == "ringwrap") options.ring_wrap = true;
   else return false;
   return true;
 }
@@ -70,6 +72,8 @@ CornerMonitor::CornerMonitor(Bench& bench, const CornerOptions& options, const S
   if (options_.slips && stream_.slips.empty()) bench_.error("--check slips needs at least one --slip");
   if (options_.flip && stream_.flip_frame < 2)
     bench_.error("--check flip needs --flip 2 or later, so that the flip falls after the first accepted frame");
+  if (options_.ring_wrap && options_.wrap_frame >= 0)
+    bench_.error("--check ringwrap counts ring positions from symbol 0, so it takes no --index-wrap");
   bench_.set_record_hook(
       [this](const Record& seen, const SyncFrame* frame, const SentFrame* sent) { record(seen, frame, sent); });
 }
@@ -152,6 +156,15 @@ void CornerMonitor::record(const Record& seen, const SyncFrame* frame, const Sen
     std::printf("[%10llu] frame %u: codeword from symbol index 0x%08x to 0x%08x, across the wrap%s\n",
                 static_cast<unsigned long long>(bench_.cycle()), seen.seq, sync.symbol_index(frame->start),
                 sync.symbol_index(frame->start + codeword - 1), as_sent ? ", decoded as sent" : "");
+  }
+  // Count frames whose codeword runs past the end of the ring. The ring
+  // writes every symbol received in turn from position 0 after reset, so
+  // this holds only for a stream with no flush.
+  if (options_.ring_wrap && frame->start / kRingSymbols != (frame->start + codeword - 1) / kRingSymbols) {
+    ++ring_wrap_frames_;
+    std::printf("[%10llu] frame %u: codeword from ring position %llu across the end of the ring\n",
+                static_cast<unsigned long long>(bench_.cycle()), seen.seq,
+                static_cast<unsigned long long>(frame->start % kRingSymbols));
   }
   if (sent == nullptr || (!options_.slips && !options_.flip)) return;
 
@@ -446,6 +459,12 @@ void CornerMonitor::finish() {
     bench_.note(text);
     if (sync.symbols() <= wrap_position_) bench_.error("index wrap: the input stopped before the index wrapped");
     if (wrap_frames_ == 0) bench_.error("index wrap: no frame record has its codeword across the wrap");
+  }
+
+  if (options_.ring_wrap) {
+    bench_.note("ringwrap: " + std::to_string(ring_wrap_frames_) + " frame records with the codeword across the end "
+                "of the ring");
+    if (ring_wrap_frames_ == 0) bench_.error("ringwrap: no frame record has its codeword across the end of the ring");
   }
 
   if (options_.first_stop) {

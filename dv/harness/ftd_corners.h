@@ -23,6 +23,7 @@ struct CornerOptions {
   bool lag_out = false;      // lagout
   bool no_gap = false;       // nogap
   bool drop_run = false;     // droprun
+  bool ring_wrap = false;    // ringwrap
   int wrap_frame = -1;       // --index-wrap: frame whose codeword spans the index wrap
 };
 
@@ -117,6 +118,9 @@ class CornerMonitor {
   uint64_t wrap_position_ = 0;   // model position of symbol index 0 after the wrap
   uint64_t wrap_frames_ = 0;     // frame records whose codeword spans the wrap
   uint64_t wrap_as_sent_ = 0;
+
+  // ringwrap
+  uint64_t ring_wrap_frames_ = 0;
 };
 
 // Reset with a read, a write and an ingress beat that must all be taken in

@@ -193,7 +193,10 @@ void HalfMonitor::report(const Profile& profile) {
         uint64_t cycles = 0;
         if (!last) cycles = frame.halves[h + 1].start - half.start;
         else if (half.end != 0) cycles = half.end - half.start;
-        if (!last) (half.c2 ? c2 : c1).add(cycles);
+        if (!last) {
+          (half.c2 ? c2 : c1).add(cycles);
+          (half.c2 ? all_c2 : all_c1).add(cycles);
+        }
         hold += half.hold;
         starve += half.starve;
         line += std::string(half.c2 ? " c2 " : " c1 ") + (last && half.end == 0 ? "open" : std::to_string(cycles)) +
@@ -219,12 +222,6 @@ void HalfMonitor::report(const Profile& profile) {
                 "(budget %d), %s\n",
                 e, c1.text().c_str(), budget.constituent1, c2.text().c_str(), budget.constituent2,
                 frames.text().c_str(), budget.frame, stalls.c_str());
-    for (const Frame& frame : engine.frames) {
-      for (size_t h = 0; h + 1 < frame.halves.size(); ++h) {
-        const uint64_t cycles = frame.halves[h + 1].start - frame.halves[h].start;
-        (frame.halves[h].c2 ? all_c2 : all_c1).add(cycles);
-      }
-    }
     if (frames.count > 0) {
       all_frames.add(frames.low);
       all_frames.add(frames.high);

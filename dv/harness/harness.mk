@@ -163,7 +163,8 @@ HARNESS_R4_ARGS_stops := $(HARNESS_CI_ARGS_stops)
 HARNESS_R4_ARGS_resets := $(HARNESS_CI_ARGS_resets)
 HARNESS_R4_ARGS_r16 := $(HARNESS_CI_ARGS_r16)
 HARNESS_R4_ARGS_random := --n 1784 --rate 1/3 --frames 4 --ebn0 2 --set perm=random --expect-clean --seed 206
-HARNESS_R4_ARGS_stride := --n 4000 --rate 1/3 --frames 3 --ebn0 2 --set perm=stride --expect-clean --seed 207
+HARNESS_R4_ARGS_ringwrap := --n 4000 --rate 1/3 --frames 12 --ebn0 2 --set perm=stride --expect-clean \
+  --check ringwrap --seed 207
 HARNESS_R4_ARGS_oddv := --n 1784 --rate 1/2 --frames 4 --ebn0 3 --set acq_len=127 --expect-clean --seed 208
 HARNESS_R4_ARGS_v1 := --n 257 --rate 1/3 --frames 6 --ebn0 3 --set acq_len=1 --set perm=random --expect-clean --seed 209
 HARNESS_R4_ARGS_eccfix := --n 1001 --rate 1/2 --frames 3 --ebn0 3 --inject 60:1 --expect-clean --seed 210
@@ -180,8 +181,8 @@ HARNESS_R4_ARGS_flushresume := $(HARNESS_CI_ARGS_flushresume)
 HARNESS_R4_ARGS_wrap := $(HARNESS_CI_ARGS_wrap)
 HARNESS_R4_ARGS_reset := $(HARNESS_CI_ARGS_reset)
 HARNESS_R4_ARGS_backpressure := $(HARNESS_CI_ARGS_backpressure)
-HARNESS_R4_CI := oddn v0 v128 ecctable slipflip saturated stops resets
-HARNESS_R4_FULL := $(HARNESS_R4_CI) r16 random stride oddv v1 eccfix ecclast firstcrc firstcombined combined \
+HARNESS_R4_CI := oddn v0 v128 ringwrap ecctable slipflip saturated stops resets
+HARNESS_R4_FULL := $(HARNESS_R4_CI) r16 random oddv v1 eccfix ecclast firstcrc firstcombined combined \
   heldmax budget flush flushresume wrap reset backpressure
 
 harness_r4_name = harness-r4-$(patsubst %-r4,%,$(1))-$(2)
