@@ -721,15 +721,16 @@ prints no stall counts.
 It is not part of CI.
 
 None of these targets has been run on radix-4 RTL yet. To check the half
-counts, the small build was run with ``--perf --halves``:
+counts against the budget, both radix-2 builds were run at the perf settings
+with ``--halves``. Every half and frame of every engine gave the same count.
 
-=============================  ========  ======
-Figure                         Measured  Budget
-=============================  ========  ======
-Constituent-1 half             9,233     9,235
-Constituent-2 half             9,172     9,171
-Frame                          150,638   150,648
-=============================  ========  ======
+==================  ==============  ============  ==============  ============
+Figure              small measured  small budget  large measured  large budget
+==================  ==============  ============  ==============  ============
+Constituent-1 half  9,233           9,235         9,233           9,232
+Constituent-2 half  9,172           9,171         9,169           9,168
+Frame               150,638         150,648       150,614         150,600
+==================  ==============  ============  ==============  ============
 
 Coverage
 --------
