@@ -148,7 +148,7 @@ check_top = if [ ! -f rtl/top/$(TOP_$(1)).v ]; then \
 	if ! grep -qx "rtl/top/$(TOP_$(1)).v" $(FLIST_$(1)); then \
 	  echo "ERROR: build $(1): $(FLIST_$(1)) does not list rtl/top/$(TOP_$(1)).v"; exit 1; fi; \
 	for param in $(patsubst -G%,%,$(PARAMS_$(1))); do \
-	  if ! grep -Eq "^ *parameter +$${param%%=*}\b" rtl/top/$(TOP_$(1)).v; then \
+	  if ! grep -Eq "^[[:space:]]*parameter\b.*\b$${param%%=*}\b" rtl/top/$(TOP_$(1)).v; then \
 	    echo "ERROR: build $(1): $(TOP_$(1)) has no parameter $${param%%=*}"; exit 1; fi; \
 	done
 
