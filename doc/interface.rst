@@ -377,7 +377,7 @@ Control and status
 Offset  Register        Type  Reset        Fields
 ======  ==============  ====  ===========  ============================================
 0x000   ID              RO    0x46544443   Block identifier
-0x004   BUILD           RO    build        [3:0] ENGINES, [5:4] LANES, [8] LOGMAP, [31:16] version 0x0001
+0x004   BUILD           RO    build        [3:0] ENGINES, [5:4] LANES, [8] LOGMAP, [9] RADIX is 4, [31:16] version 0x0001
 0x008   CTRL            RW    0x00000001   [0] QUIESCE (RW), [1] APPLY (W1S), [2] STATS_CLEAR (W1S), [3] FLUSH (W1S)
 0x00C   STATUS          RO    0x00000001   [0] QUIESCED, [1] PROFILE_VALID, [2] TABLE_LOADED, [7:4] APPLY_ERR, [9:8] SYNC_STATE (0 idle, 1 acquiring, 2 locked), [10] POLARITY, [11] FLUSHING, [19:16] ENGINE_BUSY
 0x010   IRQ_STATUS      W1C   0            Event bits, table below

@@ -24,6 +24,7 @@
 #define FTD_BUILD_LANES_SHIFT   4
 #define FTD_BUILD_LANES_MASK    0x00000030u
 #define FTD_BUILD_LOGMAP        (1u << 8)
+#define FTD_BUILD_RADIX4        (1u << 9)
 #define FTD_BUILD_VERSION_SHIFT 16
 #define FTD_BUILD_VERSION_MASK  0xFFFF0000u
 

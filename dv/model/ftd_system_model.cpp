@@ -370,7 +370,7 @@ AccessResult RegisterModel::read(uint32_t address, bool quiesced) const {
       break;
     case reg::kBuild:
       result.data = static_cast<uint32_t>(build_.engines) | (static_cast<uint32_t>(build_.lanes) << 4) |
-                    ((build_.logmap ? 1u : 0u) << 8) | (kVersion << 16);
+                    ((build_.logmap ? 1u : 0u) << 8) | ((build_.radix == 4 ? 1u : 0u) << 9) | (kVersion << 16);
       break;
     case reg::kCtrl:
       result.data = ctrl_;

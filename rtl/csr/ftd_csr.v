@@ -3,7 +3,8 @@
 module ftd_csr #(
     parameter ENGINES = 4,
     parameter LANES   = 2,
-    parameter LOGMAP  = 1
+    parameter LOGMAP  = 1,
+    parameter RADIX   = 2
 ) (
     clk,
     rst_n,
@@ -123,7 +124,8 @@ module ftd_csr #(
 
   localparam [FTD_CSR_DATA_W-1:0] BUILD_VALUE = {
     FTD_BUILD_VERSION[FTD_BUILD_VERSION_W-1:0],
-    7'b0000000,
+    6'b000000,
+    RADIX == 4,
     LOGMAP != 0,
     2'b00,
     LANES[FTD_BUILD_LANES_W-1:0],

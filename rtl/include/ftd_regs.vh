@@ -34,6 +34,7 @@ localparam integer FTD_BUILD_ENGINES_W = 4;
 localparam integer FTD_BUILD_LANES_LSB = 4;
 localparam integer FTD_BUILD_LANES_W = 2;
 localparam integer FTD_BUILD_LOGMAP = 8;
+localparam integer FTD_BUILD_RADIX4 = 9;
 localparam integer FTD_BUILD_VERSION_LSB = 16;
 localparam integer FTD_BUILD_VERSION_W = 16;
 
