@@ -909,6 +909,9 @@ change. The constants are in ``rtl/include/ftd_radix4_defs.vh``.
    * - ftd_bm_pair_last
      - 1
      - Last pair of the half
+   * - ftd_bm_read_done
+     - 1
+     - Pulse: the half has read its last channel word
    * - ftd_pi_addr_valid / _ready
      - 1/eng
      - Permutation stream, two entries per transfer
@@ -959,7 +962,8 @@ change. The constants are in ``rtl/include/ftd_radix4_defs.vh``.
      - Engine hold from the write queues, leaves a flop
    * - ftd_eng_starve
      - 1
-     - The core waits for a pair that is not complete
+     - From ``ftd_pi_xbank``: the core is ready for a pair that is not
+       complete
    * - ftd_llr_xw_valid
      - 2
      - Extrinsic write of each step
@@ -980,7 +984,8 @@ is high the core keeps every register, including its outputs to
 outputs. A pair on the core output, and a write on the ``ftd_llr`` outputs,
 is taken in every cycle in which ``ftd_eng_hold`` is low. The core takes a
 pair from its input only when its input-buffer writer needs one, and its
-schedule waits (it asserts ``ftd_eng_starve``) while the pair is missing.
+schedule waits while the pair is missing. ``ftd_pi_xbank`` counts such a
+cycle on ``ftd_eng_starve``.
 A pair reaches the core output in step order within its window as in
 radix-2, in descending pair order within a window and ascending window
 order. A single pair is always the pair of step N - 1 with N odd.

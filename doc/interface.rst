@@ -287,10 +287,13 @@ symbol of the oldest frame that is waiting or being copied, 0 when there is
 none, saturating at 16,383. It lags the ingress by about three cycles. The
 budget table compares the same number. While the oldest frame is being
 copied, the fill can pass the ring's 13,690 words, because the writer may
-then overwrite words that the copy has already read.
+then overwrite words that the copy has already read. In the radix-4
+configurations the ring word holds 16 symbols, but ``RING_FILL`` and the
+budget thresholds still count words of eight symbols, so they read the same
+in every configuration.
 
 The ring is written from the ingress delay line, which holds 112 symbols, and
-a ring word is written once all eight of its symbols have arrived. A frame
+a ring word is written once all its symbols (eight, or 16 at radix-4) have arrived. A frame
 therefore becomes ready only after about 120 more symbols have arrived behind
 its last codeword symbol, or after a flush when the input has stopped.
 
