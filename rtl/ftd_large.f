@@ -37,12 +37,17 @@ rtl/ring/ftd_ring.v
 rtl/ring/ftd_ring_copy.v
 rtl/siso/ftd_siso.v
 rtl/siso/ftd_siso_acs.v
+rtl/siso/ftd_siso_acs_radix4.v
 rtl/siso/ftd_siso_gamma.v
 rtl/siso/ftd_siso_inbuf.v
+rtl/siso/ftd_siso_inbuf_radix4.v
+rtl/siso/ftd_siso_radix4.v
 rtl/siso/ftd_siso_sched.v
+rtl/siso/ftd_siso_sched_radix4.v
 rtl/siso/ftd_siso_seed.v
 rtl/siso/ftd_siso_term.v
 rtl/siso/ftd_siso_unit.v
+rtl/siso/ftd_siso_unit_radix4.v
 rtl/sync/ftd_sync.v
 rtl/sync/ftd_sync_corr.v
 rtl/sync/ftd_sync_decide.v

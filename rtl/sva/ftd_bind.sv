@@ -37,3 +37,26 @@ bind ftd_ram_1r1w ftd_ram_sva #(
     .read_addr(raddr),
     .write_addr(waddr)
 );
+
+bind ftd_siso_sched_radix4 ftd_siso_inbuf_radix4_sva #(
+    .PAIR_W(PAIR_W),
+    .WRITE_PAIR_W(PAIR_IDX_W),
+    .READ_PAIR_W(WIDE_PAIR_W)
+) u_inbuf_radix4_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tick(tick),
+    .half_begin(half_begin),
+    .write_en(write_en),
+    .write_bank(write_bank),
+    .write_addr(write_addr),
+    .write_pair(write_pair),
+    .read_en(read_en),
+    .read_bank(read_bank),
+    .read_addr(read_addr),
+    .window_odd(window[0]),
+    .fwd_pair(fwd_pair),
+    .bwd_pair(bwd_pair),
+    .near_pair(near_pair),
+    .far_pair(far_pair)
+);

@@ -11,10 +11,12 @@ module ftd_siso_sva #(
     parameter int ACQ_W = 8,
     parameter int ACQ_MAX = 128,
     parameter int N_MIN = 256,
-    parameter int N_MAX = 8920
+    parameter int N_MAX = 8920,
+    parameter int RADIX = 2
 ) (
     input logic clk,
     input logic rst_n,
+    input logic hold,
     input logic tick,
     input logic busy,
     input logic term_busy,
@@ -37,10 +39,17 @@ module ftd_siso_sva #(
     input logic ftd_siso_in_ready,
     input logic ftd_siso_out_valid,
     input logic [N_W-1:0] ftd_siso_out_k,
+    input logic ftd_siso_out_single,
     input logic ftd_siso_out_last
 );
 
   localparam int HALF_MODULUS = 1 << (METRIC_W - 1);
+  localparam int STEPS = RADIX / 2;
+
+  // The radix-4 core keeps every register while the engine is held, so only
+  // cycles with the hold low count
+  logic enable;
+  assign enable = (RADIX == 4) ? !hold : 1'b1;
 
   // Spread of a modulo metric vector, taken relative to state 0
   function automatic int spread(input logic [STATES*METRIC_W-1:0] metrics);
@@ -91,17 +100,23 @@ module ftd_siso_sva #(
   ) < HALF_MODULUS);
 
   // Track the output order, windows ascending and steps descending
+  // At radix-4 a pair is named by its low step
   logic active;
   logic idle;
   int   expect_k;
   int   out_count;
+  int   out_total;
 
   function automatic int window_top(input int base, input int n);
-    return (base + WINDOW - 1 < n) ? base + WINDOW - 1 : n - 1;
+    int top;
+    top = (base + WINDOW - 1 < n) ? base + WINDOW - 1 : n - 1;
+    return top - top % STEPS;
   endfunction
 
+  assign out_total = (int'(ftd_csr_n) + STEPS - 1) / STEPS;
+
   // A half may start in the cycle that reports the end of the previous one
-  assign idle = !active || ftd_siso_half_done;
+  assign idle = !active || (ftd_siso_half_done && enable);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,7 +124,7 @@ module ftd_siso_sva #(
       expect_k <= 0;
       out_count <= 0;
     end else begin
-      if (ftd_siso_half_done) begin
+      if (ftd_siso_half_done && enable) begin
         active <= 1'b0;
       end
       if (ftd_seq_half_start && idle) begin
@@ -117,12 +132,12 @@ module ftd_siso_sva #(
         expect_k <= window_top(0, int'(ftd_csr_n));
         out_count <= 0;
       end
-      if (ftd_siso_out_valid) begin
+      if (ftd_siso_out_valid && enable) begin
         out_count <= out_count + 1;
         if (expect_k % WINDOW == 0) begin
           expect_k <= window_top(expect_k + WINDOW, int'(ftd_csr_n));
         end else begin
-          expect_k <= expect_k - 1;
+          expect_k <= expect_k - STEPS;
         end
       end
     end
@@ -131,14 +146,18 @@ module ftd_siso_sva #(
   // Every step of a half is output exactly once and in order
   a_out_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ftd_siso_out_valid |-> active && int'(ftd_siso_out_k) == expect_k &&
-      out_count < int'(ftd_csr_n));
+      ftd_siso_out_valid && enable |-> active && int'(ftd_siso_out_k) == expect_k &&
+      out_count < out_total);
   a_out_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ftd_siso_out_valid |-> ftd_siso_out_last == (out_count == int'(ftd_csr_n) - 1));
+      ftd_siso_out_valid && enable |-> ftd_siso_out_last == (out_count == out_total - 1));
+  a_out_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_siso_out_valid && enable |-> ftd_siso_out_single ==
+      (RADIX == 4 && int'(ftd_siso_out_k) + 1 == int'(ftd_csr_n)));
   a_half_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ftd_siso_half_done |-> active && out_count == int'(ftd_csr_n));
+      ftd_siso_half_done && enable |-> active && out_count == out_total);
 
   // Profile within the range the schedule is built for
   a_profile_range :
@@ -161,15 +180,19 @@ module ftd_siso_sva #(
   a_term_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) ftd_seq_term_start |-> idle && !term_busy);
   a_done_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) ftd_siso_half_done |=> !ftd_siso_half_done);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_siso_half_done && enable |=> !ftd_siso_half_done);
   a_term_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) ftd_siso_term_done |=> !ftd_siso_term_done);
 
 endmodule
 
-bind ftd_siso ftd_siso_sva u_siso_sva (
+bind ftd_siso ftd_siso_sva #(
+    .RADIX(RADIX)
+) u_siso_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .hold(ftd_eng_hold),
     .tick(tick),
     .busy(busy),
     .term_busy(term_busy),
@@ -192,5 +215,6 @@ bind ftd_siso ftd_siso_sva u_siso_sva (
     .ftd_siso_in_ready(ftd_siso_in_ready),
     .ftd_siso_out_valid(ftd_siso_out_valid),
     .ftd_siso_out_k(ftd_siso_out_k),
+    .ftd_siso_out_single(ftd_siso_out_single),
     .ftd_siso_out_last(ftd_siso_out_last)
 );

@@ -21,6 +21,9 @@
 #ifndef FTD_SISO_LOGMAP
 #error "FTD_SISO_LOGMAP must match the LOGMAP parameter of the model under test"
 #endif
+#ifndef FTD_SISO_RADIX
+#error "FTD_SISO_RADIX must match the RADIX parameter of the model under test"
+#endif
 
 namespace {
 
@@ -30,6 +33,12 @@ constexpr int kApriBits = 7;
 constexpr int kTailFields = 32;
 constexpr long kTermTimeout = 64;
 constexpr int kReportCycles = 1784;  // report the half length from this N on
+constexpr int kRadix = FTD_SISO_RADIX;
+constexpr int kSteps = kRadix / 2;
+constexpr int kTxBits = 4;
+constexpr int kAddrBits = 14;
+constexpr int kVectorBits = 16 * kMetricBits;
+constexpr int kWindowPairs = 32;
 
 // Puncture patterns of the four rates: output j of a step is
 // sys, p1a, p2a, p3a, p1b, p2b, p3b at bit j
@@ -57,6 +66,7 @@ struct Case {
   bool saturated = false;
   int kappa = 32;
   int stall_percent = 0;
+  int hold_percent = 0;  // radix-4 only: cycles with ftd_eng_hold high
   bool other_poly = false;
   int reset_cycle = 0;  // reset in the first half after this many cycles
   std::string profile;  // profile file, used as it stands when given
@@ -86,6 +96,8 @@ int get_field(const uint32_t* words, int lsb, int width) {
 }
 
 int to_unsigned(int value, int width) { return value & ((1 << width) - 1); }
+
+uint64_t slice(uint64_t word, int lsb, int width) { return (word >> lsb) & ((1ull << width) - 1); }
 
 class Bench {
  public:
@@ -160,10 +172,11 @@ class Bench {
     ftd::FrameInput input = ftd::split_frame(params, llrs);
     std::array<int, kTailFields> tail = ftd::tail_fields(input);
 
-    std::printf("siso: case %s: N=%d rate %.3f V=%d halves=%zu kappa=%d spread=%d%s%s%s\n",
+    std::printf("siso: case %s: N=%d rate %.3f V=%d halves=%zu kappa=%d spread=%d%s%s%s%s\n",
                 test.name.c_str(), n, profile.rate(), acq_len, result.trace.size(),
                 profile.kappa, result.max_spread, test.saturated ? " saturated" : "",
-                test.stall_percent ? " stalls" : "", test.reset_cycle ? " reset" : "");
+                test.stall_percent ? " stalls" : "", test.hold_percent ? " holds" : "",
+                test.reset_cycle ? " reset" : "");
     std::fflush(stdout);
 
     // Profile bus
@@ -184,14 +197,14 @@ class Bench {
     // Reset in the middle of the first half, then start again at once
     if (test.reset_cycle > 0) {
       if (!terminate()) return false;
-      run_half(test, params, result.trace.front(), test.reset_cycle);
+      run_any_half(test, params, result.trace.front(), test.reset_cycle);
       reset();
     }
 
     // Termination init, then every half
     if (!terminate()) return false;
     for (const ftd::HalfTrace& half : result.trace) {
-      if (!run_half(test, params, half, 0)) break;
+      if (!run_any_half(test, params, half, 0)) break;
     }
 
     long assertion_errors = context_->errorCount() - errors_before;
@@ -210,6 +223,8 @@ class Bench {
     top_->eval();
     top_->rst_n = 0;
     top_->ftd_siso_in_valid = 0;
+    top_->ftd_siso_in_single = 0;
+    top_->ftd_eng_hold = 0;
     top_->ftd_seq_half_start = 0;
     top_->ftd_seq_term_start = 0;
     top_->eval();
@@ -219,6 +234,9 @@ class Bench {
   }
 
   long cycles() const { return cycles_; }
+  long hold_cycles() const { return hold_cycles_; }
+  long starve_cycles() const { return starve_cycles_; }
+  long single_pairs() const { return single_pairs_; }
 
  private:
   void cycle() {
@@ -360,10 +378,219 @@ class Bench {
     return failures_ == 0;
   }
 
+  bool run_any_half(const Case& test, const ftd::EngineParams& params, const ftd::HalfTrace& half,
+                    long stop_after) {
+    if (kRadix == 4) return run_pair_half(test, params, half, stop_after);
+    return run_half(test, params, half, stop_after);
+  }
+
+  // Drive one input pair, with junk in the high step of a single pair
+  void drive_pair(const ftd::HalfTrace& half, int pair, int n, ftd::Rng& rng) {
+    uint64_t apri = 0, rs = 0, r1 = 0, r2 = 0, r3 = 0, tx = 0, addr = 0;
+    for (int h = 0; h < 2; ++h) {
+      int k = 2 * pair + h;
+      ftd::StepInput in;
+      if (k < n) {
+        in = half.steps[k].in;
+      } else {
+        in.apri = static_cast<int>(rng.below(128));
+        in.rs = static_cast<int>(rng.below(64));
+        for (int i = 0; i < 3; ++i) in.r[i] = static_cast<int>(rng.below(64));
+        in.tx = static_cast<uint8_t>(rng.below(16));
+        in.addr = static_cast<uint16_t>(rng.below(1 << kAddrBits));
+      }
+      apri |= static_cast<uint64_t>(to_unsigned(in.apri, kApriBits)) << (kApriBits * h);
+      rs |= static_cast<uint64_t>(to_unsigned(in.rs, kLlrBits)) << (kLlrBits * h);
+      r1 |= static_cast<uint64_t>(to_unsigned(in.r[0], kLlrBits)) << (kLlrBits * h);
+      r2 |= static_cast<uint64_t>(to_unsigned(in.r[1], kLlrBits)) << (kLlrBits * h);
+      r3 |= static_cast<uint64_t>(to_unsigned(in.r[2], kLlrBits)) << (kLlrBits * h);
+      tx |= static_cast<uint64_t>(in.tx & 15) << (kTxBits * h);
+      addr |= static_cast<uint64_t>(in.addr) << (kAddrBits * h);
+    }
+    top_->ftd_siso_in_apri = apri;
+    top_->ftd_siso_in_rs = rs;
+    top_->ftd_siso_in_r1 = r1;
+    top_->ftd_siso_in_r2 = r2;
+    top_->ftd_siso_in_r3 = r3;
+    top_->ftd_siso_in_tx = tx;
+    top_->ftd_siso_in_addr = addr;
+    top_->ftd_siso_in_single = 2 * pair + 1 == n;
+  }
+
+  // Compare one output pair with the model, both steps or the low one alone
+  void check_pair(const ftd::HalfTrace& half, int index, int expected_k, int n) {
+    char where[96];
+    std::snprintf(where, sizeof where, "half %d pair %d (k=%d)", half.h, index, expected_k);
+    int k = top_->ftd_siso_out_k;
+    if (k != expected_k) {
+      fail(std::string(where) + ": k is " + std::to_string(k));
+      return;
+    }
+    bool single = expected_k + 1 == n;
+    if (top_->ftd_siso_out_single != (single ? 1 : 0)) fail(std::string(where) + ": single flag");
+    if (single) ++single_pairs_;
+    uint64_t apri = top_->ftd_siso_out_apri;
+    uint64_t rs = top_->ftd_siso_out_rs;
+    uint64_t r1 = top_->ftd_siso_out_r1;
+    uint64_t r2 = top_->ftd_siso_out_r2;
+    uint64_t r3 = top_->ftd_siso_out_r3;
+    uint64_t tx = top_->ftd_siso_out_tx;
+    uint64_t addr = top_->ftd_siso_out_addr;
+    for (int h = 0; h < (single ? 1 : 2); ++h) {
+      const ftd::StepTrace& step = half.steps[expected_k + h];
+      for (int s = 0; s < ftd::kStates; ++s) {
+        int lsb = kVectorBits * h + kMetricBits * s;
+        int alpha = get_field(top_->ftd_siso_out_alpha.data(), lsb, kMetricBits);
+        int beta = get_field(top_->ftd_siso_out_beta.data(), lsb, kMetricBits);
+        if (alpha != step.alpha[s]) {
+          fail(std::string(where) + ": step " + std::to_string(expected_k + h) + " alpha(" +
+               std::to_string(s) + ") is " + std::to_string(alpha) + ", model " +
+               std::to_string(step.alpha[s]));
+        }
+        if (beta != step.beta[s]) {
+          fail(std::string(where) + ": step " + std::to_string(expected_k + h) + " beta(" +
+               std::to_string(s) + ") is " + std::to_string(beta) + ", model " +
+               std::to_string(step.beta[s]));
+        }
+      }
+      const ftd::StepInput& in = step.in;
+      bool inputs_match =
+          slice(apri, kApriBits * h, kApriBits) ==
+              static_cast<uint64_t>(to_unsigned(in.apri, kApriBits)) &&
+          slice(rs, kLlrBits * h, kLlrBits) == static_cast<uint64_t>(to_unsigned(in.rs, kLlrBits)) &&
+          slice(r1, kLlrBits * h, kLlrBits) ==
+              static_cast<uint64_t>(to_unsigned(in.r[0], kLlrBits)) &&
+          slice(r2, kLlrBits * h, kLlrBits) ==
+              static_cast<uint64_t>(to_unsigned(in.r[1], kLlrBits)) &&
+          slice(r3, kLlrBits * h, kLlrBits) ==
+              static_cast<uint64_t>(to_unsigned(in.r[2], kLlrBits)) &&
+          slice(tx, kTxBits * h, kTxBits) == in.tx && slice(addr, kAddrBits * h, kAddrBits) == in.addr;
+      if (!inputs_match) {
+        fail(std::string(where) + ": inputs of step " + std::to_string(expected_k + h) + " differ");
+      }
+    }
+    bool last = index == (n + 1) / 2 - 1;
+    if (top_->ftd_siso_out_last != (last ? 1 : 0)) fail(std::string(where) + ": last flag");
+  }
+
+  // Run one radix-4 half with input gaps and hold pulses, taking an output
+  // pair and the end of the half only in cycles with the hold low
+  bool run_pair_half(const Case& test, const ftd::EngineParams& params, const ftd::HalfTrace& half,
+                     long stop_after) {
+    int n = params.n;
+    int pairs = (n + 1) / 2;
+    std::vector<int> order;
+    for (int k : ftd::output_order(n)) {
+      if (k % 2 == 0) order.push_back(k);
+    }
+    ftd::Rng gap_rng(test.seed * 31 + half.h);
+    ftd::Rng hold_rng(test.seed * 57 + half.h);
+    ftd::Rng junk_rng(test.seed * 89 + half.h);
+    int acq_pairs = (params.acq_len + 1) / 2;
+    long lag = acq_pairs == 0 ? 1 : 2L * acq_pairs;
+    bool slowed = test.stall_percent != 0 || test.hold_percent != 0;
+    long limit = 4L * (pairs + lag + 64) * (slowed ? 4 : 1);
+    auto held = [&]() {
+      return test.hold_percent != 0 && static_cast<int>(hold_rng.below(100)) < test.hold_percent;
+    };
+
+    // Start, possibly while the engine is held
+    top_->ftd_seq_half_c2 = half.constituent == 1;
+    top_->ftd_seq_half_first = half.first;
+    top_->ftd_seq_half_start = 1;
+    top_->ftd_siso_in_valid = 0;
+    top_->ftd_eng_hold = held();
+    cycle();
+    top_->ftd_seq_half_start = 0;
+
+    int sent = 0;
+    int received = 0;
+    bool offering = false;
+    bool done = false;
+    long spent = 0;
+    while (!done) {
+      bool hold = held();
+      top_->ftd_eng_hold = hold;
+      if (!offering && sent < pairs &&
+          (test.stall_percent == 0 ||
+           static_cast<int>(gap_rng.below(100)) >= test.stall_percent)) {
+        offering = true;
+        drive_pair(half, sent, n, junk_rng);
+      }
+      top_->ftd_siso_in_valid = offering;
+      top_->eval();
+      bool accepted = offering && top_->ftd_siso_in_ready;
+      if (hold) {
+        ++hold_cycles_;
+        if (top_->ftd_siso_in_ready) fail("half " + std::to_string(half.h) + ": ready while held");
+        if (top_->ftd_eng_starve) fail("half " + std::to_string(half.h) + ": starve while held");
+      } else {
+        if (top_->ftd_eng_starve) ++starve_cycles_;
+        if (top_->ftd_siso_out_valid) {
+          if (received >= pairs) {
+            fail("half " + std::to_string(half.h) + ": more output pairs than ceil(N/2)");
+          } else {
+            check_pair(half, received, order[received], n);
+          }
+          ++received;
+        }
+        if (top_->ftd_siso_half_done) done = true;
+      }
+      cycle();
+      if (accepted) {
+        ++sent;
+        offering = false;
+      }
+      if (stop_after > 0 && spent + 1 >= stop_after) return true;
+      if (++spent > limit) {
+        fail("half " + std::to_string(half.h) + ": watchdog after " + std::to_string(spent) +
+             " cycles, " + std::to_string(sent) + " pairs sent, " + std::to_string(received) +
+             " received");
+        return false;
+      }
+      if (failures_ >= 10) return false;
+    }
+    top_->ftd_siso_in_valid = 0;
+    top_->ftd_eng_hold = 0;
+    if (received != pairs) {
+      fail("half " + std::to_string(half.h) + ": " + std::to_string(received) +
+           " output pairs for N=" + std::to_string(n));
+    }
+    if (sent != pairs) {
+      fail("half " + std::to_string(half.h) + ": only " + std::to_string(sent) + " pairs taken");
+    }
+    if (!slowed) {
+      long expected = pairs + lag + kWindowPairs;
+      if (n >= kReportCycles || half.h == 0) {
+        std::printf("siso: half %d: %ld cycles from start to done, ceil(N/2) + lag + 32 + %ld\n",
+                    half.h, spent, spent - expected);
+      }
+      half_lengths_.push_back(spent - expected);
+    }
+    return failures_ == 0;
+  }
+
+ public:
+  // Every unstalled radix-4 half must take the same cycles over its pairs,
+  // lag and window
+  bool half_lengths_agree() const {
+    for (long extra : half_lengths_) {
+      if (extra != half_lengths_.front()) return false;
+    }
+    return true;
+  }
+  long half_length_extra() const { return half_lengths_.empty() ? -1 : half_lengths_.front(); }
+  size_t half_length_count() const { return half_lengths_.size(); }
+
+ private:
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vftd_siso> top_;
   int failures_ = 0;
   long cycles_ = 0;
+  long hold_cycles_ = 0;
+  long starve_cycles_ = 0;
+  long single_pairs_ = 0;
+  std::vector<long> half_lengths_;
 };
 
 std::vector<Case> ci_cases() {
@@ -559,6 +786,156 @@ std::vector<Case> long_cases() {
   return cases;
 }
 
+// Radix-4 cases: the acquisition lengths at the ends of their range and
+// around the window, odd N and N not a multiple of 64, gaps and hold pulses
+std::vector<Case> ci_cases_radix4() {
+  std::vector<Case> cases;
+
+  // Every acquisition length on short frames, odd N for odd V
+  for (int v = 0; v <= 128; ++v) {
+    Case test;
+    test.name = "r4-sweep-v" + std::to_string(v);
+    test.n = 256 + (v * 53) % 200;
+    if ((test.n % 2) != (v % 2)) ++test.n;
+    test.acq_len = v;
+    test.rate = v % 4;
+    test.iterations = 2;
+    test.seed = 41000 + v;
+    test.stall_percent = (v % 5 == 0) ? 30 : 0;
+    test.hold_percent = (v % 5 == 2) ? 25 : 0;
+    cases.push_back(test);
+  }
+
+  // The named lengths on odd, even and whole-window N, three iterations
+  int lengths[] = {0, 1, 79, 80, 127, 128};
+  int sizes[] = {1001, 1030, 1024, 2999};
+  for (int size : sizes) {
+    for (int v : lengths) {
+      Case test;
+      test.name = "r4-n" + std::to_string(size) + "-v" + std::to_string(v);
+      test.n = size;
+      test.acq_len = v;
+      test.rate = (size + v) % 4;
+      test.iterations = 3;
+      test.seed = 42000 + size + v;
+      test.other_poly = v % 2 == 1;
+      test.stall_percent = (v == 79 || v == 128) ? 25 : 0;
+      test.hold_percent = (v == 1 || v == 127 || v == 128) ? 20 : 0;
+      cases.push_back(test);
+    }
+  }
+
+  // One to three steps in the last window, seeds on the single pair
+  int short_sizes[] = {257, 258, 259, 321};
+  int short_lengths[] = {0, 1, 2, 3, 63, 64, 65, 66, 127, 128};
+  for (int size : short_sizes) {
+    for (int v : short_lengths) {
+      Case test;
+      test.name = "r4-short-n" + std::to_string(size) + "-v" + std::to_string(v);
+      test.n = size;
+      test.acq_len = v;
+      test.rate = v % 4;
+      test.iterations = 2;
+      test.seed = 43000 + size + v;
+      test.hold_percent = v % 3 == 0 ? 15 : 0;
+      cases.push_back(test);
+    }
+  }
+
+  Case large;
+  large.name = "r4-n8920";
+  large.n = 8920;
+  large.rate = 1;
+  large.acq_len = 80;
+  large.iterations = 2;
+  large.ebn0 = 0.8;
+  large.seed = 44001;
+  cases.push_back(large);
+
+  Case odd_large;
+  odd_large.name = "r4-n8919";
+  odd_large.n = 8919;
+  odd_large.rate = 3;
+  odd_large.acq_len = 127;
+  odd_large.iterations = 2;
+  odd_large.ebn0 = 0.6;
+  odd_large.seed = 44002;
+  cases.push_back(odd_large);
+
+  // Saturated channel values with the widest extrinsic range
+  Case saturated;
+  saturated.name = "r4-saturated";
+  saturated.n = 513;
+  saturated.rate = 3;
+  saturated.iterations = 4;
+  saturated.saturated = true;
+  saturated.kappa = 63;
+  saturated.acq_len = 127;
+  saturated.seed = 45001;
+  saturated.hold_percent = 10;
+  cases.push_back(saturated);
+
+  // Reset in mid-traffic, in the first window, in acquisition and in the drain
+  int reset_points[] = {5, 120, 300};
+  for (int point : reset_points) {
+    Case test;
+    test.name = "r4-reset-" + std::to_string(point);
+    test.n = 301;
+    test.rate = point % 4;
+    test.acq_len = 97;
+    test.iterations = 2;
+    test.reset_cycle = point;
+    test.hold_percent = 20;
+    test.seed = 46000 + point;
+    cases.push_back(test);
+  }
+
+  Case stalled;
+  stalled.name = "r4-gaps-holds";
+  stalled.n = 701;
+  stalled.rate = 0;
+  stalled.acq_len = 101;
+  stalled.iterations = 3;
+  stalled.stall_percent = 50;
+  stalled.hold_percent = 40;
+  stalled.seed = 47001;
+  cases.push_back(stalled);
+  return cases;
+}
+
+std::vector<Case> long_cases_radix4() {
+  std::vector<Case> cases;
+  int sizes[] = {256, 257, 259, 301, 1785, 3567};
+  for (int size : sizes) {
+    for (int v = 0; v <= 128; v += (size > 1000 ? 15 : 1)) {
+      Case test;
+      test.name = "r4-long-n" + std::to_string(size) + "-v" + std::to_string(v);
+      test.n = size;
+      test.acq_len = v;
+      test.rate = v % 4;
+      test.iterations = 3;
+      test.seed = 50000 + size + v;
+      test.stall_percent = (v % 3 == 0) ? 20 : 0;
+      test.hold_percent = (v % 4 == 1) ? 25 : 0;
+      test.other_poly = v % 2 == 1;
+      cases.push_back(test);
+    }
+  }
+  for (int n = 8913; n <= 8920; ++n) {
+    Case test;
+    test.name = "r4-long-n" + std::to_string(n);
+    test.n = n;
+    test.rate = n % 4;
+    test.acq_len = 64 + n % 65;
+    test.iterations = 2;
+    test.ebn0 = 0.6;
+    test.seed = 60000 + n;
+    test.hold_percent = n % 2 ? 10 : 0;
+    cases.push_back(test);
+  }
+  return cases;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -570,10 +947,10 @@ int main(int argc, char** argv) {
   }
   std::vector<Case> cases;
   if (suite == "ci") {
-    cases = ci_cases();
+    cases = kRadix == 4 ? ci_cases_radix4() : ci_cases();
     if (!profile_cases(profiles, 2, cases)) return 1;
   } else if (suite == "long") {
-    cases = long_cases();
+    cases = kRadix == 4 ? long_cases_radix4() : long_cases();
     if (!profile_cases(profiles, 4, cases)) return 1;
   } else {
     std::printf("siso: FAIL unknown suite %s\n", suite.c_str());
@@ -588,8 +965,25 @@ int main(int argc, char** argv) {
   }
   double seconds =
       std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
-  std::printf("siso: LOGMAP=%d suite %s: %zu cases, %d failed, %ld cycles, %.1f s\n",
-              FTD_SISO_LOGMAP, suite.c_str(), cases.size(), failed, bench.cycles(), seconds);
+  if (kRadix == 4) {
+    std::printf("siso: RADIX=4: %ld held cycles, %ld starved cycles, %ld single pairs\n",
+                bench.hold_cycles(), bench.starve_cycles(), bench.single_pairs());
+    if (bench.hold_cycles() == 0 || bench.starve_cycles() == 0 || bench.single_pairs() == 0) {
+      std::printf("siso: FAIL the suite held, starved or met a single pair in no cycle\n");
+      ++failed;
+    }
+    if (bench.half_length_count() == 0 || !bench.half_lengths_agree()) {
+      std::printf("siso: FAIL unstalled halves differ from ceil(N/2) + lag + 32 + %ld\n",
+                  bench.half_length_extra());
+      ++failed;
+    } else {
+      std::printf("siso: RADIX=4: %zu unstalled halves, each ceil(N/2) + lag + 32 + %ld cycles\n",
+                  bench.half_length_count(), bench.half_length_extra());
+    }
+  }
+  std::printf("siso: LOGMAP=%d RADIX=%d suite %s: %zu cases, %d failed, %ld cycles, %.1f s\n",
+              FTD_SISO_LOGMAP, kRadix, suite.c_str(), cases.size(), failed, bench.cycles(),
+              seconds);
   std::printf("siso: %s\n", failed == 0 ? "PASS" : "FAIL");
   return failed == 0 ? 0 : 1;
 }

@@ -1,0 +1,485 @@
+// Recursion core at two steps per cycle
+
+module ftd_siso_radix4 #(
+    parameter LOGMAP = 1
+) (
+    clk,
+    rst_n,
+    ftd_eng_hold,
+    ftd_siso_in_valid,
+    ftd_siso_in_ready,
+    ftd_siso_in_apri,
+    ftd_siso_in_rs,
+    ftd_siso_in_r1,
+    ftd_siso_in_r2,
+    ftd_siso_in_r3,
+    ftd_siso_in_tx,
+    ftd_siso_in_addr,
+    ftd_seq_half_start,
+    ftd_seq_half_c2,
+    ftd_seq_half_first,
+    ftd_seq_term_start,
+    ftd_siso_term_done,
+    ftd_siso_half_done,
+    ftd_eng_starve,
+    ftd_bm_tail,
+    ftd_csr_n,
+    ftd_csr_acq_len,
+    ftd_csr_labels_a,
+    ftd_csr_labels_b,
+    ftd_csr_corr,
+    half_c2,
+    out_pair,
+    out_step,
+    out_last,
+    out_single,
+    out_alpha,
+    out_beta,
+    out_entry,
+    tick,
+    busy,
+    term_busy,
+    read_en,
+    read_bank,
+    fwd_run_s3,
+    bwd_run_s3,
+    acq_run_s3,
+    fwd_metrics,
+    bwd_metrics,
+    acq0_metrics,
+    acq1_metrics
+);
+
+  `include "ftd_defs.vh"
+  `include "ftd_siso_defs.vh"
+  `include "ftd_radix4_defs.vh"
+
+  localparam integer PAIR_W = FTD_R4_WIN_PAIR_W;
+  localparam integer PAIR_ENTRY_W = FTD_R4_STEPS * FTD_SISO_ENTRY_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire ftd_eng_hold;
+  input wire ftd_siso_in_valid;
+  output wire ftd_siso_in_ready;
+  input wire [FTD_R4_PAIR_EXT_W-1:0] ftd_siso_in_apri;
+  input wire [FTD_R4_PAIR_LLR_W-1:0] ftd_siso_in_rs;
+  input wire [FTD_R4_PAIR_LLR_W-1:0] ftd_siso_in_r1;
+  input wire [FTD_R4_PAIR_LLR_W-1:0] ftd_siso_in_r2;
+  input wire [FTD_R4_PAIR_LLR_W-1:0] ftd_siso_in_r3;
+  input wire [FTD_R4_PAIR_TX_W-1:0] ftd_siso_in_tx;
+  input wire [FTD_R4_PAIR_ADDR_W-1:0] ftd_siso_in_addr;
+  input wire ftd_seq_half_start;
+  input wire ftd_seq_half_c2;
+  input wire ftd_seq_half_first;
+  input wire ftd_seq_term_start;
+  output wire ftd_siso_term_done;
+  output wire ftd_siso_half_done;
+  output wire ftd_eng_starve;
+  input wire [FTD_SISO_TAIL_BUS_W-1:0] ftd_bm_tail;
+  input wire [FTD_N_W-1:0] ftd_csr_n;
+  input wire [FTD_ACQ_W-1:0] ftd_csr_acq_len;
+  input wire [FTD_LABELS_W-1:0] ftd_csr_labels_a;
+  input wire [FTD_LABELS_W-1:0] ftd_csr_labels_b;
+  input wire [FTD_CORR_TABLE_W-1:0] ftd_csr_corr;
+  output wire half_c2;
+  output wire out_pair;
+  output wire [FTD_N_W-1:0] out_step;
+  output wire out_last;
+  output wire out_single;
+  output wire [FTD_R4_PAIR_SM_W-1:0] out_alpha;
+  output wire [FTD_R4_PAIR_SM_W-1:0] out_beta;
+  output wire [PAIR_ENTRY_W-1:0] out_entry;
+  output wire tick;
+  output wire busy;
+  output wire term_busy;
+  output wire [FTD_SISO_READERS-1:0] read_en;
+  output wire [FTD_SISO_READERS*FTD_SISO_BANK_W-1:0] read_bank;
+  output wire fwd_run_s3;
+  output wire bwd_run_s3;
+  output wire [FTD_SISO_ACQ_UNITS-1:0] acq_run_s3;
+  output wire [FTD_SM_VEC_W-1:0] fwd_metrics;
+  output wire [FTD_SM_VEC_W-1:0] bwd_metrics;
+  output wire [FTD_SM_VEC_W-1:0] acq0_metrics;
+  output wire [FTD_SM_VEC_W-1:0] acq1_metrics;
+
+  // Scheduler outputs
+  wire accept_open;
+  wire write_en;
+  wire [FTD_SISO_BANK_W-1:0] write_bank;
+  wire [PAIR_W-1:0] write_addr;
+  wire [FTD_SISO_READERS*PAIR_W-1:0] read_addr;
+  wire fwd_load_s2;
+  wire fwd_single_s3;
+  wire [PAIR_W-1:0] fwd_alpha_addr_s3;
+  wire bwd_load_s2;
+  wire [FTD_SISO_SRC_W-1:0] bwd_source_s2;
+  wire bwd_alpha_read_s2;
+  wire [PAIR_W-1:0] bwd_alpha_addr_s2;
+  wire bwd_single_s1;
+  wire bwd_single_s3;
+  wire bwd_first_s3;
+  wire [FTD_N_W-1:0] bwd_step_s3;
+  wire bwd_last_s3;
+  wire bwd_capture_s3;
+  wire bwd_capture_mid_s3;
+  wire [FTD_SISO_SEED_ADDR_W-1:0] bwd_capture_addr_s3;
+  wire [FTD_SISO_ACQ_UNITS-1:0] acq_load_s2;
+  wire [FTD_SISO_ACQ_UNITS-1:0] acq_single_s1;
+  wire [FTD_SISO_ACQ_UNITS-1:0] acq_single_s3;
+  wire [FTD_SISO_KIND_W-1:0] start_kind_s2;
+  wire seed_read;
+  wire [FTD_SISO_SEED_ADDR_W-1:0] seed_read_addr;
+
+  // Input stage
+  wire fifo_in_ready;
+  wire fifo_out_valid;
+  wire [PAIR_ENTRY_W-1:0] fifo_entry;
+  wire [PAIR_ENTRY_W-1:0] in_entry;
+  // verilator lint_off UNUSEDSIGNAL
+  // The fill level of the input stage is not needed
+  wire [FTD_SISO_IN_COUNT_W-1:0] fifo_count;
+  // verilator lint_on UNUSEDSIGNAL
+  wire pair_accept;
+
+  // Pack both steps, the address in constituent-2 entries and rs, tx otherwise
+  genvar half;
+  generate
+    for (half = 0; half < FTD_R4_STEPS; half = half + 1) begin : g_pack
+      wire [FTD_SISO_SIDE_W-1:0] side;
+
+      assign side = half_c2 ? ftd_siso_in_addr[half*FTD_N_W+:FTD_N_W] : {
+        {FTD_SISO_SIDE_PAD_W{1'b0}},
+        ftd_siso_in_tx[half*FTD_SISO_TX_W+:FTD_SISO_TX_W],
+        ftd_siso_in_rs[half*FTD_LLR_W+:FTD_LLR_W]
+      };
+      assign in_entry[half*FTD_SISO_ENTRY_W+:FTD_SISO_ENTRY_W] = {
+        side,
+        ftd_siso_in_r3[half*FTD_LLR_W+:FTD_LLR_W],
+        ftd_siso_in_r2[half*FTD_LLR_W+:FTD_LLR_W],
+        ftd_siso_in_r1[half*FTD_LLR_W+:FTD_LLR_W],
+        ftd_siso_in_apri[half*FTD_EXT_W+:FTD_EXT_W]
+      };
+    end
+  endgenerate
+
+  assign ftd_siso_in_ready = !ftd_eng_hold && accept_open && fifo_in_ready;
+  assign pair_accept = ftd_siso_in_valid && ftd_siso_in_ready;
+
+  ftd_fifo #(
+      .WIDTH(PAIR_ENTRY_W),
+      .DEPTH(FTD_SISO_IN_DEPTH),
+      .COUNT_WIDTH(FTD_SISO_IN_COUNT_W)
+  ) u_in_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(pair_accept),
+      .in_ready(fifo_in_ready),
+      .in_data(in_entry),
+      .out_valid(fifo_out_valid),
+      .out_ready(tick && write_en),
+      .out_data(fifo_entry),
+      .count(fifo_count)
+  );
+
+  // Schedule
+  ftd_siso_sched_radix4 u_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hold(ftd_eng_hold),
+      .ftd_seq_half_start(ftd_seq_half_start),
+      .ftd_seq_half_c2(ftd_seq_half_c2),
+      .ftd_seq_half_first(ftd_seq_half_first),
+      .ftd_csr_n(ftd_csr_n),
+      .ftd_csr_acq_len(ftd_csr_acq_len),
+      .pair_valid(fifo_out_valid),
+      .pair_accept(pair_accept),
+      .tick(tick),
+      .starve(ftd_eng_starve),
+      .half_c2(half_c2),
+      .accept_open(accept_open),
+      .half_done(ftd_siso_half_done),
+      .busy(busy),
+      .write_en(write_en),
+      .write_bank(write_bank),
+      .write_addr(write_addr),
+      .read_en(read_en),
+      .read_bank(read_bank),
+      .read_addr(read_addr),
+      .fwd_load_s2(fwd_load_s2),
+      .fwd_run_s3(fwd_run_s3),
+      .fwd_single_s3(fwd_single_s3),
+      .fwd_alpha_addr_s3(fwd_alpha_addr_s3),
+      .bwd_load_s2(bwd_load_s2),
+      .bwd_source_s2(bwd_source_s2),
+      .bwd_alpha_read_s2(bwd_alpha_read_s2),
+      .bwd_alpha_addr_s2(bwd_alpha_addr_s2),
+      .bwd_single_s1(bwd_single_s1),
+      .bwd_run_s3(bwd_run_s3),
+      .bwd_single_s3(bwd_single_s3),
+      .bwd_first_s3(bwd_first_s3),
+      .bwd_step_s3(bwd_step_s3),
+      .bwd_last_s3(bwd_last_s3),
+      .bwd_capture_s3(bwd_capture_s3),
+      .bwd_capture_mid_s3(bwd_capture_mid_s3),
+      .bwd_capture_addr_s3(bwd_capture_addr_s3),
+      .acq_load_s2(acq_load_s2),
+      .acq_single_s1(acq_single_s1),
+      .acq_run_s3(acq_run_s3),
+      .acq_single_s3(acq_single_s3),
+      .start_kind_s2(start_kind_s2),
+      .seed_read(seed_read),
+      .seed_read_addr(seed_read_addr)
+  );
+
+  // Input buffer
+  wire [FTD_SISO_READERS*PAIR_ENTRY_W-1:0] read_data_s1;
+
+  ftd_siso_inbuf_radix4 u_inbuf (
+      .clk(clk),
+      .tick(tick),
+      .write_en(write_en),
+      .write_bank(write_bank),
+      .write_addr(write_addr),
+      .write_data(fifo_entry),
+      .read_en(read_en),
+      .read_bank(read_bank),
+      .read_addr(read_addr),
+      .read_data_s1(read_data_s1)
+  );
+
+  // Split each reader's pair into the steps of its two levels
+  // The forward unit takes step 2j first. The backward and acquisition units
+  // take step 2j + 1 first, or step 2j alone in a single pair.
+  wire [PAIR_ENTRY_W-1:0] fwd_pair_s1;
+  wire [PAIR_ENTRY_W-1:0] bwd_pair_s1;
+  wire [PAIR_ENTRY_W-1:0] acq0_pair_s1;
+  wire [PAIR_ENTRY_W-1:0] acq1_pair_s1;
+  wire [FTD_SISO_ENTRY_W-1:0] bwd_first_entry_s1;
+  wire [FTD_SISO_ENTRY_W-1:0] acq0_first_entry_s1;
+  wire [FTD_SISO_ENTRY_W-1:0] acq1_first_entry_s1;
+
+  assign fwd_pair_s1 = read_data_s1[FTD_SISO_READ_FWD*PAIR_ENTRY_W+:PAIR_ENTRY_W];
+  assign bwd_pair_s1 = read_data_s1[FTD_SISO_READ_BWD*PAIR_ENTRY_W+:PAIR_ENTRY_W];
+  assign acq0_pair_s1 = read_data_s1[FTD_SISO_READ_ACQ0*PAIR_ENTRY_W+:PAIR_ENTRY_W];
+  assign acq1_pair_s1 = read_data_s1[FTD_SISO_READ_ACQ1*PAIR_ENTRY_W+:PAIR_ENTRY_W];
+  assign bwd_first_entry_s1 = bwd_single_s1 ? bwd_pair_s1[FTD_SISO_ENTRY_W-1:0] :
+      bwd_pair_s1[FTD_SISO_ENTRY_W+:FTD_SISO_ENTRY_W];
+  assign acq0_first_entry_s1 = acq_single_s1[0] ? acq0_pair_s1[FTD_SISO_ENTRY_W-1:0] :
+      acq0_pair_s1[FTD_SISO_ENTRY_W+:FTD_SISO_ENTRY_W];
+  assign acq1_first_entry_s1 = acq_single_s1[1] ? acq1_pair_s1[FTD_SISO_ENTRY_W-1:0] :
+      acq1_pair_s1[FTD_SISO_ENTRY_W+:FTD_SISO_ENTRY_W];
+
+  // Termination metrics
+  // The termination init runs between frames and does not follow the hold.
+  wire [FTD_SM_VEC_W-1:0] term_metrics_c1;
+  wire [FTD_SM_VEC_W-1:0] term_metrics_c2;
+
+  ftd_siso_term u_term (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ftd_seq_term_start(ftd_seq_term_start),
+      .ftd_bm_tail(ftd_bm_tail),
+      .ftd_csr_labels_a(ftd_csr_labels_a),
+      .ftd_csr_labels_b(ftd_csr_labels_b),
+      .ftd_siso_term_done(ftd_siso_term_done),
+      .busy(term_busy),
+      .term_metrics_c1(term_metrics_c1),
+      .term_metrics_c2(term_metrics_c2)
+  );
+
+  // Seeds and start vectors
+  wire [FTD_SM_VEC_W-1:0] bwd_next_mid;
+  wire [FTD_SM_VEC_W-1:0] bwd_next;
+  wire [FTD_SM_VEC_W-1:0] capture_metrics;
+  wire [FTD_SM_VEC_W-1:0] start_metrics;
+
+  assign capture_metrics = bwd_capture_mid_s3 ? bwd_next_mid : bwd_next;
+
+  ftd_siso_seed u_seed (
+      .clk(clk),
+      .rst_n(rst_n),
+      .capture(tick && bwd_run_s3 && bwd_capture_s3),
+      .capture_addr(bwd_capture_addr_s3),
+      .capture_metrics(capture_metrics),
+      .read_en(seed_read),
+      .read_addr(seed_read_addr),
+      .start_kind(start_kind_s2),
+      .term_metrics(half_c2 ? term_metrics_c2 : term_metrics_c1),
+      .start_metrics(start_metrics)
+  );
+
+  // Labels of the current constituent
+  wire [FTD_LABELS_W-1:0] labels;
+  assign labels = half_c2 ? ftd_csr_labels_b : ftd_csr_labels_a;
+
+  // Forward unit
+  wire [FTD_SM_VEC_W-1:0] alpha_init;
+  wire [FTD_SM_VEC_W-1:0] fwd_next_mid;
+  // verilator lint_off UNUSEDSIGNAL
+  // The forward unit stores its metrics before the step and after the first
+  // level, never after the second
+  wire [FTD_SM_VEC_W-1:0] fwd_next;
+  wire [FTD_SM_VEC_W-1:0] fwd_mid;
+  wire [FTD_SM_VEC_W-1:0] bwd_mid;
+  wire [FTD_SM_VEC_W-1:0] acq0_mid;
+  wire [FTD_SM_VEC_W-1:0] acq1_mid;
+  // verilator lint_on UNUSEDSIGNAL
+  localparam [FTD_SM_W-1:0] ALPHA_OTHER = FTD_SM_INIT_OTHER[FTD_SM_W-1:0];
+
+  assign alpha_init = {{(FTD_STATES - 1) {ALPHA_OTHER}}, {FTD_SM_W{1'b0}}};
+
+  ftd_siso_unit_radix4 #(
+      .FORWARD(1),
+      .LOGMAP (LOGMAP)
+  ) u_fwd (
+      .clk(clk),
+      .enable(tick),
+      .c2(half_c2),
+      .first_entry_s1(fwd_pair_s1[FTD_SISO_ENTRY_W-1:0]),
+      .second_entry_s1(fwd_pair_s1[FTD_SISO_ENTRY_W+:FTD_SISO_ENTRY_W]),
+      .labels(labels),
+      .corr_table(ftd_csr_corr),
+      .load_s2(fwd_load_s2),
+      .load_metrics(alpha_init),
+      .run_s3(fwd_run_s3),
+      .single_s3(fwd_single_s3),
+      .metrics(fwd_metrics),
+      .mid_metrics(fwd_mid),
+      .next_mid_metrics(fwd_next_mid),
+      .next_metrics(fwd_next)
+  );
+
+  // Acquisition units
+  wire [FTD_SM_VEC_W-1:0] acq0_next_mid;
+  wire [FTD_SM_VEC_W-1:0] acq0_next;
+  wire [FTD_SM_VEC_W-1:0] acq1_next_mid;
+  wire [FTD_SM_VEC_W-1:0] acq1_next;
+
+  ftd_siso_unit_radix4 #(
+      .FORWARD(0),
+      .LOGMAP (LOGMAP)
+  ) u_acq0 (
+      .clk(clk),
+      .enable(tick),
+      .c2(half_c2),
+      .first_entry_s1(acq0_first_entry_s1),
+      .second_entry_s1(acq0_pair_s1[FTD_SISO_ENTRY_W-1:0]),
+      .labels(labels),
+      .corr_table(ftd_csr_corr),
+      .load_s2(acq_load_s2[0]),
+      .load_metrics(start_metrics),
+      .run_s3(acq_run_s3[0]),
+      .single_s3(acq_single_s3[0]),
+      .metrics(acq0_metrics),
+      .mid_metrics(acq0_mid),
+      .next_mid_metrics(acq0_next_mid),
+      .next_metrics(acq0_next)
+  );
+
+  ftd_siso_unit_radix4 #(
+      .FORWARD(0),
+      .LOGMAP (LOGMAP)
+  ) u_acq1 (
+      .clk(clk),
+      .enable(tick),
+      .c2(half_c2),
+      .first_entry_s1(acq1_first_entry_s1),
+      .second_entry_s1(acq1_pair_s1[FTD_SISO_ENTRY_W-1:0]),
+      .labels(labels),
+      .corr_table(ftd_csr_corr),
+      .load_s2(acq_load_s2[1]),
+      .load_metrics(start_metrics),
+      .run_s3(acq_run_s3[1]),
+      .single_s3(acq_single_s3[1]),
+      .metrics(acq1_metrics),
+      .mid_metrics(acq1_mid),
+      .next_mid_metrics(acq1_next_mid),
+      .next_metrics(acq1_next)
+  );
+
+  // Backward unit, started from an acquisition unit or a start vector
+  // An acquisition of one step ends on a single pair, so its result is the
+  // first level's.
+  reg [FTD_SM_VEC_W-1:0] bwd_start;
+
+  always @(*) begin
+    case (bwd_source_s2)
+      FTD_SISO_SRC_ACQ0: bwd_start = acq_single_s3[0] ? acq0_next_mid : acq0_next;
+      FTD_SISO_SRC_ACQ1: bwd_start = acq_single_s3[1] ? acq1_next_mid : acq1_next;
+      default: bwd_start = start_metrics;
+    endcase
+  end
+
+  ftd_siso_unit_radix4 #(
+      .FORWARD(0),
+      .LOGMAP (LOGMAP)
+  ) u_bwd (
+      .clk(clk),
+      .enable(tick),
+      .c2(half_c2),
+      .first_entry_s1(bwd_first_entry_s1),
+      .second_entry_s1(bwd_pair_s1[FTD_SISO_ENTRY_W-1:0]),
+      .labels(labels),
+      .corr_table(ftd_csr_corr),
+      .load_s2(bwd_load_s2),
+      .load_metrics(bwd_start),
+      .run_s3(bwd_run_s3),
+      .single_s3(bwd_single_s3),
+      .metrics(bwd_metrics),
+      .mid_metrics(bwd_mid),
+      .next_mid_metrics(bwd_next_mid),
+      .next_metrics(bwd_next)
+  );
+
+  // Alpha buffer, alpha of step 2j low and 2j + 1 high
+  // The first backward pair of a window takes its alpha from a bypass
+  // register, because the forward unit rewrites that entry in the same cycle.
+  wire [FTD_R4_PAIR_SM_W-1:0] alpha_write;
+  wire [FTD_R4_PAIR_SM_W-1:0] alpha_read;
+  reg  [FTD_R4_PAIR_SM_W-1:0] alpha_bypass;
+
+  assign alpha_write = {fwd_next_mid, fwd_metrics};
+
+  ftd_ram_1r1w #(
+      .WIDTH(FTD_R4_PAIR_SM_W),
+      .DEPTH(FTD_R4_WIN_PAIRS),
+      .ADDR_WIDTH(PAIR_W)
+  ) u_alpha (
+      .clk(clk),
+      .re(tick && bwd_alpha_read_s2),
+      .raddr(bwd_alpha_addr_s2),
+      .rdata(alpha_read),
+      .we(tick && fwd_run_s3),
+      .waddr(fwd_alpha_addr_s3),
+      .wdata(alpha_write)
+  );
+
+  always @(posedge clk) begin
+    if (tick && fwd_run_s3) begin
+      alpha_bypass <= alpha_write;
+    end
+  end
+
+  // Carry the backward pair to the output
+  reg [PAIR_ENTRY_W-1:0] bwd_entry_s2;
+  reg [PAIR_ENTRY_W-1:0] bwd_entry_s3;
+
+  always @(posedge clk) begin
+    if (tick) begin
+      bwd_entry_s2 <= bwd_pair_s1;
+      bwd_entry_s3 <= bwd_entry_s2;
+    end
+  end
+
+  // Output pair, beta_{2j+1} low and beta_{2j+2} high
+  // A single pair holds step N - 1, whose beta_N is the register itself.
+  assign out_pair   = tick && bwd_run_s3;
+  assign out_step   = bwd_step_s3;
+  assign out_last   = bwd_last_s3;
+  assign out_single = bwd_single_s3;
+  assign out_alpha  = bwd_first_s3 ? alpha_bypass : alpha_read;
+  assign out_beta   = {bwd_metrics, bwd_single_s3 ? bwd_metrics : bwd_next_mid};
+  assign out_entry  = bwd_entry_s3;
+
+endmodule
