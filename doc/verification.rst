@@ -111,6 +111,20 @@ level.
        N = 1,784 and 8,920, saturated inputs with kappa 63, input stalls,
        reset in the first window, in acquisition and in the drain, against
        the model trace. ``unit-siso-long`` sweeps further outside CI
+   * - ``unit-siso-r4``
+     - ``ftd_siso`` at ``RADIX`` 4, ``tb_ftd_siso.cpp``
+     - Every output pair against the model trace in both arithmetics:
+       alpha and beta of both steps, the stored inputs, the pair order, the
+       last and single flags. Every V from 0 to 128 on short frames, V = 0,
+       1, 79, 80, 127 and 128 on odd, even and whole-window N, one to three
+       steps in the last window, N = 8,919 and 8,920, saturated inputs,
+       reset under traffic, input gaps and random ``ftd_eng_hold`` pulses,
+       two or more iterations so that both constituents use their seeds.
+       The suite fails unless it holds, starves and meets single pairs, and
+       unless every half without gaps or holds takes ceil(N/2) + L + 38
+       cycles from ``ftd_seq_half_start`` to ``ftd_siso_half_done``, where
+       L = max(2 ceil(V/2), 1). ``unit-siso-r4-long`` sweeps further outside
+       CI
    * - ``unit-siso-radix4``
      - ``ftd_siso_acs_radix4``, ``tb_acs_radix4.cpp``
      - The radix-4 ACS in all four settings of FORWARD and LOGMAP against two

@@ -181,6 +181,8 @@ module ftd_engine #(
   wire [FTD_N_W-1:0] ftd_siso_in_addr;
   wire ftd_siso_term_done;
   wire ftd_siso_half_done;
+  wire ftd_eng_starve;
+  wire ftd_siso_out_single;
   wire ftd_siso_out_valid;
   wire [FTD_N_W-1:0] ftd_siso_out_k;
   wire [FTD_SM_VEC_W-1:0] ftd_siso_out_alpha;
@@ -395,6 +397,7 @@ module ftd_engine #(
   ) u_siso (
       .clk(clk),
       .rst_n(rst_n),
+      .ftd_eng_hold(1'b0),
       .ftd_csr_n(ftd_csr_n),
       .ftd_csr_labels_a(ftd_csr_labels_a),
       .ftd_csr_labels_b(ftd_csr_labels_b),
@@ -415,7 +418,9 @@ module ftd_engine #(
       .ftd_siso_in_r3(ftd_siso_in_r3),
       .ftd_siso_in_tx(ftd_siso_in_tx),
       .ftd_siso_in_addr(ftd_siso_in_addr),
+      .ftd_siso_in_single(1'b0),
       .ftd_siso_half_done(ftd_siso_half_done),
+      .ftd_eng_starve(ftd_eng_starve),
       .ftd_siso_out_valid(ftd_siso_out_valid),
       .ftd_siso_out_k(ftd_siso_out_k),
       .ftd_siso_out_alpha(ftd_siso_out_alpha),
@@ -427,6 +432,7 @@ module ftd_engine #(
       .ftd_siso_out_r3(ftd_siso_out_r3),
       .ftd_siso_out_tx(ftd_siso_out_tx),
       .ftd_siso_out_addr(ftd_siso_out_addr),
+      .ftd_siso_out_single(ftd_siso_out_single),
       .ftd_siso_out_last(ftd_siso_out_last)
   );
 
@@ -477,6 +483,6 @@ module ftd_engine #(
 
   // Status the shell itself does not use
   assign unused_engine = ^{ftd_bm_step_last, ftd_bm_busy, ftd_siso_half_done, ftd_eng_join_in_ready,
-                           ftd_seq_iter, ftd_seq_bound};
+                           ftd_seq_iter, ftd_seq_bound, ftd_eng_starve, ftd_siso_out_single};
 
 endmodule
