@@ -226,6 +226,7 @@ module ftd_siso #(
       // No single pairs and no starving at radix-2
       assign ftd_siso_out_single = 1'b0;
       assign ftd_eng_starve = 1'b0;
+
       // Scheduler outputs
       wire half_c2;
       wire accept_open;
