@@ -5,7 +5,7 @@ PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
 # Units in layout order, smallest first
 PNR_BLOCKS ?= ftd_ctl_sched ftd_ctl_seq ftd_out ftd_bm ftd_in ftd_pi ftd_csr \
   ftd_siso_sched ftd_siso_seed ftd_siso_inbuf ftd_siso_unit ftd_siso_unit_backward ftd_ring ftd_ring_reduced ftd_sync ftd_llr \
-  ftd_engine_channel ftd_siso
+  ftd_engine_channel ftd_siso ftd_sync_corr ftd_sync_prep ftd_sync_decide ftd_sync_frame
 
 # Floorplan of the units with macros
 PNR_UTILIZATION_ftd_ring := 35
@@ -38,6 +38,12 @@ PNR_HALO_ftd_engine_channel := 4 2
 # Its correlator paths ended 15 ps short after global routing with the
 # default repair, so repair aims 50 ps past zero and keeps its last pass.
 PNR_FLOW_ftd_sync := SKIP_LAST_GASP=0 SETUP_SLACK_MARGIN=50
+
+# ftd_sync unit by unit
+# ftd_sync is past 40,000 cells, and its detailed route needs more memory
+# than this machine has, so its sub-units are also laid out one by one. Only
+# the profile registers of ftd_sync itself are in no layout of their own.
+PNR_FLOW_ftd_sync_corr := SKIP_LAST_GASP=0 SETUP_SLACK_MARGIN=50
 
 # Wider hold margin for ftd_llr
 # The decision-bank macros take their clock about 27 ps after the flops that
