@@ -5,6 +5,7 @@ module ftd_llr_ext #(
 ) (
     clk,
     rst_n,
+    ftd_eng_hold,
     ftd_llr_c2,
     ftd_csr_kappa,
     ftd_seq_half_start,
@@ -32,6 +33,7 @@ module ftd_llr_ext #(
 
   input wire clk;
   input wire rst_n;
+  input wire ftd_eng_hold;
   input wire ftd_llr_c2;
   input wire [FTD_KAPPA_W-1:0] ftd_csr_kappa;
   input wire ftd_seq_half_start;
@@ -99,16 +101,18 @@ module ftd_llr_ext #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_pipe <= {(LAST - FIRST + 1) {1'b0}};
-    end else begin
+    end else if (!ftd_eng_hold) begin
       valid_pipe <= {valid_pipe[LAST-1:FIRST], ftd_llr_lam_valid};
     end
   end
 
   always @(posedge clk) begin
-    tag_pipe <= {tag_pipe[TAG_W*(LAST-FIRST)-1:0], ftd_llr_lam_last, ftd_llr_lam_addr};
-    rs_pipe  <= {rs_pipe[FTD_LLR_W*(RS_LAST-FIRST)-1:0], ftd_llr_lam_rs};
-    apri_s7  <= ftd_llr_lam_apri;
-    apri_s8  <= apri_s7;
+    if (!ftd_eng_hold) begin
+      tag_pipe <= {tag_pipe[TAG_W*(LAST-FIRST)-1:0], ftd_llr_lam_last, ftd_llr_lam_addr};
+      rs_pipe  <= {rs_pipe[FTD_LLR_W*(RS_LAST-FIRST)-1:0], ftd_llr_lam_rs};
+      apri_s7  <= ftd_llr_lam_apri;
+      apri_s8  <= apri_s7;
+    end
   end
 
   assign rs_s8 = rs_pipe[FTD_LLR_W*(HALF_STAGE-FIRST)+:FTD_LLR_W];
@@ -118,9 +122,11 @@ module ftd_llr_ext #(
       {ftd_llr_lam_one[FTD_LAMBDA_W-1], ftd_llr_lam_one};
 
   always @(posedge clk) begin
-    delta_s7 <= delta_next;
-    k_s7 <= ftd_llr_lam_k;
-    hard_s7 <= ftd_llr_lam_hard;
+    if (!ftd_eng_hold) begin
+      delta_s7 <= delta_next;
+      k_s7 <= ftd_llr_lam_k;
+      hard_s7 <= ftd_llr_lam_hard;
+    end
   end
 
   // Decide, zero counting as a one
@@ -133,7 +139,9 @@ module ftd_llr_ext #(
       {{(FTD_LLR_L_W - 1) {1'b0}}, delta_s7[FTD_DELTA_W-1] & delta_s7[0]};
 
   always @(posedge clk) begin
-    llr_s8 <= halved_s7;
+    if (!ftd_eng_hold) begin
+      llr_s8 <= halved_s7;
+    end
   end
 
   // Remove the a-priori, and in max-log constituent 1 the systematic LLR too
@@ -145,8 +153,10 @@ module ftd_llr_ext #(
   assign abs_next = llr_s8[FTD_LLR_L_W-1] ? -llr_s8 : llr_s8;
 
   always @(posedge clk) begin
-    ext_s9 <= ext_next;
-    abs_s9 <= abs_next;
+    if (!ftd_eng_hold) begin
+      ext_s9 <= ext_next;
+      abs_s9 <= abs_next;
+    end
   end
 
   // Track the smallest magnitude of the half
@@ -155,7 +165,7 @@ module ftd_llr_ext #(
       min_abs <= MIN_START;
     end else if (ftd_seq_half_start) begin
       min_abs <= MIN_START;
-    end else if (valid_pipe[ABS_STAGE] && abs_s9 < min_abs) begin
+    end else if (!ftd_eng_hold && valid_pipe[ABS_STAGE] && abs_s9 < min_abs) begin
       min_abs <= abs_s9;
     end
   end
@@ -185,10 +195,12 @@ module ftd_llr_ext #(
       assign unused_fraction = triple_next[1:0];
 
       always @(posedge clk) begin
-        negative_s10 <= ext_s9[FTD_LLR_EXT_W-1];
-        magnitude_s10 <= magnitude_next;
-        negative_s11 <= negative_s10;
-        scaled_s11 <= triple_next[FTD_LLR_MAG_W+1:2];
+        if (!ftd_eng_hold) begin
+          negative_s10 <= ext_s9[FTD_LLR_EXT_W-1];
+          magnitude_s10 <= magnitude_next;
+          negative_s11 <= negative_s10;
+          scaled_s11 <= triple_next[FTD_LLR_MAG_W+1:2];
+        end
       end
 
       // Restore the sign and add back the systematic LLR
@@ -198,7 +210,9 @@ module ftd_llr_ext #(
           {{(FTD_LLR_EXT_W - FTD_LLR_W) {rs_s11[FTD_LLR_W-1]}}, rs_s11};
 
       always @(posedge clk) begin
-        ext_s12 <= negative_s11 ? base - scaled_wide : base + scaled_wide;
+        if (!ftd_eng_hold) begin
+          ext_s12 <= negative_s11 ? base - scaled_wide : base + scaled_wide;
+        end
       end
 
       assign ext_clip = ext_s12;
@@ -216,7 +230,9 @@ module ftd_llr_ext #(
       under ? kappa_neg[FTD_EXT_W-1:0] : ext_clip[FTD_EXT_W-1:0];
 
   always @(posedge clk) begin
-    write_last <= write_next;
+    if (!ftd_eng_hold) begin
+      write_last <= write_next;
+    end
   end
 
   assign ftd_llr_xw_valid = valid_pipe[LAST];

@@ -5,6 +5,7 @@ module ftd_llr_lambda #(
 ) (
     clk,
     rst_n,
+    ftd_eng_hold,
     ftd_seq_half_start,
     ftd_seq_half_c2,
     ftd_llr_c2,
@@ -38,6 +39,7 @@ module ftd_llr_lambda #(
 
   input wire clk;
   input wire rst_n;
+  input wire ftd_eng_hold;
   input wire ftd_seq_half_start;
   input wire ftd_seq_half_c2;
   input wire ftd_llr_c2;
@@ -116,13 +118,13 @@ module ftd_llr_lambda #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s0 <= 1'b0;
-    end else begin
+    end else if (!ftd_eng_hold) begin
       valid_s0 <= ftd_siso_out_valid;
     end
   end
 
   always @(posedge clk) begin
-    if (ftd_siso_out_valid) begin
+    if (ftd_siso_out_valid && !ftd_eng_hold) begin
       k_s0 <= ftd_siso_out_k;
       alpha_s0 <= ftd_siso_out_alpha;
       beta_s0 <= ftd_siso_out_beta;
@@ -242,10 +244,12 @@ module ftd_llr_lambda #(
 
   // Register branch sums, leaves and tree levels
   always @(posedge clk) begin
-    ab_s1 <= ab_next;
-    gamma_s1 <= gamma_next;
-    heap_zero <= {leaf_zero_next, node_zero_next};
-    heap_one <= {leaf_one_next, node_one_next};
+    if (!ftd_eng_hold) begin
+      ab_s1 <= ab_next;
+      gamma_s1 <= gamma_next;
+      heap_zero <= {leaf_zero_next, node_zero_next};
+      heap_one <= {leaf_one_next, node_one_next};
+    end
   end
 
   // Carry the step fields
@@ -255,13 +259,15 @@ module ftd_llr_lambda #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_pipe <= {(STAGES - 1) {1'b0}};
-    end else begin
+    end else if (!ftd_eng_hold) begin
       valid_pipe <= {valid_pipe[STAGES-2:1], valid_s0};
     end
   end
 
   always @(posedge clk) begin
-    side_pipe <= {side_pipe[SIDE_W*(STAGES-2)-1:0], side_s0};
+    if (!ftd_eng_hold) begin
+      side_pipe <= {side_pipe[SIDE_W*(STAGES-2)-1:0], side_s0};
+    end
   end
 
   assign ftd_llr_lam_valid = valid_pipe[STAGES-1];

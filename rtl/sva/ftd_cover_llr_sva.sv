@@ -30,5 +30,5 @@ bind ftd_llr ftd_cover_llr_sva #(
     .rst_n(rst_n),
     .ftd_csr_kappa(ftd_csr_kappa),
     .ftd_siso_out_valid(ftd_siso_out_valid),
-    .ftd_siso_out_rs(ftd_siso_out_rs)
+    .ftd_siso_out_rs(ftd_siso_out_rs[0+:FTD_LLR_W])
 );

@@ -2,11 +2,13 @@
 
 #include <verilated.h>
 
+#include <algorithm>
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <iterator>
 #include <memory>
 #include <string>
 #include <vector>
@@ -20,13 +22,29 @@
 #ifndef FTD_LOGMAP
 #error "FTD_LOGMAP must match the LOGMAP parameter of the build"
 #endif
+#ifndef FTD_RADIX
+#error "FTD_RADIX must match the RADIX parameter of the build"
+#endif
 
 namespace {
 
-constexpr int kDecWords = 279;
+constexpr int kSteps = FTD_RADIX / 2;
 constexpr int kDecWordBits = 32;
 constexpr int kMetricBits = 12;
+constexpr int kAddrBits = 14;
+constexpr int kExtBits = 7;
+constexpr int kLlrBits = 6;
+constexpr int kTxBits = 4;
 constexpr int kDoneTimeout = 1000;
+
+// Cycles from the last step or pair on the input to the half done pulse,
+// counting only cycles without hold. They are the output stage of the latency
+// budget less the sequencer's decision cycle (14 with log-MAP, 17 with
+// max-log). A constituent-1 half may take up to one window time more for
+// the decision reorder and the CRC (64 cycles at radix-2, 32 at radix-4),
+// and a few cycles of margin for the last reads.
+constexpr int kOutputStage = FTD_LOGMAP ? 13 : 16;
+constexpr int kReorderBudget = 64 / kSteps + 4;
 constexpr uint64_t kWatchdogCycles = 2000000;
 constexpr int kMaxReports = 12;
 
@@ -43,6 +61,8 @@ struct CaseSpec {
   int gap_percent;      // chance of an idle cycle ahead of a step
   bool reset_mid;       // reset in the middle of half 1, then run it again
   uint64_t seed;
+  int hold_percent;     // chance of a hold cycle, radix-4 only
+  bool abandon;         // abandon the frame in the middle of half 2
 };
 
 // Cases run in both builds
@@ -63,6 +83,32 @@ const CaseSpec kCases[] = {
      false, 107},
     {"r16_n320_whole_windows", "profile_r16_n1784.txt", 320, 63, 32, false, false, -0.5, 2, 30,
      false, 108},
+};
+
+// Radix-4 cases, odd N among them, with random hold
+const CaseSpec kCasesRadix4[] = {
+    {"r12_n1784_crc16_pass", "profile_r12_n1784.txt", 0, 0, 16, false, false, 2.5, 2, 0, false,
+     201, 0, false},
+    {"r12_n1784_crc16_pass_hold", "profile_r12_n1784.txt", 0, 0, 16, false, false, 2.5, 2, 10,
+     false, 202, 25, false},
+    {"r13_n1001_crc16_fail_derand", "profile_r13_n1000.txt", 1001, 0, 16, true, false, 2.0, 2, 5,
+     false, 203, 15, false},
+    {"r13_n8920_crc32_pass", "profile_r13_n8920.txt", 0, 0, 32, false, false, 3.0, 2, 3, false,
+     204, 10, false},
+    {"r14_n701_kappa1_sat_crc32_fail", "profile_r14_n1784.txt", 701, 1, 32, true, true, 0.0, 2, 0,
+     false, 205, 30, false},
+    {"r16_n1784_kappa63_sat", "profile_r16_n1784.txt", 0, 63, 0, false, true, 0.0, 2, 20, false,
+     206, 40, false},
+    {"r13_n1783_low_snr_reset", "profile_r13_n1784.txt", 1783, 63, 16, false, false, 0.3, 2, 10,
+     true, 207, 20, false},
+    {"r12_n257_single_pair_window", "profile_r12_n1784.txt", 257, 20, 16, false, false, 3.0, 2, 0,
+     false, 208, 20, false},
+    {"r12_n321_crc32_pass", "profile_r12_n1784.txt", 321, 30, 32, false, false, 3.0, 2, 30, false,
+     209, 50, false},
+    {"r16_n320_whole_windows", "profile_r16_n1784.txt", 320, 63, 32, false, false, -0.5, 2, 30,
+     false, 210, 10, false},
+    {"r13_n1000_abandoned", "profile_r13_n1000.txt", 0, 0, 16, false, false, 2.0, 2, 5, false,
+     211, 20, true},
 };
 
 // Failure accounting
@@ -152,6 +198,8 @@ class Bench {
   void reset(int cycles) {
     top_->rst_n = 0;
     top_->ftd_eng_abandoned = 0;
+    top_->ftd_eng_hold = 0;
+    top_->ftd_siso_out_single = 0;
     drive_idle();
     top_->clk = 0;
     top_->eval();
@@ -164,18 +212,19 @@ class Bench {
   }
 
   // One half from the model's trace, optionally cut by a reset part way
-  void run_half(const ftd::HalfTrace& half, bool reset_mid) {
+  void run_half(const ftd::HalfTrace& half, bool reset_mid, bool abandon) {
     bool c2 = half.constituent == 1;
     int n = params_.n;
     int bank = static_cast<int>(rng_.below(2));
-    std::vector<int> order = ftd::output_order(n);
+    std::vector<int> order = input_order(n);
 
     if (reset_mid) {
       ignore_writes_ = true;
       start_half(c2, bank);
       size_t cut = order.size() * 2 / 5;
-      for (size_t i = 0; i < cut; ++i) feed_step(half, order[i], false);
-      std::printf("  half %d: reset after %zu of %d steps\n", half.h, cut, n);
+      for (size_t i = 0; i < cut; ++i) feed(half, order[i], false);
+      std::printf("  half %d: reset after %zu of %zu %s\n", half.h, cut, order.size(),
+                  kSteps == 1 ? "steps" : "pairs");
       apply_reset_mid_half();
       ignore_writes_ = false;
     }
@@ -188,9 +237,15 @@ class Bench {
     for (int k = 0; k < n; ++k) expected_[half.steps[k].in.addr] = half.steps[k].out.extrinsic;
 
     start_half(c2, bank);
+    size_t abandon_at = abandon ? order.size() / 2 : order.size();
     for (size_t i = 0; i < order.size(); ++i) {
       while (static_cast<int>(rng_.below(100)) < gap_percent_) idle_cycle();
-      feed_step(half, order[i], i + 1 == order.size());
+      if (i == abandon_at) {
+        top_->ftd_eng_abandoned = 1;
+        abandoned_ = true;
+        std::printf("  half %d: abandoned after %zu of %zu inputs\n", half.h, i, order.size());
+      }
+      feed(half, order[i], i + 1 == order.size());
     }
     drive_idle();
 
@@ -204,6 +259,29 @@ class Bench {
     score_.expect(done_seen_, format("half %d: no half done within %d cycles", half.h,
                                      kDoneTimeout));
     half_open_ = false;
+
+    // Done no later than the budget after the last input
+    int budget = kOutputStage + (c2 ? 0 : kReorderBudget);
+    score_.expect(done_latency_ <= budget,
+                  format("half %d: half done %d cycles after the last input, budget %d", half.h,
+                         done_latency_, budget));
+    if (c2 && !abandon) {
+      score_.expect(done_latency_ == kOutputStage,
+                    format("half %d: half done %d cycles after the last input, expected %d",
+                           half.h, done_latency_, kOutputStage));
+    }
+
+    if (abandon) {
+      score_.expect(abandoned_writes_ == 0,
+                    format("half %d: %d writes taken while abandoned", half.h, abandoned_writes_));
+      std::printf("  half %d (%s, abandoned): %d writes before the abandon, half done after %d\n",
+                  half.h, c2 ? "constituent 2" : "constituent 1", writes_, done_latency_);
+
+      // Keep the abandon past the pulse, as an abandoned frame ends there
+      idle_cycle();
+      settle_between_halves();
+      return;
+    }
 
     // Results valid with the pulse
     score_.expect(done_writes_ == n,
@@ -225,26 +303,43 @@ class Bench {
       bank_valid_[bank] = true;
       check_banks(half.h);
     }
-    std::printf("  half %d (%s, bank %d): %d writes, min_abs %d%s\n", half.h,
+    std::printf("  half %d (%s, bank %d): %d writes, min_abs %d%s, done after %d\n", half.h,
                 c2 ? "constituent 2" : "constituent 1", bank, writes_, done_min_abs_,
                 c2 ? "" : format(", crc %s, errors %d",
                                  !params_.crc_en ? "off" : done_crc_pass_ ? "pass" : "fail",
-                                 done_errors_).c_str());
+                                 done_errors_).c_str(), done_latency_);
 
-    // Random spacing before the next half, often none
+    settle_between_halves();
+  }
+
+  void set_gap_percent(int percent) { gap_percent_ = percent; }
+  void set_hold_percent(int percent) { hold_percent_ = percent; }
+
+ private:
+  // Steps, or pairs by their low step, in the order of the core output
+  static std::vector<int> input_order(int n) {
+    std::vector<int> order;
+    for (int k : ftd::output_order(n)) {
+      if (k % kSteps == 0) order.push_back(k);
+    }
+    return order;
+  }
+
+  // Random spacing before the next half, often none
+  void settle_between_halves() {
     int spacing = static_cast<int>(rng_.below(4));
     for (int i = 0; i < spacing; ++i) idle_cycle();
   }
 
-  void set_gap_percent(int percent) { gap_percent_ = percent; }
-
- private:
   void start_half(bool c2, int bank) {
     drive_idle();
     top_->ftd_seq_half_start = 1;
     top_->ftd_seq_half_c2 = c2;
     top_->ftd_seq_dec_bank = bank;
     top_->ftd_eng_abandoned = 0;
+    abandoned_ = false;
+    abandoned_writes_ = 0;
+    results_fixed_ = false;
     tick();
     top_->ftd_seq_half_start = 0;
   }
@@ -265,43 +360,97 @@ class Bench {
     bank_valid_[0] = bank_valid_[1] = false;
   }
 
-  void feed_step(const ftd::HalfTrace& half, int k, bool last) {
-    const ftd::StepTrace& step = half.steps[k];
+  // Present one step or pair until a cycle without hold takes it
+  void feed(const ftd::HalfTrace& half, int k, bool last) {
+    int n = params_.n;
     top_->ftd_siso_out_valid = 1;
     top_->ftd_siso_out_k = k;
-    for (int s = 0; s < ftd::kStates; ++s) {
-      set_field(top_->ftd_siso_out_alpha, kMetricBits * s, kMetricBits, step.alpha[s]);
-      set_field(top_->ftd_siso_out_beta, kMetricBits * s, kMetricBits, step.beta[s]);
-    }
-    top_->ftd_siso_out_apri = static_cast<uint32_t>(step.in.apri) & 0x7f;
-    top_->ftd_siso_out_rs = static_cast<uint32_t>(step.in.rs) & 0x3f;
-    top_->ftd_siso_out_r1 = static_cast<uint32_t>(step.in.r[0]) & 0x3f;
-    top_->ftd_siso_out_r2 = static_cast<uint32_t>(step.in.r[1]) & 0x3f;
-    top_->ftd_siso_out_r3 = static_cast<uint32_t>(step.in.r[2]) & 0x3f;
-    top_->ftd_siso_out_tx = step.in.tx;
-    top_->ftd_siso_out_addr = step.in.addr;
     top_->ftd_siso_out_last = last;
+    top_->ftd_siso_out_single = (kSteps > 1 && k + 1 == n) ? 1 : 0;
+    uint64_t apri = 0, rs = 0, r1 = 0, r2 = 0, r3 = 0, tx = 0, addr = 0;
+    for (int lane = 0; lane < kSteps; ++lane) {
+      bool present = k + lane < n;
+      const ftd::StepTrace* step = present ? &half.steps[k + lane] : nullptr;
+      for (int s = 0; s < ftd::kStates; ++s) {
+        int bit = kMetricBits * (ftd::kStates * lane + s);
+        set_field(top_->ftd_siso_out_alpha, bit, kMetricBits,
+                  present ? step->alpha[s] : rng_.below(4096));
+        set_field(top_->ftd_siso_out_beta, bit, kMetricBits,
+                  present ? step->beta[s] : rng_.below(4096));
+      }
+      uint64_t lane_apri = present ? static_cast<uint32_t>(step->in.apri) & 0x7f : rng_.below(128);
+      uint64_t lane_rs = present ? static_cast<uint32_t>(step->in.rs) & 0x3f : rng_.below(64);
+      uint64_t lane_r1 = present ? static_cast<uint32_t>(step->in.r[0]) & 0x3f : rng_.below(64);
+      uint64_t lane_r2 = present ? static_cast<uint32_t>(step->in.r[1]) & 0x3f : rng_.below(64);
+      uint64_t lane_r3 = present ? static_cast<uint32_t>(step->in.r[2]) & 0x3f : rng_.below(64);
+      uint64_t lane_tx = present ? step->in.tx : rng_.below(16);
+      uint64_t lane_addr = present ? step->in.addr : rng_.below(1u << kAddrBits);
+      apri |= lane_apri << (kExtBits * lane);
+      rs |= lane_rs << (kLlrBits * lane);
+      r1 |= lane_r1 << (kLlrBits * lane);
+      r2 |= lane_r2 << (kLlrBits * lane);
+      r3 |= lane_r3 << (kLlrBits * lane);
+      tx |= lane_tx << (kTxBits * lane);
+      addr |= lane_addr << (kAddrBits * lane);
+    }
+    top_->ftd_siso_out_apri = apri;
+    top_->ftd_siso_out_rs = rs;
+    top_->ftd_siso_out_r1 = r1;
+    top_->ftd_siso_out_r2 = r2;
+    top_->ftd_siso_out_r3 = r3;
+    top_->ftd_siso_out_tx = tx;
+    top_->ftd_siso_out_addr = addr;
     drive_read_port_random();
-    tick();
+    do {
+      tick();
+    } while (hold_taken_);
+    last_input_cycle_ = cycle_;
+    held_since_input_ = 0;
   }
 
   // Garbage on every data input while no step is valid
   void drive_idle() {
     top_->ftd_siso_out_valid = 0;
     top_->ftd_siso_out_k = rng_.below(1u << 14);
-    for (int s = 0; s < ftd::kStates; ++s) {
+    for (int s = 0; s < kSteps * ftd::kStates; ++s) {
       set_field(top_->ftd_siso_out_alpha, kMetricBits * s, kMetricBits, rng_.below(4096));
       set_field(top_->ftd_siso_out_beta, kMetricBits * s, kMetricBits, rng_.below(4096));
     }
-    top_->ftd_siso_out_apri = rng_.below(128);
-    top_->ftd_siso_out_rs = rng_.below(64);
-    top_->ftd_siso_out_r1 = rng_.below(64);
-    top_->ftd_siso_out_r2 = rng_.below(64);
-    top_->ftd_siso_out_r3 = rng_.below(64);
-    top_->ftd_siso_out_tx = rng_.below(16);
-    top_->ftd_siso_out_addr = rng_.below(1u << 14);
+    top_->ftd_siso_out_apri = random_bits(kSteps * kExtBits);
+    top_->ftd_siso_out_rs = random_bits(kSteps * kLlrBits);
+    top_->ftd_siso_out_r1 = random_bits(kSteps * kLlrBits);
+    top_->ftd_siso_out_r2 = random_bits(kSteps * kLlrBits);
+    top_->ftd_siso_out_r3 = random_bits(kSteps * kLlrBits);
+    top_->ftd_siso_out_tx = random_bits(kSteps * kTxBits);
+    top_->ftd_siso_out_addr = random_bits(kSteps * kAddrBits);
     top_->ftd_siso_out_last = rng_.below(2);
+    if (kSteps > 1) top_->ftd_siso_out_single = rng_.below(2);
     drive_read_port_random();
+  }
+
+  uint64_t random_bits(int bits) {
+    uint64_t value = 0;
+    for (int done = 0; done < bits; done += 14) {
+      int chunk = std::min(14, bits - done);
+      value |= static_cast<uint64_t>(rng_.below(1u << chunk)) << done;
+    }
+    return value;
+  }
+
+  // Random hold with bursts, radix-4 only
+  void choose_hold() {
+    if (kSteps == 1) return;
+    bool hold = false;
+    if (hold_burst_ > 0) {
+      --hold_burst_;
+      hold = true;
+    } else if (hold_percent_ > 0 && rng_.below(100) < 2) {
+      hold_burst_ = 3 + static_cast<int>(rng_.below(16));
+      hold = true;
+    } else {
+      hold = static_cast<int>(rng_.below(100)) < hold_percent_;
+    }
+    top_->ftd_eng_hold = hold;
   }
 
   void idle_cycle() {
@@ -346,8 +495,12 @@ class Bench {
   }
 
   void tick() {
+    choose_hold();
     top_->clk = 0;
     top_->eval();
+    hold_taken_ = kSteps > 1 && top_->ftd_eng_hold;
+    if (kSteps > 1) take_writes();
+    if (hold_taken_ && half_open_ && writes_ < params_.n) ++held_since_input_;
     top_->clk = 1;
     top_->eval();
     ++cycle_;
@@ -364,26 +517,60 @@ class Bench {
     monitor();
   }
 
-  // Check every extrinsic write against the model
+  // Check one extrinsic write against the model
+  void record_write(int addr, int value) {
+    if (abandoned_) {
+      ++abandoned_writes_;
+      score_.fail(format("extrinsic write to %d after the abandon", addr));
+    } else if (!half_open_) {
+      score_.fail(format("extrinsic write to %d outside a half", addr));
+    } else if (addr >= params_.n) {
+      score_.fail(format("extrinsic write to %d, N is %d", addr, params_.n));
+    } else {
+      ++score_.checks;
+      if (written_[addr]) score_.fail(format("extrinsic address %d written twice", addr));
+      if (value != expected_[addr]) {
+        score_.fail(format("extrinsic at %d is %d, model %d", addr, value, expected_[addr]));
+      }
+      written_[addr] = 1;
+      ++writes_;
+    }
+  }
+
+  // Writes of a radix-4 cycle, taken only while the hold is low
+  void take_writes() {
+    if (!top_->rst_n || ignore_writes_ || hold_taken_) return;
+    for (int lane = 0; lane < kSteps; ++lane) {
+      if (!((top_->ftd_llr_xw_valid >> lane) & 1)) continue;
+      int addr = static_cast<int>((static_cast<uint64_t>(top_->ftd_llr_xw_addr) >>
+                                   (kAddrBits * lane)) & ((1u << kAddrBits) - 1));
+      int value = sign_extend((static_cast<uint32_t>(top_->ftd_llr_xw_data) >> (kExtBits * lane)) &
+                                  ((1u << kExtBits) - 1),
+                              kExtBits);
+      record_write(addr, value);
+    }
+  }
+
   void monitor() {
     if (!top_->rst_n || ignore_writes_) return;
-    if (top_->ftd_llr_xw_valid) {
-      int addr = top_->ftd_llr_xw_addr;
-      int value = sign_extend(top_->ftd_llr_xw_data, 7);
-      if (!half_open_) {
-        score_.fail(format("extrinsic write to %d outside a half", addr));
-      } else if (addr >= params_.n) {
-        score_.fail(format("extrinsic write to %d, N is %d", addr, params_.n));
-      } else {
-        ++score_.checks;
-        if (written_[addr]) score_.fail(format("extrinsic address %d written twice", addr));
-        if (value != expected_[addr]) {
-          score_.fail(format("extrinsic at %d is %d, model %d", addr, value, expected_[addr]));
-        }
-        written_[addr] = 1;
-        ++writes_;
+    if (kSteps == 1 && top_->ftd_llr_xw_valid) {
+      record_write(top_->ftd_llr_xw_addr, sign_extend(top_->ftd_llr_xw_data, kExtBits));
+    }
+
+    // Results stay put until the next half starts
+    if (results_fixed_) {
+      ++score_.checks;
+      if (top_->ftd_llr_min_abs != done_min_abs_ || top_->ftd_llr_crc_pass != done_crc_pass_ ||
+          top_->ftd_llr_errors != done_errors_) {
+        score_.fail(format("results changed %llu cycles after half done: min_abs %d, crc %d, "
+                           "errors %d",
+                           static_cast<unsigned long long>(cycle_ - done_cycle_),
+                           top_->ftd_llr_min_abs, top_->ftd_llr_crc_pass,
+                           top_->ftd_llr_errors));
+        results_fixed_ = false;
       }
     }
+
     if (top_->ftd_llr_half_done) {
       if (!half_open_ || done_seen_) score_.fail("unexpected half done");
       done_seen_ = true;
@@ -391,6 +578,9 @@ class Bench {
       done_min_abs_ = top_->ftd_llr_min_abs;
       done_crc_pass_ = top_->ftd_llr_crc_pass;
       done_errors_ = top_->ftd_llr_errors;
+      done_cycle_ = cycle_;
+      done_latency_ = static_cast<int>(cycle_ - last_input_cycle_) + 1 - held_since_input_;
+      results_fixed_ = true;
     }
   }
 
@@ -401,6 +591,11 @@ class Bench {
   ftd::EngineParams params_;
   uint64_t cycle_ = 0;
   int gap_percent_ = 0;
+  int hold_percent_ = 0;
+  int hold_burst_ = 0;
+  bool hold_taken_ = false;
+  uint64_t last_input_cycle_ = 0;
+  int held_since_input_ = 0;
 
   std::vector<int> expected_;
   std::vector<uint8_t> written_;
@@ -412,6 +607,11 @@ class Bench {
   int done_min_abs_ = 0;
   int done_crc_pass_ = 0;
   int done_errors_ = 0;
+  uint64_t done_cycle_ = 0;
+  int done_latency_ = 0;
+  bool results_fixed_ = false;
+  bool abandoned_ = false;
+  int abandoned_writes_ = 0;
 
   std::vector<uint8_t> bank_bits_[2];
   bool bank_valid_[2] = {false, false};
@@ -493,9 +693,10 @@ bool run_case(const CaseSpec& spec, const std::string& folder, VerilatedContext*
   Bench bench(context, score, spec.seed ^ 0x5eed);
   bench.configure(params);
   bench.set_gap_percent(spec.gap_percent);
+  bench.set_hold_percent(spec.hold_percent);
   bench.reset(4);
   for (const ftd::HalfTrace& half : result.trace) {
-    bench.run_half(half, spec.reset_mid && half.h == 1);
+    bench.run_half(half, spec.reset_mid && half.h == 1, spec.abandon && half.h == 2);
     ++halves;
   }
   std::printf("  %ld checks, %ld failures, %llu cycles\n", score.checks, score.failures,
@@ -530,12 +731,19 @@ int main(int argc, char** argv) {
   context->randReset(2);
   context->randSeed(static_cast<int>(seed));
 
-  const char* build = FTD_LOGMAP ? "logmap" : "maxlog";
+  const char* build = kSteps == 1 ? (FTD_LOGMAP ? "logmap" : "maxlog")
+                                   : (FTD_LOGMAP ? "radix-4 logmap" : "radix-4 maxlog");
   Score total;
   long halves = 0;
   int passed = 0;
   int failed = 0;
-  for (const CaseSpec& spec : kCases) {
+  std::vector<CaseSpec> cases;
+  if (kSteps == 1) {
+    cases.assign(std::begin(kCases), std::end(kCases));
+  } else {
+    cases.assign(std::begin(kCasesRadix4), std::end(kCasesRadix4));
+  }
+  for (const CaseSpec& spec : cases) {
     if (!only.empty() && only != spec.name) continue;
     std::printf("llr %s: case %s\n", build, spec.name);
     std::fflush(stdout);
