@@ -471,6 +471,7 @@ class Bench {
     drive_idle();
     for (int bank = 0; bank < 2; ++bank) {
       if (!bank_valid_[bank]) continue;
+      std::vector<uint32_t> packed = ftd::pack_decisions(bank_bits_[bank]);
       int wrong = 0;
       for (int j = 0; j < words; ++j) {
         top_->ftd_out_dec_addr = j;
@@ -487,6 +488,15 @@ class Bench {
               score_.fail(format("half %d: bank %d decision %d is %d, model %d", h, bank,
                                  kDecWordBits * j + i, actual, expected));
             }
+          }
+        }
+
+        // Pad the last word with zeros past N
+        if (j == words - 1) {
+          ++score_.checks;
+          if (word != packed[j]) {
+            score_.fail(format("half %d: bank %d last word is %08x, model %08x", h, bank, word,
+                               packed[j]));
           }
         }
       }
