@@ -63,6 +63,7 @@ struct CaseSpec {
   uint64_t seed;
   int hold_percent;     // chance of a hold cycle, radix-4 only
   bool abandon;         // abandon the frame in the middle of half 2
+  const char* punct;    // puncture masks in place of the profile's, or null
 };
 
 // Cases run in both builds
@@ -109,6 +110,10 @@ const CaseSpec kCasesRadix4[] = {
      false, 210, 10, false},
     {"r13_n1000_abandoned", "profile_r13_n1000.txt", 0, 0, 16, false, false, 2.0, 2, 5, false,
      211, 20, true},
+    {"r13_n1785_period3_crc16_pass", "profile_r13_n1784.txt", 1785, 0, 16, false, false, 3.0, 2,
+     10, false, 212, 20, false, "0x03 0x11 0x05"},
+    {"r13_n999_period4_crc32_fail", "profile_r13_n1784.txt", 999, 0, 32, true, false, 2.5, 2, 10,
+     false, 213, 20, false, "0x03 0x11 0x05 0x21"},
 };
 
 // Failure accounting
@@ -661,6 +666,16 @@ bool run_case(const CaseSpec& spec, const std::string& folder, VerilatedContext*
     profile.perm_seed = spec.seed;
   }
   if (spec.kappa) profile.kappa = spec.kappa;
+  if (spec.punct) {
+    char* end = nullptr;
+    const char* text = spec.punct;
+    profile.punct_period = 0;
+    for (long mask = std::strtol(text, &end, 0); end != text && profile.punct_period < 4;
+         mask = std::strtol(text, &end, 0)) {
+      profile.punct_mask[profile.punct_period++] = static_cast<uint8_t>(mask);
+      text = end;
+    }
+  }
   profile.crc_en = spec.crc != 0;
   if (spec.crc == 16 && profile.crc_poly == 0) {
     profile.crc_poly = 0x1021;
