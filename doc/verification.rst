@@ -132,7 +132,18 @@ level.
      - Extrinsic writes, S2 minimum, decisions, CRC-16 and CRC-32 pass and
        fail, channel-error counts, kappa 1 and 63 with saturated inputs,
        N = 257 (one step in the last window) and N = 320, reset in
-       mid-half, both builds
+       mid-half, the half done latency and results held until the next
+       half, both builds
+   * - ``unit-llr-r4``
+     - ``ftd_llr`` at ``RADIX`` = 4, ``tb_ftd_llr.cpp``
+     - Pairs built from the model's alpha and beta in both arithmetics,
+       with bubbles and random ``ftd_eng_hold`` in bursts. Odd N (257,
+       321, 701, 999, 1,001, 1,783 and 1,785) with a single last pair,
+       puncture periods of one to four, CRC-16 and CRC-32 pass and fail,
+       channel-error counts, kappa 1 and 63 with saturated inputs, reset in
+       mid-half and a half abandoned in the middle. Every write of both
+       lanes is checked for address, value and count, and the half done
+       pulse against the latency budget
    * - ``test-pi``
      - ``ftd_pi``, ``tb_ftd_pi.sv``
      - Table lengths not a multiple of eight, single and double errors on

@@ -266,6 +266,7 @@ module ftd_llr #(
       wire [FTD_N_W-1:0] high_xw_addr;
       wire [FTD_EXT_W-1:0] high_xw_data;
       wire [FTD_LLR_MIN_W-1:0] high_min_abs;
+      reg [FTD_LLR_MIN_W-1:0] merged_min_abs;
       wire [FTD_LLR_RO_W-1:0] high_hd_data;
       // The low step carries the index and the last flag of the pair
       /* verilator lint_off UNUSEDSIGNAL */
@@ -275,7 +276,12 @@ module ftd_llr #(
       wire unused_high;
       /* verilator lint_on UNUSEDSIGNAL */
 
+      // Hold the trees, the extrinsic stages and the write outputs
+      // The reorder read, the CRC and the decision RAM run on through a hold,
+      // because they feed no extrinsic write.
       assign hold = ftd_eng_hold;
+
+      // Leave the high step out of a single pair
       assign high_valid = ftd_siso_out_valid && !ftd_siso_out_single;
       assign unused_high = ^{high_hd_valid, high_hd_k, high_xw_last};
 
@@ -348,7 +354,15 @@ module ftd_llr #(
       assign ftd_llr_xw_data = {high_xw_data, ext_xw_data};
 
       // Merge the running minima of both steps
-      assign ftd_llr_min_abs = (high_min_abs < ext_min_abs) ? high_min_abs : ext_min_abs;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          merged_min_abs <= {FTD_LLR_MIN_W{1'b1}};
+        end else begin
+          merged_min_abs <= (high_min_abs < ext_min_abs) ? high_min_abs : ext_min_abs;
+        end
+      end
+
+      assign ftd_llr_min_abs = merged_min_abs;
 
       // Reorder constituent-1 pairs, once per pair
       // The decision outputs stay on while the hold is high, so the write is

@@ -37,12 +37,9 @@ constexpr int kLlrBits = 6;
 constexpr int kTxBits = 4;
 constexpr int kDoneTimeout = 1000;
 
-// Cycles from the last step or pair on the input to the half done pulse,
-// counting only cycles without hold. They are the output stage of the latency
-// budget less the sequencer's decision cycle (14 with log-MAP, 17 with
-// max-log). A constituent-1 half may take up to one window time more for
-// the decision reorder and the CRC (64 cycles at radix-2, 32 at radix-4),
-// and a few cycles of margin for the last reads.
+// Half done latency from the last input, hold cycles not counted
+// A constituent-1 half may take one window time more for the decision reorder
+// and the CRC, and four cycles for the last reads.
 constexpr int kOutputStage = FTD_LOGMAP ? 13 : 16;
 constexpr int kReorderBudget = 64 / kSteps + 4;
 constexpr uint64_t kWatchdogCycles = 2000000;
