@@ -1125,7 +1125,7 @@ cycles per bit in the small build and 4.221 in the large one, against
    * - Steps of the half (N, radix-4 ceil(N/2))
      - 8,920
      - 4,460
-   * - Acquisition lag (max(2V, 1), radix-4 max(V, 1))
+   * - Acquisition lag (max(2V, 1), radix-4 max(2 ceil(V/2), 1))
      - 160
      - 80
    * - Window
