@@ -117,6 +117,8 @@ module ftd_ctl_formal (
       .ftd_llr_crc_pass(crc_pass),
       .ftd_llr_errors(errors),
       .ftd_eng_table_err(table_err),
+      .ftd_bm_read_done(1'b0),
+      .ftd_pi_xw_done(1'b0),
       .ftd_seq_pi_restart(pi_restart),
       .ftd_seq_pi_flush(pi_flush),
       .ftd_eng_done(done),

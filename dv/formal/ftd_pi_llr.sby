@@ -48,6 +48,7 @@ ftd_ram_free.sv
 ../../rtl/llr/ftd_llr_reorder.v
 ../../rtl/include/ftd_defs.vh
 ../../rtl/include/ftd_eng_defs.vh
+../../rtl/include/ftd_radix4_defs.vh
 ../../rtl/include/ftd_llr_defs.vh
 ../../rtl/include/ftd_siso_defs.vh
 ftd_pi_llr_formal.sv

@@ -1,6 +1,8 @@
 // Half-iteration sequencer
 
-module ftd_ctl_seq (
+module ftd_ctl_seq #(
+    parameter RADIX = 2
+) (
     clk,
     rst_n,
     ftd_csr_stop_mode,
@@ -25,6 +27,8 @@ module ftd_ctl_seq (
     ftd_llr_crc_pass,
     ftd_llr_errors,
     ftd_eng_table_err,
+    ftd_bm_read_done,
+    ftd_pi_xw_done,
     ftd_seq_pi_restart,
     ftd_seq_pi_flush,
     ftd_eng_done,
@@ -57,6 +61,7 @@ module ftd_ctl_seq (
   localparam [FTD_CRCRES_W-1:0] CRC_PASS = FTD_CRCRES_PASS[FTD_CRCRES_W-1:0];
   localparam [FTD_CRCRES_W-1:0] CRC_FAIL = FTD_CRCRES_FAIL[FTD_CRCRES_W-1:0];
   localparam [FTD_ITER_W-1:0] ITER_ONE = 1;
+  localparam OVERLAP = (RADIX == 4);
 
   input wire clk;
   input wire rst_n;
@@ -82,6 +87,8 @@ module ftd_ctl_seq (
   input wire ftd_llr_crc_pass;
   input wire [FTD_SEQ_ERR_W-1:0] ftd_llr_errors;
   input wire ftd_eng_table_err;
+  input wire ftd_bm_read_done;
+  input wire ftd_pi_xw_done;
   output reg ftd_seq_pi_restart;
   output reg ftd_seq_pi_flush;
   output reg ftd_eng_done;
@@ -108,6 +115,13 @@ module ftd_ctl_seq (
   reg crc_pass_q;
   reg [FTD_SEQ_ERR_W-1:0] errors_q;
   reg [FTD_ITER_W-1:0] cap_q;
+  wire early_offer;
+  wire queued;
+  wire queued_bank;
+  wire [FTD_ITER_W-1:0] queued_bound;
+  wire queued_loaded;
+  wire restart_due;
+  wire half_end;
   wire assign_frame;
   wire s2_now;
   wire by_s2;
@@ -118,8 +132,8 @@ module ftd_ctl_seq (
   wire stop_now;
   wire [FTD_REASON_W-1:0] stop_reason;
 
-  assign assign_frame = (state == FTD_SEQ_IDLE) && ftd_ring_copy_valid && ftd_ring_copy_engine &&
-      ftd_ring_copy_first;
+  assign assign_frame = ((state == FTD_SEQ_IDLE) || early_offer) && !queued && ftd_ring_copy_valid &&
+      ftd_ring_copy_engine && ftd_ring_copy_first;
 
   // Decision after a constituent-2 half
   assign s2_now = (min_abs_q >= {{(FTD_SEQ_MIN_W - FTD_THETA_W) {1'b0}}, ftd_csr_theta});
@@ -178,14 +192,24 @@ module ftd_ctl_seq (
             last_half <= 1'b0;
             last_reason <= REASON_LIMIT;
             s2_met <= 1'b0;
+          end else if (queued) begin
+            state <= FTD_SEQ_COPY;
+            ftd_seq_dec_bank <= queued_bank;
+            ftd_seq_bound <= queued_bound;
+            ftd_seq_iter <= ITER_ONE;
+            abandon <= 1'b0;
+            last_half <= 1'b0;
+            last_reason <= REASON_LIMIT;
+            s2_met <= 1'b0;
           end
         end
 
         // Copy-in and tail split, then termination
         FTD_SEQ_COPY: begin
-          if (ftd_bm_load_done) begin
+          if (ftd_bm_load_done || queued_loaded) begin
             state <= FTD_SEQ_TERM;
             ftd_seq_term_start <= 1'b1;
+            ftd_seq_pi_restart <= restart_due;
           end
         end
 
@@ -202,7 +226,7 @@ module ftd_ctl_seq (
           if (ftd_eng_table_err) begin
             abandon <= 1'b1;
           end
-          if (ftd_llr_half_done) begin
+          if (half_end) begin
             state <= FTD_SEQ_DECIDE;
           end
         end
@@ -265,7 +289,7 @@ module ftd_ctl_seq (
       crc_pass_q <= 1'b0;
       errors_q <= {FTD_SEQ_ERR_W{1'b0}};
       cap_q <= {FTD_ITER_W{1'b0}};
-    end else if ((state == FTD_SEQ_HALF) && ftd_llr_half_done) begin
+    end else if ((state == FTD_SEQ_HALF) && half_end) begin
       min_abs_q <= ftd_llr_min_abs;
       crc_pass_q <= ftd_llr_crc_pass;
       errors_q <= ftd_llr_errors;
@@ -295,6 +319,88 @@ module ftd_ctl_seq (
     end
   end
 
+  // Next frame during the last half
+  // A frame taken while the last half still runs waits here with its bank
+  // and bound, and becomes the engine's frame once the old one has left.
+  // Its permutation stream restarts with the termination init, after the
+  // flush at the old frame's end.
+  generate
+    if (OVERLAP) begin : g_radix4
+      reg early_q;
+      reg queued_q;
+      reg queued_bank_q;
+      reg [FTD_ITER_W-1:0] queued_bound_q;
+      reg queued_loaded_q;
+      reg restart_due_q;
+      wire unused_half_done;
+
+      // Offer once the last half has read its channel words
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          early_q <= 1'b0;
+        end else if (state == FTD_SEQ_DONE) begin
+          early_q <= 1'b0;
+        end else if ((state == FTD_SEQ_HALF) && last_half && ftd_bm_read_done) begin
+          early_q <= 1'b1;
+        end
+      end
+
+      // Hold the frame taken early
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          queued_q <= 1'b0;
+          queued_bank_q <= 1'b0;
+          queued_bound_q <= {FTD_ITER_W{1'b0}};
+        end else if (assign_frame && (state != FTD_SEQ_IDLE)) begin
+          queued_q <= 1'b1;
+          queued_bank_q <= ftd_eng_next_bank;
+          queued_bound_q <= ftd_ctl_bound;
+        end else if (state == FTD_SEQ_IDLE) begin
+          queued_q <= 1'b0;
+        end
+      end
+
+      // Remember a copy-in that ends before the old frame has left
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          queued_loaded_q <= 1'b0;
+          restart_due_q   <= 1'b0;
+        end else begin
+          if (state == FTD_SEQ_COPY) begin
+            queued_loaded_q <= 1'b0;
+          end else if (queued_q && ftd_bm_load_done) begin
+            queued_loaded_q <= 1'b1;
+          end
+          if (state == FTD_SEQ_IDLE) begin
+            restart_due_q <= queued_q;
+          end else if (state == FTD_SEQ_TERM) begin
+            restart_due_q <= 1'b0;
+          end
+        end
+      end
+
+      assign early_offer = early_q;
+      assign queued = queued_q;
+      assign queued_bank = queued_bank_q;
+      assign queued_bound = queued_bound_q;
+      assign queued_loaded = queued_loaded_q;
+      assign restart_due = restart_due_q;
+      assign half_end = ftd_pi_xw_done;
+      assign unused_half_done = ftd_llr_half_done;
+    end else begin : g_radix2
+      wire unused_radix4;
+
+      assign early_offer = 1'b0;
+      assign queued = 1'b0;
+      assign queued_bank = 1'b0;
+      assign queued_bound = {FTD_ITER_W{1'b0}};
+      assign queued_loaded = 1'b0;
+      assign restart_due = 1'b0;
+      assign half_end = ftd_llr_half_done;
+      assign unused_radix4 = ^{ftd_bm_read_done, ftd_pi_xw_done};
+    end
+  endgenerate
+
   // Offer the engine only once reset has ended
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -304,7 +410,8 @@ module ftd_ctl_seq (
     end
   end
 
-  assign ftd_eng_free = out_of_reset && (state == FTD_SEQ_IDLE) && !bank_busy[ftd_eng_next_bank];
+  assign ftd_eng_free = out_of_reset && ((state == FTD_SEQ_IDLE) || early_offer) && !queued &&
+      !bank_busy[ftd_eng_next_bank];
   assign ftd_eng_idle = (state == FTD_SEQ_IDLE) && (bank_busy == {FTD_SEQ_BANKS{1'b0}});
 
 endmodule

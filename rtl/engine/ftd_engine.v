@@ -1,7 +1,8 @@
 // Decoding engine
 
 module ftd_engine #(
-    parameter LOGMAP = 1
+    parameter LOGMAP = 1,
+    parameter RADIX  = 2
 ) (
     clk,
     rst_n,
@@ -58,7 +59,10 @@ module ftd_engine #(
 
   `include "ftd_defs.vh"
   `include "ftd_eng_defs.vh"
+  `include "ftd_radix4_defs.vh"
 
+  localparam integer STEPS = RADIX / 2;
+  localparam integer COPY_W = STEPS * FTD_RING_WORD_W;
   localparam [FTD_ENG_JOIN_COUNT_W:0] JOIN_DEPTH = FTD_ENG_JOIN_DEPTH[FTD_ENG_JOIN_COUNT_W:0];
 
   input wire clk;
@@ -85,7 +89,7 @@ module ftd_engine #(
   input wire [FTD_CRC_W-1:0] ftd_csr_crc_init;
   input wire [FTD_CORR_TABLE_W-1:0] ftd_csr_corr;
   input wire ftd_ring_copy_valid;
-  input wire [FTD_RING_WORD_W-1:0] ftd_ring_copy_data;
+  input wire [COPY_W-1:0] ftd_ring_copy_data;
   input wire ftd_ring_copy_first;
   input wire ftd_ring_copy_last;
   input wire ftd_ring_copy_engine;
@@ -93,8 +97,8 @@ module ftd_engine #(
   input wire [FTD_ITER_W-1:0] ftd_ctl_cap;
   input wire ftd_pi_addr_valid;
   output wire ftd_pi_addr_ready;
-  input wire [FTD_PI_ENTRY_W-1:0] ftd_pi_addr_data;
-  input wire ftd_pi_addr_err;
+  input wire [STEPS*FTD_PI_ENTRY_W-1:0] ftd_pi_addr_data;
+  input wire [STEPS-1:0] ftd_pi_addr_err;
   output wire ftd_seq_pi_restart;
   output wire ftd_seq_pi_flush;
   output wire ftd_eng_done;
@@ -141,61 +145,70 @@ module ftd_engine #(
   wire [FTD_N_W-1:0] ftd_bm_step_k;
   wire ftd_bm_step_last;
   wire ftd_bm_busy;
+  wire ftd_bm_read_done;
+
+  // Pair stream at radix-4
+  wire ftd_bm_pair_valid;
+  wire ftd_bm_pair_ready;
+  wire [FTD_R4_PAIR_LLR_W-1:0] ftd_bm_pair_rs;
+  wire [FTD_R4_PAIR_LLR_W-1:0] ftd_bm_pair_r1;
+  wire [FTD_R4_PAIR_LLR_W-1:0] ftd_bm_pair_r2;
+  wire [FTD_R4_PAIR_LLR_W-1:0] ftd_bm_pair_r3;
+  wire [FTD_R4_PAIR_TX_W-1:0] ftd_bm_pair_tx;
+  wire [FTD_N_W-1:0] ftd_bm_pair_k;
+  wire ftd_bm_pair_single;
+  wire ftd_bm_pair_last;
 
   // Step join
-  reg ftd_eng_abandoned;
+  // verilator lint_off UNDRIVEN
+  // verilator lint_off UNUSEDSIGNAL
+  // The radix-2 join alone drives these, and the checker reads them.
   reg ftd_eng_join_valid_s1;
-  reg ftd_eng_join_zero_s1;
-  reg [FTD_LLR_W-1:0] ftd_eng_join_rs_s1;
-  reg [FTD_LLR_W-1:0] ftd_eng_join_r1_s1;
-  reg [FTD_LLR_W-1:0] ftd_eng_join_r2_s1;
-  reg [FTD_LLR_W-1:0] ftd_eng_join_r3_s1;
-  reg [FTD_BM_TX_W-1:0] ftd_eng_join_tx_s1;
   reg [FTD_N_W-1:0] ftd_eng_join_addr_s1;
-  wire ftd_eng_pi_needed;
-  wire ftd_eng_pi_bad;
-  wire ftd_eng_dummy;
-  wire ftd_eng_credit;
-  wire ftd_eng_issue;
-  wire [FTD_N_W-1:0] ftd_eng_join_addr;
-  wire [FTD_EXT_W-1:0] ftd_eng_join_apri_s1;
-  wire [FTD_ENG_JOIN_COUNT_W-1:0] ftd_eng_join_count;
+  // verilator lint_on UNUSEDSIGNAL
+  // verilator lint_on UNDRIVEN
+  wire ftd_eng_abandoned;
   wire ftd_eng_join_in_ready;
-  wire [FTD_ENG_STEP_W-1:0] ftd_eng_join_out;
 
   // Extrinsic RAM ports
   wire ftd_eng_xr_valid;
   wire [FTD_N_W-1:0] ftd_eng_xr_addr;
-  wire [FTD_EXT_W-1:0] ftd_pi_xr_data;
-  wire ftd_eng_xw_valid;
+  wire [STEPS-1:0] ftd_eng_xw_valid;
+
+  // Engine stall and end of a half at radix-4
+  wire ftd_eng_hold;
+  wire ftd_eng_starve;
+  wire ftd_pi_xw_done;
 
   // Core and output stage
   wire ftd_siso_in_valid;
   wire ftd_siso_in_ready;
-  wire [FTD_EXT_W-1:0] ftd_siso_in_apri;
-  wire [FTD_LLR_W-1:0] ftd_siso_in_rs;
-  wire [FTD_LLR_W-1:0] ftd_siso_in_r1;
-  wire [FTD_LLR_W-1:0] ftd_siso_in_r2;
-  wire [FTD_LLR_W-1:0] ftd_siso_in_r3;
-  wire [FTD_BM_TX_W-1:0] ftd_siso_in_tx;
-  wire [FTD_N_W-1:0] ftd_siso_in_addr;
+  wire [STEPS*FTD_EXT_W-1:0] ftd_siso_in_apri;
+  wire [STEPS*FTD_LLR_W-1:0] ftd_siso_in_rs;
+  wire [STEPS*FTD_LLR_W-1:0] ftd_siso_in_r1;
+  wire [STEPS*FTD_LLR_W-1:0] ftd_siso_in_r2;
+  wire [STEPS*FTD_LLR_W-1:0] ftd_siso_in_r3;
+  wire [STEPS*FTD_BM_TX_W-1:0] ftd_siso_in_tx;
+  wire [STEPS*FTD_N_W-1:0] ftd_siso_in_addr;
+  wire ftd_siso_in_single;
   wire ftd_siso_term_done;
   wire ftd_siso_half_done;
   wire ftd_siso_out_valid;
   wire [FTD_N_W-1:0] ftd_siso_out_k;
-  wire [FTD_SM_VEC_W-1:0] ftd_siso_out_alpha;
-  wire [FTD_SM_VEC_W-1:0] ftd_siso_out_beta;
-  wire [FTD_EXT_W-1:0] ftd_siso_out_apri;
-  wire [FTD_LLR_W-1:0] ftd_siso_out_rs;
-  wire [FTD_LLR_W-1:0] ftd_siso_out_r1;
-  wire [FTD_LLR_W-1:0] ftd_siso_out_r2;
-  wire [FTD_LLR_W-1:0] ftd_siso_out_r3;
-  wire [FTD_BM_TX_W-1:0] ftd_siso_out_tx;
-  wire [FTD_N_W-1:0] ftd_siso_out_addr;
+  wire [STEPS*FTD_SM_VEC_W-1:0] ftd_siso_out_alpha;
+  wire [STEPS*FTD_SM_VEC_W-1:0] ftd_siso_out_beta;
+  wire [STEPS*FTD_EXT_W-1:0] ftd_siso_out_apri;
+  wire [STEPS*FTD_LLR_W-1:0] ftd_siso_out_rs;
+  wire [STEPS*FTD_LLR_W-1:0] ftd_siso_out_r1;
+  wire [STEPS*FTD_LLR_W-1:0] ftd_siso_out_r2;
+  wire [STEPS*FTD_LLR_W-1:0] ftd_siso_out_r3;
+  wire [STEPS*FTD_BM_TX_W-1:0] ftd_siso_out_tx;
+  wire [STEPS*FTD_N_W-1:0] ftd_siso_out_addr;
+  wire ftd_siso_out_single;
   wire ftd_siso_out_last;
-  wire ftd_llr_xw_valid;
-  wire [FTD_N_W-1:0] ftd_llr_xw_addr;
-  wire [FTD_EXT_W-1:0] ftd_llr_xw_data;
+  wire [STEPS-1:0] ftd_llr_xw_valid;
+  wire [STEPS*FTD_N_W-1:0] ftd_llr_xw_addr;
+  wire [STEPS*FTD_EXT_W-1:0] ftd_llr_xw_data;
   wire ftd_llr_half_done;
   wire [FTD_SEQ_MIN_W-1:0] ftd_llr_min_abs;
   wire ftd_llr_crc_pass;
@@ -203,7 +216,9 @@ module ftd_engine #(
   wire unused_engine;
 
   // Sequencer
-  ftd_ctl_seq u_seq (
+  ftd_ctl_seq #(
+      .RADIX(RADIX)
+  ) u_seq (
       .clk(clk),
       .rst_n(rst_n),
       .ftd_csr_stop_mode(ftd_csr_stop_mode),
@@ -228,6 +243,8 @@ module ftd_engine #(
       .ftd_llr_crc_pass(ftd_llr_crc_pass),
       .ftd_llr_errors(ftd_llr_errors),
       .ftd_eng_table_err(ftd_eng_table_err),
+      .ftd_bm_read_done(ftd_bm_read_done),
+      .ftd_pi_xw_done(ftd_pi_xw_done),
       .ftd_seq_pi_restart(ftd_seq_pi_restart),
       .ftd_seq_pi_flush(ftd_seq_pi_flush),
       .ftd_eng_done(ftd_eng_done),
@@ -245,7 +262,9 @@ module ftd_engine #(
   );
 
   // Channel memory write and step stream
-  ftd_bm u_bm (
+  ftd_bm #(
+      .RADIX(RADIX)
+  ) u_bm (
       .clk(clk),
       .rst_n(rst_n),
       .ftd_csr_apply(ftd_csr_apply),
@@ -281,117 +300,210 @@ module ftd_engine #(
       .ftd_bm_step_tx(ftd_bm_step_tx),
       .ftd_bm_step_k(ftd_bm_step_k),
       .ftd_bm_step_last(ftd_bm_step_last),
+      .ftd_bm_pair_valid(ftd_bm_pair_valid),
+      .ftd_bm_pair_ready(ftd_bm_pair_ready),
+      .ftd_bm_pair_rs(ftd_bm_pair_rs),
+      .ftd_bm_pair_r1(ftd_bm_pair_r1),
+      .ftd_bm_pair_r2(ftd_bm_pair_r2),
+      .ftd_bm_pair_r3(ftd_bm_pair_r3),
+      .ftd_bm_pair_tx(ftd_bm_pair_tx),
+      .ftd_bm_pair_k(ftd_bm_pair_k),
+      .ftd_bm_pair_single(ftd_bm_pair_single),
+      .ftd_bm_pair_last(ftd_bm_pair_last),
+      .ftd_bm_read_done(ftd_bm_read_done),
       .ftd_bm_busy(ftd_bm_busy)
   );
-
-  ftd_ram_sp #(
-      .WIDTH(FTD_RING_WORD_W),
-      .DEPTH(FTD_CH_WORDS),
-      .ADDR_WIDTH(FTD_CH_ADDR_W)
-  ) u_channel (
-      .clk(clk),
-      .en(ftd_bm_ch_en),
-      .we(ftd_bm_ch_we),
-      .addr(ftd_bm_ch_addr),
-      .wdata(ftd_bm_ch_wdata),
-      .rdata(ftd_eng_ch_rdata)
-  );
-
-  // Pair each step with its address
-  // After an entry from an uncorrectable word the half is run out on its
-  // own step index with a zero a-priori and no extrinsic access, so the core
-  // and the output stage drain normally and the frame is then abandoned.
-  assign ftd_eng_pi_needed = ftd_seq_half_c2 && !ftd_eng_abandoned;
-  assign ftd_eng_pi_bad = ftd_eng_pi_needed && ftd_pi_addr_valid && ftd_pi_addr_err;
-  assign ftd_eng_dummy = ftd_seq_half_c2 && (ftd_eng_abandoned || ftd_pi_addr_err);
-  assign ftd_eng_credit = ({1'b0, ftd_eng_join_count} + {{FTD_ENG_JOIN_COUNT_W{1'b0}}, ftd_eng_join_valid_s1}) <
-      JOIN_DEPTH;
-  assign ftd_eng_issue = ftd_bm_step_valid && (!ftd_eng_pi_needed || ftd_pi_addr_valid) && ftd_eng_credit;
-  assign ftd_bm_step_ready = ftd_eng_issue;
-  assign ftd_pi_addr_ready = ftd_eng_issue && ftd_eng_pi_needed && !ftd_pi_addr_err;
-  assign ftd_eng_join_addr = (ftd_seq_half_c2 && !ftd_eng_dummy) ? ftd_pi_addr_data : ftd_bm_step_k;
-  assign ftd_eng_table_err = ftd_eng_issue && ftd_eng_pi_bad;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ftd_eng_abandoned <= 1'b0;
-    end else if (ftd_seq_half_start) begin
-      ftd_eng_abandoned <= 1'b0;
-    end else if (ftd_eng_issue && ftd_eng_pi_bad) begin
-      ftd_eng_abandoned <= 1'b1;
-    end
-  end
-
-  // Read the a-priori value
-  assign ftd_eng_xr_valid = ftd_eng_issue && !ftd_eng_dummy;
-  assign ftd_eng_xr_addr  = ftd_eng_join_addr;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ftd_eng_join_valid_s1 <= 1'b0;
-    end else begin
-      ftd_eng_join_valid_s1 <= ftd_eng_issue;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ftd_eng_issue) begin
-      ftd_eng_join_zero_s1 <= (ftd_seq_half_c2 && ftd_seq_half_first) || ftd_eng_dummy;
-      ftd_eng_join_rs_s1   <= ftd_bm_step_rs;
-      ftd_eng_join_r1_s1   <= ftd_bm_step_r1;
-      ftd_eng_join_r2_s1   <= ftd_bm_step_r2;
-      ftd_eng_join_r3_s1   <= ftd_bm_step_r3;
-      ftd_eng_join_tx_s1   <= ftd_bm_step_tx;
-      ftd_eng_join_addr_s1 <= ftd_eng_join_addr;
-    end
-  end
-
-  // Zero the a-priori in the first half, whatever the RAM holds
-  assign ftd_eng_join_apri_s1 = ftd_eng_join_zero_s1 ? {FTD_EXT_W{1'b0}} : ftd_pi_xr_data;
-
-  ftd_fifo #(
-      .WIDTH(FTD_ENG_STEP_W),
-      .DEPTH(FTD_ENG_JOIN_DEPTH),
-      .COUNT_WIDTH(FTD_ENG_JOIN_COUNT_W)
-  ) u_join (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(ftd_eng_join_valid_s1),
-      .in_ready(ftd_eng_join_in_ready),
-      .in_data({
-        ftd_eng_join_apri_s1,
-        ftd_eng_join_rs_s1,
-        ftd_eng_join_r1_s1,
-        ftd_eng_join_r2_s1,
-        ftd_eng_join_r3_s1,
-        ftd_eng_join_tx_s1,
-        ftd_eng_join_addr_s1
-      }),
-      .out_valid(ftd_siso_in_valid),
-      .out_ready(ftd_siso_in_ready),
-      .out_data(ftd_eng_join_out),
-      .count(ftd_eng_join_count)
-  );
-
-  assign {ftd_siso_in_apri, ftd_siso_in_rs, ftd_siso_in_r1, ftd_siso_in_r2, ftd_siso_in_r3, ftd_siso_in_tx,
-          ftd_siso_in_addr} = ftd_eng_join_out;
 
   // Output stage drops the writes of an abandoned frame
   assign ftd_eng_xw_valid = ftd_llr_xw_valid;
 
-  ftd_pi_xram u_xram (
-      .clk(clk),
-      .ftd_eng_xr_valid(ftd_eng_xr_valid),
-      .ftd_eng_xr_addr(ftd_eng_xr_addr),
-      .ftd_pi_xr_data(ftd_pi_xr_data),
-      .ftd_eng_xw_valid(ftd_eng_xw_valid),
-      .ftd_llr_xw_addr(ftd_llr_xw_addr),
-      .ftd_llr_xw_data(ftd_llr_xw_data)
-  );
+  generate
+    if (RADIX == 2) begin : g_radix2
+      reg abandoned;
+      reg ftd_eng_join_zero_s1;
+      reg [FTD_LLR_W-1:0] ftd_eng_join_rs_s1;
+      reg [FTD_LLR_W-1:0] ftd_eng_join_r1_s1;
+      reg [FTD_LLR_W-1:0] ftd_eng_join_r2_s1;
+      reg [FTD_LLR_W-1:0] ftd_eng_join_r3_s1;
+      reg [FTD_BM_TX_W-1:0] ftd_eng_join_tx_s1;
+      wire ftd_eng_pi_needed;
+      wire ftd_eng_pi_bad;
+      wire ftd_eng_dummy;
+      wire ftd_eng_credit;
+      wire ftd_eng_issue;
+      wire [FTD_N_W-1:0] ftd_eng_join_addr;
+      wire [FTD_EXT_W-1:0] ftd_eng_join_apri_s1;
+      wire [FTD_ENG_JOIN_COUNT_W-1:0] ftd_eng_join_count;
+      wire [FTD_ENG_STEP_W-1:0] ftd_eng_join_out;
+      wire [FTD_EXT_W-1:0] ftd_pi_xr_data;
+
+      ftd_ram_sp #(
+          .WIDTH(FTD_RING_WORD_W),
+          .DEPTH(FTD_CH_WORDS),
+          .ADDR_WIDTH(FTD_CH_ADDR_W)
+      ) u_channel (
+          .clk(clk),
+          .en(ftd_bm_ch_en),
+          .we(ftd_bm_ch_we),
+          .addr(ftd_bm_ch_addr),
+          .wdata(ftd_bm_ch_wdata),
+          .rdata(ftd_eng_ch_rdata)
+      );
+
+      // Pair each step with its address
+      // After an entry from an uncorrectable word the half is run out on its
+      // own step index with a zero a-priori and no extrinsic access, so the core
+      // and the output stage drain normally and the frame is then abandoned.
+      assign ftd_eng_pi_needed = ftd_seq_half_c2 && !ftd_eng_abandoned;
+      assign ftd_eng_pi_bad = ftd_eng_pi_needed && ftd_pi_addr_valid && ftd_pi_addr_err;
+      assign ftd_eng_dummy = ftd_seq_half_c2 && (ftd_eng_abandoned || ftd_pi_addr_err);
+      assign ftd_eng_credit = ({1'b0, ftd_eng_join_count} + {{FTD_ENG_JOIN_COUNT_W{1'b0}}, ftd_eng_join_valid_s1}) <
+          JOIN_DEPTH;
+      assign ftd_eng_issue = ftd_bm_step_valid && (!ftd_eng_pi_needed || ftd_pi_addr_valid) && ftd_eng_credit;
+      assign ftd_bm_step_ready = ftd_eng_issue;
+      assign ftd_pi_addr_ready = ftd_eng_issue && ftd_eng_pi_needed && !ftd_pi_addr_err;
+      assign ftd_eng_join_addr = (ftd_seq_half_c2 && !ftd_eng_dummy) ? ftd_pi_addr_data : ftd_bm_step_k;
+      assign ftd_eng_table_err = ftd_eng_issue && ftd_eng_pi_bad;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          abandoned <= 1'b0;
+        end else if (ftd_seq_half_start) begin
+          abandoned <= 1'b0;
+        end else if (ftd_eng_issue && ftd_eng_pi_bad) begin
+          abandoned <= 1'b1;
+        end
+      end
+
+      assign ftd_eng_abandoned = abandoned;
+
+      // Read the a-priori value
+      assign ftd_eng_xr_valid  = ftd_eng_issue && !ftd_eng_dummy;
+      assign ftd_eng_xr_addr   = ftd_eng_join_addr;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ftd_eng_join_valid_s1 <= 1'b0;
+        end else begin
+          ftd_eng_join_valid_s1 <= ftd_eng_issue;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (ftd_eng_issue) begin
+          ftd_eng_join_zero_s1 <= (ftd_seq_half_c2 && ftd_seq_half_first) || ftd_eng_dummy;
+          ftd_eng_join_rs_s1   <= ftd_bm_step_rs;
+          ftd_eng_join_r1_s1   <= ftd_bm_step_r1;
+          ftd_eng_join_r2_s1   <= ftd_bm_step_r2;
+          ftd_eng_join_r3_s1   <= ftd_bm_step_r3;
+          ftd_eng_join_tx_s1   <= ftd_bm_step_tx;
+          ftd_eng_join_addr_s1 <= ftd_eng_join_addr;
+        end
+      end
+
+      // Zero the a-priori in the first half, whatever the RAM holds
+      assign ftd_eng_join_apri_s1 = ftd_eng_join_zero_s1 ? {FTD_EXT_W{1'b0}} : ftd_pi_xr_data;
+
+      ftd_fifo #(
+          .WIDTH(FTD_ENG_STEP_W),
+          .DEPTH(FTD_ENG_JOIN_DEPTH),
+          .COUNT_WIDTH(FTD_ENG_JOIN_COUNT_W)
+      ) u_join (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(ftd_eng_join_valid_s1),
+          .in_ready(ftd_eng_join_in_ready),
+          .in_data({
+            ftd_eng_join_apri_s1,
+            ftd_eng_join_rs_s1,
+            ftd_eng_join_r1_s1,
+            ftd_eng_join_r2_s1,
+            ftd_eng_join_r3_s1,
+            ftd_eng_join_tx_s1,
+            ftd_eng_join_addr_s1
+          }),
+          .out_valid(ftd_siso_in_valid),
+          .out_ready(ftd_siso_in_ready),
+          .out_data(ftd_eng_join_out),
+          .count(ftd_eng_join_count)
+      );
+
+      assign {ftd_siso_in_apri, ftd_siso_in_rs, ftd_siso_in_r1, ftd_siso_in_r2, ftd_siso_in_r3, ftd_siso_in_tx,
+              ftd_siso_in_addr} = ftd_eng_join_out;
+
+
+      ftd_pi_xram u_xram (
+          .clk(clk),
+          .ftd_eng_xr_valid(ftd_eng_xr_valid),
+          .ftd_eng_xr_addr(ftd_eng_xr_addr),
+          .ftd_pi_xr_data(ftd_pi_xr_data),
+          .ftd_eng_xw_valid(ftd_eng_xw_valid),
+          .ftd_llr_xw_addr(ftd_llr_xw_addr),
+          .ftd_llr_xw_data(ftd_llr_xw_data)
+      );
+
+      // Radix-4 signals at rest
+      assign ftd_eng_hold = 1'b0;
+      assign ftd_pi_xw_done = 1'b0;
+      assign ftd_siso_in_single = 1'b0;
+      assign ftd_bm_pair_ready = 1'b0;
+    end else begin : g_radix4
+      // Extrinsic banks, pair join and write queues
+      ftd_pi_xbank u_xbank (
+          .clk(clk),
+          .rst_n(rst_n),
+          .ftd_csr_n(ftd_csr_n),
+          .ftd_seq_half_start(ftd_seq_half_start),
+          .ftd_seq_half_c2(ftd_seq_half_c2),
+          .ftd_seq_half_first(ftd_seq_half_first),
+          .ftd_bm_pair_valid(ftd_bm_pair_valid),
+          .ftd_bm_pair_ready(ftd_bm_pair_ready),
+          .ftd_bm_pair_rs(ftd_bm_pair_rs),
+          .ftd_bm_pair_r1(ftd_bm_pair_r1),
+          .ftd_bm_pair_r2(ftd_bm_pair_r2),
+          .ftd_bm_pair_r3(ftd_bm_pair_r3),
+          .ftd_bm_pair_tx(ftd_bm_pair_tx),
+          .ftd_bm_pair_k(ftd_bm_pair_k),
+          .ftd_bm_pair_single(ftd_bm_pair_single),
+          .ftd_bm_pair_last(ftd_bm_pair_last),
+          .ftd_pi_addr_valid(ftd_pi_addr_valid),
+          .ftd_pi_addr_ready(ftd_pi_addr_ready),
+          .ftd_pi_addr_data(ftd_pi_addr_data),
+          .ftd_pi_addr_err(ftd_pi_addr_err),
+          .ftd_siso_in_valid(ftd_siso_in_valid),
+          .ftd_siso_in_ready(ftd_siso_in_ready),
+          .ftd_siso_in_apri(ftd_siso_in_apri),
+          .ftd_siso_in_rs(ftd_siso_in_rs),
+          .ftd_siso_in_r1(ftd_siso_in_r1),
+          .ftd_siso_in_r2(ftd_siso_in_r2),
+          .ftd_siso_in_r3(ftd_siso_in_r3),
+          .ftd_siso_in_tx(ftd_siso_in_tx),
+          .ftd_siso_in_addr(ftd_siso_in_addr),
+          .ftd_siso_in_single(ftd_siso_in_single),
+          .ftd_llr_xw_valid(ftd_eng_xw_valid),
+          .ftd_llr_xw_addr(ftd_llr_xw_addr),
+          .ftd_llr_xw_data(ftd_llr_xw_data),
+          .ftd_llr_half_done(ftd_llr_half_done),
+          .ftd_eng_hold(ftd_eng_hold),
+          .ftd_pi_xw_done(ftd_pi_xw_done),
+          .ftd_eng_abandoned(ftd_eng_abandoned),
+          .ftd_eng_table_err(ftd_eng_table_err)
+      );
+
+      // Radix-2 signals at rest
+      // The channel banks sit inside ftd_bm at radix-4.
+      assign ftd_eng_ch_rdata = {FTD_RING_WORD_W{1'b0}};
+      assign ftd_bm_step_ready = 1'b0;
+      assign ftd_eng_xr_valid = 1'b0;
+      assign ftd_eng_xr_addr = {FTD_N_W{1'b0}};
+      assign ftd_eng_join_in_ready = 1'b0;
+    end
+  endgenerate
 
   // Recursion core
   ftd_siso #(
-      .LOGMAP(LOGMAP)
+      .LOGMAP(LOGMAP),
+      .RADIX (RADIX)
   ) u_siso (
       .clk(clk),
       .rst_n(rst_n),
@@ -415,6 +527,9 @@ module ftd_engine #(
       .ftd_siso_in_r3(ftd_siso_in_r3),
       .ftd_siso_in_tx(ftd_siso_in_tx),
       .ftd_siso_in_addr(ftd_siso_in_addr),
+      .ftd_siso_in_single(ftd_siso_in_single),
+      .ftd_eng_hold(ftd_eng_hold),
+      .ftd_eng_starve(ftd_eng_starve),
       .ftd_siso_half_done(ftd_siso_half_done),
       .ftd_siso_out_valid(ftd_siso_out_valid),
       .ftd_siso_out_k(ftd_siso_out_k),
@@ -427,12 +542,14 @@ module ftd_engine #(
       .ftd_siso_out_r3(ftd_siso_out_r3),
       .ftd_siso_out_tx(ftd_siso_out_tx),
       .ftd_siso_out_addr(ftd_siso_out_addr),
+      .ftd_siso_out_single(ftd_siso_out_single),
       .ftd_siso_out_last(ftd_siso_out_last)
   );
 
   // Lambda, extrinsic, stopping sums and decisions
   ftd_llr #(
-      .LOGMAP(LOGMAP)
+      .LOGMAP(LOGMAP),
+      .RADIX (RADIX)
   ) u_llr (
       .clk(clk),
       .rst_n(rst_n),
@@ -451,6 +568,7 @@ module ftd_engine #(
       .ftd_seq_half_c2(ftd_seq_half_c2),
       .ftd_seq_dec_bank(ftd_seq_dec_bank),
       .ftd_eng_abandoned(ftd_eng_abandoned),
+      .ftd_eng_hold(ftd_eng_hold),
       .ftd_siso_out_valid(ftd_siso_out_valid),
       .ftd_siso_out_k(ftd_siso_out_k),
       .ftd_siso_out_alpha(ftd_siso_out_alpha),
@@ -462,6 +580,7 @@ module ftd_engine #(
       .ftd_siso_out_r3(ftd_siso_out_r3),
       .ftd_siso_out_tx(ftd_siso_out_tx),
       .ftd_siso_out_addr(ftd_siso_out_addr),
+      .ftd_siso_out_single(ftd_siso_out_single),
       .ftd_siso_out_last(ftd_siso_out_last),
       .ftd_llr_xw_valid(ftd_llr_xw_valid),
       .ftd_llr_xw_addr(ftd_llr_xw_addr),
@@ -477,6 +596,8 @@ module ftd_engine #(
 
   // Status the shell itself does not use
   assign unused_engine = ^{ftd_bm_step_last, ftd_bm_busy, ftd_siso_half_done, ftd_eng_join_in_ready,
-                           ftd_seq_iter, ftd_seq_bound};
+                           ftd_seq_iter, ftd_seq_bound, ftd_eng_starve, ftd_bm_pair_valid, ftd_bm_pair_rs,
+                           ftd_bm_pair_r1, ftd_bm_pair_r2, ftd_bm_pair_r3, ftd_bm_pair_tx, ftd_bm_pair_k,
+                           ftd_bm_pair_single, ftd_bm_pair_last};
 
 endmodule

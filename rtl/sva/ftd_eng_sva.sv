@@ -1,6 +1,8 @@
 // Engine and sequencer checker
 
-module ftd_eng_sva (
+module ftd_eng_sva #(
+    parameter int RADIX = 2
+) (
     clk,
     rst_n,
     ftd_csr_n,
@@ -34,13 +36,25 @@ module ftd_eng_sva (
     ftd_bm_step_last,
     ftd_pi_addr_valid,
     ftd_pi_addr_ready,
-    ftd_pi_addr_err
+    ftd_pi_addr_err,
+    ftd_bm_read_done,
+    ftd_bm_pair_valid,
+    ftd_bm_pair_ready,
+    ftd_bm_pair_k,
+    ftd_bm_pair_single,
+    ftd_bm_pair_last,
+    ftd_eng_hold,
+    ftd_pi_xw_done,
+    ftd_seq_pi_restart,
+    ftd_seq_pi_flush
 );
 
   `include "ftd_defs.vh"
   `include "ftd_eng_defs.vh"
 
   localparam logic [FTD_REASON_W-1:0] REASON_TABLE = FTD_REASON_TABLE[FTD_REASON_W-1:0];
+  localparam int STEPS = RADIX / 2;
+  localparam int FRAMES_MAX = (RADIX == 4) ? 2 : 1;
 
   input logic clk;
   input logic rst_n;
@@ -64,8 +78,8 @@ module ftd_eng_sva (
   input logic [FTD_REASON_W-1:0] ftd_eng_done_reason;
   input logic ftd_eng_xr_valid;
   input logic [FTD_N_W-1:0] ftd_eng_xr_addr;
-  input logic ftd_eng_xw_valid;
-  input logic [FTD_N_W-1:0] ftd_llr_xw_addr;
+  input logic [STEPS-1:0] ftd_eng_xw_valid;
+  input logic [STEPS*FTD_N_W-1:0] ftd_llr_xw_addr;
   input logic ftd_eng_join_valid_s1;
   input logic ftd_eng_join_in_ready;
   input logic ftd_bm_busy;
@@ -75,15 +89,33 @@ module ftd_eng_sva (
   input logic ftd_bm_step_last;
   input logic ftd_pi_addr_valid;
   input logic ftd_pi_addr_ready;
-  input logic ftd_pi_addr_err;
+  input logic [STEPS-1:0] ftd_pi_addr_err;
+  input logic ftd_bm_read_done;
+  input logic ftd_bm_pair_valid;
+  input logic ftd_bm_pair_ready;
+  input logic [FTD_N_W-1:0] ftd_bm_pair_k;
+  input logic ftd_bm_pair_single;
+  input logic ftd_bm_pair_last;
+  input logic ftd_eng_hold;
+  input logic ftd_pi_xw_done;
+  input logic ftd_seq_pi_restart;
+  input logic ftd_seq_pi_flush;
 
   // Frame and half tracking
-  logic frame_open;
+  // A frame is open from its first copy word until its result is handed
+  // over, and active from its termination init until then. At radix-4 the
+  // next frame can open while the active one is in its last half.
+  logic [1:0] frames_open;
+  logic active;
   logic term_running;
   logic half_running;
   logic any_half;
   logic last_c2;
   logic abandoned;
+  logic read_done_seen;
+  logic flush_seen;
+  logic half_end;
+  logic [STEPS-1:0] write_taken;
   logic [FTD_N_W:0] reads;
   logic [FTD_N_W:0] writes;
   logic read_seen[FTD_N_MAX];
@@ -91,21 +123,28 @@ module ftd_eng_sva (
   logic assign_frame;
 
   assign assign_frame = ftd_ring_copy_valid && ftd_ring_copy_engine && ftd_ring_copy_first;
+  assign half_end = (RADIX == 4) ? ftd_pi_xw_done : ftd_llr_half_done;
+  assign write_taken = (RADIX == 4) ? (ftd_eng_hold ? '0 : ftd_eng_xw_valid) : ftd_eng_xw_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_open <= 1'b0;
+      frames_open <= '0;
+      active <= 1'b0;
       term_running <= 1'b0;
       half_running <= 1'b0;
       any_half <= 1'b0;
       last_c2 <= 1'b0;
       abandoned <= 1'b0;
+      read_done_seen <= 1'b0;
+      flush_seen <= 1'b0;
     end else begin
-      if (assign_frame) begin
-        frame_open <= 1'b1;
-        any_half   <= 1'b0;
-        abandoned  <= 1'b0;
+      frames_open <= frames_open + 2'(assign_frame) - 2'(ftd_eng_done);
+      if (ftd_seq_term_start) begin
+        active <= 1'b1;
+        any_half <= 1'b0;
+        abandoned <= 1'b0;
       end
+      if (ftd_eng_done) active <= 1'b0;
       if (ftd_seq_term_start) term_running <= 1'b1;
       if (ftd_siso_term_done) term_running <= 1'b0;
       if (ftd_seq_half_start) begin
@@ -113,11 +152,14 @@ module ftd_eng_sva (
         any_half <= 1'b1;
         last_c2 <= ftd_seq_half_c2;
         abandoned <= 1'b0;
-      end else if (ftd_llr_half_done) begin
+        read_done_seen <= 1'b0;
+      end else if (half_end) begin
         half_running <= 1'b0;
       end
+      if (ftd_bm_read_done && half_running) read_done_seen <= 1'b1;
       if (ftd_eng_table_err) abandoned <= 1'b1;
-      if (ftd_eng_done) frame_open <= 1'b0;
+      if (ftd_seq_pi_flush) flush_seen <= 1'b1;
+      if (ftd_seq_pi_restart) flush_seen <= 1'b0;
     end
   end
 
@@ -142,9 +184,9 @@ module ftd_eng_sva (
         reads <= reads + 1'b1;
         read_seen[ftd_eng_xr_addr] <= 1'b1;
       end
-      if (ftd_eng_xw_valid) begin
-        writes <= writes + 1'b1;
-        write_seen[ftd_llr_xw_addr] <= 1'b1;
+      writes <= writes + (FTD_N_W + 1)'($countones(write_taken));
+      for (int step = 0; step < STEPS; step++) begin
+        if (write_taken[step]) write_seen[ftd_llr_xw_addr[step*FTD_N_W+:FTD_N_W]] <= 1'b1;
       end
     end
   end
@@ -153,9 +195,15 @@ module ftd_eng_sva (
   a_assign_when_free :
   assert property (@(posedge clk) disable iff (!rst_n) assign_frame |-> ftd_eng_free);
 
+  a_frames_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frames_open <= 2'(FRAMES_MAX) && !(ftd_eng_done && frames_open == '0));
+
+  // A copy-in overlaps only the last half, once its channel words are read
   a_no_copy_during_halves :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ftd_ring_copy_valid && ftd_ring_copy_engine |-> !half_running && !term_running);
+      ftd_ring_copy_valid && ftd_ring_copy_engine |-> !term_running &&
+      (!half_running || ((RADIX == 4) && read_done_seen && !last_c2)));
 
   // Iterations stay within the latched bound
   a_half_within_bound :
@@ -194,57 +242,127 @@ module ftd_eng_sva (
   // Each step waits for the previous one
   a_half_after_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ftd_seq_half_start |-> frame_open && !half_running && !term_running);
+      ftd_seq_half_start |-> active && !half_running && !term_running);
 
   a_term_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ftd_seq_term_start |-> frame_open && !any_half && !half_running);
+      ftd_seq_term_start |-> frames_open != '0 && !active && !half_running);
 
   a_done_after_half :
-  assert property (@(posedge clk) disable iff (!rst_n) ftd_eng_done |-> !half_running && any_half);
-
-  // Extrinsic addresses: read once, then written once, per half
-  a_read_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ftd_eng_xr_valid && !ftd_seq_half_start |-> half_running && !read_seen[ftd_eng_xr_addr]);
+      ftd_eng_done |-> active && !half_running && any_half);
 
-  a_write_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ftd_eng_xw_valid |-> read_seen[ftd_llr_xw_addr] && !write_seen[ftd_llr_xw_addr]);
+  // The permutation stream of a frame starts after the previous frame's flush
+  a_restart_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) ftd_seq_pi_restart |-> !ftd_seq_pi_flush);
 
-  a_read_in_range :
+  a_term_after_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ftd_eng_xr_valid |-> ftd_eng_xr_addr < ftd_csr_n);
+      ftd_seq_term_start |-> !flush_seen || ftd_seq_pi_restart);
+
+  // Extrinsic writes: once per address and half, inside the half
+  a_write_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_taken[0] |-> !write_seen[ftd_llr_xw_addr[FTD_N_W-1:0]]);
 
   a_write_in_half :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ftd_eng_xw_valid |-> half_running && !ftd_seq_half_start && ftd_llr_xw_addr < ftd_csr_n);
+      write_taken[0] |-> half_running && !ftd_seq_half_start && ftd_llr_xw_addr[FTD_N_W-1:0] < ftd_csr_n);
 
   a_every_address :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ftd_llr_half_done && !abandoned |-> reads == {1'b0, ftd_csr_n} &&
-      (writes + (FTD_N_W + 1)'(ftd_eng_xw_valid)) == {1'b0, ftd_csr_n});
+      half_end && half_running && !abandoned |->
+      (writes + (FTD_N_W + 1)'($countones(
+      write_taken
+  ))) == {1'b0, ftd_csr_n});
 
-  // A flagged entry is never taken as an address
-  a_flagged_not_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ftd_pi_addr_valid && ftd_pi_addr_err |-> !ftd_pi_addr_ready);
+  generate
+    if (RADIX == 2) begin : g_radix2
 
-  // The step stream of a half ends at step N - 1 and is over before the next half
-  a_last_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ftd_bm_step_valid && ftd_bm_step_last |-> ftd_bm_step_k == ftd_csr_n - 1'b1);
+      // Extrinsic addresses: read once, then written once, per half
+      a_read_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ftd_eng_xr_valid && !ftd_seq_half_start |-> half_running && !read_seen[ftd_eng_xr_addr]);
 
-  a_steps_in_half :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ftd_bm_step_valid && ftd_bm_step_ready |-> half_running);
+      a_write_after_read :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ftd_eng_xw_valid[0] |-> read_seen[ftd_llr_xw_addr]);
 
-  a_half_starts_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) ftd_seq_half_start |-> !ftd_bm_busy);
+      a_read_in_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ftd_eng_xr_valid |-> ftd_eng_xr_addr < ftd_csr_n);
 
-  // The join never overruns its FIFO
-  a_join_room :
-  assert property (@(posedge clk) disable iff (!rst_n) ftd_eng_join_valid_s1 |-> ftd_eng_join_in_ready);
+      a_every_read :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ftd_llr_half_done && !abandoned |-> reads == {1'b0, ftd_csr_n});
+
+      // A flagged entry is never taken as an address
+      a_flagged_not_taken :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ftd_pi_addr_valid && ftd_pi_addr_err[0] |-> !ftd_pi_addr_ready);
+
+      // The step stream of a half ends at step N - 1 and is over before the next half
+      a_last_step :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ftd_bm_step_valid && ftd_bm_step_last |-> ftd_bm_step_k == ftd_csr_n - 1'b1);
+
+      a_steps_in_half :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ftd_bm_step_valid && ftd_bm_step_ready |-> half_running);
+
+      a_half_starts_idle :
+      assert property (@(posedge clk) disable iff (!rst_n) ftd_seq_half_start |-> !ftd_bm_busy);
+
+      // The join never overruns its FIFO
+      a_join_room :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ftd_eng_join_valid_s1 |-> ftd_eng_join_in_ready);
+
+    end else begin : g_radix4
+
+      // The high write of a pair goes to another address than the low one
+      a_write_once_high :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          write_taken[1] |-> !write_seen[ftd_llr_xw_addr[FTD_N_W+:FTD_N_W]] &&
+          !(write_taken[0] && (ftd_llr_xw_addr[FTD_N_W+:FTD_N_W] == ftd_llr_xw_addr[FTD_N_W-1:0])));
+
+      a_write_in_half_high :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          write_taken[1] |-> half_running && ftd_llr_xw_addr[FTD_N_W+:FTD_N_W] < ftd_csr_n);
+
+      // The pair stream of a half ends at the pair of step N - 1
+      a_last_pair :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ftd_bm_pair_valid && ftd_bm_pair_last |->
+          (ftd_bm_pair_k == ((ftd_csr_n - 1'b1) & ~FTD_N_W'(1))) && (ftd_bm_pair_single == ftd_csr_n[0]));
+
+      a_single_only_last :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ftd_bm_pair_valid && ftd_bm_pair_single |-> ftd_bm_pair_last);
+
+      a_pairs_in_half :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ftd_bm_pair_valid && ftd_bm_pair_ready |-> half_running);
+
+      a_read_done_in_half :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ftd_bm_read_done |-> half_running && !read_done_seen);
+
+      a_half_ends_after_read :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          half_end && half_running |-> read_done_seen);
+
+      c_overlap :
+      cover property (@(posedge clk) disable iff (!rst_n) assign_frame && half_running);
+
+      c_overlap_loaded :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          ftd_seq_term_start && (frames_open == 2'd1) && $past(
+          frames_open == 2'd2
+      ));
+
+    end
+  endgenerate
 
   // Coverage
   c_table_error :
@@ -257,7 +375,9 @@ module ftd_eng_sva (
 
 endmodule
 
-bind ftd_engine ftd_eng_sva u_eng_sva (
+bind ftd_engine ftd_eng_sva #(
+    .RADIX(RADIX)
+) u_eng_sva (
     .clk(clk),
     .rst_n(rst_n),
     .ftd_csr_n(ftd_csr_n),
@@ -291,5 +411,15 @@ bind ftd_engine ftd_eng_sva u_eng_sva (
     .ftd_bm_step_last(ftd_bm_step_last),
     .ftd_pi_addr_valid(ftd_pi_addr_valid),
     .ftd_pi_addr_ready(ftd_pi_addr_ready),
-    .ftd_pi_addr_err(ftd_pi_addr_err)
+    .ftd_pi_addr_err(ftd_pi_addr_err),
+    .ftd_bm_read_done(ftd_bm_read_done),
+    .ftd_bm_pair_valid(ftd_bm_pair_valid),
+    .ftd_bm_pair_ready(ftd_bm_pair_ready),
+    .ftd_bm_pair_k(ftd_bm_pair_k),
+    .ftd_bm_pair_single(ftd_bm_pair_single),
+    .ftd_bm_pair_last(ftd_bm_pair_last),
+    .ftd_eng_hold(ftd_eng_hold),
+    .ftd_pi_xw_done(ftd_pi_xw_done),
+    .ftd_seq_pi_restart(ftd_seq_pi_restart),
+    .ftd_seq_pi_flush(ftd_seq_pi_flush)
 );

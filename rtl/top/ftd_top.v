@@ -3,7 +3,8 @@
 module ftd_top #(
     parameter ENGINES = 4,
     parameter LANES   = 2,
-    parameter LOGMAP  = 1
+    parameter LOGMAP  = 1,
+    parameter RADIX   = 2
 ) (
     clk,
     rst_n,
@@ -45,6 +46,9 @@ module ftd_top #(
   localparam integer BEAT_W = LANES * FTD_SYM_W;
   localparam integer LLRS_W = LANES * FTD_LLR_W;
   localparam integer BUDGET_W = FTD_BUDGET_ENTRIES * (FTD_ITER_W + FTD_FILL_W);
+  localparam integer STEPS = RADIX / 2;
+  localparam integer COPY_W = STEPS * FTD_RING_WORD_W;
+  localparam integer ENTRIES_W = STEPS * FTD_PI_ENTRY_W;
 
   input wire clk;
   input wire rst_n;
@@ -179,7 +183,7 @@ module ftd_top #(
   wire ftd_ring_drop_valid;
   wire [FTD_TIME_W-1:0] ftd_ring_drop_time;
   wire ftd_ring_copy_valid;
-  wire [FTD_RING_WORD_W-1:0] ftd_ring_copy_data;
+  wire [COPY_W-1:0] ftd_ring_copy_data;
   wire ftd_ring_copy_first;
   wire ftd_ring_copy_last;
   wire [ENGINES-1:0] ftd_ring_copy_engine;
@@ -203,8 +207,8 @@ module ftd_top #(
   wire [ENGINES-1:0] ftd_seq_pi_flush;
   wire [ENGINES-1:0] ftd_pi_addr_valid;
   wire [ENGINES-1:0] ftd_pi_addr_ready;
-  wire [ENGINES*FTD_PI_ENTRY_W-1:0] ftd_pi_addr_data;
-  wire [ENGINES-1:0] ftd_pi_addr_err;
+  wire [ENGINES*ENTRIES_W-1:0] ftd_pi_addr_data;
+  wire [ENGINES*STEPS-1:0] ftd_pi_addr_err;
   wire [ENGINES-1:0] ftd_eng_done;
   wire [ENGINES-1:0] ftd_eng_done_bank;
   wire [ENGINES*FTD_ITER_W-1:0] ftd_eng_done_iter;
@@ -428,7 +432,8 @@ module ftd_top #(
   // Staging ring
   ftd_ring #(
       .ENGINES(ENGINES),
-      .LANES  (LANES)
+      .LANES  (LANES),
+      .RADIX  (RADIX)
   ) u_ring (
       .clk(clk),
       .rst_n(core_rst_n),
@@ -493,7 +498,8 @@ module ftd_top #(
 
   // Shared permutation table
   ftd_pi #(
-      .ENGINES(ENGINES)
+      .ENGINES(ENGINES),
+      .RADIX  (RADIX)
   ) u_pi (
       .clk(clk),
       .rst_n(core_rst_n),
@@ -523,7 +529,8 @@ module ftd_top #(
   generate
     for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_engine
       ftd_engine #(
-          .LOGMAP(LOGMAP)
+          .LOGMAP(LOGMAP),
+          .RADIX (RADIX)
       ) u_engine (
           .clk(clk),
           .rst_n(core_rst_n),
@@ -557,8 +564,8 @@ module ftd_top #(
           .ftd_ctl_cap(ftd_ctl_cap),
           .ftd_pi_addr_valid(ftd_pi_addr_valid[engine]),
           .ftd_pi_addr_ready(ftd_pi_addr_ready[engine]),
-          .ftd_pi_addr_data(ftd_pi_addr_data[engine*FTD_PI_ENTRY_W+:FTD_PI_ENTRY_W]),
-          .ftd_pi_addr_err(ftd_pi_addr_err[engine]),
+          .ftd_pi_addr_data(ftd_pi_addr_data[engine*ENTRIES_W+:ENTRIES_W]),
+          .ftd_pi_addr_err(ftd_pi_addr_err[engine*STEPS+:STEPS]),
           .ftd_seq_pi_restart(ftd_seq_pi_restart[engine]),
           .ftd_seq_pi_flush(ftd_seq_pi_flush[engine]),
           .ftd_eng_done(ftd_eng_done[engine]),

@@ -20,6 +20,9 @@
 #ifndef FTD_LOGMAP
 #error "FTD_LOGMAP must match the LOGMAP parameter of the build"
 #endif
+#ifndef FTD_RADIX
+#error "FTD_RADIX must match the RADIX parameter of the build"
+#endif
 
 namespace {
 
@@ -27,6 +30,11 @@ constexpr long kWatchdogCycles = 60'000'000;
 constexpr int kReasonTable = 5;
 constexpr int kCrcNone = 0;
 constexpr int kMaxReports = 20;
+constexpr int kSteps = FTD_RADIX / 2;
+constexpr int kLanes = 8 * kSteps;
+
+// Permutation tables besides the profile's own
+enum Table { kTableProfile, kTableAdversarial };
 
 struct CaseSpec {
   const char* name;
@@ -44,6 +52,10 @@ struct CaseSpec {
   bool reset_mid;       // reset in the middle of the first frame, then run it again
   int hold_release;     // frames kept unreleased before the oldest is released
   uint64_t seed;
+  int acq_len = -1;     // -1 keeps the profile's V
+  Table table = kTableProfile;
+  bool back_to_back = false;  // copy each frame as soon as the engine is free
+  bool radix4_only = false;
 };
 
 const CaseSpec kCases[] = {
@@ -69,6 +81,27 @@ const CaseSpec kCases[] = {
      false, 0, 210},
     {"r12_n512_s2_budget_tie", "profile_r12_n1784.txt", 512, 1, 0, 0, 8, 1, 1.0, 2, false, false,
      false, 0, 211},
+    // Radix-4 cases: odd N and V, V at its limits, tables and back-to-back frames
+    {"r13_n1001_odd_v0", "profile_r13_n1784.txt", 1001, 0, 0, 16, 3, 0, 1.0, 2, false, false, false,
+     1, 212, 0, kTableProfile, false, true},
+    {"r12_n777_odd_v1_s2", "profile_r12_n1784.txt", 777, 1, 50, 0, 6, 0, 1.5, 2, true, false, false,
+     0, 213, 1, kTableProfile, false, true},
+    {"r13_n1784_v127", "profile_r13_n1784.txt", 0, 0, 0, -1, 2, 0, 1.0, 2, false, false, false, 0,
+     214, 127, kTableProfile, false, true},
+    {"r16_n601_v128_crc", "profile_r16_n1784.txt", 601, 2, 0, 32, 5, 0, 3.0, 2, false, false, false,
+     1, 215, 128, kTableProfile, false, true},
+    {"r13_n1792_random_table", "profile_r13_n1784.txt", 1792, 0, 0, 0, 3, 0, 1.0, 2, false, false,
+     false, 0, 216, -1, kTableProfile, false, true},
+    {"r13_n1784_adversarial_table", "profile_r13_n1784.txt", 0, 0, 0, -1, 2, 0, 1.0, 1, false,
+     false, false, 0, 217, -1, kTableAdversarial, false, true},
+    {"r13_n1000_back_to_back_fixed", "profile_r13_n1784.txt", 1000, 0, 0, 0, 2, 0, 1.0, 4, false,
+     false, false, 0, 218, -1, kTableProfile, true, true},
+    {"r12_n1003_back_to_back_s2", "profile_r12_n1784.txt", 1003, 1, 60, 16, 6, 0, 1.2, 4, true,
+     false, false, 0, 219, 128, kTableProfile, true, true},
+    {"r16_n700_back_to_back_crc", "profile_r16_n1784.txt", 700, 2, 0, 16, 4, 0, 2.0, 4, false,
+     false, false, 0, 220, 0, kTableProfile, true, true},
+    {"r13_n512_back_to_back_held", "profile_r13_n1784.txt", 512, 0, 0, 0, 2, 0, 1.0, 4, false,
+     false, false, 1, 221, -1, kTableAdversarial, true, true},
 };
 
 struct Score {
@@ -130,6 +163,8 @@ class Bench {
     top_->clk = 1;
     top_->eval();
     ++cycle_;
+    if (top_->hold) ++hold_cycles_;
+    if (top_->starve) ++starve_cycles_;
     if (top_->done) {
       Done done;
       done.bank = top_->done_bank;
@@ -248,21 +283,26 @@ class Bench {
 
   // Copy one frame, one word per cycle, the bound with the first word
   void copy(const std::vector<int>& llr, int bound, int cap) {
-    int words = static_cast<int>((llr.size() + 7) / 8);
+    int words = static_cast<int>((llr.size() + kLanes - 1) / kLanes);
     top_->bound = bound;
     top_->cap = cap;
     for (int j = 0; j < words; ++j) {
-      uint64_t word = 0;
-      for (int i = 0; i < 8; ++i) {
-        size_t index = static_cast<size_t>(8 * j + i);
-        int value = index < llr.size() ? llr[index] : 0;
-        word |= static_cast<uint64_t>(value & 0x3f) << (6 * i);
+      uint32_t word[3] = {0, 0, 0};
+      for (int i = 0; i < kLanes; ++i) {
+        size_t index = static_cast<size_t>(kLanes * j + i);
+        uint64_t value = static_cast<uint64_t>((index < llr.size() ? llr[index] : 0) & 0x3f) << (6 * i % 32);
+        word[6 * i / 32] |= static_cast<uint32_t>(value);
+        if (6 * i % 32 > 26) word[6 * i / 32 + 1] |= static_cast<uint32_t>(value >> 32);
       }
       top_->copy_valid = 1;
       top_->copy_engine = 1;
       top_->copy_first = (j == 0);
       top_->copy_last = (j == words - 1);
-      top_->copy_data = word;
+#if FTD_RADIX == 4
+      for (int w = 0; w < 3; ++w) top_->copy_data[w] = word[w];
+#else
+      top_->copy_data = static_cast<uint64_t>(word[0]) | (static_cast<uint64_t>(word[1]) << 32);
+#endif
       tick();
       if (j == 0) score_.check(!top_->free, "engine still free after the first copy word");
     }
@@ -293,11 +333,15 @@ class Bench {
   }
 
   std::deque<Done>& dones() { return dones_; }
+  long hold_cycles() const { return hold_cycles_; }
+  long starve_cycles() const { return starve_cycles_; }
 
  private:
   std::unique_ptr<Vtb_engine_top> top_;
   Score& score_;
   long cycle_ = 0;
+  long hold_cycles_ = 0;
+  long starve_cycles_ = 0;
   std::deque<Done> dones_;
 };
 
@@ -318,6 +362,7 @@ ftd::Profile case_profile(const CaseSpec& spec, const std::string& folder, std::
     profile.crc_init = spec.crc == 32 ? 0xffffffffu : 0xffffu;
   }
   profile.iter_max = spec.bound;
+  if (spec.acq_len >= 0) profile.acq_len = spec.acq_len;
   if (spec.derand) {
     profile.derand_en = true;
     profile.derand_len = 13;
@@ -364,6 +409,109 @@ void check_record(Bench& bench, Score& score, const Expect& want, const Done& go
                               std::to_string(first_wrong));
 }
 
+// Copy each frame as soon as the engine is free. At radix-4 the next frame
+// then overlaps the last half of the frame before it whenever that half was
+// known in advance to be the last (limit, S2 or budget).
+bool run_back_to_back(const CaseSpec& spec, const ftd::Profile& profile, Bench& bench,
+                      Score& score, const std::vector<std::vector<int>>& frames,
+                      std::vector<Expect>& expects) {
+  size_t count = frames.size();
+  size_t next = 0;
+  size_t checked = 0;
+  std::deque<size_t> in_flight;
+  std::deque<int> held;
+  int overlaps = 0;
+  int known_early = 0;
+  long start = bench.cycle();
+  long limit = start + static_cast<long>(count) * (400L * profile.n * spec.bound + 100000);
+  auto known = [&](size_t f) {
+    if (expects[f].table_error) return false;
+    int reason = expects[f].result.reason;
+    return reason == ftd::kReasonLimit || reason == ftd::kReasonS2 ||
+           reason == ftd::kReasonBudget;
+  };
+  for (size_t f = 0; f + 1 < count; ++f) {
+    if (known(f)) ++known_early;
+  }
+
+  while (checked < count && bench.cycle() < limit) {
+    Vtb_engine_top* t = bench.top();
+    t->eval();
+
+    // Check each record against the oldest frame in flight
+    if (!bench.dones().empty()) {
+      Done got = bench.dones().front();
+      bench.dones().pop_front();
+      if (in_flight.empty()) {
+        score.check(false, "record with no frame in flight");
+        break;
+      }
+      size_t f = in_flight.front();
+      in_flight.pop_front();
+      std::string label = std::string(spec.name) + " frame " + std::to_string(f);
+      check_record(bench, score, expects[f], got, label);
+      score.check(got.bank == static_cast<int>(f & 1), label + ": bank " + std::to_string(got.bank));
+      std::printf("  [%ld] frame %zu: %d iterations, reason %d, CRC %d, errors %d, %ld cycles\n",
+                  bench.cycle(), f, got.iter, got.reason, got.crc, got.errors,
+                  got.cycle - expects[f].copy_cycle);
+      ++checked;
+      held.push_back(got.bank);
+      if (static_cast<int>(held.size()) > spec.hold_release) {
+        bench.release(held.front());
+        held.pop_front();
+      }
+      continue;
+    }
+
+    // Copy the next frame once the engine is free
+    if (next < count && t->free) {
+      if (!in_flight.empty()) {
+        size_t old = in_flight.back();
+        ++overlaps;
+        score.check(FTD_RADIX == 4 && known(old),
+                    std::string(spec.name) + ": frame " + std::to_string(next) +
+                        " copied before frame " + std::to_string(old) + " ended");
+        std::printf("  [%ld] frame %zu copied during the last half of frame %zu\n", bench.cycle(),
+                    next, old);
+      }
+      expects[next].copy_cycle = bench.cycle();
+      bench.copy(frames[next], spec.bound, spec.bound);
+      in_flight.push_back(next);
+      ++next;
+      continue;
+    }
+    bench.tick();
+  }
+
+  score.check(checked == count, "only " + std::to_string(checked) + " of " +
+                                    std::to_string(count) + " frames finished");
+  int expected = FTD_RADIX == 4 ? known_early : 0;
+  if (spec.hold_release == 0) {
+    score.check(overlaps == expected, "next frame overlapped " + std::to_string(overlaps) +
+                                          " last halves, expected " + std::to_string(expected));
+  } else {
+    score.check(overlaps <= expected, "next frame overlapped " + std::to_string(overlaps) +
+                                          " last halves, at most " + std::to_string(expected));
+  }
+  while (!held.empty()) {
+    bench.release(held.front());
+    held.pop_front();
+  }
+  for (int i = 0; i < 4; ++i) bench.tick();
+  score.check(bench.top()->idle, "engine not idle after every bank was released");
+  score.check(bench.dones().empty(), "unexpected extra record");
+  std::printf("  %zu frames in %ld cycles, %d overlaps of %d known last halves\n", count,
+              bench.cycle() - start, overlaps, known_early);
+  if (kSteps > 1) {
+    std::printf("  stalls: hold %ld cycles, starve %ld cycles\n", bench.hold_cycles(),
+                bench.starve_cycles());
+  }
+  bench.top()->final();
+  std::printf("  %ld checks, %ld failures, %ld cycles\n", score.checks, score.failures,
+              bench.cycle());
+  return score.failures == 0;
+}
+
 bool run_case(const CaseSpec& spec, const std::string& folder, VerilatedContext* context,
               Score& total) {
   Score score;
@@ -375,6 +523,16 @@ bool run_case(const CaseSpec& spec, const std::string& folder, VerilatedContext*
     return false;
   }
   std::vector<uint16_t> pi = ftd::make_perm(profile);
+  if (spec.table == kTableAdversarial) {
+    // Runs of steps in one extrinsic bank: pi(k) = 8(k mod M) + floor(k / M), M = N / 8
+    int m = profile.n / 8;
+    for (int k = 0; k < profile.n; ++k) pi[k] = static_cast<uint16_t>(8 * (k % m) + k / m);
+    if (profile.n % 8 != 0 || !ftd::is_permutation(pi, profile.n)) {
+      std::printf("  FAIL: adversarial table is not a permutation of N = %d\n", profile.n);
+      ++total.failures;
+      return false;
+    }
+  }
   ftd::EngineParams params = ftd::engine_params(profile, FTD_LOGMAP != 0, pi);
   ftd::Rng rng(spec.seed);
   ftd::AwgnChannel channel(spec.seed * 7919);
@@ -411,6 +569,13 @@ bool run_case(const CaseSpec& spec, const std::string& folder, VerilatedContext*
     }
     frames.push_back(received.llr);
     expects.push_back(want);
+  }
+
+  if (spec.back_to_back) {
+    bool ok = run_back_to_back(spec, profile, bench, score, frames, expects);
+    total.checks += score.checks;
+    total.failures += score.failures;
+    return ok;
   }
 
   // Reset in the middle of the first frame, then start over
@@ -476,9 +641,10 @@ bool run_case(const CaseSpec& spec, const std::string& folder, VerilatedContext*
     ++checked;
     int frame_halves = expects[f].table_error ? 1 : expects[f].result.halves;
     long frame_cycles = got.cycle - expects[f].copy_cycle;
-    long copy_cycles = (static_cast<long>(frames[f].size()) + 7) / 8;
+    long copy_cycles = (static_cast<long>(frames[f].size()) + kLanes - 1) / kLanes;
     if (!expects[f].table_error) {
-      half_overhead += (frame_cycles - copy_cycles) - static_cast<long long>(frame_halves) * profile.n;
+      half_overhead += (frame_cycles - copy_cycles) -
+                       static_cast<long long>(frame_halves) * ((profile.n + kSteps - 1) / kSteps);
       halves += frame_halves;
     }
     std::printf("  [%ld] frame %d: %d iterations, reason %d, CRC %d, errors %d, %ld cycles\n",
@@ -508,7 +674,12 @@ bool run_case(const CaseSpec& spec, const std::string& folder, VerilatedContext*
   score.check(checked == static_cast<size_t>(spec.frames), "not every frame was checked");
 
   if (halves > 0) {
-    std::printf("  %lld cycles per half beyond N\n", half_overhead / halves);
+    std::printf("  %lld cycles per half beyond %s\n", half_overhead / halves,
+                kSteps == 1 ? "N" : "ceil(N/2)");
+  }
+  if (kSteps > 1) {
+    std::printf("  stalls: hold %ld cycles, starve %ld cycles\n", bench.hold_cycles(),
+                bench.starve_cycles());
   }
   bench.top()->final();
   std::printf("  %ld checks, %ld failures, %ld cycles\n", score.checks, score.failures,
@@ -540,7 +711,8 @@ int main(int argc, char** argv) {
     }
   }
 
-  const char* build = FTD_LOGMAP ? "log-MAP" : "max-log";
+  const char* build = FTD_RADIX == 4 ? (FTD_LOGMAP ? "log-MAP radix-4" : "max-log radix-4")
+                                     : (FTD_LOGMAP ? "log-MAP" : "max-log");
   std::printf("tb_engine: %s build\n", build);
   Score total;
   int passed = 0;
@@ -548,6 +720,7 @@ int main(int argc, char** argv) {
   for (const CaseSpec& spec : kCases) {
     if (!only.empty() && only != spec.name) continue;
     if (skip == spec.name) continue;
+    if (spec.radix4_only && FTD_RADIX != 4) continue;
     std::printf("case %s\n", spec.name);
     if (run_case(spec, folder, context.get(), total)) {
       ++passed;

@@ -1,7 +1,8 @@
 // Engine testbench top
 
 module tb_engine_top #(
-    parameter int LOGMAP = 1
+    parameter int LOGMAP = 1,
+    parameter int RADIX  = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,7 +35,7 @@ module tb_engine_top #(
     output logic ecc_corr,
     output logic ecc_uncorr,
     input logic copy_valid,
-    input logic [47:0] copy_data,
+    input logic [RADIX/2*48-1:0] copy_data,
     input logic copy_first,
     input logic copy_last,
     input logic copy_engine,
@@ -54,8 +55,12 @@ module tb_engine_top #(
     input logic dec_bank,
     output logic [31:0] dec_data,
     output logic free,
-    output logic idle
+    output logic idle,
+    output logic hold,
+    output logic starve
 );
+
+  localparam int STEPS = RADIX / 2;
 
   logic rd_done;
   logic [13:0] rd_data;
@@ -64,11 +69,12 @@ module tb_engine_top #(
   logic flush;
   logic addr_valid;
   logic addr_ready;
-  logic [13:0] addr_data;
-  logic addr_err;
+  logic [STEPS*14-1:0] addr_data;
+  logic [STEPS-1:0] addr_err;
 
   ftd_pi #(
-      .ENGINES(1)
+      .ENGINES(1),
+      .RADIX  (RADIX)
   ) u_pi (
       .clk(clk),
       .rst_n(rst_n),
@@ -94,7 +100,8 @@ module tb_engine_top #(
   );
 
   ftd_engine #(
-      .LOGMAP(LOGMAP)
+      .LOGMAP(LOGMAP),
+      .RADIX (RADIX)
   ) u_engine (
       .clk(clk),
       .rst_n(rst_n),
@@ -148,6 +155,10 @@ module tb_engine_top #(
       .ftd_eng_free(free),
       .ftd_eng_idle(idle)
   );
+
+  // Stall cycles for the report
+  assign hold   = u_engine.ftd_eng_hold;
+  assign starve = u_engine.ftd_eng_starve;
 
   // Register reads are not used here
   logic unused_read;

@@ -19,7 +19,7 @@ BM_TB := dv/unit/engine/tb_bm_top.sv dv/unit/engine/tb_bm.cpp
 ENGINE_RTL := rtl/engine/ftd_engine.v rtl/ctl/ftd_ctl_seq.v $(wildcard rtl/bm/*.v) \
   $(wildcard rtl/pi/*.v) $(wildcard rtl/siso/*.v) $(wildcard rtl/llr/*.v) \
   rtl/common/ftd_ram_sp.v rtl/common/ftd_ram_1r1w.v rtl/common/ftd_fifo.v
-ENGINE_SVA := rtl/sva/ftd_eng_sva.sv rtl/sva/ftd_pi_sva.sv rtl/sva/ftd_pi_port_sva.sv \
+ENGINE_SVA := rtl/sva/ftd_eng_sva.sv $(wildcard rtl/sva/ftd_pi*.sv rtl/sva/ftd_bm*.sv) \
   $(filter-out rtl/sva/ftd_bind.sv,$(wildcard rtl/sva/ftd_siso*.sv rtl/sva/ftd_llr*.sv)) \
   rtl/sva/ftd_fifo_sva.sv rtl/sva/ftd_ram_sva.sv rtl/sva/ftd_bind.sv
 ENGINE_TB := dv/unit/engine/tb_engine_top.sv dv/unit/engine/tb_engine.cpp
@@ -27,9 +27,9 @@ ENGINE_TB := dv/unit/engine/tb_engine_top.sv dv/unit/engine/tb_engine.cpp
 # The abandoned-frame case runs on its own so that its result stands apart
 ENGINE_TABLE_CASE := r13_n600_table_error
 
-UNIT_TESTS += test-bm test-engine test-engine-table
+UNIT_TESTS += test-bm test-engine test-engine-table test-engine-r4 test-engine-r4-table
 
-.PHONY: test-bm test-engine test-engine-table
+.PHONY: test-bm test-engine test-engine-table test-engine-r4 test-engine-r4-table
 
 $(ENGINE_BUILD)/bm/tb_bm: $(BM_RTL) $(BM_TB) $(ENGINE_MODEL) $(ENGINE_HEADERS)
 	@mkdir -p $(ENGINE_BUILD)
@@ -42,16 +42,20 @@ test-bm: $(ENGINE_BUILD)/bm/tb_bm
 	@echo "test-bm: run"
 	$(ENGINE_BUILD)/bm/tb_bm $(SIM_FLAGS) $(call coverage_file,test-bm) --seed 5 --cases 24 | tee $(ENGINE_BUILD)/bm.log
 
-# The two builds differ only in LOGMAP
-$(ENGINE_BUILD)/logmap/tb_engine $(ENGINE_BUILD)/maxlog/tb_engine: \
+# The builds differ only in LOGMAP and RADIX, given by the folder name
+ENGINE_VARIANTS := logmap maxlog logmap-r4 maxlog-r4
+
+$(foreach variant,$(ENGINE_VARIANTS),$(ENGINE_BUILD)/$(variant)/tb_engine): \
   $(ENGINE_RTL) $(ENGINE_SVA) $(ENGINE_TB) $(ENGINE_MODEL) $(ENGINE_HEADERS)
 	@mkdir -p $(ENGINE_BUILD)
-	@logmap=$$([ "$(notdir $(@D))" = logmap ] && echo 1 || echo 0); \
+	@logmap=$$(case "$(notdir $(@D))" in logmap*) echo 1 ;; *) echo 0 ;; esac); \
+	radix=$$(case "$(notdir $(@D))" in *-r4) echo 4 ;; *) echo 2 ;; esac); \
 	echo "test-engine: build $(notdir $(@D))"; \
 	if [ ! -f rtl/siso/ftd_siso.v ]; then \
 	  echo "ERROR: test-engine: rtl/siso/ftd_siso.v is missing"; exit 1; fi; \
-	$(VERILATOR) $(ENGINE_CC_FLAGS) $(TEST_BUILD_FLAGS) -GLOGMAP=$$logmap \
-	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" -CFLAGS "$(ENGINE_CFLAGS) -DFTD_LOGMAP=$$logmap" --top-module tb_engine_top \
+	$(VERILATOR) $(ENGINE_CC_FLAGS) $(TEST_BUILD_FLAGS) -GLOGMAP=$$logmap -GRADIX=$$radix \
+	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
+	  -CFLAGS "$(ENGINE_CFLAGS) -DFTD_LOGMAP=$$logmap -DFTD_RADIX=$$radix" --top-module tb_engine_top \
 	  -Mdir $(@D) -o tb_engine $(ENGINE_RTL) $(ENGINE_SVA) $(ENGINE_TB) $(abspath $(ENGINE_MODEL)) \
 	  > $(@D)-build.log 2>&1 || { cat $(@D)-build.log; exit 1; }
 
@@ -70,5 +74,24 @@ test-engine-table: $(ENGINE_BUILD)/logmap/tb_engine $(ENGINE_BUILD)/maxlog/tb_en
 	  echo "test-engine-table: run $$variant"; \
 	  $(ENGINE_BUILD)/$$variant/tb_engine $(SIM_FLAGS) --profiles dv/tests/cases \
 	    --case $(ENGINE_TABLE_CASE) $(call coverage_file,test-engine-table.$$variant) | tee $(ENGINE_BUILD)/$$variant-table.log || status=1; \
+	done; \
+	exit $$status
+
+# Radix-4 builds of the same bench, with the radix-4 cases added
+test-engine-r4: $(ENGINE_BUILD)/logmap-r4/tb_engine $(ENGINE_BUILD)/maxlog-r4/tb_engine
+	@status=0; \
+	for variant in logmap-r4 maxlog-r4; do \
+	  echo "test-engine-r4: run $$variant"; \
+	  $(ENGINE_BUILD)/$$variant/tb_engine $(SIM_FLAGS) --profiles dv/tests/cases \
+	    --skip $(ENGINE_TABLE_CASE) $(call coverage_file,test-engine-r4.$$variant) | tee $(ENGINE_BUILD)/$$variant.log || status=1; \
+	done; \
+	exit $$status
+
+test-engine-r4-table: $(ENGINE_BUILD)/logmap-r4/tb_engine $(ENGINE_BUILD)/maxlog-r4/tb_engine
+	@status=0; \
+	for variant in logmap-r4 maxlog-r4; do \
+	  echo "test-engine-r4-table: run $$variant"; \
+	  $(ENGINE_BUILD)/$$variant/tb_engine $(SIM_FLAGS) --profiles dv/tests/cases \
+	    --case $(ENGINE_TABLE_CASE) $(call coverage_file,test-engine-r4-table.$$variant) | tee $(ENGINE_BUILD)/$$variant-table.log || status=1; \
 	done; \
 	exit $$status
