@@ -1,6 +1,8 @@
 // Scheduler and sequencer proof
 
-module ftd_ctl_formal (
+module ftd_ctl_formal #(
+    parameter int RADIX = 2
+) (
     input logic clk,
     input logic rst_n,
     input logic [5:0] iter_max,
@@ -20,6 +22,8 @@ module ftd_ctl_formal (
     input logic load_done,
     input logic term_done,
     input logic half_done,
+    input logic read_done,
+    input logic xw_done,
     input logic [13:0] min_abs,
     input logic crc_pass,
     input logic [15:0] errors,
@@ -92,7 +96,9 @@ module ftd_ctl_formal (
   logic free;
   logic idle;
 
-  ftd_ctl_seq u_seq (
+  ftd_ctl_seq #(
+      .RADIX(RADIX)
+  ) u_seq (
       .clk(clk),
       .rst_n(rst_n),
       .ftd_csr_stop_mode(stop_mode),
@@ -117,8 +123,8 @@ module ftd_ctl_formal (
       .ftd_llr_crc_pass(crc_pass),
       .ftd_llr_errors(errors),
       .ftd_eng_table_err(table_err),
-      .ftd_bm_read_done(1'b0),
-      .ftd_pi_xw_done(1'b0),
+      .ftd_bm_read_done(read_done),
+      .ftd_pi_xw_done(xw_done),
       .ftd_seq_pi_restart(pi_restart),
       .ftd_seq_pi_flush(pi_flush),
       .ftd_eng_done(done),
@@ -147,12 +153,25 @@ module ftd_ctl_formal (
   end
 
   // Track what the sequencer was given
+  // Frames leave in the order they came, so a frame taken during the last
+  // half of another waits behind it in the second entry.
   logic [1:0] bank_owned;
   logic [1:0] bank_done;
   logic frame_open;
   logic [5:0] frame_bound;
   logic frame_bank;
   logic start_frame;
+  logic [1:0] frames;
+  logic [5:0] queued_bound;
+  logic queued_bank;
+  logic active;
+  logic half_running;
+  logic read_seen;
+  logic half_end;
+  logic flush_seen;
+
+  assign frame_open = frames != 2'd0;
+  assign half_end = (RADIX == 4) ? xw_done : half_done;
 
   assign start_frame = copy_valid && copy_engine && copy_first && free;
 
@@ -165,23 +184,48 @@ module ftd_ctl_formal (
     if (release_pulse) begin
       assume (bank_owned[release_bank] && bank_done[release_bank]);
     end
+    assume (!(RADIX == 2 && (read_done || xw_done)));
+
+    // A table error comes from a permutation entry, so only in constituent-2 halves
+    if (RADIX == 4) begin
+      assume (!table_err || half_c2);
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_owned  <= 2'b00;
-      bank_done   <= 2'b00;
-      frame_open  <= 1'b0;
-      frame_bound <= 6'd0;
-      frame_bank  <= 1'b0;
+      bank_owned   <= 2'b00;
+      bank_done    <= 2'b00;
+      frames       <= 2'd0;
+      frame_bound  <= 6'd0;
+      frame_bank   <= 1'b0;
+      queued_bound <= 6'd0;
+      queued_bank  <= 1'b0;
+      active       <= 1'b0;
+      half_running <= 1'b0;
+      read_seen    <= 1'b0;
+      flush_seen   <= 1'b0;
     end else begin
-      if (start_frame) begin
-        frame_open  <= 1'b1;
+      frames <= frames + 2'(start_frame) - 2'(done);
+      if (done) begin
+        frame_bound <= queued_bound;
+        frame_bank  <= queued_bank;
+      end
+      if (start_frame && (frames == 2'd0 || (frames == 2'd1 && done))) begin
         frame_bound <= bound;
         frame_bank  <= next_bank;
-      end else if (done) begin
-        frame_open <= 1'b0;
+      end else if (start_frame) begin
+        queued_bound <= bound;
+        queued_bank  <= next_bank;
       end
+      if (term_start) active <= 1'b1;
+      if (done) active <= 1'b0;
+      // The sequencer takes an end of half even in the half's first cycle
+      half_running <= (half_running || half_start) && !half_end;
+      if (half_start) read_seen <= read_done;
+      else if (read_done && half_running) read_seen <= 1'b1;
+      if (pi_flush) flush_seen <= 1'b1;
+      if (pi_restart) flush_seen <= 1'b0;
       for (int bank = 0; bank < 2; bank++) begin
         if (start_frame && (next_bank == bank[0])) begin
           bank_owned[bank] <= 1'b1;
@@ -230,9 +274,34 @@ module ftd_ctl_formal (
         assert (frame_open && (done_bank == frame_bank) && (done_bound == frame_bound));
         assert ((done_iter != 6'd0) && (done_iter <= done_bound));
       end
-      if (frame_open) begin
+      if (active) begin
         assert ((seq_bound == frame_bound) && (seq_iter <= seq_bound));
       end
+
+      // A second frame only at radix-4, during a last half whose channel
+      // words are read, and never behind an abandoned frame. A frame known to
+      // be in its last half can still report CRC or combined when its CRC
+      // passes in that half.
+      assert (frames <= ((RADIX == 4) ? 2'd2 : 2'd1));
+      if (start_frame && frame_open && !done) begin
+        assert ((RADIX == 4) && active && !half_c2 && (read_seen || !half_running));
+      end
+      if (done && (frames == 2'd2)) begin
+        assert (done_reason != 4'd5);
+      end
+
+      // The frame behind starts only once the one before has left
+      if (term_start) begin
+        assert (frame_open && !active && !half_running);
+        assert (!flush_seen || pi_restart);
+      end
+      if (half_start) begin
+        assert (active && !half_running);
+      end
+      if (done) begin
+        assert (active && !half_running);
+      end
+      assert (!(pi_restart && pi_flush));
     end
   end
 

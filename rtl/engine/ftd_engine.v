@@ -448,6 +448,8 @@ module ftd_engine #(
       assign ftd_siso_in_single = 1'b0;
       assign ftd_bm_pair_ready = 1'b0;
     end else begin : g_radix4
+      wire unused_radix2;
+
       // Extrinsic banks, pair join and write queues
       ftd_pi_xbank u_xbank (
           .clk(clk),
@@ -497,6 +499,9 @@ module ftd_engine #(
       assign ftd_eng_xr_valid = 1'b0;
       assign ftd_eng_xr_addr = {FTD_N_W{1'b0}};
       assign ftd_eng_join_in_ready = 1'b0;
+      assign unused_radix2 = ^{ftd_bm_ch_en, ftd_bm_ch_we, ftd_bm_ch_addr, ftd_bm_ch_wdata, ftd_bm_step_valid,
+                               ftd_bm_step_rs, ftd_bm_step_r1, ftd_bm_step_r2, ftd_bm_step_r3, ftd_bm_step_tx,
+                               ftd_bm_step_k, ftd_eng_xr_valid, ftd_eng_xr_addr};
     end
   endgenerate
 

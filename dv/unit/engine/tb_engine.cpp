@@ -424,11 +424,12 @@ bool run_back_to_back(const CaseSpec& spec, const ftd::Profile& profile, Bench& 
   int known_early = 0;
   long start = bench.cycle();
   long limit = start + static_cast<long>(count) * (400L * profile.n * spec.bound + 100000);
+  // A frame at its bound reports CRC or combined if its CRC passes in the last half
   auto known = [&](size_t f) {
     if (expects[f].table_error) return false;
     int reason = expects[f].result.reason;
     return reason == ftd::kReasonLimit || reason == ftd::kReasonS2 ||
-           reason == ftd::kReasonBudget;
+           reason == ftd::kReasonBudget || expects[f].result.iterations == spec.bound;
   };
   for (size_t f = 0; f + 1 < count; ++f) {
     if (known(f)) ++known_early;
