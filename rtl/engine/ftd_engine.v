@@ -213,6 +213,16 @@ module ftd_engine #(
   wire [FTD_SEQ_MIN_W-1:0] ftd_llr_min_abs;
   wire ftd_llr_crc_pass;
   wire [FTD_SEQ_ERR_W-1:0] ftd_llr_errors;
+  wire ftd_bm_pair_valid;
+  wire [FTD_R4_PAIR_LLR_W-1:0] ftd_bm_pair_rs;
+  wire [FTD_R4_PAIR_LLR_W-1:0] ftd_bm_pair_r1;
+  wire [FTD_R4_PAIR_LLR_W-1:0] ftd_bm_pair_r2;
+  wire [FTD_R4_PAIR_LLR_W-1:0] ftd_bm_pair_r3;
+  wire [FTD_R4_PAIR_TX_W-1:0] ftd_bm_pair_tx;
+  wire [FTD_N_W-1:0] ftd_bm_pair_k;
+  wire ftd_bm_pair_single;
+  wire ftd_bm_pair_last;
+  wire ftd_bm_read_done;
   wire unused_engine;
 
   // Sequencer
