@@ -178,6 +178,7 @@ module ftd_engine #(
   // Engine stall and end of a half at radix-4
   wire ftd_eng_hold;
   wire ftd_eng_starve;
+  wire ftd_pi_starve;
   wire ftd_pi_xw_done;
 
   // Core and output stage
@@ -213,16 +214,6 @@ module ftd_engine #(
   wire [FTD_SEQ_MIN_W-1:0] ftd_llr_min_abs;
   wire ftd_llr_crc_pass;
   wire [FTD_SEQ_ERR_W-1:0] ftd_llr_errors;
-  wire ftd_bm_pair_valid;
-  wire [FTD_R4_PAIR_LLR_W-1:0] ftd_bm_pair_rs;
-  wire [FTD_R4_PAIR_LLR_W-1:0] ftd_bm_pair_r1;
-  wire [FTD_R4_PAIR_LLR_W-1:0] ftd_bm_pair_r2;
-  wire [FTD_R4_PAIR_LLR_W-1:0] ftd_bm_pair_r3;
-  wire [FTD_R4_PAIR_TX_W-1:0] ftd_bm_pair_tx;
-  wire [FTD_N_W-1:0] ftd_bm_pair_k;
-  wire ftd_bm_pair_single;
-  wire ftd_bm_pair_last;
-  wire ftd_bm_read_done;
   wire unused_engine;
 
   // Sequencer
@@ -454,6 +445,7 @@ module ftd_engine #(
 
       // Radix-4 signals at rest
       assign ftd_eng_hold = 1'b0;
+      assign ftd_pi_starve = 1'b0;
       assign ftd_pi_xw_done = 1'b0;
       assign ftd_siso_in_single = 1'b0;
       assign ftd_bm_pair_ready = 1'b0;
@@ -497,6 +489,7 @@ module ftd_engine #(
           .ftd_llr_xw_data(ftd_llr_xw_data),
           .ftd_llr_half_done(ftd_llr_half_done),
           .ftd_eng_hold(ftd_eng_hold),
+          .ftd_eng_starve(ftd_pi_starve),
           .ftd_pi_xw_done(ftd_pi_xw_done),
           .ftd_eng_abandoned(ftd_eng_abandoned),
           .ftd_eng_table_err(ftd_eng_table_err)
@@ -611,7 +604,7 @@ module ftd_engine #(
 
   // Status the shell itself does not use
   assign unused_engine = ^{ftd_bm_step_last, ftd_bm_busy, ftd_siso_half_done, ftd_eng_join_in_ready,
-                           ftd_seq_iter, ftd_seq_bound, ftd_eng_starve, ftd_bm_pair_valid, ftd_bm_pair_rs,
+                           ftd_seq_iter, ftd_seq_bound, ftd_eng_starve, ftd_pi_starve, ftd_bm_pair_valid, ftd_bm_pair_rs,
                            ftd_bm_pair_r1, ftd_bm_pair_r2, ftd_bm_pair_r3, ftd_bm_pair_tx, ftd_bm_pair_k,
                            ftd_bm_pair_single, ftd_bm_pair_last};
 

@@ -165,6 +165,7 @@ class Bench {
     ++cycle_;
     if (top_->hold) ++hold_cycles_;
     if (top_->starve) ++starve_cycles_;
+    if (top_->join_starve) ++join_starve_cycles_;
     if (top_->done) {
       Done done;
       done.bank = top_->done_bank;
@@ -335,6 +336,7 @@ class Bench {
   std::deque<Done>& dones() { return dones_; }
   long hold_cycles() const { return hold_cycles_; }
   long starve_cycles() const { return starve_cycles_; }
+  long join_starve_cycles() const { return join_starve_cycles_; }
 
  private:
   std::unique_ptr<Vtb_engine_top> top_;
@@ -342,6 +344,7 @@ class Bench {
   long cycle_ = 0;
   long hold_cycles_ = 0;
   long starve_cycles_ = 0;
+  long join_starve_cycles_ = 0;
   std::deque<Done> dones_;
 };
 
@@ -504,8 +507,8 @@ bool run_back_to_back(const CaseSpec& spec, const ftd::Profile& profile, Bench& 
   std::printf("  %zu frames in %ld cycles, %d overlaps of %d known last halves\n", count,
               bench.cycle() - start, overlaps, known_early);
   if (kSteps > 1) {
-    std::printf("  stalls: hold %ld cycles, starve %ld cycles\n", bench.hold_cycles(),
-                bench.starve_cycles());
+    std::printf("  stalls: hold %ld cycles, core starve %ld cycles, join starve %ld cycles\n",
+                bench.hold_cycles(), bench.starve_cycles(), bench.join_starve_cycles());
   }
   bench.top()->final();
   std::printf("  %ld checks, %ld failures, %ld cycles\n", score.checks, score.failures,
@@ -679,8 +682,8 @@ bool run_case(const CaseSpec& spec, const std::string& folder, VerilatedContext*
                 kSteps == 1 ? "N" : "ceil(N/2)");
   }
   if (kSteps > 1) {
-    std::printf("  stalls: hold %ld cycles, starve %ld cycles\n", bench.hold_cycles(),
-                bench.starve_cycles());
+    std::printf("  stalls: hold %ld cycles, core starve %ld cycles, join starve %ld cycles\n",
+                bench.hold_cycles(), bench.starve_cycles(), bench.join_starve_cycles());
   }
   bench.top()->final();
   std::printf("  %ld checks, %ld failures, %ld cycles\n", score.checks, score.failures,

@@ -57,7 +57,8 @@ module tb_engine_top #(
     output logic free,
     output logic idle,
     output logic hold,
-    output logic starve
+    output logic starve,
+    output logic join_starve
 );
 
   localparam int STEPS = RADIX / 2;
@@ -157,8 +158,9 @@ module tb_engine_top #(
   );
 
   // Stall cycles for the report
-  assign hold   = u_engine.ftd_eng_hold;
+  assign hold = u_engine.ftd_eng_hold;
   assign starve = u_engine.ftd_eng_starve;
+  assign join_starve = u_engine.ftd_pi_starve;
 
   // Register reads are not used here
   logic unused_read;
