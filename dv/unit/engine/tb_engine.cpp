@@ -246,11 +246,12 @@ class Bench {
     t->corr = corr;
   }
 
+  // Wait out the derandomizer setup, which lasts 32 cycles at radix-2 and 48 at radix-4
   void apply() {
     top_->apply = 1;
     tick();
     top_->apply = 0;
-    for (int i = 0; i < 40; ++i) tick();
+    for (int i = 0; i < (kSteps == 1 ? 40 : 64); ++i) tick();
   }
 
   // Load the table entry by entry, with a double error in one word when asked
