@@ -319,6 +319,12 @@ module ftd_eng_sva #(
           ftd_eng_join_valid_s1 |-> ftd_eng_join_in_ready);
 
     end else begin : g_radix4
+      logic unused_radix2;
+
+      // The single-step stream and the join exist at radix-2 only
+      assign unused_radix2 = ^{ftd_eng_join_valid_s1, ftd_eng_join_in_ready, ftd_bm_busy, ftd_bm_step_valid,
+                               ftd_bm_step_ready, ftd_bm_step_k, ftd_bm_step_last, ftd_pi_addr_valid,
+                               ftd_pi_addr_ready, ftd_pi_addr_err, read_seen[0]};
 
       // The high write of a pair goes to another address than the low one
       a_write_once_high :
