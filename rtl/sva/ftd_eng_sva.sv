@@ -278,6 +278,11 @@ module ftd_eng_sva #(
 
   generate
     if (RADIX == 2) begin : g_radix2
+      logic unused_radix4;
+
+      // The pair stream exists at radix-4 only
+      assign unused_radix4 = ^{ftd_bm_pair_valid, ftd_bm_pair_ready, ftd_bm_pair_k, ftd_bm_pair_single,
+                               ftd_bm_pair_last};
 
       // Extrinsic addresses: read once, then written once, per half
       a_read_once :
