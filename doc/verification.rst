@@ -170,6 +170,16 @@ level.
      - Whole frames through one engine in both builds: fixed, S2, CRC,
        combined and budget stops, S2 and CRC met at the first evaluation,
        a table error, held decision banks, reset in the first frame
+   * - ``test-engine-r4``
+     - ``ftd_engine`` at ``RADIX`` 4, ``tb_engine.cpp``
+     - The cases of ``test-engine`` in both arithmetics with copy words of
+       16 symbols and two table entries per transfer, and further odd N
+       with V = 0 and 1, V = 127 and 128, a random table and the table
+       ``pi(k) = 8(k mod M) + floor(k / M)``, M = N/8. Frames are also
+       copied as soon as the engine is free, and the run fails unless the
+       next frame overlaps every last half known in advance, and no other.
+       Each case prints its hold and starve cycles.
+       ``test-engine-r4-table`` runs the table error alone
    * - ``unit-in``
      - ``ftd_in``, ``tb_ftd_in.cpp``
      - Beat capture with its time, the symbol line, every quantized symbol
@@ -882,6 +892,17 @@ step in which the operation ends is given in the table.
        has been released, and every frame ends with the bank and bound
        latched at its start and with at least one and at most the bound
        iterations
+     - Full (abc pdr)
+   * - ``ftd_ctl_radix4``
+     - As ``ftd_ctl``, with the sequencer at ``RADIX`` 4
+     - The properties of ``ftd_ctl``, with frames leaving in the order they
+       were taken. A second frame is taken only during a last
+       constituent-1 half after ``ftd_bm_read_done``, or after that half
+       ends, never behind an abandoned frame, and its termination init and
+       first half wait until the frame before has left. A permutation
+       restart never meets a flush, and a frame's stream restarts after the
+       previous flush. Table errors are assumed only in constituent-2
+       halves
      - Full (abc pdr)
    * - ``ftd_out``
      - ``ftd_out`` with one engine, N = 40, ``RUN_W`` 17, ``RECORD_MAX`` 2
