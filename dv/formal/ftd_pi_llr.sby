@@ -50,6 +50,5 @@ ftd_ram_free.sv
 ../../rtl/include/ftd_eng_defs.vh
 ../../rtl/include/ftd_radix4_defs.vh
 ../../rtl/include/ftd_llr_defs.vh
-../../rtl/include/ftd_radix4_defs.vh
 ../../rtl/include/ftd_siso_defs.vh
 ftd_pi_llr_formal.sv

@@ -6,6 +6,7 @@
 bind ftd_top ftd_plumb_sva #(
     .ENGINES(ENGINES),
     .LANES(LANES),
+    .RING_LANES(RADIX / 2 * FTD_RING_LANES),
     .RING_CHECKS(1'b1),
     .OUT_CHECKS(1'b1)
 ) u_plumb_sva (
