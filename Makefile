@@ -39,15 +39,13 @@ VVP ?= vvp
 PYTHON ?= python3
 export TMPDIR := /tmp
 
-# Radix-4 recursion unit, in neither build yet, so it is linted on its own
+# Radix-4 recursion unit, also linted on its own in both directions
 RADIX4_TOP := ftd_siso_unit_radix4
 RADIX4_RTL := rtl/siso/ftd_siso_unit_radix4.v rtl/siso/ftd_siso_gamma.v rtl/siso/ftd_siso_acs_radix4.v
 RADIX4_SVA := rtl/sva/ftd_siso_radix4_sva.sv
 
 # Checkers, with the bind file last
-# slang rejects a bind to a module that is not loaded, so the radix-4 checker
-# stays out of the build lints.
-SVA_FILES := $(filter-out rtl/sva/ftd_bind.sv $(RADIX4_SVA),$(wildcard rtl/sva/*.sv)) rtl/sva/ftd_bind.sv
+SVA_FILES := $(filter-out rtl/sva/ftd_bind.sv,$(wildcard rtl/sva/*.sv)) rtl/sva/ftd_bind.sv
 
 # Lint options
 # Verilog files are read as Verilog-2005, checker and testbench files as SystemVerilog.
@@ -118,8 +116,8 @@ include dv/gates/gates.mk
 
 help:
 	@echo "Targets:"
-	@echo "  lint       Verilator -Wall and slang on both builds and the radix-4 unit, with and without checkers"
-	@echo "  elab       Yosys elaboration of both builds, failing on latches, loops and bad drivers"
+	@echo "  lint       Verilator -Wall and slang on both builds, both radix-4 configurations and the radix-4 unit"
+	@echo "  elab       Yosys elaboration of both builds and both radix-4 configurations, failing on bad drivers"
 	@echo "  test       unit tests (UNIT_TESTS), then top-level tests (TOP_TESTS)"
 	@echo "  test-unit  unit tests only"
 	@echo "  coverage   line, branch and cover point coverage merged from the tests"
@@ -157,7 +155,7 @@ $(addprefix check-top-,$(BUILDS) $(RADIX4_BUILDS)): check-top-%:
 
 # Under make -j the builds run side by side, each printed whole when it ends
 lint:
-	@$(MAKE) --no-print-directory --output-sync=target $(addprefix lint-,$(BUILDS)) lint-radix4
+	@$(MAKE) --no-print-directory --output-sync=target $(addprefix lint-,$(BUILDS) $(RADIX4_BUILDS)) lint-radix4
 
 $(addprefix lint-,$(BUILDS) $(RADIX4_BUILDS)): lint-%: check-top-%
 	@mkdir -p $(BUILD)/lint
@@ -200,7 +198,7 @@ lint-radix4:
 	@echo "lint radix4: PASS"
 
 elab:
-	@$(MAKE) --no-print-directory --output-sync=target $(addprefix elab-,$(BUILDS))
+	@$(MAKE) --no-print-directory --output-sync=target $(addprefix elab-,$(BUILDS) $(RADIX4_BUILDS))
 
 $(addprefix elab-,$(BUILDS) $(RADIX4_BUILDS)): elab-%: check-top-%
 	@mkdir -p $(BUILD)/elab

@@ -146,7 +146,7 @@ $(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_CI), \
 TOP_TESTS += $(foreach build,$(HARNESS_BUILDS),$(addprefix harness-$(build)-,$(HARNESS_CI)))
 
 # Radix-4 configurations against the same model
-# The reduced set joins TOP_TESTS when HARNESS_RADIX4 is 1, and harness-r4-full
+# The reduced set is in TOP_TESTS unless HARNESS_RADIX4 is 0, and harness-r4-full
 # runs every case. The stride table, pi(k) = 8(k mod M) + floor(k / M) with
 # M = N / 8, keeps one extrinsic bank busy for M steps in a row. Every table is
 # read in the constituent-2 halves, so the table errors strike there.
@@ -191,7 +191,7 @@ $(foreach build,$(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_R4_FULL), \
   $(eval $(call harness_r4_test,$(call harness_r4_name,$(build),$(test)),$(build),$(HARNESS_R4_ARGS_$(test))))))
 HARNESS_R4_CI_TESTS := $(foreach build,$(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_R4_CI), \
   $(call harness_r4_name,$(build),$(test))))
-HARNESS_RADIX4 ?= 0
+HARNESS_RADIX4 ?= 1
 ifeq ($(HARNESS_RADIX4),1)
 TOP_TESTS += $(HARNESS_R4_CI_TESTS)
 endif

@@ -248,7 +248,8 @@ module ftd_top #(
   ftd_csr #(
       .ENGINES(ENGINES),
       .LANES  (LANES),
-      .LOGMAP (LOGMAP)
+      .LOGMAP (LOGMAP),
+      .RADIX  (RADIX)
   ) u_csr (
       .clk(clk),
       .rst_n(core_rst_n),
