@@ -177,6 +177,10 @@ stream() {
 # Unit test of each file
 test_for() {
   case "$1" in
+    rtl/llr/*radix4*) echo unit-llr-r4 ;;
+    rtl/siso/*radix4*) echo unit-siso-r4 ;;
+    rtl/bm/*radix4*) echo test-bm-r4 ;;
+    rtl/pi/ftd_pi_xbank.v | rtl/pi/ftd_pi_xqueue.v) echo test-pi-xbank ;;
     rtl/llr/*) echo unit-llr ;;
     rtl/siso/*) echo unit-siso ;;
     rtl/pi/*) echo test-pi ;;
@@ -200,7 +204,7 @@ units() {
 }
 
 scan_unit() {
-  perl -e "$SCANNER" $(find "rtl/$1" -maxdepth 1 -name '*.v' | LC_ALL=C sort)
+  perl -e "$SCANNER" $(find "rtl/$1" -maxdepth 1 -name "${FILES:-*.v}" | LC_ALL=C sort)
 }
 
 # Draw lines of one unit and class and append a row for each
@@ -261,8 +265,9 @@ case "$#" in
     done
     ;;
 
-  # Later draw: replacement rows for one unit
-  3)
+  # Later draw: rows for one unit, or for its files that match a name pattern
+  3 | 4)
+    FILES=${4:-}
     [ -d "rtl/$1" ] || die "no unit $1 under rtl/"
     case "$2" in control | data) ;; *) die "the class is control or data" ;; esac
     round=$(rows | awk -F'\t' -v u="$1" '$2 == u { print $11 }' | sort -n | tail -1)
@@ -271,6 +276,6 @@ case "$#" in
     ;;
 
   *)
-    die "usage: draw.sh [UNIT control|data COUNT]"
+    die "usage: draw.sh [UNIT control|data COUNT [FILE_PATTERN]]"
     ;;
 esac
