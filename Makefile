@@ -17,8 +17,7 @@ MEMORY_LIMIT_small := 1250000
 
 # Radix-4 test configurations
 # These are ftd_top itself with its parameters overridden, read from the file
-# list of the build they otherwise match. They stay out of lint and elab until
-# ftd_top takes RADIX.
+# list of the build they otherwise match, under the memory limit of that build.
 RADIX4_BUILDS := large-r4 small-r4
 TOP_large-r4 := ftd_top
 TOP_small-r4 := ftd_top
@@ -26,6 +25,8 @@ FLIST_large-r4 := rtl/ftd_large.f
 FLIST_small-r4 := rtl/ftd_small.f
 PARAMS_large-r4 := -GENGINES=4 -GLANES=2 -GLOGMAP=1 -GRADIX=4
 PARAMS_small-r4 := -GENGINES=1 -GLANES=1 -GLOGMAP=0 -GRADIX=4
+MEMORY_LIMIT_large-r4 := $(MEMORY_LIMIT_large)
+MEMORY_LIMIT_small-r4 := $(MEMORY_LIMIT_small)
 
 # Tools
 VERILATOR ?= verilator
@@ -112,7 +113,7 @@ include dv/gates/gates.mk
 
 .PHONY: help lint lint-radix4 elab test test-unit coverage coverage-run perf synth synth-acs clean \
   $(addprefix lint-,$(BUILDS) $(RADIX4_BUILDS)) $(addprefix elab-,$(BUILDS) $(RADIX4_BUILDS)) \
-  $(addprefix synth-,$(BUILDS)) $(addprefix check-top-,$(BUILDS) $(RADIX4_BUILDS)) $(addprefix sta-,$(BUILDS))
+  $(addprefix synth-,$(BUILDS) $(RADIX4_BUILDS)) $(addprefix check-top-,$(BUILDS) $(RADIX4_BUILDS)) $(addprefix sta-,$(BUILDS) $(RADIX4_BUILDS))
 
 help:
 	@echo "Targets:"
@@ -125,7 +126,7 @@ help:
 	@echo "  harness-r4, harness-r4-full  reduced and full top-level tests of the radix-4 configurations"
 	@echo "  harness-perf-table  radix-4 stall counts with a random and a stride table at N = 8920"
 	@echo "  perf       throughput of both builds and both radix-4 configurations at N = 8920, rate 1/3, 8 fixed iterations"
-	@echo "  synth      ASAP7 synthesis of both builds with cells per unit, memory and timing"
+	@echo "  synth      ASAP7 synthesis of both builds and both radix-4 configurations, with cells per unit, memory and timing"
 	@echo "  sta-BUILD  slow-corner timing of one synthesized build at 3.0 ns"
 	@echo "  pnr        unit layouts with the OpenROAD flow and their sign-off table"
 	@echo "  gates      reset from X in Icarus and one harness test on the small netlist"
@@ -270,13 +271,13 @@ test-unit:
 
 perf: harness-perf
 
-synth: $(addprefix synth-,$(BUILDS))
+synth: $(addprefix synth-,$(BUILDS) $(RADIX4_BUILDS))
 
-$(addprefix synth-,$(BUILDS)): synth-%: check-top-%
+$(addprefix synth-,$(BUILDS) $(RADIX4_BUILDS)): synth-%: check-top-%
 	@if [ -z "$$FLOW_HOME" ]; then echo "ERROR: FLOW_HOME must point at the OpenROAD flow"; exit 1; fi
 	@mkdir -p $(BUILD)/synth/$*
 	@echo "synth $*: yosys, log in $(BUILD)/synth/$*/yosys.log"
-	SYNTH_TOP=$(TOP_$*) SYNTH_OUT=$(BUILD)/synth/$* SYNTH_SOURCES="-f $(FLIST_$*)" \
+	SYNTH_TOP=$(TOP_$*) SYNTH_OUT=$(BUILD)/synth/$* SYNTH_SOURCES="$(PARAMS_$*) -f $(FLIST_$*)" \
 	  SYNTH_MEMORY_LIST=$(BUILD)/synth/$*/memories.tsv SYNTH_FLATTEN=0 \
 	  $(YOSYS) -q -l $(BUILD)/synth/$*/yosys.log -c syn/synth.tcl
 	$(PYTHON) syn/report.py --build $* --top $(TOP_$*) --stat $(BUILD)/synth/$*/cells.json \
@@ -285,7 +286,7 @@ $(addprefix synth-,$(BUILDS)): synth-%: check-top-%
 	$(MAKE) --no-print-directory sta-$*
 
 # Slow-corner timing of a synthesized build, failing on negative slack
-$(addprefix sta-,$(BUILDS)): sta-%:
+$(addprefix sta-,$(BUILDS) $(RADIX4_BUILDS)): sta-%:
 	@echo "sta $*: slow corner at 3.0 ns, paths in $(BUILD)/synth/$*/paths.txt"
 	STA_TOP=$(TOP_$*) STA_NETLIST=$(BUILD)/synth/$*/netlist.v STA_OUT=$(BUILD)/synth/$* \
 	  $(OPENROAD) -no_init -exit syn/sta.tcl > $(BUILD)/synth/$*/sta.log 2>&1 \
