@@ -176,7 +176,8 @@ so the last frame becomes ready.
 
 The scheduler gives the head of the queue to a free engine. An engine is free
 when its previous frame has finished its last half and one of its two
-decision banks is empty. The bound is latched at assignment as the smaller of
+decision banks is empty. At radix-4 it can also be free during a last half
+that is known in advance (see Next frame during the last half). The bound is latched at assignment as the smaller of
 the iteration maximum and the budget cap for the ring fill at that moment.
 
 Engine
@@ -771,16 +772,13 @@ Radix-4 configurations
 ----------------------
 
 The radix-4 configurations take two trellis steps per cycle in every
-recursion unit, which halves the time an engine spends on a frame. They are
-under construction. What exists is the radix-4 ACS unit
-(``ftd_siso_acs_radix4`` inside ``ftd_siso_unit_radix4``) with its unit test
-and ``make synth-acs``. ``RADIX`` is not yet a parameter of ``ftd_top``, so
-the rest of this section specifies work that has not been built, and none of
-its figures has been measured.
-
-``RADIX`` (2 or 4) will be a fourth parameter of the one RTL tree. The
-shipped builds stay radix-2. Two test configurations set it to 4 and are
-otherwise the large and small builds.
+recursion unit, which halves the time an engine spends on a frame.
+``RADIX`` (2 or 4) is the fourth parameter of ``ftd_top``. The shipped
+builds stay radix-2. Two test configurations set it to 4 and are otherwise
+the large and small builds. They are ``ftd_top`` with its parameters set on
+the tool's command line (``PARAMS_large-r4`` and ``PARAMS_small-r4`` in the
+Makefile), read from the file list of the matching build. Bit 9 of the
+``BUILD`` register reads 1 in them.
 
 .. list-table::
    :header-rows: 1
@@ -1090,17 +1088,20 @@ on.
 Next frame during the last half
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-When the decision after a constituent-2 half makes the next half the last
-(limit, S2 or budget), the engine raises ``ftd_eng_free`` as soon as
+At radix-4, when the decision after a constituent-2 half makes the next half
+the last (limit, S2 or budget), the engine raises ``ftd_eng_free`` as soon as
 ``ftd_bm`` has read that half's last channel word, provided a decision bank
 is empty. The next frame's copy-in then overlaps the rest of the half. Its
 termination init starts once the copy-in and the tail split are done and the
 last half has ended, because the last windows of that half still load their
 start vectors from the termination metrics. Its permutation stream restarts
-with the termination init, after the flush at the previous frame's end. A
-frame that ends on its CRC (CRC and combined modes) or is abandoned for a
-table error is not known in advance, so its engine is offered only when the
-frame ends, as in radix-2.
+with the termination init, after the flush at the previous frame's end. The
+new frame takes the other decision bank, so ``ftd_out`` still releases
+frames in the order of their assignment. A frame whose last half is not
+known in advance (one that may end on its CRC in CRC and combined modes, or
+is abandoned for a table error) is offered only when it ends, as in
+radix-2. A frame offered early at its limit can still end with a CRC or
+combined stop reason if its CRC passes in that last half.
 
 Latency budget
 ~~~~~~~~~~~~~~
