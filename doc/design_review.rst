@@ -133,11 +133,7 @@ Radix-4 recursion
 
 The radix-4 configurations were reviewed in the same way before their RTL,
 and the architecture chapter (Radix-4 configurations) was changed as stated.
-None of the tests named below exists yet except the radix-4 ACS unit test
-(``unit-siso-radix4``) and ``make synth-acs``. The unit test passes with no
-mismatch in all four settings of FORWARD and LOGMAP, and ``make synth-acs``
-gives the radix-4 loop +872 ps of slack in log-MAP and +1,828 ps in max-log
-at the slow corner.
+Every test named below exists and passes.
 
 .. list-table::
    :header-rows: 1
@@ -158,10 +154,11 @@ at the slow corner.
        writer into per-bank queues, each holds a reorder slot, pairs enter
        the input buffer in step order, and the engine stalls while the
        oldest pair is incomplete
-     - Top-level large-r4 and small-r4 runs against the model at V = 0, 80
-       and 128 with a table that keeps one bank busy for long runs, and an
-       assertion that no input-buffer entry is read before its pair is
-       written. Not run yet
+     - ``harness-r4-*`` runs of large-r4 and small-r4 against the model at
+       V = 0, 80 and 128 with the stride table, which keeps one bank busy
+       for long runs, ``test-engine-r4``, ``test-pi-xbank``, and the
+       assertion in ``ftd_siso_inbuf_radix4_sva`` that no input-buffer entry
+       is read before its pair is written
    * - Small-r4 throughput. The built half of N + max(2V, 1) + 70 cycles
        halved to N/2 + max(V, 1) + 38, with the copy-in at C/16 and the other
        894 cycles per frame unchanged, gives 8.4996 cycles per bit before any
@@ -172,7 +169,7 @@ at the slow corner.
        cycle, and the next frame's copy-in starts once a half known in
        advance to be the last has read its last channel word (budget 8.463)
      - ``make perf`` for large-r4 and small-r4, printing the cycles per half
-       and per frame against the budget. Not run yet
+       and per frame against the budget (2.113 and 8.454 cycles per bit)
    * - Bank queues claimed to keep full speed for any table. With eight
        banks, N = 8,920 and pi(k) = 8(k mod 1,115) + floor(k / 1,115) both
        steps of every constituent-2 pair share a bank, which gives about
@@ -182,8 +179,8 @@ at the slow corner.
        harness's table. Stall figures are reported for a random table and
        for this one, which with four banks still puts both steps of a pair
        in one bank
-     - Top-level runs with both tables against the model, stall counts
-       printed. Not run yet
+     - ``harness-r4-*`` runs with the random and stride tables against the
+       model, and ``harness-perf-table`` with the stall counts printed
    * - ACS timing argument that the second level need not wait for the
        first level's correction, although it adds the difference of the two
        first-level corrections before its own look-up, so the loop is still
