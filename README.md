@@ -28,6 +28,13 @@ standard.
 |---|---|---|---|---|
 | large | `ftd_large` | 4 | 2 | log-MAP, 8-entry correction table |
 | small | `ftd_small` | 1 | 1 | max-log, extrinsics scaled by 3/4 |
+| large-r4 (test configuration) | `ftd_top`, `RADIX = 4` | 4 | 2 | as large, two trellis steps per cycle |
+| small-r4 (test configuration) | `ftd_top`, `RADIX = 4` | 1 | 1 | as small, two trellis steps per cycle |
+
+The shipped builds are radix-2. The radix-4 configurations are `ftd_top`
+with its parameters set on the tool's command line (`PARAMS_large-r4` and
+`PARAMS_small-r4` in the Makefile), and they decode every frame bit for bit
+as the radix-2 builds do.
 
 ## Features
 
@@ -36,6 +43,7 @@ standard.
 - Staging ring of 109,520 LLRs with a 32-frame descriptor queue and drop records, for an egress stall of any length
 - End-of-stream flush by command or after a programmable idle time, so the last frames of a pass are decoded with the input stopped
 - Windowed BCJR with W = 64 and acquisition length 0 to 128 seeded from the previous iteration, 12-bit modulo state metrics
+- Radix-4 recursion (`RADIX = 4`): two steps per cycle in every recursion unit, a 16-symbol copy-in, banked extrinsic RAM with read and write queues, and the next frame's copy-in started during a last half that is known in advance
 - Fixed, S2, CRC and combined stopping, iteration budget from ring fill
 - Permutation RAM with SECDED shared by all engines
 - CRC-16 or CRC-32 with programmable polynomial, channel-error count, in-order release
@@ -46,7 +54,7 @@ standard.
 |---|---|
 | `doc/interface.rst` | Ports, registers, records, ordering, reset |
 | `doc/algorithm.rst` | The arithmetic, bit exact, and the radix-4 step |
-| `doc/architecture.rst` | Units, schedule, memories, unit interfaces, and the radix-4 configurations under construction |
+| `doc/architecture.rst` | Units, schedule, memories, unit interfaces, and the radix-4 configurations |
 | `doc/design_review.rst` | Faults found in the plan and the tests that cover them |
 | `doc/verification.rst` | Test plan and cover points |
 | `doc/signoff.rst` | Timing before placement, unit layouts, gate-level tests |
@@ -60,16 +68,20 @@ installs the Debian packages it needs (make, g++, python3, perl, ccache) and
 stops with an error when one of the EDA tools is not on `PATH`.
 
 ```
-make lint        # Verilator -Wall and slang on both builds, with and without the checkers
-make elab        # Yosys elaboration: no latch, loop, undriven or multiply driven net
-make test        # unit tests, then the top-level harness tests of both builds
+make lint        # Verilator -Wall and slang on both builds and both radix-4 configurations, with and without the checkers
+make elab        # Yosys elaboration of the same four: no latch, loop, undriven or multiply driven net
+make test        # unit tests, then the top-level harness tests of both builds and a reduced radix-4 set
 make coverage    # line, branch and cover point coverage merged from the test runs
 make mutants     # deliberate one-line bugs applied to copies of the RTL, each run against its test
 make mutants-equiv # proofs of the mutants marked equivalent, failing on any not proved
 make formal      # SymbiYosys proofs in dv/formal, each printed with its result and mode
-make perf        # throughput at N = 8,920, rate 1/3, 8 fixed iterations, V = 80 and V = 128
+make perf        # throughput at N = 8,920, rate 1/3, 8 fixed iterations, V = 80 and V = 128,
+                 # with the cycles of every radix-4 half and frame beside the budget
+make harness-r4-full # every radix-4 top-level case, both radix-4 configurations (long)
+make harness-perf-table # radix-4 stall counts with a random and the stride table at N = 8,920
 make sync-target # wrong acquisition in single-marker mode against the union bound (long)
-make synth       # ASAP7 synthesis of both builds, cells per unit, memory report and slow-corner timing
+make synth       # ASAP7 synthesis of both builds and both radix-4 configurations, cells per unit,
+                 # memory report and slow-corner timing (synth-BUILD for one)
 make synth-acs   # synthesis and slow-corner timing of one recursion unit and its ACS loop
                  # (ACS_TOP=ftd_siso_unit_radix4 for the radix-4 unit, ACS_LOGMAP=0 for max-log)
 make pnr         # unit layouts with the OpenROAD flow, timed at both corners (pnr-UNIT for one)
