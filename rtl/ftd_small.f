@@ -4,7 +4,7 @@ rtl/common/ftd_ram_sp.v
 rtl/common/ftd_rst_sync.v
 rtl/bm/ftd_bm.v
 rtl/bm/ftd_bm_derand.v
-rtl/bm/ftd_bm_derand_radix4.v
+rtl/bm/ftd_bm_layout.v
 rtl/bm/ftd_bm_read.v
 rtl/bm/ftd_bm_read_radix4.v
 rtl/bm/ftd_bm_tail.v

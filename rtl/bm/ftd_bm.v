@@ -56,11 +56,21 @@ module ftd_bm #(
   `include "ftd_eng_defs.vh"
   `include "ftd_radix4_defs.vh"
 
+  // Copy word geometry, 8 or 16 symbols
+  // At radix-4 a copy word holds two channel words, so the copy index is a
+  // bank address.
   localparam integer STEPS = RADIX / 2;
   localparam integer BANK_ADDR_W = FTD_R4_CH_BANK_ADDR_W;
+  localparam integer LANES = STEPS * FTD_RING_LANES;
+  localparam integer COPY_W = STEPS * FTD_RING_WORD_W;
+  localparam integer COPY_LANE_W = FTD_BM_LANE_W + STEPS - 1;
+  localparam integer INDEX_W = (RADIX == 4) ? BANK_ADDR_W : FTD_CH_ADDR_W;
 
   localparam [FTD_CW_W-1:0] LANE_LAST = {
     {(FTD_CW_W - FTD_BM_LANE_W) {1'b0}}, {FTD_BM_LANE_W{1'b1}}
+  };
+  localparam [FTD_CW_W-1:0] COPY_LANE_LAST = {
+    {(FTD_CW_W - COPY_LANE_W) {1'b0}}, {COPY_LANE_W{1'b1}}
   };
 
   input wire clk;
@@ -111,130 +121,139 @@ module ftd_bm #(
   output wire ftd_bm_read_done;
   output wire ftd_bm_busy;
 
+  // Copy word as taken
+  reg copy_valid_s0;
+  reg copy_first_s0;
+  reg copy_last_s0;
+  reg [COPY_W-1:0] copy_data_s0;
+  reg [INDEX_W-1:0] word_count;
+  wire [INDEX_W-1:0] word_index_s0;
+  wire [LANES-1:0] flip_s0;
+  wire [COPY_W-1:0] derand_s0;
+  wire setup_busy;
+
+  // Derandomized word
+  reg copy_valid_s1;
+  reg copy_last_s1;
+  reg write_regular_s1;
+  reg [INDEX_W-1:0] word_index_s1;
+  reg [COPY_W-1:0] derand_s1;
+
+  // Regular part size in copy words
+  reg [INDEX_W-1:0] copy_words;
+  wire [FTD_CW_W-1:0] copy_len_rounded;
+  wire unused_rounding;
+  wire read_busy;
+
   genvar lane;
+
+  // Take this engine's copy words
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_valid_s0 <= 1'b0;
+      copy_first_s0 <= 1'b0;
+      copy_last_s0  <= 1'b0;
+    end else begin
+      copy_valid_s0 <= ftd_ring_copy_valid && ftd_ring_copy_engine;
+      copy_first_s0 <= ftd_ring_copy_first;
+      copy_last_s0  <= ftd_ring_copy_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    copy_data_s0 <= ftd_ring_copy_data;
+  end
+
+  assign word_index_s0 = copy_first_s0 ? {INDEX_W{1'b0}} : word_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_count <= {INDEX_W{1'b0}};
+    end else if (copy_valid_s0) begin
+      word_count <= word_index_s0 + 1'b1;
+    end
+  end
+
+  // Derandomize the copy word
+  ftd_bm_derand #(
+      .LANES(LANES)
+  ) u_derand (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ftd_csr_apply(ftd_csr_apply),
+      .ftd_csr_derand_en(ftd_csr_derand_en),
+      .ftd_csr_derand_taps(ftd_csr_derand_taps),
+      .ftd_csr_derand_seed(ftd_csr_derand_seed),
+      .ftd_csr_derand_len(ftd_csr_derand_len),
+      .word_valid(copy_valid_s0),
+      .word_first(copy_first_s0),
+      .word_flip(flip_s0),
+      .setup_busy(setup_busy)
+  );
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire [FTD_LLR_W-1:0] symbol;
+
+      assign symbol = copy_data_s0[lane*FTD_LLR_W+:FTD_LLR_W];
+      assign derand_s0[lane*FTD_LLR_W+:FTD_LLR_W] = flip_s0[lane] ? (~symbol + 1'b1) : symbol;
+    end
+  endgenerate
+
+  // Mark words that hold regular symbols a stage early, to keep the compare
+  // off the path into the RAM macros
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_valid_s1 <= 1'b0;
+      copy_last_s1 <= 1'b0;
+      write_regular_s1 <= 1'b0;
+    end else begin
+      copy_valid_s1 <= copy_valid_s0;
+      copy_last_s1 <= copy_valid_s0 && copy_last_s0;
+      write_regular_s1 <= copy_valid_s0 && (word_index_s0 < copy_words);
+    end
+  end
+
+  always @(posedge clk) begin
+    word_index_s1 <= word_index_s0;
+    derand_s1 <= derand_s0;
+  end
+
+  // Size the regular part in copy words
+  assign copy_len_rounded = ftd_csr_reg_len + COPY_LANE_LAST;
+  assign unused_rounding  = ^copy_len_rounded[COPY_LANE_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_words <= {INDEX_W{1'b0}};
+    end else begin
+      copy_words <= copy_len_rounded[FTD_CW_W-1:COPY_LANE_W];
+    end
+  end
+
+  // Split off the tail
+  ftd_bm_tail #(
+      .RADIX(RADIX)
+  ) u_tail (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ftd_csr_reg_len(ftd_csr_reg_len),
+      .ftd_csr_tail_mask(ftd_csr_tail_mask),
+      .word_valid(copy_valid_s1),
+      .word_index(word_index_s1),
+      .word_data(derand_s1),
+      .word_last(copy_last_s1),
+      .ftd_bm_load_done(ftd_bm_load_done),
+      .ftd_bm_tail(ftd_bm_tail)
+  );
+
+  assign ftd_bm_busy = setup_busy || copy_valid_s0 || copy_valid_s1 || read_busy;
 
   generate
     if (RADIX == 2) begin : g_radix2
-      // Copy word as taken
-      reg copy_valid_s0;
-      reg copy_first_s0;
-      reg copy_last_s0;
-      reg [FTD_RING_WORD_W-1:0] copy_data_s0;
-      reg [FTD_CH_ADDR_W-1:0] word_count;
-      wire [FTD_CH_ADDR_W-1:0] word_index_s0;
-      wire [FTD_RING_LANES-1:0] flip_s0;
-      wire [FTD_RING_WORD_W-1:0] derand_s0;
-      wire setup_busy;
-
-      // Derandomized word
-      reg copy_valid_s1;
-      reg copy_last_s1;
-      reg [FTD_CH_ADDR_W-1:0] word_index_s1;
-      reg [FTD_RING_WORD_W-1:0] derand_s1;
-
-      // Regular part size in words
-      reg [FTD_CH_ADDR_W-1:0] reg_words;
-      wire [FTD_CW_W-1:0] reg_len_rounded;
-      wire unused_rounding;
-      reg write_regular_s1;
       wire read_en;
       wire [FTD_CH_ADDR_W-1:0] read_addr;
-      wire read_busy;
-
-      // Take this engine's copy words
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          copy_valid_s0 <= 1'b0;
-          copy_first_s0 <= 1'b0;
-          copy_last_s0  <= 1'b0;
-        end else begin
-          copy_valid_s0 <= ftd_ring_copy_valid && ftd_ring_copy_engine;
-          copy_first_s0 <= ftd_ring_copy_first;
-          copy_last_s0  <= ftd_ring_copy_last;
-        end
-      end
-
-      always @(posedge clk) begin
-        copy_data_s0 <= ftd_ring_copy_data;
-      end
-
-      assign word_index_s0 = copy_first_s0 ? {FTD_CH_ADDR_W{1'b0}} : word_count;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          word_count <= {FTD_CH_ADDR_W{1'b0}};
-        end else if (copy_valid_s0) begin
-          word_count <= word_index_s0 + 1'b1;
-        end
-      end
-
-      // Derandomize eight symbols
-      ftd_bm_derand u_derand (
-          .clk(clk),
-          .rst_n(rst_n),
-          .ftd_csr_apply(ftd_csr_apply),
-          .ftd_csr_derand_en(ftd_csr_derand_en),
-          .ftd_csr_derand_taps(ftd_csr_derand_taps),
-          .ftd_csr_derand_seed(ftd_csr_derand_seed),
-          .ftd_csr_derand_len(ftd_csr_derand_len),
-          .word_valid(copy_valid_s0),
-          .word_first(copy_first_s0),
-          .word_flip(flip_s0),
-          .setup_busy(setup_busy)
-      );
-
-      for (lane = 0; lane < FTD_RING_LANES; lane = lane + 1) begin : g_lane
-        wire [FTD_LLR_W-1:0] symbol;
-
-        assign symbol = copy_data_s0[lane*FTD_LLR_W+:FTD_LLR_W];
-        assign derand_s0[lane*FTD_LLR_W+:FTD_LLR_W] = flip_s0[lane] ? (~symbol + 1'b1) : symbol;
-      end
-
-      // Mark words that hold regular symbols a stage early, to keep the compare
-      // off the path into the RAM macros
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          copy_valid_s1 <= 1'b0;
-          copy_last_s1 <= 1'b0;
-          write_regular_s1 <= 1'b0;
-        end else begin
-          copy_valid_s1 <= copy_valid_s0;
-          copy_last_s1 <= copy_valid_s0 && copy_last_s0;
-          write_regular_s1 <= copy_valid_s0 && (word_index_s0 < reg_words);
-        end
-      end
-
-      always @(posedge clk) begin
-        word_index_s1 <= word_index_s0;
-        derand_s1 <= derand_s0;
-      end
-
-      // Size the regular part in words
-      assign reg_len_rounded = ftd_csr_reg_len + LANE_LAST;
-      assign unused_rounding = ^reg_len_rounded[FTD_BM_LANE_W-1:0];
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          reg_words <= {FTD_CH_ADDR_W{1'b0}};
-        end else begin
-          reg_words <= reg_len_rounded[FTD_CW_W-1:FTD_BM_LANE_W];
-        end
-      end
-
-
-      // Split off the tail
-      ftd_bm_tail u_tail (
-          .clk(clk),
-          .rst_n(rst_n),
-          .ftd_csr_reg_len(ftd_csr_reg_len),
-          .ftd_csr_tail_mask(ftd_csr_tail_mask),
-          .word_valid(copy_valid_s1),
-          .word_index(word_index_s1),
-          .word_data(derand_s1),
-          .word_last(copy_last_s1),
-          .ftd_bm_load_done(ftd_bm_load_done),
-          .ftd_bm_tail(ftd_bm_tail)
-      );
+      wire unused_radix2;
 
       // Read the steps of a half
       ftd_bm_read u_read (
@@ -243,7 +262,7 @@ module ftd_bm #(
           .ftd_csr_n(ftd_csr_n),
           .ftd_csr_punct_masks(ftd_csr_punct_masks),
           .ftd_csr_punct_period(ftd_csr_punct_period),
-          .reg_words(reg_words),
+          .reg_words(copy_words),
           .ftd_seq_half_start(ftd_seq_half_start),
           .ftd_seq_half_c2(ftd_seq_half_c2),
           .read_en(read_en),
@@ -269,11 +288,7 @@ module ftd_bm #(
       assign ftd_bm_ch_addr = write_regular_s1 ? word_index_s1 : read_addr;
       assign ftd_bm_ch_wdata = derand_s1;
 
-      assign ftd_bm_busy = setup_busy || copy_valid_s0 || copy_valid_s1 || read_busy;
-
       // Tie off the pair stream
-      wire unused_radix2;
-
       assign ftd_bm_pair_valid = 1'b0;
       assign ftd_bm_pair_rs = {FTD_R4_PAIR_LLR_W{1'b0}};
       assign ftd_bm_pair_r1 = {FTD_R4_PAIR_LLR_W{1'b0}};
@@ -286,30 +301,10 @@ module ftd_bm #(
       assign ftd_bm_read_done = 1'b0;
       assign unused_radix2 = ftd_bm_pair_ready;
     end else begin : g_radix4
-      // Copy word as taken
-      reg copy_valid_s0;
-      reg copy_first_s0;
-      reg copy_last_s0;
-      reg [FTD_R4_WORD_W-1:0] copy_data_s0;
-      reg [BANK_ADDR_W-1:0] word_count;
-      wire [BANK_ADDR_W-1:0] word_index_s0;
-      wire [FTD_R4_LANES-1:0] flip_s0;
-      wire [FTD_R4_WORD_W-1:0] derand_s0;
-      wire setup_busy;
-
-      // Derandomized word
-      reg copy_valid_s1;
-      reg copy_last_s1;
-      reg write_regular_s1;
-      reg [BANK_ADDR_W-1:0] word_index_s1;
-      reg [FTD_R4_WORD_W-1:0] derand_s1;
-
-      // Regular part size in channel and copy words
+      // Regular part size in channel words
       reg [FTD_CH_ADDR_W-1:0] reg_words;
-      reg [BANK_ADDR_W-1:0] copy_words;
       wire [FTD_CW_W-1:0] reg_len_rounded;
-      wire [FTD_CW_W-1:0] copy_len_rounded;
-      wire unused_rounding;
+      wire unused_reg_rounding;
 
       // Bank ports
       wire even_read;
@@ -318,106 +313,19 @@ module ftd_bm #(
       wire odd_read;
       wire [BANK_ADDR_W-1:0] odd_addr;
       wire [FTD_RING_WORD_W-1:0] odd_data;
-      wire read_busy;
       wire unused_radix4;
 
-      // Take this engine's copy words
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          copy_valid_s0 <= 1'b0;
-          copy_first_s0 <= 1'b0;
-          copy_last_s0  <= 1'b0;
-        end else begin
-          copy_valid_s0 <= ftd_ring_copy_valid && ftd_ring_copy_engine;
-          copy_first_s0 <= ftd_ring_copy_first;
-          copy_last_s0  <= ftd_ring_copy_last;
-        end
-      end
-
-      always @(posedge clk) begin
-        copy_data_s0 <= ftd_ring_copy_data;
-      end
-
-      assign word_index_s0 = copy_first_s0 ? {BANK_ADDR_W{1'b0}} : word_count;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          word_count <= {BANK_ADDR_W{1'b0}};
-        end else if (copy_valid_s0) begin
-          word_count <= word_index_s0 + 1'b1;
-        end
-      end
-
-      // Derandomize sixteen symbols
-      ftd_bm_derand_radix4 u_derand (
-          .clk(clk),
-          .rst_n(rst_n),
-          .ftd_csr_apply(ftd_csr_apply),
-          .ftd_csr_derand_en(ftd_csr_derand_en),
-          .ftd_csr_derand_taps(ftd_csr_derand_taps),
-          .ftd_csr_derand_seed(ftd_csr_derand_seed),
-          .ftd_csr_derand_len(ftd_csr_derand_len),
-          .word_valid(copy_valid_s0),
-          .word_first(copy_first_s0),
-          .word_flip(flip_s0),
-          .setup_busy(setup_busy)
-      );
-
-      for (lane = 0; lane < FTD_R4_LANES; lane = lane + 1) begin : g_lane
-        wire [FTD_LLR_W-1:0] symbol;
-
-        assign symbol = copy_data_s0[lane*FTD_LLR_W+:FTD_LLR_W];
-        assign derand_s0[lane*FTD_LLR_W+:FTD_LLR_W] = flip_s0[lane] ? (~symbol + 1'b1) : symbol;
-      end
-
-      // Mark words that hold regular symbols a stage early
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          copy_valid_s1 <= 1'b0;
-          copy_last_s1 <= 1'b0;
-          write_regular_s1 <= 1'b0;
-        end else begin
-          copy_valid_s1 <= copy_valid_s0;
-          copy_last_s1 <= copy_valid_s0 && copy_last_s0;
-          write_regular_s1 <= copy_valid_s0 && (word_index_s0 < copy_words);
-        end
-      end
-
-      always @(posedge clk) begin
-        word_index_s1 <= word_index_s0;
-        derand_s1 <= derand_s0;
-      end
-
-      // Size the regular part in words of 8 and 16 symbols
+      // Size the regular part in channel words
       assign reg_len_rounded = ftd_csr_reg_len + LANE_LAST;
-      assign copy_len_rounded = ftd_csr_reg_len + {LANE_LAST[FTD_CW_W-2:0], 1'b1};
-      assign unused_rounding = ^{reg_len_rounded[FTD_BM_LANE_W-1:0], copy_len_rounded[FTD_BM_LANE_W:0]};
+      assign unused_reg_rounding = ^reg_len_rounded[FTD_BM_LANE_W-1:0];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          reg_words  <= {FTD_CH_ADDR_W{1'b0}};
-          copy_words <= {BANK_ADDR_W{1'b0}};
+          reg_words <= {FTD_CH_ADDR_W{1'b0}};
         end else begin
-          reg_words  <= reg_len_rounded[FTD_CW_W-1:FTD_BM_LANE_W];
-          copy_words <= copy_len_rounded[FTD_CW_W-1:FTD_BM_LANE_W+1];
+          reg_words <= reg_len_rounded[FTD_CW_W-1:FTD_BM_LANE_W];
         end
       end
-
-      // Split off the tail
-      ftd_bm_tail #(
-          .RADIX(RADIX)
-      ) u_tail (
-          .clk(clk),
-          .rst_n(rst_n),
-          .ftd_csr_reg_len(ftd_csr_reg_len),
-          .ftd_csr_tail_mask(ftd_csr_tail_mask),
-          .word_valid(copy_valid_s1),
-          .word_index(word_index_s1),
-          .word_data(derand_s1),
-          .word_last(copy_last_s1),
-          .ftd_bm_load_done(ftd_bm_load_done),
-          .ftd_bm_tail(ftd_bm_tail)
-      );
 
       // Store even and odd words in two banks
       // A copy word holds channel words 2j and 2j + 1, so both banks are
@@ -494,8 +402,6 @@ module ftd_bm #(
       assign ftd_bm_ch_addr = {FTD_CH_ADDR_W{1'b0}};
       assign ftd_bm_ch_wdata = {FTD_RING_WORD_W{1'b0}};
       assign unused_radix4 = ^{ftd_bm_step_ready, ftd_eng_ch_rdata};
-
-      assign ftd_bm_busy = setup_busy || copy_valid_s0 || copy_valid_s1 || read_busy;
     end
   endgenerate
 

@@ -1,6 +1,8 @@
-// Derandomizer sequence, eight symbols per word
+// Derandomizer sequence
 
-module ftd_bm_derand (
+module ftd_bm_derand #(
+    parameter LANES = 8
+) (
     clk,
     rst_n,
     ftd_csr_apply,
@@ -17,13 +19,20 @@ module ftd_bm_derand (
   `include "ftd_defs.vh"
   `include "ftd_eng_defs.vh"
 
+  // Sequence geometry
+  // The recurrence reaches LANES to HISTORY_W symbols back, so the sequence is
+  // stored until the history is full (32 symbols at 8 lanes, 48 at 16).
   localparam integer REC_W = FTD_LFSR_W;
-  localparam integer HISTORY_W = FTD_BM_HIST_W - 1;
-  localparam integer SETUP_LAST_VALUE = FTD_BM_SETUP_STEPS - 1;
-  localparam integer LOOKAHEAD_LAST_VALUE = FTD_BM_LOOKAHEAD - 1;
+  localparam integer HISTORY_W = LANES + REC_W - 1;
+  localparam integer PRELOAD_WORDS = (HISTORY_W + LANES - 1) / LANES;
+  localparam integer STORED = PRELOAD_WORDS * LANES;
+  localparam integer SLOT_W = $clog2(PRELOAD_WORDS + 1);
+  localparam integer PICK_W = $clog2(PRELOAD_WORDS);
+  localparam integer SETUP_LAST_VALUE = STORED - 1;
+  localparam integer LOOKAHEAD_LAST_VALUE = LANES - 2;
   localparam [FTD_BM_SETUP_W-1:0] SETUP_LAST = SETUP_LAST_VALUE[FTD_BM_SETUP_W-1:0];
   localparam [FTD_BM_SETUP_W-1:0] LOOKAHEAD_LAST = LOOKAHEAD_LAST_VALUE[FTD_BM_SETUP_W-1:0];
-  localparam [FTD_BM_SLOT_W-1:0] PRELOAD_END = FTD_BM_PRELOAD_WORDS[FTD_BM_SLOT_W-1:0];
+  localparam [SLOT_W-1:0] PRELOAD_END = PRELOAD_WORDS[SLOT_W-1:0];
   localparam [FTD_LFSR_LEN_W:0] REGISTER_MAX = FTD_LFSR_W[FTD_LFSR_LEN_W:0];
 
   input wire clk;
@@ -35,7 +44,7 @@ module ftd_bm_derand (
   input wire [FTD_LFSR_LEN_W-1:0] ftd_csr_derand_len;
   input wire word_valid;
   input wire word_first;
-  output wire [FTD_RING_LANES-1:0] word_flip;
+  output wire [LANES-1:0] word_flip;
   output wire setup_busy;
 
   // Setup state
@@ -43,7 +52,7 @@ module ftd_bm_derand (
   reg [FTD_BM_SETUP_W-1:0] setup_step;
   reg [FTD_LFSR_W-1:0] lfsr;
   reg [FTD_LFSR_W-1:0] lookahead;
-  reg [FTD_BM_HIST_W-1:0] preload;
+  reg [STORED-1:0] preload;
   reg [REC_W-1:0] recurrence;
   wire [FTD_LFSR_W-1:0] length_mask;
   wire [FTD_LFSR_W-1:0] top_bit;
@@ -54,14 +63,14 @@ module ftd_bm_derand (
   wire [FTD_LFSR_LEN_W:0] reverse_shift;
 
   // Word state
-  reg [FTD_BM_SLOT_W-1:0] preload_word;
+  reg [SLOT_W-1:0] preload_word;
   reg [HISTORY_W-1:0] history;
-  wire [FTD_BM_SLOT_W-1:0] word_number;
+  wire [SLOT_W-1:0] word_number;
   wire preload_phase;
-  wire [FTD_RING_LANES-1:0] preload_flip;
-  wire [FTD_RING_LANES-1:0] recurrence_flip;
-  wire [FTD_RING_LANES-1:0] sequence_bits;
-  wire [FTD_RING_LANES-1:0] sequence_reversed;
+  wire [LANES-1:0] preload_flip;
+  wire [LANES-1:0] recurrence_flip;
+  wire [LANES-1:0] sequence_bits;
+  wire [LANES-1:0] sequence_reversed;
 
   // Register length masks
   assign length_mask = ~({FTD_LFSR_W{1'b1}} << ftd_csr_derand_len);
@@ -70,7 +79,7 @@ module ftd_bm_derand (
   assign lfsr_feedback = ^(lfsr & taps_masked);
   assign lookahead_top = |(lookahead & top_bit);
 
-  // Align the look-ahead taps so that tap d - 8 weighs the symbol d back
+  // Align the look-ahead taps so that tap d - LANES weighs the symbol d back
   genvar bit_index;
   generate
     for (bit_index = 0; bit_index < FTD_LFSR_W; bit_index = bit_index + 1) begin : g_reverse
@@ -81,8 +90,9 @@ module ftd_bm_derand (
   assign reverse_shift = REGISTER_MAX - {1'b0, ftd_csr_derand_len};
 
   // Run the sequence once per apply
-  // The first 32 symbols are stored, and the taps of the recurrence that
-  // reaches eight symbols back are found by stepping the tap vector seven times.
+  // The first STORED symbols are kept, and the taps of the recurrence that
+  // reaches LANES symbols back are found by stepping the tap vector LANES - 1
+  // times.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       setup_active <= 1'b0;
@@ -103,7 +113,7 @@ module ftd_bm_derand (
       lfsr <= ftd_csr_derand_seed & length_mask;
       lookahead <= taps_masked;
     end else if (setup_active) begin
-      preload <= {lfsr[0], preload[FTD_BM_HIST_W-1:1]};
+      preload <= {lfsr[0], preload[STORED-1:1]};
       lfsr <= (lfsr >> 1) | (lfsr_feedback ? top_bit : {FTD_LFSR_W{1'b0}});
       if (setup_step <= LOOKAHEAD_LAST) begin
         lookahead <= ((lookahead << 1) & length_mask) ^ (lookahead_top ? taps_masked : {FTD_LFSR_W{1'b0}});
@@ -116,10 +126,10 @@ module ftd_bm_derand (
 
   assign setup_busy = setup_active;
 
-  // Take the first four words from the stored symbols
-  assign word_number = word_first ? {FTD_BM_SLOT_W{1'b0}} : preload_word;
+  // Take the first words from the stored symbols
+  assign word_number = word_first ? {SLOT_W{1'b0}} : preload_word;
   assign preload_phase = word_first || (preload_word != PRELOAD_END);
-  assign preload_flip = preload[word_number[FTD_BM_SLOT_W-2:0]*FTD_RING_LANES+:FTD_RING_LANES];
+  assign preload_flip = preload[word_number[PICK_W-1:0]*LANES+:LANES];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,11 +139,11 @@ module ftd_bm_derand (
     end
   end
 
-  // Form later words from the last 32 symbols by the look-ahead recurrence
+  // Form later words from the stored history by the look-ahead recurrence
   generate
-    for (bit_index = 0; bit_index < FTD_RING_LANES; bit_index = bit_index + 1) begin : g_lane
+    for (bit_index = 0; bit_index < LANES; bit_index = bit_index + 1) begin : g_lane
       assign recurrence_flip[bit_index]   = ^(recurrence & history[HISTORY_W-1-bit_index-:REC_W]);
-      assign sequence_reversed[bit_index] = sequence_bits[FTD_RING_LANES-1-bit_index];
+      assign sequence_reversed[bit_index] = sequence_bits[LANES-1-bit_index];
     end
   endgenerate
 
@@ -141,10 +151,10 @@ module ftd_bm_derand (
 
   always @(posedge clk) begin
     if (word_valid) begin
-      history <= {history[HISTORY_W-FTD_RING_LANES-1:0], sequence_reversed};
+      history <= {history[HISTORY_W-LANES-1:0], sequence_reversed};
     end
   end
 
-  assign word_flip = ftd_csr_derand_en ? sequence_bits : {FTD_RING_LANES{1'b0}};
+  assign word_flip = ftd_csr_derand_en ? sequence_bits : {LANES{1'b0}};
 
 endmodule

@@ -31,6 +31,11 @@ module ftd_bm_read (
   localparam [FTD_BM_BUF_COUNT_W-1:0] ONE_WORD = 1;
   localparam [FTD_BM_BUF_COUNT_W-1:0] TWO_WORDS = 2;
   localparam [FTD_BM_INDEX_W-1:0] WORD_SYMS = FTD_RING_LANES[FTD_BM_INDEX_W-1:0];
+  localparam integer OUTPUTS = 4;
+  localparam integer SENT_RS = 0;
+  localparam integer SENT_R1 = 1;
+  localparam integer SENT_R2 = 2;
+  localparam integer SENT_R3 = 3;
 
   input wire clk;
   input wire rst_n;
@@ -77,13 +82,12 @@ module ftd_bm_read (
   reg [FTD_BM_LANE_W-1:0] lane;
   wire [FTD_BM_PHASE_W-1:0] next_phase;
   wire [FTD_OUTS_REG-1:0] next_mask;
-  wire [FTD_BM_LANE_W-1:0] rank_p1a;
-  wire [FTD_BM_LANE_W-1:0] rank_p2a;
-  wire [FTD_BM_LANE_W-1:0] rank_p3a;
-  wire [FTD_BM_LANE_W-1:0] rank_p1b;
-  wire [FTD_BM_LANE_W-1:0] rank_p2b;
-  wire [FTD_BM_LANE_W-1:0] rank_p3b;
   wire [FTD_BM_LANE_W-1:0] used;
+  wire [FTD_BM_LANE_W-1:0] offset_r1;
+  wire [FTD_BM_LANE_W-1:0] offset_r2;
+  wire [FTD_BM_LANE_W-1:0] offset_r3;
+  wire [OUTPUTS-1:0] sent;
+  wire [FTD_BM_TX_W-1:0] tx;
   wire [FTD_BM_INDEX_W-1:0] end_lane;
   wire need_two;
   wire need_one;
@@ -94,10 +98,6 @@ module ftd_bm_read (
   wire [FTD_BM_INDEX_W-1:0] index_r1;
   wire [FTD_BM_INDEX_W-1:0] index_r2;
   wire [FTD_BM_INDEX_W-1:0] index_r3;
-  wire sent_rs;
-  wire sent_r1;
-  wire sent_r2;
-  wire sent_r3;
 
   // Fetch words while the buffer has room
   assign committed = {1'b0, count} + {{FTD_BM_BUF_COUNT_W{1'b0}}, fetch_inflight};
@@ -158,14 +158,17 @@ module ftd_bm_read (
     end
   end
 
-  // Rank each output within the phase
-  assign rank_p1a = {2'b00, mask[FTD_BM_OUT_SYS]};
-  assign rank_p2a = rank_p1a + {2'b00, mask[FTD_BM_OUT_P1A]};
-  assign rank_p3a = rank_p2a + {2'b00, mask[FTD_BM_OUT_P2A]};
-  assign rank_p1b = rank_p3a + {2'b00, mask[FTD_BM_OUT_P3A]};
-  assign rank_p2b = rank_p1b + {2'b00, mask[FTD_BM_OUT_P1B]};
-  assign rank_p3b = rank_p2b + {2'b00, mask[FTD_BM_OUT_P2B]};
-  assign used = rank_p3b + {2'b00, mask[FTD_BM_OUT_P3B]};
+  // Lay out the step's symbols
+  ftd_bm_layout u_layout (
+      .mask(mask),
+      .c2(c2),
+      .used(used),
+      .offset_r1(offset_r1),
+      .offset_r2(offset_r2),
+      .offset_r3(offset_r3),
+      .sent(sent),
+      .tx(tx)
+  );
 
   // Wait for a second word when the step reaches into it
   assign end_lane = {1'b0, lane} + {1'b0, used};
@@ -209,13 +212,9 @@ module ftd_bm_read (
   // Pick the step's symbols out of two words
   assign window   = {buffer[next_ptr], buffer[read_ptr]};
   assign index_rs = {1'b0, lane};
-  assign index_r1 = {1'b0, lane} + {1'b0, c2 ? rank_p1b : rank_p1a};
-  assign index_r2 = {1'b0, lane} + {1'b0, c2 ? rank_p2b : rank_p2a};
-  assign index_r3 = {1'b0, lane} + {1'b0, c2 ? rank_p3b : rank_p3a};
-  assign sent_rs  = !c2 && mask[FTD_BM_OUT_SYS];
-  assign sent_r1  = c2 ? mask[FTD_BM_OUT_P1B] : mask[FTD_BM_OUT_P1A];
-  assign sent_r2  = c2 ? mask[FTD_BM_OUT_P2B] : mask[FTD_BM_OUT_P2A];
-  assign sent_r3  = c2 ? mask[FTD_BM_OUT_P3B] : mask[FTD_BM_OUT_P3A];
+  assign index_r1 = {1'b0, lane} + {1'b0, offset_r1};
+  assign index_r2 = {1'b0, lane} + {1'b0, offset_r2};
+  assign index_r3 = {1'b0, lane} + {1'b0, offset_r3};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -231,12 +230,11 @@ module ftd_bm_read (
 
   always @(posedge clk) begin
     if (advance) begin
-      ftd_bm_step_rs <= sent_rs ? window[index_rs*FTD_LLR_W+:FTD_LLR_W] : {FTD_LLR_W{1'b0}};
-      ftd_bm_step_r1 <= sent_r1 ? window[index_r1*FTD_LLR_W+:FTD_LLR_W] : {FTD_LLR_W{1'b0}};
-      ftd_bm_step_r2 <= sent_r2 ? window[index_r2*FTD_LLR_W+:FTD_LLR_W] : {FTD_LLR_W{1'b0}};
-      ftd_bm_step_r3 <= sent_r3 ? window[index_r3*FTD_LLR_W+:FTD_LLR_W] : {FTD_LLR_W{1'b0}};
-      ftd_bm_step_tx <= c2 ? {FTD_BM_TX_W{1'b0}} :
-          {mask[FTD_BM_OUT_SYS], mask[FTD_BM_OUT_P1A], mask[FTD_BM_OUT_P2A], mask[FTD_BM_OUT_P3A]};
+      ftd_bm_step_rs <= sent[SENT_RS] ? window[index_rs*FTD_LLR_W+:FTD_LLR_W] : {FTD_LLR_W{1'b0}};
+      ftd_bm_step_r1 <= sent[SENT_R1] ? window[index_r1*FTD_LLR_W+:FTD_LLR_W] : {FTD_LLR_W{1'b0}};
+      ftd_bm_step_r2 <= sent[SENT_R2] ? window[index_r2*FTD_LLR_W+:FTD_LLR_W] : {FTD_LLR_W{1'b0}};
+      ftd_bm_step_r3 <= sent[SENT_R3] ? window[index_r3*FTD_LLR_W+:FTD_LLR_W] : {FTD_LLR_W{1'b0}};
+      ftd_bm_step_tx <= tx;
       ftd_bm_step_k <= k;
       ftd_bm_step_last <= (k == last_k);
     end

@@ -261,41 +261,34 @@ module ftd_bm_read_radix4 (
   genvar step;
   generate
     for (step = 0; step < FTD_R4_STEPS; step = step + 1) begin : g_layout
-      wire [FTD_OUTS_REG-1:0] mask;
+      wire [FTD_BM_LANE_W-1:0] step_used;
+      wire [FTD_BM_LANE_W-1:0] offset_r1;
+      wire [FTD_BM_LANE_W-1:0] offset_r2;
+      wire [FTD_BM_LANE_W-1:0] offset_r3;
       wire [USED_W-1:0] base;
-      wire [USED_W-1:0] rank_r1;
-      wire [USED_W-1:0] rank_r2;
-      wire [USED_W-1:0] rank_r3;
 
-      assign mask = layout_mask[step];
-      assign layout_used[step] = {3'b000, mask[FTD_BM_OUT_SYS]} + {3'b000, mask[FTD_BM_OUT_P1A]} +
-          {3'b000, mask[FTD_BM_OUT_P2A]} + {3'b000, mask[FTD_BM_OUT_P3A]} +
-          {3'b000, mask[FTD_BM_OUT_P1B]} + {3'b000, mask[FTD_BM_OUT_P2B]} +
-          {3'b000, mask[FTD_BM_OUT_P3B]};
+      ftd_bm_layout u_layout (
+          .mask(layout_mask[step]),
+          .c2(layout_c2),
+          .used(step_used),
+          .offset_r1(offset_r1),
+          .offset_r2(offset_r2),
+          .offset_r3(offset_r3),
+          .sent(layout_sent[OUTPUTS*step+:OUTPUTS]),
+          .tx(layout_tx[FTD_BM_TX_W*step+:FTD_BM_TX_W])
+      );
+
+      assign layout_used[step] = {1'b0, step_used};
       if (step == 0) begin : g_base_low
         assign base = {USED_W{1'b0}};
       end else begin : g_base_high
         assign base = layout_used[step-1];
       end
 
-      // Rank the constituent's outputs within the step
-      assign rank_r1 = layout_c2 ?
-          ({3'b000, mask[FTD_BM_OUT_SYS]} + {3'b000, mask[FTD_BM_OUT_P1A]} +
-           {3'b000, mask[FTD_BM_OUT_P2A]} + {3'b000, mask[FTD_BM_OUT_P3A]}) :
-          {3'b000, mask[FTD_BM_OUT_SYS]};
-      assign rank_r2 = rank_r1 + {3'b000, layout_c2 ? mask[FTD_BM_OUT_P1B] : mask[FTD_BM_OUT_P1A]};
-      assign rank_r3 = rank_r2 + {3'b000, layout_c2 ? mask[FTD_BM_OUT_P2B] : mask[FTD_BM_OUT_P2A]};
-
       assign layout_offsets[(OUTPUTS*step+0)*OFFSET_W+:OFFSET_W] = base;
-      assign layout_offsets[(OUTPUTS*step+1)*OFFSET_W+:OFFSET_W] = base + rank_r1;
-      assign layout_offsets[(OUTPUTS*step+2)*OFFSET_W+:OFFSET_W] = base + rank_r2;
-      assign layout_offsets[(OUTPUTS*step+3)*OFFSET_W+:OFFSET_W] = base + rank_r3;
-      assign layout_sent[OUTPUTS*step+0] = !layout_c2 && mask[FTD_BM_OUT_SYS];
-      assign layout_sent[OUTPUTS*step+1] = layout_c2 ? mask[FTD_BM_OUT_P1B] : mask[FTD_BM_OUT_P1A];
-      assign layout_sent[OUTPUTS*step+2] = layout_c2 ? mask[FTD_BM_OUT_P2B] : mask[FTD_BM_OUT_P2A];
-      assign layout_sent[OUTPUTS*step+3] = layout_c2 ? mask[FTD_BM_OUT_P3B] : mask[FTD_BM_OUT_P3A];
-      assign layout_tx[FTD_BM_TX_W*step+:FTD_BM_TX_W] = layout_c2 ? {FTD_BM_TX_W{1'b0}} :
-          {mask[FTD_BM_OUT_SYS], mask[FTD_BM_OUT_P1A], mask[FTD_BM_OUT_P2A], mask[FTD_BM_OUT_P3A]};
+      assign layout_offsets[(OUTPUTS*step+1)*OFFSET_W+:OFFSET_W] = base + {1'b0, offset_r1};
+      assign layout_offsets[(OUTPUTS*step+2)*OFFSET_W+:OFFSET_W] = base + {1'b0, offset_r2};
+      assign layout_offsets[(OUTPUTS*step+3)*OFFSET_W+:OFFSET_W] = base + {1'b0, offset_r3};
     end
   endgenerate
 

@@ -36,12 +36,8 @@ localparam integer FTD_BM_RAW_PTR_W = 6;
 localparam integer FTD_BM_UNPACK_W = 5;
 localparam integer FTD_BM_SLOT_W = 3;
 
-// Derandomizer, eight symbols per copy word
-localparam integer FTD_BM_HIST_W = 32;
-localparam integer FTD_BM_PRELOAD_WORDS = FTD_BM_HIST_W / FTD_RING_LANES;
-localparam integer FTD_BM_LOOKAHEAD = FTD_RING_LANES - 1;
+// Derandomizer setup counter
 localparam integer FTD_BM_SETUP_W = 6;
-localparam integer FTD_BM_SETUP_STEPS = FTD_BM_HIST_W;
 
 // Engine input join
 localparam integer FTD_ENG_JOIN_DEPTH = 3;
