@@ -23,7 +23,6 @@ rtl/in/ftd_in_gain.v
 rtl/in/ftd_in_quant.v
 rtl/llr/ftd_llr.v
 rtl/llr/ftd_llr_check.v
-rtl/llr/ftd_llr_check_radix4.v
 rtl/llr/ftd_llr_dec.v
 rtl/llr/ftd_llr_ext.v
 rtl/llr/ftd_llr_lambda.v

@@ -229,28 +229,6 @@ module ftd_llr #(
       // Reorder constituent-1 decisions only
       assign ftd_llr_ro_in_valid = ftd_llr_hd_valid && !ftd_llr_c2;
       assign ftd_llr_ro_in_data = ftd_llr_hd_data;
-
-      ftd_llr_check u_check (
-          .clk(clk),
-          .rst_n(rst_n),
-          .ftd_seq_half_start(ftd_seq_half_start),
-          .ftd_csr_n(ftd_csr_n),
-          .ftd_csr_labels_a(ftd_csr_labels_a),
-          .ftd_csr_punct_masks(ftd_csr_punct_masks),
-          .ftd_csr_punct_period(ftd_csr_punct_period),
-          .ftd_csr_crc_en(ftd_csr_crc_en),
-          .ftd_csr_crc_wide(ftd_csr_crc_wide),
-          .ftd_csr_crc_poly(ftd_csr_crc_poly),
-          .ftd_csr_crc_init(ftd_csr_crc_init),
-          .ftd_llr_ro_out_valid(ftd_llr_ro_out_valid),
-          .ftd_llr_ro_out_data(ftd_llr_ro_out_data),
-          .ftd_llr_dw_valid(ftd_llr_dw_valid),
-          .ftd_llr_dw_addr(ftd_llr_dw_addr),
-          .ftd_llr_dw_data(ftd_llr_dw_data),
-          .ftd_llr_check_done(ftd_llr_check_done),
-          .ftd_llr_crc_pass(ftd_llr_crc_pass),
-          .ftd_llr_errors(ftd_llr_errors)
-      );
     end else begin : g_radix4
       wire high_valid;
       wire high_lam_valid;
@@ -369,28 +347,6 @@ module ftd_llr #(
       // gated here to store each pair once.
       assign ftd_llr_ro_in_valid = ftd_llr_hd_valid && !ftd_llr_c2 && !hold;
       assign ftd_llr_ro_in_data = {high_hd_data, ftd_llr_hd_data};
-
-      ftd_llr_check_radix4 u_check (
-          .clk(clk),
-          .rst_n(rst_n),
-          .ftd_seq_half_start(ftd_seq_half_start),
-          .ftd_csr_n(ftd_csr_n),
-          .ftd_csr_labels_a(ftd_csr_labels_a),
-          .ftd_csr_punct_masks(ftd_csr_punct_masks),
-          .ftd_csr_punct_period(ftd_csr_punct_period),
-          .ftd_csr_crc_en(ftd_csr_crc_en),
-          .ftd_csr_crc_wide(ftd_csr_crc_wide),
-          .ftd_csr_crc_poly(ftd_csr_crc_poly),
-          .ftd_csr_crc_init(ftd_csr_crc_init),
-          .ftd_llr_ro_out_valid(ftd_llr_ro_out_valid),
-          .ftd_llr_ro_out_data(ftd_llr_ro_out_data),
-          .ftd_llr_dw_valid(ftd_llr_dw_valid),
-          .ftd_llr_dw_addr(ftd_llr_dw_addr),
-          .ftd_llr_dw_data(ftd_llr_dw_data),
-          .ftd_llr_check_done(ftd_llr_check_done),
-          .ftd_llr_crc_pass(ftd_llr_crc_pass),
-          .ftd_llr_errors(ftd_llr_errors)
-      );
     end
   endgenerate
 
@@ -405,6 +361,30 @@ module ftd_llr #(
       .ftd_llr_ro_in_data(ftd_llr_ro_in_data),
       .ftd_llr_ro_out_valid(ftd_llr_ro_out_valid),
       .ftd_llr_ro_out_data(ftd_llr_ro_out_data)
+  );
+
+  ftd_llr_check #(
+      .RADIX(RADIX)
+  ) u_check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ftd_seq_half_start(ftd_seq_half_start),
+      .ftd_csr_n(ftd_csr_n),
+      .ftd_csr_labels_a(ftd_csr_labels_a),
+      .ftd_csr_punct_masks(ftd_csr_punct_masks),
+      .ftd_csr_punct_period(ftd_csr_punct_period),
+      .ftd_csr_crc_en(ftd_csr_crc_en),
+      .ftd_csr_crc_wide(ftd_csr_crc_wide),
+      .ftd_csr_crc_poly(ftd_csr_crc_poly),
+      .ftd_csr_crc_init(ftd_csr_crc_init),
+      .ftd_llr_ro_out_valid(ftd_llr_ro_out_valid),
+      .ftd_llr_ro_out_data(ftd_llr_ro_out_data),
+      .ftd_llr_dw_valid(ftd_llr_dw_valid),
+      .ftd_llr_dw_addr(ftd_llr_dw_addr),
+      .ftd_llr_dw_data(ftd_llr_dw_data),
+      .ftd_llr_check_done(ftd_llr_check_done),
+      .ftd_llr_crc_pass(ftd_llr_crc_pass),
+      .ftd_llr_errors(ftd_llr_errors)
   );
 
   ftd_llr_dec u_dec (
