@@ -4,7 +4,7 @@ rtl/common/ftd_ram_sp.v
 rtl/common/ftd_rst_sync.v
 rtl/bm/ftd_bm.v
 rtl/bm/ftd_bm_derand.v
-rtl/bm/ftd_bm_derand_radix4.v
+rtl/bm/ftd_bm_layout.v
 rtl/bm/ftd_bm_read.v
 rtl/bm/ftd_bm_read_radix4.v
 rtl/bm/ftd_bm_tail.v
@@ -23,7 +23,6 @@ rtl/in/ftd_in_gain.v
 rtl/in/ftd_in_quant.v
 rtl/llr/ftd_llr.v
 rtl/llr/ftd_llr_check.v
-rtl/llr/ftd_llr_check_radix4.v
 rtl/llr/ftd_llr_dec.v
 rtl/llr/ftd_llr_ext.v
 rtl/llr/ftd_llr_lambda.v
