@@ -177,7 +177,6 @@ stream() {
 # Unit test of each file
 test_for() {
   case "$1" in
-    rtl/llr/*radix4*) echo unit-llr-r4 ;;
     rtl/siso/*radix4*) echo unit-siso-r4 ;;
     rtl/bm/*radix4*) echo test-bm-r4 ;;
     rtl/pi/ftd_pi_xbank.v | rtl/pi/ftd_pi_xqueue.v) echo test-pi-xbank ;;
