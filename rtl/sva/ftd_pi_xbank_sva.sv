@@ -5,9 +5,22 @@ module ftd_pi_xbank_sva (
     rst_n,
     ftd_csr_n,
     ftd_seq_half_start,
+    ftd_seq_half_c2,
+    ftd_seq_half_first,
+    ftd_pi_addr_valid,
+    ftd_pi_addr_ready,
+    ftd_pi_addr_data,
+    ftd_siso_in_valid,
+    ftd_siso_in_ready,
+    ftd_siso_in_apri,
+    ftd_siso_in_addr,
+    ftd_llr_xw_addr,
+    ftd_llr_xw_data,
+    ftd_llr_half_done,
     ftd_eng_abandoned,
     ftd_eng_hold,
     ftd_pi_xw_done,
+    ftd_bm_pair_valid,
     ftd_bm_pair_k,
     ftd_bm_pair_single,
     ftd_bm_pair_last,
@@ -17,6 +30,7 @@ module ftd_pi_xbank_sva (
     alloc_ptr,
     take,
     free_ptr,
+    write_open,
     write_k,
     last_k,
     n_odd,
@@ -24,8 +38,10 @@ module ftd_pi_xbank_sva (
     return_slot,
     read_pop,
     read_head,
+    write_accept,
     write_pop,
-    write_head
+    write_head,
+    write_count
 );
 
   `include "ftd_defs.vh"
@@ -34,14 +50,32 @@ module ftd_pi_xbank_sva (
   localparam int ENTRY_W = FTD_R4_SLOT_W - 1;
   localparam int READ_W = FTD_R4_XBANK_ADDR_W + FTD_R4_SLOT_W;
   localparam int WRITE_W = FTD_R4_XBANK_ADDR_W + FTD_EXT_W;
+  localparam int QUEUE_COUNT_W = 3;
+  localparam int PAIRS_MAX = (FTD_N_MAX + 1) / 2;
+  localparam int PAIR_W = $clog2(PAIRS_MAX);
+  localparam int DONE_BOUND = 5;
+  localparam int PROGRESS_BOUND = 10;
 
   input logic clk;
   input logic rst_n;
   input logic [FTD_N_W-1:0] ftd_csr_n;
   input logic ftd_seq_half_start;
+  input logic ftd_seq_half_c2;
+  input logic ftd_seq_half_first;
+  input logic ftd_pi_addr_valid;
+  input logic ftd_pi_addr_ready;
+  input logic [FTD_R4_PAIR_ADDR_W-1:0] ftd_pi_addr_data;
+  input logic ftd_siso_in_valid;
+  input logic ftd_siso_in_ready;
+  input logic [FTD_R4_PAIR_EXT_W-1:0] ftd_siso_in_apri;
+  input logic [FTD_R4_PAIR_ADDR_W-1:0] ftd_siso_in_addr;
+  input logic [FTD_R4_PAIR_ADDR_W-1:0] ftd_llr_xw_addr;
+  input logic [FTD_R4_PAIR_EXT_W-1:0] ftd_llr_xw_data;
+  input logic ftd_llr_half_done;
   input logic ftd_eng_abandoned;
   input logic ftd_eng_hold;
   input logic ftd_pi_xw_done;
+  input logic ftd_bm_pair_valid;
   input logic [FTD_N_W-1:0] ftd_bm_pair_k;
   input logic ftd_bm_pair_single;
   input logic ftd_bm_pair_last;
@@ -51,6 +85,7 @@ module ftd_pi_xbank_sva (
   input logic [ENTRY_W-1:0] alloc_ptr;
   input logic take;
   input logic [ENTRY_W-1:0] free_ptr;
+  input logic write_open;
   input logic [FTD_N_W-1:0] write_k;
   input logic [FTD_N_W-1:0] last_k;
   input logic n_odd;
@@ -58,8 +93,10 @@ module ftd_pi_xbank_sva (
   input logic [FTD_R4_XBANKS*FTD_R4_SLOT_W-1:0] return_slot;
   input logic [FTD_R4_XBANKS-1:0] read_pop;
   input logic [FTD_R4_XBANKS*READ_W-1:0] read_head;
+  input logic [FTD_R4_STEPS-1:0] write_accept;
   input logic [FTD_R4_XBANKS-1:0] write_pop;
   input logic [FTD_R4_XBANKS*WRITE_W-1:0] write_head;
+  input logic [FTD_R4_XBANKS*QUEUE_COUNT_W-1:0] write_count;
 
   // Slot life: allocated, read expected, read returned
   logic [FTD_R4_SLOTS-1:0] allocated;
@@ -195,6 +232,153 @@ module ftd_pi_xbank_sva (
   a_no_take_in_hold :
   assert property (@(posedge clk) disable iff (!rst_n) ftd_eng_hold |-> !take);
 
+  // Record the permutation entries taken in the half
+  logic [FTD_N_W-1:0] transfers;
+  logic [FTD_R4_PAIR_ADDR_W-1:0] transfer_data[PAIRS_MAX];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      transfers <= '0;
+    end else if (ftd_seq_half_start) begin
+      transfers <= '0;
+    end else if (ftd_pi_addr_valid && ftd_pi_addr_ready) begin
+      transfers <= transfers + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ftd_pi_addr_valid && ftd_pi_addr_ready && (int'(transfers) < PAIRS_MAX)) begin
+      transfer_data[transfers[PAIR_W-1:0]] <= ftd_pi_addr_data;
+    end
+  end
+
+  // Keep the value each address was last given by an accepted write
+  logic [FTD_EXT_W-1:0] value_written[FTD_N_MAX];
+  logic value_known[FTD_N_MAX];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      value_known <= '{default: 1'b0};
+    end else begin
+      for (int step = 0; step < FTD_R4_STEPS; step++) begin
+        if (write_accept[step]) begin
+          value_known[ftd_llr_xw_addr[step*FTD_N_W+:FTD_N_W]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int step = 0; step < FTD_R4_STEPS; step++) begin
+      if (write_accept[step]) begin
+        value_written[ftd_llr_xw_addr[step*FTD_N_W+:FTD_N_W]] <= ftd_llr_xw_data[step*FTD_EXT_W+:FTD_EXT_W];
+      end
+    end
+  end
+
+  // Compare each pair handed to the core with its steps
+  // A pair past a flagged transfer carries its own step indices and a zero
+  // a-priori. In the first constituent-2 half every a-priori is zero.
+  logic take_in;
+  logic [FTD_N_W-1:0] pair;
+  logic pair_single;
+  logic pair_dummy;
+  logic address_wrong;
+  logic apri_wrong;
+  logic dummy_unflagged;
+
+  assign take_in = ftd_siso_in_valid && ftd_siso_in_ready;
+  assign pair = write_k >> 1;
+  assign pair_single = n_odd && (write_k == last_k);
+  assign pair_dummy = ftd_seq_half_c2 && (pair >= transfers);
+
+  always_comb begin
+    address_wrong = 1'b0;
+    apri_wrong = 1'b0;
+    dummy_unflagged = take_in && pair_dummy && !ftd_eng_abandoned;
+    for (int step = 0; step < FTD_R4_STEPS; step++) begin
+      logic [FTD_N_W-1:0] address;
+      logic [FTD_N_W-1:0] expected;
+      logic [FTD_EXT_W-1:0] apri;
+      address = ftd_siso_in_addr[step*FTD_N_W+:FTD_N_W];
+      apri = ftd_siso_in_apri[step*FTD_EXT_W+:FTD_EXT_W];
+      if (ftd_seq_half_c2 && !pair_dummy && (int'(pair) < PAIRS_MAX)) begin
+        expected = transfer_data[pair[PAIR_W-1:0]][step*FTD_N_W+:FTD_N_W];
+      end else begin
+        expected = write_k + FTD_N_W'(step);
+      end
+      if (take_in && !(step == 1 && pair_single)) begin
+        if (address != expected) address_wrong = 1'b1;
+        if (pair_dummy || (ftd_seq_half_c2 && ftd_seq_half_first)) begin
+          if (apri != '0) apri_wrong = 1'b1;
+        end else if ((int'(address) < FTD_N_MAX) && value_known[address]) begin
+          if (apri != value_written[address]) apri_wrong = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_pair_address :
+  assert property (@(posedge clk) disable iff (!rst_n) !address_wrong);
+
+  a_pair_apri :
+  assert property (@(posedge clk) disable iff (!rst_n) !apri_wrong);
+
+  a_pair_past_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) !dummy_unflagged);
+
+  // The half ends only after ftd_llr is done and every accepted write landed
+  logic done_seen;
+  int unsigned pending;
+  int unsigned done_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_seen <= 1'b0;
+      pending   <= 0;
+      done_wait <= 0;
+    end else begin
+      pending <= pending + $countones(write_accept) - $countones(write_pop);
+      if (ftd_seq_half_start || ftd_pi_xw_done) begin
+        done_seen <= 1'b0;
+        done_wait <= 0;
+      end else if (ftd_llr_half_done) begin
+        done_seen <= 1'b1;
+        done_wait <= 1;
+      end else if (done_seen) begin
+        done_wait <= done_wait + 1;
+      end
+    end
+  end
+
+  a_done_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_pi_xw_done |-> done_seen && pending == 0 && write_count == '0);
+
+  a_done_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_seen && !ftd_pi_xw_done |-> done_wait < DONE_BOUND);
+
+  // A pair is taken within a bound while the core and both streams move
+  logic moving;
+  int unsigned pair_wait;
+
+  assign moving = write_open && !ftd_seq_half_start && ftd_siso_in_ready && ftd_bm_pair_valid &&
+      (!(ftd_seq_half_c2 && !ftd_eng_abandoned && ((transfers << 1) <= last_k)) || ftd_pi_addr_valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_wait <= 0;
+    end else if (!moving || take) begin
+      pair_wait <= 0;
+    end else begin
+      pair_wait <= pair_wait + 1;
+    end
+  end
+
+  a_pair_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) moving |-> pair_wait < PROGRESS_BOUND);
+
   c_hold :
   cover property (@(posedge clk) disable iff (!rst_n) ftd_eng_hold);
 
@@ -208,9 +392,22 @@ bind ftd_pi_xbank ftd_pi_xbank_sva u_xbank_sva (
     .rst_n(rst_n),
     .ftd_csr_n(ftd_csr_n),
     .ftd_seq_half_start(ftd_seq_half_start),
+    .ftd_seq_half_c2(ftd_seq_half_c2),
+    .ftd_seq_half_first(ftd_seq_half_first),
+    .ftd_pi_addr_valid(ftd_pi_addr_valid),
+    .ftd_pi_addr_ready(ftd_pi_addr_ready),
+    .ftd_pi_addr_data(ftd_pi_addr_data),
+    .ftd_siso_in_valid(ftd_siso_in_valid),
+    .ftd_siso_in_ready(ftd_siso_in_ready),
+    .ftd_siso_in_apri(ftd_siso_in_apri),
+    .ftd_siso_in_addr(ftd_siso_in_addr),
+    .ftd_llr_xw_addr(ftd_llr_xw_addr),
+    .ftd_llr_xw_data(ftd_llr_xw_data),
+    .ftd_llr_half_done(ftd_llr_half_done),
     .ftd_eng_abandoned(ftd_eng_abandoned),
     .ftd_eng_hold(ftd_eng_hold),
     .ftd_pi_xw_done(ftd_pi_xw_done),
+    .ftd_bm_pair_valid(ftd_bm_pair_valid),
     .ftd_bm_pair_k(ftd_bm_pair_k),
     .ftd_bm_pair_single(ftd_bm_pair_single),
     .ftd_bm_pair_last(ftd_bm_pair_last),
@@ -220,6 +417,7 @@ bind ftd_pi_xbank ftd_pi_xbank_sva u_xbank_sva (
     .alloc_ptr(alloc_ptr),
     .take(take),
     .free_ptr(free_ptr),
+    .write_open(write_open),
     .write_k(write_k),
     .last_k(last_k),
     .n_odd(n_odd),
@@ -227,6 +425,8 @@ bind ftd_pi_xbank ftd_pi_xbank_sva u_xbank_sva (
     .return_slot(return_slot),
     .read_pop(read_pop),
     .read_head(read_head),
+    .write_accept(write_accept),
     .write_pop(write_pop),
-    .write_head(write_head)
+    .write_head(write_head),
+    .write_count(write_count)
 );
