@@ -355,7 +355,7 @@ module ftd_pi_xbank_formal #(
     end
   end
 
-  // Sequencer: a half starts after the previous one ended and keeps its kind
+  // Start a half only after the last one ended, and keep its kind
   always @(*) begin
     if (rst_n) begin
       if (half_start) begin
@@ -367,7 +367,7 @@ module ftd_pi_xbank_formal #(
     end
   end
 
-  // ftd_bm: pairs of the half in ascending order, none past the last
+  // Take the pairs of ftd_bm in ascending order, none past the last
   always @(*) begin
     if (rst_n && bm_valid) begin
       assume (running && !half_start && (pairs_taken < pairs));
@@ -377,7 +377,7 @@ module ftd_pi_xbank_formal #(
     end
   end
 
-  // ftd_pi: entries below N, the watched address at its own step only
+  // Keep permutation entries below N, with the watched address at its own step
   // Entries of a flagged transfer are never used, so they stay free.
   always @(*) begin
     if (rst_n && stream_needed && !half_start && pi_valid && !entry_bad) begin
@@ -390,7 +390,7 @@ module ftd_pi_xbank_formal #(
     end
   end
 
-  // ftd_llr: each address written once, after the core took its pair
+  // Write each address once from ftd_llr, after the core took its pair
   // A write offered during a hold is offered again, so only an unheld one
   // counts as made.
   always @(*) begin
@@ -408,7 +408,7 @@ module ftd_pi_xbank_formal #(
     end
   end
 
-  // ftd_llr: the half is done after the last pair, with its writes made
+  // End the half of ftd_llr after the last pair, with its writes made
   always @(*) begin
     if (rst_n && half_done) begin
       assume (running && !half_start && !done_seen);
@@ -459,19 +459,19 @@ module ftd_pi_xbank_formal #(
   end
 
   // Follow every reorder slot from allocation to release
-  logic [FTD_R4_SLOTS-1:0] allocated;
-  logic [FTD_R4_SLOTS-1:0] expecting;
-  logic [FTD_R4_SLOTS-1:0] returned;
+  logic [ FTD_R4_SLOTS-1:0] allocated;
+  logic [ FTD_R4_SLOTS-1:0] expecting;
+  logic [ FTD_R4_SLOTS-1:0] returned;
   logic [FTD_R4_SLOT_W-1:0] alloc_low;
   logic [FTD_R4_SLOT_W-1:0] alloc_high;
   logic [FTD_R4_SLOT_W-1:0] free_low;
   logic [FTD_R4_SLOT_W-1:0] free_high;
   logic [FTD_R4_SLOT_W-1:0] return_slot[FTD_R4_XBANKS];
 
-  assign alloc_low = {u_dut.alloc_ptr, 1'b0};
+  assign alloc_low  = {u_dut.alloc_ptr, 1'b0};
   assign alloc_high = {u_dut.alloc_ptr, 1'b1};
-  assign free_low = {u_dut.free_ptr, 1'b0};
-  assign free_high = {u_dut.free_ptr, 1'b1};
+  assign free_low   = {u_dut.free_ptr, 1'b0};
+  assign free_high  = {u_dut.free_ptr, 1'b1};
 
   for (genvar bank = 0; bank < FTD_R4_XBANKS; bank++) begin : g_return
     assign return_slot[bank] = u_dut.return_slot[bank*FTD_R4_SLOT_W+:FTD_R4_SLOT_W];
@@ -489,12 +489,12 @@ module ftd_pi_xbank_formal #(
         end
       end
       if (u_dut.issue) begin
-        allocated[alloc_low] <= 1'b1;
+        allocated[alloc_low]  <= 1'b1;
         allocated[alloc_high] <= 1'b1;
-        expecting[alloc_low] <= u_dut.read_low;
+        expecting[alloc_low]  <= u_dut.read_low;
         expecting[alloc_high] <= u_dut.read_high;
-        returned[alloc_low] <= 1'b0;
-        returned[alloc_high] <= 1'b0;
+        returned[alloc_low]   <= 1'b0;
+        returned[alloc_high]  <= 1'b0;
       end
       if (take) begin
         allocated[free_low]  <= 1'b0;
@@ -663,7 +663,7 @@ module ftd_pi_xbank_formal #(
   end
 
   assign issued = u_dut.issue_k >> 1;
-  assign used = u_dut.used;
+  assign used   = u_dut.used;
 
   // Requests held in the read queues, with their slots and addresses
   logic [READ_ALL-1:0] read_held;
@@ -855,7 +855,7 @@ module ftd_pi_xbank_formal #(
   logic watched_issued;
   logic watched_passed;
 
-  assign watched_step = half_c2 ? watched_slot : watched;
+  assign watched_step   = half_c2 ? watched_slot : watched;
   assign watched_issued = (watched_step >> 1) < issued;
   assign watched_passed = (watched_step >> 1) < pairs_taken;
 

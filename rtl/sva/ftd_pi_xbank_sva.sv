@@ -297,8 +297,8 @@ module ftd_pi_xbank_sva (
     apri_wrong = 1'b0;
     dummy_unflagged = take_in && pair_dummy && !ftd_eng_abandoned;
     for (int step = 0; step < FTD_R4_STEPS; step++) begin
-      logic [FTD_N_W-1:0] address;
-      logic [FTD_N_W-1:0] expected;
+      logic [  FTD_N_W-1:0] address;
+      logic [  FTD_N_W-1:0] expected;
       logic [FTD_EXT_W-1:0] apri;
       address = ftd_siso_in_addr[step*FTD_N_W+:FTD_N_W];
       apri = ftd_siso_in_apri[step*FTD_EXT_W+:FTD_EXT_W];

@@ -1,0 +1,26 @@
+[options]
+mode prove
+depth 11
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --top ftd_pi_xbank_formal -G PROGRESS_CHECK=1 -I . ftd_ram_watch.sv ftd_pi_xqueue.v ftd_pi_xbank.v ftd_pi_xbank_progress.sv ftd_pi_xbank_formal.sv
+hierarchy -top ftd_pi_xbank_formal
+prep -top ftd_pi_xbank_formal
+# Assume what ftd_pi_xbank proves, and check only the wait bound
+chformal -assert2assume a:src=ftd_pi_xbank_formal.sv*
+memory_map
+opt_clean
+setundef -undriven -anyseq
+
+[files]
+ftd_ram_watch.sv
+../../rtl/pi/ftd_pi_xqueue.v
+../../rtl/pi/ftd_pi_xbank.v
+../../rtl/include/ftd_defs.vh
+../../rtl/include/ftd_eng_defs.vh
+../../rtl/include/ftd_radix4_defs.vh
+ftd_pi_xbank_progress.sv
+ftd_pi_xbank_formal.sv
