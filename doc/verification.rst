@@ -1107,6 +1107,28 @@ step in which the operation ends is given in the table.
      - Full (smtbmc yices, induction over 3 steps). ``ftd_pi_llr_reach``
        ends a whole constituent-2 half with the watched address written,
        and an abandoned half, in step 62
+   * - ``ftd_pi_xbank``
+     - ``ftd_pi_xbank`` alone, N from 12 to 20, RAM banks that keep one
+       watched word
+     - Every bank access falls inside a running half and every read below N.
+       The watched address is read once and written once in a half that is
+       not abandoned, never twice, and the write comes after the read. No
+       read or write queue overflows or pops empty. A reorder slot is
+       allocated only while free, filled only by its own read and freed
+       exactly once. Pairs reach the core in step order with the addresses
+       of their steps and the a-priori last written to them.
+       ``ftd_pi_xw_done`` comes only after ``ftd_llr_half_done``, with every
+       accepted write landed and every slot free, and at most 5 cycles
+       after it
+     - Full (smtbmc bitwuzla, induction of depth 1). ``ftd_pi_xbank_reach``
+       (N = 12) checks the watched a-priori in a second half that ends in
+       step 25, and ends an abandoned half in step 18
+   * - ``ftd_pi_xbank_progress``
+     - As ``ftd_pi_xbank``, with its assertions taken as assumptions
+     - While the core is ready, the pair stream is valid and the permutation
+       stream is valid whenever the half still needs an entry, a pair is
+       taken within 10 cycles
+     - Full (smtbmc bitwuzla, induction of depth 11)
 
 The assumptions are the rules of the neighbouring units: contexts and drops
 never meet, a context goes only to an empty bank, an engine reports a bank
@@ -1406,6 +1428,150 @@ reset breaks the fact that a stream fetches only inside the table in step
 14. With the writes of an abandoned half no longer dropped in ``ftd_llr``,
 induction fails on the fact that an abandoned half writes nothing. These
 runs are not part of ``make formal``.
+
+Radix-4 extrinsic accesses
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ftd_pi_xbank`` proves the extrinsic access unit of a radix-4 engine on its
+own. The wrapper (``ftd_pi_xbank_formal.sv``) drives every input of the unit
+freely within the rules below and reads the unit's state by hierarchical
+names, so the proof is read with ``read_slang``. The four RAM banks are
+replaced by ``ftd_ram_watch.sv``, which keeps the word of the watched
+address and returns free data for every other read. N is a free input from
+12 to 20 that holds from reset on, so both parities and a single last pair
+are covered. A half then has 6 to 10 pairs, so the eight reorder entries
+and every bank queue can fill. The watched address and the step that
+carries it in a constituent-2 half are free as well.
+
+The inputs keep to the rules of the neighbouring units:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 50 34
+
+   * - Neighbour
+     - Rule
+     - Reason
+   * - ``ftd_ctl_seq``
+     - A half starts only after ``ftd_pi_xw_done`` of the one before, and
+       ``ftd_seq_half_c2`` and ``ftd_seq_half_first`` hold for the whole
+       half
+     - The sequencer decides the next half after the end of the last one
+   * - ``ftd_bm``
+     - Pairs come in ascending order with their index, single flag and last
+       flag, and none after the last pair of the half
+     - The channel words of a half are read in order
+   * - ``ftd_pi``
+     - In a constituent-2 half every entry of an unflagged transfer is
+       below N, and the watched address is the entry of exactly one step.
+       Entries of a flagged transfer are free
+     - The table is a permutation of 0 to N - 1, and a flagged entry is
+       never used
+   * - ``ftd_siso``
+     - Ready is free
+     - The core may wait in any cycle
+   * - ``ftd_llr``
+     - Writes come only inside the half and before ``ftd_llr_half_done``,
+       to addresses below N. The watched address is written only after the
+       core has taken its pair, and is offered in at most one cycle
+       without ``ftd_eng_hold``. ``ftd_llr_half_done`` comes once, after
+       the last pair and after the watched write
+     - The output stage writes each step of the half once, and signals the
+       end after its last write
+
+The other write addresses are free, so ``ftd_llr`` may fill the write queues
+faster than it could in the engine. The a-priori of a pair is compared with
+the value of the last accepted write of the watched address in an earlier
+half. It must be zero in the first constituent-2 half and for a pair past a
+flagged transfer, which must also carry its own step indices.
+
+The properties are made inductive by facts that tie the unit to the pairs
+of the half: the issuer, writer and slot pointers against the pairs issued
+and taken, the flags, addresses and read data of every slot in use, every
+queued request against the slot that waits for it, the write queues against
+the accepted writes, and the watched word in its bank. With these,
+induction of depth 1 closes.
+
+The end of the half is bounded because a write queue never holds more than
+four entries. ``ftd_eng_hold`` is high exactly when one of them holds four,
+so no write enters it in that cycle. After ``ftd_llr_half_done`` the queues
+drain in at most four cycles, and ``ftd_pi_xw_done`` follows in the next.
+
+``ftd_pi_xbank_progress`` proves that the unit keeps feeding the core. It
+takes every assertion of the wrapper as an assumption, which is sound
+because ``ftd_pi_xbank`` proves them in every reachable state, and proves
+the wait bound by induction over 11 steps. The bound of 10 cycles is
+exact. With a bound of 9 and N = 12, a run from reset fails in step 11,
+where a constituent-2 half waits 8 cycles for the read lead and one more for
+a hold.
+
+The cover run ``ftd_pi_xbank_reach`` also takes the assertions as
+assumptions and fixes N at 12, which brings its depth within reach. The same
+properties run in every simulation as ``a_read_once``, ``a_write_once``,
+``a_write_after_read``, ``a_half_complete``, ``a_slots_freed_once``,
+``a_pair_address``, ``a_pair_apri``, ``a_pair_past_flag``,
+``a_done_after_writes``, ``a_done_in_time`` and ``a_pair_progress`` in the
+checker of ``ftd_pi_xbank``, and as ``a_room`` and ``a_pop_has_entry`` in
+the checker of ``ftd_pi_xqueue``. ``test-pi-xbank`` runs them.
+
+The proofs were run against faults planted one at a time in copies of
+``ftd_pi_xbank``, and every fault in the table below made them fail. Each
+fault was run through the
+induction step of the full proof, and then from reset with N = 12 and only
+the assertions of the property it breaks, which gives the step of the
+failure. The fault in the read lead was run through
+``ftd_pi_xbank_progress`` instead. These runs are not part of
+``make formal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - Fault
+     - Induction step fails on
+     - Run from reset fails on
+   * - High address of a constituent-1 pair equal to the low one
+     - Slot addresses
+     - Watched address read twice, step 4
+   * - High write queued with the address of the low write
+     - Watched write after its read, watched writes held, data of a held
+       write
+     - Watched address written before its read, step 3
+   * - No low read in a constituent-2 half
+     - Slot read flags
+     - Write before its read, step 12
+   * - One more request let into a read queue
+     - Read queue overflow
+     - Read queue overflow, step 5
+   * - Writes taken during a hold
+     - Writes held against writes accepted
+     - Write queue overflow, step 7
+   * - High slot marked filled when it is allocated
+     - Slot fill flags
+     - Pair taken before its read returned, step 11
+   * - Addresses of a pair swapped
+     - Pair addresses
+     - Pair addresses, step 5
+   * - Low a-priori taken from the high slot
+     - A-priori of the watched step
+     - Not reached in 5 minutes. ``a_pair_apri`` fails on the first pair
+       of the second half of ``test-pi-xbank``
+   * - End of half without looking at the write queues
+     - Writes landed and queues empty at the end
+     - Writes landed and queues empty at the end, step 12
+   * - Write queues not popped during a hold
+     - Queue drain after ``ftd_llr_half_done``
+     - End later than 5 cycles after ``ftd_llr_half_done``, step 16
+   * - Read lead one cycle longer than the count reaches
+     - Wait bound
+     - Wait bound, step 12
+
+One further fault was not caught. With a pair withheld in the cycle after
+``ftd_eng_starve`` (``!ftd_eng_starve`` added to ``ftd_siso_in_valid``),
+``ftd_pi_xbank_progress`` still passes, because the longest wait, the read
+lead followed by a hold, has no starve cycle in it. The wait bound limits
+every wait but does not measure the stall count, which ``make perf``
+reports.
 
 Mutation campaign
 -----------------
