@@ -1514,6 +1514,11 @@ properties run in every simulation as ``a_read_once``, ``a_write_once``,
 checker of ``ftd_pi_xbank``, and as ``a_room`` and ``a_pop_has_entry`` in
 the checker of ``ftd_pi_xqueue``. ``test-pi-xbank`` runs them.
 
+Run two at a time under ``make -j2`` on a machine loaded to about 13 on its
+8 cores, ``ftd_pi_xbank`` took 190 s, ``ftd_pi_xbank_progress`` 362 s and
+``ftd_pi_xbank_reach`` 144 s, beside ``ftd_pi_llr`` (149 s) and
+``ftd_pi_llr_reach`` (117 s).
+
 The proofs were run against faults planted one at a time in copies of
 ``ftd_pi_xbank``, and every fault in the table below made them fail. Each
 fault was run through the
