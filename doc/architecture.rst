@@ -1051,9 +1051,11 @@ needs its read data.
      - 16
      - Two requests per cycle over the eight-cycle lead.
    * - Write queue
-     - 6 per bank
-     - Four entries as for reads, and two for the writes of the cycle in
-       which the stall is decided, which may both go to one bank.
+     - 4 per bank
+     - Four entries as for reads. The hold is decided from the level a
+       queue will have in the next cycle, so the two writes of the cycle in
+       which it is decided are already counted and a queue never holds more
+       than four (proved by ``formal-ftd_pi_xbank``).
    * - Prefetch FIFO
      - 4 words
      - With four engines in constituent-2 halves, round robin gives each
@@ -1080,7 +1082,7 @@ writer, the step stream to ``ftd_llr`` and the pipeline of ``ftd_llr`` up to
 the write queues hold their state, so no reader sees an entry that has not
 been written and no write is lost or reordered. The stall is asserted when
 the next pair for the input buffer will not be complete, or when a write
-queue holds four entries or more. It is computed a cycle ahead and leaves a
+queue will hold four entries in the next cycle. It is computed a cycle ahead and leaves a
 flop, because it fans out to the whole core. ``ftd_bm`` holds its next pair,
 while the issuer, the bank queues, the banks and the permutation stream run
 on.
@@ -1275,8 +1277,8 @@ counted, including those below 512 bits.
      - 368
    * - Extrinsic write queues (row, value)
      - none
-     - 4 x 6 x 19
-     - 456
+     - 4 x 4 x 19
+     - 304
    * - Permutation prefetch FIFO
      - 2 x 114
      - 4 x 114

@@ -42,7 +42,7 @@ localparam integer FTD_R4_SLOTS = 16;
 localparam integer FTD_R4_SLOT_W = 4;
 
 // Extrinsic write path
-localparam integer FTD_R4_WRITE_QUEUE = 6;
+localparam integer FTD_R4_WRITE_QUEUE = 4;
 localparam integer FTD_R4_HOLD_LEVEL = 4;
 
 // Permutation prefetch FIFO of one engine, in words
