@@ -157,7 +157,7 @@ Every test named below exists and passes.
      - ``harness-r4-*`` runs of large-r4 and small-r4 against the model at
        V = 0, 80 and 128 with the stride table, which keeps one bank busy
        for long runs, ``test-engine-r4``, ``test-pi-xbank``, and the
-       assertion in ``ftd_siso_inbuf_radix4_sva`` that no input-buffer entry
+       assertion in ``ftd_siso_inbuf_sva`` that no input-buffer entry
        is read before its pair is written
    * - Small-r4 throughput. The built half of N + max(2V, 1) + 70 cycles
        halved to N/2 + max(V, 1) + 38, with the copy-in at C/16 and the other

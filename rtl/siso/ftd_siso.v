@@ -49,12 +49,19 @@ module ftd_siso #(
   `include "ftd_siso_defs.vh"
   `include "ftd_radix4_defs.vh"
 
+  // An entry of the input buffer holds one step at radix-2 and a step pair at
+  // radix-4
   localparam integer STEPS = RADIX / 2;
+  localparam integer ENTRY_W = STEPS * FTD_SISO_ENTRY_W;
+  localparam integer ALPHA_W = STEPS * FTD_SM_VEC_W;
+  localparam integer OFFSET_W = (RADIX == 4) ? FTD_R4_WIN_PAIR_W : FTD_WIN_W;
+  localparam integer WINDOW_ENTRIES = (RADIX == 4) ? FTD_R4_WIN_PAIRS : FTD_WIN;
 
   input wire clk;
   input wire rst_n;
   // verilator lint_off UNUSEDSIGNAL
-  // The hold and the single flag of the last input pair exist at radix-4 only
+  // The hold is read at radix-4 only. The schedule finds the single pair from
+  // N, so the single flag of the input is not needed.
   input wire ftd_eng_hold;
   input wire ftd_siso_in_single;
   // verilator lint_on UNUSEDSIGNAL
@@ -94,302 +101,385 @@ module ftd_siso #(
   output wire ftd_siso_out_single;
   output reg ftd_siso_out_last;
 
-  // Signals of either core that the bound checkers read
+  // Read by the bound checkers only
   // verilator lint_off UNUSEDSIGNAL
-  // At radix-4 these are read by the bound checker only
-  wire tick;
-  wire [FTD_SISO_READERS-1:0] read_en;
-  wire [FTD_SISO_READERS*FTD_SISO_BANK_W-1:0] read_bank;
-  wire fwd_run_s3;
-  wire bwd_run_s3;
-  wire [FTD_SISO_ACQ_UNITS-1:0] acq_run_s3;
-  wire [FTD_SM_VEC_W-1:0] fwd_metrics;
-  wire [FTD_SM_VEC_W-1:0] bwd_metrics;
   wire busy;
   wire term_busy;
   wire [FTD_SM_VEC_W-1:0] acq0_metrics;
   wire [FTD_SM_VEC_W-1:0] acq1_metrics;
   // verilator lint_on UNUSEDSIGNAL
 
+  // Scheduler outputs
+  wire tick;
+  wire half_c2;
+  wire accept_open;
+  wire write_en;
+  wire [FTD_SISO_BANK_W-1:0] write_bank;
+  wire [OFFSET_W-1:0] write_addr;
+  wire [FTD_SISO_READERS-1:0] read_en;
+  wire [FTD_SISO_READERS*FTD_SISO_BANK_W-1:0] read_bank;
+  wire [FTD_SISO_READERS*OFFSET_W-1:0] read_addr;
+  wire fwd_load_s2;
+  wire fwd_run_s3;
+  wire [OFFSET_W-1:0] fwd_alpha_addr_s3;
+  wire bwd_load_s2;
+  wire [FTD_SISO_SRC_W-1:0] bwd_source_s2;
+  wire bwd_alpha_read_s2;
+  wire [OFFSET_W-1:0] bwd_alpha_addr_s2;
+  wire bwd_run_s3;
+  wire bwd_single_s3;
+  wire bwd_first_s3;
+  wire [FTD_N_W-1:0] bwd_step_s3;
+  wire bwd_last_s3;
+  wire bwd_capture_s3;
+  wire [FTD_SISO_SEED_ADDR_W-1:0] bwd_capture_addr_s3;
+  wire [FTD_SISO_ACQ_UNITS-1:0] acq_load_s2;
+  wire [FTD_SISO_ACQ_UNITS-1:0] acq_run_s3;
+  wire [FTD_SISO_KIND_W-1:0] start_kind_s2;
+  wire seed_read;
+  wire [FTD_SISO_SEED_ADDR_W-1:0] seed_read_addr;
+  // verilator lint_off UNUSEDSIGNAL
+  // The single flags of the readers are read at radix-4 only
+  wire fwd_single_s3;
+  wire bwd_single_s1;
+  wire bwd_capture_mid_s3;
+  wire [FTD_SISO_ACQ_UNITS-1:0] acq_single_s1;
+  wire [FTD_SISO_ACQ_UNITS-1:0] acq_single_s3;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Input stage
+  wire enable;
+  wire fifo_in_ready;
+  wire fifo_out_valid;
+  wire [ENTRY_W-1:0] fifo_entry;
+  wire [ENTRY_W-1:0] in_entry;
+  // verilator lint_off UNUSEDSIGNAL
+  // The fill level of the input stage is not needed
+  wire [FTD_SISO_IN_COUNT_W-1:0] fifo_count;
+  // verilator lint_on UNUSEDSIGNAL
+  wire entry_accept;
+
+  // Keep every register while the engine is held
+  assign enable = (RADIX == 4) ? !ftd_eng_hold : 1'b1;
+
+  // Pack each step, the address in constituent-2 entries and rs, tx otherwise
+  genvar step;
+  generate
+    for (step = 0; step < STEPS; step = step + 1) begin : g_pack
+      wire [FTD_SISO_SIDE_W-1:0] side;
+
+      assign side = half_c2 ? ftd_siso_in_addr[step*FTD_N_W+:FTD_N_W] : {
+        {FTD_SISO_SIDE_PAD_W{1'b0}},
+        ftd_siso_in_tx[step*FTD_SISO_TX_W+:FTD_SISO_TX_W],
+        ftd_siso_in_rs[step*FTD_LLR_W+:FTD_LLR_W]
+      };
+      assign in_entry[step*FTD_SISO_ENTRY_W+:FTD_SISO_ENTRY_W] = {
+        side,
+        ftd_siso_in_r3[step*FTD_LLR_W+:FTD_LLR_W],
+        ftd_siso_in_r2[step*FTD_LLR_W+:FTD_LLR_W],
+        ftd_siso_in_r1[step*FTD_LLR_W+:FTD_LLR_W],
+        ftd_siso_in_apri[step*FTD_EXT_W+:FTD_EXT_W]
+      };
+    end
+  endgenerate
+
+  assign ftd_siso_in_ready = enable && accept_open && fifo_in_ready;
+  assign entry_accept = ftd_siso_in_valid && ftd_siso_in_ready;
+
+  ftd_fifo #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(FTD_SISO_IN_DEPTH),
+      .COUNT_WIDTH(FTD_SISO_IN_COUNT_W)
+  ) u_in_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(entry_accept),
+      .in_ready(fifo_in_ready),
+      .in_data(in_entry),
+      .out_valid(fifo_out_valid),
+      .out_ready(tick && write_en),
+      .out_data(fifo_entry),
+      .count(fifo_count)
+  );
+
+  // Schedule
+  ftd_siso_sched #(
+      .RADIX(RADIX)
+  ) u_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hold(ftd_eng_hold),
+      .ftd_seq_half_start(ftd_seq_half_start),
+      .ftd_seq_half_c2(ftd_seq_half_c2),
+      .ftd_seq_half_first(ftd_seq_half_first),
+      .ftd_csr_n(ftd_csr_n),
+      .ftd_csr_acq_len(ftd_csr_acq_len),
+      .entry_valid(fifo_out_valid),
+      .entry_accept(entry_accept),
+      .tick(tick),
+      .starve(ftd_eng_starve),
+      .half_c2(half_c2),
+      .accept_open(accept_open),
+      .half_done(ftd_siso_half_done),
+      .busy(busy),
+      .write_en(write_en),
+      .write_bank(write_bank),
+      .write_addr(write_addr),
+      .read_en(read_en),
+      .read_bank(read_bank),
+      .read_addr(read_addr),
+      .fwd_load_s2(fwd_load_s2),
+      .fwd_run_s3(fwd_run_s3),
+      .fwd_single_s3(fwd_single_s3),
+      .fwd_alpha_addr_s3(fwd_alpha_addr_s3),
+      .bwd_load_s2(bwd_load_s2),
+      .bwd_source_s2(bwd_source_s2),
+      .bwd_alpha_read_s2(bwd_alpha_read_s2),
+      .bwd_alpha_addr_s2(bwd_alpha_addr_s2),
+      .bwd_single_s1(bwd_single_s1),
+      .bwd_run_s3(bwd_run_s3),
+      .bwd_single_s3(bwd_single_s3),
+      .bwd_first_s3(bwd_first_s3),
+      .bwd_step_s3(bwd_step_s3),
+      .bwd_last_s3(bwd_last_s3),
+      .bwd_capture_s3(bwd_capture_s3),
+      .bwd_capture_mid_s3(bwd_capture_mid_s3),
+      .bwd_capture_addr_s3(bwd_capture_addr_s3),
+      .acq_load_s2(acq_load_s2),
+      .acq_single_s1(acq_single_s1),
+      .acq_run_s3(acq_run_s3),
+      .acq_single_s3(acq_single_s3),
+      .start_kind_s2(start_kind_s2),
+      .seed_read(seed_read),
+      .seed_read_addr(seed_read_addr)
+  );
+
+  // Input buffer
+  wire [FTD_SISO_READERS*ENTRY_W-1:0] read_data_s1;
+  wire [ENTRY_W-1:0] fwd_entry_s1;
+  wire [ENTRY_W-1:0] bwd_entry_s1;
+  wire [ENTRY_W-1:0] acq0_entry_s1;
+  wire [ENTRY_W-1:0] acq1_entry_s1;
+
+  ftd_siso_inbuf #(
+      .RADIX(RADIX)
+  ) u_inbuf (
+      .clk(clk),
+      .tick(tick),
+      .write_en(write_en),
+      .write_bank(write_bank),
+      .write_addr(write_addr),
+      .write_data(fifo_entry),
+      .read_en(read_en),
+      .read_bank(read_bank),
+      .read_addr(read_addr),
+      .read_data_s1(read_data_s1)
+  );
+
+  assign fwd_entry_s1  = read_data_s1[FTD_SISO_READ_FWD*ENTRY_W+:ENTRY_W];
+  assign bwd_entry_s1  = read_data_s1[FTD_SISO_READ_BWD*ENTRY_W+:ENTRY_W];
+  assign acq0_entry_s1 = read_data_s1[FTD_SISO_READ_ACQ0*ENTRY_W+:ENTRY_W];
+  assign acq1_entry_s1 = read_data_s1[FTD_SISO_READ_ACQ1*ENTRY_W+:ENTRY_W];
+
+  // Termination metrics
+  // The termination init runs between frames and does not follow the hold.
+  wire [FTD_SM_VEC_W-1:0] term_metrics_c1;
+  wire [FTD_SM_VEC_W-1:0] term_metrics_c2;
+
+  ftd_siso_term u_term (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ftd_seq_term_start(ftd_seq_term_start),
+      .ftd_bm_tail(ftd_bm_tail),
+      .ftd_csr_labels_a(ftd_csr_labels_a),
+      .ftd_csr_labels_b(ftd_csr_labels_b),
+      .ftd_siso_term_done(ftd_siso_term_done),
+      .busy(term_busy),
+      .term_metrics_c1(term_metrics_c1),
+      .term_metrics_c2(term_metrics_c2)
+  );
+
+  // Seeds and start vectors
+  wire [FTD_SM_VEC_W-1:0] capture_metrics;
+  wire [FTD_SM_VEC_W-1:0] start_metrics;
+
+  ftd_siso_seed u_seed (
+      .clk(clk),
+      .rst_n(rst_n),
+      .capture(tick && bwd_run_s3 && bwd_capture_s3),
+      .capture_addr(bwd_capture_addr_s3),
+      .capture_metrics(capture_metrics),
+      .read_en(seed_read),
+      .read_addr(seed_read_addr),
+      .start_kind(start_kind_s2),
+      .term_metrics(half_c2 ? term_metrics_c2 : term_metrics_c1),
+      .start_metrics(start_metrics)
+  );
+
+  // Labels of the current constituent
+  wire [FTD_LABELS_W-1:0] labels;
+  assign labels = half_c2 ? ftd_csr_labels_b : ftd_csr_labels_a;
+
+  // Start vector of the forward unit
+  wire [FTD_SM_VEC_W-1:0] alpha_init;
+  localparam [FTD_SM_W-1:0] ALPHA_OTHER = FTD_SM_INIT_OTHER[FTD_SM_W-1:0];
+
+  assign alpha_init = {{(FTD_STATES - 1) {ALPHA_OTHER}}, {FTD_SM_W{1'b0}}};
+
+  // Recursion units
+  wire [FTD_SM_VEC_W-1:0] fwd_metrics;
+  wire [FTD_SM_VEC_W-1:0] bwd_metrics;
+  wire [ALPHA_W-1:0] alpha_write;
+  wire [ALPHA_W-1:0] out_beta;
+
   generate
     if (RADIX == 4) begin : g_radix4
-      localparam integer PAIR_ENTRY_W = FTD_R4_STEPS * FTD_SISO_ENTRY_W;
-      wire half_c2;
-      wire out_pair;
-      wire [FTD_N_W-1:0] out_step;
-      wire out_last;
-      wire out_single;
-      wire [FTD_R4_PAIR_SM_W-1:0] out_alpha;
-      wire [FTD_R4_PAIR_SM_W-1:0] out_beta;
-      wire [PAIR_ENTRY_W-1:0] out_entry;
-      reg single_q;
+      // Split each reader's pair into the steps of its two levels
+      // The forward unit takes step 2j first. The backward and acquisition
+      // units take step 2j + 1 first, or step 2j alone in a single pair.
+      wire [FTD_SISO_ENTRY_W-1:0] bwd_first_entry_s1;
+      wire [FTD_SISO_ENTRY_W-1:0] acq0_first_entry_s1;
+      wire [FTD_SISO_ENTRY_W-1:0] acq1_first_entry_s1;
 
-      // Core at two steps per cycle
-      ftd_siso_radix4 #(
-          .LOGMAP(LOGMAP)
-      ) u_core (
-          .clk(clk),
-          .rst_n(rst_n),
-          .ftd_eng_hold(ftd_eng_hold),
-          .ftd_siso_in_valid(ftd_siso_in_valid),
-          .ftd_siso_in_ready(ftd_siso_in_ready),
-          .ftd_siso_in_apri(ftd_siso_in_apri),
-          .ftd_siso_in_rs(ftd_siso_in_rs),
-          .ftd_siso_in_r1(ftd_siso_in_r1),
-          .ftd_siso_in_r2(ftd_siso_in_r2),
-          .ftd_siso_in_r3(ftd_siso_in_r3),
-          .ftd_siso_in_tx(ftd_siso_in_tx),
-          .ftd_siso_in_addr(ftd_siso_in_addr),
-          .ftd_seq_half_start(ftd_seq_half_start),
-          .ftd_seq_half_c2(ftd_seq_half_c2),
-          .ftd_seq_half_first(ftd_seq_half_first),
-          .ftd_seq_term_start(ftd_seq_term_start),
-          .ftd_siso_term_done(ftd_siso_term_done),
-          .ftd_siso_half_done(ftd_siso_half_done),
-          .ftd_eng_starve(ftd_eng_starve),
-          .ftd_bm_tail(ftd_bm_tail),
-          .ftd_csr_n(ftd_csr_n),
-          .ftd_csr_acq_len(ftd_csr_acq_len),
-          .ftd_csr_labels_a(ftd_csr_labels_a),
-          .ftd_csr_labels_b(ftd_csr_labels_b),
-          .ftd_csr_corr(ftd_csr_corr),
-          .half_c2(half_c2),
-          .out_pair(out_pair),
-          .out_step(out_step),
-          .out_last(out_last),
-          .out_single(out_single),
-          .out_alpha(out_alpha),
-          .out_beta(out_beta),
-          .out_entry(out_entry),
-          .tick(tick),
-          .busy(busy),
-          .term_busy(term_busy),
-          .read_en(read_en),
-          .read_bank(read_bank),
-          .fwd_run_s3(fwd_run_s3),
-          .bwd_run_s3(bwd_run_s3),
-          .acq_run_s3(acq_run_s3),
-          .fwd_metrics(fwd_metrics),
-          .bwd_metrics(bwd_metrics),
-          .acq0_metrics(acq0_metrics),
-          .acq1_metrics(acq1_metrics)
-      );
-
-      // Output register, kept while the engine is held
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          ftd_siso_out_valid <= 1'b0;
-          ftd_siso_out_last <= 1'b0;
-          single_q <= 1'b0;
-        end else if (!ftd_eng_hold) begin
-          ftd_siso_out_valid <= out_pair;
-          ftd_siso_out_last <= out_pair && out_last;
-          single_q <= out_pair && out_single;
-        end
-      end
-
-      assign ftd_siso_out_single = single_q;
-
-      always @(posedge clk) begin
-        if (out_pair) begin
-          ftd_siso_out_k <= out_step;
-          ftd_siso_out_alpha <= out_alpha;
-          ftd_siso_out_beta <= out_beta;
-        end
-      end
-
-      // Unpack the stored inputs of both steps
-      genvar half;
-      for (half = 0; half < FTD_R4_STEPS; half = half + 1) begin : g_step
-        localparam [FTD_N_W-1:0] STEP_OFFSET = half;
-        wire [FTD_SISO_ENTRY_W-1:0] entry;
-        wire [ FTD_SISO_SIDE_W-1:0] side;
-
-        assign entry = out_entry[half*FTD_SISO_ENTRY_W+:FTD_SISO_ENTRY_W];
-        assign side  = entry[FTD_SISO_SIDE_LSB+:FTD_SISO_SIDE_W];
-
-        always @(posedge clk) begin
-          if (out_pair) begin
-            ftd_siso_out_apri[half*FTD_EXT_W+:FTD_EXT_W] <= entry[FTD_SISO_APRI_LSB+:FTD_EXT_W];
-            ftd_siso_out_r1[half*FTD_LLR_W+:FTD_LLR_W] <= entry[FTD_SISO_R1_LSB+:FTD_LLR_W];
-            ftd_siso_out_r2[half*FTD_LLR_W+:FTD_LLR_W] <= entry[FTD_SISO_R2_LSB+:FTD_LLR_W];
-            ftd_siso_out_r3[half*FTD_LLR_W+:FTD_LLR_W] <= entry[FTD_SISO_R3_LSB+:FTD_LLR_W];
-            ftd_siso_out_rs[half*FTD_LLR_W+:FTD_LLR_W] <= half_c2 ? {FTD_LLR_W{1'b0}} :
-                side[FTD_SISO_SIDE_RS_LSB+:FTD_LLR_W];
-            ftd_siso_out_tx[half*FTD_SISO_TX_W+:FTD_SISO_TX_W] <= half_c2 ?
-                {FTD_SISO_TX_W{1'b0}} : side[FTD_SISO_SIDE_TX_LSB+:FTD_SISO_TX_W];
-            ftd_siso_out_addr[half*FTD_N_W+:FTD_N_W] <= half_c2 ? side : out_step | STEP_OFFSET;
-          end
-        end
-      end
-    end else begin : g_radix2
-      // No single pairs and no starving at radix-2
-      assign ftd_siso_out_single = 1'b0;
-      assign ftd_eng_starve = 1'b0;
-
-      // Scheduler outputs
-      wire half_c2;
-      wire accept_open;
-      wire write_en;
-      wire [FTD_SISO_BANK_W-1:0] write_bank;
-      wire [FTD_WIN_W-1:0] write_addr;
-      wire [FTD_SISO_READERS*FTD_WIN_W-1:0] read_addr;
-      wire fwd_load_s2;
-      wire [FTD_WIN_W-1:0] fwd_alpha_addr_s3;
-      wire bwd_load_s2;
-      wire [FTD_SISO_SRC_W-1:0] bwd_source_s2;
-      wire bwd_alpha_read_s2;
-      wire [FTD_WIN_W-1:0] bwd_alpha_addr_s2;
-      wire bwd_first_s3;
-      wire [FTD_N_W-1:0] bwd_step_s3;
-      wire bwd_last_s3;
-      wire bwd_capture_s3;
-      wire [FTD_SISO_SEED_ADDR_W-1:0] bwd_capture_addr_s3;
-      wire [FTD_SISO_ACQ_UNITS-1:0] acq_load_s2;
-      wire [FTD_SISO_KIND_W-1:0] start_kind_s2;
-      wire seed_read;
-      wire [FTD_SISO_SEED_ADDR_W-1:0] seed_read_addr;
-
-      // Input stage
-      wire fifo_in_ready;
-      wire fifo_out_valid;
-      wire [FTD_SISO_ENTRY_W-1:0] fifo_entry;
-      wire [FTD_SISO_ENTRY_W-1:0] in_entry;
-      wire [FTD_SISO_SIDE_W-1:0] in_side;
-      // verilator lint_off UNUSEDSIGNAL
-      // The fill level of the input stage is not needed
-      wire [FTD_SISO_IN_COUNT_W-1:0] fifo_count;
-      // verilator lint_on UNUSEDSIGNAL
-      wire step_accept;
-
-      // Keep the address in constituent-2 entries and rs, tx otherwise
-      assign in_side = half_c2 ? ftd_siso_in_addr :
-        {{FTD_SISO_SIDE_PAD_W{1'b0}}, ftd_siso_in_tx, ftd_siso_in_rs};
-      assign in_entry = {in_side, ftd_siso_in_r3, ftd_siso_in_r2, ftd_siso_in_r1, ftd_siso_in_apri};
-      assign ftd_siso_in_ready = accept_open && fifo_in_ready;
-      assign step_accept = ftd_siso_in_valid && ftd_siso_in_ready;
-
-      ftd_fifo #(
-          .WIDTH(FTD_SISO_ENTRY_W),
-          .DEPTH(FTD_SISO_IN_DEPTH),
-          .COUNT_WIDTH(FTD_SISO_IN_COUNT_W)
-      ) u_in_fifo (
-          .clk(clk),
-          .rst_n(rst_n),
-          .in_valid(step_accept),
-          .in_ready(fifo_in_ready),
-          .in_data(in_entry),
-          .out_valid(fifo_out_valid),
-          .out_ready(tick && write_en),
-          .out_data(fifo_entry),
-          .count(fifo_count)
-      );
-
-      // Schedule
-      ftd_siso_sched u_sched (
-          .clk(clk),
-          .rst_n(rst_n),
-          .ftd_seq_half_start(ftd_seq_half_start),
-          .ftd_seq_half_c2(ftd_seq_half_c2),
-          .ftd_seq_half_first(ftd_seq_half_first),
-          .ftd_csr_n(ftd_csr_n),
-          .ftd_csr_acq_len(ftd_csr_acq_len),
-          .step_valid(fifo_out_valid),
-          .step_accept(step_accept),
-          .tick(tick),
-          .half_c2(half_c2),
-          .accept_open(accept_open),
-          .half_done(ftd_siso_half_done),
-          .busy(busy),
-          .write_en(write_en),
-          .write_bank(write_bank),
-          .write_addr(write_addr),
-          .read_en(read_en),
-          .read_bank(read_bank),
-          .read_addr(read_addr),
-          .fwd_load_s2(fwd_load_s2),
-          .fwd_run_s3(fwd_run_s3),
-          .fwd_alpha_addr_s3(fwd_alpha_addr_s3),
-          .bwd_load_s2(bwd_load_s2),
-          .bwd_source_s2(bwd_source_s2),
-          .bwd_alpha_read_s2(bwd_alpha_read_s2),
-          .bwd_alpha_addr_s2(bwd_alpha_addr_s2),
-          .bwd_run_s3(bwd_run_s3),
-          .bwd_first_s3(bwd_first_s3),
-          .bwd_step_s3(bwd_step_s3),
-          .bwd_last_s3(bwd_last_s3),
-          .bwd_capture_s3(bwd_capture_s3),
-          .bwd_capture_addr_s3(bwd_capture_addr_s3),
-          .acq_load_s2(acq_load_s2),
-          .acq_run_s3(acq_run_s3),
-          .start_kind_s2(start_kind_s2),
-          .seed_read(seed_read),
-          .seed_read_addr(seed_read_addr)
-      );
-
-      // Input buffer
-      wire [FTD_SISO_READERS*FTD_SISO_ENTRY_W-1:0] read_data_s1;
-
-      ftd_siso_inbuf u_inbuf (
-          .clk(clk),
-          .tick(tick),
-          .write_en(write_en),
-          .write_bank(write_bank),
-          .write_addr(write_addr),
-          .write_data(fifo_entry),
-          .read_en(read_en),
-          .read_bank(read_bank),
-          .read_addr(read_addr),
-          .read_data_s1(read_data_s1)
-      );
-
-      // Termination metrics
-      wire [FTD_SM_VEC_W-1:0] term_metrics_c1;
-      wire [FTD_SM_VEC_W-1:0] term_metrics_c2;
-
-      ftd_siso_term u_term (
-          .clk(clk),
-          .rst_n(rst_n),
-          .ftd_seq_term_start(ftd_seq_term_start),
-          .ftd_bm_tail(ftd_bm_tail),
-          .ftd_csr_labels_a(ftd_csr_labels_a),
-          .ftd_csr_labels_b(ftd_csr_labels_b),
-          .ftd_siso_term_done(ftd_siso_term_done),
-          .busy(term_busy),
-          .term_metrics_c1(term_metrics_c1),
-          .term_metrics_c2(term_metrics_c2)
-      );
-
-      // Seeds and start vectors
-      wire [FTD_SM_VEC_W-1:0] bwd_next;
-      wire [FTD_SM_VEC_W-1:0] start_metrics;
-
-      ftd_siso_seed u_seed (
-          .clk(clk),
-          .rst_n(rst_n),
-          .capture(tick && bwd_run_s3 && bwd_capture_s3),
-          .capture_addr(bwd_capture_addr_s3),
-          .capture_metrics(bwd_next),
-          .read_en(seed_read),
-          .read_addr(seed_read_addr),
-          .start_kind(start_kind_s2),
-          .term_metrics(half_c2 ? term_metrics_c2 : term_metrics_c1),
-          .start_metrics(start_metrics)
-      );
-
-      // Labels of the current constituent
-      wire [FTD_LABELS_W-1:0] labels;
-      assign labels = half_c2 ? ftd_csr_labels_b : ftd_csr_labels_a;
+      assign bwd_first_entry_s1 = bwd_single_s1 ? bwd_entry_s1[FTD_SISO_ENTRY_W-1:0] :
+          bwd_entry_s1[FTD_SISO_ENTRY_W+:FTD_SISO_ENTRY_W];
+      assign acq0_first_entry_s1 = acq_single_s1[0] ? acq0_entry_s1[FTD_SISO_ENTRY_W-1:0] :
+          acq0_entry_s1[FTD_SISO_ENTRY_W+:FTD_SISO_ENTRY_W];
+      assign acq1_first_entry_s1 = acq_single_s1[1] ? acq1_entry_s1[FTD_SISO_ENTRY_W-1:0] :
+          acq1_entry_s1[FTD_SISO_ENTRY_W+:FTD_SISO_ENTRY_W];
 
       // Forward unit
-      wire [FTD_SM_VEC_W-1:0] alpha_init;
+      wire [FTD_SM_VEC_W-1:0] fwd_next_mid;
+      // verilator lint_off UNUSEDSIGNAL
+      // The forward unit stores its metrics before the step and after the
+      // first level, never after the second
+      wire [FTD_SM_VEC_W-1:0] fwd_next;
+      wire [FTD_SM_VEC_W-1:0] fwd_mid;
+      wire [FTD_SM_VEC_W-1:0] bwd_mid;
+      wire [FTD_SM_VEC_W-1:0] acq0_mid;
+      wire [FTD_SM_VEC_W-1:0] acq1_mid;
+      // verilator lint_on UNUSEDSIGNAL
+
+      ftd_siso_unit_radix4 #(
+          .FORWARD(1),
+          .LOGMAP (LOGMAP)
+      ) u_fwd (
+          .clk(clk),
+          .enable(tick),
+          .c2(half_c2),
+          .first_entry_s1(fwd_entry_s1[FTD_SISO_ENTRY_W-1:0]),
+          .second_entry_s1(fwd_entry_s1[FTD_SISO_ENTRY_W+:FTD_SISO_ENTRY_W]),
+          .labels(labels),
+          .corr_table(ftd_csr_corr),
+          .load_s2(fwd_load_s2),
+          .load_metrics(alpha_init),
+          .run_s3(fwd_run_s3),
+          .single_s3(fwd_single_s3),
+          .metrics(fwd_metrics),
+          .mid_metrics(fwd_mid),
+          .next_mid_metrics(fwd_next_mid),
+          .next_metrics(fwd_next)
+      );
+
+      // Acquisition units
+      wire [FTD_SM_VEC_W-1:0] acq0_next_mid;
+      wire [FTD_SM_VEC_W-1:0] acq0_next;
+      wire [FTD_SM_VEC_W-1:0] acq1_next_mid;
+      wire [FTD_SM_VEC_W-1:0] acq1_next;
+
+      ftd_siso_unit_radix4 #(
+          .FORWARD(0),
+          .LOGMAP (LOGMAP)
+      ) u_acq0 (
+          .clk(clk),
+          .enable(tick),
+          .c2(half_c2),
+          .first_entry_s1(acq0_first_entry_s1),
+          .second_entry_s1(acq0_entry_s1[FTD_SISO_ENTRY_W-1:0]),
+          .labels(labels),
+          .corr_table(ftd_csr_corr),
+          .load_s2(acq_load_s2[0]),
+          .load_metrics(start_metrics),
+          .run_s3(acq_run_s3[0]),
+          .single_s3(acq_single_s3[0]),
+          .metrics(acq0_metrics),
+          .mid_metrics(acq0_mid),
+          .next_mid_metrics(acq0_next_mid),
+          .next_metrics(acq0_next)
+      );
+
+      ftd_siso_unit_radix4 #(
+          .FORWARD(0),
+          .LOGMAP (LOGMAP)
+      ) u_acq1 (
+          .clk(clk),
+          .enable(tick),
+          .c2(half_c2),
+          .first_entry_s1(acq1_first_entry_s1),
+          .second_entry_s1(acq1_entry_s1[FTD_SISO_ENTRY_W-1:0]),
+          .labels(labels),
+          .corr_table(ftd_csr_corr),
+          .load_s2(acq_load_s2[1]),
+          .load_metrics(start_metrics),
+          .run_s3(acq_run_s3[1]),
+          .single_s3(acq_single_s3[1]),
+          .metrics(acq1_metrics),
+          .mid_metrics(acq1_mid),
+          .next_mid_metrics(acq1_next_mid),
+          .next_metrics(acq1_next)
+      );
+
+      // Backward unit, started from an acquisition unit or a start vector
+      // An acquisition of one step ends on a single pair, so its result is
+      // the first level's.
+      reg  [FTD_SM_VEC_W-1:0] bwd_start;
+      wire [FTD_SM_VEC_W-1:0] bwd_next_mid;
+      wire [FTD_SM_VEC_W-1:0] bwd_next;
+
+      always @(*) begin
+        case (bwd_source_s2)
+          FTD_SISO_SRC_ACQ0: bwd_start = acq_single_s3[0] ? acq0_next_mid : acq0_next;
+          FTD_SISO_SRC_ACQ1: bwd_start = acq_single_s3[1] ? acq1_next_mid : acq1_next;
+          default: bwd_start = start_metrics;
+        endcase
+      end
+
+      ftd_siso_unit_radix4 #(
+          .FORWARD(0),
+          .LOGMAP (LOGMAP)
+      ) u_bwd (
+          .clk(clk),
+          .enable(tick),
+          .c2(half_c2),
+          .first_entry_s1(bwd_first_entry_s1),
+          .second_entry_s1(bwd_entry_s1[FTD_SISO_ENTRY_W-1:0]),
+          .labels(labels),
+          .corr_table(ftd_csr_corr),
+          .load_s2(bwd_load_s2),
+          .load_metrics(bwd_start),
+          .run_s3(bwd_run_s3),
+          .single_s3(bwd_single_s3),
+          .metrics(bwd_metrics),
+          .mid_metrics(bwd_mid),
+          .next_mid_metrics(bwd_next_mid),
+          .next_metrics(bwd_next)
+      );
+
+      // Seed from the first level at odd positions and in single pairs
+      assign capture_metrics = bwd_capture_mid_s3 ? bwd_next_mid : bwd_next;
+
+      // Store alpha of step 2j low and 2j + 1 high
+      assign alpha_write = {fwd_next_mid, fwd_metrics};
+
+      // Output beta_{2j+1} low and beta_{2j+2} high
+      // A single pair holds step N - 1, whose beta_N is the register itself.
+      assign out_beta = {bwd_metrics, bwd_single_s3 ? bwd_metrics : bwd_next_mid};
+    end else begin : g_radix2
+      // Forward unit
       // verilator lint_off UNUSEDSIGNAL
       // The forward result is taken from the register, not from the ACS outputs
       wire [FTD_SM_VEC_W-1:0] fwd_next;
       // verilator lint_on UNUSEDSIGNAL
-      localparam [FTD_SM_W-1:0] ALPHA_OTHER = FTD_SM_INIT_OTHER[FTD_SM_W-1:0];
-
-      assign alpha_init = {{(FTD_STATES - 1) {ALPHA_OTHER}}, {FTD_SM_W{1'b0}}};
 
       ftd_siso_unit #(
           .FORWARD(1),
@@ -398,7 +488,7 @@ module ftd_siso #(
           .clk(clk),
           .enable(tick),
           .c2(half_c2),
-          .entry_s1(read_data_s1[FTD_SISO_READ_FWD*FTD_SISO_ENTRY_W+:FTD_SISO_ENTRY_W]),
+          .entry_s1(fwd_entry_s1),
           .labels(labels),
           .corr_table(ftd_csr_corr),
           .load_s2(fwd_load_s2),
@@ -419,7 +509,7 @@ module ftd_siso #(
           .clk(clk),
           .enable(tick),
           .c2(half_c2),
-          .entry_s1(read_data_s1[FTD_SISO_READ_ACQ0*FTD_SISO_ENTRY_W+:FTD_SISO_ENTRY_W]),
+          .entry_s1(acq0_entry_s1),
           .labels(labels),
           .corr_table(ftd_csr_corr),
           .load_s2(acq_load_s2[0]),
@@ -436,7 +526,7 @@ module ftd_siso #(
           .clk(clk),
           .enable(tick),
           .c2(half_c2),
-          .entry_s1(read_data_s1[FTD_SISO_READ_ACQ1*FTD_SISO_ENTRY_W+:FTD_SISO_ENTRY_W]),
+          .entry_s1(acq1_entry_s1),
           .labels(labels),
           .corr_table(ftd_csr_corr),
           .load_s2(acq_load_s2[1]),
@@ -447,7 +537,8 @@ module ftd_siso #(
       );
 
       // Backward unit, started from an acquisition unit or a start vector
-      reg [FTD_SM_VEC_W-1:0] bwd_start;
+      reg  [FTD_SM_VEC_W-1:0] bwd_start;
+      wire [FTD_SM_VEC_W-1:0] bwd_next;
 
       always @(*) begin
         case (bwd_source_s2)
@@ -464,7 +555,7 @@ module ftd_siso #(
           .clk(clk),
           .enable(tick),
           .c2(half_c2),
-          .entry_s1(read_data_s1[FTD_SISO_READ_BWD*FTD_SISO_ENTRY_W+:FTD_SISO_ENTRY_W]),
+          .entry_s1(bwd_entry_s1),
           .labels(labels),
           .corr_table(ftd_csr_corr),
           .load_s2(bwd_load_s2),
@@ -474,76 +565,101 @@ module ftd_siso #(
           .next_metrics(bwd_next)
       );
 
-      // Alpha buffer
-      // The first backward step of a window takes its alpha from a bypass
-      // register, because the forward unit rewrites that entry in the same cycle.
-      wire [FTD_SM_VEC_W-1:0] alpha_read;
-      reg  [FTD_SM_VEC_W-1:0] alpha_bypass;
-      wire [FTD_SM_VEC_W-1:0] alpha_s3;
+      assign capture_metrics = bwd_next;
+      assign alpha_write = fwd_metrics;
+      assign out_beta = bwd_metrics;
+    end
+  endgenerate
 
-      ftd_ram_1r1w #(
-          .WIDTH(FTD_SM_VEC_W),
-          .DEPTH(FTD_WIN),
-          .ADDR_WIDTH(FTD_WIN_W)
-      ) u_alpha (
-          .clk(clk),
-          .re(tick && bwd_alpha_read_s2),
-          .raddr(bwd_alpha_addr_s2),
-          .rdata(alpha_read),
-          .we(tick && fwd_run_s3),
-          .waddr(fwd_alpha_addr_s3),
-          .wdata(fwd_metrics)
-      );
+  // Alpha buffer
+  // The first backward entry of a window takes its alpha from a bypass
+  // register, because the forward unit rewrites that entry in the same cycle.
+  wire [ALPHA_W-1:0] alpha_read;
+  reg  [ALPHA_W-1:0] alpha_bypass;
+  wire [ALPHA_W-1:0] alpha_s3;
+
+  ftd_ram_1r1w #(
+      .WIDTH(ALPHA_W),
+      .DEPTH(WINDOW_ENTRIES),
+      .ADDR_WIDTH(OFFSET_W)
+  ) u_alpha (
+      .clk(clk),
+      .re(tick && bwd_alpha_read_s2),
+      .raddr(bwd_alpha_addr_s2),
+      .rdata(alpha_read),
+      .we(tick && fwd_run_s3),
+      .waddr(fwd_alpha_addr_s3),
+      .wdata(alpha_write)
+  );
+
+  always @(posedge clk) begin
+    if (tick && fwd_run_s3) begin
+      alpha_bypass <= alpha_write;
+    end
+  end
+
+  assign alpha_s3 = bwd_first_s3 ? alpha_bypass : alpha_read;
+
+  // Carry the backward entry to the output
+  reg [ENTRY_W-1:0] bwd_entry_s2;
+  reg [ENTRY_W-1:0] bwd_entry_s3;
+
+  always @(posedge clk) begin
+    if (tick) begin
+      bwd_entry_s2 <= bwd_entry_s1;
+      bwd_entry_s3 <= bwd_entry_s2;
+    end
+  end
+
+  // Output register, kept while the engine is held
+  wire out_valid;
+  reg  single_q;
+
+  assign out_valid = tick && bwd_run_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ftd_siso_out_valid <= 1'b0;
+      ftd_siso_out_last <= 1'b0;
+      single_q <= 1'b0;
+    end else if (enable) begin
+      ftd_siso_out_valid <= out_valid;
+      ftd_siso_out_last <= out_valid && bwd_last_s3;
+      single_q <= out_valid && bwd_single_s3;
+    end
+  end
+
+  assign ftd_siso_out_single = single_q;
+
+  always @(posedge clk) begin
+    if (out_valid) begin
+      ftd_siso_out_k <= bwd_step_s3;
+      ftd_siso_out_alpha <= alpha_s3;
+      ftd_siso_out_beta <= out_beta;
+    end
+  end
+
+  // Unpack the stored inputs of each step
+  generate
+    for (step = 0; step < STEPS; step = step + 1) begin : g_unpack
+      localparam [FTD_N_W-1:0] STEP_OFFSET = step;
+      wire [FTD_SISO_ENTRY_W-1:0] entry;
+      wire [ FTD_SISO_SIDE_W-1:0] side;
+
+      assign entry = bwd_entry_s3[step*FTD_SISO_ENTRY_W+:FTD_SISO_ENTRY_W];
+      assign side  = entry[FTD_SISO_SIDE_LSB+:FTD_SISO_SIDE_W];
 
       always @(posedge clk) begin
-        if (tick && fwd_run_s3) begin
-          alpha_bypass <= fwd_metrics;
-        end
-      end
-
-      assign alpha_s3 = bwd_first_s3 ? alpha_bypass : alpha_read;
-
-      // Carry the backward entry to the output
-      reg [FTD_SISO_ENTRY_W-1:0] bwd_entry_s2;
-      reg [FTD_SISO_ENTRY_W-1:0] bwd_entry_s3;
-
-      always @(posedge clk) begin
-        if (tick) begin
-          bwd_entry_s2 <= read_data_s1[FTD_SISO_READ_BWD*FTD_SISO_ENTRY_W+:FTD_SISO_ENTRY_W];
-          bwd_entry_s3 <= bwd_entry_s2;
-        end
-      end
-
-      // Output register
-      wire out_step;
-      wire [FTD_SISO_SIDE_W-1:0] out_side;
-
-      assign out_step = tick && bwd_run_s3;
-      assign out_side = bwd_entry_s3[FTD_SISO_SIDE_LSB+:FTD_SISO_SIDE_W];
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          ftd_siso_out_valid <= 1'b0;
-          ftd_siso_out_last  <= 1'b0;
-        end else begin
-          ftd_siso_out_valid <= out_step;
-          ftd_siso_out_last  <= out_step && bwd_last_s3;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (out_step) begin
-          ftd_siso_out_k <= bwd_step_s3;
-          ftd_siso_out_alpha <= alpha_s3;
-          ftd_siso_out_beta <= bwd_metrics;
-          ftd_siso_out_apri <= bwd_entry_s3[FTD_SISO_APRI_LSB+:FTD_EXT_W];
-          ftd_siso_out_r1 <= bwd_entry_s3[FTD_SISO_R1_LSB+:FTD_LLR_W];
-          ftd_siso_out_r2 <= bwd_entry_s3[FTD_SISO_R2_LSB+:FTD_LLR_W];
-          ftd_siso_out_r3 <= bwd_entry_s3[FTD_SISO_R3_LSB+:FTD_LLR_W];
-          ftd_siso_out_rs <= half_c2 ? {FTD_LLR_W{1'b0}} : out_side[FTD_SISO_SIDE_RS_LSB+:FTD_LLR_W];
-          ftd_siso_out_tx <= half_c2 ? {FTD_SISO_TX_W{1'b0}} :
-            out_side[FTD_SISO_SIDE_TX_LSB+:FTD_SISO_TX_W];
-          ftd_siso_out_addr <= half_c2 ? out_side : bwd_step_s3;
+        if (out_valid) begin
+          ftd_siso_out_apri[step*FTD_EXT_W+:FTD_EXT_W] <= entry[FTD_SISO_APRI_LSB+:FTD_EXT_W];
+          ftd_siso_out_r1[step*FTD_LLR_W+:FTD_LLR_W] <= entry[FTD_SISO_R1_LSB+:FTD_LLR_W];
+          ftd_siso_out_r2[step*FTD_LLR_W+:FTD_LLR_W] <= entry[FTD_SISO_R2_LSB+:FTD_LLR_W];
+          ftd_siso_out_r3[step*FTD_LLR_W+:FTD_LLR_W] <= entry[FTD_SISO_R3_LSB+:FTD_LLR_W];
+          ftd_siso_out_rs[step*FTD_LLR_W+:FTD_LLR_W] <= half_c2 ? {FTD_LLR_W{1'b0}} :
+              side[FTD_SISO_SIDE_RS_LSB+:FTD_LLR_W];
+          ftd_siso_out_tx[step*FTD_SISO_TX_W+:FTD_SISO_TX_W] <= half_c2 ? {FTD_SISO_TX_W{1'b0}} :
+              side[FTD_SISO_SIDE_TX_LSB+:FTD_SISO_TX_W];
+          ftd_siso_out_addr[step*FTD_N_W+:FTD_N_W] <= half_c2 ? side : bwd_step_s3 | STEP_OFFSET;
         end
       end
     end

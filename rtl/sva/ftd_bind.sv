@@ -38,11 +38,11 @@ bind ftd_ram_1r1w ftd_ram_sva #(
     .write_addr(waddr)
 );
 
-bind ftd_siso_sched_radix4 ftd_siso_inbuf_radix4_sva #(
-    .PAIR_W(PAIR_W),
-    .WRITE_PAIR_W(PAIR_IDX_W),
-    .READ_PAIR_W(WIDE_PAIR_W)
-) u_inbuf_radix4_sva (
+bind ftd_siso_sched ftd_siso_inbuf_sva #(
+    .OFFSET_W(OFFSET_W),
+    .WRITE_INDEX_W(INDEX_W),
+    .READ_INDEX_W(WIDE_INDEX_W)
+) u_inbuf_sva (
     .clk(clk),
     .rst_n(rst_n),
     .tick(tick),
@@ -50,13 +50,13 @@ bind ftd_siso_sched_radix4 ftd_siso_inbuf_radix4_sva #(
     .write_en(write_en),
     .write_bank(write_bank),
     .write_addr(write_addr),
-    .write_pair(write_pair),
+    .write_index(write_index),
     .read_en(read_en),
     .read_bank(read_bank),
     .read_addr(read_addr),
     .window_odd(window[0]),
-    .fwd_pair(fwd_pair),
-    .bwd_pair(bwd_pair),
-    .near_pair(near_pair),
-    .far_pair(far_pair)
+    .fwd_index(fwd_index),
+    .bwd_index(bwd_index),
+    .near_index(near_index),
+    .far_index(far_index)
 );

@@ -4,7 +4,7 @@ BUILD ?= build
 
 SISO_BUILD := $(BUILD)/siso
 SISO_RTL := $(sort $(wildcard rtl/siso/*.v)) rtl/common/ftd_ram_1r1w.v rtl/common/ftd_fifo.v
-SISO_SVA := rtl/sva/ftd_siso_sva.sv rtl/sva/ftd_siso_radix4_sva.sv rtl/sva/ftd_siso_inbuf_radix4_sva.sv \
+SISO_SVA := rtl/sva/ftd_siso_sva.sv rtl/sva/ftd_siso_radix4_sva.sv rtl/sva/ftd_siso_inbuf_sva.sv \
   rtl/sva/ftd_fifo_sva.sv rtl/sva/ftd_ram_sva.sv rtl/sva/ftd_bind.sv
 SISO_MODEL := dv/model/ftd_engine_model.cpp dv/model/ftd_code.cpp dv/model/ftd_channel.cpp
 SISO_TB := dv/unit/siso/tb_ftd_siso.cpp
