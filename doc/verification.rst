@@ -703,8 +703,8 @@ override of a parameter that does not exist.
 
 The tests below run in both configurations as ``harness-r4-large-NAME``
 and ``harness-r4-small-NAME``. ``make harness-r4`` runs the reduced set,
-``make harness-r4-full`` runs all of them, and ``make test HARNESS_RADIX4=1``
-adds the reduced set to the top-level tests. A NAME shared with the radix-2
+``make harness-r4-full`` runs all of them, and the reduced set is part of
+the top-level tests of ``make test`` (``HARNESS_RADIX4=0`` leaves it out). A NAME shared with the radix-2
 table above has the same arguments as there.
 
 =================  =======  ========================================================
