@@ -1287,10 +1287,18 @@ counted, including those below 512 bits.
      - 4 x 48
      - 6 x 48
      - 96
+   * - Tail capture of ``ftd_bm``
+     - 5 x 48
+     - 3 x 96
+     - 48
+   * - Input stage of the core
+     - 2 x 39
+     - 2 x 78
+     - 78
    * - Total per engine
      -
      -
-     - 1,404
+     - 1,378
 
 .. list-table::
    :header-rows: 1
@@ -1300,10 +1308,20 @@ counted, including those below 512 bits.
      - Limit
      - Margin
    * - large-r4
-     - 2,591,128
+     - 2,591,024
      - 2,600,000
-     - 8,872
+     - 8,976
    * - small-r4
-     - 1,244,460
+     - 1,244,434
      - 1,250,000
-     - 5,540
+     - 5,566
+
+The reorder slots hold one flagged bit per pair rather than per slot, so
+they take 360 bits rather than the 368 of the table. ``make synth`` lists
+every array that Yosys infers. In both radix-4 configurations the arrays of
+512 bits or more are exactly those of the matching radix-2 build (2,583,976
+and 1,241,520 bits, with the 1,536-bit ingress line beside them), and the
+smaller arrays come to 10,578 bits in large-r4 and 4,229 bits in small-r4
+when the write queues held six entries. Registers that Yosys does not infer
+as arrays, such as the alpha bypass of the core (192 bits), are in neither
+figure.
