@@ -1322,6 +1322,7 @@ every array that Yosys infers. In both radix-4 configurations the arrays of
 512 bits or more are exactly those of the matching radix-2 build (2,583,976
 and 1,241,520 bits, with the 1,536-bit ingress line beside them), and the
 smaller arrays come to 10,578 bits in large-r4 and 4,229 bits in small-r4
-when the write queues held six entries. Registers that Yosys does not infer
+(the latter measured while the write queues still held six entries, 152
+bits more than now). Registers that Yosys does not infer
 as arrays, such as the alpha bypass of the core (192 bits), are in neither
 figure.
