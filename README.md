@@ -172,15 +172,26 @@ layouts still missing, with their best figures (see the sign-off chapter):
 
 ## Known issues
 
-- The radix-4 recursion is under construction. The radix-4 ACS
-  (`ftd_siso_acs_radix4`) and recursion unit (`ftd_siso_unit_radix4`) exist
-  with their unit tests (`unit-siso-radix4`, `unit-siso-unit-radix4`) and
-  their timing (`make synth-acs`), and the architecture chapter specifies
-  the rest with its latency and memory budgets. `RADIX` is not yet a
-  parameter of the top level, so the large-r4 and small-r4 configurations
-  do not exist, and none of their throughput, memory or accuracy targets
-  has been measured. The radix-4 units are linted (`lint-radix4`) but are in
-  neither shipped file list.
+- `make synth-large-r4` and `make synth-small-r4` did not finish within
+  the session that built the radix-4 configurations (the ABC pass of
+  `ftd_sync_corr` alone ran for over an hour on the loaded machine). Their
+  memory lists were written and are given in the results, but their cells
+  per unit and their slow-corner timing have not been measured. The radix-4
+  recursion unit is timed alone by `make synth-acs`.
+- At `RADIX = 4` only `ftd_siso_unit_radix4` has a layout block. `ftd_llr`
+  and `ftd_pi` have not been laid out at `RADIX = 4`.
+- After an apply with the derandomizer on, `ftd_bm` at radix-4 needs 48
+  cycles to set up its derandomizer (32 at radix-2). The engine does not
+  wait for it, so the engine testbench waits 64 cycles after an apply. At
+  the top level a frame cannot reach an engine that soon after an apply,
+  because the ring must first receive its codeword.
+- The full proof of `ftd_pi_xbank` checks that every extrinsic access lies
+  below N and inside a running half, but no simulation assertion checks
+  these two facts. One planted fault (a pair withheld in the cycle after
+  `ftd_eng_starve`) is not caught, because it still meets the proved wait
+  bound of ten cycles.
+- The cover point of the ring's start lane covers lanes 0 to 7 only. Lanes
+  8 to 15 of a radix-4 ring word are checked by the ring testbench alone.
 - The equivalence of the radix-4 ACS and two radix-2 steps rests on the
   unit tests. No proof of it is in `make formal`.
 - `ftd_ram_1r1w` holds a second copy of its macro tiling (about 55 lines) for
