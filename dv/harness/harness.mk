@@ -261,7 +261,8 @@ harness-perf-table:
 
 # Random sweep on fixed seeds, outside CI. Each seed draws one command line,
 # which the log records with its result. SWEEP_SCALE lengthens every run,
-# SWEEP_N fixes N and SWEEP_MAX_FRAMES caps the frames of a run.
+# SWEEP_N fixes N and SWEEP_MAX_FRAMES caps the frames of a run. The radix-4
+# configurations also draw odd N and V and the permutation table.
 SWEEP_FIRST ?= 1
 SWEEP_RUNS ?= 20
 SWEEP_SCALE ?= 1
@@ -280,7 +281,7 @@ harness-resets-$(1): $$(HARNESS_BIN_$(1))
 	$(PYTHON) $(HARNESS_DIR)/sweep.py --binary $$(HARNESS_BIN_$(1)) --build $(1) --resets --first $(RESETS_FIRST) \
 	  --runs $(RESETS_RUNS) --log $(BUILD)/resets_$(1).log
 endef
-$(foreach build,$(HARNESS_BUILDS),$(eval $(call harness_sweep,$(build))))
+$(foreach build,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS),$(eval $(call harness_sweep,$(build))))
 
 # An unbroken drop run of more than 65,535 frames under a held egress, split
 # over two records, outside CI. The codeword keeps only the systematic symbol

@@ -25,13 +25,56 @@ CRC = {
 # Symbol-iterations one run may cost, so that a run takes a minute or two
 BUDGET = {"large": 4.0e5, "small": 3.0e5}
 
+BUILDS = ["large", "small", "large-r4", "small-r4"]
+
+
+def base_build(build):
+    return build[:-3] if build.endswith("-r4") else build
+
+
+# A radix-4 build takes its own draws from a second stream, so that every
+# other draw of a seed matches the radix-2 build of the same size.
+def radix4_draws(build, seed, salt):
+    if not build.endswith("-r4"):
+        return None
+    return random.Random(seed * salt + 104729 + (1 if base_build(build) == "small" else 0))
+
+
+def radix4_n(extra, n):
+    # Take an odd N in a third of the runs, so that the last pair of a half holds one step
+    if extra and extra.random() < 0.33:
+        return extra.randrange(257, 8920, 2)
+    return n
+
+
+def radix4_code(extra, n, change_n=None):
+    if not extra:
+        return []
+    args = []
+
+    # Take an odd acquisition length in four runs of ten
+    if extra.random() < 0.4:
+        args += ["--set", "acq_len = %d" % extra.choice([1, 3, 33, 63, 79, 127])]
+
+    # Pick the table, the stride table only where every profile of the run allows it
+    table = extra.choice(["default", "random", "stride"])
+    if table == "stride" and (n % 8 or (change_n and change_n % 8)):
+        table = "random"
+    if table == "random":
+        args += ["--set", "perm = random", "--set", "perm_seed = %d" % extra.randint(1, 65535)]
+    elif table == "stride":
+        args += ["--set", "perm = stride"]
+    return args
+
 
 def draw(build, seed, scale=1.0, force_n=None, max_frames=60):
-    rng = random.Random(seed * 7919 + (1 if build == "small" else 0))
+    rng = random.Random(seed * 7919 + (1 if base_build(build) == "small" else 0))
+    extra = radix4_draws(build, seed, 7919)
     args = ["--seed", str(seed)]
 
     # Pick the code, drawing N even when it is forced so that the other draws stay the same
     n = rng.choice([256, 256, 1784, 1784, 3568, 8920, 8920, rng.randint(256, 8920)])
+    n = radix4_n(extra, n)
     if force_n:
         n = force_n
     rate = rng.choice(RATES)
@@ -67,13 +110,14 @@ def draw(build, seed, scale=1.0, force_n=None, max_frames=60):
 
     # Size the run to its budget
     cost = n * iters * (3 if rate == "1/6" else 2)
-    frames = int(max(3, min(max_frames, scale * BUDGET[build] / cost)))
+    frames = int(max(3, min(max_frames, scale * BUDGET[base_build(build)] / cost)))
     scenario = rng.choice(["plain", "backpressure", "longstall", "stall", "line", "gaps", "slips", "flip",
                            "invert", "erase", "reset", "change", "flush", "idleflush", "flushresume",
                            "early"])
     if rng.random() < 0.5:
         args += ["--poll", str(rng.choice([7, 50, 300]))]
     drops = False
+    change_n = None
     if scenario == "backpressure":
         args += ["--egress", rng.choice(["random", "bursty"])]
     elif scenario == "longstall":
@@ -101,7 +145,8 @@ def draw(build, seed, scale=1.0, force_n=None, max_frames=60):
         if rng.random() < 0.5:
             args += ["--check", "resetbeat"]
     elif scenario == "change":
-        args += ["--change-n", str(rng.choice([256, 1784, rng.randint(256, 8920)])),
+        change_n = rng.choice([256, 1784, rng.randint(256, 8920)])
+        args += ["--change-n", str(change_n),
                  "--change-rate", rng.choice(RATES), "--change-frames", str(rng.randint(2, 6))]
         frames = min(frames, 6)
     elif scenario in ("flush", "idleflush"):
@@ -114,7 +159,8 @@ def draw(build, seed, scale=1.0, force_n=None, max_frames=60):
         else:
             args += ["--flush", "idle", "--flush-idle", str(rng.choice([1, 50, 1000, 30000]))]
         if rng.random() < 0.5:
-            args += ["--change-n", str(rng.choice([256, 1784])), "--change-rate", rng.choice(RATES),
+            change_n = rng.choice([256, 1784])
+            args += ["--change-n", str(change_n), "--change-rate", rng.choice(RATES),
                      "--change-frames", str(rng.randint(2, 4))]
     elif scenario == "flushresume":
         frames = max(2, min(frames, 8))
@@ -124,15 +170,21 @@ def draw(build, seed, scale=1.0, force_n=None, max_frames=60):
     if drops:
         args += ["--allow-drops"]
     args += ["--frames", str(frames)]
+
+    # Add the radix-4 draws last, where a later --set wins
+    args += radix4_code(extra, n, change_n)
     return scenario, regime, args
 
 
 def draw_resets(build, seed):
-    rng = random.Random(seed * 6007 + (1 if build == "small" else 0))
+    rng = random.Random(seed * 6007 + (1 if base_build(build) == "small" else 0))
+    extra = radix4_draws(build, seed, 6007)
     args = ["--seed", str(seed)]
 
     # Pick a short code, so that every restart releases frames soon
     n = rng.choice([256, 256, 512, 1000, 1784, rng.randint(256, 3568)])
+    if extra and extra.random() < 0.33:
+        n = extra.randrange(257, 3568, 2)
     rate = rng.choice(RATES)
     stop = rng.choice(["fixed", "s2", "crc", "combined"])
     crc = rng.choice([16, 32]) if stop in ("crc", "combined") else rng.choice([0, 16])
@@ -153,13 +205,14 @@ def draw_resets(build, seed):
         args += ["--poll", str(rng.choice([7, 50, 300]))]
     resets = rng.randint(6, 16)
     args += ["--resets", str(resets), "--frames", str(rng.randint(2, 4))]
+    args += radix4_code(extra, n)
     return "resets", "%d resets" % resets, args
 
 
 def main():
     parser = argparse.ArgumentParser(description="random harness sweep on fixed seeds")
     parser.add_argument("--binary", required=True)
-    parser.add_argument("--build", required=True, choices=["large", "small"])
+    parser.add_argument("--build", required=True, choices=BUILDS)
     parser.add_argument("--first", type=int, default=1)
     parser.add_argument("--runs", type=int, default=10)
     parser.add_argument("--log", default=None)

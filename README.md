@@ -77,6 +77,10 @@ make gates       # gate-level tests of the small-build netlist: reset from X, on
 make harness-sweep-large # seeded random harness runs, SWEEP_FIRST and SWEEP_RUNS (long)
 make harness-resets-large # seeded runs with resets at random points of the traffic (long)
 make harness-droprun-small # an unbroken drop run split over two drop records (long)
+make harness-sweep-large-r4 # seeded random runs of the large-r4 configuration (long)
+make harness-sweep-small-r4 # seeded random runs of the small-r4 configuration (long)
+make harness-resets-large-r4 # seeded runs of large-r4 with resets at random points (long)
+make harness-resets-small-r4 # seeded runs of small-r4 with resets at random points (long)
 ```
 
 The test command used by CI is
