@@ -262,12 +262,14 @@ harness-perf-table:
 # Random sweep on fixed seeds, outside CI. Each seed draws one command line,
 # which the log records with its result. SWEEP_SCALE lengthens every run,
 # SWEEP_N fixes N and SWEEP_MAX_FRAMES caps the frames of a run. The radix-4
-# configurations also draw odd N and V and the permutation table.
+# configurations also draw odd N and V and the permutation table, and
+# SWEEP_ERRORS=1 adds a table error to one run in five.
 SWEEP_FIRST ?= 1
 SWEEP_RUNS ?= 20
 SWEEP_SCALE ?= 1
 SWEEP_N ?= 0
 SWEEP_MAX_FRAMES ?= 60
+SWEEP_ERRORS ?= 0
 RESETS_FIRST ?= 1
 RESETS_RUNS ?= 10
 define harness_sweep
@@ -275,7 +277,7 @@ define harness_sweep
 harness-sweep-$(1): $$(HARNESS_BIN_$(1))
 	$(PYTHON) $(HARNESS_DIR)/sweep.py --binary $$(HARNESS_BIN_$(1)) --build $(1) --first $(SWEEP_FIRST) \
 	  --runs $(SWEEP_RUNS) --scale $(SWEEP_SCALE) --n $(SWEEP_N) --max-frames $(SWEEP_MAX_FRAMES) \
-	  --log $(BUILD)/sweep_$(1).log
+	  $(if $(filter 1,$(SWEEP_ERRORS)),--errors) --log $(BUILD)/sweep_$(1).log
 
 harness-resets-$(1): $$(HARNESS_BIN_$(1))
 	$(PYTHON) $(HARNESS_DIR)/sweep.py --binary $$(HARNESS_BIN_$(1)) --build $(1) --resets --first $(RESETS_FIRST) \

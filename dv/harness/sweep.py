@@ -209,6 +209,15 @@ def draw_resets(build, seed):
     return "resets", "%d resets" % resets, args
 
 
+# Table errors come from a third stream and only when asked for, so that the
+# command line of every seed stays the same without them.
+def table_error(build, seed, n):
+    rng = random.Random(seed * 15485863 + (1 if base_build(build) == "small" else 0))
+    if rng.random() >= 0.2:
+        return []
+    return ["--inject", "%d:%d" % (rng.randrange(0, (n + 7) // 8), rng.choice([1, 2, 3]))]
+
+
 def main():
     parser = argparse.ArgumentParser(description="random harness sweep on fixed seeds")
     parser.add_argument("--binary", required=True)
@@ -222,6 +231,7 @@ def main():
     parser.add_argument("--n", type=int, default=0, help="N of every run, 0 to draw it")
     parser.add_argument("--max-frames", type=int, default=60, help="most frames of a run")
     parser.add_argument("--resets", action="store_true", help="draw runs with resets at random points")
+    parser.add_argument("--errors", action="store_true", help="draw a permutation table error in one run of five")
     options = parser.parse_args()
 
     failures = 0
@@ -231,6 +241,8 @@ def main():
             scenario, regime, args = draw_resets(options.build, seed)
         else:
             scenario, regime, args = draw(options.build, seed, options.scale, options.n, options.max_frames)
+        if options.errors:
+            args += table_error(options.build, seed, int(args[args.index("--n") + 1]))
         command = [options.binary, "--build", options.build] + args
         run = command + ["+verilator+coverage+file+" + options.coverage]
         start = time.time()
