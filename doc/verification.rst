@@ -742,6 +742,10 @@ NAME               Reduced  Stimulus
 ``wrap``                    As in the radix-2 builds
 ``reset``                   As in the radix-2 builds
 ``backpressure``            As in the radix-2 builds
+``eccchange``               Double-bit error in table word 3 at N = 256, then a
+                            profile change with a clean table. ``STAT_ECC_UNCORR``
+                            and ``IRQ_STATUS.ECC_UNCORR`` must keep the first
+                            table's errors
 =================  =======  ========================================================
 
 The stride table (``--set perm=stride``, N a multiple of 8) is
@@ -797,6 +801,177 @@ Constituent-1 half  9,233           9,235         9,233           9,232
 Constituent-2 half  9,172           9,171         9,169           9,168
 Frame               150,638         150,648       150,614         150,600
 ==================  ==============  ============  ==============  ============
+
+Radix-4 sweeps
+~~~~~~~~~~~~~~
+
+``make harness-sweep-large-r4`` and ``make harness-sweep-small-r4`` run the
+random sweep on the two radix-4 configurations, and ``make
+harness-resets-large-r4`` and ``make harness-resets-small-r4`` run the reset
+sweep on them. They take the variables of the radix-2 targets and write
+``$(BUILD)/sweep_CONFIG.log`` and ``$(BUILD)/resets_CONFIG.log``. A seed
+draws the command line of the radix-2 build with the same engines, and a
+second random stream then adds the draws that matter at radix 4:
+
+* an odd N in a third of the runs, from 257 to 8,919 (to 3,567 in the reset
+  sweep), so that the last pair of every half holds one step;
+* an odd V in four runs of ten (1, 3, 33, 63, 79 or 127);
+* the default table, a random table with its own seed or the stride table,
+  each in a third of the runs. The stride table is taken only when every
+  profile of the run has N a multiple of 8, and a random table otherwise.
+
+Because every other draw is unchanged, you can run a failing radix-4 command
+line with ``--build large`` or ``--build small`` to see whether the radix-2
+build fails too. With ``SWEEP_ERRORS=1`` a third stream adds a permutation
+table error of a random kind in a random word (``--inject``) to one run in
+five, in any build. Without it no run carries a table error.
+
+The radix-4 sweeps below were run from the harness binaries of both
+configurations, at most three runs at a time on a loaded machine. Each row
+gives the make target with its variables and the seeds that were run. The
+rows with ``SWEEP_ERRORS=1`` ran only the seeds from 2,001 on whose draw holds
+a table error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 14 8 10 12 8 8
+
+   * - Target
+     - Seeds
+     - Runs
+     - Frame records
+     - Drop records
+     - Resets
+     - Failures
+   * - ``harness-sweep-large-r4``
+     - 1 to 48
+     - 48
+     - 866
+     - 4 (25 frames)
+     - --
+     - 0
+   * - ``harness-sweep-large-r4 SWEEP_N=8920 SWEEP_SCALE=3 SWEEP_MAX_FRAMES=12``
+     - 1001 to 1009
+     - 9
+     - 88
+     - 0
+     - --
+     - 0
+   * - ``harness-sweep-large-r4 SWEEP_ERRORS=1``
+     - 2006 to 2103
+     - 14
+     - 240
+     - 0
+     - --
+     - 1
+   * - ``harness-resets-large-r4``
+     - 1 to 30
+     - 30
+     - 420
+     - 0
+     - 310
+     - 0
+   * - ``harness-sweep-small-r4``
+     - 1 to 93
+     - 93
+     - 1,522
+     - 13 (69 frames)
+     - --
+     - 0
+   * - ``harness-sweep-small-r4 SWEEP_ERRORS=1``
+     - 2003 to 2126
+     - 30
+     - 628
+     - 1 (2 frames)
+     - --
+     - 2
+   * - ``harness-resets-small-r4``
+     - 1 to 49
+     - 49
+     - 772
+     - 0
+     - 557
+     - 0
+
+The draws covered every rate, every stop mode and every scenario of the
+sweep in both configurations. Of the 273 runs, 96 had an odd N, 119 an odd V,
+28 had V = 0, 21 had V = 128 and 43 ran at N = 8,920. The stride table was
+drawn in 44 runs and a random table in 127.
+
+The three failures are one fault of the harness, not of the RTL. In a run
+with a table error and a profile change, the bench expects
+``STAT_ECC_UNCORR`` (or ``STAT_ECC_CORR``) to read 0 and the ECC bit of
+``IRQ_STATUS`` to be clear at the end, because it takes the table outcome
+from the last applied table only. The counters and the interrupt bit keep the
+first table's errors until reset or a clear, as the interface chapter states,
+and every frame record matches the model. ``harness-r4-large-eccchange`` and
+``harness-r4-small-eccchange`` repeat the case at N = 256 and fail in the
+same way (``STAT_ECC_UNCORR`` reads 3 where 0 is expected, and
+``IRQ_STATUS`` reads 0x59 where 0x51 is expected). The same check runs in
+the radix-2 builds, which were not run here.
+
+``make harness-r4-full`` passed all 50 of its other cases in 21 minutes.
+
+The stall figures below come from ``make harness-perf-table`` at the perf
+settings (N = 8,920, rate 1/3, 8 fixed iterations, V = 80, line-rate input).
+Frames beyond what the engines can take at line rate leave as drop records.
+The half and frame cycles are those the harness prints for every half of
+every engine, and the hold and starve cycles are summed over all engines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 10 10 10 10 8 8
+
+   * - Target
+     - Frame records
+     - Cycles per bit
+     - Constituent-1 half
+     - Constituent-2 half
+     - Frame
+     - Hold
+     - Starve
+   * - ``harness-perf-random-large-r4``
+     - 31 of 40
+     - 2.116
+     - 4,628
+     - 4,617
+     - 75,513
+     - 3,720
+     - 744
+   * - ``harness-perf-stride-large-r4``
+     - 21 of 40
+     - 3.132
+     - 4,628
+     - 9,148
+     - 111,761
+     - 60,816
+     - 703,248
+   * - ``harness-perf-random-small-r4``
+     - 10 of 24
+     - 8.468
+     - 4,628
+     - 4,620
+     - 75,537
+     - 1,200
+     - 240
+   * - ``harness-perf-stride-small-r4``
+     - 7 of 24
+     - 12.533
+     - 4,628
+     - 9,152
+     - 111,793
+     - 21,728
+     - 233,016
+
+The budget of the architecture chapter is 4,630 and 4,606 cycles per half
+and 75,446 per frame in large-r4, and 4,633, 4,609 and 75,494 in small-r4,
+for the harness's own table. With a random table a constituent-2 half runs
+11 cycles over its budget. With the stride table every constituent-2 half
+takes about twice its budget, which in small-r4 is 3,104 hold and 33,288
+starve cycles per frame. Short runs at these settings (4 frames in
+small-r4, 8 in large-r4) give the same half figures, but three of the four
+fail, because the harness measures throughput only over two whole rounds of
+the engines and the frames dropped at line rate leave too few records.
 
 Coverage
 --------

@@ -181,9 +181,11 @@ HARNESS_R4_ARGS_flushresume := $(HARNESS_CI_ARGS_flushresume)
 HARNESS_R4_ARGS_wrap := $(HARNESS_CI_ARGS_wrap)
 HARNESS_R4_ARGS_reset := $(HARNESS_CI_ARGS_reset)
 HARNESS_R4_ARGS_backpressure := $(HARNESS_CI_ARGS_backpressure)
+HARNESS_R4_ARGS_eccchange := --n 256 --rate 1/2 --iters 2 --frames 2 --ebn0 3 --inject 3:2 --change-n 256 \
+  --change-rate 1/3 --change-frames 2 --seed 214
 HARNESS_R4_CI := oddn v0 v128 ringwrap ecctable slipflip saturated stops resets
 HARNESS_R4_FULL := $(HARNESS_R4_CI) r16 random oddv v1 eccfix ecclast firstcrc firstcombined combined \
-  heldmax budget flush flushresume wrap reset backpressure
+  heldmax budget flush flushresume wrap reset backpressure eccchange
 
 harness_r4_name = harness-r4-$(patsubst %-r4,%,$(1))-$(2)
 harness_r4_test = $(call $(call harness_kind,$(1)),$(1),$(2),$(3))
