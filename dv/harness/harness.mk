@@ -181,9 +181,11 @@ HARNESS_R4_ARGS_flushresume := $(HARNESS_CI_ARGS_flushresume)
 HARNESS_R4_ARGS_wrap := $(HARNESS_CI_ARGS_wrap)
 HARNESS_R4_ARGS_reset := $(HARNESS_CI_ARGS_reset)
 HARNESS_R4_ARGS_backpressure := $(HARNESS_CI_ARGS_backpressure)
+HARNESS_R4_ARGS_eccchange := --n 256 --rate 1/2 --iters 2 --frames 2 --ebn0 3 --inject 3:2 --change-n 256 \
+  --change-rate 1/3 --change-frames 2 --seed 214
 HARNESS_R4_CI := oddn v0 v128 ringwrap ecctable slipflip saturated stops resets
 HARNESS_R4_FULL := $(HARNESS_R4_CI) r16 random oddv v1 eccfix ecclast firstcrc firstcombined combined \
-  heldmax budget flush flushresume wrap reset backpressure
+  heldmax budget flush flushresume wrap reset backpressure eccchange
 
 harness_r4_name = harness-r4-$(patsubst %-r4,%,$(1))-$(2)
 harness_r4_test = $(call $(call harness_kind,$(1)),$(1),$(2),$(3))
@@ -261,12 +263,15 @@ harness-perf-table:
 
 # Random sweep on fixed seeds, outside CI. Each seed draws one command line,
 # which the log records with its result. SWEEP_SCALE lengthens every run,
-# SWEEP_N fixes N and SWEEP_MAX_FRAMES caps the frames of a run.
+# SWEEP_N fixes N and SWEEP_MAX_FRAMES caps the frames of a run. The radix-4
+# configurations also draw odd N and V and the permutation table, and
+# SWEEP_ERRORS=1 adds a table error to one run in five.
 SWEEP_FIRST ?= 1
 SWEEP_RUNS ?= 20
 SWEEP_SCALE ?= 1
 SWEEP_N ?= 0
 SWEEP_MAX_FRAMES ?= 60
+SWEEP_ERRORS ?= 0
 RESETS_FIRST ?= 1
 RESETS_RUNS ?= 10
 define harness_sweep
@@ -274,13 +279,13 @@ define harness_sweep
 harness-sweep-$(1): $$(HARNESS_BIN_$(1))
 	$(PYTHON) $(HARNESS_DIR)/sweep.py --binary $$(HARNESS_BIN_$(1)) --build $(1) --first $(SWEEP_FIRST) \
 	  --runs $(SWEEP_RUNS) --scale $(SWEEP_SCALE) --n $(SWEEP_N) --max-frames $(SWEEP_MAX_FRAMES) \
-	  --log $(BUILD)/sweep_$(1).log
+	  $(if $(filter 1,$(SWEEP_ERRORS)),--errors) --log $(BUILD)/sweep_$(1).log
 
 harness-resets-$(1): $$(HARNESS_BIN_$(1))
 	$(PYTHON) $(HARNESS_DIR)/sweep.py --binary $$(HARNESS_BIN_$(1)) --build $(1) --resets --first $(RESETS_FIRST) \
 	  --runs $(RESETS_RUNS) --log $(BUILD)/resets_$(1).log
 endef
-$(foreach build,$(HARNESS_BUILDS),$(eval $(call harness_sweep,$(build))))
+$(foreach build,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS),$(eval $(call harness_sweep,$(build))))
 
 # An unbroken drop run of more than 65,535 frames under a held egress, split
 # over two records, outside CI. The codeword keeps only the systematic symbol
