@@ -696,8 +696,7 @@ small-r4       ``ENGINES=1 LANES=1 LOGMAP=0 RADIX=4``  ``rtl/ftd_small.f``
 
 ``make lint-large-r4``, ``lint-small-r4``, ``elab-large-r4`` and
 ``elab-small-r4`` run the lint and elaboration steps of the shipped builds on
-these configurations. They are not yet part of ``make lint`` and ``make
-elab``. Every target of a radix-4 configuration first checks that ``ftd_top``
+these configurations, and ``make lint`` and ``make elab`` include them. Every target of a radix-4 configuration first checks that ``ftd_top``
 declares each parameter it overrides, because slang and Yosys ignore an
 override of a parameter that does not exist.
 
@@ -1837,14 +1836,22 @@ A survivor gets a new test, or it is proved equivalent with eqy or mcy and
 its status set to ``equivalent`` with the proof in its note. At most two
 rows may be waived, each with its reason in its note.
 
-Not yet run
------------
+Status
+------
 
 Every unit's rows are active now, and CI runs them with ``make mutants``.
 The three ``ftd_siso`` rows whose lines were rewritten were removed as gone
 and redrawn (M031 to M033), and so was the ``ftd_engine`` row M011 (redrawn
-as M034). Of the 30 rows, 27 were killed by their tests. The other three
-survived and were proved equivalent, so no row is waived.
+as M034). Of the first 30 rows, 27 were killed by their tests. The other
+three survived and were proved equivalent, so no row is waived.
+
+Ten rows (M036 to M045) were drawn later on the radix-4 RTL, with
+``draw.sh UNIT CLASS COUNT PATTERN`` restricted to the radix-4 files of
+``ftd_siso``, ``ftd_pi``, ``ftd_bm`` and ``ftd_llr``, six on control lines
+and four on data lines. All ten are killed. Six of them now point at
+lines of ``ftd_siso_sched.v``, ``ftd_bm_derand.v`` and ``ftd_llr_check.v``,
+because the radix-4 files they were drawn in were merged into these
+modules with their text unchanged.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
