@@ -118,6 +118,12 @@ after `make harness-large`.
 | Throughput, small build, V = 80 | 17.0 cycles per bit or less | 16.888 | `make perf` |
 | Throughput, large build, V = 128 | not claimed | 4.264 | `make perf` |
 | Throughput, small build, V = 128 | not claimed | 17.060 | `make perf` |
+| Throughput, large-r4, V = 80 | 2.15 cycles per bit or less | 2.113 (75,385 cycles per engine frame against a budget of 75,446, no hold, 192 starve cycles per frame) | `make perf` (`harness-perf-large-r4`) |
+| Throughput, small-r4, V = 80 | 8.5 cycles per bit or less | 8.454 (75,409 cycles per frame against a budget of 75,494) | `make perf` (`harness-perf-small-r4`) |
+| Throughput at N = 8,920 with a random and with the stride table | reported | random 2.116 (large-r4) and 8.468 (small-r4), stride 3.132 and 12.533, with the stall counts in the verification chapter | `make harness-perf-table` |
+| Storage arrays, large-r4 | 2.6 Mbit or less | 2,583,976 bits in arrays of 512 bits or more (as the large build), plus the 1,536-bit ingress line and 10,578 bits in smaller arrays: 2,596,090 in all | memory list of `make synth-large-r4` |
+| Storage arrays, small-r4 | 1.25 Mbit or less | 1,241,520 bits in arrays of 512 bits or more (as the small build), plus the ingress line and 4,229 bits in smaller arrays: 1,247,285 in all, measured with the former six-entry write queues | memory list of `make synth-small-r4` |
+| Radix-4 frames against the model | every frame bit for bit | 18 CI runs and 50 of the 52 runs of the full set match in every record; 273 random and reset sweep runs (4,536 frame records, 1,177 resets) match in every record | `make test`, `make harness-r4-full`, `make harness-sweep-large-r4` and the other radix-4 sweeps |
 | Storage arrays of 512 bits or more, large build | 2.6 Mbit or less | 2,583,976 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
 | Storage arrays of 512 bits or more, small build | 1.25 Mbit or less | 1,241,520 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
 | Worst slack at 3.0 ns before placement, slow corner, large build | 0 or more | +326 ps (into `ftd_sync`), on the RTL before the `ftd_sync` boundary registers and the ring's write stage | `make sta-large` |
@@ -196,6 +202,14 @@ layouts still missing, with their best figures (see the sign-off chapter):
   bound of ten cycles.
 - The cover point of the ring's start lane covers lanes 0 to 7 only. Lanes
   8 to 15 of a radix-4 ring word are checked by the ring testbench alone.
+- `harness-r4-large-eccchange` and `harness-r4-small-eccchange` fail, in
+  `make harness-r4-full` only. Their frame records match the model, but the
+  model clears its table-error flags at every profile apply, so the bench
+  expects `STAT_ECC_UNCORR` and the ECC interrupt bit to restart from zero
+  after a profile change, while the interface chapter keeps them until a
+  reset or `STATS_CLEAR`. The model is at fault, and it has not been
+  changed yet. The same check runs in the radix-2 builds, which have no
+  case of a table error followed by a profile change.
 - The equivalence of the radix-4 ACS and two radix-2 steps rests on the
   unit tests. No proof of it is in `make formal`.
 - `ftd_ram_1r1w` holds a second copy of its macro tiling (about 55 lines) for
