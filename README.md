@@ -123,7 +123,7 @@ after `make harness-large`.
 | Throughput at N = 8,920 with a random and with the stride table | reported | random 2.116 (large-r4) and 8.468 (small-r4), stride 3.132 and 12.533, with the stall counts in the verification chapter | `make harness-perf-table` |
 | Storage arrays, large-r4 | 2.6 Mbit or less | 2,583,976 bits in arrays of 512 bits or more (as the large build), plus the 1,536-bit ingress line and 10,578 bits in smaller arrays: 2,596,090 in all | memory list of `make synth-large-r4` |
 | Storage arrays, small-r4 | 1.25 Mbit or less | 1,241,520 bits in arrays of 512 bits or more (as the small build), plus the ingress line and 4,229 bits in smaller arrays: 1,247,285 in all, measured with the former six-entry write queues | memory list of `make synth-small-r4` |
-| Radix-4 frames against the model | every frame bit for bit | 18 CI runs and 50 of the 52 runs of the full set match in every record; 273 random and reset sweep runs (4,536 frame records, 1,177 resets) match in every record | `make test`, `make harness-r4-full`, `make harness-sweep-large-r4` and the other radix-4 sweeps |
+| Radix-4 frames against the model | every frame bit for bit | 18 CI runs and 50 of the 52 runs of the full set match in every record; 273 random and reset sweep runs (4,536 frame records, 867 resets) match in every record, and three of them fail the bench's end-of-run counter check through the model fault in the known issues | `make test`, `make harness-r4-full`, `make harness-sweep-large-r4` and the other radix-4 sweeps |
 | Storage arrays of 512 bits or more, large build | 2.6 Mbit or less | 2,583,976 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
 | Storage arrays of 512 bits or more, small build | 1.25 Mbit or less | 1,241,520 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
 | Worst slack at 3.0 ns before placement, slow corner, large build | 0 or more | +326 ps (into `ftd_sync`), on the RTL before the `ftd_sync` boundary registers and the ring's write stage | `make sta-large` |
