@@ -241,10 +241,17 @@ Every layout below was made under the present constraints, with the clock
 uncertainty and the hold margin, and timed by ``syn/pnr/signoff.tcl``.
 Slack is in ps, areas are in um2, and the cell count includes the buffers
 and clock tree of the flow but not the tap and filler cells. The last
-column gives the commit whose RTL was laid out. The RTL of each unit is
-unchanged from that commit to the present one, except that the RAM wrapper
-has since gained the registered write port of the ring, which leaves the
-netlist of every other wrapper instance byte for byte as it was.
+column gives the commit whose RTL was laid out. Since those commits the
+RAM wrapper has gained the registered write port of the ring, which leaves
+the netlist of every other wrapper instance byte for byte as it was, and
+several units have gained the ``RADIX`` parameter. At ``RADIX = 2`` their
+logic was proved unchanged by Yosys equivalence (``equiv_induct``) for
+``ftd_bm``, ``ftd_llr``, ``ftd_ring``, ``ftd_pi`` (its stream),
+``ftd_siso_sched`` and ``ftd_siso_inbuf``. ``ftd_siso_sched`` has also
+gained unused ports. In ``ftd_csr`` the change is one bit of the ``BUILD``
+constant, which is 0 at radix-2. ``ftd_ctl_seq`` was not proved, but its
+radix-2 outputs in ``test-engine`` are the same cycle for cycle and its cell
+count after optimization is unchanged.
 
 ==========================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 Unit                         Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result  RTL
@@ -261,6 +268,7 @@ Unit                         Cells  Die area  Cell area  Macros  WC setup  WC ho
 ``ftd_siso_unit``           16,333     4,208      1,963       0      +241    +68.6      +723    +10.9  pass    a4644f8
 ``ftd_siso_unit_backward``  16,872     4,374      2,033       0      +238    +75.4      +723     +8.7  pass    a4644f8
 ``ftd_pi``                  12,406    26,830      6,723      18    +1,209    +38.1    +1,654    +10.1  pass    a4644f8
+``ftd_ring_reduced``        31,705    33,589     12,016      27      +616    +37.7    +1,386     +4.3  pass    7bb01fb
 ==========================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 
 Every layout in the table has every net routed and no violation left by the
@@ -270,7 +278,11 @@ corner. The macros are six ``fakeregfile_64x64`` in ``ftd_siso_inbuf``,
 three ``fakeregfile_128x64`` in ``ftd_siso_seed`` and 18
 ``fakeregfile_128x64`` in ``ftd_pi``. The ``ftd_siso_unit`` row is the
 forward unit, and ``ftd_siso_unit_backward`` the acquisition and backward
-units, which set ``FORWARD`` to 0.
+units, which set ``FORWARD`` to 0. ``ftd_ring_reduced`` is the ring of the
+large build at a third of its depth (36,864 symbols, set by the ring's
+``SYMBOLS`` parameter through ``syn/pnr/ftd_ring_reduced.v``), with 27
+``fakeregfile_128x64`` in nine rows of the same three columns as the full
+ring.
 
 Unfinished layouts
 ~~~~~~~~~~~~~~~~~~
@@ -294,7 +306,10 @@ registered write port, places the slot masks as nets of 48 pins. It had
 repair), and hold repair against the new uncertainty inserted 7,561
 buffers. Global routing then ran its overflow iterations for over an hour,
 and the layout was stopped at the 18th of 30 to give ``ftd_sync`` the
-memory it needed. No layout at a reduced ring depth has been made.
+memory it needed. After these attempts the ring was laid out at a third of
+its depth with the same macro shapes and columns, and that layout passes
+(``ftd_ring_reduced`` in the table). Its detailed route still needed about
+15 GB and four passes to clear 9,867 violations.
 
 ``ftd_sync``. The first
 layout, under the former constraints, ended global routing 15 ps short of
@@ -309,7 +324,14 @@ of setup after clock tree synthesis (658 hold buffers) and +50 ps after
 global routing. Its detailed route needed about 15 GB and ended its first
 pass with 15,825 violations. It was stopped in the second pass, at 12,211
 violations, because it could not finish in the time left beside the other
-layouts.
+layouts. The fourth layout, on the same RTL at 40 % utilization, reached
+detailed routing in 14 minutes, but its first pass grew to 14.6 GB with
+6,465 violations at 70 % and the kernel ended it for lack of memory.
+Because ``ftd_sync`` is past 40,000 cells, its sub-units are also in
+``PNR_BLOCKS`` (``ftd_sync_corr``, ``ftd_sync_prep``, ``ftd_sync_decide``
+and ``ftd_sync_frame``). The correlator alone has 46,186 cells, and its
+first layout was stopped at the start of detailed routing to keep memory
+for the ring. The other three have not been run.
 
 ``ftd_llr`` (one engine's unit, four ``fakeregfile_128x64`` and one
 ``fakeregfile_32x46``). The first layout stopped in clock tree synthesis at
@@ -324,16 +346,18 @@ and fails by 2.4 ps of hold at BC. The failing path runs from the flop
 of a decision-bank macro, whose clock pin is reached 27 ps after the flop's
 at BC. The hold margin of 10 ps did not cover that skew after the detailed
 route. A larger hold margin for this unit, or a delay cell on the macro
-write enables, is the likely fix and has not been tried. An earlier run of
-this round was ended by the kernel for lack of memory in detailed
-routing.
+write enables, is the likely fix. The unit now has a hold margin of 35 ps
+(``PNR_FLOW_ftd_llr``). Its first layout with that margin was stopped for
+memory in detailed routing, and the second had not finished when these
+figures were written.
 
 ``ftd_engine_channel`` is the channel RAM of one engine (the wrapper
 instance the engine holds, 42 ``fakeregfile_128x64``), laid out as a block
 of its own because the engine level is too large for one layout. Its first
 layout was -1,058 ps short of setup after clock tree synthesis, repair after
 global routing reached +14.5 ps (5,536 cells), and it was stopped in the
-first pass of detailed routing, at 8.6 GB, to give ``ftd_ring`` memory.
+first pass of detailed routing, at 8.6 GB, to give ``ftd_ring`` memory. It
+has not been run again.
 
 ``ftd_siso`` is laid out whole and flat, macros included, so that its glue
 (branch metrics, alpha buffer, termination) is timed. Its first layout had
@@ -342,7 +366,12 @@ buffers), and it was stopped in global routing because its detailed route
 (about 18 GB for 60,000 cells) could not share the machine with the other
 layouts. The earlier attempt with its sub-units as hard blocks did not
 land: their abstracts block M7 above their M6 supply pins, and the block
-inputs needed 230 to 270 ps of hold repair.
+inputs needed 230 to 270 ps of hold repair. It has not been run again.
+
+``ftd_siso_unit_radix4`` is the radix-4 forward recursion unit with
+log-MAP. Its first layout needed 22 minutes of timing repair after clock
+tree synthesis and had not finished when these figures were written.
+``ftd_llr`` and ``ftd_pi`` have not been laid out at ``RADIX = 4``.
 
 Gate level
 ----------
