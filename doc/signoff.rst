@@ -325,7 +325,7 @@ global routing. Its detailed route needed about 15 GB and ended its first
 pass with 15,825 violations. It was stopped in the second pass, at 12,211
 violations, because it could not finish in the time left beside the other
 layouts. The fourth layout, on the same RTL at 40 % utilization, reached
-detailed routing in 14 minutes, but its first pass grew to 14.6 GB with
+detailed routing in under half an hour, but its first pass grew to 14.6 GB with
 6,465 violations at 70 % and the kernel ended it for lack of memory.
 Because ``ftd_sync`` is past 40,000 cells, its sub-units are also in
 ``PNR_BLOCKS`` (``ftd_sync_corr``, ``ftd_sync_prep``, ``ftd_sync_decide``

@@ -130,7 +130,7 @@ after `make harness-large`.
 | Same, small build | 0 or more | +521 ps (into `ftd_in`, `ftd_sync` +678 ps) | `make sta-small` |
 | Cells and area (cells plus macros), large build | reported | 492,937 cells, 167,243 um2 (siso 250,568, llr 86,996, sync 48,457 cells), on the RTL before the `ftd_sync` boundary registers and the ring's write stage | `make synth` |
 | Cells and area (cells plus macros), small build | reported | 181,095 cells, 71,242 um2 (siso 57,267, sync 33,370, ring 24,839 cells) | `make synth-small` |
-| Unit layouts at 3.0 ns with 50 ps setup and 20 ps hold uncertainty, routed and timed at the WC and BC corners | every block of `PNR_BLOCKS` passes | 12 of 17 pass: `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_csr`, `ftd_in`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed`, `ftd_siso_unit`, `ftd_siso_unit_backward` and `ftd_pi` (dies of 269 to 26,830 um2, worst slack +238 ps setup and +5.6 ps hold). `ftd_llr` fails by 2.4 ps of hold at BC. `ftd_sync`, `ftd_ring`, `ftd_engine_channel` and `ftd_siso` were stopped before the end of routing, see the known issues | `make pnr` |
+| Unit layouts at 3.0 ns with 50 ps setup and 20 ps hold uncertainty, routed and timed at the WC and BC corners | every block of `PNR_BLOCKS` passes | 13 of 23 pass: `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_csr`, `ftd_in`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed`, `ftd_siso_unit`, `ftd_siso_unit_backward`, `ftd_pi` and `ftd_ring_reduced` (dies of 269 to 33,589 um2, worst slack +238 ps setup and +4.3 ps hold). The others are in the release status below | `make pnr` |
 | Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass | `make gates-reset` |
 | Small-build netlist in the top-level harness (rate 1/3, N = 256, 3 frames) | matches the model | 3 frame records, all match the model and decode as sent, no gap inside a record, 8 register reads at their lag bound | `make gates-harness` |
 | Wrong acquisition, single marker, N = 1,784, F = 96, B = 5,460, at Eb/N0 = -0.634 dB where the union bound is 1e-2 | bound plus two standard errors | 7.50e-3 small (limit 1.158e-2), 8.25e-3 large (limit 1.165e-2), 12,000 trials each, RTL and model agree in every trial | `make sync-target` |
@@ -174,11 +174,13 @@ layouts still missing, with their best figures (see the sign-off chapter):
 
 | Block | Best figure | Make target |
 |---|---|---|
-| `ftd_llr` | routed clean, 2.4 ps short of hold at BC | `make pnr-ftd_llr` |
-| `ftd_sync` | +50 ps setup after global routing, detailed route stopped in its second pass (12,211 violations) | `make pnr-ftd_sync` |
-| `ftd_ring` | +638 ps setup after clock tree synthesis, global routing stopped in its overflow iterations | `make pnr-ftd_ring` |
+| `ftd_llr` | routed clean, 2.4 ps short of hold at BC with a 10 ps hold margin; the run with a 35 ps margin had not finished | `make pnr-ftd_llr` |
+| `ftd_sync` | +50 ps setup after global routing, detailed route stopped in its second pass (12,211 violations); a run at 40 % utilization was ended by the kernel in its first pass at 14.6 GB | `make pnr-ftd_sync` |
+| `ftd_sync_corr`, `ftd_sync_prep`, `ftd_sync_decide`, `ftd_sync_frame` (the sub-units of `ftd_sync`, past 40,000 cells) | `ftd_sync_corr` (46,186 cells) stopped at the start of detailed routing for memory, the others not run | `make pnr-ftd_sync_corr` and the others |
+| `ftd_ring` at full depth | +638 ps setup after clock tree synthesis, global routing stopped in its overflow iterations; at a third of its depth (`ftd_ring_reduced`) the layout passes | `make pnr-ftd_ring` |
 | `ftd_engine_channel` | +14.5 ps setup after global routing, detailed route stopped in its first pass | `make pnr-ftd_engine_channel` |
 | `ftd_siso` (flat) | +487 ps setup after clock tree synthesis, stopped in global routing | `make pnr-ftd_siso` |
+| `ftd_siso_unit_radix4` | first layout not finished | `make pnr-ftd_siso_unit_radix4` |
 
 ## Known issues
 
@@ -226,21 +228,24 @@ layouts still missing, with their best figures (see the sign-off chapter):
 - The throughput figures rest on short runs: two rounds of the four engines
   in the large build and three frame periods in the small build, measured
   from the second round on because the engines start together.
-- Detailed routing needs about 15 GB for `ftd_sync` and 8 to 9 GB for
-  `ftd_llr`, `ftd_pi` and `ftd_engine_channel`, and it needed over 13 GB for
-  `ftd_ring` before its write stage, so on this 23 GB machine only one or two
-  of them fit at once. Of the layouts in the release table, `ftd_sync`,
-  `ftd_ring`, `ftd_engine_channel` and `ftd_siso` were stopped to give
-  another layout memory or for time, and one `ftd_llr` run was ended by the
-  kernel. These runs are not counted as attempts.
-- `ftd_llr` fails hold at BC by 2.4 ps on a path from a flop of
+- Detailed routing needs about 15 GB for `ftd_sync` and for the ring at a
+  third of its depth, and 8 to 9 GB for `ftd_llr`, `ftd_pi` and
+  `ftd_engine_channel`, so on this 23 GB machine only one or two of them fit
+  at once, and none beside the test builds of a working session. Of the
+  layouts in the release table, several were stopped to give another
+  layout memory or for time, and two were ended by the kernel. Runs stopped
+  for memory are not counted as attempts.
+- `ftd_llr` failed hold at BC by 2.4 ps on a path from a flop of
   `ftd_llr_check` into a decision-bank macro's write enable, where the
   macro's clock pin is 27 ps later than the flop's. Its second layout,
-  before the clock uncertainty, failed the same check by 0.012 ps.
-- The third `ftd_ring` layout, with the registered write port, needed
-  7,561 hold buffers against the new hold uncertainty, and its global
-  routing was still removing overflow after an hour. No layout at a reduced
-  ring depth has been made.
+  before the clock uncertainty, failed the same check by 0.012 ps. Its hold
+  margin is now 35 ps, and no layout with that margin has finished.
+- The full ring has no passing layout. Its two layouts under the former
+  constraints failed, and the third, with the registered write port,
+  needed 7,561 hold buffers against the new hold uncertainty and was still
+  removing global routing overflow after an hour. The ring passes at a
+  third of its depth (`ftd_ring_reduced`), with the same macro shapes and
+  columns.
 - The clock uncertainty (50 ps setup, 20 ps hold) is the budget for skew
   between units on the subsystem's tree. That tree has not been built, so
   the budget is assumed, not measured.
