@@ -136,12 +136,12 @@ after `make harness-large`.
 | Wrong acquisition, single marker, N = 1,784, F = 96, B = 5,460, at Eb/N0 = -0.634 dB where the union bound is 1e-2 | bound plus two standard errors | 7.50e-3 small (limit 1.158e-2), 8.25e-3 large (limit 1.165e-2), 12,000 trials each, RTL and model agree in every trial | `make sync-target` |
 | Gap to the floating-point decoder at FER 1e-2, N = 1,784, rate 1/2 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.16 dB small (2,000 frames per point) | `make model_accuracy` |
 | Same at rate 1/6 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.25 dB small (2,000 frames per point) | `make model_accuracy` |
-| Line coverage of the RTL, both builds and the radix-4 units | 90 % or more | 100.0 % (561 of 561 line points) | `make coverage` |
-| Branch coverage of the RTL, both builds and the radix-4 units | 90 % or more | 100.0 % (1,048 of 1,048 branch points) | `make coverage` |
+| Line coverage of the RTL, both builds and both radix-4 configurations | 90 % or more | 100.0 % (630 of 630 line points) | `make coverage` |
+| Branch coverage of the RTL, both builds and both radix-4 configurations | 90 % or more | 100.0 % (1,260 of 1,260 branch points) | `make coverage` |
 | Cover points of the test plan hit | all 52 | 52 of 52 | `make coverage` |
-| Formal proofs | pass, full where possible | 6 full: `ftd_fifo`, `ftd_ctl` and `ftd_csr` handshakes (abc pdr), `ftd_ring` (induction, bitwuzla), `ftd_pi_llr` at N = 20 (induction, yices), `ftd_out_full` with runs of up to 31 drops (induction, bitwuzla). 1 bounded: `ftd_out` to 18 cycles. 4 cover runs reach their targets | `make formal` |
-| Mutants | killed, or proved equivalent, at most two waived | 30 run, 27 killed, 3 proved equivalent, none waived | `make mutants`, `make mutants-equiv` |
-| `.ci/run` on this 8-core machine | about 30 minutes | 13 minutes held to four cores (lint 11 s, elab 7 s, test 407 s with 93 targets, coverage 29 s, formal 57 s, mutants 275 s, mutants-equiv 11 s), with four layouts and a gate-level build running beside it | `.ci/run` under `taskset -c 4-7` |
+| Formal proofs | pass, full where possible | 10 full: `ftd_fifo`, `ftd_ctl` and `ftd_csr` handshakes and `ftd_ctl_radix4` (abc pdr), `ftd_ring` and `ftd_ring_r4` (induction, bitwuzla), `ftd_pi_llr` at N = 20 (induction, yices), `ftd_out_full` with runs of up to 31 drops, `ftd_pi_xbank` and `ftd_pi_xbank_progress` at N = 12 to 20 (induction, bitwuzla). 1 bounded: `ftd_out` to 18 cycles. 5 cover runs reach their targets | `make formal` |
+| Mutants | killed, or proved equivalent, at most two waived | 40 run (10 of them drawn on the radix-4 RTL), 37 killed, 3 proved equivalent, none waived | `make mutants`, `make mutants-equiv` |
+| `.ci/run` on this 8-core machine | about 30 minutes | 44 minutes (lint 77 s, elab 42 s, test 1,987 s with 121 targets, coverage 39 s, formal 162 s, mutants 311 s, mutants-equiv 13 s), with two layouts, two syntheses and a harness sweep running beside it; 13 minutes held to four cores before the radix-4 configurations joined CI | `.ci/run` |
 | `.ci/run` held to two cores | well inside 2 hours | 61 minutes on an earlier commit, before the parallel stages and the new tests (lint 36 s, elab 22 s, test 2,030 s, coverage 42 s, formal 261 s, mutants 1,274 s) | `.ci/run` under `taskset -c 6,7` |
 | Release sweep: seeded random harness runs | no mismatch, loss or hang | 131 runs (86 small, 45 large), 2,580 frame records and 24 drop records, no failure | `make harness-sweep-large`, `make harness-sweep-small` |
 | Drop run split over records, small build | records split as the interface chapter states, every frame covered once | 65,766 dropped frames in one held run, left as two drop records of 65,535 and 231 frames with the time of the first, 34 frame records matching the model | `make harness-droprun-small` |
@@ -161,8 +161,10 @@ markers (the reset value of `PROF_GAIN`), on three points per curve (1.1,
 frames each. The points just below FER 1e-2 hold only a few frame errors, so
 the gaps are good to a few hundredths of a dB. The CI times were taken from
 clean clones with an empty HOME while layouts ran on the other cores. The
-four-core run is of the present tests, proofs and RTL. The two-core run is
-older and has not been repeated.
+44-minute run is of the present tests, proofs and RTL, on a machine loaded
+to about 14 runnable jobs on its 8 cores, and has not been repeated on an
+idle machine. The two-core run is older and has not been repeated, so the
+two-hour bound on two cores is not shown for the present tests.
 
 ## Release status
 
