@@ -287,9 +287,10 @@ layouts still missing, with their best figures (see the sign-off chapter):
 - `make lint` reads the RAM wrappers without `FTD_ASAP7_MACROS`, so their
   macro path is compiled only by `test-common-ram-macros` at its own sizes and
   by the syntheses.
-- `.ci/run` took 47 minutes held to four cores of this machine, against an
-  aim of half an hour, with three to five layouts running beside it. It has
-  not been timed on the whole machine idle.
+- `.ci/run` took 44 minutes on this machine with the radix-4 configurations
+  in CI, against an aim of half an hour, while two layouts, two syntheses
+  and a harness sweep ran beside it (test alone 1,987 s). It has not been
+  timed on an idle machine or on two cores since the radix-4 tests joined.
 - The full output proof (`dv/formal/ftd_out_full_formal.sv`) repeats about
   70 lines of the bounded proof's wrapper (the unit's instance and its
   input rules), and the two must be kept in step by hand.
