@@ -389,7 +389,8 @@ in ``syn/models``.
   Verilator and runs a rate 1/3 case of 3 frames against the model.
 
 Both tests pass on the small-build netlist of ``make synth-small`` on the
-present RTL (181,095 cells). The harness case runs with the update-lag and
+RTL before the radix-4 configurations (f401f61, 181,095 cells). They have
+not been run on a netlist with the ``RADIX`` parameter. The harness case runs with the update-lag and
 record-gap checks and ends with 3 frame records that match the model and
 decode as sent, in 72,902 cycles, with no gap inside a record and every
 register read at its lag bound matching. The Verilator build of the netlist

@@ -148,8 +148,9 @@ after `make harness-large`.
 | Resets at random points of the traffic | no mismatch, loss or hang, reset values after every reset | 33 runs with 337 resets and 455 frame records in the large build, 30 runs with 338 resets and 454 frame records in the small build, no failure | `make harness-resets-large`, `make harness-resets-small` |
 | Sweep at N = 8,920, large build | no mismatch, loss or hang | 18 runs, 171 frame records (5 to 14 per run), no failure | `make harness-sweep-large SWEEP_N=8920 SWEEP_SCALE=3 SWEEP_MAX_FRAMES=12 SWEEP_FIRST=1001` |
 
-The small-build synthesis figures come from `make synth-small` on the
-present RTL, and the large-build ones from `make synth` on the RTL before
+The small-build synthesis figures come from `make synth-small` on the RTL
+before the radix-4 configurations (f401f61), whose radix-2 logic has changed
+since only as the sign-off chapter states, and the large-build ones from `make synth` on the RTL before
 the `ftd_sync` boundary registers and the ring's registered write port,
 with the RAM mapping of the sign-off chapter. `make synth` counts arrays that Yosys
 infers as memories, so the ingress line, which is built as a shift register,
@@ -171,7 +172,8 @@ two-hour bound on two cores is not shown for the present tests.
 Release 1.0 is withheld until every block of `PNR_BLOCKS` passes `make pnr`
 at both corners under the present unit constraints, which add 50 ps of
 setup and 20 ps of hold uncertainty. The gate-level tests pass on the
-netlist of the present RTL, and no data corruption or hang is known. The
+small-build netlist of the RTL before the radix-4 configurations, and no
+data corruption or hang is known. The
 layouts still missing, with their best figures (see the sign-off chapter):
 
 | Block | Best figure | Make target |
