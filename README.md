@@ -121,8 +121,9 @@ after `make harness-large`.
 | Throughput, large-r4, V = 80 | 2.15 cycles per bit or less | 2.113 (75,385 cycles per engine frame against a budget of 75,446, no hold, 192 starve cycles per frame) | `make perf` (`harness-perf-large-r4`) |
 | Throughput, small-r4, V = 80 | 8.5 cycles per bit or less | 8.454 (75,409 cycles per frame against a budget of 75,494) | `make perf` (`harness-perf-small-r4`) |
 | Throughput at N = 8,920 with a random and with the stride table | reported | random 2.116 (large-r4) and 8.468 (small-r4), stride 3.132 and 12.533, with the stall counts in the verification chapter | `make harness-perf-table` |
+| Cells, area and slow-corner slack at 3.0 ns before placement, small-r4 | reported, slack 0 or more | 284,334 cells, 85,804 um2 (siso 121,022, llr 41,758, sync 33,187 cells), worst slack +521 ps (into `ftd_in`, `ftd_siso` +926 ps), on the RTL of 06fa018 before the radix-4 copies were merged | `make synth-small-r4` |
 | Storage arrays, large-r4 | 2.6 Mbit or less | 2,583,976 bits in arrays of 512 bits or more (as the large build), plus the 1,536-bit ingress line and 10,578 bits in smaller arrays: 2,596,090 in all | memory list of `make synth-large-r4` |
-| Storage arrays, small-r4 | 1.25 Mbit or less | 1,241,520 bits in arrays of 512 bits or more (as the small build), plus the ingress line and 4,229 bits in smaller arrays: 1,247,285 in all, measured with the former six-entry write queues | memory list of `make synth-small-r4` |
+| Storage arrays, small-r4 | 1.25 Mbit or less | 1,241,520 bits in arrays of 512 bits or more (as the small build), plus the ingress line and 4,229 bits in smaller arrays: 1,247,285 in all, measured with the former six-entry write queues | `make synth-small-r4` |
 | Radix-4 frames against the model | every frame bit for bit | 18 CI runs and 50 of the 52 runs of the full set match in every record; 273 random and reset sweep runs (4,536 frame records, 867 resets) match in every record, and three of them fail the bench's end-of-run counter check through the model fault in the known issues | `make test`, `make harness-r4-full`, `make harness-sweep-large-r4` and the other radix-4 sweeps |
 | Storage arrays of 512 bits or more, large build | 2.6 Mbit or less | 2,583,976 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
 | Storage arrays of 512 bits or more, small build | 1.25 Mbit or less | 1,241,520 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
@@ -188,12 +189,12 @@ layouts still missing, with their best figures (see the sign-off chapter):
 
 ## Known issues
 
-- `make synth-large-r4` and `make synth-small-r4` did not finish within
-  the session that built the radix-4 configurations (the ABC pass of
-  `ftd_sync_corr` alone ran for over an hour on the loaded machine). Their
-  memory lists were written and are given in the results, but their cells
-  per unit and their slow-corner timing have not been measured. The radix-4
-  recursion unit is timed alone by `make synth-acs`.
+- `make synth-large-r4` was stopped after its memory list, so the cells per
+  unit and the slow-corner timing of large-r4 have not been measured. The
+  small-r4 synthesis took over two hours on the loaded machine, most of it
+  in the ABC pass of `ftd_sync_corr`, and it ran on the RTL before the
+  radix-4 copies were merged back into the radix-2 modules. Its figures
+  have not been taken again on the present RTL.
 - At `RADIX = 4` only `ftd_siso_unit_radix4` has a layout block. `ftd_llr`
   and `ftd_pi` have not been laid out at `RADIX = 4`.
 - After an apply with the derandomizer on, `ftd_bm` at radix-4 needs 48
