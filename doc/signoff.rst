@@ -269,14 +269,18 @@ Unit                         Cells  Die area  Cell area  Macros  WC setup  WC ho
 ``ftd_siso_unit_backward``  16,872     4,374      2,033       0      +238    +75.4      +723     +8.7  pass    a4644f8
 ``ftd_pi``                  12,406    26,830      6,723      18    +1,209    +38.1    +1,654    +10.1  pass    a4644f8
 ``ftd_ring_reduced``        31,705    33,589     12,016      27      +616    +37.7    +1,386     +4.3  pass    7bb01fb
+``ftd_llr``                 29,645    10,439      5,145       5      +814    +56.8    +1,088    +30.6  pass    585288a
 ==========================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 
 Every layout in the table has every net routed and no violation left by the
 detailed router. The hold slack at BC sits near the 10 ps margin above the
 uncertainty on most units, which shows that hold repair works at the fast
 corner. The macros are six ``fakeregfile_64x64`` in ``ftd_siso_inbuf``,
-three ``fakeregfile_128x64`` in ``ftd_siso_seed`` and 18
-``fakeregfile_128x64`` in ``ftd_pi``. The ``ftd_siso_unit`` row is the
+three ``fakeregfile_128x64`` in ``ftd_siso_seed``, 18
+``fakeregfile_128x64`` in ``ftd_pi``, and four ``fakeregfile_128x64`` and
+one ``fakeregfile_32x46`` in ``ftd_llr``. The ``ftd_llr`` layout was made on
+the RTL before its radix-4 check stage was merged into ``ftd_llr_check``,
+and its radix-2 logic is proved the same as the present one. The ``ftd_siso_unit`` row is the
 forward unit, and ``ftd_siso_unit_backward`` the acquisition and backward
 units, which set ``FORWARD`` to 0. ``ftd_ring_reduced`` is the ring of the
 large build at a third of its depth (36,864 symbols, set by the ring's
@@ -334,7 +338,7 @@ first layout was stopped at the start of detailed routing to keep memory
 for the ring. The other three have not been run.
 
 ``ftd_llr`` (one engine's unit, four ``fakeregfile_128x64`` and one
-``fakeregfile_32x46``). The first layout stopped in clock tree synthesis at
+``fakeregfile_32x46``) now passes, and its history is kept here. The first layout stopped in clock tree synthesis at
 its hold buffer limit, because the port delays were then taken from the
 clock port. The second, with the port delays taken from a flop clock pin
 and no uncertainty, routed clean and failed by 0.012 ps of hold at BC. The
@@ -348,8 +352,8 @@ at BC. The hold margin of 10 ps did not cover that skew after the detailed
 route. A larger hold margin for this unit, or a delay cell on the macro
 write enables, is the likely fix. The unit now has a hold margin of 35 ps
 (``PNR_FLOW_ftd_llr``). Its first layout with that margin was stopped for
-memory in detailed routing, and the second had not finished when these
-figures were written.
+memory in detailed routing, and the second passes (``ftd_llr`` in the
+table, 1,624 hold buffers inserted after clock tree synthesis).
 
 ``ftd_engine_channel`` is the channel RAM of one engine (the wrapper
 instance the engine holds, 42 ``fakeregfile_128x64``), laid out as a block

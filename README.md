@@ -131,7 +131,7 @@ after `make harness-large`.
 | Same, small build | 0 or more | +521 ps (into `ftd_in`, `ftd_sync` +678 ps) | `make sta-small` |
 | Cells and area (cells plus macros), large build | reported | 492,937 cells, 167,243 um2 (siso 250,568, llr 86,996, sync 48,457 cells), on the RTL before the `ftd_sync` boundary registers and the ring's write stage | `make synth` |
 | Cells and area (cells plus macros), small build | reported | 181,095 cells, 71,242 um2 (siso 57,267, sync 33,370, ring 24,839 cells) | `make synth-small` |
-| Unit layouts at 3.0 ns with 50 ps setup and 20 ps hold uncertainty, routed and timed at the WC and BC corners | every block of `PNR_BLOCKS` passes | 13 of 23 pass: `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_csr`, `ftd_in`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed`, `ftd_siso_unit`, `ftd_siso_unit_backward`, `ftd_pi` and `ftd_ring_reduced` (dies of 269 to 33,589 um2, worst slack +238 ps setup and +4.3 ps hold). The others are in the release status below | `make pnr` |
+| Unit layouts at 3.0 ns with 50 ps setup and 20 ps hold uncertainty, routed and timed at the WC and BC corners | every block of `PNR_BLOCKS` passes | 14 of 23 pass: `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_csr`, `ftd_in`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed`, `ftd_siso_unit`, `ftd_siso_unit_backward`, `ftd_pi`, `ftd_llr` (35 ps hold margin) and `ftd_ring_reduced` (dies of 269 to 33,589 um2, worst slack +238 ps setup and +4.3 ps hold). The others are in the release status below | `make pnr` |
 | Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass | `make gates-reset` |
 | Small-build netlist in the top-level harness (rate 1/3, N = 256, 3 frames) | matches the model | 3 frame records, all match the model and decode as sent, no gap inside a record, 8 register reads at their lag bound | `make gates-harness` |
 | Wrong acquisition, single marker, N = 1,784, F = 96, B = 5,460, at Eb/N0 = -0.634 dB where the union bound is 1e-2 | bound plus two standard errors | 7.50e-3 small (limit 1.158e-2), 8.25e-3 large (limit 1.165e-2), 12,000 trials each, RTL and model agree in every trial | `make sync-target` |
@@ -179,7 +179,6 @@ layouts still missing, with their best figures (see the sign-off chapter):
 
 | Block | Best figure | Make target |
 |---|---|---|
-| `ftd_llr` | routed clean, 2.4 ps short of hold at BC with a 10 ps hold margin; the run with a 35 ps margin had not finished | `make pnr-ftd_llr` |
 | `ftd_sync` | +50 ps setup after global routing, detailed route stopped in its second pass (12,211 violations); a run at 40 % utilization was ended by the kernel in its first pass at 14.6 GB | `make pnr-ftd_sync` |
 | `ftd_sync_corr`, `ftd_sync_prep`, `ftd_sync_decide`, `ftd_sync_frame` (the sub-units of `ftd_sync`, past 40,000 cells) | `ftd_sync_corr` (46,186 cells) stopped at the start of detailed routing for memory, the others not run | `make pnr-ftd_sync_corr` and the others |
 | `ftd_ring` at full depth | +638 ps setup after clock tree synthesis, global routing stopped in its overflow iterations; at a third of its depth (`ftd_ring_reduced`) the layout passes | `make pnr-ftd_ring` |
@@ -240,11 +239,10 @@ layouts still missing, with their best figures (see the sign-off chapter):
   layouts in the release table, several were stopped to give another
   layout memory or for time, and two were ended by the kernel. Runs stopped
   for memory are not counted as attempts.
-- `ftd_llr` failed hold at BC by 2.4 ps on a path from a flop of
-  `ftd_llr_check` into a decision-bank macro's write enable, where the
-  macro's clock pin is 27 ps later than the flop's. Its second layout,
-  before the clock uncertainty, failed the same check by 0.012 ps. Its hold
-  margin is now 35 ps, and no layout with that margin has finished.
+- `ftd_llr` passes only with a hold margin of 35 ps of its own
+  (`PNR_FLOW_ftd_llr`), because its decision-bank macros take their clock
+  about 27 ps after the flops that drive their write enables. With the
+  shared 10 ps margin it failed hold at BC by 2.4 ps.
 - The full ring has no passing layout. Its two layouts under the former
   constraints failed, and the third, with the registered write port,
   needed 7,561 hold buffers against the new hold uncertainty and was still
