@@ -118,7 +118,7 @@ after `make harness-large`.
 | Throughput, small build, V = 80 | 17.0 cycles per bit or less | 16.888 | `make perf` |
 | Throughput, large build, V = 128 | not claimed | 4.264 | `make perf` |
 | Throughput, small build, V = 128 | not claimed | 17.060 | `make perf` |
-| Throughput, large-r4, V = 80 | 2.15 cycles per bit or less | 2.113 (75,385 cycles per engine frame against a budget of 75,446, no hold, 192 starve cycles per frame) | `make perf` (`harness-perf-large-r4`) |
+| Throughput, large-r4, V = 80 | 2.15 cycles per bit or less | 2.113 (75,385 cycles per engine frame against a budget of 75,446, no hold, 24 starve cycles per frame) | `make perf` (`harness-perf-large-r4`) |
 | Throughput, small-r4, V = 80 | 8.5 cycles per bit or less | 8.454 (75,409 cycles per frame against a budget of 75,494) | `make perf` (`harness-perf-small-r4`) |
 | Throughput at N = 8,920 with a random and with the stride table | reported | random 2.116 (large-r4) and 8.468 (small-r4), stride 3.132 and 12.533, with the stall counts in the verification chapter | `make harness-perf-table` |
 | Cells, area and slow-corner slack at 3.0 ns before placement, small-r4 | reported, slack 0 or more | 284,334 cells, 85,804 um2 (siso 121,022, llr 41,758, sync 33,187 cells), worst slack +521 ps (into `ftd_in`, `ftd_siso` +926 ps), on the RTL of 06fa018 before the radix-4 copies were merged | `make synth-small-r4` |
