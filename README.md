@@ -235,7 +235,7 @@ layouts still missing, with their best figures (see the sign-off chapter):
 - Detailed routing needs about 15 GB for `ftd_sync` and for the ring at a
   third of its depth, and 8 to 9 GB for `ftd_llr`, `ftd_pi` and
   `ftd_engine_channel`, so on this 23 GB machine only one or two of them fit
-  at once, and none beside the test builds of a working session. Of the
+  at once, and none beside a full set of test builds. Of the
   layouts in the release table, several were stopped to give another
   layout memory or for time, and two were ended by the kernel. Runs stopped
   for memory are not counted as attempts.
