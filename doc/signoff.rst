@@ -373,8 +373,15 @@ land: their abstracts block M7 above their M6 supply pins, and the block
 inputs needed 230 to 270 ps of hold repair. It has not been run again.
 
 ``ftd_siso_unit_radix4`` is the radix-4 forward recursion unit with
-log-MAP. Its first layout needed 22 minutes of timing repair after clock
-tree synthesis and had not finished when these figures were written.
+log-MAP (49,938 cells after synthesis). Its first layout (RTL 585288a) was
+370 ps short of setup after clock tree synthesis and 378 ps short after
+global routing, on 192 endpoints, all of them the combinational outputs
+``next_metrics`` and ``mid_metrics``. These outputs carry the new metrics
+out of the ACS to the core's alpha buffer and seed store, and the unit
+constraints give them the 900 ps output delay of a port between units. The
+layout was stopped in the first pass of detailed routing, because setup
+cannot improve there. Registering those outputs, or laying the unit out
+with the core logic they feed, is the next step.
 ``ftd_llr`` and ``ftd_pi`` have not been laid out at ``RADIX = 4``.
 
 Gate level

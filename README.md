@@ -184,7 +184,7 @@ layouts still missing, with their best figures (see the sign-off chapter):
 | `ftd_ring` at full depth | +638 ps setup after clock tree synthesis, global routing stopped in its overflow iterations; at a third of its depth (`ftd_ring_reduced`) the layout passes | `make pnr-ftd_ring` |
 | `ftd_engine_channel` | +14.5 ps setup after global routing, detailed route stopped in its first pass | `make pnr-ftd_engine_channel` |
 | `ftd_siso` (flat) | +487 ps setup after clock tree synthesis, stopped in global routing | `make pnr-ftd_siso` |
-| `ftd_siso_unit_radix4` | first layout not finished | `make pnr-ftd_siso_unit_radix4` |
+| `ftd_siso_unit_radix4` | 378 ps short of setup after global routing, on its combinational `next_metrics` and `mid_metrics` outputs under the 900 ps output delay of the unit constraints | `make pnr-ftd_siso_unit_radix4` |
 
 ## Known issues
 
