@@ -48,6 +48,27 @@ ifeq ($(BLOCK),ftd_ring_reduced)
 export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_ring_reduced.v
 endif
 
+# Radix-4 recursion unit with the flops its outputs feed
+# The unit's next-metric outputs are combinational two-step paths that end
+# at flops of ftd_siso one select away, so the 70 percent port budget of the
+# unit constraints does not apply to them. Laid out alone, the unit missed
+# setup on those outputs, so it is laid out with the select and the flops.
+ifeq ($(BLOCK),ftd_siso_unit_radix4_capture)
+export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_siso_unit_radix4_capture.v
+endif
+
+# Units at RADIX = 4
+# ftd_llr and ftd_pi are laid out a second time with RADIX set to 4, under
+# their own block names.
+ifeq ($(BLOCK),ftd_llr_radix4)
+export DESIGN_NAME = ftd_llr
+export VERILOG_TOP_PARAMS = RADIX 4
+endif
+ifeq ($(BLOCK),ftd_pi_radix4)
+export DESIGN_NAME = ftd_pi
+export VERILOG_TOP_PARAMS = RADIX 4
+endif
+
 # Slow corner for synthesis and repair, both corners for sign-off
 export CORNER = WC
 export CORNERS = WC BC

@@ -6,12 +6,13 @@ PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
 PNR_BLOCKS ?= ftd_ctl_sched ftd_ctl_seq ftd_out ftd_bm ftd_in ftd_pi ftd_csr \
   ftd_siso_sched ftd_siso_seed ftd_siso_inbuf ftd_siso_unit ftd_siso_unit_backward ftd_ring ftd_ring_reduced ftd_sync ftd_llr \
   ftd_engine_channel ftd_siso ftd_sync_corr ftd_sync_prep ftd_sync_decide ftd_sync_frame \
-  ftd_siso_unit_radix4
+  ftd_siso_unit_radix4 ftd_siso_unit_radix4_capture ftd_llr_radix4 ftd_pi_radix4
 
 # Floorplan of the units with macros
 PNR_UTILIZATION_ftd_ring := 35
 PNR_UTILIZATION_ftd_ring_reduced := 35
 PNR_UTILIZATION_ftd_pi := 25
+PNR_UTILIZATION_ftd_pi_radix4 := 25
 PNR_UTILIZATION_ftd_in := 40
 PNR_UTILIZATION_ftd_siso_seed := 35
 PNR_UTILIZATION_ftd_siso_inbuf := 35
@@ -33,6 +34,7 @@ PNR_UTILIZATION_ftd_sync := 40
 PNR_HALO_ftd_ring := 4 2
 PNR_HALO_ftd_ring_reduced := 4 2
 PNR_HALO_ftd_pi := 4 2
+PNR_HALO_ftd_pi_radix4 := 4 2
 PNR_HALO_ftd_engine_channel := 4 2
 
 # Harder timing repair for ftd_sync
@@ -50,6 +52,7 @@ PNR_FLOW_ftd_sync_corr := SKIP_LAST_GASP=0 SETUP_SLACK_MARGIN=50
 # The decision-bank macros take their clock about 27 ps after the flops that
 # drive their write enables, which ate the default margin at BC.
 PNR_FLOW_ftd_llr := HOLD_SLACK_MARGIN=35
+PNR_FLOW_ftd_llr_radix4 := HOLD_SLACK_MARGIN=35
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_BLOCKS))
 
