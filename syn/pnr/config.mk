@@ -56,6 +56,11 @@ endif
 ifeq ($(BLOCK),ftd_siso_unit_radix4_capture)
 export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_siso_unit_radix4_capture.v
 endif
+ifeq ($(BLOCK),ftd_siso_unit_radix4_backward)
+export DESIGN_NAME = ftd_siso_unit_radix4_capture
+export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_siso_unit_radix4_capture.v
+export VERILOG_TOP_PARAMS = FORWARD 0
+endif
 
 # Units at RADIX = 4
 # ftd_llr and ftd_pi are laid out a second time with RADIX set to 4, under

@@ -7,7 +7,9 @@
 // timed to the flop that takes it, not to a port budget of the unit
 // constraints.
 
-module ftd_siso_unit_radix4_capture (
+module ftd_siso_unit_radix4_capture #(
+    parameter FORWARD = 1
+) (
     clk,
     enable,
     c2,
@@ -50,7 +52,7 @@ module ftd_siso_unit_radix4_capture (
   wire [FTD_SM_VEC_W-1:0] next_metrics;
 
   ftd_siso_unit_radix4 #(
-      .FORWARD(1),
+      .FORWARD(FORWARD),
       .LOGMAP (1)
   ) u_unit (
       .clk(clk),
