@@ -1051,12 +1051,16 @@ both builds.
      - 542 of 542 (100 %)
      - 1,014 of 1,014 (100 %)
 
-Every one of the 52 cover points below was hit. The counters make a test
-build slower, because the generated model is 14 % (``ftd_csr``) to 55 %
-(``ftd_fifo``) larger. Built and run back to back on the same two cores,
-``test-common-fifo`` took 71 % to 83 % longer with them, ``test-out-small``
-58 % and ``test-bm`` 4 % to 68 %, and the ``ftd_csr`` testbench ran 30 %
-longer.
+The list holds 60 cover points. In the last full run, before the start-lane
+point was moved to the copy and given lanes 8 to 15, all 52 points then
+listed were hit. The four ``test-ring-*`` runs alone now hit every start
+lane, lanes 0 to 7 in both radix-2 builds and all 16 at ``RADIX`` = 4.
+
+The counters make a test build slower, because the generated model is 14 %
+(``ftd_csr``) to 55 % (``ftd_fifo``) larger. Built and run back to back on
+the same two cores, ``test-common-fifo`` took 71 % to 83 % longer with them,
+``test-out-small`` 58 % and ``test-bm`` 4 % to 68 %, and the ``ftd_csr``
+testbench ran 30 % longer.
 
 ``COVERAGE=0`` builds the tests without the counters. A binary built with
 coverage writes ``coverage.dat`` in the current folder when it is run by hand
@@ -1115,9 +1119,11 @@ the hits of every property.
    * - Consecutive drops in one record
      - Egress header word 0, count over 1
      - ``test-out-*`` long stalls
-   * - Codeword start offset mod 8, all eight values
-     - ``ftd_sync_desc_start`` at the ring
-     - ``test-ring-*`` every start lane
+   * - Start lane of a copy, 0 to 7, and 8 to 15 in the radix-4
+       configurations
+     - Start lane of the head frame in ``ftd_ring`` while ``ftd_ctl_assign``
+       is asserted
+     - ``test-ring-*`` every start lane, ``test-ring-*-r4`` for lanes 8 to 15
    * - Both polarities
      - ``ftd_sync_desc_flags`` bit 0
      - ``test-ring-*``, ``unit-sync`` inverted_stream, ``harness-*-invert``

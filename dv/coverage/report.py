@@ -46,6 +46,8 @@ def read_points(path):
             name = fields.get("o", "")
             if kind == "user":
                 name = re.sub(r"^.*?\bu_cover_", "u_cover_", fields.get("h", "")) or name
+                # Verilator joins a generate block to its cover point with __DOT__
+                name = name.replace("__DOT__", ".")
             key = (fields.get("f", ""), int(fields.get("l", 0)), fields.get("n", ""), kind, name)
             points[key] += int(match.group(2))
     return points

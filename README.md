@@ -139,7 +139,7 @@ after `make harness-large`.
 | Same at rate 1/6 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.25 dB small (2,000 frames per point) | `make model_accuracy` |
 | Line coverage of the RTL, both builds and both radix-4 configurations | 90 % or more | 100.0 % (630 of 630 line points) | `make coverage` |
 | Branch coverage of the RTL, both builds and both radix-4 configurations | 90 % or more | 100.0 % (1,260 of 1,260 branch points) | `make coverage` |
-| Cover points of the test plan hit | all 52 | 52 of 52 | `make coverage` |
+| Cover points of the test plan hit | all 60 | 52 of 52 in the last full run, before lanes 8 to 15 of the start lane were added, and all 16 start lanes in the four `test-ring-*` runs | `make coverage` |
 | Formal proofs | pass, full where possible | 10 full: `ftd_fifo`, `ftd_ctl` and `ftd_csr` handshakes and `ftd_ctl_radix4` (abc pdr), `ftd_ring` and `ftd_ring_r4` (induction, bitwuzla), `ftd_pi_llr` at N = 20 (induction, yices), `ftd_out_full` with runs of up to 31 drops, `ftd_pi_xbank` and `ftd_pi_xbank_progress` at N = 12 to 20 (induction, bitwuzla). 1 bounded: `ftd_out` to 18 cycles. 5 cover runs reach their targets | `make formal` |
 | Mutants | killed, or proved equivalent, at most two waived | 40 run (10 of them drawn on the radix-4 RTL), 37 killed, 3 proved equivalent, none waived | `make mutants`, `make mutants-equiv` |
 | `.ci/run` on this 8-core machine | about 30 minutes | 44 minutes (lint 77 s, elab 42 s, test 1,987 s with 121 targets, coverage 39 s, formal 162 s, mutants 311 s, mutants-equiv 13 s), with two layouts, two syntheses and a harness sweep running beside it; 13 minutes held to four cores before the radix-4 configurations joined CI | `.ci/run` |
@@ -206,8 +206,6 @@ layouts still missing, with their best figures (see the sign-off chapter):
   these two facts. One planted fault (a pair withheld in the cycle after
   `ftd_eng_starve`) is not caught, because it still meets the proved wait
   bound of ten cycles.
-- The cover point of the ring's start lane covers lanes 0 to 7 only. Lanes
-  8 to 15 of a radix-4 ring word are checked by the ring testbench alone.
 - `harness-r4-large-eccchange` and `harness-r4-small-eccchange` fail, in
   `make harness-r4-full` only. Their frame records match the model, but the
   model clears its table-error flags at every profile apply, so the bench
