@@ -16,6 +16,7 @@
 #include "ftd_code.h"
 #include "ftd_coverage.h"
 #include "ftd_engine_model.h"
+#include "ftd_siso_bench.h"
 #include "verilated.h"
 
 #ifndef FTD_SISO_LOGMAP
@@ -26,6 +27,10 @@
 #endif
 
 namespace {
+
+using ftd::get_field;
+using ftd::kRates;
+using ftd::put_field;
 
 constexpr int kMetricBits = 12;
 constexpr int kLlrBits = 6;
@@ -39,22 +44,6 @@ constexpr int kTxBits = 4;
 constexpr int kAddrBits = 14;
 constexpr int kVectorBits = 16 * kMetricBits;
 constexpr int kWindowPairs = 32;
-
-// Puncture patterns of the four rates: output j of a step is
-// sys, p1a, p2a, p3a, p1b, p2b, p3b at bit j
-struct Rate {
-  const char* name;
-  int period;
-  uint8_t mask[4];
-  uint8_t tail_mask;
-};
-
-const Rate kRates[] = {
-    {"1/2", 2, {0x03, 0x11, 0, 0}, 0x23},
-    {"1/3", 1, {0x13, 0, 0, 0}, 0x33},
-    {"1/4", 1, {0x1d, 0, 0, 0}, 0x3d},
-    {"1/6", 1, {0x5f, 0, 0, 0}, 0xbf},
-};
 
 struct Case {
   std::string name;
@@ -73,26 +62,26 @@ struct Case {
   uint64_t seed = 1;
 };
 
-// Pack a signed value into a field of a wide signal
-void put_field(uint32_t* words, int lsb, int width, int value) {
-  for (int bit = 0; bit < width; ++bit) {
-    int index = lsb + bit;
-    uint32_t mask = 1u << (index % 32);
-    if ((value >> bit) & 1) {
-      words[index / 32] |= mask;
-    } else {
-      words[index / 32] &= ~mask;
-    }
-  }
+// Case of a generated frame, with every other field at its default
+Case sized_case(const std::string& name, int n, int acq_len, int rate, int iterations,
+                uint64_t seed) {
+  Case test;
+  test.name = name;
+  test.n = n;
+  test.acq_len = acq_len;
+  test.rate = rate;
+  test.iterations = iterations;
+  test.seed = seed;
+  return test;
 }
 
-int get_field(const uint32_t* words, int lsb, int width) {
-  int value = 0;
-  for (int bit = 0; bit < width; ++bit) {
-    int index = lsb + bit;
-    value |= static_cast<int>((words[index / 32] >> (index % 32)) & 1u) << bit;
-  }
-  return value;
+// Saturated channel values with kappa at its maximum
+Case saturated_case(const std::string& name, int n, int acq_len, int rate, int iterations,
+                    uint64_t seed) {
+  Case test = sized_case(name, n, acq_len, rate, iterations, seed);
+  test.saturated = true;
+  test.kappa = 63;
+  return test;
 }
 
 int to_unsigned(int value, int width) { return value & ((1 << width) - 1); }
@@ -120,7 +109,6 @@ class Bench {
 
     // Build the profile and the received frame
     ftd::Profile profile;
-    const Rate& rate = kRates[test.rate];
     if (!test.profile.empty()) {
       std::string error;
       if (!ftd::read_profile(test.profile, profile, error)) {
@@ -128,20 +116,8 @@ class Bench {
         return false;
       }
     } else {
-      profile.n = test.n;
-      profile.punct_period = rate.period;
-      for (int p = 0; p < 4; ++p) profile.punct_mask[p] = rate.mask[p];
-      profile.tail_mask = rate.tail_mask;
-      profile.kappa = test.kappa;
+      profile = ftd::rate_profile(test.n, test.rate, test.kappa, test.seed, test.other_poly);
       profile.acq_len = test.acq_len;
-      profile.perm = "random";
-      profile.perm_seed = test.seed;
-      if (test.other_poly) {
-        profile.poly[1].g[0] = 0x13;
-        profile.poly[1].g[1] = 0x1d;
-        profile.poly[1].g[2] = 0x17;
-        profile.poly[1].g[3] = 0x0b;
-      }
     }
     int n = profile.n;
     int acq_len = profile.acq_len;
@@ -149,19 +125,8 @@ class Bench {
     ftd::EngineParams params = ftd::engine_params(profile, FTD_SISO_LOGMAP != 0, pi);
 
     ftd::Rng rng(test.seed * 7919 + 17);
-    std::vector<uint8_t> bits = ftd::random_block(profile, rng);
-    std::vector<uint8_t> codeword = ftd::encode_codeword(profile, pi, bits);
-    if (profile.derand_en) ftd::randomize_bits(profile, codeword);
-    std::vector<int> llrs(codeword.size());
-    if (test.saturated) {
-      for (size_t i = 0; i < codeword.size(); ++i) llrs[i] = codeword[i] ? -31 : 31;
-    } else {
-      ftd::AwgnChannel channel(test.seed);
-      double sigma = ftd::ebn0_to_sigma(test.ebn0, profile.rate());
-      std::vector<double> y = channel.transmit(codeword, sigma);
-      std::vector<int> symbols = ftd::to_symbols(y, 32.0, 127);
-      for (size_t i = 0; i < symbols.size(); ++i) llrs[i] = ftd::quantize(symbols[i], 1536);
-    }
+    std::vector<int> llrs =
+        ftd::send_block(profile, pi, rng, test.saturated, test.ebn0, test.seed).llrs;
 
     // Reference schedule with every half traced
     ftd::EngineOptions options;
@@ -240,12 +205,7 @@ class Bench {
 
  private:
   void cycle() {
-    top_->clk = 1;
-    top_->eval();
-    context_->timeInc(1);
-    top_->clk = 0;
-    top_->eval();
-    context_->timeInc(1);
+    ftd::clock_cycle(*top_, *context_);
     ++cycles_;
   }
 
@@ -267,6 +227,16 @@ class Bench {
   void fail(const std::string& message) {
     if (failures_ < 10) std::printf("siso: FAIL %s\n", message.c_str());
     ++failures_;
+  }
+
+  // Check that a finished half took and gave every step or pair
+  void check_counts(const ftd::HalfTrace& half, const char* unit, int expected, int sent,
+                    int received, int n) {
+    std::string where = "half " + std::to_string(half.h) + ": ";
+    if (received != expected) {
+      fail(where + std::to_string(received) + " output " + unit + " for N=" + std::to_string(n));
+    }
+    if (sent != expected) fail(where + "only " + std::to_string(sent) + " " + unit + " taken");
   }
 
   void drive_step(const ftd::StepInput& in) {
@@ -364,13 +334,7 @@ class Bench {
       if (failures_ >= 10) return false;
     }
     top_->ftd_siso_in_valid = 0;
-    if (received != n) {
-      fail("half " + std::to_string(half.h) + ": " + std::to_string(received) +
-           " output steps for N=" + std::to_string(n));
-    }
-    if (sent != n) {
-      fail("half " + std::to_string(half.h) + ": only " + std::to_string(sent) + " steps taken");
-    }
+    check_counts(half, "steps", n, sent, received, n);
     if (test.stall_percent == 0 && n >= kReportCycles) {
       std::printf("siso: half %d: %ld cycles from start to done, N + lag + 64 + %ld\n", half.h,
                   spent + 1, spent + 1 - (n + lag + 64));
@@ -552,13 +516,7 @@ class Bench {
     }
     top_->ftd_siso_in_valid = 0;
     top_->ftd_eng_hold = 0;
-    if (received != pairs) {
-      fail("half " + std::to_string(half.h) + ": " + std::to_string(received) +
-           " output pairs for N=" + std::to_string(n));
-    }
-    if (sent != pairs) {
-      fail("half " + std::to_string(half.h) + ": only " + std::to_string(sent) + " pairs taken");
-    }
+    check_counts(half, "pairs", pairs, sent, received, n);
     if (!slowed) {
       long expected = pairs + lag + kWindowPairs;
       if (n >= kReportCycles || half.h == 0) {
@@ -598,13 +556,8 @@ std::vector<Case> ci_cases() {
 
   // Every acquisition length, short frames, two iterations so seeds are used
   for (int v = 0; v <= 128; ++v) {
-    Case test;
-    test.name = "sweep-v" + std::to_string(v);
-    test.n = 256 + (v * 53) % 200;
-    test.acq_len = v;
-    test.rate = v % 4;
-    test.iterations = 2;
-    test.seed = 1000 + v;
+    Case test = sized_case("sweep-v" + std::to_string(v), 256 + (v * 53) % 200, v, v % 4, 2,
+                           1000 + v);
     test.stall_percent = (v % 5 == 0) ? 30 : 0;
     cases.push_back(test);
   }
@@ -614,14 +567,8 @@ std::vector<Case> ci_cases() {
   int whole_lengths[] = {0, 64, 127, 128};
   for (int size : whole_sizes) {
     for (int v : whole_lengths) {
-      Case test;
-      test.name = "whole-n" + std::to_string(size) + "-v" + std::to_string(v);
-      test.n = size;
-      test.acq_len = v;
-      test.rate = (size + v) % 4;
-      test.iterations = 2;
-      test.seed = 1500 + size + v;
-      cases.push_back(test);
+      cases.push_back(sized_case("whole-n" + std::to_string(size) + "-v" + std::to_string(v),
+                                 size, v, (size + v) % 4, 2, 1500 + size + v));
     }
   }
 
@@ -631,82 +578,40 @@ std::vector<Case> ci_cases() {
   int short_lengths[] = {0, 1, 2, 63, 65, 66, 127, 128};
   for (int size : short_sizes) {
     for (int v : short_lengths) {
-      Case test;
-      test.name = "short-n" + std::to_string(size) + "-v" + std::to_string(v);
-      test.n = size;
-      test.acq_len = v;
-      test.rate = v % 4;
-      test.iterations = 2;
-      test.seed = 1700 + size + v;
-      cases.push_back(test);
+      cases.push_back(sized_case("short-n" + std::to_string(size) + "-v" + std::to_string(v),
+                                 size, v, v % 4, 2, 1700 + size + v));
     }
   }
 
   // All four rates, N not a multiple of the window
   for (int rate = 0; rate < 4; ++rate) {
-    Case test;
-    test.name = std::string("rate-") + kRates[rate].name;
-    test.n = 300;
-    test.rate = rate;
-    test.iterations = 3;
+    Case test = sized_case(std::string("rate-") + kRates[rate].name, 300, 80, rate, 3, 2000 + rate);
     test.other_poly = rate == 2;
-    test.seed = 2000 + rate;
     cases.push_back(test);
   }
 
-  Case medium;
-  medium.name = "n1784";
-  medium.n = 1784;
-  medium.rate = 3;
-  medium.iterations = 2;
+  Case medium = sized_case("n1784", 1784, 80, 3, 2, 3001);
   medium.ebn0 = 0.5;
-  medium.seed = 3001;
   cases.push_back(medium);
 
-  Case large;
-  large.name = "n8920";
-  large.n = 8920;
-  large.rate = 1;
-  large.iterations = 2;
+  Case large = sized_case("n8920", 8920, 80, 1, 2, 3002);
   large.ebn0 = 0.8;
-  large.seed = 3002;
   cases.push_back(large);
 
   // Saturated channel values with the widest extrinsic range
-  Case saturated;
-  saturated.name = "saturated";
-  saturated.n = 512;
-  saturated.rate = 3;
-  saturated.iterations = 4;
-  saturated.saturated = true;
-  saturated.kappa = 63;
-  saturated.acq_len = 128;
-  saturated.seed = 4001;
-  cases.push_back(saturated);
+  cases.push_back(saturated_case("saturated", 512, 128, 3, 4, 4001));
 
   // Reset in mid-traffic, at points in the first window, in acquisition and
   // in the drain
   int reset_points[] = {5, 200, 520};
   for (int point : reset_points) {
-    Case test;
-    test.name = "reset-" + std::to_string(point);
-    test.n = 300;
-    test.rate = point % 4;
-    test.acq_len = 96;
-    test.iterations = 2;
+    Case test = sized_case("reset-" + std::to_string(point), 300, 96, point % 4, 2, 6000 + point);
     test.reset_cycle = point;
-    test.seed = 6000 + point;
     cases.push_back(test);
   }
 
-  Case stalled;
-  stalled.name = "stalls";
-  stalled.n = 700;
-  stalled.rate = 0;
-  stalled.acq_len = 100;
-  stalled.iterations = 2;
+  Case stalled = sized_case("stalls", 700, 100, 0, 2, 5001);
   stalled.stall_percent = 50;
-  stalled.seed = 5001;
   cases.push_back(stalled);
   return cases;
 }
@@ -749,39 +654,22 @@ std::vector<Case> long_cases() {
   int sizes[] = {256, 257, 259, 300, 1784, 3568};
   for (int size : sizes) {
     for (int v = 0; v <= 128; v += (size > 1000 ? 16 : 1)) {
-      Case test;
-      test.name = "long-n" + std::to_string(size) + "-v" + std::to_string(v);
-      test.n = size;
-      test.acq_len = v;
-      test.rate = v % 4;
-      test.iterations = 3;
-      test.seed = 10000 + size + v;
+      Case test = sized_case("long-n" + std::to_string(size) + "-v" + std::to_string(v), size, v,
+                             v % 4, 3, 10000 + size + v);
       test.stall_percent = (v % 3 == 0) ? 20 : 0;
       test.other_poly = v % 2 == 1;
       cases.push_back(test);
     }
   }
   for (int rate = 0; rate < 4; ++rate) {
-    Case test;
-    test.name = std::string("long-n8920-rate-") + kRates[rate].name;
-    test.n = 8920;
-    test.rate = rate;
-    test.iterations = 2;
+    Case test = sized_case(std::string("long-n8920-rate-") + kRates[rate].name, 8920, 80, rate, 2,
+                           20000 + rate);
     test.ebn0 = 0.6;
-    test.seed = 20000 + rate;
     cases.push_back(test);
   }
   for (int v = 0; v <= 128; v += 32) {
-    Case test;
-    test.name = "long-saturated-v" + std::to_string(v);
-    test.n = 1000;
-    test.rate = v / 32 % 4;
-    test.acq_len = v;
-    test.iterations = 5;
-    test.saturated = true;
-    test.kappa = 63;
-    test.seed = 30000 + v;
-    cases.push_back(test);
+    cases.push_back(
+        saturated_case("long-saturated-v" + std::to_string(v), 1000, v, v / 32 % 4, 5, 30000 + v));
   }
   return cases;
 }
@@ -793,14 +681,9 @@ std::vector<Case> ci_cases_radix4() {
 
   // Every acquisition length on short frames, odd N for odd V
   for (int v = 0; v <= 128; ++v) {
-    Case test;
-    test.name = "r4-sweep-v" + std::to_string(v);
-    test.n = 256 + (v * 53) % 200;
-    if ((test.n % 2) != (v % 2)) ++test.n;
-    test.acq_len = v;
-    test.rate = v % 4;
-    test.iterations = 2;
-    test.seed = 41000 + v;
+    int n = 256 + (v * 53) % 200;
+    if ((n % 2) != (v % 2)) ++n;
+    Case test = sized_case("r4-sweep-v" + std::to_string(v), n, v, v % 4, 2, 41000 + v);
     test.stall_percent = (v % 5 == 0) ? 30 : 0;
     test.hold_percent = (v % 5 == 2) ? 25 : 0;
     cases.push_back(test);
@@ -811,13 +694,8 @@ std::vector<Case> ci_cases_radix4() {
   int sizes[] = {1001, 1030, 1024, 2999};
   for (int size : sizes) {
     for (int v : lengths) {
-      Case test;
-      test.name = "r4-n" + std::to_string(size) + "-v" + std::to_string(v);
-      test.n = size;
-      test.acq_len = v;
-      test.rate = (size + v) % 4;
-      test.iterations = 3;
-      test.seed = 42000 + size + v;
+      Case test = sized_case("r4-n" + std::to_string(size) + "-v" + std::to_string(v), size, v,
+                             (size + v) % 4, 3, 42000 + size + v);
       test.other_poly = v % 2 == 1;
       test.stall_percent = (v == 79 || v == 128) ? 25 : 0;
       test.hold_percent = (v == 1 || v == 127 || v == 128) ? 20 : 0;
@@ -830,75 +708,39 @@ std::vector<Case> ci_cases_radix4() {
   int short_lengths[] = {0, 1, 2, 3, 63, 64, 65, 66, 127, 128};
   for (int size : short_sizes) {
     for (int v : short_lengths) {
-      Case test;
-      test.name = "r4-short-n" + std::to_string(size) + "-v" + std::to_string(v);
-      test.n = size;
-      test.acq_len = v;
-      test.rate = v % 4;
-      test.iterations = 2;
-      test.seed = 43000 + size + v;
+      Case test = sized_case("r4-short-n" + std::to_string(size) + "-v" + std::to_string(v), size,
+                             v, v % 4, 2, 43000 + size + v);
       test.hold_percent = v % 3 == 0 ? 15 : 0;
       cases.push_back(test);
     }
   }
 
-  Case large;
-  large.name = "r4-n8920";
-  large.n = 8920;
-  large.rate = 1;
-  large.acq_len = 80;
-  large.iterations = 2;
+  Case large = sized_case("r4-n8920", 8920, 80, 1, 2, 44001);
   large.ebn0 = 0.8;
-  large.seed = 44001;
   cases.push_back(large);
 
-  Case odd_large;
-  odd_large.name = "r4-n8919";
-  odd_large.n = 8919;
-  odd_large.rate = 3;
-  odd_large.acq_len = 127;
-  odd_large.iterations = 2;
+  Case odd_large = sized_case("r4-n8919", 8919, 127, 3, 2, 44002);
   odd_large.ebn0 = 0.6;
-  odd_large.seed = 44002;
   cases.push_back(odd_large);
 
   // Saturated channel values with the widest extrinsic range
-  Case saturated;
-  saturated.name = "r4-saturated";
-  saturated.n = 513;
-  saturated.rate = 3;
-  saturated.iterations = 4;
-  saturated.saturated = true;
-  saturated.kappa = 63;
-  saturated.acq_len = 127;
-  saturated.seed = 45001;
+  Case saturated = saturated_case("r4-saturated", 513, 127, 3, 4, 45001);
   saturated.hold_percent = 10;
   cases.push_back(saturated);
 
   // Reset in mid-traffic, in the first window, in acquisition and in the drain
   int reset_points[] = {5, 120, 300};
   for (int point : reset_points) {
-    Case test;
-    test.name = "r4-reset-" + std::to_string(point);
-    test.n = 301;
-    test.rate = point % 4;
-    test.acq_len = 97;
-    test.iterations = 2;
+    Case test =
+        sized_case("r4-reset-" + std::to_string(point), 301, 97, point % 4, 2, 46000 + point);
     test.reset_cycle = point;
     test.hold_percent = 20;
-    test.seed = 46000 + point;
     cases.push_back(test);
   }
 
-  Case stalled;
-  stalled.name = "r4-gaps-holds";
-  stalled.n = 701;
-  stalled.rate = 0;
-  stalled.acq_len = 101;
-  stalled.iterations = 3;
+  Case stalled = sized_case("r4-gaps-holds", 701, 101, 0, 3, 47001);
   stalled.stall_percent = 50;
   stalled.hold_percent = 40;
-  stalled.seed = 47001;
   cases.push_back(stalled);
   return cases;
 }
@@ -908,13 +750,8 @@ std::vector<Case> long_cases_radix4() {
   int sizes[] = {256, 257, 259, 301, 1785, 3567};
   for (int size : sizes) {
     for (int v = 0; v <= 128; v += (size > 1000 ? 15 : 1)) {
-      Case test;
-      test.name = "r4-long-n" + std::to_string(size) + "-v" + std::to_string(v);
-      test.n = size;
-      test.acq_len = v;
-      test.rate = v % 4;
-      test.iterations = 3;
-      test.seed = 50000 + size + v;
+      Case test = sized_case("r4-long-n" + std::to_string(size) + "-v" + std::to_string(v), size,
+                             v, v % 4, 3, 50000 + size + v);
       test.stall_percent = (v % 3 == 0) ? 20 : 0;
       test.hold_percent = (v % 4 == 1) ? 25 : 0;
       test.other_poly = v % 2 == 1;
@@ -922,14 +759,8 @@ std::vector<Case> long_cases_radix4() {
     }
   }
   for (int n = 8913; n <= 8920; ++n) {
-    Case test;
-    test.name = "r4-long-n" + std::to_string(n);
-    test.n = n;
-    test.rate = n % 4;
-    test.acq_len = 64 + n % 65;
-    test.iterations = 2;
+    Case test = sized_case("r4-long-n" + std::to_string(n), n, 64 + n % 65, n % 4, 2, 60000 + n);
     test.ebn0 = 0.6;
-    test.seed = 60000 + n;
     test.hold_percent = n % 2 ? 10 : 0;
     cases.push_back(test);
   }

@@ -9,7 +9,7 @@ SISO_SVA := rtl/sva/ftd_siso_sva.sv rtl/sva/ftd_siso_radix4_sva.sv rtl/sva/ftd_s
 SISO_MODEL := dv/model/ftd_engine_model.cpp dv/model/ftd_code.cpp dv/model/ftd_channel.cpp
 SISO_TB := dv/unit/siso/tb_ftd_siso.cpp
 SISO_DEPS := $(SISO_RTL) $(SISO_SVA) $(SISO_MODEL) $(SISO_TB) $(wildcard rtl/include/*.vh) \
-  $(wildcard dv/model/*.h) dv/unit/siso/unit.mk
+  $(wildcard dv/model/*.h) dv/common/ftd_siso_bench.h dv/unit/siso/unit.mk
 SISO_VERILATOR_FLAGS := --cc --exe --build -j 4 --assert --top-module ftd_siso \
   --default-language 1364-2005 +1800-2017ext+sv -Irtl/include \
   --x-assign unique --x-initial unique -Wno-fatal \

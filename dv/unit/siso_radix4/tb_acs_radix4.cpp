@@ -16,6 +16,7 @@
 #include "ftd_code.h"
 #include "ftd_coverage.h"
 #include "ftd_engine_model.h"
+#include "ftd_siso_bench.h"
 #include "verilated.h"
 
 #if !defined(FTD_ACS4_PAIR) && !(defined(FTD_ACS4_FORWARD) && defined(FTD_ACS4_LOGMAP))
@@ -184,28 +185,6 @@ int bound_margin(const Config& config, const Vector& vector, const Steps& steps)
   return largest;
 }
 
-// Pack a signed value into a field of a wide signal
-void put_field(uint32_t* words, int lsb, int width, int value) {
-  for (int bit = 0; bit < width; ++bit) {
-    int index = lsb + bit;
-    uint32_t mask = 1u << (index % 32);
-    if ((value >> bit) & 1) {
-      words[index / 32] |= mask;
-    } else {
-      words[index / 32] &= ~mask;
-    }
-  }
-}
-
-int get_field(const uint32_t* words, int lsb, int width) {
-  int value = 0;
-  for (int bit = 0; bit < width; ++bit) {
-    int index = lsb + bit;
-    value |= static_cast<int>((words[index / 32] >> (index % 32)) & 1u) << bit;
-  }
-  return value;
-}
-
 std::string config_name(const Config& config) {
   return std::string("FORWARD=") + (config.forward ? "1" : "0") +
          " LOGMAP=" + (config.logmap ? "1" : "0");
@@ -314,7 +293,7 @@ class Bench {
   void drive(const MetricVector& metrics, const GammaRow& first, const GammaRow& second,
              const Table& table) {
     for (int s = 0; s < kStates; ++s) {
-      put_field(top_->metrics.data(), kMetricBits * s, kMetricBits, metrics[s]);
+      ftd::put_field(top_->metrics.data(), kMetricBits * s, kMetricBits, metrics[s]);
       drive_branches(s, first, top_->first_branch_0.data(), top_->first_branch_1.data(),
                      top_->first_branch_diff.data());
       drive_branches(s, second, top_->second_branch_0.data(), top_->second_branch_1.data(),
@@ -368,15 +347,15 @@ class Bench {
                       uint32_t* branch_diff) {
     int value_0 = row[branch_of(config_, state, 0)];
     int value_1 = row[branch_of(config_, state, 1)];
-    put_field(branch_0, kGammaBits * state, kGammaBits, value_0);
-    put_field(branch_1, kGammaBits * state, kGammaBits, value_1);
-    put_field(branch_diff, kDiffBits * state, kDiffBits, value_0 - value_1);
+    ftd::put_field(branch_0, kGammaBits * state, kGammaBits, value_0);
+    ftd::put_field(branch_1, kGammaBits * state, kGammaBits, value_1);
+    ftd::put_field(branch_diff, kDiffBits * state, kDiffBits, value_0 - value_1);
   }
 
   static MetricVector read(const uint32_t* words) {
     MetricVector metrics;
     for (int s = 0; s < kStates; ++s) {
-      metrics[s] = static_cast<uint16_t>(get_field(words, kMetricBits * s, kMetricBits));
+      metrics[s] = static_cast<uint16_t>(ftd::get_field(words, kMetricBits * s, kMetricBits));
     }
     return metrics;
   }

@@ -8,7 +8,7 @@ SISO_R4_PAIR_FILES := rtl/siso/ftd_siso_acs.v dv/unit/siso_radix4/tb_acs_radix2_
 SISO_R4_MODEL := dv/model/ftd_engine_model.cpp dv/model/ftd_code.cpp dv/model/ftd_channel.cpp
 SISO_R4_TB := dv/unit/siso_radix4/tb_acs_radix4.cpp
 SISO_R4_DEPS := $(SISO_R4_MODEL) $(SISO_R4_TB) $(wildcard rtl/include/*.vh) \
-  $(wildcard dv/model/*.h) dv/unit/siso_radix4/unit.mk
+  $(wildcard dv/model/*.h) dv/common/ftd_siso_bench.h dv/unit/siso_radix4/unit.mk
 SISO_R4_CONFIGS := fwd1-logmap1 fwd1-logmap0 fwd0-logmap1 fwd0-logmap0
 
 # The module is combinational and small, so a light optimization is enough

@@ -16,6 +16,7 @@
 #include "ftd_code.h"
 #include "ftd_coverage.h"
 #include "ftd_engine_model.h"
+#include "ftd_siso_bench.h"
 #include "verilated.h"
 
 #if !(defined(FTD_UNIT4_FORWARD) && defined(FTD_UNIT4_LOGMAP))
@@ -26,7 +27,9 @@ namespace {
 
 using ftd::ExactVector;
 using ftd::GammaRow;
+using ftd::get_field;
 using ftd::MetricVector;
+using ftd::put_field;
 using Table = std::array<uint8_t, 8>;
 
 constexpr bool kForward = FTD_UNIT4_FORWARD != 0;
@@ -37,7 +40,6 @@ constexpr int kMetricBits = 12;
 constexpr int kLabelBits = 4;
 constexpr int kCorrBits = 4;
 constexpr int kSpreadLimit = 2048;
-constexpr int kLlrLimit = 31;
 constexpr int kFrameSteps = 1023;
 constexpr int kRunsPerFrame = 100;
 constexpr int kLongestRun = 160;
@@ -114,27 +116,6 @@ struct Counts {
   long singles = 0;
 };
 
-void put_field(uint32_t* words, int lsb, int width, int value) {
-  for (int bit = 0; bit < width; ++bit) {
-    int index = lsb + bit;
-    uint32_t mask = 1u << (index % 32);
-    if ((value >> bit) & 1) {
-      words[index / 32] |= mask;
-    } else {
-      words[index / 32] &= ~mask;
-    }
-  }
-}
-
-int get_field(const uint32_t* words, int lsb, int width) {
-  int value = 0;
-  for (int bit = 0; bit < width; ++bit) {
-    int index = lsb + bit;
-    value |= static_cast<int>((words[index / 32] >> (index % 32)) & 1u) << bit;
-  }
-  return value;
-}
-
 uint64_t field(int value, int lsb, int width) {
   return (static_cast<uint64_t>(value) & ((1ull << width) - 1)) << lsb;
 }
@@ -183,43 +164,22 @@ int widest_compare(const GammaRow& gamma, const ExactVector& exact) {
 Frame make_frame(const FrameSpec& spec, uint64_t seed) {
   Frame frame;
   frame.spec = &spec;
-  ftd::Profile profile;
-  profile.n = kFrameSteps;
-  profile.punct_period = 1;
-  profile.punct_mask[0] = 0x13;
-  profile.tail_mask = 0x33;
-  profile.kappa = spec.saturated ? 63 : 32;
-  profile.perm = "random";
-  profile.perm_seed = seed;
-  if (spec.other_poly) {
-    profile.poly[1].g[0] = 0x13;
-    profile.poly[1].g[1] = 0x1d;
-    profile.poly[1].g[2] = 0x17;
-    profile.poly[1].g[3] = 0x0b;
-  }
+  int kappa = spec.saturated ? 63 : 32;
+  ftd::Profile profile =
+      ftd::rate_profile(kFrameSteps, ftd::kRateThird, kappa, seed, spec.other_poly);
   std::vector<uint16_t> pi = ftd::make_perm(profile);
   frame.params = ftd::engine_params(profile, kLogmap, pi);
   for (int i = 0; i < 8; ++i) frame.params.corr[i] = spec.table[i];
 
   ftd::Rng rng(seed * 7919 + 17);
-  std::vector<uint8_t> bits = ftd::random_block(profile, rng);
-  std::vector<uint8_t> codeword = ftd::encode_codeword(profile, pi, bits);
-  std::vector<int> llrs(codeword.size());
-  if (spec.saturated) {
-    for (size_t i = 0; i < codeword.size(); ++i) llrs[i] = codeword[i] ? -kLlrLimit : kLlrLimit;
-  } else {
-    ftd::AwgnChannel channel(seed);
-    double sigma = ftd::ebn0_to_sigma(0.5, profile.rate());
-    std::vector<int> symbols = ftd::to_symbols(channel.transmit(codeword, sigma), 32.0, 127);
-    for (size_t i = 0; i < symbols.size(); ++i) llrs[i] = ftd::quantize(symbols[i], 1536);
-  }
-  ftd::FrameInput input = ftd::split_frame(frame.params, llrs);
+  ftd::Block block = ftd::send_block(profile, pi, rng, spec.saturated, 0.5, seed);
+  ftd::FrameInput input = ftd::split_frame(frame.params, block.llrs);
 
   // Set the a-priori values, at kappa when saturated
   int c = spec.constituent;
   frame.steps = input.steps[c];
   for (int k = 0; k < kFrameSteps; ++k) {
-    int bit = c == 0 ? bits[k] : bits[pi[k]];
+    int bit = c == 0 ? block.bits[k] : block.bits[pi[k]];
     int agree = static_cast<int>(rng.below(100)) < spec.agree_percent ? 1 : -1;
     int magnitude = spec.saturated ? profile.kappa : static_cast<int>(rng.below(profile.kappa + 1));
     frame.steps[k].apri = agree * (bit ? -magnitude : magnitude);
@@ -393,12 +353,7 @@ class Bench {
 
   // Take one clock edge, then compare both registers with what they must hold
   void cycle(const Action& action, const char* kind) {
-    top_->clk = 1;
-    top_->eval();
-    context_->timeInc(1);
-    top_->clk = 0;
-    top_->eval();
-    context_->timeInc(1);
+    ftd::clock_cycle(*top_, *context_);
     ++cycles_;
     if (skipping_) return;
 
@@ -516,6 +471,15 @@ bool plan_frame(const Frame& frame, int frame_index, ftd::Rng& rng, int gap_perc
       load.run_with_load = rng.below(8) == 0;
       planned.push_back(load);
 
+      // Step the model through step k, noting the widest compare
+      auto model_through = [&](int k, const MetricVector& in, const ExactVector& in_exact,
+                               MetricVector& out, ExactVector& out_exact) {
+        int compare = widest_compare(frame.gamma[k], in_exact);
+        if (compare >= kSpreadLimit) within = false;
+        widest = std::max(widest, compare);
+        model_step(frame.params, frame.gamma[k], in, in_exact, out, out_exact);
+      };
+
       within = true;
       int taken = 0;
       for (int action_index = 0; taken < length; ++action_index) {
@@ -529,11 +493,7 @@ bool plan_frame(const Frame& frame, int frame_index, ftd::Rng& rng, int gap_perc
 
         MetricVector mid;
         ExactVector mid_exact;
-        const GammaRow& first = frame.gamma[step.first_k];
-        int first_compare = widest_compare(first, exact);
-        if (first_compare >= kSpreadLimit) within = false;
-        widest = std::max(widest, first_compare);
-        model_step(frame.params, first, metrics, exact, mid, mid_exact);
+        model_through(step.first_k, metrics, exact, mid, mid_exact);
         step.mid = mid;
         if (step.single) {
           metrics = mid;
@@ -542,11 +502,7 @@ bool plan_frame(const Frame& frame, int frame_index, ftd::Rng& rng, int gap_perc
         } else {
           step.second_k = kForward ? step.first_k + 1 : step.first_k - 1;
           step.second_entry = entry_of(frame.steps[step.second_k], frame.spec->constituent);
-          const GammaRow& second = frame.gamma[step.second_k];
-          int second_compare = widest_compare(second, mid_exact);
-          if (second_compare >= kSpreadLimit) within = false;
-          widest = std::max(widest, second_compare);
-          model_step(frame.params, second, mid, mid_exact, metrics, exact);
+          model_through(step.second_k, mid, mid_exact, metrics, exact);
           step.next = metrics;
           taken += 2;
         }

@@ -6,7 +6,8 @@ SISO_UNIT4_BUILD := $(BUILD)/siso_unit_radix4
 SISO_UNIT4_MODEL := dv/model/ftd_engine_model.cpp dv/model/ftd_code.cpp dv/model/ftd_channel.cpp
 SISO_UNIT4_TB := dv/unit/siso_unit_radix4/tb_siso_unit_radix4.cpp
 SISO_UNIT4_DEPS := $(RADIX4_RTL) $(RADIX4_SVA) $(SISO_UNIT4_MODEL) $(SISO_UNIT4_TB) \
-  $(wildcard rtl/include/*.vh) $(wildcard dv/model/*.h) dv/unit/siso_unit_radix4/unit.mk
+  $(wildcard rtl/include/*.vh) $(wildcard dv/model/*.h) dv/common/ftd_siso_bench.h \
+  dv/unit/siso_unit_radix4/unit.mk
 SISO_UNIT4_CONFIGS := fwd1-logmap1 fwd1-logmap0 fwd0-logmap1 fwd0-logmap0
 SISO_UNIT4_BINARIES := \
   $(addprefix $(SISO_UNIT4_BUILD)/,$(addsuffix /Vunit_radix4,$(SISO_UNIT4_CONFIGS)))

@@ -219,8 +219,6 @@ layouts still missing, with their best figures (see the sign-off chapter):
 - `ftd_ram_1r1w` holds a second copy of its macro tiling (about 55 lines) for
   the registered write port of the ring, so that every other instance keeps
   its netlist. A new macro shape must be added to both copies.
-- The radix-4 testbenches repeat the rate table and case set-up of
-  `tb_ftd_siso.cpp` instead of sharing them.
 - The data inputs of `ftd_sync` from `ftd_in` (the symbol line and the
   captured beat) still feed the correlator's first adder stage straight
   from the port, about 40 levels of logic. Only the profile inputs were
