@@ -754,6 +754,7 @@ void Bench::check_frame_record(const Record& seen) {
   }
 
   Record expected = model_.expected_frame(seq, bound, budget_stop);
+  model_.frame_released(seq);
   std::vector<std::string> differences = compare_records(expected, seen);
   if (differences.empty()) {
     ++counts_.matched;
@@ -1333,12 +1334,24 @@ void Bench::final_checks(bool clear_stats) {
   expect(reg::kStatLosses, sync.losses() - sync_base_[1], "losses of lock");
   expect(reg::kStatMisses, sync.misses() - sync_base_[2], "predicted markers");
   expect(reg::kStatSlips, sync.slips() - sync_base_[3], "accepted frames with a nonzero slip");
-  if (!model_.table_corrected()) expect(reg::kStatEccCorr, 0, "no corrected word");
-  if (!model_.table_uncorrectable()) expect(reg::kStatEccUncorr, 0, "no uncorrectable word");
-  if (model_.table_corrected() && stats_.frame_records > 0 && read(reg::kStatEccCorr) == 0)
-    error("STAT_ECC_CORR is 0 although the engines read a corrected word");
-  if (model_.table_uncorrectable() && stats_.frame_records > 0 && read(reg::kStatEccUncorr) == 0)
-    error("STAT_ECC_UNCORR is 0 although the engines read an uncorrectable word");
+
+  // Compare the table error counts with the reads since reset or STATS_CLEAR
+  const uint32_t ecc_counters[kTableErrorKinds] = {reg::kStatEccCorr, reg::kStatEccUncorr};
+  const char* ecc_words[kTableErrorKinds] = {"corrected", "uncorrectable"};
+  const char* ecc_wanted[3] = {"0", "any", "nonzero"};
+  std::string ecc_text = "table errors counted:";
+  for (int kind = 0; kind < kTableErrorKinds; ++kind) {
+    const TableReads& reads = model_.stat_table_reads(static_cast<TableErrorKind>(kind));
+    uint32_t count = read(ecc_counters[kind]);
+    ecc_text += " " + register_name(ecc_counters[kind]) + " " + std::to_string(count) + " (" +
+                ecc_wanted[reads.certain ? 2 : reads.possible ? 1 : 0] + " expected)";
+    if (!reads.possible && count != 0)
+      error(register_name(ecc_counters[kind]) + " is " + std::to_string(count) + " although no " + ecc_words[kind] +
+            " word was read since reset or STATS_CLEAR");
+    if (reads.certain && count == 0)
+      error(register_name(ecc_counters[kind]) + " is 0 although a " + ecc_words[kind] + " word was read");
+  }
+  note(ecc_text);
 
   // Interrupt status since the last clear
   uint32_t want = 0;
@@ -1349,19 +1362,27 @@ void Bench::final_checks(bool clear_stats) {
   if (quiesced_rose_) want |= 1u << reg::kIrqQuiesced;
   if (stats_.crc_fail > irq_base_.crc_fail) want |= 1u << reg::kIrqCrcFail;
   if (flush_count_ > flushes_at_clear_) want |= 1u << reg::kIrqFlushed;
-  uint32_t ecc_bits = (1u << reg::kIrqEccCorr) | (1u << reg::kIrqEccUncorr);
-  if (model_.table_corrected()) want |= 1u << reg::kIrqEccCorr;
-  if (model_.table_uncorrectable()) want |= 1u << reg::kIrqEccUncorr;
+
+  // Leave an ECC bit unchecked only when its table read may or may not have happened
+  const int ecc_bits[kTableErrorKinds] = {reg::kIrqEccCorr, reg::kIrqEccUncorr};
+  uint32_t either = 0;
+  for (int kind = 0; kind < kTableErrorKinds; ++kind) {
+    const TableReads& reads = model_.irq_table_reads(static_cast<TableErrorKind>(kind));
+    if (reads.certain)
+      want |= 1u << ecc_bits[kind];
+    else if (reads.possible)
+      either |= 1u << ecc_bits[kind];
+  }
   uint32_t irq_status = read(reg::kIrqStatus);
-  if (irq_status != want) {
+  if ((irq_status & ~either) != want) {
     char text[160];
-    std::snprintf(text, sizeof(text), "IRQ_STATUS 0x%02x, expected 0x%02x", irq_status, want);
+    std::snprintf(text, sizeof(text), "IRQ_STATUS 0x%02x, expected 0x%02x (bits 0x%02x either way)", irq_status, want,
+                  either);
     error(text);
   }
   uint32_t enable = read(reg::kIrqEnable);
   top_->eval();
   if (static_cast<bool>(top_->irq) != ((irq_status & enable) != 0)) error("irq differs from IRQ_STATUS and IRQ_ENABLE");
-  (void)ecc_bits;
 
   // Write 1 to clear every bit
   write(reg::kIrqStatus, kIrqAll);

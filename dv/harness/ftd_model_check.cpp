@@ -303,6 +303,130 @@ void check_flush() {
               static_cast<unsigned long long>(sync.misses()));
 }
 
+// Table errors: the counters and interrupt bits keep their reads across an apply
+void check_table_errors(const BuildConfig& build) {
+  Profile profile;
+  profile.name = "table";
+  profile.n = 256;
+  profile.punct_period = 1;
+  profile.punct_mask[0] = 0x13;
+  profile.tail_mask = 0x23;
+  profile.marker_len = 64;
+  profile.marker = random_marker(64, 9);
+  profile.perm = "random";
+  std::vector<uint16_t> pi = make_perm(profile);
+  const int bad_word = 3;
+  const int entries_per_word = 8;
+
+  StreamOptions options;
+  options.ebn0_db = 4.0;
+  Transmitter transmitter(options, 91);
+  transmitter.set_profile(profile, pi);
+  SystemModel model(build);
+  uint64_t time = 0;
+
+  auto state = [&](const char* step, bool stat_uncorrectable, bool irq_uncorrectable) {
+    const TableReads& stat = model.stat_table_reads(kTableUncorrectable);
+    const TableReads& irq = model.irq_table_reads(kTableUncorrectable);
+    if (stat.certain != stat_uncorrectable || stat.possible != stat_uncorrectable)
+      fail(std::string("table: STAT_ECC_UNCORR reads after ") + step + ": certain " + std::to_string(stat.certain) +
+           ", possible " + std::to_string(stat.possible) + ", expected " + std::to_string(stat_uncorrectable));
+    if (irq.certain != irq_uncorrectable || irq.possible != irq_uncorrectable)
+      fail(std::string("table: ECC_UNCORR bit reads after ") + step + ": certain " + std::to_string(irq.certain) +
+           ", possible " + std::to_string(irq.possible) + ", expected " + std::to_string(irq_uncorrectable));
+    if (model.stat_table_reads(kTableCorrected).possible || model.irq_table_reads(kTableCorrected).possible)
+      fail(std::string("table: corrected word read after ") + step);
+  };
+  auto load = [&](bool inject) {
+    model.write(reg::kPiAddr, 0, 0xf, true);
+    for (int k = 0; k < profile.n; ++k) {
+      if (inject && k == bad_word * entries_per_word)
+        model.write(reg::kPiInject, (14 * 3 + 5) | (115u << 8) | (3u << 16), 0xf, true);
+      model.write(reg::kPiData, pi[k], 0xf, true);
+      if (inject && k == bad_word * entries_per_word + entries_per_word - 1) {
+        model.write(reg::kPiAddr, bad_word * entries_per_word + 2, 0xf, true);
+        AccessResult read = model.read(reg::kPiData, true);
+        if (read.data != (1u << 31)) fail("table: injected word reads back as " + std::to_string(read.data));
+        model.write(reg::kPiAddr, k + 1, 0xf, true);
+      }
+    }
+    model.write(reg::kPiCommit, 0, 0xf, true);
+    for (const auto& entry : profile_registers(profile)) model.write(entry.first, entry.second, 0xf, true);
+    AccessResult result = model.write(reg::kCtrl, reg::kCtrlQuiesce | reg::kCtrlApply, 0xf, true);
+    if (!result.applied) fail("table: apply refused with error " + std::to_string(result.apply_error));
+    model.apply_taken();
+    model.write(reg::kCtrl, 0, 0xf, true);
+    model.update_accept();
+  };
+  auto run_to = [&](uint32_t frames) {
+    while (model.sync().next_seq() < frames && model.sync().symbols() < 200ull * profile.frame_len()) {
+      int8_t beat[2];
+      for (int lane = 0; lane < build.lanes; ++lane) beat[lane] = transmitter.next();
+      model.push_beat(beat, build.lanes, time++);
+    }
+    if (model.sync().next_seq() < frames) fail("table: frames not accepted");
+  };
+  auto quiesce = [&] {
+    model.write(reg::kCtrl, reg::kCtrlQuiesce, 0xf, true);
+    model.update_accept();
+  };
+
+  // Load a table with an uncorrectable word, which the load reads back
+  load(true);
+  if (!model.table_uncorrectable() || model.table_corrected()) fail("table: injected word not uncorrectable");
+  state("the read back", true, true);
+
+  // Clear the interrupt bits, then decode two frames under the bad table
+  model.write(reg::kIrqStatus, (1u << reg::kIrqBits) - 1, 0xf, true);
+  state("the interrupt clear", true, false);
+  run_to(2);
+  for (uint32_t seq = 0; seq < 2; ++seq) {
+    if (model.expected_frame(seq, profile.iter_max, 0).reason != kReasonTable)
+      fail("table: frame " + std::to_string(seq) + " under the bad table not stopped by the table");
+    model.frame_released(seq);
+  }
+  state("the frames under the bad table", true, true);
+
+  // Reload a clean table and apply: the frames decode, the reads stay
+  quiesce();
+  load(false);
+  if (model.table_uncorrectable() || model.table_corrected()) fail("table: clean table reported with errors");
+  state("the apply of a clean table", true, true);
+  run_to(4);
+  for (uint32_t seq = 2; seq < 4; ++seq) {
+    if (model.expected_frame(seq, profile.iter_max, 0).reason == kReasonTable)
+      fail("table: frame " + std::to_string(seq) + " under the clean table stopped by the table");
+    model.frame_released(seq);
+  }
+  state("the frames under the clean table", true, true);
+
+  // Clear the counters, then the other interrupt bits, then the ECC_UNCORR bit
+  model.write(reg::kCtrl, reg::kCtrlStatsClear, 0xf, true);
+  state("STATS_CLEAR", false, true);
+  model.write(reg::kIrqStatus, ~(1u << reg::kIrqEccUncorr) & ((1u << reg::kIrqBits) - 1), 0xf, true);
+  state("a clear of the other bits", false, true);
+  model.write(reg::kIrqStatus, 1u << reg::kIrqEccUncorr, 0xf, true);
+  state("the ECC_UNCORR clear", false, false);
+
+  // A frame accepted before a clear may have read the table before it
+  quiesce();
+  load(true);
+  run_to(5);
+  model.write(reg::kCtrl, reg::kCtrlStatsClear, 0xf, true);
+  model.frame_released(4);
+  const TableReads& early = model.stat_table_reads(kTableUncorrectable);
+  if (early.certain || !early.possible) fail("table: frame accepted before STATS_CLEAR counted as certain");
+  run_to(6);
+  model.frame_released(5);
+  state("a frame accepted after STATS_CLEAR", true, true);
+
+  // Reset clears everything
+  model.reset();
+  state("reset", false, false);
+  std::printf("table %s: table reads checked across an apply, STATS_CLEAR, IRQ_STATUS clears and reset\n",
+              build.name.c_str());
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -321,6 +445,8 @@ int main(int argc, char** argv) {
   check_faults(build_config("large"));
   check_faults(build_config("small"));
   check_flush();
+  check_table_errors(build_config("large"));
+  check_table_errors(build_config("small"));
   std::printf("%s model-check: %d failures\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;
 }

@@ -108,6 +108,10 @@ HARNESS_CI_ARGS_stops := --n 1000 --rate 1/3 --frames 4 --ebn0 3 --stop s2 --set
   --seed 33
 HARNESS_CI_ARGS_eccfix := --n 512 --rate 1/2 --frames 3 --ebn0 3 --inject 5:1 --expect-clean --seed 34
 HARNESS_CI_ARGS_ecctable := --n 512 --rate 1/2 --frames 3 --ebn0 3 --inject 9:2 --seed 35
+HARNESS_CI_ARGS_eccchange := --n 256 --rate 1/2 --iters 2 --frames 2 --ebn0 3 --inject 3:2 --change-n 256 \
+  --change-rate 1/3 --change-frames 2 --seed 215
+HARNESS_CI_ARGS_eccfixchange := --n 256 --rate 1/2 --frames 2 --ebn0 3 --inject 3:1 --change-n 256 \
+  --change-rate 1/3 --change-frames 2 --expect-clean --seed 216
 HARNESS_CI_ARGS_v128 := --n 1000 --rate 1/3 --frames 4 --ebn0 2 --set acq_len=128 --expect-clean --seed 38
 HARNESS_CI_ARGS_budget := --n 256 --rate 1/3 --frames 24 --ebn0 2 --ingress line --set "budget = 4:200 2:800" \
   --allow-drops --seed 36
@@ -138,8 +142,8 @@ HARNESS_CI_ARGS_lagout := --n 256 --rate 1/2 --frames 48 --ebn0 0.5 --ingress li
 HARNESS_CI_ARGS_nogap := --n 512 --rate 1/3 --frames 6 --ebn0 3 --egress random --expect-clean --check nogap --seed 83
 HARNESS_CI_ARGS_resets := --n 256 --rate 1/3 --frames 3 --ebn0 4 --resets 6 --egress random --seed 91
 HARNESS_CI := r12 r13 r14 r16 invert slips flip misses backpressure gaps drops reset early registers change \
-  saturated stops eccfix ecctable budget acquire v128 heldmax firstcrc flush idleflush flushmiss \
-  flushresume flushquiesced wrap longstall lagsync lagout nogap resets
+  saturated stops eccfix ecctable eccchange eccfixchange budget acquire v128 heldmax firstcrc flush idleflush \
+  flushmiss flushresume flushquiesced wrap longstall lagsync lagout nogap resets
 
 $(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_CI), \
   $(eval $(call $(call harness_kind,harness-$(build)-$(test)),harness-$(build)-$(test),$(build),$(HARNESS_CI_ARGS_$(test))))))

@@ -543,12 +543,70 @@ void SystemModel::reset() {
   engine_ = EngineParams();
   table_uncorrectable_ = false;
   table_corrected_ = false;
+  for (int kind = 0; kind < kTableErrorKinds; ++kind) {
+    stat_reads_[kind] = TableReads();
+    irq_reads_[kind] = TableReads();
+    irq_clear_seq_[kind] = 0;
+  }
+  stat_clear_seq_ = 0;
   by_seq_.clear();
   frames_seen_ = 0;
 }
 
 AccessResult SystemModel::write(uint32_t address, uint32_t data, uint8_t strobes, bool quiesced) {
-  return registers_.write(address, data, strobes, quiesced);
+  AccessResult result = registers_.write(address, data, strobes, quiesced);
+  if (strobes != 0xf) return result;
+
+  // Clear the table reads behind the counters or the interrupt bits
+  if (address == reg::kCtrl && (data & reg::kCtrlStatsClear)) {
+    for (TableReads& reads : stat_reads_) reads = TableReads();
+    stat_clear_seq_ = by_seq_.size();
+  }
+  if (address == reg::kIrqStatus) {
+    const int bits[kTableErrorKinds] = {reg::kIrqEccCorr, reg::kIrqEccUncorr};
+    for (int kind = 0; kind < kTableErrorKinds; ++kind) {
+      if (((data >> bits[kind]) & 1) == 0) continue;
+      irq_reads_[kind] = TableReads();
+      irq_clear_seq_[kind] = by_seq_.size();
+    }
+  }
+  return result;
+}
+
+AccessResult SystemModel::read(uint32_t address, bool quiesced) {
+  AccessResult result = registers_.read(address, quiesced);
+  if (address != reg::kPiData || result.resp != reg::kRespOkay) return result;
+
+  // Count the word behind a PI_DATA read. A word never stored holds whatever the RAM held.
+  int word = static_cast<int>(registers_.pi_addr() / kEntriesPerWord);
+  if (!registers_.word_stored(word)) {
+    note_table_read(kTableCorrected, by_seq_.size(), false);
+    note_table_read(kTableUncorrectable, by_seq_.size(), false);
+    return result;
+  }
+  int errors = registers_.word_errors(word);
+  if (errors == 1) note_table_read(kTableCorrected, by_seq_.size(), true);
+  if (errors >= 2) note_table_read(kTableUncorrectable, by_seq_.size(), true);
+  return result;
+}
+
+void SystemModel::frame_released(uint32_t seq) {
+  // Engines read the words below N in order and stop at an uncorrectable one,
+  // so a corrected word in the same table may go unread.
+  if (table_uncorrectable_) {
+    note_table_read(kTableUncorrectable, seq, true);
+    if (table_corrected_) note_table_read(kTableCorrected, seq, false);
+  } else if (table_corrected_) {
+    note_table_read(kTableCorrected, seq, true);
+  }
+}
+
+void SystemModel::note_table_read(TableErrorKind kind, size_t seq, bool certain) {
+  // A frame accepted before a clear may have read the table before it
+  stat_reads_[kind].possible = true;
+  if (certain && seq >= stat_clear_seq_) stat_reads_[kind].certain = true;
+  irq_reads_[kind].possible = true;
+  if (certain && seq >= irq_clear_seq_[kind]) irq_reads_[kind].certain = true;
 }
 
 void SystemModel::apply_taken() {
@@ -557,7 +615,8 @@ void SystemModel::apply_taken() {
   pi.resize(profile_.n);
   engine_ = engine_params(profile_, build_.logmap, pi);
 
-  // Words that hold entries below N decide the table outcome
+  // Words that hold entries below N decide the outcome of this profile's
+  // frames. The table reads already counted stay until reset or a clear.
   table_uncorrectable_ = false;
   table_corrected_ = false;
   int words = (profile_.n + kEntriesPerWord - 1) / kEntriesPerWord;

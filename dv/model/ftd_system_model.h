@@ -153,6 +153,8 @@ class RegisterModel {
   // Table as loaded: entries by index, and per word the number of inverted bits
   const std::vector<uint16_t>& table() const { return table_; }
   int word_errors(int word) const;
+  bool word_stored(int word) const { return word_errors_.count(word) != 0; }
+  uint32_t pi_addr() const { return pi_addr_; }
   std::vector<uint16_t> active_table() const { return active_table_; }
   const std::map<uint32_t, uint32_t>& active_shadows() const { return active_shadow_; }
 
@@ -210,6 +212,14 @@ bool parse_record(const std::vector<uint32_t>& words, Record& record, std::strin
 // Field-by-field comparison; returns one line per difference
 std::vector<std::string> compare_records(const Record& expected, const Record& seen);
 
+// Permutation word reads of one kind since the last clear of a counter or an
+// interrupt bit. Counts depend on timing, so only zero and nonzero are known.
+struct TableReads {
+  bool certain = false;    // a read was counted
+  bool possible = false;   // a read may have been counted
+};
+enum TableErrorKind { kTableCorrected = 0, kTableUncorrectable = 1, kTableErrorKinds = 2 };
+
 // Subsystem model: symbols and register accesses in, records out. Frame
 // records are exact. Drops, grouping and budget caps depend on timing, so
 // drops are checked against the rules that allow them and capped bounds are
@@ -220,7 +230,8 @@ class SystemModel {
 
   void reset();
   AccessResult write(uint32_t address, uint32_t data, uint8_t strobes, bool quiesced);
-  AccessResult read(uint32_t address, bool quiesced) const { return registers_.read(address, quiesced); }
+  // Call when a read is taken, because a PI_DATA read is counted as a table read
+  AccessResult read(uint32_t address, bool quiesced);
 
   // Call after the beat of the write-response cycle of a taken apply
   void apply_taken();
@@ -256,9 +267,17 @@ class SystemModel {
   // Drop rules: may frame seq have been dropped by now?
   bool drop_allowed(uint32_t seq, uint64_t symbols_now, uint32_t next_seq_now) const;
 
-  // Table with uncorrectable words covering entries below N
+  // Call when the frame record of seq leaves, as its engine has read the table
+  void frame_released(uint32_t seq);
+
+  // Active table with a corrected or uncorrectable word covering entries below N
   bool table_uncorrectable() const { return table_uncorrectable_; }
   bool table_corrected() const { return table_corrected_; }
+
+  // Table reads since reset or STATS_CLEAR (STAT_ECC_*), and since reset or the
+  // write-1-to-clear of the IRQ_STATUS bit. An apply clears neither.
+  const TableReads& stat_table_reads(TableErrorKind kind) const { return stat_reads_[kind]; }
+  const TableReads& irq_table_reads(TableErrorKind kind) const { return irq_reads_[kind]; }
 
  private:
   BuildConfig build_;
@@ -269,10 +288,16 @@ class SystemModel {
   EngineParams engine_;
   bool table_uncorrectable_ = false;
   bool table_corrected_ = false;
+  TableReads stat_reads_[kTableErrorKinds];
+  TableReads irq_reads_[kTableErrorKinds];
+  // Frames accepted before the last clear, which may have read the table before it
+  size_t stat_clear_seq_ = 0;
+  size_t irq_clear_seq_[kTableErrorKinds] = {0, 0};
   std::vector<size_t> by_seq_;   // index into the sync model's frames
   size_t frames_seen_ = 0;
 
   void collect_frames();
+  void note_table_read(TableErrorKind kind, size_t seq, bool certain);
 };
 
 constexpr int kRingSymbols = 109520;
