@@ -55,7 +55,11 @@ the profile cases, and ``harness-model-check`` runs streams with slips,
 flips, erased markers and a loss of lock through the system model alone.
 It also ends streams with a flush right after a trailing marker, just before
 one and inside a codeword, and checks the frames the model accepts there
-against the blocks as sent.
+against the blocks as sent. Its table case loads a table with an
+uncorrectable word, decodes frames under it and under a clean table applied
+after it, and checks which table reads the model keeps for the ECC counters
+and interrupt bits across the apply, ``STATS_CLEAR``, ``IRQ_STATUS`` clears
+and reset.
 ``make model_accuracy`` measures the frame error rates of the fixed-point
 and floating-point models. The frames of each point are sent as streams of
 250 consecutive frames, and each stream starts from a restart of the marker
@@ -371,6 +375,11 @@ NAME               Stimulus
 ``stops``          S2 stopping with theta 0 at N = 1,000, every frame stopped after iteration 1
 ``eccfix``         Single-bit permutation error, corrected
 ``ecctable``       Double-bit permutation error, frame abandoned with reason table
+``eccchange``      Double-bit error in table word 3 at N = 256, then a profile change
+                   with a clean table. ``STAT_ECC_UNCORR`` and ``IRQ_STATUS.ECC_UNCORR``
+                   must keep the first table's errors
+``eccfixchange``   As ``eccchange`` with a single-bit error, so ``STAT_ECC_CORR`` and
+                   ``IRQ_STATUS.ECC_CORR`` must keep it
 ``budget``         Line-rate input with a budget table, capped bounds and budget stops
 ``acquire``        Confirmation over three markers after a failed attempt
 ``v128``           Acquisition length 128, channel-error counts against the model
@@ -392,6 +401,17 @@ NAME               Stimulus
                    ready
 ``resets``         Six resets in traffic, one at each point of the table under "Resets in traffic"
 =================  ==================================================================
+
+The counts of ``STAT_ECC_CORR`` and ``STAT_ECC_UNCORR`` depend on timing, so
+the harness checks at the end of each run only whether each one is zero. A counter must be nonzero
+once a word of its kind has been read through ``PI_DATA``, or a frame
+accepted after the last clear has left under a table holding such a word
+below N. It must be zero when no such read can have happened since reset or
+``STATS_CLEAR``. The ECC bits of ``IRQ_STATUS`` are judged the same way from
+their last clear. An apply clears none of them. A corrected word in a table
+that also holds an uncorrectable one may go unread, because the engine
+abandons the frame at the uncorrectable word, so its counter and bit are not
+checked.
 
 In the flush tests the harness stops the input at a stream position worked
 out from the last marker the model decided (option ``--end marker``, ``--end
@@ -897,17 +917,18 @@ sweep in both configurations. Of the 273 runs, 96 had an odd N, 119 an odd V,
 28 had V = 0, 21 had V = 128 and 43 ran at N = 8,920. The stride table was
 drawn in 44 runs and a random table in 127.
 
-The three failures are one fault of the harness, not of the RTL. In a run
-with a table error and a profile change, the bench expects
-``STAT_ECC_UNCORR`` (or ``STAT_ECC_CORR``) to read 0 and the ECC bit of
-``IRQ_STATUS`` to be clear at the end, because it takes the table outcome
-from the last applied table only. The counters and the interrupt bit keep the
-first table's errors until reset or a clear, as the interface chapter states,
-and every frame record matches the model. ``harness-r4-large-eccchange`` and
-``harness-r4-small-eccchange`` repeat the case at N = 256 and fail in the
-same way (``STAT_ECC_UNCORR`` reads 3 where 0 is expected, and
-``IRQ_STATUS`` reads 0x59 where 0x51 is expected). The same check runs in
-the radix-2 builds, which were not run here.
+The three failures were one fault of the model, not of the RTL. In a run
+with a table error and a profile change, the model took the table outcome
+from the last applied table only, so the bench expected ``STAT_ECC_UNCORR``
+(or ``STAT_ECC_CORR``) to read 0 and the ECC bit of ``IRQ_STATUS`` to be
+clear at the end. The counters and the interrupt bit keep the first table's
+errors until reset or a clear, as the interface chapter states, and every
+frame record matched the model. ``harness-r4-large-eccchange`` and
+``harness-r4-small-eccchange`` repeat the case at N = 256 and failed in the
+same way (``STAT_ECC_UNCORR`` read 3 where 0 was expected, and
+``IRQ_STATUS`` read 0x59 where 0x51 was expected). With the model fixed, the
+three sweep runs (large-r4 seed 2013, small-r4 seeds 2040 and 2085) pass
+with the same command lines, as do both ``eccchange`` cases.
 
 ``make harness-r4-full`` passed all 50 of its other cases in 21 minutes.
 
@@ -1143,11 +1164,11 @@ the hits of every property.
        ``harness-*-saturated``
    * - SECDED single error
      - ``ftd_pi_ecc_corr``
-     - ``test-pi``, ``harness-*-eccfix``
+     - ``test-pi``, ``harness-*-eccfix``, ``harness-*-eccfixchange``
    * - SECDED double error
      - ``ftd_pi_ecc_uncorr``
      - ``test-pi``, ``test-engine`` r13_n600_table_error,
-       ``harness-*-ecctable``
+       ``harness-*-ecctable``, ``harness-*-eccchange``
    * - Egress backpressure in a record
      - ``m_axis_tvalid`` high with ``m_axis_tready`` low
      - ``test-out-*``, ``harness-*-backpressure``

@@ -124,7 +124,7 @@ after `make harness-large`.
 | Cells, area and slow-corner slack at 3.0 ns before placement, small-r4 | reported, slack 0 or more | 284,334 cells, 85,804 um2 (siso 121,022, llr 41,758, sync 33,187 cells), worst slack +521 ps (into `ftd_in`, `ftd_siso` +926 ps), on the RTL of 06fa018 before the radix-4 copies were merged | `make synth-small-r4` |
 | Storage arrays, large-r4 | 2.6 Mbit or less | 2,583,976 bits in arrays of 512 bits or more (as the large build), plus the 1,536-bit ingress line and 10,578 bits in smaller arrays: 2,596,090 in all | memory list of `make synth-large-r4` |
 | Storage arrays, small-r4 | 1.25 Mbit or less | 1,241,520 bits in arrays of 512 bits or more (as the small build), plus the ingress line and 4,229 bits in smaller arrays: 1,247,285 in all, measured with the former six-entry write queues | `make synth-small-r4` |
-| Radix-4 frames against the model | every frame bit for bit | 18 CI runs and 50 of the 52 runs of the full set match in every record; 273 random and reset sweep runs (4,536 frame records, 867 resets) match in every record, and three of them fail the bench's end-of-run counter check through the model fault in the known issues | `make test`, `make harness-r4-full`, `make harness-sweep-large-r4` and the other radix-4 sweeps |
+| Radix-4 frames against the model | every frame bit for bit | 18 CI runs and the 52 runs of the full set pass (the two `eccchange` runs again after the model's fix for table errors across a profile change, the other 50 before it); 273 random and reset sweep runs (4,536 frame records, 867 resets) match in every record, and the three that failed the end-of-run counter check through that model fault pass when run again | `make test`, `make harness-r4-full`, `make harness-sweep-large-r4` and the other radix-4 sweeps |
 | Storage arrays of 512 bits or more, large build | 2.6 Mbit or less | 2,583,976 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
 | Storage arrays of 512 bits or more, small build | 1.25 Mbit or less | 1,241,520 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
 | Worst slack at 3.0 ns before placement, slow corner, large build | 0 or more | +326 ps (into `ftd_sync`), on the RTL before the `ftd_sync` boundary registers and the ring's write stage | `make sta-large` |
@@ -208,14 +208,6 @@ layouts still missing, with their best figures (see the sign-off chapter):
   bound of ten cycles.
 - The cover point of the ring's start lane covers lanes 0 to 7 only. Lanes
   8 to 15 of a radix-4 ring word are checked by the ring testbench alone.
-- `harness-r4-large-eccchange` and `harness-r4-small-eccchange` fail, in
-  `make harness-r4-full` only. Their frame records match the model, but the
-  model clears its table-error flags at every profile apply, so the bench
-  expects `STAT_ECC_UNCORR` and the ECC interrupt bit to restart from zero
-  after a profile change, while the interface chapter keeps them until a
-  reset or `STATS_CLEAR`. The model is at fault, and it has not been
-  changed yet. The same check runs in the radix-2 builds, which have no
-  case of a table error followed by a profile change.
 - The equivalence of the radix-4 ACS and two radix-2 steps rests on the
   unit tests. No proof of it is in `make formal`.
 - `ftd_ram_1r1w` holds a second copy of its macro tiling (about 55 lines) for
