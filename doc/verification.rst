@@ -600,6 +600,9 @@ one to the first frame record after it as the held run, and fails unless
 * every record of the run but the last covers exactly 65,535 frames;
 * every record carries the time of the run's first frame as the model gives
   it;
+* the run starts no later than sequence number four times the number of
+  engines, because the frame dropped is the head of the queue and the frames
+  before it are held by the engines;
 * the run reaches the frames accepted before the release, less 32 for the
   queue and four per engine.
 

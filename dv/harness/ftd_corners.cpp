@@ -327,10 +327,17 @@ void CornerMonitor::close_held_run() {
               std::to_string(held_run_first_) + " in " + std::to_string(held_run_records_) + " records");
 
   // Check that the run holds every frame the queue and the engines could not keep
-  const uint64_t kept = static_cast<uint64_t>(kQueueDepth) + 4ull * static_cast<uint64_t>(engines_);
+  const uint64_t engine_held = 4ull * static_cast<uint64_t>(engines_);
+  const uint64_t kept = static_cast<uint64_t>(kQueueDepth) + engine_held;
   if (egress_released_ && end + kept < accepted_at_release_)
     bench_.error("droprun: the held run ends at sequence " + std::to_string(end) + ", but " +
                  std::to_string(accepted_at_release_) + " frames were accepted before the egress was released");
+
+  // Check that the run starts once the engines are full. The head of the
+  // queue is the frame to drop, so a later start means newer frames went first.
+  if (held_run_first_ > engine_held)
+    bench_.error("droprun: the held run starts at sequence " + std::to_string(held_run_first_) +
+                 ", after more frames than the engines hold (" + std::to_string(engine_held) + ")");
 }
 
 void CornerMonitor::release_egress(uint32_t accepted) {
