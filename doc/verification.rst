@@ -611,6 +611,19 @@ no gap and no repeat, every covered frame must be one that the model accepted
 and that a drop rule allows, and ``STAT_DROPPED`` must equal the frames
 covered.
 
+Some rules of the interface chapter (Records, Ring and drops) are not
+exercised by this case:
+
+* The bench tests each covered frame against the drop rules when its record
+  leaves, not when the frame was dropped. By then the ring guard has passed
+  for nearly every frame of a long run, so the test constrains only the last
+  frames of the run.
+* No frame is accepted after the release, so no frame is dropped while a drop
+  record leaves, and the rule that a record is never extended once it has
+  started to leave is not reached.
+* The run is never exactly 65,535 frames or a multiple of it.
+* Sequence numbers stay far below 2^32, so the wrap is not reached.
+
 =========================  ==========================================================
 Target                     Result
 =========================  ==========================================================
