@@ -620,7 +620,8 @@ exercised by this case:
   frames of the run.
 * No frame is accepted after the release, so no frame is dropped while a drop
   record leaves, and the rule that a record is never extended once it has
-  started to leave is not reached.
+  started to leave is not reached at the top level. The full output proof
+  covers it with runs of up to 31 frames.
 * The run is never exactly 65,535 frames or a multiple of it.
 * Sequence numbers stay far below 2^32, so the wrap is not reached.
 
