@@ -632,7 +632,10 @@ Target                     Result
                            of 65,766 frames from sequence 2 in two drop records
                            (65,535 and 231 frames), 19.5 million cycles, 35 minutes
                            (868 s of processor time, 0.5 GB) on a loaded machine
-``harness-droprun-large``  Not run
+``harness-droprun-large``  Pass. 65,800 frames accepted, 40 frame records, a held run
+                           of 65,760 frames from sequence 8 in two drop records
+                           (65,535 and 225 frames), 9.7 million cycles, 15 minutes
+                           (916 s of processor time, 0.5 GB) on a loaded machine
 =========================  ==========================================================
 
 No variant of this test is short enough for CI. Even the shortest frames

@@ -89,6 +89,7 @@ make gates       # gate-level tests of the small-build netlist: reset from X, on
 make harness-sweep-large # seeded random harness runs, SWEEP_FIRST and SWEEP_RUNS (long)
 make harness-resets-large # seeded runs with resets at random points of the traffic (long)
 make harness-droprun-small # an unbroken drop run split over two drop records (long)
+make harness-droprun-large # the same drop run in the large build (long)
 make harness-sweep-large-r4 # seeded random runs of the large-r4 configuration (long)
 make harness-sweep-small-r4 # seeded random runs of the small-r4 configuration (long)
 make harness-resets-large-r4 # seeded runs of large-r4 with resets at random points (long)
@@ -146,6 +147,7 @@ after `make harness-large`.
 | `.ci/run` held to two cores | well inside 2 hours | 61 minutes on an earlier commit, before the parallel stages and the new tests (lint 36 s, elab 22 s, test 2,030 s, coverage 42 s, formal 261 s, mutants 1,274 s) | `.ci/run` under `taskset -c 6,7` |
 | Release sweep: seeded random harness runs | no mismatch, loss or hang | 131 runs (86 small, 45 large), 2,580 frame records and 24 drop records, no failure | `make harness-sweep-large`, `make harness-sweep-small` |
 | Drop run split over records, small build | records split as the interface chapter states, every frame covered once | 65,766 dropped frames in one held run, left as two drop records of 65,535 and 231 frames with the time of the first, 34 frame records matching the model | `make harness-droprun-small` |
+| Drop run split over records, large build | records split as the interface chapter states, every frame covered once | 65,760 dropped frames in one held run from sequence 8, left as two drop records of 65,535 and 225 frames with the time of the first, 40 frame records matching the model, 9.7 million cycles in 15 minutes | `make harness-droprun-large` |
 | Resets at random points of the traffic | no mismatch, loss or hang, reset values after every reset | 33 runs with 337 resets and 455 frame records in the large build, 30 runs with 338 resets and 454 frame records in the small build, no failure | `make harness-resets-large`, `make harness-resets-small` |
 | Sweep at N = 8,920, large build | no mismatch, loss or hang | 18 runs, 171 frame records (5 to 14 per run), no failure | `make harness-sweep-large SWEEP_N=8920 SWEEP_SCALE=3 SWEEP_MAX_FRAMES=12 SWEEP_FIRST=1001` |
 
@@ -298,11 +300,13 @@ layouts still missing, with their best figures (see the sign-off chapter):
 - An unbroken run of more than 2^48 - 1 drops (over six years at the
   highest frame rate) is outside what the block supports. The output proofs
   assume no run reaches that count. A drop run split over several drop
-  records has been run at the top level once, in the small build and outside
-  CI (`harness-droprun-small`, 35 minutes), on frames punctured to the
-  systematic symbols to shorten the run. `harness-droprun-large` has not been
-  run, and in CI the split is covered only by `test-out-large` and
-  `test-out-small`.
+  records has been run at the top level in each build, outside CI
+  (`harness-droprun-small`, 35 minutes, and `harness-droprun-large`,
+  15 minutes), on frames punctured to the systematic symbols to shorten the
+  run. In CI the split is covered only by `test-out-large` and
+  `test-out-small`. Neither top-level run drops a frame while a drop record
+  leaves or reaches a run of exactly 65,535 frames, and the bench tests the
+  drop rules only when a record leaves, which constrains little in a long run.
 - The update lags of the interface chapter are checked by one read after
   each event, taken at the bound, of one of the registers the event changes.
   A register is therefore read at its bound only as often as the tests give
