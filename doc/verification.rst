@@ -630,8 +630,8 @@ Target                     Result
 =========================  ==========================================================
 ``harness-droprun-small``  Pass. 65,800 frames accepted, 34 frame records, a held run
                            of 65,766 frames from sequence 2 in two drop records
-                           (65,535 and 231 frames), 19.5 million cycles, 35 minutes
-                           (868 s of processor time, 0.5 GB) on a loaded machine
+                           (65,535 and 231 frames), 19.5 million cycles, 5.5 minutes
+                           (326 s of processor time, 0.5 GB) on a loaded machine
 ``harness-droprun-large``  Pass. 65,800 frames accepted, 40 frame records, a held run
                            of 65,760 frames from sequence 8 in two drop records
                            (65,535 and 225 frames), 9.7 million cycles, 15 minutes

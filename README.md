@@ -146,7 +146,7 @@ after `make harness-large`.
 | `.ci/run` on this 8-core machine | about 30 minutes | 44 minutes (lint 77 s, elab 42 s, test 1,987 s with 121 targets, coverage 39 s, formal 162 s, mutants 311 s, mutants-equiv 13 s), with two layouts, two syntheses and a harness sweep running beside it; 13 minutes held to four cores before the radix-4 configurations joined CI | `.ci/run` |
 | `.ci/run` held to two cores | well inside 2 hours | 61 minutes on an earlier commit, before the parallel stages and the new tests (lint 36 s, elab 22 s, test 2,030 s, coverage 42 s, formal 261 s, mutants 1,274 s) | `.ci/run` under `taskset -c 6,7` |
 | Release sweep: seeded random harness runs | no mismatch, loss or hang | 131 runs (86 small, 45 large), 2,580 frame records and 24 drop records, no failure | `make harness-sweep-large`, `make harness-sweep-small` |
-| Drop run split over records, small build | records split as the interface chapter states, every frame covered once | 65,766 dropped frames in one held run, left as two drop records of 65,535 and 231 frames with the time of the first, 34 frame records matching the model | `make harness-droprun-small` |
+| Drop run split over records, small build | records split as the interface chapter states, every frame covered once | 65,766 dropped frames in one held run, left as two drop records of 65,535 and 231 frames with the time of the first, 34 frame records matching the model, 19.5 million cycles in 5.5 minutes | `make harness-droprun-small` |
 | Drop run split over records, large build | records split as the interface chapter states, every frame covered once | 65,760 dropped frames in one held run from sequence 8, left as two drop records of 65,535 and 225 frames with the time of the first, 40 frame records matching the model, 9.7 million cycles in 15 minutes | `make harness-droprun-large` |
 | Resets at random points of the traffic | no mismatch, loss or hang, reset values after every reset | 33 runs with 337 resets and 455 frame records in the large build, 30 runs with 338 resets and 454 frame records in the small build, no failure | `make harness-resets-large`, `make harness-resets-small` |
 | Sweep at N = 8,920, large build | no mismatch, loss or hang | 18 runs, 171 frame records (5 to 14 per run), no failure | `make harness-sweep-large SWEEP_N=8920 SWEEP_SCALE=3 SWEEP_MAX_FRAMES=12 SWEEP_FIRST=1001` |
@@ -301,7 +301,7 @@ layouts still missing, with their best figures (see the sign-off chapter):
   highest frame rate) is outside what the block supports. The output proofs
   assume no run reaches that count. A drop run split over several drop
   records has been run at the top level in each build, outside CI
-  (`harness-droprun-small`, 35 minutes, and `harness-droprun-large`,
+  (`harness-droprun-small`, 5.5 minutes, and `harness-droprun-large`,
   15 minutes), on frames punctured to the systematic symbols to shorten the
   run. In CI the split is covered only by `test-out-large` and
   `test-out-small`. Neither top-level run drops a frame while a drop record
