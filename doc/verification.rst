@@ -620,6 +620,9 @@ one to the first frame record after it as the held run, and fails unless
 * every record of the run but the last covers exactly 65,535 frames;
 * every record carries the time of the run's first frame as the model gives
   it;
+* the run starts no later than sequence number four times the number of
+  engines, because the frame dropped is the head of the queue and the frames
+  before it are held by the engines;
 * the run reaches the frames accepted before the release, less 32 for the
   queue and four per engine.
 
@@ -628,14 +631,31 @@ no gap and no repeat, every covered frame must be one that the model accepted
 and that a drop rule allows, and ``STAT_DROPPED`` must equal the frames
 covered.
 
+Some rules of the interface chapter (Records, Ring and drops) are not
+exercised by this case:
+
+* The bench tests each covered frame against the drop rules when its record
+  leaves, not when the frame was dropped. By then the ring guard has passed
+  for nearly every frame of a long run, so the test constrains only the last
+  frames of the run.
+* No frame is accepted after the release, so no frame is dropped while a drop
+  record leaves, and the rule that a record is never extended once it has
+  started to leave is not reached at the top level. The full output proof
+  covers it with runs of up to 31 frames.
+* The run is never exactly 65,535 frames or a multiple of it.
+* Sequence numbers stay far below 2^32, so the wrap is not reached.
+
 =========================  ==========================================================
 Target                     Result
 =========================  ==========================================================
 ``harness-droprun-small``  Pass. 65,800 frames accepted, 34 frame records, a held run
                            of 65,766 frames from sequence 2 in two drop records
-                           (65,535 and 231 frames), 19.5 million cycles, 35 minutes
-                           (868 s of processor time, 0.5 GB) on a loaded machine
-``harness-droprun-large``  Not run
+                           (65,535 and 231 frames), 19.5 million cycles, 5.5 minutes
+                           (326 s of processor time, 0.5 GB) on a loaded machine
+``harness-droprun-large``  Pass. 65,800 frames accepted, 40 frame records, a held run
+                           of 65,760 frames from sequence 8 in two drop records
+                           (65,535 and 225 frames), 9.7 million cycles, 15 minutes
+                           (916 s of processor time, 0.5 GB) on a loaded machine
 =========================  ==========================================================
 
 No variant of this test is short enough for CI. Even the shortest frames
