@@ -125,6 +125,7 @@ help:
 	@echo "  lint-CONFIG, elab-CONFIG  one build, or a radix-4 configuration (large-r4, small-r4)"
 	@echo "  harness-r4, harness-r4-full  reduced and full top-level tests of the radix-4 configurations"
 	@echo "  harness-perf-table  radix-4 stall counts with a random and a stride table at N = 8920"
+	@echo "  harness-perf-long  throughput of both builds and both radix-4 configurations over at least 8 rounds of the engines"
 	@echo "  perf       throughput of both builds and both radix-4 configurations at N = 8920, rate 1/3, 8 fixed iterations"
 	@echo "  synth      ASAP7 synthesis of both builds and both radix-4 configurations, with cells per unit, memory and timing"
 	@echo "  sta-BUILD  slow-corner timing of one synthesized build at 3.0 ns"

@@ -53,6 +53,7 @@ struct Options {
   bool axi_rules = false;
   bool perf = false;
   double perf_limit = 0.0;
+  size_t perf_rounds = 1;
   bool halves = false;
   bool expect_clean = false;
   int min_drops = 0;
@@ -80,7 +81,8 @@ void usage() {
       "  scenarios --reset-at K [--reset-mid-record], --resets R (R resets at random points of the traffic),\n"
       "            --early-access, --axi-rules,\n"
       "            --change-profile FILE | --change-n N --change-rate R [--change-frames K], --perf,\n"
-      "            --perf-limit CYCLES_PER_BIT, --halves (cycles of every half and frame, and the engine stalls;\n"
+      "            --perf-limit CYCLES_PER_BIT, --perf-rounds R (fewest whole rounds of the engines measured,\n"
+      "            1 unless set), --halves (cycles of every half and frame, and the engine stalls;\n"
       "            on in radix-4 --perf runs),\n"
       "            --end marker|before|codeword|resume|decision (stop the input after or before the last\n"
       "            trailing marker, inside the codeword after it or on the beat that decides it, or flush\n"
@@ -267,6 +269,7 @@ bool parse(int argc, char** argv, Options& options) {
     else if (arg == "--index-wrap") options.corners.wrap_frame = std::atoi(value().c_str());
     else if (arg == "--perf") options.perf = true;
     else if (arg == "--perf-limit") options.perf_limit = std::atof(value().c_str());
+    else if (arg == "--perf-rounds") options.perf_rounds = std::strtoul(value().c_str(), nullptr, 0);
     else if (arg == "--halves") options.halves = true;
     else if (arg == "--allow-drops") options.bench.allow_drops = true;
     else if (arg == "--min-drops") options.min_drops = std::atoi(value().c_str());
@@ -1020,24 +1023,41 @@ int main(int argc, char** argv) {
 
   // Measure over whole rounds of the engines after the first round, because
   // the engines start together and their first releases come in a cluster.
+  // A round is one release per engine, so in the small build it is one frame
+  // period.
   const std::vector<uint64_t>& releases = counts.release_cycles;
   const size_t engines = static_cast<size_t>(build.engines);
   const size_t rounds = releases.size() > engines ? (releases.size() - 1 - engines) / engines : 0;
-  if (options.perf && rounds > 0) {
+  if (options.perf && rounds > 0 && rounds >= options.perf_rounds) {
     const size_t first = engines;
     const size_t last = engines + rounds * engines;
-    double cycles_per_bit = static_cast<double>(releases[last] - releases[first]) /
-                            (static_cast<double>(last - first) * profile.n);
+    const double bits_per_round = static_cast<double>(engines) * profile.n;
+    double cycles_per_bit = static_cast<double>(releases[last] - releases[first]) / (rounds * bits_per_round);
     std::printf("PERF build %s: N %d, rate 1/3, 8 iterations, V %d, %.3f cycles per decoded bit between frame "
-                "records %zu and %zu of %llu (%llu frames dropped)\n",
+                "records %zu and %zu of %llu, %zu whole rounds of %zu engines (%llu frames dropped)\n",
                 build.name.c_str(), profile.n, profile.acq_len, cycles_per_bit, first, last,
-                static_cast<unsigned long long>(counts.frame_records),
+                static_cast<unsigned long long>(counts.frame_records), rounds, engines,
                 static_cast<unsigned long long>(counts.dropped_frames));
+
+    // Give the slowest and fastest round, to show that the window is in steady state
+    double slowest = 0.0;
+    double fastest = 0.0;
+    for (size_t round = 0; round < rounds; ++round) {
+      const size_t from = first + round * engines;
+      const double round_cycles_per_bit =
+          static_cast<double>(releases[from + engines] - releases[from]) / bits_per_round;
+      if (round == 0 || round_cycles_per_bit > slowest) slowest = round_cycles_per_bit;
+      if (round == 0 || round_cycles_per_bit < fastest) fastest = round_cycles_per_bit;
+    }
+    std::printf("PERF build %s: rounds from %.3f to %.3f cycles per decoded bit\n", build.name.c_str(), fastest,
+                slowest);
     if (options.perf_limit > 0.0 && cycles_per_bit > options.perf_limit)
       bench.error("throughput target missed: " + std::to_string(cycles_per_bit) + " cycles per bit, limit " +
                   std::to_string(options.perf_limit));
   } else if (options.perf) {
-    bench.error("too few frame records for two whole rounds of the engines, no throughput measured");
+    bench.error("too few frame records for " + std::to_string(std::max<size_t>(options.perf_rounds, 1)) +
+                " whole rounds of the engines after the first (" + std::to_string(rounds) + " in " +
+                std::to_string(releases.size()) + " records), no throughput measured");
   }
   if (options.halves) halves.report(profile);
 

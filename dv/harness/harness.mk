@@ -249,6 +249,22 @@ $(eval $(call harness_test,harness-perf-small-r4,small-r4,--perf --perf-limit 8.
 harness-perf: harness-perf-large harness-perf-small harness-perf-v128-large harness-perf-v128-small \
   harness-perf-large-r4 harness-perf-small-r4
 
+# Long throughput runs at the perf settings and limits, outside CI. Each must
+# measure at least HARNESS_PERF_LONG_ROUNDS whole rounds of the engines after
+# the first, and prints every half and frame beside the budget.
+HARNESS_PERF_LONG_ROUNDS := 8
+HARNESS_PERF_LONG_ARGS_large := --perf-limit 4.3 --frames 160 --seed 56
+HARNESS_PERF_LONG_ARGS_small := --perf-limit 17.0 --frames 110 --seed 57
+HARNESS_PERF_LONG_ARGS_large-r4 := --perf-limit 2.15 --frames 100 --seed 56
+HARNESS_PERF_LONG_ARGS_small-r4 := --perf-limit 8.5 --frames 60 --seed 57
+$(foreach build,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS), \
+  $(eval $(call harness_test,harness-perf-long-$(build),$(build),--perf --halves \
+    --perf-rounds $(HARNESS_PERF_LONG_ROUNDS) $(HARNESS_PERF_LONG_ARGS_$(build)))))
+
+.PHONY: harness-perf-long
+harness-perf-long:
+	$(call run_tests,$(addprefix harness-perf-long-,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS)),)
+
 # Stall counts of a random and of the stride table at the perf settings, outside CI
 HARNESS_PERF_FRAMES_large-r4 := 40
 HARNESS_PERF_FRAMES_small-r4 := 24
