@@ -1034,9 +1034,9 @@ int main(int argc, char** argv) {
     const double bits_per_round = static_cast<double>(engines) * profile.n;
     double cycles_per_bit = static_cast<double>(releases[last] - releases[first]) / (rounds * bits_per_round);
     std::printf("PERF build %s: N %d, rate 1/3, 8 iterations, V %d, %.3f cycles per decoded bit between frame "
-                "records %zu and %zu of %llu, %zu whole rounds of %zu engines (%llu frames dropped)\n",
+                "records %zu and %zu of %llu, %zu whole rounds of the engines (%llu frames dropped)\n",
                 build.name.c_str(), profile.n, profile.acq_len, cycles_per_bit, first, last,
-                static_cast<unsigned long long>(counts.frame_records), rounds, engines,
+                static_cast<unsigned long long>(counts.frame_records), rounds,
                 static_cast<unsigned long long>(counts.dropped_frames));
 
     // Give the slowest and fastest round, to show that the window is in steady state

@@ -254,9 +254,9 @@ harness-perf: harness-perf-large harness-perf-small harness-perf-v128-large harn
 # the first, and prints every half and frame beside the budget.
 HARNESS_PERF_LONG_ROUNDS := 8
 HARNESS_PERF_LONG_ARGS_large := --perf-limit 4.3 --frames 160 --seed 56
-HARNESS_PERF_LONG_ARGS_small := --perf-limit 17.0 --frames 110 --seed 57
+HARNESS_PERF_LONG_ARGS_small := --perf-limit 17.0 --frames 220 --seed 57
 HARNESS_PERF_LONG_ARGS_large-r4 := --perf-limit 2.15 --frames 100 --seed 56
-HARNESS_PERF_LONG_ARGS_small-r4 := --perf-limit 8.5 --frames 60 --seed 57
+HARNESS_PERF_LONG_ARGS_small-r4 := --perf-limit 8.5 --frames 120 --seed 57
 $(foreach build,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS), \
   $(eval $(call harness_test,harness-perf-long-$(build),$(build),--perf --halves \
     --perf-rounds $(HARNESS_PERF_LONG_ROUNDS) $(HARNESS_PERF_LONG_ARGS_$(build)))))
