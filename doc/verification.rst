@@ -517,6 +517,67 @@ at V = 80 against the targets of 4.3 (large) and 17.0 (small), and at
 V = 128 for the record. It also measures the radix-4 configurations, as
 described under "Radix-4 configurations" below.
 
+``make harness-perf-long`` repeats the four perf runs that have a limit over
+many more frames, with the same settings and limits, outside CI. A round is
+one frame record from each engine, so in the small builds it is one frame
+period. The first round is left out, as in the short runs, because the
+engines start together. A long run fails unless it measures at least 8
+whole rounds (``--perf-rounds 8``). It prints the cycles per bit of its
+fastest and slowest round beside the mean, and every half and frame beside
+the latency budget (``--halves``), at radix 2 as well. The run times below
+are those of the harness alone, without its build, on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Frames sent
+     - Frame records
+     - Rounds measured
+     - Cycles per bit
+     - Short run
+     - Limit
+     - Run time
+   * - ``harness-perf-long-large``
+     - 160
+     - 60
+     - 13
+     - 4.221
+     - 4.221
+     - 4.3
+     - 3 min 51 s
+   * - ``harness-perf-long-small``
+     - 220
+     - 40
+     - 38
+     - 16.888
+     - 16.888
+     - 17.0
+     - 1 min 49 s
+   * - ``harness-perf-long-large-r4``
+     - 100
+     - 73
+     - 17
+     - 2.113
+     - 2.113
+     - 2.15
+     - 4 min 48 s
+   * - ``harness-perf-long-small-r4``
+     - 120
+     - 44
+     - 42
+     - 8.454
+     - 8.454
+     - 8.5
+     - 1 min 55 s
+
+Every round of every long run comes to its mean at three decimals, and
+each mean equals that of the short run. The half and frame counts are
+those of the short runs, and every radix-4 frame has no hold cycle and 24
+starve cycles, so the short runs already measure the steady state. The
+frames beyond what the engines take leave as drop records, and every frame
+record matches the model.
+
 Two harness options serve the stress runs. ``--egress long`` alternates
 ready windows of up to 3,000 cycles with stalls of up to ``--stall-max``
 cycles. ``--poll C`` reads a statistics counter, ``NEXT_SEQ``, ``OUT_SEQ``,
@@ -789,9 +850,10 @@ prints no stall counts.
 (``harness-perf-stride-CONFIG``), with no limit, to report the stall counts.
 It is not part of CI.
 
-None of these targets has been run on radix-4 RTL yet. To check the half
-counts against the budget, both radix-2 builds were run at the perf settings
-with ``--halves``. Every half and frame of every engine gave the same count.
+To check the half counts against the budget at radix 2, both radix-2 builds
+were run at the perf settings with ``--halves``, as ``make
+harness-perf-long`` now does. Every half and frame of every engine gave the
+same count.
 
 ==================  ==============  ============  ==============  ============
 Figure              small measured  small budget  large measured  large budget

@@ -79,6 +79,7 @@ make perf        # throughput at N = 8,920, rate 1/3, 8 fixed iterations, V = 80
                  # with the cycles of every radix-4 half and frame beside the budget
 make harness-r4-full # every radix-4 top-level case, both radix-4 configurations (long)
 make harness-perf-table # radix-4 stall counts with a random and the stride table at N = 8,920
+make harness-perf-long # the perf runs with a limit, over at least 8 rounds of the engines (long)
 make sync-target # wrong acquisition in single-marker mode against the union bound (long)
 make synth       # ASAP7 synthesis of both builds and both radix-4 configurations, cells per unit,
                  # memory report and slow-corner timing (synth-BUILD for one)
@@ -120,6 +121,7 @@ after `make harness-large`.
 | Throughput, small build, V = 128 | not claimed | 17.060 | `make perf` |
 | Throughput, large-r4, V = 80 | 2.15 cycles per bit or less | 2.113 (75,385 cycles per engine frame against a budget of 75,446, no hold, 24 starve cycles per frame) | `make perf` (`harness-perf-large-r4`) |
 | Throughput, small-r4, V = 80 | 8.5 cycles per bit or less | 8.454 (75,409 cycles per frame against a budget of 75,494) | `make perf` (`harness-perf-small-r4`) |
+| Throughput over at least 8 rounds of the engines after the first, V = 80 | 4.3 (large), 17.0 (small), 2.15 (large-r4) and 8.5 (small-r4) cycles per bit or less | 4.221 over 13 rounds (large), 16.888 over 38 (small), 2.113 over 17 (large-r4), 8.454 over 42 (small-r4), each equal to its short run, with every round at the mean | `make harness-perf-long` |
 | Throughput at N = 8,920 with a random and with the stride table | reported | random 2.116 (large-r4) and 8.468 (small-r4), stride 3.132 and 12.533, with the stall counts in the verification chapter | `make harness-perf-table` |
 | Cells, area and slow-corner slack at 3.0 ns before placement, small-r4 | reported, slack 0 or more | 284,334 cells, 85,804 um2 (siso 121,022, llr 41,758, sync 33,187 cells), worst slack +521 ps (into `ftd_in`, `ftd_siso` +926 ps), on the RTL of 06fa018 before the radix-4 copies were merged | `make synth-small-r4` |
 | Storage arrays, large-r4 | 2.6 Mbit or less | 2,583,976 bits in arrays of 512 bits or more (as the large build), plus the 1,536-bit ingress line and 10,578 bits in smaller arrays: 2,596,090 in all | memory list of `make synth-large-r4` |
@@ -229,9 +231,11 @@ layouts still missing, with their best figures (see the sign-off chapter):
   registered at its boundary.
 - `ftd_out.v` and `ftd_csr.v` are 623 and 616 lines long, of which 546 and
   550 are logic.
-- The throughput figures rest on short runs: two rounds of the four engines
-  in the large build and three frame periods in the small build, measured
-  from the second round on because the engines start together.
+- Only the four perf runs with a limit have been repeated over long runs
+  (`make harness-perf-long`, 13 to 42 rounds of the engines), each with
+  the harness's own table and one seed. The V = 128 runs of `make perf`
+  and the table runs of `make harness-perf-table` still rest on short runs
+  of 24 to 40 frames sent.
 - Detailed routing needs about 15 GB for `ftd_sync` and for the ring at a
   third of its depth, and 8 to 9 GB for `ftd_llr`, `ftd_pi` and
   `ftd_engine_channel`, so on this 23 GB machine only one or two of them fit
