@@ -851,9 +851,9 @@ prints no stall counts.
 It is not part of CI.
 
 To check the half counts against the budget at radix 2, both radix-2 builds
-were run at the perf settings with ``--halves``, as ``make
-harness-perf-long`` now does. Every half and frame of every engine gave the
-same count.
+were run at the perf settings with ``--halves``, as
+``make harness-perf-long`` now does. Every half and frame of every engine
+gave the same count.
 
 ==================  ==============  ============  ==============  ============
 Figure              small measured  small budget  large measured  large budget
