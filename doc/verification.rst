@@ -535,7 +535,7 @@ are those of the harness alone, without its build, on the shared machine.
      - Frame records
      - Rounds measured
      - Cycles per bit
-     - Short run
+     - Short run (rounds)
      - Limit
      - Run time
    * - ``harness-perf-long-large``
@@ -543,7 +543,7 @@ are those of the harness alone, without its build, on the shared machine.
      - 60
      - 13
      - 4.221
-     - 4.221
+     - 4.221 (2)
      - 4.3
      - 3 min 51 s
    * - ``harness-perf-long-small``
@@ -551,7 +551,7 @@ are those of the harness alone, without its build, on the shared machine.
      - 40
      - 38
      - 16.888
-     - 16.888
+     - 16.888 (3)
      - 17.0
      - 1 min 49 s
    * - ``harness-perf-long-large-r4``
@@ -559,7 +559,7 @@ are those of the harness alone, without its build, on the shared machine.
      - 73
      - 17
      - 2.113
-     - 2.113
+     - 2.113 (6)
      - 2.15
      - 4 min 48 s
    * - ``harness-perf-long-small-r4``
@@ -567,12 +567,12 @@ are those of the harness alone, without its build, on the shared machine.
      - 44
      - 42
      - 8.454
-     - 8.454
+     - 8.454 (8)
      - 8.5
      - 1 min 55 s
 
 Every round of every long run comes to its mean at three decimals, and
-each mean equals that of the short run. The half and frame counts are
+each mean equals that of the short run, taken again with the same harness. The half and frame counts are
 those of the short runs, and every radix-4 frame has no hold cycle and 24
 starve cycles, so the short runs already measure the steady state. The
 frames beyond what the engines take leave as drop records, and every frame
