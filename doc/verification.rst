@@ -525,7 +525,7 @@ engines start together. A long run fails unless it measures at least 8
 whole rounds (``--perf-rounds 8``). It prints the cycles per bit of its
 fastest and slowest round beside the mean, and every half and frame beside
 the latency budget (``--halves``), at radix 2 as well. The run times below
-are those of the harness alone, without its build, on the shared machine.
+are those of the harness alone, without its build, on a loaded 8-core machine.
 
 .. list-table::
    :header-rows: 1
