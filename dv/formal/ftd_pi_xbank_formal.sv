@@ -247,6 +247,7 @@ module ftd_pi_xbank_formal #(
   logic [FTD_R4_XBANKS-1:0] bank_read_watched;
   logic [FTD_R4_XBANKS-1:0] bank_write_watched;
   logic [FTD_R4_XBANKS-1:0] bank_read_inside;
+  logic [FTD_R4_XBANKS-1:0] bank_write_inside;
   logic [FTD_R4_XBANKS-1:0] read_queue_empty;
   logic [FTD_R4_XBANKS-1:0] write_queue_empty;
   logic [COUNT_W-1:0] write_count[FTD_R4_XBANKS];
@@ -255,11 +256,14 @@ module ftd_pi_xbank_formal #(
 
   for (genvar bank = 0; bank < FTD_R4_XBANKS; bank++) begin : g_bank
     logic [FTD_N_W-1:0] read_full;
+    logic [FTD_N_W-1:0] write_full;
 
     assign bank_read[bank] = u_dut.g_read[bank].u_ram.re;
     assign bank_write[bank] = u_dut.g_read[bank].u_ram.we;
     assign read_full = {u_dut.g_read[bank].u_ram.raddr, BANK_W'(bank)};
+    assign write_full = {u_dut.g_read[bank].u_ram.waddr, BANK_W'(bank)};
     assign bank_read_inside[bank] = read_full < n;
+    assign bank_write_inside[bank] = write_full < n;
     assign bank_read_watched[bank] = bank_read[bank] && (read_full == watched);
     assign bank_write_watched[bank] = bank_write[bank] &&
         ({u_dut.g_read[bank].u_ram.waddr, BANK_W'(bank)} == watched);
@@ -426,6 +430,9 @@ module ftd_pi_xbank_formal #(
       for (int bank = 0; bank < FTD_R4_XBANKS; bank++) begin
         if (bank_read[bank]) begin
           assert (bank_read_inside[bank]);
+        end
+        if (bank_write[bank]) begin
+          assert (bank_write_inside[bank]);
         end
       end
       if (|bank_write) begin
@@ -620,6 +627,40 @@ module ftd_pi_xbank_formal #(
     end
   end
 
+  // Offer a complete pair at once, and count every other wait as starved
+  logic [3:0] lead_age;
+  logic head_ready;
+  logic pair_due;
+  logic starve_expected;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_age <= '0;
+      starve_expected <= 1'b0;
+    end else begin
+      if (half_start) begin
+        lead_age <= '0;
+      end else if (((lead_age != '0) || u_dut.issue) && (lead_age != 4'(FTD_R4_READ_LEAD))) begin
+        lead_age <= lead_age + 1'b1;
+      end
+      starve_expected <= pair_due && !head_ready;
+    end
+  end
+
+  assign head_ready = allocated[free_low] && allocated[free_high] &&
+      (!expecting[free_low] || returned[free_low]) && (!expecting[free_high] || returned[free_high]);
+  assign pair_due = running && !half_start && (pairs_taken < pairs) && core_ready && !hold &&
+      (!half_c2 || (lead_age == 4'(FTD_R4_READ_LEAD)));
+
+  always @(*) begin
+    if (rst_n) begin
+      if (pair_due && head_ready && bm_valid) begin
+        assert (in_valid);
+      end
+      assert (starve == starve_expected);
+    end
+  end
+
   // Bound the wait for the next pair while its neighbours keep moving
   logic moving;
 
@@ -736,6 +777,7 @@ module ftd_pi_xbank_formal #(
       assert (u_dut.alloc_ptr == ENTRY_W'(u_dut.free_ptr + used[ENTRY_W-1:0]));
       assert (transfers <= issued);
       assert (u_dut.lead_count <= 4'(FTD_R4_READ_LEAD));
+      assert (lead_age == u_dut.lead_count);
       assert ((u_dut.lead_count == '0) == (u_dut.issue_k == '0));
       assert (pending == held_count);
       assert (u_dut.done_seen == done_seen);
@@ -945,6 +987,9 @@ module ftd_pi_xbank_formal #(
   always @(*) begin
     if (rst_n) begin
       for (int place = 0; place < WRITE_ALL; place++) begin
+        if (write_held[place]) begin
+          assert (held_addr[place] < n);
+        end
         if (write_held_watched[place]) begin
           assert (shadow_known && (held_data[place] == shadow));
         end

@@ -19,6 +19,7 @@ module ftd_pi_xbank_sva (
     ftd_llr_half_done,
     ftd_eng_abandoned,
     ftd_eng_hold,
+    ftd_eng_starve,
     ftd_pi_xw_done,
     ftd_bm_pair_valid,
     ftd_bm_pair_k,
@@ -55,6 +56,7 @@ module ftd_pi_xbank_sva (
   localparam int PAIR_W = $clog2(PAIRS_MAX);
   localparam int DONE_BOUND = 5;
   localparam int PROGRESS_BOUND = 10;
+  localparam int LEAD_W = $clog2(FTD_R4_READ_LEAD + 1);
 
   input logic clk;
   input logic rst_n;
@@ -74,6 +76,7 @@ module ftd_pi_xbank_sva (
   input logic ftd_llr_half_done;
   input logic ftd_eng_abandoned;
   input logic ftd_eng_hold;
+  input logic ftd_eng_starve;
   input logic ftd_pi_xw_done;
   input logic ftd_bm_pair_valid;
   input logic [FTD_N_W-1:0] ftd_bm_pair_k;
@@ -379,6 +382,99 @@ module ftd_pi_xbank_sva (
   a_pair_progress :
   assert property (@(posedge clk) disable iff (!rst_n) moving |-> pair_wait < PROGRESS_BOUND);
 
+  // Follow the half from its start to ftd_pi_xw_done
+  logic half_running;
+  logic [FTD_N_W-1:0] half_n;
+  logic [FTD_N_W-1:0] half_pairs;
+  logic [FTD_N_W-1:0] pairs_in;
+  logic [LEAD_W-1:0] lead_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_running <= 1'b0;
+      half_n <= '0;
+      pairs_in <= '0;
+      lead_age <= '0;
+    end else if (ftd_seq_half_start) begin
+      half_running <= 1'b1;
+      half_n <= ftd_csr_n;
+      pairs_in <= '0;
+      lead_age <= '0;
+    end else begin
+      if (ftd_pi_xw_done) half_running <= 1'b0;
+      if (take) pairs_in <= pairs_in + 1'b1;
+      if ((lead_age != '0 || issue) && (int'(lead_age) < FTD_R4_READ_LEAD)) begin
+        lead_age <= lead_age + 1'b1;
+      end
+    end
+  end
+
+  assign half_pairs = (half_n + 1'b1) >> 1;
+
+  // Check every bank access against the running half and its N
+  logic read_outside;
+  logic write_outside;
+  logic read_beyond;
+  logic write_beyond;
+
+  always_comb begin
+    read_outside  = 1'b0;
+    write_outside = 1'b0;
+    read_beyond   = 1'b0;
+    write_beyond  = 1'b0;
+    for (int bank = 0; bank < FTD_R4_XBANKS; bank++) begin
+      if (read_pop[bank] && !half_running) read_outside = 1'b1;
+      if (write_pop[bank] && !half_running) write_outside = 1'b1;
+      if (read_pop[bank] && (read_address[bank] >= half_n)) read_beyond = 1'b1;
+      if (write_pop[bank] && (write_address[bank] >= half_n)) write_beyond = 1'b1;
+    end
+  end
+
+  a_read_in_half :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_outside);
+
+  a_write_in_half :
+  assert property (@(posedge clk) disable iff (!rst_n) !write_outside);
+
+  a_read_below_n :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_beyond);
+
+  a_write_below_n :
+  assert property (@(posedge clk) disable iff (!rst_n) !write_beyond);
+
+  // Offer the oldest pair as soon as both its slots are filled
+  // A cycle in which the core waits for a pair outside a hold and the read
+  // lead must be a starve cycle, so a complete pair is never held back.
+  logic [FTD_R4_SLOT_W-1:0] head_low;
+  logic [FTD_R4_SLOT_W-1:0] head_high;
+  logic head_ready;
+  logic lead_passed;
+  logic pair_due;
+  logic starve_expected;
+
+  assign head_low = {free_ptr, 1'b0};
+  assign head_high = {free_ptr, 1'b1};
+  assign head_ready = allocated[head_low] && allocated[head_high] &&
+      (!expecting[head_low] || returned[head_low]) && (!expecting[head_high] || returned[head_high]);
+  assign lead_passed = !ftd_seq_half_c2 || (int'(lead_age) == FTD_R4_READ_LEAD);
+  assign pair_due = half_running && !ftd_seq_half_start && (pairs_in < half_pairs) && lead_passed &&
+      ftd_siso_in_ready && !ftd_eng_hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      starve_expected <= 1'b0;
+    end else begin
+      starve_expected <= pair_due && !head_ready;
+    end
+  end
+
+  a_pair_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pair_due && head_ready && ftd_bm_pair_valid |-> ftd_siso_in_valid);
+
+  a_starve_count :
+  assert property (@(posedge clk) disable iff (!rst_n) ftd_eng_starve == starve_expected);
+
   c_hold :
   cover property (@(posedge clk) disable iff (!rst_n) ftd_eng_hold);
 
@@ -406,6 +502,7 @@ bind ftd_pi_xbank ftd_pi_xbank_sva u_xbank_sva (
     .ftd_llr_half_done(ftd_llr_half_done),
     .ftd_eng_abandoned(ftd_eng_abandoned),
     .ftd_eng_hold(ftd_eng_hold),
+    .ftd_eng_starve(ftd_eng_starve),
     .ftd_pi_xw_done(ftd_pi_xw_done),
     .ftd_bm_pair_valid(ftd_bm_pair_valid),
     .ftd_bm_pair_k(ftd_bm_pair_k),
