@@ -1284,7 +1284,7 @@ step in which the operation ends is given in the table.
    * - ``ftd_pi_xbank``
      - ``ftd_pi_xbank`` alone, N from 12 to 20, RAM banks that keep one
        watched word
-     - Every bank access falls inside a running half and every read below N.
+     - Every bank access falls inside a running half and below N.
        The watched address is read once and written once in a half that is
        not abandoned, never twice, and the write comes after the read. No
        read or write queue overflows or pops empty. A reorder slot is
@@ -1293,7 +1293,10 @@ step in which the operation ends is given in the table.
        of their steps and the a-priori last written to them.
        ``ftd_pi_xw_done`` comes only after ``ftd_llr_half_done``, with every
        accepted write landed and every slot free, and at most 5 cycles
-       after it
+       after it. A complete pair is offered in every cycle in which the
+       core is ready, ``ftd_bm`` offers its pair and neither a hold nor the
+       read lead stops it, and ``ftd_eng_starve`` follows exactly the cycles
+       in which the core was ready for an incomplete pair
      - Full (smtbmc bitwuzla, induction of depth 1). ``ftd_pi_xbank_reach``
        (N = 12) checks the watched a-priori in a second half that ends in
        step 25, and ends an abandoned half in step 18
@@ -1679,14 +1682,31 @@ exact. With a bound of 9 and N = 12, a run from reset fails in step 11,
 where a constituent-2 half waits 8 cycles for the read lead and one more for
 a hold.
 
+The wait bound alone allows a pair to be held back for a few cycles. The
+architecture chapter rules this out in two places: the writer takes each
+pair once it is complete (section Extrinsic access), and every cycle in
+which the core waits for a missing pair is counted on ``ftd_eng_starve``
+(section Engine signals at radix-4). So in a cycle in which the core is
+ready, ``ftd_bm`` offers its pair, ``ftd_eng_hold`` is low and the read lead
+has passed, a complete pair must be offered, and ``ftd_eng_starve`` must be
+high in the next cycle exactly when the pair was not complete. The wrapper
+counts the read lead from the first request of the half and ties its count
+to the unit's own, so both properties close in the same induction.
+
 The cover run ``ftd_pi_xbank_reach`` also takes the assertions as
 assumptions and fixes N at 12, which brings its depth within reach. The same
 properties run in every simulation as ``a_read_once``, ``a_write_once``,
 ``a_write_after_read``, ``a_half_complete``, ``a_slots_freed_once``,
 ``a_pair_address``, ``a_pair_apri``, ``a_pair_past_flag``,
-``a_done_after_writes``, ``a_done_in_time`` and ``a_pair_progress`` in the
+``a_done_after_writes``, ``a_done_in_time``, ``a_pair_progress``,
+``a_read_in_half``, ``a_write_in_half``, ``a_read_below_n``,
+``a_write_below_n``, ``a_pair_offered`` and ``a_starve_count`` in the
 checker of ``ftd_pi_xbank``, and as ``a_room`` and ``a_pop_has_entry`` in
-the checker of ``ftd_pi_xqueue``. ``test-pi-xbank`` runs them.
+the checker of ``ftd_pi_xqueue``. In the checker, as in the wrapper, a half
+runs from the cycle after ``ftd_seq_half_start`` to the cycle of
+``ftd_pi_xw_done``, and N is the value of ``ftd_csr_n`` at the start of the
+half. ``test-pi-xbank`` runs them on the unit alone, and ``test-engine-r4``
+and the radix-4 top-level tests on every engine.
 
 Run two at a time under ``make -j2`` on a machine loaded to about 13 on its
 8 cores, ``ftd_pi_xbank`` took 190 s, ``ftd_pi_xbank_progress`` 362 s and
@@ -1700,7 +1720,9 @@ induction step of the full proof, and then from reset with N = 12 and only
 the assertions of the property it breaks, which gives the step of the
 failure. The fault in the read lead was run through
 ``ftd_pi_xbank_progress`` instead. These runs are not part of
-``make formal``.
+``make formal``. The last two faults of the table were run from reset
+with every assertion on, and the property named failed first. The last one
+needs an odd N, so it was run with N = 13.
 
 .. list-table::
    :header-rows: 1
@@ -1744,13 +1766,19 @@ failure. The fault in the read lead was run through
    * - Read lead one cycle longer than the count reaches
      - Wait bound
      - Wait bound, step 12
+   * - Pair withheld in the cycle after ``ftd_eng_starve``
+     - Complete pair offered
+     - Complete pair offered, step 5
+   * - High entry of the single last pair read
+     - Bank read below N, slot read flags
+     - Bank read below N, step 9
 
-One further fault was not caught. With a pair withheld in the cycle after
-``ftd_eng_starve`` (``!ftd_eng_starve`` added to ``ftd_siso_in_valid``),
-``ftd_pi_xbank_progress`` still passes, because the longest wait, the read
-lead followed by a hold, has no starve cycle in it. The wait bound limits
-every wait but does not measure the stall count, which ``make perf``
-reports.
+The pair withheld after ``ftd_eng_starve`` still meets the wait bound of
+``ftd_pi_xbank_progress``, because the longest wait, the read lead followed
+by a hold, has no starve cycle in it. It costs one cycle after every run of
+starve cycles and leaves the data unchanged, so only the offer rule catches
+it. In simulation the same two faults fail ``test-pi-xbank`` on
+``a_pair_offered`` and ``a_read_below_n``.
 
 Mutation campaign
 -----------------

@@ -201,11 +201,6 @@ layouts still missing, with their best figures (see the sign-off chapter):
   wait for it, so the engine testbench waits 64 cycles after an apply. At
   the top level a frame cannot reach an engine that soon after an apply,
   because the ring must first receive its codeword.
-- The full proof of `ftd_pi_xbank` checks that every extrinsic access lies
-  below N and inside a running half, but no simulation assertion checks
-  these two facts. One planted fault (a pair withheld in the cycle after
-  `ftd_eng_starve`) is not caught, because it still meets the proved wait
-  bound of ten cycles.
 - The cover point of the ring's start lane covers lanes 0 to 7 only. Lanes
   8 to 15 of a radix-4 ring word are checked by the ring testbench alone.
 - `harness-r4-large-eccchange` and `harness-r4-small-eccchange` fail, in
