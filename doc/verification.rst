@@ -1708,10 +1708,11 @@ runs from the cycle after ``ftd_seq_half_start`` to the cycle of
 half. ``test-pi-xbank`` runs them on the unit alone, and ``test-engine-r4``
 and the radix-4 top-level tests on every engine.
 
-Run two at a time under ``make -j2`` on a machine loaded to about 13 on its
-8 cores, ``ftd_pi_xbank`` took 190 s, ``ftd_pi_xbank_progress`` 362 s and
-``ftd_pi_xbank_reach`` 144 s, beside ``ftd_pi_llr`` (149 s) and
-``ftd_pi_llr_reach`` (117 s).
+On a machine loaded to about 12 on its 8 cores, ``ftd_pi_xbank`` took 89 s
+and ``ftd_pi_xbank_reach`` 66 s, run side by side under ``make -j2``, and
+``ftd_pi_xbank_progress`` took 70 s alone. In an earlier run, two at a time
+beside the three proofs of the unit, ``ftd_pi_llr`` took 149 s and
+``ftd_pi_llr_reach`` 117 s.
 
 The proofs were run against faults planted one at a time in copies of
 ``ftd_pi_xbank``, and every fault in the table below made them fail. Each
