@@ -205,11 +205,6 @@ layouts still missing, with their best figures (see the sign-off chapter):
   wait for it, so the engine testbench waits 64 cycles after an apply. At
   the top level a frame cannot reach an engine that soon after an apply,
   because the ring must first receive its codeword.
-- The full proof of `ftd_pi_xbank` checks that every extrinsic access lies
-  below N and inside a running half, but no simulation assertion checks
-  these two facts. One planted fault (a pair withheld in the cycle after
-  `ftd_eng_starve`) is not caught, because it still meets the proved wait
-  bound of ten cycles.
 - The equivalence of the radix-4 ACS and two radix-2 steps rests on the
   unit tests. No proof of it is in `make formal`.
 - `ftd_ram_1r1w` holds a second copy of its macro tiling (about 55 lines) for
