@@ -960,8 +960,12 @@ change. The constants are in ``rtl/include/ftd_radix4_defs.vh``.
      - Engine hold from the write queues, leaves a flop
    * - ftd_eng_starve
      - 1
-     - From ``ftd_pi_xbank``: the core is ready for a pair that is not
-       complete
+     - From ``ftd_siso``: the input-buffer writer waits for a pair that has
+       not arrived
+   * - ftd_pi_starve
+     - 1
+     - From ``ftd_pi_xbank``, a cycle later from a flop: the core was ready
+       for a pair that was not complete
    * - ftd_llr_xw_valid
      - 2
      - Extrinsic write of each step
@@ -982,8 +986,10 @@ is high the core keeps every register, including its outputs to
 outputs. A pair on the core output, and a write on the ``ftd_llr`` outputs,
 is taken in every cycle in which ``ftd_eng_hold`` is low. The core takes a
 pair from its input only when its input-buffer writer needs one, and its
-schedule waits while the pair is missing. ``ftd_pi_xbank`` counts such a
-cycle on ``ftd_eng_starve``.
+schedule waits while the pair is missing (``ftd_eng_starve``).
+``ftd_pi_xbank`` offers a pair in the first cycle in which it is complete
+and the core is ready, and it marks every cycle in which the core was ready
+for an incomplete pair on ``ftd_pi_starve``.
 A pair reaches the core output in step order within its window as in
 radix-2, in descending pair order within a window and ascending window
 order. A single pair is always the pair of step N - 1 with N odd.
@@ -1077,15 +1083,18 @@ the stall counts for a random table and for this one.
 Engine stall
 ~~~~~~~~~~~~
 
-The engine stalls as a whole. The recursion units, the input buffer and its
-writer, the step stream to ``ftd_llr`` and the pipeline of ``ftd_llr`` up to
-the write queues hold their state, so no reader sees an entry that has not
-been written and no write is lost or reordered. The stall is asserted when
-the next pair for the input buffer will not be complete, or when a write
-queue will hold four entries in the next cycle. It is computed a cycle ahead and leaves a
-flop, because it fans out to the whole core. ``ftd_bm`` holds its next pair,
-while the issuer, the bank queues, the banks and the permutation stream run
-on.
+A full write queue stalls the engine as a whole. The recursion units, the
+input buffer and its writer, the step stream to ``ftd_llr`` and the
+pipeline of ``ftd_llr`` up to the write queues hold their state, so no
+write is lost or reordered. The hold (``ftd_eng_hold``) is asserted when a
+write queue will hold four entries in the next cycle. It is computed a
+cycle ahead and leaves a flop, because it fans out to the whole core.
+``ftd_bm`` holds its next pair, while the issuer, the bank queues, the
+banks and the permutation stream run on.
+
+A missing pair does not hold the engine. Only the input-buffer writer
+waits for it, and the schedule does not start a window whose entries have
+not been written, so no reader sees an entry before its pair arrives.
 
 Next frame during the last half
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
