@@ -1093,8 +1093,8 @@ cycle ahead and leaves a flop, because it fans out to the whole core.
 banks and the permutation stream run on.
 
 A missing pair does not hold the engine. Only the input-buffer writer
-waits for it, and the schedule does not start a window whose entries have
-not been written, so no reader sees an entry before its pair arrives.
+waits for it, and no input-buffer entry is read before its pair is
+written, which the input buffer's bound checker asserts.
 
 Next frame during the last half
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
