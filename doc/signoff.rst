@@ -30,23 +30,25 @@ no buffer without placement and leaves nets with a fanout near 2,000 on the
 worst paths. There are no wires yet, so the figures are an estimate.
 
 The table gives the worst slack into each unit at the slow corner, in ps,
-from the netlists of ``make synth``. The engine units are the worst of
+from the netlists of ``make synth``. The small build was synthesized on the
+RTL of 51021e1 and the large build on the RTL before the ``ftd_sync``
+boundary registers and the ring's registered write port. The engine units are the worst of
 all engines, and ``top`` holds the engine registers outside its units.
 
 ==========  ========  ========
 Unit           Large     Small
 ==========  ========  ========
 ``in``          +521      +521
-``sync``        +326      +720
-``ring``      +1,830    +1,685
-``ctl``       +1,664    +1,719
-``bm``        +2,064    +2,072
-``siso``      +1,014    +1,014
-``llr``       +1,673    +1,951
-``pi``        +1,838    +1,774
-``out``       +1,009    +1,175
-``csr``       +1,376    +1,407
-``top``       +2,387    +2,387
+``sync``        +326      +678
+``ring``      +1,830    +1,799
+``ctl``       +1,664    +1,720
+``bm``        +2,064    +1,939
+``siso``      +1,014      +926
+``llr``       +1,673    +1,601
+``pi``        +1,838    +1,747
+``out``       +1,009    +1,083
+``csr``       +1,376    +1,419
+``top``       +2,387    +2,373
 outputs       +1,796    +1,796
 worst           +326      +521
 ==========  ========  ========

@@ -131,9 +131,9 @@ after `make harness-large`.
 | Storage arrays of 512 bits or more, large build | 2.6 Mbit or less | 2,583,976 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
 | Storage arrays of 512 bits or more, small build | 1.25 Mbit or less | 1,241,520 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
 | Worst slack at 3.0 ns before placement, slow corner, large build | 0 or more | +326 ps (into `ftd_sync`), on the RTL before the `ftd_sync` boundary registers and the ring's write stage | `make sta-large` |
-| Same, small build | 0 or more | +521 ps (into `ftd_in`, `ftd_sync` +678 ps) | `make sta-small` |
+| Same, small build | 0 or more | +521 ps (into `ftd_in`, `ftd_sync` +678 ps, `ftd_siso` +926 ps) | `make sta-small` |
 | Cells and area (cells plus macros), large build | reported | 492,937 cells, 167,243 um2 (siso 250,568, llr 86,996, sync 48,457 cells), on the RTL before the `ftd_sync` boundary registers and the ring's write stage | `make synth` |
-| Cells and area (cells plus macros), small build | reported | 181,095 cells, 71,242 um2 (siso 57,267, sync 33,370, ring 24,839 cells) | `make synth-small` |
+| Cells and area (cells plus macros), small build | reported | 184,766 cells, 71,586 um2 (siso 57,279, sync 33,222, ring 24,841 cells) | `make synth-small` |
 | Unit layouts at 3.0 ns with 50 ps setup and 20 ps hold uncertainty, routed and timed at the WC and BC corners | every block of `PNR_BLOCKS` passes | 14 of 23 pass: `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_csr`, `ftd_in`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed`, `ftd_siso_unit`, `ftd_siso_unit_backward`, `ftd_pi`, `ftd_llr` (35 ps hold margin) and `ftd_ring_reduced` (dies of 269 to 33,589 um2, worst slack +238 ps setup and +4.3 ps hold). The others are in the release status below | `make pnr` |
 | Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass | `make gates-reset` |
 | Small-build netlist in the top-level harness (rate 1/3, N = 256, 3 frames) | matches the model | 3 frame records, all match the model and decode as sent, no gap inside a record, 8 register reads at their lag bound | `make gates-harness` |
@@ -154,8 +154,7 @@ after `make harness-large`.
 | Sweep at N = 8,920, large build | no mismatch, loss or hang | 18 runs, 171 frame records (5 to 14 per run), no failure | `make harness-sweep-large SWEEP_N=8920 SWEEP_SCALE=3 SWEEP_MAX_FRAMES=12 SWEEP_FIRST=1001` |
 
 The small-build synthesis figures come from `make synth-small` on the RTL
-before the radix-4 configurations (f401f61), whose radix-2 logic has changed
-since only as the sign-off chapter states, and the large-build ones from `make synth` on the RTL before
+of 51021e1, with the `RADIX` parameter at 2, and the large-build ones from `make synth` on the RTL before
 the `ftd_sync` boundary registers and the ring's registered write port,
 with the RAM mapping of the sign-off chapter. `make synth` counts arrays that Yosys
 infers as memories, so the ingress line, which is built as a shift register,
