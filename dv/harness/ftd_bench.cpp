@@ -202,7 +202,7 @@ void Bench::assert_reset() {
   expected_seq_ = 0;
   index_base_set_ = false;
   stats_ = BenchCounts();
-  irq_base_ = BenchCounts();
+  irq_base_ = counts_;
   locks_at_clear_ = 0;
   losses_at_clear_ = 0;
   quiesced_rose_ = false;
@@ -386,10 +386,11 @@ void Bench::process(const Sample& now) {
       write_taken_cycle_ = cycle_;
       write_.expect = model_.write(write_.address, write_.data, write_.strobes, quiesced_now());
       if (write_.address == reg::kCtrl) model_.update_accept();
-      if (write_.address == reg::kCtrl && (write_.data & reg::kCtrlStatsClear)) {
+      if (write_.address == reg::kCtrl && write_.strobes == 0xf && (write_.data & reg::kCtrlStatsClear)) {
         poll_epoch_ = cycle_;
         poll_floor_.clear();
         restart_lag(true);
+        clear_statistics();
       }
       if (write_.address == reg::kIrqStatus && write_.expect.resp == reg::kRespOkay)
         for (int bit = 0; bit < reg::kIrqBits; ++bit)
@@ -1293,7 +1294,7 @@ bool Bench::quiesced_now() const {
 void Bench::clear_interrupts() {
   write(reg::kIrqStatus, kIrqAll);
   flushes_at_clear_ = flush_count_ - (flush_scheduled_ && flush_begun_ ? 1 : 0);
-  irq_base_ = stats_;
+  irq_base_ = counts_;
   locks_at_clear_ = model_.sync().locks();
   losses_at_clear_ = model_.sync().losses();
   quiesced_rose_ = false;
@@ -1326,14 +1327,7 @@ void Bench::final_checks(bool clear_stats) {
   expect(reg::kNextSeq, sync.next_seq(), "frames accepted");
   expect(reg::kOutSeq, expected_seq_, "records released");
   expect(reg::kSymbols, sync.symbol_index(sync.symbols()), "symbol index after the last beat");
-  expect(reg::kStatFrames, stats_.frame_records, "frame records since reset");
-  expect(reg::kStatDropped, stats_.dropped_frames, "frames in drop records");
-  expect(reg::kStatCrcFail, stats_.crc_fail, "frame records with CRC fail");
-  expect(reg::kStatIterations, stats_.iterations, "iterations of frame records");
-  expect(reg::kStatLocks, sync.locks() - sync_base_[0], "lock declarations");
-  expect(reg::kStatLosses, sync.losses() - sync_base_[1], "losses of lock");
-  expect(reg::kStatMisses, sync.misses() - sync_base_[2], "predicted markers");
-  expect(reg::kStatSlips, sync.slips() - sync_base_[3], "accepted frames with a nonzero slip");
+  check_statistics("at the end");
 
   // Compare the table error counts with the reads since reset or STATS_CLEAR
   const uint32_t ecc_counters[kTableErrorKinds] = {reg::kStatEccCorr, reg::kStatEccUncorr};
@@ -1355,12 +1349,12 @@ void Bench::final_checks(bool clear_stats) {
 
   // Interrupt status since the last clear
   uint32_t want = 0;
-  if (stats_.frame_records > irq_base_.frame_records) want |= 1u << reg::kIrqFrame;
-  if (stats_.drop_records > irq_base_.drop_records) want |= 1u << reg::kIrqDrop;
+  if (counts_.frame_records > irq_base_.frame_records) want |= 1u << reg::kIrqFrame;
+  if (counts_.drop_records > irq_base_.drop_records) want |= 1u << reg::kIrqDrop;
   if (sync.locks() > locks_at_clear_) want |= 1u << reg::kIrqLock;
   if (sync.losses() > losses_at_clear_) want |= 1u << reg::kIrqLoss;
   if (quiesced_rose_) want |= 1u << reg::kIrqQuiesced;
-  if (stats_.crc_fail > irq_base_.crc_fail) want |= 1u << reg::kIrqCrcFail;
+  if (counts_.crc_fail > irq_base_.crc_fail) want |= 1u << reg::kIrqCrcFail;
   if (flush_count_ > flushes_at_clear_) want |= 1u << reg::kIrqFlushed;
 
   // Leave an ECC bit unchecked only when its table read may or may not have happened
@@ -1395,13 +1389,38 @@ void Bench::final_checks(bool clear_stats) {
     write(reg::kCtrl, reg::kCtrlQuiesce | reg::kCtrlStatsClear);
     for (uint32_t address = reg::kStatFrames; address <= reg::kStatIterations; address += 4)
       expect(address, 0, "after STATS_CLEAR");
-    stats_ = BenchCounts();
-    irq_base_ = BenchCounts();
-    sync_base_[0] = sync.locks();
-    sync_base_[1] = sync.losses();
-    sync_base_[2] = sync.misses();
-    sync_base_[3] = sync.slips();
   }
+}
+
+// Count the statistics from zero at a taken STATS_CLEAR. The counts are exact
+// only when no counted event is within its lag of the clear.
+void Bench::clear_statistics() {
+  const SyncModel& sync = model_.sync();
+  stats_ = BenchCounts();
+  sync_base_[0] = sync.locks();
+  sync_base_[1] = sync.losses();
+  sync_base_[2] = sync.misses();
+  sync_base_[3] = sync.slips();
+}
+
+// Compare the statistics counters with the records and the synchronizer
+// decisions since reset or the last STATS_CLEAR
+void Bench::check_statistics(const std::string& when) {
+  const SyncModel& sync = model_.sync();
+  const std::pair<uint32_t, uint64_t> counters[] = {
+      {reg::kStatFrames, stats_.frame_records},      {reg::kStatDropped, stats_.dropped_frames},
+      {reg::kStatCrcFail, stats_.crc_fail},          {reg::kStatIterations, stats_.iterations},
+      {reg::kStatLocks, sync.locks() - sync_base_[0]}, {reg::kStatLosses, sync.losses() - sync_base_[1]},
+      {reg::kStatMisses, sync.misses() - sync_base_[2]}, {reg::kStatSlips, sync.slips() - sync_base_[3]}};
+  std::string text = "statistics " + when + ":";
+  for (const auto& counter : counters) {
+    uint32_t seen = read(counter.first);
+    text += " " + register_name(counter.first) + " " + std::to_string(seen);
+    if (seen != static_cast<uint32_t>(counter.second))
+      error(register_name(counter.first) + " " + when + ": read " + std::to_string(seen) + ", expected " +
+            std::to_string(static_cast<uint32_t>(counter.second)));
+  }
+  note(text);
 }
 
 }  // namespace ftd

@@ -165,6 +165,7 @@ class Bench {
   bool quiesced_now() const;
   void clear_interrupts();
   void final_checks(bool clear_stats);
+  void check_statistics(const std::string& when);
 
   SystemModel& model() { return model_; }
   const BenchCounts& counts() const { return counts_; }
@@ -250,6 +251,7 @@ class Bench {
   void check_poll(uint32_t data);
   void check_lag(uint32_t address, uint32_t data);
   void restart_lag(bool stats_only);
+  void clear_statistics();
   void track_sync(uint64_t due);
   void track_record(const BenchCounts& before);
   void schedule_probe(const std::vector<uint32_t>& candidates, uint64_t due);
@@ -336,7 +338,7 @@ class Bench {
   uint64_t progress_cycle_ = 0;
   BenchCounts counts_;
   BenchCounts stats_;             // since reset or STATS_CLEAR
-  BenchCounts irq_base_;          // stats_ when IRQ_STATUS was last cleared
+  BenchCounts irq_base_;          // counts_ when IRQ_STATUS was last cleared
   uint64_t locks_at_clear_ = 0;
   uint64_t losses_at_clear_ = 0;
   bool quiesced_rose_ = false;

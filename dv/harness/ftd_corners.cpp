@@ -45,6 +45,9 @@ const LagRegister kOutLagRegisters[] = {{reg::kStatFrames, "STAT_FRAMES"},   {re
 // Frames one drop record covers at most
 constexpr int kDropRecordMax = 65535;
 
+// Decision banks of one engine. A held egress leaves results in both.
+constexpr uint64_t kDecisionBanks = 2;
+
 }  // namespace
 
 bool parse_corner_check(const std::string& name, CornerOptions& options) {
@@ -74,6 +77,7 @@ CornerMonitor::CornerMonitor(Bench& bench, const CornerOptions& options, const S
     bench_.error("--check flip needs --flip 2 or later, so that the flip falls after the first accepted frame");
   if (options_.ring_wrap && options_.wrap_frame >= 0)
     bench_.error("--check ringwrap counts ring positions from symbol 0, so it takes no --index-wrap");
+  if (options_.drop_run_frames >= 0 && !options_.drop_run) bench_.error("--drop-run needs --check droprun");
   bench_.set_record_hook(
       [this](const Record& seen, const SyncFrame* frame, const SentFrame* sent) { record(seen, frame, sent); });
 }
@@ -305,6 +309,7 @@ void CornerMonitor::held_run_record(const Record& seen, const SyncFrame* frame) 
     bench_.error(tag + "follows a record of " + std::to_string(held_run_last_count_) +
                  " frames inside one run, only the last record of a run may cover fewer than 65,535");
   }
+  if (seen.count < 1) bench_.error(tag + "covers " + std::to_string(seen.count) + " frames");
   if (seen.time != held_run_time_) {
     char text[160];
     std::snprintf(text, sizeof(text), "time 0x%016llx, expected 0x%016llx of frame %u, the first of the run",
@@ -338,6 +343,40 @@ void CornerMonitor::close_held_run() {
   if (held_run_first_ > engine_held)
     bench_.error("droprun: the held run starts at sequence " + std::to_string(held_run_first_) +
                  ", after more frames than the engines hold (" + std::to_string(engine_held) + ")");
+  if (options_.drop_run_frames >= 0) check_exact_run();
+}
+
+// With the release timed after the last acceptance, the engines keep the
+// first frames in their decision banks, the queue keeps the newest frames and
+// every frame between them is dropped into the one held run.
+void CornerMonitor::check_exact_run() {
+  const uint64_t banks = kDecisionBanks * static_cast<uint64_t>(engines_);
+  const uint64_t kept = banks + static_cast<uint64_t>(kQueueDepth);
+  const uint64_t wanted = static_cast<uint64_t>(options_.drop_run_frames);
+  const uint64_t expected = accepted_at_release_ > kept ? accepted_at_release_ - kept : 0;
+  const uint64_t records = (wanted + kDropRecordMax - 1) / kDropRecordMax;
+  const uint64_t last = wanted - (records - 1) * kDropRecordMax;
+  char text[240];
+  std::snprintf(text, sizeof(text),
+                "droprun: %u frames accepted at the release, %llu kept, so a run of %llu frames from sequence %llu "
+                "in %llu records, the last of %llu frames",
+                accepted_at_release_, static_cast<unsigned long long>(kept), static_cast<unsigned long long>(expected),
+                static_cast<unsigned long long>(banks), static_cast<unsigned long long>(records),
+                static_cast<unsigned long long>(last));
+  bench_.note(text);
+  if (expected != wanted)
+    bench_.error("droprun: the frames accepted put the held run at " + std::to_string(expected) + " frames, not " +
+                 std::to_string(wanted) + " as --drop-run asks");
+  if (held_run_first_ != banks)
+    bench_.error("droprun: the held run starts at sequence " + std::to_string(held_run_first_) + ", expected " +
+                 std::to_string(banks));
+  if (held_run_frames_ != expected)
+    bench_.error("droprun: the held run covers " + std::to_string(held_run_frames_) + " frames, expected " +
+                 std::to_string(expected));
+  if (held_run_records_ != records || held_run_last_count_ != static_cast<int>(last))
+    bench_.error("droprun: the held run left in " + std::to_string(held_run_records_) + " records, the last of " +
+                 std::to_string(held_run_last_count_) + " frames, expected " + std::to_string(records) +
+                 " records, the last of " + std::to_string(last));
 }
 
 void CornerMonitor::release_egress(uint32_t accepted) {
@@ -370,8 +409,10 @@ void CornerMonitor::finish() {
                   static_cast<unsigned long long>(held_run_records_));
     bench_.note(text);
     if (!egress_released_) bench_.error("droprun needs --egress stall");
-    if (held_run_records_ < 2 || held_run_frames_ <= static_cast<uint64_t>(kDropRecordMax))
+    if (options_.drop_run_frames < 0 &&
+        (held_run_records_ < 2 || held_run_frames_ <= static_cast<uint64_t>(kDropRecordMax)))
       bench_.error("droprun: the held run was not split over several records");
+    if (held_run_records_ == 0) bench_.error("droprun: no drop record left");
   }
 
   if (options_.held_max) {

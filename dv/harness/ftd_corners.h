@@ -25,6 +25,7 @@ struct CornerOptions {
   bool drop_run = false;     // droprun
   bool ring_wrap = false;    // ringwrap
   int wrap_frame = -1;       // --index-wrap: frame whose codeword spans the index wrap
+  int64_t drop_run_frames = -1;  // --drop-run: exact length of the held run
 };
 
 // Parse one --check name
@@ -61,6 +62,7 @@ class CornerMonitor {
   int32_t marker_correlation(uint64_t offset) const;
   void held_run_record(const Record& seen, const SyncFrame* frame);
   void close_held_run();
+  void check_exact_run();
   void count_saturation(const SyncFrame& frame);
 
   Bench& bench_;

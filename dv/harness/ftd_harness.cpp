@@ -26,6 +26,7 @@ constexpr uint64_t kTrackHalfWindow = 16;
 
 enum StreamEnd { kEndDrain = 0, kEndAfterMarker, kEndBeforeMarker, kEndInCodeword, kEndResume, kEndAfterDecision };
 enum FlushTrigger { kFlushByControl = 0, kFlushByIdle };
+enum RefusedClear { kRefusedNone = 0, kRefusedRunning, kRefusedWithQuiesce, kRefusedProfile };
 
 struct Options {
   BenchOptions bench;
@@ -65,6 +66,7 @@ struct Options {
   int flush_trigger = kFlushByControl;
   uint32_t flush_idle = 0;
   bool quiesce_first = false;
+  int refused_clear = kRefusedNone;
 };
 
 void usage() {
@@ -88,11 +90,14 @@ void usage() {
       "            trailing marker, inside the codeword after it or on the beat that decides it, or flush\n"
       "            with the input running on),\n"
       "            --flush control|idle, --flush-idle CYCLES, --quiesce-first (set QUIESCE before the flush),\n"
-      "            --index-wrap K (preload the symbol index so that it wraps inside sent frame K's codeword)\n"
+      "            --index-wrap K (preload the symbol index so that it wraps inside sent frame K's codeword),\n"
+      "            --refused-clear running|quiesce|profile (after the drain, CTRL with APPLY and STATS_CLEAR,\n"
+      "            the apply refused because QUIESCE is 0, because QUIESCE is set by the same write, or for\n"
+      "            an invalid N)\n"
 
       "  checks    --allow-drops, --min-drops K, --expect-clean, --watchdog C, --max-cycles C, --max-errors E,\n"
       "            --verbose, --no-rand-reset\n"
-      "  corners   --check NAME, NAME one of %s\n",
+      "  corners   --check NAME, NAME one of %s, --drop-run K (droprun: the held run is exactly K frames)\n",
       corner_check_names());
 }
 
@@ -267,6 +272,16 @@ bool parse(int argc, char** argv, Options& options) {
     } else if (arg == "--quiesce-first") options.quiesce_first = true;
     else if (arg == "--flush-idle") options.flush_idle = static_cast<uint32_t>(std::strtoul(value().c_str(), nullptr, 0));
     else if (arg == "--index-wrap") options.corners.wrap_frame = std::atoi(value().c_str());
+    else if (arg == "--drop-run") {
+      options.corners.drop_run_frames = std::strtoll(value().c_str(), nullptr, 0);
+      if (options.corners.drop_run_frames < 1) return false;
+    } else if (arg == "--refused-clear") {
+      std::string mode = value();
+      if (mode == "running") options.refused_clear = kRefusedRunning;
+      else if (mode == "quiesce") options.refused_clear = kRefusedWithQuiesce;
+      else if (mode == "profile") options.refused_clear = kRefusedProfile;
+      else return false;
+    }
     else if (arg == "--perf") options.perf = true;
     else if (arg == "--perf-limit") options.perf_limit = std::atof(value().c_str());
     else if (arg == "--perf-rounds") options.perf_rounds = std::strtoul(value().c_str(), nullptr, 0);
@@ -836,6 +851,67 @@ void axi_rules(Bench& bench, const Profile& profile, const std::vector<uint16_t>
   bench.note("register access rules checked");
 }
 
+// Write CTRL with APPLY and STATS_CLEAR so that the apply is refused, then
+// compare the counters with the model, which takes the clear. The input is
+// stopped and the block drained first, so that no counted event is within its
+// lag of the clear.
+void refused_clear(Bench& bench, int mode) {
+  bench.set_ingress(false);
+  bench.run(4 * kLagSyncDecision);
+  bench.clear_interrupts();
+  bench.check_statistics("before the refused apply");
+  if (bench.read(reg::kStatFrames) == 0 || bench.read(reg::kStatLocks) == 0)
+    bench.error("STAT_FRAMES or STAT_LOCKS is 0 before the clear, so the clear cannot be seen");
+
+  // Refuse the apply for QUIESCE 0, for QUIESCE set by the same write, or for N
+  uint32_t control = reg::kCtrlApply | reg::kCtrlStatsClear;
+  const uint32_t n = bench.read(reg::kProfN);
+  int code = 1;
+  std::string what = "APPLY with STATS_CLEAR while QUIESCE is 0";
+  if (mode == kRefusedProfile) {
+    bench.write(reg::kProfN, 255);
+    control |= reg::kCtrlQuiesce;
+    code = 3;
+    what = "APPLY with STATS_CLEAR while quiesced, N 255";
+  } else {
+    bench.set_quiesce(false);
+    bench.run(64);
+    if (mode == kRefusedWithQuiesce) {
+      control |= reg::kCtrlQuiesce;
+      what = "APPLY with STATS_CLEAR and QUIESCE while QUIESCE is 0";
+    }
+  }
+  bench.note("refused apply: " + what);
+  expect_apply_error(bench, code, what, control);
+  bench.check_statistics("after STATS_CLEAR with a refused apply");
+
+  // Check that only the apply was refused
+  const uint32_t status = bench.read(reg::kStatus);
+  if (!(status & reg::kStatusProfileValid)) bench.error("PROFILE_VALID cleared by a refused apply");
+  const bool quiesce = (bench.read(reg::kCtrl) & reg::kCtrlQuiesce) != 0;
+  if (quiesce != (mode != kRefusedRunning))
+    bench.error("CTRL.QUIESCE reads " + std::to_string(quiesce) + " after the refused apply");
+
+  // Restore the profile and quiesce again
+  if (mode == kRefusedProfile) bench.write(reg::kProfN, n);
+  bench.set_quiesce(true);
+  bench.wait_quiesced(100000);
+}
+
+// Hold the egress until NEXT_SEQ shows the last frame accepted, so that its
+// drop joins the held run before a decision bank is freed
+void await_acceptance(Bench& bench) {
+  const uint64_t limit = bench.cycle() + 4 * kLagSyncDecision;
+  while (!bench.aborted() && bench.read(reg::kNextSeq) != bench.model().sync().next_seq()) {
+    if (bench.cycle() > limit) {
+      bench.error("NEXT_SEQ did not reach the frames accepted within " + std::to_string(4 * kLagSyncDecision) +
+                  " cycles");
+      return;
+    }
+  }
+  bench.note("NEXT_SEQ shows " + std::to_string(bench.model().sync().next_seq()) + " frames accepted");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -936,6 +1012,7 @@ int main(int argc, char** argv) {
     bench.note("egress stalled until the ring overflows");
     bench.run_until([&] { return bench.model().sync().next_seq() >= target || bench.aborted(); },
                     400ull * profile.frame_len() * (target + 4), "frames accepted under a stalled egress");
+    if (options.corners.drop_run) await_acceptance(bench);
     corners.release_egress(bench.model().sync().next_seq());
     bench.set_egress(kEgressReady);
   }
@@ -976,6 +1053,8 @@ int main(int argc, char** argv) {
     if (options.corners.flip) corners.check_polarity(!options.stream.inverted, "after the flip");
     drain(bench);
   }
+
+  if (options.refused_clear != kRefusedNone && !bench.aborted()) refused_clear(bench, options.refused_clear);
 
   // Profile change through quiesce and apply
   if ((!options.change_path.empty() || options.change_n > 0) && !bench.aborted()) {

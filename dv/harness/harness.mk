@@ -141,9 +141,16 @@ HARNESS_CI_ARGS_lagout := --n 256 --rate 1/2 --frames 48 --ebn0 0.5 --ingress li
   --set crc=16 --set crc_poly=0x8005 --min-drops 1 --check lagout --seed 82
 HARNESS_CI_ARGS_nogap := --n 512 --rate 1/3 --frames 6 --ebn0 3 --egress random --expect-clean --check nogap --seed 83
 HARNESS_CI_ARGS_resets := --n 256 --rate 1/3 --frames 3 --ebn0 4 --resets 6 --egress random --seed 91
+HARNESS_CI_ARGS_clearrunning := --n 256 --rate 1/3 --frames 3 --ebn0 3 --refused-clear running --expect-clean \
+  --seed 92
+HARNESS_CI_ARGS_clearquiesce := --n 256 --rate 1/3 --frames 3 --ebn0 3 --refused-clear quiesce --expect-clean \
+  --seed 93
+HARNESS_CI_ARGS_clearprofile := --n 256 --rate 1/3 --frames 3 --ebn0 3 --refused-clear profile --expect-clean \
+  --seed 94
 HARNESS_CI := r12 r13 r14 r16 invert slips flip misses backpressure gaps drops reset early registers change \
   saturated stops eccfix ecctable eccchange eccfixchange budget acquire v128 heldmax firstcrc flush idleflush \
-  flushmiss flushresume flushquiesced wrap longstall lagsync lagout nogap resets
+  flushmiss flushresume flushquiesced wrap longstall lagsync lagout nogap resets clearrunning clearquiesce \
+  clearprofile
 
 $(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_CI), \
   $(eval $(call $(call harness_kind,harness-$(build)-$(test)),harness-$(build)-$(test),$(build),$(HARNESS_CI_ARGS_$(test))))))
@@ -311,6 +318,17 @@ $(foreach build,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS),$(eval $(call harness
 # over two records, outside CI. The codeword keeps only the systematic symbol
 # of each step, because the shortest frames at line rate drop the most frames
 # per cycle.
-HARNESS_DROPRUN_ARGS := --n 256 --rate 1/2 --set "punct = 0x01" --marker-len 32 --iters 1 --ebn0 6 \
-  --ingress line --egress stall --frames 65800 --check droprun --seed 81
+HARNESS_DROPRUN_CODE := --n 256 --rate 1/2 --set "punct = 0x01" --marker-len 32 --iters 1 --ebn0 6 \
+  --ingress line --egress stall --check droprun --seed 81
+HARNESS_DROPRUN_ARGS := $(HARNESS_DROPRUN_CODE) --frames 65800
 $(foreach build,$(HARNESS_BUILDS),$(eval $(call harness_test,harness-droprun-$(build),$(build),$(HARNESS_DROPRUN_ARGS))))
+
+# The held run exactly on the record limit and one frame past it. The small
+# build keeps two frames in its decision banks and 32 in the queue, so 65,569
+# and 65,570 accepted frames put the run at 65,535 and 65,536 frames.
+$(eval $(call harness_test,harness-droprun-limit-small,small,$(HARNESS_DROPRUN_CODE) --frames 65569 --drop-run 65535))
+$(eval $(call harness_test,harness-droprun-past-small,small,$(HARNESS_DROPRUN_CODE) --frames 65570 --drop-run 65536))
+
+.PHONY: harness-droprun-edge-small
+harness-droprun-edge-small:
+	$(call run_tests,harness-droprun-limit-small harness-droprun-past-small,)
