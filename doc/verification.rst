@@ -400,7 +400,23 @@ NAME               Stimulus
 ``nogap``          Random egress ready, records checked for gaps while the sink is
                    ready
 ``resets``         Six resets in traffic, one at each point of the table under "Resets in traffic"
+``clearrunning``   ``CTRL`` written with ``APPLY`` and ``STATS_CLEAR`` while ``QUIESCE`` is 0, so
+                   the apply is refused with ``APPLY_ERR`` = 1, then every counter
+                   compared with the model
+``clearquiesce``   As ``clearrunning``, with ``QUIESCE`` set by the same write
+``clearprofile``   As ``clearrunning`` while quiesced, with N = 255 in the shadow, so
+                   the apply is refused with ``APPLY_ERR`` = 3
 =================  ==================================================================
+
+The interface chapter refuses only the apply of a ``CTRL`` write whose apply
+fails, and ``STATS_CLEAR`` clears the counters without condition, so the
+model clears them in the three ``clear`` cases. These cases stop the input
+and drain the block before the write, because a clear is exact only when no
+counted event is within its lag. Each fails unless ``STAT_FRAMES`` and
+``STAT_LOCKS`` are nonzero before the write, the write is answered with
+SLVERR and the expected ``APPLY_ERR``, ``PROFILE_VALID`` stays 1,
+``CTRL.QUIESCE`` holds the written value, and every counter reads the
+model's value after it. The block clears the counters in all three cases.
 
 The counts of ``STAT_ECC_CORR`` and ``STAT_ECC_UNCORR`` depend on timing, so
 the harness checks at the end of each run only whether each one is zero. A counter must be nonzero
@@ -674,11 +690,24 @@ C = 264, B = 296), which the apply checks allow. The drop rules do not
 depend on the code rate. ``harness-droprun-large`` runs the same case in the
 large build.
 
-With ``--check droprun`` the harness takes every drop record from the first
-one to the first frame record after it as the held run, and fails unless
+``make harness-droprun-edge-small`` puts the held run of the small build
+exactly on the record limit (``harness-droprun-limit-small``) and one frame
+past it (``harness-droprun-past-small``). While the egress is held, the
+engine keeps the first two frames in its two decision banks and the queue
+keeps the newest 32, and every frame accepted in between is dropped. A run
+therefore covers the frames accepted less 34, so 65,569 and 65,570 accepted
+frames give runs of 65,535 and 65,536 frames. The option ``--drop-run K``
+states the run length that the test must reach.
 
-* the run covers more than 65,535 frames;
-* every record of the run but the last covers exactly 65,535 frames;
+With ``--check droprun`` the harness holds the egress until ``NEXT_SEQ``
+shows the last frame accepted, so that its drop joins the run before a
+decision bank is freed. It takes every drop record from the first one to the
+first frame record after it as the held run, and fails unless
+
+* the run covers more than 65,535 frames, or exactly K frames with
+  ``--drop-run K``;
+* every record covers at least one frame, and every record of the run but
+  the last covers exactly 65,535 frames;
 * every record carries the time of the run's first frame as the model gives
   it;
 * the run starts no later than sequence number four times the number of
@@ -686,6 +715,11 @@ one to the first frame record after it as the held run, and fails unless
   before it are held by the engines;
 * the run reaches the frames accepted before the release, less 32 for the
   queue and four per engine.
+
+With ``--drop-run K`` it also fails unless the run starts at sequence
+2 x ``ENGINES``, covers exactly the frames accepted less 32 and
+2 x ``ENGINES``, and that count is K. The run must then leave as
+``ceil(K / 65,535)`` records.
 
 As in every run, the records must cover the accepted sequence numbers with
 no gap and no repeat, every covered frame must be one that the model accepted
@@ -703,21 +737,37 @@ exercised by this case:
   record leaves, and the rule that a record is never extended once it has
   started to leave is not reached at the top level. The full output proof
   covers it with runs of up to 31 frames.
-* The run is never exactly 65,535 frames or a multiple of it.
+* The boundary runs are made in the small build only, and no run reaches
+  twice the record limit (131,070 frames).
 * Sequence numbers stay far below 2^32, so the wrap is not reached.
 
-=========================  ==========================================================
-Target                     Result
-=========================  ==========================================================
-``harness-droprun-small``  Pass. 65,800 frames accepted, 34 frame records, a held run
-                           of 65,766 frames from sequence 2 in two drop records
-                           (65,535 and 231 frames), 19.5 million cycles, 5.5 minutes
-                           (326 s of processor time, 0.5 GB) on a loaded machine
-``harness-droprun-large``  Pass. 65,800 frames accepted, 40 frame records, a held run
-                           of 65,760 frames from sequence 8 in two drop records
-                           (65,535 and 225 frames), 9.7 million cycles, 15 minutes
-                           (916 s of processor time, 0.5 GB) on a loaded machine
-=========================  ==========================================================
+===============================  ====================================================
+Target                           Result
+===============================  ====================================================
+``harness-droprun-small``        Pass. 65,800 frames accepted, 34 frame records, a
+                                 held run of 65,766 frames from sequence 2 in two
+                                 drop records (65,535 and 231 frames), 19.5 million
+                                 cycles, 5.5 minutes (326 s of processor time,
+                                 0.5 GB) on a loaded machine. It gives the same
+                                 result with the wait for ``NEXT_SEQ`` at the
+                                 release
+``harness-droprun-large``        Pass. 65,800 frames accepted, 40 frame records, a
+                                 held run of 65,760 frames from sequence 8 in two
+                                 drop records (65,535 and 225 frames), 9.7 million
+                                 cycles, 15 minutes (916 s of processor time,
+                                 0.5 GB) on a loaded machine. It was run before
+                                 the harness waited for ``NEXT_SEQ`` at the
+                                 release
+``harness-droprun-limit-small``  Pass. 65,569 frames accepted, 34 frame records, a
+                                 held run of 65,535 frames from sequence 2 in one
+                                 drop record, ``STAT_DROPPED`` 65,535, 19.4 million
+                                 cycles, 6 minutes (0.5 GB) on a loaded machine
+``harness-droprun-past-small``   Pass. 65,570 frames accepted, 34 frame records, a
+                                 held run of 65,536 frames from sequence 2 in two
+                                 drop records (65,535 and 1 frames),
+                                 ``STAT_DROPPED`` 65,536, 19.4 million cycles,
+                                 6 minutes (0.5 GB) on a loaded machine
+===============================  ====================================================
 
 No variant of this test is short enough for CI. Even the shortest frames
 that the apply checks allow (B = 276) need 18 million cycles for 65,536

@@ -91,6 +91,7 @@ make harness-sweep-large # seeded random harness runs, SWEEP_FIRST and SWEEP_RUN
 make harness-resets-large # seeded runs with resets at random points of the traffic (long)
 make harness-droprun-small # an unbroken drop run split over two drop records (long)
 make harness-droprun-large # the same drop run in the large build (long)
+make harness-droprun-edge-small # held runs of exactly 65,535 and 65,536 frames, small build (long)
 make harness-sweep-large-r4 # seeded random runs of the large-r4 configuration (long)
 make harness-sweep-small-r4 # seeded random runs of the small-r4 configuration (long)
 make harness-resets-large-r4 # seeded runs of large-r4 with resets at random points (long)
@@ -150,6 +151,8 @@ after `make harness-large`.
 | Release sweep: seeded random harness runs | no mismatch, loss or hang | 131 runs (86 small, 45 large), 2,580 frame records and 24 drop records, no failure | `make harness-sweep-large`, `make harness-sweep-small` |
 | Drop run split over records, small build | records split as the interface chapter states, every frame covered once | 65,766 dropped frames in one held run, left as two drop records of 65,535 and 231 frames with the time of the first, 34 frame records matching the model, 19.5 million cycles in 5.5 minutes | `make harness-droprun-small` |
 | Drop run split over records, large build | records split as the interface chapter states, every frame covered once | 65,760 dropped frames in one held run from sequence 8, left as two drop records of 65,535 and 225 frames with the time of the first, 40 frame records matching the model, 9.7 million cycles in 15 minutes | `make harness-droprun-large` |
+| Drop run on the record limit and one frame past it, small build | one record of 65,535 frames, then records of 65,535 and 1 frames | 65,535 dropped frames from sequence 2 in one drop record (65,569 accepted), and 65,536 in two records of 65,535 and 1 (65,570 accepted), 34 frame records matching the model in each, 19.4 million cycles in 6 minutes each | `make harness-droprun-edge-small` |
+| `STATS_CLEAR` in a `CTRL` write whose apply is refused | every counter cleared, as the model takes it | cleared in both builds with the apply refused for `QUIESCE` 0, for `QUIESCE` set by the same write and for N = 255 | `make test` (`harness-BUILD-clearrunning`, `-clearquiesce`, `-clearprofile`) |
 | Resets at random points of the traffic | no mismatch, loss or hang, reset values after every reset | 33 runs with 337 resets and 455 frame records in the large build, 30 runs with 338 resets and 454 frame records in the small build, no failure | `make harness-resets-large`, `make harness-resets-small` |
 | Sweep at N = 8,920, large build | no mismatch, loss or hang | 18 runs, 171 frame records (5 to 14 per run), no failure | `make harness-sweep-large SWEEP_N=8920 SWEEP_SCALE=3 SWEEP_MAX_FRAMES=12 SWEEP_FIRST=1001` |
 
@@ -296,9 +299,11 @@ layouts still missing, with their best figures (see the sign-off chapter):
   (`harness-droprun-small`, 5.5 minutes, and `harness-droprun-large`,
   15 minutes), on frames punctured to the systematic symbols to shorten the
   run. In CI the split is covered only by `test-out-large` and
-  `test-out-small`. Neither top-level run drops a frame while a drop record
-  leaves or reaches a run of exactly 65,535 frames, and the bench tests the
-  drop rules only when a record leaves, which constrains little in a long run.
+  `test-out-small`. Held runs of exactly 65,535 and 65,536 frames have been
+  run in the small build only (`harness-droprun-edge-small`, 6 minutes each),
+  and no run reaches twice the record limit. No top-level run drops a frame
+  while a drop record leaves, and the bench tests the drop rules only when a
+  record leaves, which constrains little in a long run.
 - The update lags of the interface chapter are checked by one read after
   each event, taken at the bound, of one of the registers the event changes.
   A register is therefore read at its bound only as often as the tests give
