@@ -179,6 +179,8 @@ Requests that meet
      - Order free: the frame is either accepted or not, and if accepted it is released before ``QUIESCED``
    * - Apply while a synchronizer decision is in flight
      - The decision is discarded (a lock, loss or miss about 20 cycles old may go uncounted); no frame from before the apply is accepted
+   * - ``CTRL`` write with ``APPLY`` and ``STATS_CLEAR``, the apply refused
+     - SLVERR with the ``APPLY_ERR`` of the refusal; the statistics are cleared all the same
    * - ``STATS_CLEAR`` in the same cycle as a counted event
      - The event is lost; the counter reads 0
    * - ``IRQ_STATUS`` write-1-to-clear with a new event
