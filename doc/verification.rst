@@ -408,9 +408,8 @@ NAME               Stimulus
                    the apply is refused with ``APPLY_ERR`` = 3
 =================  ==================================================================
 
-The interface chapter refuses only the apply of a ``CTRL`` write whose apply
-fails, and ``STATS_CLEAR`` clears the counters without condition, so the
-model clears them in the three ``clear`` cases. These cases stop the input
+The interface chapter clears the statistics on a ``CTRL`` write whose
+apply is refused, so the model clears them in the three ``clear`` cases. These cases stop the input
 and drain the block before the write, because a clear is exact only when no
 counted event is within its lag. Each fails unless ``STAT_FRAMES`` and
 ``STAT_LOCKS`` are nonzero before the write, the write is answered with

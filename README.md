@@ -152,7 +152,7 @@ after `make harness-large`.
 | Drop run split over records, small build | records split as the interface chapter states, every frame covered once | 65,766 dropped frames in one held run, left as two drop records of 65,535 and 231 frames with the time of the first, 34 frame records matching the model, 19.5 million cycles in 5.5 minutes | `make harness-droprun-small` |
 | Drop run split over records, large build | records split as the interface chapter states, every frame covered once | 65,760 dropped frames in one held run from sequence 8, left as two drop records of 65,535 and 225 frames with the time of the first, 40 frame records matching the model, 9.7 million cycles in 15 minutes | `make harness-droprun-large` |
 | Drop run on the record limit and one frame past it, small build | one record of 65,535 frames, then records of 65,535 and 1 frames | 65,535 dropped frames from sequence 2 in one drop record (65,569 accepted), and 65,536 in two records of 65,535 and 1 (65,570 accepted), 34 frame records matching the model in each, 19.4 million cycles in 6 minutes each | `make harness-droprun-edge-small` |
-| `STATS_CLEAR` in a `CTRL` write whose apply is refused | every counter cleared, as the model takes it | cleared in both builds with the apply refused for `QUIESCE` 0, for `QUIESCE` set by the same write and for N = 255 | `make test` (`harness-BUILD-clearrunning`, `-clearquiesce`, `-clearprofile`) |
+| `STATS_CLEAR` in a `CTRL` write whose apply is refused | every counter cleared, as the interface chapter states | cleared in both builds with the apply refused for `QUIESCE` 0, for `QUIESCE` set by the same write and for N = 255 | `make test` (`harness-BUILD-clearrunning`, `-clearquiesce`, `-clearprofile`) |
 | Resets at random points of the traffic | no mismatch, loss or hang, reset values after every reset | 33 runs with 337 resets and 455 frame records in the large build, 30 runs with 338 resets and 454 frame records in the small build, no failure | `make harness-resets-large`, `make harness-resets-small` |
 | Sweep at N = 8,920, large build | no mismatch, loss or hang | 18 runs, 171 frame records (5 to 14 per run), no failure | `make harness-sweep-large SWEEP_N=8920 SWEEP_SCALE=3 SWEEP_MAX_FRAMES=12 SWEEP_FIRST=1001` |
 
