@@ -125,8 +125,9 @@ after `make harness-large`.
 | Throughput, small-r4, V = 80 | 8.5 cycles per bit or less | 8.454 (75,409 cycles per frame against a budget of 75,494) | `make perf` (`harness-perf-small-r4`) |
 | Throughput over at least 8 rounds of the engines after the first, V = 80 | 4.3 (large), 17.0 (small), 2.15 (large-r4) and 8.5 (small-r4) cycles per bit or less | 4.221 over 13 rounds (large), 16.888 over 38 (small), 2.113 over 17 (large-r4), 8.454 over 42 (small-r4), each equal to its short run, with every round at the mean | `make harness-perf-long` |
 | Throughput at N = 8,920 with a random and with the stride table | reported | random 2.116 (large-r4) and 8.468 (small-r4), stride 3.132 and 12.533, with the stall counts in the verification chapter | `make harness-perf-table` |
+| Cells, area and slow-corner slack at 3.0 ns before placement, large-r4 | reported, slack 0 or more | 1,000,095 cells, 235,867 um2 (siso 601,809, llr 196,526, sync 46,520 cells), worst slack +290 ps (into `ftd_sync`, `ftd_siso` +718 ps, `ftd_llr` +1,640 ps), on the RTL of 51021e1 | `make synth-large-r4` |
 | Cells, area and slow-corner slack at 3.0 ns before placement, small-r4 | reported, slack 0 or more | 284,334 cells, 85,804 um2 (siso 121,022, llr 41,758, sync 33,187 cells), worst slack +521 ps (into `ftd_in`, `ftd_siso` +926 ps), on the RTL of 06fa018 before the radix-4 copies were merged | `make synth-small-r4` |
-| Storage arrays, large-r4 | 2.6 Mbit or less | 2,583,976 bits in arrays of 512 bits or more (as the large build), plus the 1,536-bit ingress line and 10,578 bits in smaller arrays: 2,596,090 in all | memory list of `make synth-large-r4` |
+| Storage arrays, large-r4 | 2.6 Mbit or less | 2,583,976 bits in arrays of 512 bits or more (as the large build), plus the 1,536-bit ingress line and 10,578 bits in smaller arrays: 2,596,090 in all, on the RTL of 51021e1 | `make synth-large-r4` |
 | Storage arrays, small-r4 | 1.25 Mbit or less | 1,241,520 bits in arrays of 512 bits or more (as the small build), plus the ingress line and 4,229 bits in smaller arrays: 1,247,285 in all, measured with the former six-entry write queues | `make synth-small-r4` |
 | Radix-4 frames against the model | every frame bit for bit | 18 CI runs and the 52 runs of the full set pass (the two `eccchange` runs again after the model's fix for table errors across a profile change, the other 50 before it); 273 random and reset sweep runs (4,536 frame records, 867 resets) match in every record, and the three that failed the end-of-run counter check through that model fault pass when run again | `make test`, `make harness-r4-full`, `make harness-sweep-large-r4` and the other radix-4 sweeps |
 | Storage arrays of 512 bits or more, large build | 2.6 Mbit or less | 2,583,976 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
@@ -194,12 +195,10 @@ layouts still missing, with their best figures (see the sign-off chapter):
 
 ## Known issues
 
-- `make synth-large-r4` was stopped after its memory list, so the cells per
-  unit and the slow-corner timing of large-r4 have not been measured. The
-  small-r4 synthesis took over two hours on the loaded machine, most of it
-  in the ABC pass of `ftd_sync_corr`, and it ran on the RTL before the
-  radix-4 copies were merged back into the radix-2 modules. Its figures
-  have not been taken again on the present RTL.
+- The small-r4 synthesis ran on the RTL before the radix-4 copies were
+  merged back into the radix-2 modules, and its figures have not been taken
+  again on the present RTL. The radix-4 units of the present RTL are timed
+  in the large-r4 synthesis, which took 1 hour 42 minutes and 5.4 GB.
 - At `RADIX = 4` only `ftd_siso_unit_radix4` has a layout block. `ftd_llr`
   and `ftd_pi` have not been laid out at `RADIX = 4`.
 - After an apply with the derandomizer on, `ftd_bm` at radix-4 needs 48
