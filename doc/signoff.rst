@@ -57,6 +57,14 @@ The worst path of the small build ends in the gain divider of ``ftd_in``,
 and that of the large build in ``ftd_sync`` (``u_decide``). No path fails,
 so the RTL was not changed for timing.
 
+The radix-4 configurations are timed the same way by ``make synth-large-r4``
+and ``make synth-small-r4``. On the RTL of 51021e1 the large-r4 netlist
+has 1,000,095 cells and its worst slack is +290 ps, into ``ftd_sync``
+(``u_decide``) as in the large build. The radix-4 units come next with
++718 ps into ``ftd_siso`` (the backward unit), +1,640 ps into ``ftd_llr``
+and +1,667 ps into ``ftd_bm``, and the extrinsic banks at the engine level
+have +1,692 ps.
+
 Unit layouts
 ------------
 
