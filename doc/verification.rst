@@ -1231,6 +1231,13 @@ step in which the operation ends is given in the table.
        previous flush. Table errors are assumed only in constituent-2
        halves
      - Full (abc pdr)
+   * - ``ftd_siso_acs_radix4``
+     - ``ftd_siso_acs_radix4`` with FORWARD 0 and 1 and LOGMAP 0 and 1,
+       each beside 16 ``ftd_siso_acs``, every input free
+     - The first level (``mid_metrics``) equals one radix-2 step bit for
+       bit. The second level (``next_metrics``) is not proved
+     - Full (abc pdr). The wrapper has no state, so one step covers every
+       input
    * - ``ftd_out``
      - ``ftd_out`` with one engine, N = 40, ``RUN_W`` 17, ``RECORD_MAX`` 2
      - Records leave in sequence order with no gap or repeat, a drop record
@@ -1751,6 +1758,34 @@ One further fault was not caught. With a pair withheld in the cycle after
 lead followed by a hold, has no starve cycle in it. The wait bound limits
 every wait but does not measure the stall count, which ``make perf``
 reports.
+
+Radix-4 ACS
+~~~~~~~~~~~
+
+``ftd_siso_acs_radix4`` is combinational, so its proof needs no reset and
+no depth. The wrapper (``ftd_siso_acs_radix4_formal.sv``) drives the unit in
+its four parameter sets from the same free metrics, branch metrics of both
+steps and correction table, and wires 16 radix-2 ACS per set from the
+recursion rules of the arithmetic chapter. No input is constrained, so the
+result holds beyond the spread bound of the state metrics. The script fails
+if Yosys finds any flip-flop, latch or memory in the design. An out-of-range
+bit select may take any value in the proof, which is stricter than the
+synthesized logic.
+
+The proof compares the first level only. It runs in about 3 s. With a
+planted fault in a copy of the unit (the first-level correction index taken
+one bit higher, ``compare[3 +: 3]``), it failed in about 10 s in both
+log-MAP sets. This run is not part of ``make formal``.
+
+The second level was also compared with a second radix-2 step, but no
+engine decided it. A single query over all states did not end within
+5 minutes in bitwuzla or yices, even for one parameter set, and ABC
+(``dsat``) did not decide one log-MAP state in 5 minutes, while one max-log
+state took 3 s. Split into small regrouping facts, each fact is proved in
+well under a second, but ``abc pdr`` needs about a second per fact and
+there are about 2,500 of them, and the final step that takes the facts as
+assumptions did not decide either. The second level therefore rests on
+``unit-siso-radix4``.
 
 Mutation campaign
 -----------------

@@ -140,7 +140,7 @@ after `make harness-large`.
 | Line coverage of the RTL, both builds and both radix-4 configurations | 90 % or more | 100.0 % (630 of 630 line points) | `make coverage` |
 | Branch coverage of the RTL, both builds and both radix-4 configurations | 90 % or more | 100.0 % (1,260 of 1,260 branch points) | `make coverage` |
 | Cover points of the test plan hit | all 52 | 52 of 52 | `make coverage` |
-| Formal proofs | pass, full where possible | 10 full: `ftd_fifo`, `ftd_ctl` and `ftd_csr` handshakes and `ftd_ctl_radix4` (abc pdr), `ftd_ring` and `ftd_ring_r4` (induction, bitwuzla), `ftd_pi_llr` at N = 20 (induction, yices), `ftd_out_full` with runs of up to 31 drops, `ftd_pi_xbank` and `ftd_pi_xbank_progress` at N = 12 to 20 (induction, bitwuzla). 1 bounded: `ftd_out` to 18 cycles. 5 cover runs reach their targets | `make formal` |
+| Formal proofs | pass, full where possible | 11 full: `ftd_fifo`, `ftd_ctl` and `ftd_csr` handshakes, `ftd_ctl_radix4` and the first level of `ftd_siso_acs_radix4` against a radix-2 step (abc pdr), `ftd_ring` and `ftd_ring_r4` (induction, bitwuzla), `ftd_pi_llr` at N = 20 (induction, yices), `ftd_out_full` with runs of up to 31 drops, `ftd_pi_xbank` and `ftd_pi_xbank_progress` at N = 12 to 20 (induction, bitwuzla). 1 bounded: `ftd_out` to 18 cycles. 5 cover runs reach their targets | `make formal` |
 | Mutants | killed, or proved equivalent, at most two waived | 40 run (10 of them drawn on the radix-4 RTL), 37 killed, 3 proved equivalent, none waived | `make mutants`, `make mutants-equiv` |
 | `.ci/run` on this 8-core machine | about 30 minutes | 44 minutes (lint 77 s, elab 42 s, test 1,987 s with 121 targets, coverage 39 s, formal 162 s, mutants 311 s, mutants-equiv 13 s), with two layouts, two syntheses and a harness sweep running beside it; 13 minutes held to four cores before the radix-4 configurations joined CI | `.ci/run` |
 | `.ci/run` held to two cores | well inside 2 hours | 61 minutes on an earlier commit, before the parallel stages and the new tests (lint 36 s, elab 22 s, test 2,030 s, coverage 42 s, formal 261 s, mutants 1,274 s) | `.ci/run` under `taskset -c 6,7` |
@@ -216,8 +216,11 @@ layouts still missing, with their best figures (see the sign-off chapter):
   reset or `STATS_CLEAR`. The model is at fault, and it has not been
   changed yet. The same check runs in the radix-2 builds, which have no
   case of a table error followed by a profile change.
-- The equivalence of the radix-4 ACS and two radix-2 steps rests on the
-  unit tests. No proof of it is in `make formal`.
+- `make formal` proves only the first level of the radix-4 ACS
+  (`mid_metrics`) equal to a radix-2 step. The second level
+  (`next_metrics`) rests on the unit tests, because no solver decided its
+  comparison with a second radix-2 step in reasonable time (the
+  verification chapter gives the runs).
 - `ftd_ram_1r1w` holds a second copy of its macro tiling (about 55 lines) for
   the registered write port of the ring, so that every other instance keeps
   its netlist. A new macro shape must be added to both copies.
