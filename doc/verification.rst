@@ -1233,11 +1233,19 @@ step in which the operation ends is given in the table.
      - Full (abc pdr)
    * - ``ftd_siso_acs_radix4``
      - ``ftd_siso_acs_radix4`` with FORWARD 0 and 1 and LOGMAP 0 and 1,
-       each beside 16 ``ftd_siso_acs``, every input free
-     - The first level (``mid_metrics``) equals one radix-2 step bit for
-       bit. The second level (``next_metrics``) is not proved
+       each beside 32 ``ftd_siso_acs`` in two chained steps, every input
+       free
+     - The first level (``mid_metrics``) equals the first radix-2 step bit
+       for bit
      - Full (abc pdr). The wrapper has no state, so one step covers every
        input
+   * - ``ftd_siso_acs_radix4_facts_*`` and ``ftd_siso_acs_radix4_second``
+       (``make formal-long``)
+     - As ``ftd_siso_acs_radix4``, one facts proof per parameter set
+     - The second level (``next_metrics``) equals the second radix-2 step
+       bit for bit, through the step facts described below
+     - Full. Facts by abc pdr, second level by smtbmc bitwuzla at depth 1,
+       which covers every input because the wrapper has no state
    * - ``ftd_out``
      - ``ftd_out`` with one engine, N = 40, ``RUN_W`` 17, ``RECORD_MAX`` 2
      - Records leave in sequence order with no gap or repeat, a drop record
@@ -1762,30 +1770,71 @@ reports.
 Radix-4 ACS
 ~~~~~~~~~~~
 
-``ftd_siso_acs_radix4`` is combinational, so its proof needs no reset and
+``ftd_siso_acs_radix4`` is combinational, so its proofs need no reset and
 no depth. The wrapper (``ftd_siso_acs_radix4_formal.sv``) drives the unit in
-its four parameter sets from the same free metrics, branch metrics of both
-steps and correction table, and wires 16 radix-2 ACS per set from the
+each parameter set from the same free metrics, branch metrics of both steps
+and correction table, and chains two rows of 16 radix-2 ACS wired from the
 recursion rules of the arithmetic chapter. No input is constrained, so the
-result holds beyond the spread bound of the state metrics. The script fails
-if Yosys finds any flip-flop, latch or memory in the design. An out-of-range
-bit select may take any value in the proof, which is stricter than the
-synthesized logic.
+results hold beyond the spread bound of the state metrics. Each script fails
+if Yosys finds a flip-flop, latch or memory in the design. An out-of-range
+bit select may take any value in the proofs, which is stricter than the
+synthesized logic. The wrapper reads internal signals of both units by
+hierarchical names, so it is read with ``read_slang``.
 
-The proof compares the first level only. It runs in about 3 s. With a
-planted fault in a copy of the unit (the first-level correction index taken
-one bit higher, ``compare[3 +: 3]``), it failed in about 10 s in both
-log-MAP sets. This run is not part of ``make formal``.
+The first level is compared directly in ``make formal``. A direct
+comparison of the second level does not decide: one log-MAP state alone
+was still open after 5 minutes in ABC ``dsat`` and after 3 minutes in
+bitwuzla and yices. The second level is therefore proved in two stages,
+which run outside CI under ``make formal-long``:
 
-The second level was also compared with a second radix-2 step, but no
-engine decided it. A single query over all states did not end within
-5 minutes in bitwuzla or yices, even for one parameter set, and ABC
-(``dsat``) did not decide one log-MAP state in 5 minutes, while one max-log
-state took 3 s. Split into small regrouping facts, each fact is proved in
-well under a second, but ``abc pdr`` needs about a second per fact and
-there are about 2,500 of them, and the final step that takes the facts as
-assumptions did not decide either. The second level therefore rests on
-``unit-siso-radix4``.
+- Each facts proof checks, for every second-level state, that the unit's
+  first level matches the radix-2 one (decisions, winners, corrections),
+  that each of the four outcome compare values of the unit equals the
+  radix-2 difference of the matching winners, reached through a chain of
+  single regroupings of modulo sums, that the radix-2 second compare value
+  equals the picked difference plus the first-level corrections by a
+  similar chain, and that the unit decodes sign, near flag and index from
+  its own picked compare value. Every fact is a separate assertion, so
+  ``abc pdr`` solves it alone. Asserted together in one query, the facts
+  of one parameter set were still open after 3 minutes in bitwuzla.
+- ``ftd_siso_acs_radix4_second`` takes all facts as assumptions and
+  asserts both levels of all four parameter sets.
+
+A pass of ``ftd_siso_acs_radix4_second`` proves nothing unless the four
+facts proofs pass as well, and ``make formal-long`` fails unless all five
+pass.
+
+The times below were taken with ``make -j2`` on a machine shared with other
+jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Run
+     - Result
+     - Time
+   * - ``make formal-ftd_siso_acs_radix4``
+     - PASS
+     - 6 s
+   * - Facts proofs, one per parameter set
+     - PASS
+     - 204 to 353 s each
+   * - ``ftd_siso_acs_radix4_second``
+     - PASS
+     - 442 s
+   * - ``make -j2 formal-long``
+     - 5 of 5 PASS
+     - 17 minutes
+
+The proofs were checked against faults planted in a copy of the unit.
+With the first-level correction index taken one bit higher
+(``compare[3 +: 3]``), ``ftd_siso_acs_radix4`` failed in 13 s. With the second-level correction index taken one bit higher
+(``low_sum[3 +: 3]``), ``ftd_siso_acs_radix4_facts_fwd_logmap`` failed on
+the index fact after 22 s of search. With the two corrected paths swapped
+at the final select of the second level, no fact changes, and
+``ftd_siso_acs_radix4_second`` failed on ``next_metrics`` after 38 s of
+search. These runs are not part of ``make formal``.
 
 Mutation campaign
 -----------------

@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang --top ftd_siso_acs_radix4_formal -I . ftd_siso_acs.v ftd_siso_acs_radix4.v ftd_siso_acs_radix4_formal.sv
+read_slang --top ftd_siso_acs_radix4_formal -G FIRST_SET=0 -G LAST_SET=3 -G PROOF=0 -I . ftd_siso_acs.v ftd_siso_acs_radix4.v ftd_siso_acs_radix4_formal.sv
 prep -top ftd_siso_acs_radix4_formal
 # Fail unless the design is purely combinational
 select -assert-none t:$ff t:$dff t:$dffe t:$adff t:$adffe t:$aldff t:$aldffe t:$sdff t:$sdffe t:$sdffce t:$dffsr t:$dffsre

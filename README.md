@@ -75,6 +75,7 @@ make coverage    # line, branch and cover point coverage merged from the test ru
 make mutants     # deliberate one-line bugs applied to copies of the RTL, each run against its test
 make mutants-equiv # proofs of the mutants marked equivalent, failing on any not proved
 make formal      # SymbiYosys proofs in dv/formal, each printed with its result and mode
+make formal-long # the radix-4 ACS second-level proofs, several minutes each, outside CI
 make perf        # throughput at N = 8,920, rate 1/3, 8 fixed iterations, V = 80 and V = 128,
                  # with the cycles of every radix-4 half and frame beside the budget
 make harness-r4-full # every radix-4 top-level case, both radix-4 configurations (long)
@@ -141,6 +142,7 @@ after `make harness-large`.
 | Branch coverage of the RTL, both builds and both radix-4 configurations | 90 % or more | 100.0 % (1,260 of 1,260 branch points) | `make coverage` |
 | Cover points of the test plan hit | all 52 | 52 of 52 | `make coverage` |
 | Formal proofs | pass, full where possible | 11 full: `ftd_fifo`, `ftd_ctl` and `ftd_csr` handshakes, `ftd_ctl_radix4` and the first level of `ftd_siso_acs_radix4` against a radix-2 step (abc pdr), `ftd_ring` and `ftd_ring_r4` (induction, bitwuzla), `ftd_pi_llr` at N = 20 (induction, yices), `ftd_out_full` with runs of up to 31 drops, `ftd_pi_xbank` and `ftd_pi_xbank_progress` at N = 12 to 20 (induction, bitwuzla). 1 bounded: `ftd_out` to 18 cycles. 5 cover runs reach their targets | `make formal` |
+| Radix-4 ACS second level (`next_metrics`) against two radix-2 steps, all four parameter sets | pass | pass: four facts proofs of 204 to 353 s (abc pdr) and the second-level proof of 442 s (bitwuzla, depth 1, full because the wrapper has no state), 17 minutes at `-j2` | `make formal-long` |
 | Mutants | killed, or proved equivalent, at most two waived | 40 run (10 of them drawn on the radix-4 RTL), 37 killed, 3 proved equivalent, none waived | `make mutants`, `make mutants-equiv` |
 | `.ci/run` on this 8-core machine | about 30 minutes | 44 minutes (lint 77 s, elab 42 s, test 1,987 s with 121 targets, coverage 39 s, formal 162 s, mutants 311 s, mutants-equiv 13 s), with two layouts, two syntheses and a harness sweep running beside it; 13 minutes held to four cores before the radix-4 configurations joined CI | `.ci/run` |
 | `.ci/run` held to two cores | well inside 2 hours | 61 minutes on an earlier commit, before the parallel stages and the new tests (lint 36 s, elab 22 s, test 2,030 s, coverage 42 s, formal 261 s, mutants 1,274 s) | `.ci/run` under `taskset -c 6,7` |
@@ -216,11 +218,9 @@ layouts still missing, with their best figures (see the sign-off chapter):
   reset or `STATS_CLEAR`. The model is at fault, and it has not been
   changed yet. The same check runs in the radix-2 builds, which have no
   case of a table error followed by a profile change.
-- `make formal` proves only the first level of the radix-4 ACS
-  (`mid_metrics`) equal to a radix-2 step. The second level
-  (`next_metrics`) rests on the unit tests, because no solver decided its
-  comparison with a second radix-2 step in reasonable time (the
-  verification chapter gives the runs).
+- The proof of the second level of the radix-4 ACS runs only under
+  `make formal-long`, outside CI, because it takes about 25 minutes of processor time. `make formal`
+  proves the first level alone.
 - `ftd_ram_1r1w` holds a second copy of its macro tiling (about 55 lines) for
   the registered write port of the ring, so that every other instance keeps
   its netlist. A new macro shape must be added to both copies.
