@@ -410,12 +410,13 @@ in ``syn/models``.
   Verilator and runs a rate 1/3 case of 3 frames against the model.
 
 Both tests pass on the small-build netlist of ``make synth-small`` on the
-RTL before the radix-4 configurations (f401f61, 181,095 cells). They have
-not been run on a netlist with the ``RADIX`` parameter. The harness case runs with the update-lag and
+RTL of 51021e1 (184,766 cells, ``RADIX`` at 2), with the harness of the
+present tests. The harness case runs with the update-lag and
 record-gap checks and ends with 3 frame records that match the model and
 decode as sent, in 72,902 cycles, with no gap inside a record and every
-register read at its lag bound matching. The Verilator build of the netlist
-takes most of the 30 or so minutes of ``make gates`` on a loaded machine,
+register read at its lag bound matching. No netlist of a radix-4
+configuration has been simulated. The Verilator build of the netlist
+takes most of the 17 minutes (4.9 GB) of ``make gates`` on a loaded machine,
 so it stays outside CI. The netlist build
 passes the harness compiler flags without ``-O2``, because that flag would
 override Verilator's ``OPT_SLOW`` and compile the cold code at full

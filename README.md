@@ -138,8 +138,8 @@ after `make harness-large`.
 | Cells and area (cells plus macros), large build | reported | 492,937 cells, 167,243 um2 (siso 250,568, llr 86,996, sync 48,457 cells), on the RTL before the `ftd_sync` boundary registers and the ring's write stage | `make synth` |
 | Cells and area (cells plus macros), small build | reported | 184,766 cells, 71,586 um2 (siso 57,279, sync 33,222, ring 24,841 cells) | `make synth-small` |
 | Unit layouts at 3.0 ns with 50 ps setup and 20 ps hold uncertainty, routed and timed at the WC and BC corners | every block of `PNR_BLOCKS` passes | 14 of 23 pass: `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_csr`, `ftd_in`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed`, `ftd_siso_unit`, `ftd_siso_unit_backward`, `ftd_pi`, `ftd_llr` (35 ps hold margin) and `ftd_ring_reduced` (dies of 269 to 33,589 um2, worst slack +238 ps setup and +4.3 ps hold). The others are in the release status below | `make pnr` |
-| Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass | `make gates-reset` |
-| Small-build netlist in the top-level harness (rate 1/3, N = 256, 3 frames) | matches the model | 3 frame records, all match the model and decode as sent, no gap inside a record, 8 register reads at their lag bound | `make gates-harness` |
+| Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass, on the netlist of the RTL of 51021e1 | `make gates-reset` |
+| Small-build netlist in the top-level harness (rate 1/3, N = 256, 3 frames) | matches the model | 3 frame records, all match the model and decode as sent, no gap inside a record, 8 register reads at their lag bound, on the netlist of the RTL of 51021e1 | `make gates-harness` |
 | Wrong acquisition, single marker, N = 1,784, F = 96, B = 5,460, at Eb/N0 = -0.634 dB where the union bound is 1e-2 | bound plus two standard errors | 7.50e-3 small (limit 1.158e-2), 8.25e-3 large (limit 1.165e-2), 12,000 trials each, RTL and model agree in every trial | `make sync-target` |
 | Gap to the floating-point decoder at FER 1e-2, N = 1,784, rate 1/2 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.16 dB small (2,000 frames per point) | `make model_accuracy` |
 | Same at rate 1/6 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.25 dB small (2,000 frames per point) | `make model_accuracy` |
@@ -182,8 +182,8 @@ two-hour bound on two cores is not shown for the present tests.
 Release 1.0 is withheld until every block of `PNR_BLOCKS` passes `make pnr`
 at both corners under the present unit constraints, which add 50 ps of
 setup and 20 ps of hold uncertainty. The gate-level tests pass on the
-small-build netlist of the RTL before the radix-4 configurations, and no
-data corruption or hang is known. The
+small-build netlist of the present RTL, and no data corruption or hang is
+known. The
 layouts still missing, with their best figures (see the sign-off chapter):
 
 | Block | Best figure | Make target |
@@ -208,6 +208,9 @@ layouts still missing, with their best figures (see the sign-off chapter):
   wait for it, so the engine testbench waits 64 cycles after an apply. At
   the top level a frame cannot reach an engine that soon after an apply,
   because the ring must first receive its codeword.
+- `ftd_siso_acs_radix4` selects from three-entry vectors with a two-bit
+  carry. The carry never reaches 3, and the ACS proofs pass with that
+  entry left free, but a simulation that reached it would read X.
 - The proof of the second level of the radix-4 ACS runs only under
   `make formal-long`, outside CI, because it takes about 25 minutes of
   processor time. `make formal` proves the first level alone. No simulation
