@@ -280,6 +280,8 @@ Unit                         Cells  Die area  Cell area  Macros  WC setup  WC ho
 ``ftd_pi``                  12,406    26,830      6,723      18    +1,209    +38.1    +1,654    +10.1  pass    a4644f8
 ``ftd_ring_reduced``        31,705    33,589     12,016      27      +616    +37.7    +1,386     +4.3  pass    7bb01fb
 ``ftd_llr``                 29,645    10,439      5,145       5      +814    +56.8    +1,088    +30.6  pass    585288a
+``ftd_sync_prep``            2,995       780        360       0    +1,303    +26.6    +1,695     +8.5  pass    51021e1
+``ftd_sync_frame``           4,981     1,289        612       0    +1,011    +18.7    +1,557     +7.8  pass    51021e1
 ==========================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 
 Every layout in the table has every net routed and no violation left by the
