@@ -49,6 +49,11 @@ PNR_FLOW_ftd_sync := SKIP_LAST_GASP=0 SETUP_SLACK_MARGIN=50
 # the profile registers of ftd_sync itself are in no layout of their own.
 PNR_FLOW_ftd_sync_corr := SKIP_LAST_GASP=0 SETUP_SLACK_MARGIN=50
 
+# Harder timing repair for the synchronizer's decision unit
+# Its first layout was 0.3 ps short of setup after global routing with the
+# default repair, so it is repaired as ftd_sync is.
+PNR_FLOW_ftd_sync_decide := SKIP_LAST_GASP=0 SETUP_SLACK_MARGIN=50
+
 # Wider hold margin for ftd_llr
 # The decision-bank macros take their clock about 27 ps after the flops that
 # drive their write enables, which ate the default margin at BC.
