@@ -345,9 +345,14 @@ detailed routing in under half an hour, but its first pass grew to 14.6 GB with
 6,465 violations at 70 % and the kernel ended it for lack of memory.
 Because ``ftd_sync`` is past 40,000 cells, its sub-units are also in
 ``PNR_BLOCKS`` (``ftd_sync_corr``, ``ftd_sync_prep``, ``ftd_sync_decide``
-and ``ftd_sync_frame``). The correlator alone has 46,186 cells, and its
-first layout was stopped at the start of detailed routing to keep memory
-for the ring. The other three have not been run.
+and ``ftd_sync_frame``). ``ftd_sync_prep`` and ``ftd_sync_frame`` pass (see
+the table). The correlator alone has 46,186 cells, and its first layout was
+stopped at the start of detailed routing to keep memory for the ring. It
+has not been run again. The first layout of ``ftd_sync_decide`` (RTL
+51021e1, 10,796 cells) was 1.7 ps short of setup after clock tree synthesis
+and 0.3 ps short after global routing, and the kernel ended its detailed
+route twice for lack of memory beside the radix-4 layouts. It is now
+repaired with a 50 ps setup margin and its last pass, as ``ftd_sync`` is.
 
 ``ftd_llr`` (one engine's unit, four ``fakeregfile_128x64`` and one
 ``fakeregfile_32x46``) now passes, and its history is kept here. The first layout stopped in clock tree synthesis at
@@ -384,17 +389,38 @@ layouts. The earlier attempt with its sub-units as hard blocks did not
 land: their abstracts block M7 above their M6 supply pins, and the block
 inputs needed 230 to 270 ps of hold repair. It has not been run again.
 
-``ftd_siso_unit_radix4`` is the radix-4 forward recursion unit with
-log-MAP (49,938 cells after synthesis). Its first layout (RTL 585288a) was
-370 ps short of setup after clock tree synthesis and 378 ps short after
-global routing, on 192 endpoints, all of them the combinational outputs
-``next_metrics`` and ``mid_metrics``. These outputs carry the new metrics
-out of the ACS to the core's alpha buffer and seed store, and the unit
-constraints give them the 900 ps output delay of a port between units. The
-layout was stopped in the first pass of detailed routing, because setup
-cannot improve there. Registering those outputs, or laying the unit out
-with the core logic they feed, is the next step.
-``ftd_llr`` and ``ftd_pi`` have not been laid out at ``RADIX = 4``.
+Radix-4 layouts
+~~~~~~~~~~~~~~~
+
+The radix-4 recursion unit was first laid out alone as
+``ftd_siso_unit_radix4`` (forward, log-MAP, 49,938 cells after synthesis,
+RTL 585288a). It was 370 ps short of setup after clock tree synthesis and
+378 ps short after global routing, on 192 endpoints, all of them the
+combinational outputs ``next_metrics`` and ``mid_metrics``. In ``ftd_siso``
+those outputs reach a flop through at most a 2:1 select (the backward
+unit's start vector, the seed capture and the alpha buffer's write data),
+so the 900 ps output delay of a port between units does not describe
+them. The unit is therefore laid out with one such select and flop per
+state metric, as ``ftd_siso_unit_radix4_capture`` (forward) and
+``ftd_siso_unit_radix4_backward`` (``FORWARD`` = 0), both through the
+wrapper ``syn/pnr/ftd_siso_unit_radix4_capture.v``, and the unit alone has
+left ``PNR_BLOCKS``.
+
+``ftd_llr_radix4`` and ``ftd_pi_radix4`` are ``ftd_llr`` and ``ftd_pi``
+elaborated with ``RADIX`` = 4 (``VERILOG_TOP_PARAMS`` in
+``syn/pnr/config.mk``), with the settings of their radix-2 blocks.
+
+CAPTURE_TEXT
+
+``ftd_llr_radix4`` (RTL 51021e1) has 62,483 cells after placement and
+2,081 hold buffers from clock tree synthesis. It had +621 ps of setup
+after clock tree synthesis and +584 ps after global routing. Its detailed
+route grew past 16 GB in its first pass (9,676 violations at its end), and
+the layout was stopped for memory. It has not been run again.
+
+PI_TEXT
+
+``ftd_siso_unit_radix4_backward`` has not been run.
 
 Gate level
 ----------
