@@ -201,8 +201,10 @@ layouts still missing, with their best figures (see the sign-off chapter):
   merged back into the radix-2 modules, and its figures have not been taken
   again on the present RTL. The radix-4 units of the present RTL are timed
   in the large-r4 synthesis, which took 1 hour 42 minutes and 5.4 GB.
-- At `RADIX = 4` only `ftd_siso_unit_radix4` has a layout block. `ftd_llr`
-  and `ftd_pi` have not been laid out at `RADIX = 4`.
+- The radix-4 recursion unit is laid out only with the select and flop
+  that each of its combinational next-metric outputs feeds in `ftd_siso`
+  (`ftd_siso_unit_radix4_capture` and `_backward`), because those outputs
+  are two-step paths that do not fit the port budget of a unit alone.
 - After an apply with the derandomizer on, `ftd_bm` at radix-4 needs 48
   cycles to set up its derandomizer (32 at radix-2). The engine does not
   wait for it, so the engine testbench waits 64 cycles after an apply. At
@@ -230,10 +232,12 @@ layouts still missing, with their best figures (see the sign-off chapter):
   the harness's own table and one seed. The V = 128 runs of `make perf`
   and the table runs of `make harness-perf-table` still rest on short runs
   of 24 to 40 frames sent.
-- Detailed routing needs about 15 GB for `ftd_sync` and for the ring at a
-  third of its depth, and 8 to 9 GB for `ftd_llr`, `ftd_pi` and
-  `ftd_engine_channel`, so on this 23 GB machine only one or two of them fit
-  at once, and none beside a full set of test builds. Of the
+- Detailed routing needs over 16 GB for `ftd_llr` at `RADIX = 4`, about
+  14 GB for the radix-4 recursion unit with its capture flops, about 15 GB
+  for `ftd_sync` and for the ring at a third of its depth, and 8 to 9 GB
+  for `ftd_llr`, `ftd_pi` and `ftd_engine_channel`, so on this 23 GB
+  machine only one or two of them fit at once, and none beside a full set
+  of test builds. Of the
   layouts in the release table, several were stopped to give another
   layout memory or for time, and two were ended by the kernel. Runs stopped
   for memory are not counted as attempts.
