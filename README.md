@@ -145,11 +145,11 @@ after `make harness-large`.
 | Same at rate 1/6 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.25 dB small (2,000 frames per point) | `make model_accuracy` |
 | Line coverage of the RTL, both builds and both radix-4 configurations | 90 % or more | 100.0 % (630 of 630 line points) | `make coverage` |
 | Branch coverage of the RTL, both builds and both radix-4 configurations | 90 % or more | 100.0 % (1,260 of 1,260 branch points) | `make coverage` |
-| Cover points of the test plan hit | all 60 | 52 of 52 in the last full run, before lanes 8 to 15 of the start lane were added, and all 16 start lanes in the four `test-ring-*` runs | `make coverage` |
+| Cover points of the test plan hit | all 60 | 60 of 60 | `make coverage` |
 | Formal proofs | pass, full where possible | 11 full: `ftd_fifo`, `ftd_ctl` and `ftd_csr` handshakes, `ftd_ctl_radix4` and the first level of `ftd_siso_acs_radix4` against a radix-2 step (abc pdr), `ftd_ring` and `ftd_ring_r4` (induction, bitwuzla), `ftd_pi_llr` at N = 20 (induction, yices), `ftd_out_full` with runs of up to 31 drops, `ftd_pi_xbank` and `ftd_pi_xbank_progress` at N = 12 to 20 (induction, bitwuzla). 1 bounded: `ftd_out` to 18 cycles. 5 cover runs reach their targets | `make formal` |
 | Radix-4 ACS second level (`next_metrics`) against two radix-2 steps, all four parameter sets | pass | pass: four facts proofs of 204 to 353 s (abc pdr) and the second-level proof of 442 s (bitwuzla, depth 1, full because the wrapper has no state), 17 minutes at `-j2` | `make formal-long` |
 | Mutants | killed, or proved equivalent, at most two waived | 40 run (10 of them drawn on the radix-4 RTL), 37 killed, 3 proved equivalent, none waived | `make mutants`, `make mutants-equiv` |
-| `.ci/run` on this 8-core machine | about 30 minutes | 44 minutes (lint 77 s, elab 42 s, test 1,987 s with 121 targets, coverage 39 s, formal 162 s, mutants 311 s, mutants-equiv 13 s), with two layouts, two syntheses and a harness sweep running beside it; 13 minutes held to four cores before the radix-4 configurations joined CI | `.ci/run` |
+| `.ci/run` on this 8-core machine | about 30 minutes | 27.5 minutes held to four cores (`taskset -c 0-3`) beside a 14 GB layout: lint 41 s, elab 19 s, test 1,086 s with 130 targets, coverage 33 s, formal 114 s, mutants 346 s, mutants-equiv 10 s | `.ci/run` |
 | `.ci/run` held to two cores | well inside 2 hours | 61 minutes on an earlier commit, before the parallel stages and the new tests (lint 36 s, elab 22 s, test 2,030 s, coverage 42 s, formal 261 s, mutants 1,274 s) | `.ci/run` under `taskset -c 6,7` |
 | Release sweep: seeded random harness runs | no mismatch, loss or hang | 131 runs (86 small, 45 large), 2,580 frame records and 24 drop records, no failure | `make harness-sweep-large`, `make harness-sweep-small` |
 | Drop run split over records, small build | records split as the interface chapter states, every frame covered once | 65,766 dropped frames in one held run, left as two drop records of 65,535 and 231 frames with the time of the first, 34 frame records matching the model, 19.5 million cycles in 5.5 minutes | `make harness-droprun-small` |
@@ -172,9 +172,8 @@ markers (the reset value of `PROF_GAIN`), on three points per curve (1.1,
 frames each. The points just below FER 1e-2 hold only a few frame errors, so
 the gaps are good to a few hundredths of a dB. The CI times were taken from
 clean clones with an empty HOME while layouts ran on the other cores. The
-44-minute run is of the present tests, proofs and RTL, on a machine loaded
-to about 14 runnable jobs on its 8 cores, and has not been repeated on an
-idle machine. The two-core run is older and has not been repeated, so the
+27.5-minute run is of the present tests, proofs and RTL, held to four of
+the 8 cores, and has not been repeated on an idle machine. The two-core run is older and has not been repeated, so the
 two-hour bound on two cores is not shown for the present tests.
 
 ## Release status
@@ -290,10 +289,9 @@ layouts still missing, with their best figures (see the sign-off chapter):
 - `make lint` reads the RAM wrappers without `FTD_ASAP7_MACROS`, so their
   macro path is compiled only by `test-common-ram-macros` at its own sizes and
   by the syntheses.
-- `.ci/run` took 44 minutes on this machine with the radix-4 configurations
-  in CI, against an aim of half an hour, while two layouts, two syntheses
-  and a harness sweep ran beside it (test alone 1,987 s). It has not been
-  timed on an idle machine or on two cores since the radix-4 tests joined.
+- `.ci/run` has not been timed on an idle machine or on two cores since the
+  radix-4 tests joined. Its last run was held to four cores beside a
+  layout.
 - The full output proof (`dv/formal/ftd_out_full_formal.sv`) repeats about
   70 lines of the bounded proof's wrapper (the unit's instance and its
   input rules), and the two must be kept in step by hand.
