@@ -349,7 +349,7 @@ and ``ftd_sync_frame``). ``ftd_sync_prep`` and ``ftd_sync_frame`` pass (see
 the table). The correlator alone has 46,186 cells, and its first layout was
 stopped at the start of detailed routing to keep memory for the ring. It
 has not been run again. The first layout of ``ftd_sync_decide`` (RTL
-51021e1, 10,796 cells) was 1.7 ps short of setup after clock tree synthesis
+51021e1, 9,740 cells after synthesis) was 1.7 ps short of setup after clock tree synthesis
 and 0.3 ps short after global routing, and the kernel ended its detailed
 route twice for lack of memory beside the radix-4 layouts. It is now
 repaired with a 50 ps setup margin and its last pass, as ``ftd_sync`` is.
@@ -410,15 +410,27 @@ left ``PNR_BLOCKS``.
 elaborated with ``RADIX`` = 4 (``VERILOG_TOP_PARAMS`` in
 ``syn/pnr/config.mk``), with the settings of their radix-2 blocks.
 
-CAPTURE_TEXT
+``ftd_siso_unit_radix4_capture`` (RTL 51021e1) has 50,242 cells after
+synthesis and 668 hold buffers from clock tree synthesis. It had +85 ps of
+setup after clock tree synthesis and +37 ps after global routing, so the
+two-step path into a flop fits the cycle with the 50 ps uncertainty. Its
+detailed route needs about 14 GB. The first run was stopped for memory in
+its first pass. The second, resumed from global routing, was still in its
+third pass (about 2,000 violations, from 11,640 after the first) when
+these figures were taken, and its sign-off timing is not known yet.
 
-``ftd_llr_radix4`` (RTL 51021e1) has 62,483 cells after placement and
+``ftd_llr_radix4`` (RTL 51021e1) has 57,960 cells after synthesis and
 2,081 hold buffers from clock tree synthesis. It had +621 ps of setup
 after clock tree synthesis and +584 ps after global routing. Its detailed
 route grew past 16 GB in its first pass (9,676 violations at its end), and
 the layout was stopped for memory. It has not been run again.
 
-PI_TEXT
+``ftd_pi_radix4`` (RTL 51021e1) has 16,191 cells after synthesis, 18
+``fakeregfile_128x64`` and 331 hold buffers from clock tree synthesis. It
+had +838 ps of setup after clock tree synthesis and +875 ps after global
+routing. Its detailed route was stopped for memory, beside the radix-4
+recursion unit, before its first pass ended, and it has not been run
+again.
 
 ``ftd_siso_unit_radix4_backward`` has not been run.
 
