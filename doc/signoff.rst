@@ -88,15 +88,16 @@ Input drive, output load    ``BUFx2_ASAP7_75t_R``, 3 fF
 Clock uncertainty           50 ps for setup, 20 ps for hold
 Synthesis and repair        WC (slow) corner
 Sign-off corners            WC and BC, extracted parasitics
-Core utilization            50 % (40 % for ``ftd_in``, 25 % for
-                            ``ftd_pi``, 35 % for ``ftd_ring``,
+Core utilization            50 % (40 % for ``ftd_in`` and ``ftd_sync``,
+                            25 % for ``ftd_pi``, 35 % for ``ftd_ring``,
                             ``ftd_siso``, ``ftd_siso_seed``,
                             ``ftd_siso_inbuf`` and ``ftd_engine_channel``)
 Macro halo                  2 um (4 um in x for ``ftd_ring``, ``ftd_pi``
                             and ``ftd_engine_channel``)
-Timing repair               flow defaults, with a 10 ps hold margin (and a
-                            50 ps setup margin and the last pass for
-                            ``ftd_sync``)
+Timing repair               flow defaults, with a 10 ps hold margin (35 ps
+                            for ``ftd_llr``, and a 50 ps setup margin and
+                            the last pass for ``ftd_sync``,
+                            ``ftd_sync_corr`` and ``ftd_sync_decide``)
 ==========================  ================================================
 
 The port delays are taken from the clock pin of one flop of the unit rather
@@ -282,6 +283,7 @@ Unit                         Cells  Die area  Cell area  Macros  WC setup  WC ho
 ``ftd_llr``                 29,645    10,439      5,145       5      +814    +56.8    +1,088    +30.6  pass    585288a
 ``ftd_sync_prep``            2,995       780        360       0    +1,303    +26.6    +1,695     +8.5  pass    51021e1
 ``ftd_sync_frame``           4,981     1,289        612       0    +1,011    +18.7    +1,557     +7.8  pass    51021e1
+``ftd_sync_decide``         11,180     2,775      1,320       0       +65    +19.3    +1,092    +13.2  pass    51021e1
 ==========================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 
 Every layout in the table has every net routed and no violation left by the
@@ -346,13 +348,16 @@ detailed routing in under half an hour, but its first pass grew to 14.6 GB with
 Because ``ftd_sync`` is past 40,000 cells, its sub-units are also in
 ``PNR_BLOCKS`` (``ftd_sync_corr``, ``ftd_sync_prep``, ``ftd_sync_decide``
 and ``ftd_sync_frame``). ``ftd_sync_prep`` and ``ftd_sync_frame`` pass (see
-the table). The correlator alone has 46,186 cells, and its first layout was
+the table), and so does ``ftd_sync_decide``. The correlator alone has 46,186 cells, and its first layout was
 stopped at the start of detailed routing to keep memory for the ring. It
 has not been run again. The first layout of ``ftd_sync_decide`` (RTL
-51021e1, 9,740 cells after synthesis) was 1.7 ps short of setup after clock tree synthesis
-and 0.3 ps short after global routing, and the kernel ended its detailed
-route twice for lack of memory beside the radix-4 layouts. It is now
-repaired with a 50 ps setup margin and its last pass, as ``ftd_sync`` is.
+51021e1, 9,740 cells after synthesis) was 1.7 ps short of setup after
+clock tree synthesis and 0.3 ps short after global routing, and its
+detailed route was stopped twice for memory beside the radix-4 layouts.
+It is now repaired with a 50 ps setup margin and its last pass, as
+``ftd_sync`` is, and its second layout passes with +65 ps of setup at WC.
+Its detailed route was stopped once for memory and resumed from the global
+route.
 
 ``ftd_llr`` (one engine's unit, four ``fakeregfile_128x64`` and one
 ``fakeregfile_32x46``) now passes, and its history is kept here. The first layout stopped in clock tree synthesis at

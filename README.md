@@ -188,11 +188,14 @@ layouts still missing, with their best figures (see the sign-off chapter):
 | Block | Best figure | Make target |
 |---|---|---|
 | `ftd_sync` | +50 ps setup after global routing, detailed route stopped in its second pass (12,211 violations); a run at 40 % utilization was ended by the kernel in its first pass at 14.6 GB | `make pnr-ftd_sync` |
-| `ftd_sync_corr`, `ftd_sync_prep`, `ftd_sync_decide`, `ftd_sync_frame` (the sub-units of `ftd_sync`, past 40,000 cells) | `ftd_sync_corr` (46,186 cells) stopped at the start of detailed routing for memory, the others not run | `make pnr-ftd_sync_corr` and the others |
+| `ftd_sync_corr` (sub-unit of `ftd_sync`, whose `ftd_sync_prep`, `ftd_sync_decide` and `ftd_sync_frame` pass) | 46,186 cells, stopped at the start of detailed routing for memory, not run again | `make pnr-ftd_sync_corr` |
 | `ftd_ring` at full depth | +638 ps setup after clock tree synthesis, global routing stopped in its overflow iterations; at a third of its depth (`ftd_ring_reduced`) the layout passes | `make pnr-ftd_ring` |
 | `ftd_engine_channel` | +14.5 ps setup after global routing, detailed route stopped in its first pass | `make pnr-ftd_engine_channel` |
 | `ftd_siso` (flat) | +487 ps setup after clock tree synthesis, stopped in global routing | `make pnr-ftd_siso` |
-| `ftd_siso_unit_radix4` | 378 ps short of setup after global routing, on its combinational `next_metrics` and `mid_metrics` outputs under the 900 ps output delay of the unit constraints | `make pnr-ftd_siso_unit_radix4` |
+| `ftd_siso_unit_radix4_capture` (the radix-4 forward unit with the flops its outputs feed) | CAPTURE_STATE | `make pnr-ftd_siso_unit_radix4_capture` |
+| `ftd_siso_unit_radix4_backward` | not run | `make pnr-ftd_siso_unit_radix4_backward` |
+| `ftd_llr_radix4` (`ftd_llr` at `RADIX = 4`, 57,960 cells) | +584 ps setup after global routing, detailed route stopped for memory past 16 GB at the end of its first pass | `make pnr-ftd_llr_radix4` |
+| `ftd_pi_radix4` (`ftd_pi` at `RADIX = 4`) | +875 ps setup after global routing, detailed route stopped for memory in its first pass | `make pnr-ftd_pi_radix4` |
 
 ## Known issues
 
