@@ -264,27 +264,28 @@ constant, which is 0 at radix-2. ``ftd_ctl_seq`` was not proved, but its
 radix-2 outputs in ``test-engine`` are the same cycle for cycle and its cell
 count after optimization is unchanged.
 
-==========================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
-Unit                         Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result  RTL
-==========================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
-``ftd_ctl_sched``            1,377       349        154       0      +788    +42.1      +976    +10.1  pass    a4644f8
-``ftd_ctl_seq``                813       269         97       0    +1,705    +25.8    +1,885     +9.3  pass    a4644f8
-``ftd_bm``                   7,895     2,163      1,012       0    +1,274    +15.5    +1,677     +8.3  pass    a4644f8
-``ftd_out``                 16,589     4,961      2,356       0    +1,187    +24.7    +1,655     +7.6  pass    09b3d89
-``ftd_csr``                 16,666     3,793      2,059       0      +285    +56.9      +585     +5.6  pass    09b3d89
-``ftd_in``                  26,536     7,834      3,284       0      +461    +15.1    +1,278     +9.5  pass    dfa9055
-``ftd_siso_sched``           2,371       726        299       0      +652    +30.4      +917    +12.4  pass    a4644f8
-``ftd_siso_inbuf``           3,390     5,422      1,807       6    +1,469    +90.2    +1,621    +30.6  pass    a4644f8
-``ftd_siso_seed``            6,621     5,125      1,682       3      +769    +19.9      +971    +10.4  pass    a4644f8
-``ftd_siso_unit``           16,333     4,208      1,963       0      +241    +68.6      +723    +10.9  pass    a4644f8
-``ftd_siso_unit_backward``  16,872     4,374      2,033       0      +238    +75.4      +723     +8.7  pass    a4644f8
-``ftd_pi``                  12,406    26,830      6,723      18    +1,209    +38.1    +1,654    +10.1  pass    a4644f8
-``ftd_ring_reduced``        31,705    33,589     12,016      27      +616    +37.7    +1,386     +4.3  pass    7bb01fb
-``ftd_llr``                 29,645    10,439      5,145       5      +814    +56.8    +1,088    +30.6  pass    585288a
-``ftd_sync_prep``            2,995       780        360       0    +1,303    +26.6    +1,695     +8.5  pass    51021e1
-``ftd_sync_frame``           4,981     1,289        612       0    +1,011    +18.7    +1,557     +7.8  pass    51021e1
-``ftd_sync_decide``         11,180     2,775      1,320       0       +65    +19.3    +1,092    +13.2  pass    51021e1
-==========================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
+================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
+Unit                               Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result  RTL
+================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
+``ftd_ctl_sched``                  1,377       349        154       0      +788    +42.1      +976    +10.1  pass    a4644f8
+``ftd_ctl_seq``                      813       269         97       0    +1,705    +25.8    +1,885     +9.3  pass    a4644f8
+``ftd_bm``                         7,895     2,163      1,012       0    +1,274    +15.5    +1,677     +8.3  pass    a4644f8
+``ftd_out``                       16,589     4,961      2,356       0    +1,187    +24.7    +1,655     +7.6  pass    09b3d89
+``ftd_csr``                       16,666     3,793      2,059       0      +285    +56.9      +585     +5.6  pass    09b3d89
+``ftd_in``                        26,536     7,834      3,284       0      +461    +15.1    +1,278     +9.5  pass    dfa9055
+``ftd_siso_sched``                 2,371       726        299       0      +652    +30.4      +917    +12.4  pass    a4644f8
+``ftd_siso_inbuf``                 3,390     5,422      1,807       6    +1,469    +90.2    +1,621    +30.6  pass    a4644f8
+``ftd_siso_seed``                  6,621     5,125      1,682       3      +769    +19.9      +971    +10.4  pass    a4644f8
+``ftd_siso_unit``                 16,333     4,208      1,963       0      +241    +68.6      +723    +10.9  pass    a4644f8
+``ftd_siso_unit_backward``        16,872     4,374      2,033       0      +238    +75.4      +723     +8.7  pass    a4644f8
+``ftd_pi``                        12,406    26,830      6,723      18    +1,209    +38.1    +1,654    +10.1  pass    a4644f8
+``ftd_ring_reduced``              31,705    33,589     12,016      27      +616    +37.7    +1,386     +4.3  pass    7bb01fb
+``ftd_llr``                       29,645    10,439      5,145       5      +814    +56.8    +1,088    +30.6  pass    585288a
+``ftd_sync_prep``                  2,995       780        360       0    +1,303    +26.6    +1,695     +8.5  pass    51021e1
+``ftd_sync_frame``                 4,981     1,289        612       0    +1,011    +18.7    +1,557     +7.8  pass    51021e1
+``ftd_sync_decide``               11,180     2,775      1,320       0       +65    +19.3    +1,092    +13.2  pass    51021e1
+``ftd_siso_unit_radix4_capture``  52,163    12,853      6,179       0      +7.1    +65.9    +1,083     +5.5  pass    51021e1
+================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 
 Every layout in the table has every net routed and no violation left by the
 detailed router. The hold slack at BC sits near the 10 ps margin above the
@@ -415,14 +416,14 @@ left ``PNR_BLOCKS``.
 elaborated with ``RADIX`` = 4 (``VERILOG_TOP_PARAMS`` in
 ``syn/pnr/config.mk``), with the settings of their radix-2 blocks.
 
-``ftd_siso_unit_radix4_capture`` (RTL 51021e1) has 50,242 cells after
-synthesis and 668 hold buffers from clock tree synthesis. It had +85 ps of
-setup after clock tree synthesis and +37 ps after global routing, so the
-two-step path into a flop fits the cycle with the 50 ps uncertainty. Its
-detailed route needs about 14 GB. The first run was stopped for memory in
-its first pass. The second, resumed from global routing, was still in its
-third pass (about 2,000 violations, from 11,640 after the first) when
-these figures were taken, and its sign-off timing is not known yet.
+``ftd_siso_unit_radix4_capture`` (RTL 51021e1, 50,242 cells after
+synthesis, 668 hold buffers from clock tree synthesis) passes (see the
+table). It had +85 ps of setup after clock tree synthesis and +37 ps after
+global routing, and signs off with +7.1 ps at WC, so the two-step path
+into a flop fits the cycle with the 50 ps uncertainty, with little to
+spare. Its detailed route needs 15 GB and 1 hour 40 minutes, in four passes, to clear
+11,640 violations. The first run was stopped for memory in its first pass,
+and the second was resumed from the global route.
 
 ``ftd_llr_radix4`` (RTL 51021e1) has 57,960 cells after synthesis and
 2,081 hold buffers from clock tree synthesis. It had +621 ps of setup
@@ -437,7 +438,8 @@ routing. Its detailed route was stopped for memory, beside the radix-4
 recursion unit, before its first pass ended, and it has not been run
 again.
 
-``ftd_siso_unit_radix4_backward`` has not been run.
+``ftd_siso_unit_radix4_backward`` has not been run. It differs from the
+forward block in the butterfly wiring only, as the radix-2 pair does.
 
 Gate level
 ----------

@@ -137,7 +137,7 @@ after `make harness-large`.
 | Same, small build | 0 or more | +521 ps (into `ftd_in`, `ftd_sync` +678 ps, `ftd_siso` +926 ps) | `make sta-small` |
 | Cells and area (cells plus macros), large build | reported | 492,937 cells, 167,243 um2 (siso 250,568, llr 86,996, sync 48,457 cells), on the RTL before the `ftd_sync` boundary registers and the ring's write stage | `make synth` |
 | Cells and area (cells plus macros), small build | reported | 184,766 cells, 71,586 um2 (siso 57,279, sync 33,222, ring 24,841 cells) | `make synth-small` |
-| Unit layouts at 3.0 ns with 50 ps setup and 20 ps hold uncertainty, routed and timed at the WC and BC corners | every block of `PNR_BLOCKS` passes | 14 of 23 pass: `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_csr`, `ftd_in`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed`, `ftd_siso_unit`, `ftd_siso_unit_backward`, `ftd_pi`, `ftd_llr` (35 ps hold margin) and `ftd_ring_reduced` (dies of 269 to 33,589 um2, worst slack +238 ps setup and +4.3 ps hold). The others are in the release status below | `make pnr` |
+| Unit layouts at 3.0 ns with 50 ps setup and 20 ps hold uncertainty, routed and timed at the WC and BC corners | every block of `PNR_BLOCKS` passes | 18 of 26 pass: `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_csr`, `ftd_in`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed`, `ftd_siso_unit`, `ftd_siso_unit_backward`, `ftd_pi`, `ftd_llr` (35 ps hold margin), `ftd_ring_reduced`, `ftd_sync_prep`, `ftd_sync_decide`, `ftd_sync_frame` and the radix-4 recursion unit with its capture flops `ftd_siso_unit_radix4_capture` (dies of 269 to 33,589 um2, worst slack +7.1 ps setup and +4.3 ps hold). The others are in the release status below | `make pnr` |
 | Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass, on the netlist of the RTL of 51021e1 | `make gates-reset` |
 | Small-build netlist in the top-level harness (rate 1/3, N = 256, 3 frames) | matches the model | 3 frame records, all match the model and decode as sent, no gap inside a record, 8 register reads at their lag bound, on the netlist of the RTL of 51021e1 | `make gates-harness` |
 | Wrong acquisition, single marker, N = 1,784, F = 96, B = 5,460, at Eb/N0 = -0.634 dB where the union bound is 1e-2 | bound plus two standard errors | 7.50e-3 small (limit 1.158e-2), 8.25e-3 large (limit 1.165e-2), 12,000 trials each, RTL and model agree in every trial | `make sync-target` |
@@ -192,7 +192,6 @@ layouts still missing, with their best figures (see the sign-off chapter):
 | `ftd_ring` at full depth | +638 ps setup after clock tree synthesis, global routing stopped in its overflow iterations; at a third of its depth (`ftd_ring_reduced`) the layout passes | `make pnr-ftd_ring` |
 | `ftd_engine_channel` | +14.5 ps setup after global routing, detailed route stopped in its first pass | `make pnr-ftd_engine_channel` |
 | `ftd_siso` (flat) | +487 ps setup after clock tree synthesis, stopped in global routing | `make pnr-ftd_siso` |
-| `ftd_siso_unit_radix4_capture` (the radix-4 forward unit with the flops its outputs feed) | CAPTURE_STATE | `make pnr-ftd_siso_unit_radix4_capture` |
 | `ftd_siso_unit_radix4_backward` | not run | `make pnr-ftd_siso_unit_radix4_backward` |
 | `ftd_llr_radix4` (`ftd_llr` at `RADIX = 4`, 57,960 cells) | +584 ps setup after global routing, detailed route stopped for memory past 16 GB at the end of its first pass | `make pnr-ftd_llr_radix4` |
 | `ftd_pi_radix4` (`ftd_pi` at `RADIX = 4`) | +875 ps setup after global routing, detailed route stopped for memory in its first pass | `make pnr-ftd_pi_radix4` |
@@ -235,7 +234,7 @@ layouts still missing, with their best figures (see the sign-off chapter):
   and the table runs of `make harness-perf-table` still rest on short runs
   of 24 to 40 frames sent.
 - Detailed routing needs over 16 GB for `ftd_llr` at `RADIX = 4`, about
-  14 GB for the radix-4 recursion unit with its capture flops, about 15 GB
+  15 GB for the radix-4 recursion unit with its capture flops, about 15 GB
   for `ftd_sync` and for the ring at a third of its depth, and 8 to 9 GB
   for `ftd_llr`, `ftd_pi` and `ftd_engine_channel`, so on this 23 GB
   machine only one or two of them fit at once, and none beside a full set
