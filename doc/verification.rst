@@ -1151,7 +1151,7 @@ The only exclusions are the constant functions of the RAM wrappers and of
 the SECDED check and fix, which are evaluated at elaboration and never run.
 
 The figures below were measured by ``make coverage`` after ``make test`` on
-both builds.
+both builds and both radix-4 configurations, in the last run of ``.ci/run``.
 
 .. list-table::
    :header-rows: 1
@@ -1164,26 +1164,26 @@ both builds.
      - 56 of 56
      - 68 of 68
    * - ``ftd_sync``
-     - 92 of 92
-     - 172 of 172
+     - 99 of 99
+     - 174 of 174
    * - ``ftd_ring``
      - 44 of 44
      - 78 of 78
    * - ``ftd_ctl``
-     - 28 of 28
-     - 56 of 56
+     - 38 of 38
+     - 66 of 66
    * - ``ftd_bm``
-     - 37 of 37
-     - 90 of 90
+     - 56 of 56
+     - 164 of 164
    * - ``ftd_siso``
-     - 40 of 40
-     - 128 of 128
+     - 54 of 54
+     - 184 of 184
    * - ``ftd_llr``
-     - 58 of 58
-     - 90 of 90
+     - 63 of 63
+     - 122 of 122
    * - ``ftd_pi``
-     - 28 of 28
-     - 52 of 52
+     - 54 of 54
+     - 114 of 114
    * - ``ftd_out``
      - 41 of 41
      - 78 of 78
@@ -1194,19 +1194,17 @@ both builds.
      - 5 of 5
      - 10 of 10
    * - Common blocks
-     - 14 of 14
-     - 34 of 34
+     - 21 of 21
+     - 44 of 44
    * - Top level
      - none
      - none
    * - Total
-     - 542 of 542 (100 %)
-     - 1,014 of 1,014 (100 %)
+     - 630 of 630 (100 %)
+     - 1,260 of 1,260 (100 %)
 
-The list holds 60 cover points. In the last full run, before the start-lane
-point was moved to the copy and given lanes 8 to 15, all 52 points then
-listed were hit. The four ``test-ring-*`` runs alone now hit every start
-lane, lanes 0 to 7 in both radix-2 builds and all 16 at ``RADIX`` = 4.
+The list holds 60 cover points, and every one was hit in that run,
+including the start lanes 8 to 15 at ``RADIX`` = 4.
 
 The counters make a test build slower, because the generated model is 14 %
 (``ftd_csr``) to 55 % (``ftd_fifo``) larger. Built and run back to back on
