@@ -41,6 +41,16 @@ ifeq ($(BLOCK),ftd_engine_channel)
 export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_engine_channel.v
 endif
 
+# Engine channel RAM at reduced depth
+# The full channel RAM did not finish its detailed route beside the other
+# layouts, so it is also laid out with 5 of its 14 macro rows, in the same
+# macro shape and columns.
+ifeq ($(BLOCK),ftd_engine_channel_reduced)
+export DESIGN_NAME = ftd_engine_channel
+export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_engine_channel.v
+export VERILOG_TOP_PARAMS = WORDS 2560
+endif
+
 # Ring at reduced depth
 # The full ring ran out of memory or routing resources on this machine, so
 # it is also laid out at a third of its depth through this wrapper.

@@ -1,6 +1,8 @@
 // Engine channel RAM for layout
 
-module ftd_engine_channel (
+module ftd_engine_channel #(
+    parameter WORDS = 0
+) (
     clk,
     en,
     we,
@@ -11,6 +13,9 @@ module ftd_engine_channel (
 
   `include "ftd_defs.vh"
 
+  // Full depth unless a reduced one is given
+  localparam DEPTH = (WORDS != 0) ? WORDS : FTD_CH_WORDS;
+
   input wire clk;
   input wire en;
   input wire we;
@@ -20,7 +25,7 @@ module ftd_engine_channel (
 
   ftd_ram_sp #(
       .WIDTH(FTD_RING_WORD_W),
-      .DEPTH(FTD_CH_WORDS),
+      .DEPTH(DEPTH),
       .ADDR_WIDTH(FTD_CH_ADDR_W)
   ) u_channel (
       .clk(clk),

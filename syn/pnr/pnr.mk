@@ -5,7 +5,7 @@ PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
 # Units in layout order, smallest first
 PNR_BLOCKS ?= ftd_ctl_sched ftd_ctl_seq ftd_out ftd_bm ftd_in ftd_pi ftd_csr \
   ftd_siso_sched ftd_siso_seed ftd_siso_inbuf ftd_siso_unit ftd_siso_unit_backward ftd_ring ftd_ring_reduced ftd_sync ftd_llr \
-  ftd_engine_channel ftd_siso ftd_sync_corr ftd_sync_prep ftd_sync_decide ftd_sync_frame \
+  ftd_engine_channel ftd_engine_channel_reduced ftd_siso ftd_sync_corr ftd_sync_prep ftd_sync_decide ftd_sync_frame \
   ftd_siso_unit_radix4_capture ftd_siso_unit_radix4_backward \
   ftd_llr_radix4 ftd_pi_radix4
 
@@ -19,6 +19,7 @@ PNR_UTILIZATION_ftd_siso_seed := 35
 PNR_UTILIZATION_ftd_siso_inbuf := 35
 PNR_UTILIZATION_ftd_siso := 35
 PNR_UTILIZATION_ftd_engine_channel := 35
+PNR_UTILIZATION_ftd_engine_channel_reduced := 35
 
 # Sparser floorplan for ftd_sync
 # At the default density its detailed route ended its first pass with about
@@ -37,6 +38,7 @@ PNR_HALO_ftd_ring_reduced := 4 2
 PNR_HALO_ftd_pi := 4 2
 PNR_HALO_ftd_pi_radix4 := 4 2
 PNR_HALO_ftd_engine_channel := 4 2
+PNR_HALO_ftd_engine_channel_reduced := 4 2
 
 # Harder timing repair for ftd_sync
 # Its correlator paths ended 15 ps short after global routing with the
