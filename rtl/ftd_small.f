@@ -44,6 +44,7 @@ rtl/siso/ftd_siso_acs.v
 rtl/siso/ftd_siso_acs_radix4.v
 rtl/siso/ftd_siso_gamma.v
 rtl/siso/ftd_siso_inbuf.v
+rtl/siso/ftd_siso_join.v
 rtl/siso/ftd_siso_sched.v
 rtl/siso/ftd_siso_seed.v
 rtl/siso/ftd_siso_term.v

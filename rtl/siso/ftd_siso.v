@@ -87,19 +87,19 @@ module ftd_siso #(
   input wire [FTD_LABELS_W-1:0] ftd_csr_labels_a;
   input wire [FTD_LABELS_W-1:0] ftd_csr_labels_b;
   input wire [FTD_CORR_TABLE_W-1:0] ftd_csr_corr;
-  output reg ftd_siso_out_valid;
-  output reg [FTD_N_W-1:0] ftd_siso_out_k;
-  output reg [STEPS*FTD_SM_VEC_W-1:0] ftd_siso_out_alpha;
-  output reg [STEPS*FTD_SM_VEC_W-1:0] ftd_siso_out_beta;
-  output reg [STEPS*FTD_EXT_W-1:0] ftd_siso_out_apri;
-  output reg [STEPS*FTD_LLR_W-1:0] ftd_siso_out_rs;
-  output reg [STEPS*FTD_LLR_W-1:0] ftd_siso_out_r1;
-  output reg [STEPS*FTD_LLR_W-1:0] ftd_siso_out_r2;
-  output reg [STEPS*FTD_LLR_W-1:0] ftd_siso_out_r3;
-  output reg [STEPS*FTD_SISO_TX_W-1:0] ftd_siso_out_tx;
-  output reg [STEPS*FTD_N_W-1:0] ftd_siso_out_addr;
+  output wire ftd_siso_out_valid;
+  output wire [FTD_N_W-1:0] ftd_siso_out_k;
+  output wire [STEPS*FTD_SM_VEC_W-1:0] ftd_siso_out_alpha;
+  output wire [STEPS*FTD_SM_VEC_W-1:0] ftd_siso_out_beta;
+  output wire [STEPS*FTD_EXT_W-1:0] ftd_siso_out_apri;
+  output wire [STEPS*FTD_LLR_W-1:0] ftd_siso_out_rs;
+  output wire [STEPS*FTD_LLR_W-1:0] ftd_siso_out_r1;
+  output wire [STEPS*FTD_LLR_W-1:0] ftd_siso_out_r2;
+  output wire [STEPS*FTD_LLR_W-1:0] ftd_siso_out_r3;
+  output wire [STEPS*FTD_SISO_TX_W-1:0] ftd_siso_out_tx;
+  output wire [STEPS*FTD_N_W-1:0] ftd_siso_out_addr;
   output wire ftd_siso_out_single;
-  output reg ftd_siso_out_last;
+  output wire ftd_siso_out_last;
 
   // Read by the bound checkers only
   // verilator lint_off UNUSEDSIGNAL
@@ -147,60 +147,19 @@ module ftd_siso #(
   wire [FTD_SISO_ACQ_UNITS-1:0] acq_single_s3;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Input stage
-  wire enable;
-  wire fifo_in_ready;
+  // Join outputs
   wire fifo_out_valid;
   wire [ENTRY_W-1:0] fifo_entry;
-  wire [ENTRY_W-1:0] in_entry;
-  // verilator lint_off UNUSEDSIGNAL
-  // The fill level of the input stage is not needed
-  wire [FTD_SISO_IN_COUNT_W-1:0] fifo_count;
-  // verilator lint_on UNUSEDSIGNAL
   wire entry_accept;
-
-  // Keep every register while the engine is held
-  assign enable = (RADIX == 4) ? !ftd_eng_hold : 1'b1;
-
-  // Pack each step, the address in constituent-2 entries and rs, tx otherwise
-  genvar step;
-  generate
-    for (step = 0; step < STEPS; step = step + 1) begin : g_pack
-      wire [FTD_SISO_SIDE_W-1:0] side;
-
-      assign side = half_c2 ? ftd_siso_in_addr[step*FTD_N_W+:FTD_N_W] : {
-        {FTD_SISO_SIDE_PAD_W{1'b0}},
-        ftd_siso_in_tx[step*FTD_SISO_TX_W+:FTD_SISO_TX_W],
-        ftd_siso_in_rs[step*FTD_LLR_W+:FTD_LLR_W]
-      };
-      assign in_entry[step*FTD_SISO_ENTRY_W+:FTD_SISO_ENTRY_W] = {
-        side,
-        ftd_siso_in_r3[step*FTD_LLR_W+:FTD_LLR_W],
-        ftd_siso_in_r2[step*FTD_LLR_W+:FTD_LLR_W],
-        ftd_siso_in_r1[step*FTD_LLR_W+:FTD_LLR_W],
-        ftd_siso_in_apri[step*FTD_EXT_W+:FTD_EXT_W]
-      };
-    end
-  endgenerate
-
-  assign ftd_siso_in_ready = enable && accept_open && fifo_in_ready;
-  assign entry_accept = ftd_siso_in_valid && ftd_siso_in_ready;
-
-  ftd_fifo #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(FTD_SISO_IN_DEPTH),
-      .COUNT_WIDTH(FTD_SISO_IN_COUNT_W)
-  ) u_in_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(entry_accept),
-      .in_ready(fifo_in_ready),
-      .in_data(in_entry),
-      .out_valid(fifo_out_valid),
-      .out_ready(tick && write_en),
-      .out_data(fifo_entry),
-      .count(fifo_count)
-  );
+  wire [FTD_SISO_ENTRY_W-1:0] bwd_first_entry_s1;
+  wire [FTD_SISO_ENTRY_W-1:0] acq0_first_entry_s1;
+  wire [FTD_SISO_ENTRY_W-1:0] acq1_first_entry_s1;
+  wire [FTD_LABELS_W-1:0] labels;
+  wire [FTD_SM_VEC_W-1:0] term_metrics;
+  wire [FTD_SM_VEC_W-1:0] bwd_start;
+  wire seed_capture;
+  wire alpha_read_en;
+  wire alpha_write_en;
 
   // Schedule
   ftd_siso_sched #(
@@ -257,9 +216,6 @@ module ftd_siso #(
   // Input buffer
   wire [FTD_SISO_READERS*ENTRY_W-1:0] read_data_s1;
   wire [ENTRY_W-1:0] fwd_entry_s1;
-  wire [ENTRY_W-1:0] bwd_entry_s1;
-  wire [ENTRY_W-1:0] acq0_entry_s1;
-  wire [ENTRY_W-1:0] acq1_entry_s1;
 
   ftd_siso_inbuf #(
       .RADIX(RADIX)
@@ -276,10 +232,7 @@ module ftd_siso #(
       .read_data_s1(read_data_s1)
   );
 
-  assign fwd_entry_s1  = read_data_s1[FTD_SISO_READ_FWD*ENTRY_W+:ENTRY_W];
-  assign bwd_entry_s1  = read_data_s1[FTD_SISO_READ_BWD*ENTRY_W+:ENTRY_W];
-  assign acq0_entry_s1 = read_data_s1[FTD_SISO_READ_ACQ0*ENTRY_W+:ENTRY_W];
-  assign acq1_entry_s1 = read_data_s1[FTD_SISO_READ_ACQ1*ENTRY_W+:ENTRY_W];
+  assign fwd_entry_s1 = read_data_s1[FTD_SISO_READ_FWD*ENTRY_W+:ENTRY_W];
 
   // Termination metrics
   // The termination init runs between frames and does not follow the hold.
@@ -306,19 +259,15 @@ module ftd_siso #(
   ftd_siso_seed u_seed (
       .clk(clk),
       .rst_n(rst_n),
-      .capture(tick && bwd_run_s3 && bwd_capture_s3),
+      .capture(seed_capture),
       .capture_addr(bwd_capture_addr_s3),
       .capture_metrics(capture_metrics),
       .read_en(seed_read),
       .read_addr(seed_read_addr),
       .start_kind(start_kind_s2),
-      .term_metrics(half_c2 ? term_metrics_c2 : term_metrics_c1),
+      .term_metrics(term_metrics),
       .start_metrics(start_metrics)
   );
-
-  // Labels of the current constituent
-  wire [FTD_LABELS_W-1:0] labels;
-  assign labels = half_c2 ? ftd_csr_labels_b : ftd_csr_labels_a;
 
   // Start vector of the forward unit
   wire [FTD_SM_VEC_W-1:0] alpha_init;
@@ -329,27 +278,17 @@ module ftd_siso #(
   // Recursion units
   wire [FTD_SM_VEC_W-1:0] fwd_metrics;
   wire [FTD_SM_VEC_W-1:0] bwd_metrics;
-  wire [ALPHA_W-1:0] alpha_write;
-  wire [ALPHA_W-1:0] out_beta;
+  wire [FTD_SM_VEC_W-1:0] fwd_next_mid;
+  wire [FTD_SM_VEC_W-1:0] acq0_next_mid;
+  wire [FTD_SM_VEC_W-1:0] acq0_next;
+  wire [FTD_SM_VEC_W-1:0] acq1_next_mid;
+  wire [FTD_SM_VEC_W-1:0] acq1_next;
+  wire [FTD_SM_VEC_W-1:0] bwd_next_mid;
+  wire [FTD_SM_VEC_W-1:0] bwd_next;
 
   generate
     if (RADIX == 4) begin : g_radix4
-      // Split each reader's pair into the steps of its two levels
-      // The forward unit takes step 2j first. The backward and acquisition
-      // units take step 2j + 1 first, or step 2j alone in a single pair.
-      wire [FTD_SISO_ENTRY_W-1:0] bwd_first_entry_s1;
-      wire [FTD_SISO_ENTRY_W-1:0] acq0_first_entry_s1;
-      wire [FTD_SISO_ENTRY_W-1:0] acq1_first_entry_s1;
-
-      assign bwd_first_entry_s1 = bwd_single_s1 ? bwd_entry_s1[FTD_SISO_ENTRY_W-1:0] :
-          bwd_entry_s1[FTD_SISO_ENTRY_W+:FTD_SISO_ENTRY_W];
-      assign acq0_first_entry_s1 = acq_single_s1[0] ? acq0_entry_s1[FTD_SISO_ENTRY_W-1:0] :
-          acq0_entry_s1[FTD_SISO_ENTRY_W+:FTD_SISO_ENTRY_W];
-      assign acq1_first_entry_s1 = acq_single_s1[1] ? acq1_entry_s1[FTD_SISO_ENTRY_W-1:0] :
-          acq1_entry_s1[FTD_SISO_ENTRY_W+:FTD_SISO_ENTRY_W];
-
       // Forward unit
-      wire [FTD_SM_VEC_W-1:0] fwd_next_mid;
       // verilator lint_off UNUSEDSIGNAL
       // The forward unit stores its metrics before the step and after the
       // first level, never after the second
@@ -360,6 +299,7 @@ module ftd_siso #(
       wire [FTD_SM_VEC_W-1:0] acq1_mid;
       // verilator lint_on UNUSEDSIGNAL
 
+      // The forward unit takes step 2j first
       ftd_siso_unit_radix4 #(
           .FORWARD(1),
           .LOGMAP (LOGMAP)
@@ -382,11 +322,6 @@ module ftd_siso #(
       );
 
       // Acquisition units
-      wire [FTD_SM_VEC_W-1:0] acq0_next_mid;
-      wire [FTD_SM_VEC_W-1:0] acq0_next;
-      wire [FTD_SM_VEC_W-1:0] acq1_next_mid;
-      wire [FTD_SM_VEC_W-1:0] acq1_next;
-
       ftd_siso_unit_radix4 #(
           .FORWARD(0),
           .LOGMAP (LOGMAP)
@@ -395,7 +330,7 @@ module ftd_siso #(
           .enable(tick),
           .c2(half_c2),
           .first_entry_s1(acq0_first_entry_s1),
-          .second_entry_s1(acq0_entry_s1[FTD_SISO_ENTRY_W-1:0]),
+          .second_entry_s1(read_data_s1[FTD_SISO_READ_ACQ0*ENTRY_W+:FTD_SISO_ENTRY_W]),
           .labels(labels),
           .corr_table(ftd_csr_corr),
           .load_s2(acq_load_s2[0]),
@@ -416,7 +351,7 @@ module ftd_siso #(
           .enable(tick),
           .c2(half_c2),
           .first_entry_s1(acq1_first_entry_s1),
-          .second_entry_s1(acq1_entry_s1[FTD_SISO_ENTRY_W-1:0]),
+          .second_entry_s1(read_data_s1[FTD_SISO_READ_ACQ1*ENTRY_W+:FTD_SISO_ENTRY_W]),
           .labels(labels),
           .corr_table(ftd_csr_corr),
           .load_s2(acq_load_s2[1]),
@@ -429,21 +364,7 @@ module ftd_siso #(
           .next_metrics(acq1_next)
       );
 
-      // Backward unit, started from an acquisition unit or a start vector
-      // An acquisition of one step ends on a single pair, so its result is
-      // the first level's.
-      reg  [FTD_SM_VEC_W-1:0] bwd_start;
-      wire [FTD_SM_VEC_W-1:0] bwd_next_mid;
-      wire [FTD_SM_VEC_W-1:0] bwd_next;
-
-      always @(*) begin
-        case (bwd_source_s2)
-          FTD_SISO_SRC_ACQ0: bwd_start = acq_single_s3[0] ? acq0_next_mid : acq0_next;
-          FTD_SISO_SRC_ACQ1: bwd_start = acq_single_s3[1] ? acq1_next_mid : acq1_next;
-          default: bwd_start = start_metrics;
-        endcase
-      end
-
+      // Backward unit
       ftd_siso_unit_radix4 #(
           .FORWARD(0),
           .LOGMAP (LOGMAP)
@@ -452,7 +373,7 @@ module ftd_siso #(
           .enable(tick),
           .c2(half_c2),
           .first_entry_s1(bwd_first_entry_s1),
-          .second_entry_s1(bwd_entry_s1[FTD_SISO_ENTRY_W-1:0]),
+          .second_entry_s1(read_data_s1[FTD_SISO_READ_BWD*ENTRY_W+:FTD_SISO_ENTRY_W]),
           .labels(labels),
           .corr_table(ftd_csr_corr),
           .load_s2(bwd_load_s2),
@@ -464,16 +385,6 @@ module ftd_siso #(
           .next_mid_metrics(bwd_next_mid),
           .next_metrics(bwd_next)
       );
-
-      // Seed from the first level at odd positions and in single pairs
-      assign capture_metrics = bwd_capture_mid_s3 ? bwd_next_mid : bwd_next;
-
-      // Store alpha of step 2j low and 2j + 1 high
-      assign alpha_write = {fwd_next_mid, fwd_metrics};
-
-      // Output beta_{2j+1} low and beta_{2j+2} high
-      // A single pair holds step N - 1, whose beta_N is the register itself.
-      assign out_beta = {bwd_metrics, bwd_single_s3 ? bwd_metrics : bwd_next_mid};
     end else begin : g_radix2
       // Forward unit
       // verilator lint_off UNUSEDSIGNAL
@@ -499,9 +410,6 @@ module ftd_siso #(
       );
 
       // Acquisition units
-      wire [FTD_SM_VEC_W-1:0] acq0_next;
-      wire [FTD_SM_VEC_W-1:0] acq1_next;
-
       ftd_siso_unit #(
           .FORWARD(0),
           .LOGMAP (LOGMAP)
@@ -509,7 +417,7 @@ module ftd_siso #(
           .clk(clk),
           .enable(tick),
           .c2(half_c2),
-          .entry_s1(acq0_entry_s1),
+          .entry_s1(acq0_first_entry_s1),
           .labels(labels),
           .corr_table(ftd_csr_corr),
           .load_s2(acq_load_s2[0]),
@@ -526,7 +434,7 @@ module ftd_siso #(
           .clk(clk),
           .enable(tick),
           .c2(half_c2),
-          .entry_s1(acq1_entry_s1),
+          .entry_s1(acq1_first_entry_s1),
           .labels(labels),
           .corr_table(ftd_csr_corr),
           .load_s2(acq_load_s2[1]),
@@ -536,18 +444,7 @@ module ftd_siso #(
           .next_metrics(acq1_next)
       );
 
-      // Backward unit, started from an acquisition unit or a start vector
-      reg  [FTD_SM_VEC_W-1:0] bwd_start;
-      wire [FTD_SM_VEC_W-1:0] bwd_next;
-
-      always @(*) begin
-        case (bwd_source_s2)
-          FTD_SISO_SRC_ACQ0: bwd_start = acq0_next;
-          FTD_SISO_SRC_ACQ1: bwd_start = acq1_next;
-          default: bwd_start = start_metrics;
-        endcase
-      end
-
+      // Backward unit
       ftd_siso_unit #(
           .FORWARD(0),
           .LOGMAP (LOGMAP)
@@ -555,7 +452,7 @@ module ftd_siso #(
           .clk(clk),
           .enable(tick),
           .c2(half_c2),
-          .entry_s1(bwd_entry_s1),
+          .entry_s1(bwd_first_entry_s1),
           .labels(labels),
           .corr_table(ftd_csr_corr),
           .load_s2(bwd_load_s2),
@@ -565,18 +462,17 @@ module ftd_siso #(
           .next_metrics(bwd_next)
       );
 
-      assign capture_metrics = bwd_next;
-      assign alpha_write = fwd_metrics;
-      assign out_beta = bwd_metrics;
+      // Radix-4 metrics at rest
+      assign fwd_next_mid  = {FTD_SM_VEC_W{1'b0}};
+      assign acq0_next_mid = {FTD_SM_VEC_W{1'b0}};
+      assign acq1_next_mid = {FTD_SM_VEC_W{1'b0}};
+      assign bwd_next_mid  = {FTD_SM_VEC_W{1'b0}};
     end
   endgenerate
 
   // Alpha buffer
-  // The first backward entry of a window takes its alpha from a bypass
-  // register, because the forward unit rewrites that entry in the same cycle.
+  wire [ALPHA_W-1:0] alpha_write;
   wire [ALPHA_W-1:0] alpha_read;
-  reg  [ALPHA_W-1:0] alpha_bypass;
-  wire [ALPHA_W-1:0] alpha_s3;
 
   ftd_ram_1r1w #(
       .WIDTH(ALPHA_W),
@@ -584,85 +480,90 @@ module ftd_siso #(
       .ADDR_WIDTH(OFFSET_W)
   ) u_alpha (
       .clk(clk),
-      .re(tick && bwd_alpha_read_s2),
+      .re(alpha_read_en),
       .raddr(bwd_alpha_addr_s2),
       .rdata(alpha_read),
-      .we(tick && fwd_run_s3),
+      .we(alpha_write_en),
       .waddr(fwd_alpha_addr_s3),
       .wdata(alpha_write)
   );
 
-  always @(posedge clk) begin
-    if (tick && fwd_run_s3) begin
-      alpha_bypass <= alpha_write;
-    end
-  end
-
-  assign alpha_s3 = bwd_first_s3 ? alpha_bypass : alpha_read;
-
-  // Carry the backward entry to the output
-  reg [ENTRY_W-1:0] bwd_entry_s2;
-  reg [ENTRY_W-1:0] bwd_entry_s3;
-
-  always @(posedge clk) begin
-    if (tick) begin
-      bwd_entry_s2 <= bwd_entry_s1;
-      bwd_entry_s3 <= bwd_entry_s2;
-    end
-  end
-
-  // Output register, kept while the engine is held
-  wire out_valid;
-  reg  single_q;
-
-  assign out_valid = tick && bwd_run_s3;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ftd_siso_out_valid <= 1'b0;
-      ftd_siso_out_last <= 1'b0;
-      single_q <= 1'b0;
-    end else if (enable) begin
-      ftd_siso_out_valid <= out_valid;
-      ftd_siso_out_last <= out_valid && bwd_last_s3;
-      single_q <= out_valid && bwd_single_s3;
-    end
-  end
-
-  assign ftd_siso_out_single = single_q;
-
-  always @(posedge clk) begin
-    if (out_valid) begin
-      ftd_siso_out_k <= bwd_step_s3;
-      ftd_siso_out_alpha <= alpha_s3;
-      ftd_siso_out_beta <= out_beta;
-    end
-  end
-
-  // Unpack the stored inputs of each step
-  generate
-    for (step = 0; step < STEPS; step = step + 1) begin : g_unpack
-      localparam [FTD_N_W-1:0] STEP_OFFSET = step;
-      wire [FTD_SISO_ENTRY_W-1:0] entry;
-      wire [ FTD_SISO_SIDE_W-1:0] side;
-
-      assign entry = bwd_entry_s3[step*FTD_SISO_ENTRY_W+:FTD_SISO_ENTRY_W];
-      assign side  = entry[FTD_SISO_SIDE_LSB+:FTD_SISO_SIDE_W];
-
-      always @(posedge clk) begin
-        if (out_valid) begin
-          ftd_siso_out_apri[step*FTD_EXT_W+:FTD_EXT_W] <= entry[FTD_SISO_APRI_LSB+:FTD_EXT_W];
-          ftd_siso_out_r1[step*FTD_LLR_W+:FTD_LLR_W] <= entry[FTD_SISO_R1_LSB+:FTD_LLR_W];
-          ftd_siso_out_r2[step*FTD_LLR_W+:FTD_LLR_W] <= entry[FTD_SISO_R2_LSB+:FTD_LLR_W];
-          ftd_siso_out_r3[step*FTD_LLR_W+:FTD_LLR_W] <= entry[FTD_SISO_R3_LSB+:FTD_LLR_W];
-          ftd_siso_out_rs[step*FTD_LLR_W+:FTD_LLR_W] <= half_c2 ? {FTD_LLR_W{1'b0}} :
-              side[FTD_SISO_SIDE_RS_LSB+:FTD_LLR_W];
-          ftd_siso_out_tx[step*FTD_SISO_TX_W+:FTD_SISO_TX_W] <= half_c2 ? {FTD_SISO_TX_W{1'b0}} :
-              side[FTD_SISO_SIDE_TX_LSB+:FTD_SISO_TX_W];
-          ftd_siso_out_addr[step*FTD_N_W+:FTD_N_W] <= half_c2 ? side : bwd_step_s3 | STEP_OFFSET;
-        end
-      end
-    end
-  endgenerate
+  // Input stage, selects between the units and output registers
+  ftd_siso_join #(
+      .RADIX(RADIX)
+  ) u_join (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ftd_eng_hold(ftd_eng_hold),
+      .ftd_siso_in_valid(ftd_siso_in_valid),
+      .ftd_siso_in_ready(ftd_siso_in_ready),
+      .ftd_siso_in_apri(ftd_siso_in_apri),
+      .ftd_siso_in_rs(ftd_siso_in_rs),
+      .ftd_siso_in_r1(ftd_siso_in_r1),
+      .ftd_siso_in_r2(ftd_siso_in_r2),
+      .ftd_siso_in_r3(ftd_siso_in_r3),
+      .ftd_siso_in_tx(ftd_siso_in_tx),
+      .ftd_siso_in_addr(ftd_siso_in_addr),
+      .ftd_csr_labels_a(ftd_csr_labels_a),
+      .ftd_csr_labels_b(ftd_csr_labels_b),
+      .tick(tick),
+      .half_c2(half_c2),
+      .accept_open(accept_open),
+      .write_en(write_en),
+      .entry_valid(fifo_out_valid),
+      .entry_accept(entry_accept),
+      .write_data(fifo_entry),
+      .read_data_s1(read_data_s1),
+      .bwd_single_s1(bwd_single_s1),
+      .acq_single_s1(acq_single_s1),
+      .bwd_first_entry_s1(bwd_first_entry_s1),
+      .acq0_first_entry_s1(acq0_first_entry_s1),
+      .acq1_first_entry_s1(acq1_first_entry_s1),
+      .labels(labels),
+      .term_metrics_c1(term_metrics_c1),
+      .term_metrics_c2(term_metrics_c2),
+      .term_metrics(term_metrics),
+      .bwd_source_s2(bwd_source_s2),
+      .start_metrics(start_metrics),
+      .acq_single_s3(acq_single_s3),
+      .acq0_next_mid(acq0_next_mid),
+      .acq0_next(acq0_next),
+      .acq1_next_mid(acq1_next_mid),
+      .acq1_next(acq1_next),
+      .bwd_start(bwd_start),
+      .bwd_run_s3(bwd_run_s3),
+      .bwd_capture_s3(bwd_capture_s3),
+      .bwd_capture_mid_s3(bwd_capture_mid_s3),
+      .bwd_next_mid(bwd_next_mid),
+      .bwd_next(bwd_next),
+      .seed_capture(seed_capture),
+      .capture_metrics(capture_metrics),
+      .fwd_run_s3(fwd_run_s3),
+      .fwd_metrics(fwd_metrics),
+      .fwd_next_mid(fwd_next_mid),
+      .bwd_alpha_read_s2(bwd_alpha_read_s2),
+      .alpha_read_en(alpha_read_en),
+      .alpha_write_en(alpha_write_en),
+      .alpha_write(alpha_write),
+      .alpha_read(alpha_read),
+      .bwd_first_s3(bwd_first_s3),
+      .bwd_single_s3(bwd_single_s3),
+      .bwd_last_s3(bwd_last_s3),
+      .bwd_step_s3(bwd_step_s3),
+      .bwd_metrics(bwd_metrics),
+      .ftd_siso_out_valid(ftd_siso_out_valid),
+      .ftd_siso_out_k(ftd_siso_out_k),
+      .ftd_siso_out_alpha(ftd_siso_out_alpha),
+      .ftd_siso_out_beta(ftd_siso_out_beta),
+      .ftd_siso_out_apri(ftd_siso_out_apri),
+      .ftd_siso_out_rs(ftd_siso_out_rs),
+      .ftd_siso_out_r1(ftd_siso_out_r1),
+      .ftd_siso_out_r2(ftd_siso_out_r2),
+      .ftd_siso_out_r3(ftd_siso_out_r3),
+      .ftd_siso_out_tx(ftd_siso_out_tx),
+      .ftd_siso_out_addr(ftd_siso_out_addr),
+      .ftd_siso_out_single(ftd_siso_out_single),
+      .ftd_siso_out_last(ftd_siso_out_last)
+  );
 
 endmodule
