@@ -18,6 +18,7 @@ rtl/csr/ftd_csr_write.v
 rtl/ctl/ftd_ctl_sched.v
 rtl/ctl/ftd_ctl_seq.v
 rtl/engine/ftd_engine.v
+rtl/engine/ftd_engine_join.v
 rtl/in/ftd_in.v
 rtl/in/ftd_in_gain.v
 rtl/in/ftd_in_quant.v

@@ -533,8 +533,8 @@ module ftd_pi_llr_formal #(
   logic [2:0] join_end;
   logic [1:0] join_write;
 
-  assign join_count = u_engine.g_radix2.u_join.count_q;
-  assign join_read = u_engine.g_radix2.u_join.read_ptr;
+  assign join_count = u_engine.g_radix2.u_engine_join.u_join.count_q;
+  assign join_read = u_engine.g_radix2.u_engine_join.u_join.read_ptr;
   assign join_end = {1'b0, join_read} + {1'b0, join_count};
   assign join_write = 2'((join_end >= 3'(FTD_ENG_JOIN_DEPTH)) ? join_end - 3'(FTD_ENG_JOIN_DEPTH) : join_end);
 
@@ -600,9 +600,9 @@ module ftd_pi_llr_formal #(
       end
 
       // Steps in the join against the addresses they should carry
-      assert (u_engine.g_radix2.u_join.full_q == (join_count == 2'(FTD_ENG_JOIN_DEPTH)));
-      assert (u_engine.g_radix2.u_join.empty_q == (join_count == '0));
-      assert (u_engine.g_radix2.u_join.write_ptr == join_write);
+      assert (u_engine.g_radix2.u_engine_join.u_join.full_q == (join_count == 2'(FTD_ENG_JOIN_DEPTH)));
+      assert (u_engine.g_radix2.u_engine_join.u_join.empty_q == (join_count == '0));
+      assert (u_engine.g_radix2.u_engine_join.u_join.write_ptr == join_write);
       assert ((join_read < 2'(FTD_ENG_JOIN_DEPTH)) && (join_count <= 2'(FTD_ENG_JOIN_DEPTH)));
       assert (steps_issued == steps_in + FTD_N_W'(join_count) + FTD_N_W'(u_engine.ftd_eng_join_valid_s1));
       if (u_engine.ftd_eng_join_valid_s1) begin
@@ -698,7 +698,7 @@ module ftd_pi_llr_formal #(
 
     always @(*) begin
       if (rst_n && (position < join_count)) begin
-        assert (u_engine.g_radix2.u_join.entries[entry][FTD_N_W-1:0] ==
+        assert (u_engine.g_radix2.u_engine_join.u_join.entries[entry][FTD_N_W-1:0] ==
                 step_address(steps_in + FTD_N_W'(position)));
       end
     end
