@@ -88,7 +88,7 @@ every beat. The correlator reads all of it, and the quantizer reads it at a
 fixed depth of 112 symbols. A marker is located at worst 29 symbols after its
 codeword has started, and the correlator pipeline, the marker averaging and
 the two-quotient divider add their latency at two symbols per cycle, so a
-depth of 87 would do. At 112,
+depth of 89 would do. At 112,
 at most two gain switches and one apply can be waiting at once, and a
 three-entry switch queue holds them. The line is sized by the marker, not by
 the delay, so it costs no extra bits.
@@ -96,11 +96,15 @@ the delay, so it costs no extra bits.
 ``ftd_sync`` computes two correlations per cycle with the shared sub-sums of
 a two-parallel filter and keeps a running sum of squares. It reports every
 located marker to ``ftd_in`` (position, correlation magnitude and energy) and
-issues a descriptor for every accepted frame. It registers the profile values
-at its boundary, and its sub-units hold the constants derived from them (the
-correlator taps, B - 1 and the window steps) in registers of their own. A new
-profile is therefore in force two cycles after the apply, which is when the
-first beat after the apply reaches the correlator.
+issues a descriptor for every accepted frame. Every input that feeds its
+logic is registered at its boundary (``ftd_sync_boundary``): the profile
+values, the captured beat with its flags and time, and the whole line. The
+line copy costs 1,536 flops, because no port of ``ftd_sync`` may drive the
+correlator's first adder stage when the unit is laid out alone. The sub-units
+hold the constants derived from the profile (the correlator taps, B - 1 and
+the window steps) in registers of their own. A new profile is therefore in
+force two cycles after the apply, and the first beat after the apply reaches
+the correlator one cycle later.
 
 ``ftd_ring`` packs the quantized LLRs eight to a word and writes a word every
 four cycles at full rate in the large build. A descriptor waits in the
@@ -135,14 +139,14 @@ D is 112 / ``LANES``.
    * - 0
      - Beats are discarded from here on. The last beat taken may still be in the capture register.
    * - 2
-     - ``ftd_in_cap_end`` enters the synchronizer and follows the correlator pipeline. The gap of a cycle behind the last captured beat lets the frame stage settle a decision made on that beat first.
-   * - 7
-     - ``ftd_sync_decide`` makes its last decision on the token.
+     - ``ftd_in_cap_end`` enters the synchronizer's boundary register, and from cycle 3 it follows the correlator pipeline. The gap of a cycle behind the last captured beat lets the frame stage settle a decision made on that beat first.
    * - 8
+     - ``ftd_sync_decide`` makes its last decision on the token.
+   * - 9
      - ``ftd_sync_frame`` issues the descriptor and the marker report.
    * - 20 to 19 + D
      - The line shifts D more times with no beat. A shift quantizes its pair only when it holds received symbols.
-   * - By 29
+   * - By 30
      - The divider returns the gain of the last report, and its switch enters the queue.
    * - 30 + D
      - ``ftd_in_flush_done``: the ring writes the part-filled word.

@@ -335,8 +335,8 @@ layout, under the former constraints, ended global routing 15 ps short of
 setup into the correlator. The second, with the port delays taken from a
 flop clock pin but no clock uncertainty, was 130 ps short after clock tree
 synthesis, from the input ``ftd_csr_frame_len`` through the frame-length
-arithmetic into ``u_decide``. The profile inputs are now registered at the
-unit's boundary and every constant derived from them is formed in a
+arithmetic into ``u_decide``. The profile inputs were then registered at the
+unit's boundary and every constant derived from them formed in a
 register (see the architecture chapter). The third layout, on that RTL
 (dfa9055) and under the present constraints, had 56,322 cells and +96 ps
 of setup after clock tree synthesis (658 hold buffers) and +50 ps after
@@ -347,8 +347,12 @@ layouts. The fourth layout, on the same RTL at 40 % utilization, reached
 detailed routing in under half an hour, but its first pass grew to 14.6 GB with
 6,465 violations at 70 % and the kernel ended it for lack of memory.
 Because ``ftd_sync`` is past 40,000 cells, its sub-units are also in
-``PNR_BLOCKS`` (``ftd_sync_corr``, ``ftd_sync_prep``, ``ftd_sync_decide``
-and ``ftd_sync_frame``). ``ftd_sync_prep`` and ``ftd_sync_frame`` pass (see
+``PNR_BLOCKS`` (``ftd_sync_boundary``, ``ftd_sync_corr``, ``ftd_sync_prep``,
+``ftd_sync_decide`` and ``ftd_sync_frame``). ``ftd_sync_boundary`` holds
+every register at the level of ``ftd_sync`` itself, which since the data
+inputs were registered too (the line, the captured beat and its flags) is
+only instances and wires, so the sub-unit layouts together cover all of
+``ftd_sync``. ``ftd_sync_boundary`` has not been laid out yet. ``ftd_sync_prep`` and ``ftd_sync_frame`` pass (see
 the table), and so does ``ftd_sync_decide``. The correlator alone has 46,186 cells, and its first layout was
 stopped at the start of detailed routing to keep memory for the ring. It
 has not been run again. The first layout of ``ftd_sync_decide`` (RTL

@@ -50,6 +50,7 @@ rtl/siso/ftd_siso_term.v
 rtl/siso/ftd_siso_unit.v
 rtl/siso/ftd_siso_unit_radix4.v
 rtl/sync/ftd_sync.v
+rtl/sync/ftd_sync_boundary.v
 rtl/sync/ftd_sync_corr.v
 rtl/sync/ftd_sync_decide.v
 rtl/sync/ftd_sync_frame.v

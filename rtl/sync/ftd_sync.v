@@ -48,11 +48,6 @@ module ftd_sync #(
   `include "ftd_regs.vh"
 
   localparam integer BEAT_W = LANES * FTD_SYM_W;
-  localparam [FTD_MODE_W-1:0] MODE_IDLE = FTD_MODE_IDLE[FTD_MODE_W-1:0];
-  localparam [FTD_MODE_W-1:0] MODE_TRACK = FTD_MODE_TRACK[FTD_MODE_W-1:0];
-  localparam [FTD_SYNC_STATE_W-1:0] STATE_IDLE = FTD_SYNC_IDLE[FTD_SYNC_STATE_W-1:0];
-  localparam [FTD_SYNC_STATE_W-1:0] STATE_ACQUIRING = FTD_SYNC_ACQUIRING[FTD_SYNC_STATE_W-1:0];
-  localparam [FTD_SYNC_STATE_W-1:0] STATE_LOCKED = FTD_SYNC_LOCKED[FTD_SYNC_STATE_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -93,15 +88,21 @@ module ftd_sync #(
   output wire ftd_sync_miss;
   output wire ftd_sync_slip;
 
-  // Profile copies
-  reg [FTD_MARKER_MAX-1:0] marker;
-  reg [FTD_MARKER_LEN_W-1:0] marker_len;
-  reg [FTD_CW_W-1:0] cw_len;
-  reg [FTD_CW_W-1:0] frame_len;
-  reg [FTD_CONF_W-1:0] conf_count;
-  reg [FTD_MISS_W-1:0] miss_limit;
-  reg [FTD_ACC_W-1:0] acq_thresh;
-  reg [FTD_MAG_W-1:0] track_thresh;
+  // Boundary registers
+  wire [FTD_MARKER_MAX-1:0] marker;
+  wire [FTD_MARKER_LEN_W-1:0] marker_len;
+  wire [FTD_CW_W-1:0] cw_len;
+  wire [FTD_CW_W-1:0] frame_len;
+  wire [FTD_CONF_W-1:0] conf_count;
+  wire [FTD_MISS_W-1:0] miss_limit;
+  wire [FTD_ACC_W-1:0] acq_thresh;
+  wire [FTD_MAG_W-1:0] track_thresh;
+  wire cap_valid;
+  wire cap_first;
+  wire [BEAT_W-1:0] cap_data;
+  wire [FTD_TIME_W-1:0] cap_time;
+  wire cap_end;
+  wire [FTD_LINE_W-1:0] line;
 
   // Correlator to lanes
   wire corr_valid;
@@ -150,44 +151,57 @@ module ftd_sync #(
   wire window_armed;
   wire [FTD_SYMIDX_W-1:0] window_key;
 
-  // Register the profile at the boundary
-  // The copies take effect one cycle after an apply, and the constants that
-  // the sub-units derive from them two cycles after it. The first beat after
-  // an apply reaches the correlator no earlier, and acquisition restarts at
-  // that beat, so no decision sees an old value.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      marker <= {FTD_MARKER_MAX{1'b0}};
-      marker_len <= {FTD_MARKER_LEN_W{1'b0}};
-      cw_len <= {FTD_CW_W{1'b0}};
-      frame_len <= {FTD_CW_W{1'b0}};
-      conf_count <= FTD_PROF_SYNC_RESET[FTD_SYNC_CONF_LSB+:FTD_CONF_W];
-      miss_limit <= FTD_PROF_SYNC_RESET[FTD_SYNC_MISS_LSB+:FTD_MISS_W];
-      acq_thresh <= {FTD_ACC_W{1'b0}};
-      track_thresh <= {FTD_MAG_W{1'b0}};
-    end else begin
-      marker <= ftd_csr_marker;
-      marker_len <= ftd_csr_marker_len;
-      cw_len <= ftd_csr_cw_len;
-      frame_len <= ftd_csr_frame_len;
-      conf_count <= ftd_csr_conf_count;
-      miss_limit <= ftd_csr_miss_limit;
-      acq_thresh <= ftd_csr_acq_thresh;
-      track_thresh <= ftd_csr_track_thresh;
-    end
-  end
-
-  ftd_sync_corr #(
+  ftd_sync_boundary #(
       .LANES(LANES)
-  ) u_corr (
+  ) u_boundary (
       .clk(clk),
       .rst_n(rst_n),
+      .ftd_csr_marker(ftd_csr_marker),
+      .ftd_csr_marker_len(ftd_csr_marker_len),
+      .ftd_csr_cw_len(ftd_csr_cw_len),
+      .ftd_csr_frame_len(ftd_csr_frame_len),
+      .ftd_csr_conf_count(ftd_csr_conf_count),
+      .ftd_csr_miss_limit(ftd_csr_miss_limit),
+      .ftd_csr_acq_thresh(ftd_csr_acq_thresh),
+      .ftd_csr_track_thresh(ftd_csr_track_thresh),
       .ftd_in_cap_valid(ftd_in_cap_valid),
       .ftd_in_cap_first(ftd_in_cap_first),
       .ftd_in_cap_data(ftd_in_cap_data),
       .ftd_in_cap_time(ftd_in_cap_time),
       .ftd_in_cap_end(ftd_in_cap_end),
       .ftd_in_line(ftd_in_line),
+      .ftd_sync_mode(mode),
+      .ftd_sync_ev_decide(ev_decide),
+      .ftd_sync_desc_valid(ftd_sync_desc_valid),
+      .ftd_sync_marker(marker),
+      .ftd_sync_marker_len(marker_len),
+      .ftd_sync_cw_len(cw_len),
+      .ftd_sync_frame_len(frame_len),
+      .ftd_sync_conf_count(conf_count),
+      .ftd_sync_miss_limit(miss_limit),
+      .ftd_sync_acq_thresh(acq_thresh),
+      .ftd_sync_track_thresh(track_thresh),
+      .ftd_sync_cap_valid(cap_valid),
+      .ftd_sync_cap_first(cap_first),
+      .ftd_sync_cap_data(cap_data),
+      .ftd_sync_cap_time(cap_time),
+      .ftd_sync_cap_end(cap_end),
+      .ftd_sync_line(line),
+      .ftd_sync_idle(ftd_sync_idle),
+      .ftd_sync_state(ftd_sync_state)
+  );
+
+  ftd_sync_corr #(
+      .LANES(LANES)
+  ) u_corr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ftd_in_cap_valid(cap_valid),
+      .ftd_in_cap_first(cap_first),
+      .ftd_in_cap_data(cap_data),
+      .ftd_in_cap_time(cap_time),
+      .ftd_in_cap_end(cap_end),
+      .ftd_in_line(line),
       .ftd_csr_marker(marker),
       .ftd_csr_marker_len(marker_len),
       .ftd_sync_corr_valid(corr_valid),
@@ -322,12 +336,5 @@ module ftd_sync #(
       .ftd_sync_miss(ftd_sync_miss),
       .ftd_sync_slip(ftd_sync_slip)
   );
-
-  // A frame stays in flight from its decision until its descriptor is out
-  assign ftd_sync_idle = !ev_decide && !ftd_sync_desc_valid;
-
-  // Report the state for the register file
-  assign ftd_sync_state = mode == MODE_IDLE ? STATE_IDLE :
-      (mode == MODE_TRACK ? STATE_LOCKED : STATE_ACQUIRING);
 
 endmodule

@@ -3,7 +3,7 @@
 PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
 
 # Units in layout order, smallest first
-PNR_BLOCKS ?= ftd_ctl_sched ftd_ctl_seq ftd_out ftd_bm ftd_in ftd_pi ftd_csr \
+PNR_BLOCKS ?= ftd_ctl_sched ftd_ctl_seq ftd_out ftd_bm ftd_sync_boundary ftd_in ftd_pi ftd_csr \
   ftd_siso_sched ftd_siso_seed ftd_siso_inbuf ftd_siso_unit ftd_siso_unit_backward ftd_ring ftd_ring_reduced ftd_sync ftd_llr \
   ftd_engine_channel ftd_engine_channel_reduced ftd_siso ftd_sync_corr ftd_sync_prep ftd_sync_decide ftd_sync_frame \
   ftd_siso_unit_radix4_capture ftd_siso_unit_radix4_backward \
@@ -47,8 +47,9 @@ PNR_FLOW_ftd_sync := SKIP_LAST_GASP=0 SETUP_SLACK_MARGIN=50
 
 # ftd_sync unit by unit
 # ftd_sync is past 40,000 cells, and its detailed route needs more memory
-# than this machine has, so its sub-units are also laid out one by one. Only
-# the profile registers of ftd_sync itself are in no layout of their own.
+# than this machine has, so its sub-units are also laid out one by one.
+# ftd_sync_boundary holds every register at ftd_sync's own level, so the
+# sub-unit layouts cover all of its logic.
 PNR_FLOW_ftd_sync_corr := SKIP_LAST_GASP=0 SETUP_SLACK_MARGIN=50
 
 # Harder timing repair for the synchronizer's decision unit

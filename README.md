@@ -222,10 +222,6 @@ layouts still missing, with their best figures (see the sign-off chapter):
 - `ftd_ram_1r1w` holds a second copy of its macro tiling (about 55 lines) for
   the registered write port of the ring, so that every other instance keeps
   its netlist. A new macro shape must be added to both copies.
-- The data inputs of `ftd_sync` from `ftd_in` (the symbol line and the
-  captured beat) still feed the correlator's first adder stage straight
-  from the port, about 40 levels of logic. Only the profile inputs were
-  registered at its boundary.
 - `ftd_out.v` and `ftd_csr.v` are 623 and 616 lines long, of which 546 and
   550 are logic.
 - Only the four perf runs with a limit have been repeated over long runs
