@@ -41,6 +41,13 @@ ifeq ($(BLOCK),ftd_engine_channel)
 export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_engine_channel.v
 endif
 
+# Alpha buffer of the recursion core
+# The alpha buffer RAM sits at ftd_siso's own level, so it is laid out as the
+# wrapper instance the core holds.
+ifeq ($(BLOCK),ftd_siso_alpha)
+export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_siso_alpha.v
+endif
+
 # Engine channel RAM at reduced depth
 # The full channel RAM did not finish its detailed route beside the other
 # layouts, so it is also laid out with 5 of its 14 macro rows, in the same

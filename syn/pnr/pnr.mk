@@ -4,7 +4,8 @@ PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
 
 # Units in layout order, smallest first
 PNR_BLOCKS ?= ftd_ctl_sched ftd_ctl_seq ftd_out ftd_bm ftd_sync_boundary ftd_in ftd_pi ftd_csr \
-  ftd_siso_sched ftd_siso_seed ftd_siso_inbuf ftd_siso_unit ftd_siso_unit_backward ftd_ring ftd_ring_reduced ftd_sync ftd_llr \
+  ftd_siso_sched ftd_siso_seed ftd_siso_inbuf ftd_siso_unit ftd_siso_unit_backward \
+  ftd_siso_term ftd_siso_alpha ftd_siso_join ftd_engine_join ftd_ring ftd_ring_reduced ftd_sync ftd_llr \
   ftd_engine_channel ftd_engine_channel_reduced ftd_siso ftd_sync_corr ftd_sync_prep ftd_sync_decide ftd_sync_frame \
   ftd_siso_unit_radix4_capture ftd_siso_unit_radix4_backward \
   ftd_llr_radix4 ftd_pi_radix4
