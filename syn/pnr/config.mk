@@ -91,6 +91,20 @@ export DESIGN_NAME = ftd_pi
 export VERILOG_TOP_PARAMS = RADIX 4
 endif
 
+# ftd_llr at RADIX = 4 unit by unit
+# ftd_llr at RADIX = 4 is past 40,000 cells and its detailed route needs more
+# memory than this machine has, so its sub-units are laid out one by one with
+# the parameters they have there. The lambda, extrinsic and decision units are
+# the ones both radices use.
+ifeq ($(BLOCK),ftd_llr_reorder_radix4)
+export DESIGN_NAME = ftd_llr_reorder
+export VERILOG_TOP_PARAMS = STEPS 2
+endif
+ifeq ($(BLOCK),ftd_llr_check_radix4)
+export DESIGN_NAME = ftd_llr_check
+export VERILOG_TOP_PARAMS = RADIX 4
+endif
+
 # Slow corner for synthesis and repair, both corners for sign-off
 export CORNER = WC
 export CORNERS = WC BC

@@ -8,7 +8,7 @@ PNR_BLOCKS ?= ftd_ctl_sched ftd_ctl_seq ftd_out ftd_bm ftd_sync_boundary ftd_in 
   ftd_siso_term ftd_siso_alpha ftd_siso_join ftd_engine_join ftd_ring ftd_ring_reduced ftd_sync ftd_llr \
   ftd_engine_channel ftd_engine_channel_reduced ftd_siso ftd_sync_corr ftd_sync_prep ftd_sync_decide ftd_sync_frame \
   ftd_siso_unit_radix4_capture ftd_siso_unit_radix4_backward \
-  ftd_llr_radix4 ftd_pi_radix4
+  ftd_llr_radix4 ftd_pi_radix4 ftd_llr_lambda ftd_llr_ext ftd_llr_dec ftd_llr_reorder_radix4 ftd_llr_check_radix4
 
 # Floorplan of the units with macros
 PNR_UTILIZATION_ftd_ring := 35
