@@ -41,11 +41,13 @@ ifeq ($(BLOCK),ftd_engine_channel)
 export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_engine_channel.v
 endif
 
-# Alpha buffer of the recursion core
-# The alpha buffer RAM sits at ftd_siso's own level, so it is laid out as the
-# wrapper instance the core holds.
-ifeq ($(BLOCK),ftd_siso_alpha)
-export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_siso_alpha.v
+# Own level of the recursion core with its alpha buffer
+# The alpha buffer RAM sits at ftd_siso's own level and takes its write data
+# from ftd_siso_join's flops. Laid out alone, its 192 data pins needed more
+# hold buffers than the resizer may add to so small a block, so it is laid
+# out with ftd_siso_join, as the two are connected in ftd_siso.
+ifeq ($(BLOCK),ftd_siso_join_alpha)
+export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_siso_alpha.v $(FTD_ROOT)/syn/pnr/ftd_siso_join_alpha.v
 endif
 
 # Engine channel RAM at reduced depth

@@ -5,7 +5,7 @@ PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
 # Units in layout order, smallest first
 PNR_BLOCKS ?= ftd_ctl_sched ftd_ctl_seq ftd_out ftd_bm ftd_sync_boundary ftd_in ftd_pi ftd_csr \
   ftd_siso_sched ftd_siso_seed ftd_siso_inbuf ftd_siso_unit ftd_siso_unit_backward \
-  ftd_siso_term ftd_siso_alpha ftd_siso_join ftd_engine_join ftd_ring ftd_ring_reduced ftd_sync ftd_llr \
+  ftd_siso_term ftd_siso_join_alpha ftd_engine_join ftd_ring ftd_ring_reduced ftd_sync ftd_llr \
   ftd_engine_channel ftd_engine_channel_reduced ftd_siso ftd_sync_corr ftd_sync_prep ftd_sync_decide ftd_sync_frame \
   ftd_siso_unit_radix4_capture ftd_siso_unit_radix4_backward \
   ftd_llr_radix4 ftd_pi_radix4 ftd_llr_lambda ftd_llr_ext ftd_llr_dec ftd_llr_reorder_radix4 ftd_llr_check_radix4
@@ -20,7 +20,13 @@ PNR_UTILIZATION_ftd_siso_seed := 35
 PNR_UTILIZATION_ftd_siso_inbuf := 35
 PNR_UTILIZATION_ftd_siso := 35
 PNR_UTILIZATION_ftd_engine_channel := 35
-PNR_UTILIZATION_ftd_engine_channel_reduced := 35
+PNR_UTILIZATION_ftd_engine_channel_reduced := 25
+
+# Floorplans set by the pin count
+# ftd_sync_boundary has about 3,800 ports and 720 um2 of cells, so its die is
+# sized for its pins. The reduced channel RAM has 15 macros in a die that the
+# macro placer could not tile at 35 percent.
+PNR_UTILIZATION_ftd_sync_boundary := 8
 
 # Sparser floorplan for ftd_sync
 # At the default density its detailed route ended its first pass with about
