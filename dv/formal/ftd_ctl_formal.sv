@@ -5,10 +5,11 @@ module ftd_ctl_formal #(
 ) (
     input logic clk,
     input logic rst_n,
-    input logic [5:0] iter_max,
+    input logic [2*6-1:0] iter_max,
     input logic [79:0] budget,
     input logic [13:0] ring_fill,
     input logic head_ready,
+    input logic head_slot,
     input logic [1:0] eng_free,
     input logic [1:0] eng_next_bank,
     input logic [1:0] stop_mode,
@@ -36,6 +37,7 @@ module ftd_ctl_formal #(
   logic assign_valid;
   logic [1:0] assign_engine;
   logic [5:0] sched_bound;
+  logic sched_slot;
   logic [5:0] sched_cap;
   logic sched_cap_active;
   logic ctx_valid;
@@ -45,6 +47,7 @@ module ftd_ctl_formal #(
   logic [15:0] ctx_snr;
   logic [7:0] ctx_slip;
   logic [7:0] ctx_flags;
+  logic ctx_slot;
 
   ftd_ctl_sched #(
       .ENGINES(2)
@@ -59,11 +62,13 @@ module ftd_ctl_formal #(
       .ftd_ring_head_snr(16'd0),
       .ftd_ring_head_slip(8'd0),
       .ftd_ring_head_flags(8'd0),
+      .ftd_ring_head_slot(head_slot),
       .ftd_eng_free(eng_free),
       .ftd_eng_next_bank(eng_next_bank),
       .ftd_ctl_assign(assign_valid),
       .ftd_ctl_assign_engine(assign_engine),
       .ftd_ctl_bound(sched_bound),
+      .ftd_ctl_slot(sched_slot),
       .ftd_ctl_cap(sched_cap),
       .ftd_ctl_cap_active(sched_cap_active),
       .ftd_ctl_ctx_valid(ctx_valid),
@@ -72,7 +77,8 @@ module ftd_ctl_formal #(
       .ftd_ctl_ctx_time(ctx_time),
       .ftd_ctl_ctx_snr(ctx_snr),
       .ftd_ctl_ctx_slip(ctx_slip),
-      .ftd_ctl_ctx_flags(ctx_flags)
+      .ftd_ctl_ctx_flags(ctx_flags),
+      .ftd_ctl_ctx_slot(ctx_slot)
   );
 
   // Sequencer of one engine
@@ -245,16 +251,19 @@ module ftd_ctl_formal #(
   logic [1:0] claimed;
   logic [1:0] assigned_before;
   logic [5:0] iter_max_before;
+  logic slot_before;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       claimed <= 2'b00;
       assigned_before <= 2'b00;
       iter_max_before <= 6'd0;
+      slot_before <= 1'b0;
     end else begin
       claimed <= (claimed & eng_free) | assign_engine;
       assigned_before <= assign_engine;
-      iter_max_before <= iter_max;
+      iter_max_before <= iter_max[6*int'(head_slot)+:6];
+      slot_before <= head_slot;
     end
   end
 
@@ -266,6 +275,7 @@ module ftd_ctl_formal #(
       assert (assign_valid == (assign_engine != 2'b00));
       if (ctx_valid) begin
         assert ((ctx_engine == assigned_before) && (sched_bound <= iter_max_before));
+        assert ((ctx_slot == slot_before) && (sched_slot == slot_before));
       end
       if (start_frame) begin
         assert (!bank_owned[next_bank]);

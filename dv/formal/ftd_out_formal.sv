@@ -9,6 +9,7 @@ module ftd_out_formal (
     input logic done,
     input logic done_bank,
     input logic done_table,
+    input logic done_slot,
     input logic [31:0] dec_data,
     input logic tready
 );
@@ -16,7 +17,8 @@ module ftd_out_formal (
   localparam int RUN_W = 17;
   localparam int RECORD_MAX = 2;
   localparam logic [RUN_W-1:0] RUN_FULL = {RUN_W{1'b1}};
-  localparam logic [13:0] N = 14'd40;
+  localparam logic [13:0] N0 = 14'd40;
+  localparam logic [13:0] N1 = 14'd8;
 
   // Sequence numbers are compared in their low bits. The bounded depth hands
   // over far fewer frames than these bits can count, so they never wrap.
@@ -39,6 +41,7 @@ module ftd_out_formal (
   logic [31:0] out_seq;
   logic frame_left;
   logic [5:0] frame_iter;
+  logic frame_slot;
   logic crc_fail;
   logic drop_left;
   logic [15:0] drop_count;
@@ -51,7 +54,7 @@ module ftd_out_formal (
   ) u_out (
       .clk(clk),
       .rst_n(rst_n),
-      .ftd_csr_n(N),
+      .ftd_csr_n({N1, N0}),
       .ftd_ctl_ctx_valid(ctx_valid),
       .ftd_ctl_ctx_engine(1'b1),
       .ftd_ctl_ctx_bank(ctx_bank),
@@ -68,6 +71,7 @@ module ftd_out_formal (
       .ftd_eng_done_reason(done_reason),
       .ftd_eng_done_crc(2'd0),
       .ftd_eng_done_errors(16'd0),
+      .ftd_eng_done_slot(done_slot),
       .ftd_out_dec_addr(dec_addr),
       .ftd_out_dec_bank(dec_bank),
       .ftd_eng_dec_data(dec_data),
@@ -80,6 +84,7 @@ module ftd_out_formal (
       .ftd_out_seq(out_seq),
       .ftd_out_frame_left(frame_left),
       .ftd_out_frame_iter(frame_iter),
+      .ftd_out_frame_slot(frame_slot),
       .ftd_out_crc_fail(crc_fail),
       .ftd_out_drop_left(drop_left),
       .ftd_out_drop_count(drop_count),
@@ -107,6 +112,9 @@ module ftd_out_formal (
   logic watched_handed;
   logic watched_drop;
   logic watched_seen;
+  logic watched_bank;
+  logic watched_done;
+  logic watched_slot;
 
   // Engines and ring keep to their side of the interface
   always @(*) begin
@@ -134,6 +142,9 @@ module ftd_out_formal (
       drops_in_row <= '0;
       watched_handed <= 1'b0;
       watched_drop <= 1'b0;
+      watched_bank <= 1'b0;
+      watched_done <= 1'b0;
+      watched_slot <= 1'b0;
     end else begin
       if (ctx_valid || drop_valid) begin
         handed <= handed + 1'b1;
@@ -142,9 +153,14 @@ module ftd_out_formal (
         if (handed == watched) begin
           watched_handed <= 1'b1;
           watched_drop   <= drop_valid;
+          watched_bank   <= ctx_bank;
         end
       end
       drops_in_row <= ctx_valid ? '0 : drops_in_row + RUN_W'(drop_valid);
+      if (done && watched_handed && !watched_drop && !watched_done && (done_bank == watched_bank)) begin
+        watched_done <= 1'b1;
+        watched_slot <= done_slot;
+      end
       for (int bank = 0; bank < 2; bank++) begin
         if (release_pulse && (release_bank == bank[0])) begin
           held[bank] <= 1'b0;
@@ -161,6 +177,7 @@ module ftd_out_formal (
   end
 
   // Parse the egress
+  logic record_watched;
   logic beat;
   logic [8:0] word_index;
   logic record_drop;
@@ -184,6 +201,7 @@ module ftd_out_formal (
       record_seq   <= '0;
       expected_seq <= '0;
       watched_seen <= 1'b0;
+      record_watched <= 1'b0;
     end else if (beat) begin
       word_index <= tlast ? 9'd0 : word_index + 9'd1;
       if (word_index == 9'd0) begin
@@ -193,6 +211,7 @@ module ftd_out_formal (
       if (word_index == 9'd1) begin
         record_seq   <= seq_word;
         expected_seq <= seq_word + span;
+        record_watched <= !record_drop && (seq_word == watched);
         if (covers_watched) begin
           watched_seen <= 1'b1;
         end
@@ -214,6 +233,17 @@ module ftd_out_formal (
     end
     if (rst_n && beat && (word_index == 9'd2) && !record_drop) begin
       assert (tdata[0] == (record_seq == watched));
+    end
+
+    // The watched record carries the slot and N of its result
+    if (rst_n && beat && (word_index == 9'd1) && !record_drop && (seq_word == watched)) begin
+      assert (watched_done);
+    end
+    if (rst_n && beat && (word_index == 9'd5) && record_watched) begin
+      assert (tdata[2] == watched_slot);
+    end
+    if (rst_n && beat && (word_index == 9'd6) && record_watched) begin
+      assert (tlast == watched_slot);
     end
     if (rst_n && out_idle && !ctx_valid && !drop_valid) begin
       assert (expected_seq == handed);

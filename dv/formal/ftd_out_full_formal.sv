@@ -9,6 +9,7 @@ module ftd_out_full_formal (
     input logic done,
     input logic done_bank,
     input logic done_table,
+    input logic done_slot,
     input logic [31:0] dec_data,
     input logic [7:0] watched_choice,
     input logic tready
@@ -51,6 +52,7 @@ module ftd_out_full_formal (
   logic [31:0] out_seq;
   logic frame_left;
   logic [5:0] frame_iter;
+  logic frame_slot;
   logic crc_fail;
   logic drop_left;
   logic [15:0] drop_count;
@@ -63,7 +65,7 @@ module ftd_out_full_formal (
   ) u_out (
       .clk(clk),
       .rst_n(rst_n),
-      .ftd_csr_n(N),
+      .ftd_csr_n({N, N}),
       .ftd_ctl_ctx_valid(ctx_valid),
       .ftd_ctl_ctx_engine(1'b1),
       .ftd_ctl_ctx_bank(ctx_bank),
@@ -80,6 +82,7 @@ module ftd_out_full_formal (
       .ftd_eng_done_reason(done_reason),
       .ftd_eng_done_crc(2'd0),
       .ftd_eng_done_errors(16'd0),
+      .ftd_eng_done_slot(done_slot),
       .ftd_out_dec_addr(dec_addr),
       .ftd_out_dec_bank(dec_bank),
       .ftd_eng_dec_data(dec_data),
@@ -92,6 +95,7 @@ module ftd_out_full_formal (
       .ftd_out_seq(out_seq),
       .ftd_out_frame_left(frame_left),
       .ftd_out_frame_iter(frame_iter),
+      .ftd_out_frame_slot(frame_slot),
       .ftd_out_crc_fail(crc_fail),
       .ftd_out_drop_left(drop_left),
       .ftd_out_drop_count(drop_count),

@@ -12,8 +12,9 @@ module ftd_ring_formal #(
     input logic flush_done,
     input logic desc_valid,
     input logic [INDEX_W-1:0] desc_start,
-    input logic [15:0] cw_len,
-    input logic [5:0] iter_max,
+    input logic desc_slot,
+    input logic [2*16-1:0] cw_len,
+    input logic [2*6-1:0] iter_max,
     input logic [79:0] budget,
     input logic [1:0] eng_free,
     input logic [1:0] eng_next_bank
@@ -36,7 +37,8 @@ module ftd_ring_formal #(
   localparam int RING_DELTA_W = 19;
   localparam int START_LSB = 64 + 16 + 6 + 5;
   localparam int TIME_LSB = 16 + 6 + 5;
-  localparam int DESC_W = START_LSB + RING_POS_W;
+  localparam int SLOT_LSB = START_LSB + RING_POS_W;
+  localparam int DESC_W = SLOT_LSB + 1;
 
   // Descriptors are tagged with their arrival number in the time field
   logic [31:0] accepted;
@@ -50,10 +52,12 @@ module ftd_ring_formal #(
   logic [15:0] head_snr;
   logic [7:0] head_slip;
   logic [7:0] head_flags;
+  logic head_slot;
   logic assign_pulse;
   logic [1:0] assign_engine;
   logic drop_valid;
   logic [63:0] drop_time;
+  logic drop_slot;
   logic copy_valid;
   logic [WORD*6-1:0] copy_data;
   logic copy_first;
@@ -79,6 +83,7 @@ module ftd_ring_formal #(
       .ftd_sync_desc_snr(16'd0),
       .ftd_sync_desc_slip(8'd0),
       .ftd_sync_desc_flags(8'd0),
+      .ftd_sync_desc_slot(desc_slot),
       .ftd_csr_cw_len(cw_len),
       .ftd_ctl_assign(assign_pulse),
       .ftd_ctl_assign_engine(assign_engine),
@@ -87,8 +92,10 @@ module ftd_ring_formal #(
       .ftd_ring_head_snr(head_snr),
       .ftd_ring_head_slip(head_slip),
       .ftd_ring_head_flags(head_flags),
+      .ftd_ring_head_slot(head_slot),
       .ftd_ring_drop_valid(drop_valid),
       .ftd_ring_drop_time(drop_time),
+      .ftd_ring_drop_slot(drop_slot),
       .ftd_ring_copy_valid(copy_valid),
       .ftd_ring_copy_data(copy_data),
       .ftd_ring_copy_first(copy_first),
@@ -99,6 +106,7 @@ module ftd_ring_formal #(
   );
 
   logic [5:0] bound;
+  logic job_slot;
   logic [5:0] cap;
   logic cap_active;
   logic ctx_valid;
@@ -108,6 +116,7 @@ module ftd_ring_formal #(
   logic [15:0] ctx_snr;
   logic [7:0] ctx_slip;
   logic [7:0] ctx_flags;
+  logic ctx_slot;
 
   ftd_ctl_sched #(
       .ENGINES(2)
@@ -122,11 +131,13 @@ module ftd_ring_formal #(
       .ftd_ring_head_snr(head_snr),
       .ftd_ring_head_slip(head_slip),
       .ftd_ring_head_flags(head_flags),
+      .ftd_ring_head_slot(head_slot),
       .ftd_eng_free(eng_free),
       .ftd_eng_next_bank(eng_next_bank),
       .ftd_ctl_assign(assign_pulse),
       .ftd_ctl_assign_engine(assign_engine),
       .ftd_ctl_bound(bound),
+      .ftd_ctl_slot(job_slot),
       .ftd_ctl_cap(cap),
       .ftd_ctl_cap_active(cap_active),
       .ftd_ctl_ctx_valid(ctx_valid),
@@ -135,7 +146,8 @@ module ftd_ring_formal #(
       .ftd_ctl_ctx_time(ctx_time),
       .ftd_ctl_ctx_snr(ctx_snr),
       .ftd_ctl_ctx_slip(ctx_slip),
-      .ftd_ctl_ctx_flags(ctx_flags)
+      .ftd_ctl_ctx_flags(ctx_flags),
+      .ftd_ctl_ctx_slot(ctx_slot)
   );
 
   // Hold reset in the first cycle only
@@ -156,7 +168,7 @@ module ftd_ring_formal #(
   logic [INDEX_W-1:0] committed;
   logic [LANE_W-1:0] lane;
   logic desc_recent;
-  logic [15:0] cw_len_first;
+  logic [2*16-1:0] cw_len_first;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -204,7 +216,9 @@ module ftd_ring_formal #(
       assume ((desc_delta > WORD - AHEAD) && (desc_delta < DELTA_MAX));
       assume (!desc_recent);
     end
-    assume ((cw_len >= 16'(CW_MIN)) && (cw_len <= 16'(CW_MAX)));
+    for (int code = 0; code < 2; code++) begin
+      assume ((cw_len[16*code+:16] >= 16'(CW_MIN)) && (cw_len[16*code+:16] <= 16'(CW_MAX)));
+    end
     if (rst_n) begin
       assume (cw_len == cw_len_first);
     end
@@ -247,6 +261,7 @@ module ftd_ring_formal #(
   logic [RING_POS_W-1:0] track_pos;
   logic [63:0] start_laps;
   logic [63:0][RING_POS_W-1:0] start_positions;
+  logic [63:0] start_slots;
   logic [INDEX_W+1:0] track_span;
   logic signed [INDEX_W+1:0] start_raw;
   logic start_lap;
@@ -286,6 +301,7 @@ module ftd_ring_formal #(
     if (desc_valid) begin
       start_laps[accepted[5:0]] <= start_lap;
       start_positions[accepted[5:0]] <= start_position;
+      start_slots[accepted[5:0]] <= desc_slot;
     end
   end
 
@@ -308,7 +324,7 @@ module ftd_ring_formal #(
   assign head_age = (head_span >= INDEX_W'(2 * LAP - LEAD)) ? head_span - INDEX_W'(2 * LAP) : head_span;
   assign lag = written - committed;
   assign head_committed = head_age - $signed(lag);
-  assign cw_len_wide = INDEX_W'(cw_len);
+  assign cw_len_wide = INDEX_W'(cw_len[16*int'(start_slots[handed[5:0]])+:16]);
 
   // Check that frames leave once, in order, and only when allowed
   always @(*) begin
@@ -318,6 +334,7 @@ module ftd_ring_formal #(
       assert (!(u_ring.desc_valid_s1 && u_ring.push_valid && !u_ring.push_ready));
       if (pop) begin
         assert (u_ring.head_valid && (head_time == {58'd0, handed[5:0]}));
+        assert (head_slot == start_slots[handed[5:0]]);
       end
       if (pop && !assign_pulse) begin
         assert ((head_age >= GUARD_DIST) ||
@@ -326,6 +343,21 @@ module ftd_ring_formal #(
       if (assign_pulse) begin
         assert (head_committed >= cw_len_wide);
       end
+    end
+  end
+
+  // A drop reports the slot of the frame it takes from the queue
+  logic popped_slot;
+
+  always @(posedge clk) begin
+    if (pop) begin
+      popped_slot <= start_slots[handed[5:0]];
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && drop_valid) begin
+      assert (drop_slot == popped_slot);
     end
   end
 
@@ -368,11 +400,13 @@ module ftd_ring_formal #(
       if (u_ring.push_valid) begin
         assert (u_ring.push_entry[TIME_LSB+:64] == {58'd0, push_tag});
         assert (u_ring.push_entry[START_LSB+:RING_POS_W] == start_positions[push_tag]);
+        assert (u_ring.push_entry[SLOT_LSB] == start_slots[push_tag]);
         assert (start_positions[push_tag] < RING_POS_W'(LAP));
       end
       if (u_ring.desc_valid_s1) begin
         assert (u_ring.desc_ctx_s1[TIME_LSB+:64] == {58'd0, stage_tag});
         assert (u_ring.start_pos == start_positions[stage_tag]);
+        assert (u_ring.desc_slot_s1 == start_slots[stage_tag]);
         assert (start_positions[stage_tag] < RING_POS_W'(LAP));
       end
     end
@@ -393,6 +427,7 @@ module ftd_ring_formal #(
       if (rst_n && (6'(offset) < queue_count)) begin
         assert (entry[TIME_LSB+:64] == {58'd0, wrapped, 5'(slot)});
         assert (entry[START_LSB+:RING_POS_W] == start_positions[{wrapped, 5'(slot)}]);
+        assert (entry[SLOT_LSB] == start_slots[{wrapped, 5'(slot)}]);
         assert (start_positions[{wrapped, 5'(slot)}] < RING_POS_W'(LAP));
       end
     end
@@ -402,6 +437,7 @@ module ftd_ring_formal #(
   always @(*) begin
     if (rst_n) begin
       assert (!u_ring.head_ok_s1 || (u_ring.head_valid && (u_ring.head_start_s1 == u_ring.head_start)));
+      assert (!u_ring.head_ok_s1 || (u_ring.head_slot_s1 == head_slot));
       assert (!u_ring.head_ok_s2 || u_ring.head_ok_s1);
       assert (!u_ring.head_ok_s1 || (u_ring.write_dist == head_dist));
       assert (!u_ring.head_ok_s1 || (u_ring.commit_dist == head_commit_dist));

@@ -51,6 +51,7 @@ module tb_ftd_gates_reset;
       .rst_n(rst_n),
       .s_axis_tvalid(s_axis_tvalid),
       .s_axis_tdata(s_axis_tdata),
+      .s_axis_tuser(1'b0),
       .time_in(time_in),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),

@@ -13,11 +13,13 @@ module ftd_ctl_sched #(
     ftd_ring_head_snr,
     ftd_ring_head_slip,
     ftd_ring_head_flags,
+    ftd_ring_head_slot,
     ftd_eng_free,
     ftd_eng_next_bank,
     ftd_ctl_assign,
     ftd_ctl_assign_engine,
     ftd_ctl_bound,
+    ftd_ctl_slot,
     ftd_ctl_cap,
     ftd_ctl_cap_active,
     ftd_ctl_ctx_valid,
@@ -26,17 +28,20 @@ module ftd_ctl_sched #(
     ftd_ctl_ctx_time,
     ftd_ctl_ctx_snr,
     ftd_ctl_ctx_slip,
-    ftd_ctl_ctx_flags
+    ftd_ctl_ctx_flags,
+    ftd_ctl_ctx_slot
 );
 
   `include "ftd_defs.vh"
   `include "ftd_plumb_defs.vh"
 
   localparam integer BUDGET_ENTRY_W = FTD_ITER_W + FTD_FILL_W;
+  localparam integer CODE_SLOTS = 2;
+  localparam [FTD_ITER_W-1:0] CAP_NONE = FTD_ITER_MAX[FTD_ITER_W-1:0];
 
   input wire clk;
   input wire rst_n;
-  input wire [FTD_ITER_W-1:0] ftd_csr_iter_max;
+  input wire [CODE_SLOTS*FTD_ITER_W-1:0] ftd_csr_iter_max;
   input wire [FTD_BUDGET_ENTRIES*BUDGET_ENTRY_W-1:0] ftd_csr_budget;
   input wire [FTD_FILL_W-1:0] ftd_ring_fill;
   input wire ftd_ring_head_ready;
@@ -44,11 +49,13 @@ module ftd_ctl_sched #(
   input wire [FTD_SNR_W-1:0] ftd_ring_head_snr;
   input wire [FTD_SLIP_W-1:0] ftd_ring_head_slip;
   input wire [FTD_FLAGS_W-1:0] ftd_ring_head_flags;
+  input wire ftd_ring_head_slot;
   input wire [ENGINES-1:0] ftd_eng_free;
   input wire [ENGINES-1:0] ftd_eng_next_bank;
   output wire ftd_ctl_assign;
   output wire [ENGINES-1:0] ftd_ctl_assign_engine;
   output reg [FTD_ITER_W-1:0] ftd_ctl_bound;
+  output reg ftd_ctl_slot;
   output reg [FTD_ITER_W-1:0] ftd_ctl_cap;
   output reg ftd_ctl_cap_active;
   output reg ftd_ctl_ctx_valid;
@@ -58,6 +65,7 @@ module ftd_ctl_sched #(
   output reg [FTD_SNR_W-1:0] ftd_ctl_ctx_snr;
   output reg [FTD_SLIP_W-1:0] ftd_ctl_ctx_slip;
   output reg [FTD_FLAGS_W-1:0] ftd_ctl_ctx_flags;
+  output reg ftd_ctl_ctx_slot;
 
   // Engine choice
   reg [ENGINES-1:0] claimed;
@@ -68,6 +76,7 @@ module ftd_ctl_sched #(
   // Budget cap
   reg [FTD_ITER_W-1:0] cap_next;
   reg cap_hit;
+  wire [FTD_ITER_W-1:0] head_iter_max;
   wire [FTD_ITER_W-1:0] bound_next;
 
   integer entry;
@@ -101,8 +110,10 @@ module ftd_ctl_sched #(
   end
 
   // Look up the cap for the current fill
+  // With no entry in force the cap is 32, the highest iteration maximum, so
+  // it never lies below the bound of a frame of either slot.
   always @(*) begin
-    cap_next = ftd_csr_iter_max;
+    cap_next = CAP_NONE;
     cap_hit  = 1'b0;
     for (entry = 0; entry < FTD_BUDGET_ENTRIES; entry = entry + 1) begin
       if ((ftd_csr_budget[entry*BUDGET_ENTRY_W+FTD_FILL_W+:FTD_ITER_W] != {FTD_ITER_W{1'b0}}) &&
@@ -124,14 +135,17 @@ module ftd_ctl_sched #(
     end
   end
 
-  // Latch the bound at assignment
-  assign bound_next = (ftd_ctl_cap < ftd_csr_iter_max) ? ftd_ctl_cap : ftd_csr_iter_max;
+  // Latch the bound and slot at assignment
+  assign head_iter_max = ftd_csr_iter_max[ftd_ring_head_slot*FTD_ITER_W+:FTD_ITER_W];
+  assign bound_next = (ftd_ctl_cap < head_iter_max) ? ftd_ctl_cap : head_iter_max;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ftd_ctl_bound <= {FTD_ITER_W{1'b0}};
+      ftd_ctl_slot  <= 1'b0;
     end else if (ftd_ctl_assign) begin
       ftd_ctl_bound <= bound_next;
+      ftd_ctl_slot  <= ftd_ring_head_slot;
     end
   end
 
@@ -153,6 +167,7 @@ module ftd_ctl_sched #(
       ftd_ctl_ctx_snr   <= ftd_ring_head_snr;
       ftd_ctl_ctx_slip  <= ftd_ring_head_slip;
       ftd_ctl_ctx_flags <= ftd_ring_head_flags;
+      ftd_ctl_ctx_slot  <= ftd_ring_head_slot;
     end
   end
 

@@ -24,6 +24,7 @@ module ftd_out #(
     ftd_eng_done_reason,
     ftd_eng_done_crc,
     ftd_eng_done_errors,
+    ftd_eng_done_slot,
     ftd_out_dec_addr,
     ftd_out_dec_bank,
     ftd_eng_dec_data,
@@ -36,6 +37,7 @@ module ftd_out #(
     ftd_out_seq,
     ftd_out_frame_left,
     ftd_out_frame_iter,
+    ftd_out_frame_slot,
     ftd_out_crc_fail,
     ftd_out_drop_left,
     ftd_out_drop_count,
@@ -46,13 +48,14 @@ module ftd_out #(
   `include "ftd_plumb_defs.vh"
 
   localparam integer SLOTS = 2 * ENGINES;
+  localparam integer CODE_SLOTS = 2;
   localparam integer ENGINE_W = (ENGINES > 1) ? $clog2(ENGINES) : 1;
   localparam integer SLOT_W = ENGINE_W + 1;
   localparam integer TOKEN_W = SLOT_W + 1;
   localparam integer TOKEN_DEPTH = 4 * ENGINES + 3;
   localparam integer TOKEN_COUNT_W = $clog2(TOKEN_DEPTH + 1);
   localparam integer CTX_W = FTD_TIME_W + FTD_SNR_W + FTD_DESC_SLIP_W + FTD_DESC_FLAGS_W;
-  localparam integer SUMMARY_W = 2 + FTD_ITER_W + FTD_DROP_COUNT_W;
+  localparam integer SUMMARY_W = 3 + FTD_ITER_W + FTD_DROP_COUNT_W;
   localparam integer EGRESS_W = FTD_OUT_W + 1;
   localparam integer HDR_LAST_INT = FTD_HDR_WORDS - 1;
   localparam [FTD_SEQ_W-1:0] SEQ_ONE = 1;
@@ -69,7 +72,7 @@ module ftd_out #(
 
   input wire clk;
   input wire rst_n;
-  input wire [FTD_N_W-1:0] ftd_csr_n;
+  input wire [CODE_SLOTS*FTD_N_W-1:0] ftd_csr_n;
   input wire ftd_ctl_ctx_valid;
   input wire [ENGINES-1:0] ftd_ctl_ctx_engine;
   input wire ftd_ctl_ctx_bank;
@@ -86,6 +89,7 @@ module ftd_out #(
   input wire [ENGINES*FTD_REASON_W-1:0] ftd_eng_done_reason;
   input wire [ENGINES*FTD_CRCRES_W-1:0] ftd_eng_done_crc;
   input wire [ENGINES*FTD_ERRORS_W-1:0] ftd_eng_done_errors;
+  input wire [ENGINES-1:0] ftd_eng_done_slot;
   output wire [ENGINES*FTD_DEC_ADDR_W-1:0] ftd_out_dec_addr;
   output wire [ENGINES-1:0] ftd_out_dec_bank;
   input wire [ENGINES*FTD_DEC_WORD_W-1:0] ftd_eng_dec_data;
@@ -98,6 +102,7 @@ module ftd_out #(
   output reg [FTD_SEQ_W-1:0] ftd_out_seq;
   output reg ftd_out_frame_left;
   output reg [FTD_ITER_W-1:0] ftd_out_frame_iter;
+  output reg ftd_out_frame_slot;
   output reg ftd_out_crc_fail;
   output reg ftd_out_drop_left;
   output reg [FTD_DROP_COUNT_W-1:0] ftd_out_drop_count;
@@ -108,6 +113,7 @@ module ftd_out #(
   wire [SLOTS-1:0] slot_done;
   wire [SLOTS*CTX_W-1:0] slot_ctx;
   wire [SLOTS*FTD_RESULT_W-1:0] slot_result;
+  wire [SLOTS-1:0] held_code_slot;
   reg [ENGINE_W-1:0] ctx_engine;
   wire [SLOT_W-1:0] ctx_slot;
 
@@ -154,6 +160,9 @@ module ftd_out #(
   reg start_done;
   reg [CTX_W-1:0] start_ctx;
   reg [FTD_RESULT_W-1:0] start_result;
+  reg start_code_slot;
+  wire [FTD_N_W-1:0] start_n;
+  reg [DEC_OFFSET_W-1:0] rec_tail_bits;
   wire [FTD_TIME_W-1:0] start_ctx_time;
   wire [FTD_SNR_W-1:0] start_ctx_snr;
   wire [FTD_DESC_SLIP_W-1:0] start_ctx_slip;
@@ -213,6 +222,7 @@ module ftd_out #(
       reg done;
       reg [CTX_W-1:0] ctx;
       reg [FTD_RESULT_W-1:0] result;
+      reg code_slot;
       wire ctx_write;
       wire done_write;
       wire clear;
@@ -257,6 +267,7 @@ module ftd_out #(
             ftd_eng_done_crc[SLOT_ENGINE*FTD_CRCRES_W+:FTD_CRCRES_W],
             ftd_eng_done_errors[SLOT_ENGINE*FTD_ERRORS_W+:FTD_ERRORS_W]
           };
+          code_slot <= ftd_eng_done_slot[SLOT_ENGINE];
         end
       end
 
@@ -264,6 +275,7 @@ module ftd_out #(
       assign slot_done[slot] = done;
       assign slot_ctx[slot*CTX_W+:CTX_W] = ctx;
       assign slot_result[slot*FTD_RESULT_W+:FTD_RESULT_W] = result;
+      assign held_code_slot[slot] = code_slot;
     end
   endgenerate
 
@@ -355,11 +367,13 @@ module ftd_out #(
     start_done = 1'b0;
     start_ctx = {CTX_W{1'b0}};
     start_result = {FTD_RESULT_W{1'b0}};
+    start_code_slot = 1'b0;
     for (index = 0; index < SLOTS; index = index + 1) begin
       if (next_slot == index[SLOT_W-1:0]) begin
         start_done = slot_done[index];
         start_ctx = slot_ctx[index*CTX_W+:CTX_W];
         start_result = slot_result[index*FTD_RESULT_W+:FTD_RESULT_W];
+        start_code_slot = held_code_slot[index];
       end
     end
   end
@@ -370,8 +384,9 @@ module ftd_out #(
 
   assign {start_ctx_time, start_ctx_snr, start_ctx_slip, start_ctx_flags} = start_ctx;
   assign {start_iter, start_bound, start_reason, start_crc, start_errors} = start_result;
-  assign n_words = ftd_csr_n[FTD_N_W-1:DEC_OFFSET_W] +
-      {{(FTD_PAYLOAD_W - 1) {1'b0}}, (ftd_csr_n[DEC_OFFSET_W-1:0] != {DEC_OFFSET_W{1'b0}})};
+  assign start_n = ftd_csr_n[start_code_slot*FTD_N_W+:FTD_N_W];
+  assign n_words = start_n[FTD_N_W-1:DEC_OFFSET_W] +
+      {{(FTD_PAYLOAD_W - 1) {1'b0}}, (start_n[DEC_OFFSET_W-1:0] != {DEC_OFFSET_W{1'b0}})};
   assign frame_words = (start_reason == REASON_TABLE) ? {FTD_PAYLOAD_W{1'b0}} : n_words;
 
   // Advance the sequence number the cycle after the start
@@ -405,7 +420,7 @@ module ftd_out #(
           {(FTD_FLAGS_W - FTD_DESC_FLAGS_W) {1'b0}},
           start_ctx_flags,
           {(16 - FTD_N_W) {1'b0}},
-          ftd_csr_n
+          start_n
         };
         hdr_time <= start_ctx_time;
         hdr_word4 <= {
@@ -419,10 +434,12 @@ module ftd_out #(
           start_ctx_snr,
           {(FTD_SLIP_W - FTD_DESC_SLIP_W) {start_ctx_slip[FTD_DESC_SLIP_W-1]}},
           start_ctx_slip,
-          {(FTD_OUT_W - FTD_SNR_W - FTD_SLIP_W - FTD_CRCRES_W) {1'b0}},
+          {(FTD_OUT_W - FTD_SNR_W - FTD_SLIP_W - FTD_CRCRES_W - 1) {1'b0}},
+          start_code_slot,
           start_crc
         };
         pay_words <= frame_words;
+        rec_tail_bits <= start_n[DEC_OFFSET_W-1:0];
       end
     end
   end
@@ -525,8 +542,8 @@ module ftd_out #(
   // Clear decisions past N in the last word
   always @(*) begin
     for (bit_index = 0; bit_index < FTD_DEC_WORD_W; bit_index = bit_index + 1) begin
-      tail_mask[FTD_DEC_WORD_W-1-bit_index] = (ftd_csr_n[DEC_OFFSET_W-1:0] == {DEC_OFFSET_W{1'b0}}) ||
-          (bit_index[DEC_OFFSET_W-1:0] < ftd_csr_n[DEC_OFFSET_W-1:0]);
+      tail_mask[FTD_DEC_WORD_W-1-bit_index] = (rec_tail_bits == {DEC_OFFSET_W{1'b0}}) ||
+          (bit_index[DEC_OFFSET_W-1:0] < rec_tail_bits);
     end
   end
 
@@ -578,8 +595,8 @@ module ftd_out #(
 
   // Report each record as its last word leaves
   assign record_end = m_axis_tvalid && m_axis_tready && m_axis_tlast;
-  assign summary_in = next_is_drop ? {2'b00, {FTD_ITER_W{1'b0}}, piece_frames} : {
-    1'b1, (start_crc == CRC_FAIL), start_iter, {FTD_DROP_COUNT_W{1'b0}}
+  assign summary_in = next_is_drop ? {3'b000, {FTD_ITER_W{1'b0}}, piece_frames} : {
+    1'b1, (start_crc == CRC_FAIL), start_code_slot, start_iter, {FTD_DROP_COUNT_W{1'b0}}
   };
 
   ftd_fifo #(
@@ -604,6 +621,7 @@ module ftd_out #(
       ftd_out_crc_fail   <= 1'b0;
       ftd_out_drop_left  <= 1'b0;
       ftd_out_frame_iter <= {FTD_ITER_W{1'b0}};
+      ftd_out_frame_slot <= 1'b0;
       ftd_out_drop_count <= {FTD_DROP_COUNT_W{1'b0}};
     end else begin
       ftd_out_frame_left <= record_end && summary_head[SUMMARY_W-1];
@@ -611,6 +629,7 @@ module ftd_out #(
       ftd_out_drop_left  <= record_end && !summary_head[SUMMARY_W-1];
       if (record_end) begin
         ftd_out_frame_iter <= summary_head[FTD_DROP_COUNT_W+:FTD_ITER_W];
+        ftd_out_frame_slot <= summary_head[SUMMARY_W-3];
         ftd_out_drop_count <= summary_head[FTD_DROP_COUNT_W-1:0];
       end
     end

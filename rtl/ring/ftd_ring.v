@@ -19,6 +19,7 @@ module ftd_ring #(
     ftd_sync_desc_snr,
     ftd_sync_desc_slip,
     ftd_sync_desc_flags,
+    ftd_sync_desc_slot,
     ftd_csr_cw_len,
     ftd_ctl_assign,
     ftd_ctl_assign_engine,
@@ -27,8 +28,10 @@ module ftd_ring #(
     ftd_ring_head_snr,
     ftd_ring_head_slip,
     ftd_ring_head_flags,
+    ftd_ring_head_slot,
     ftd_ring_drop_valid,
     ftd_ring_drop_time,
+    ftd_ring_drop_slot,
     ftd_ring_copy_valid,
     ftd_ring_copy_data,
     ftd_ring_copy_first,
@@ -50,10 +53,10 @@ module ftd_ring #(
   localparam integer ADDR_W = (RADIX == 4) ? FTD_R4_RING_ADDR_W : FTD_RING_ADDR_W;
   localparam integer WORD_POS_W = FTD_RING_POS_W - LANE_W;
 
-  localparam integer SLOTS = RING_LANES / LANES;
+  localparam integer PARTS = RING_LANES / LANES;
   localparam integer BEAT_W = LANES * FTD_LLR_W;
   localparam integer PACK_W = WORD_W - BEAT_W;
-  localparam integer LAST_SLOT_INT = RING_LANES - LANES;
+  localparam integer LAST_PART_INT = RING_LANES - LANES;
   localparam integer LAST_WORD_INT = RING_WORDS_INT - 1;
   localparam integer LAP_INT = 2 * SYMBOLS;
   localparam integer WORD_LAP_INT = LAP_INT / FTD_RING_LANES;
@@ -62,7 +65,7 @@ module ftd_ring #(
   localparam integer AHEAD_INT = LAP_INT - FTD_RING_AHEAD;
   localparam integer WORD_AHEAD_INT = WORD_LAP_INT - FTD_RING_WORD_AHEAD;
   localparam integer FILL_MAX_INT = (1 << FTD_FILL_W) - 1;
-  localparam [LANE_W-1:0] LAST_SLOT_LANE = LAST_SLOT_INT[LANE_W-1:0];
+  localparam [LANE_W-1:0] LAST_PART_LANE = LAST_PART_INT[LANE_W-1:0];
   localparam [LANE_W-1:0] LANE_STEP = LANES[LANE_W-1:0];
   localparam [ADDR_W-1:0] LAST_WORD = LAST_WORD_INT[ADDR_W-1:0];
   localparam [ADDR_W-1:0] RING_WORDS_ADDR = RING_WORDS_INT[ADDR_W-1:0];
@@ -81,6 +84,8 @@ module ftd_ring #(
   localparam integer TIME_LSB = FTD_SNR_W + FTD_DESC_SLIP_W + FTD_DESC_FLAGS_W;
   localparam integer SNR_LSB = FTD_DESC_SLIP_W + FTD_DESC_FLAGS_W;
   localparam integer SLIP_LSB = FTD_DESC_FLAGS_W;
+  localparam integer CODE_SLOTS = 2;
+  localparam integer ENTRY_W = FTD_DESC_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -94,7 +99,8 @@ module ftd_ring #(
   input wire [FTD_SNR_W-1:0] ftd_sync_desc_snr;
   input wire [FTD_SLIP_W-1:0] ftd_sync_desc_slip;
   input wire [FTD_FLAGS_W-1:0] ftd_sync_desc_flags;
-  input wire [FTD_CW_W-1:0] ftd_csr_cw_len;
+  input wire ftd_sync_desc_slot;
+  input wire [CODE_SLOTS*FTD_CW_W-1:0] ftd_csr_cw_len;
   input wire ftd_ctl_assign;
   input wire [ENGINES-1:0] ftd_ctl_assign_engine;
   output wire ftd_ring_head_ready;
@@ -102,8 +108,10 @@ module ftd_ring #(
   output wire [FTD_SNR_W-1:0] ftd_ring_head_snr;
   output wire [FTD_SLIP_W-1:0] ftd_ring_head_slip;
   output wire [FTD_FLAGS_W-1:0] ftd_ring_head_flags;
+  output wire ftd_ring_head_slot;
   output reg ftd_ring_drop_valid;
   output reg [FTD_TIME_W-1:0] ftd_ring_drop_time;
+  output reg ftd_ring_drop_slot;
   output wire ftd_ring_copy_valid;
   output wire [WORD_W-1:0] ftd_ring_copy_data;
   output wire ftd_ring_copy_first;
@@ -129,9 +137,10 @@ module ftd_ring #(
   reg [FTD_RING_DELTA_W-1:0] desc_delta_s1;
   reg [FTD_RING_POS_W-1:0] desc_pos_s1;
   reg [FTD_DESC_CTX_W-1:0] desc_ctx_s1;
+  reg desc_slot_s1;
   reg push_valid;
   reg push_recent;
-  reg [FTD_DESC_W-1:0] push_entry;
+  reg [ENTRY_W-1:0] push_entry;
   wire push_ready;
   wire signed [FTD_RING_DELTA_W+1:0] desc_pos_wide;
   wire signed [FTD_RING_DELTA_W+1:0] desc_delta_wide;
@@ -140,10 +149,11 @@ module ftd_ring #(
 
   // Queue head
   wire head_valid;
-  wire [FTD_DESC_W-1:0] head_entry;
+  wire [ENTRY_W-1:0] head_entry;
   wire [FTD_DESC_COUNT_W-1:0] queue_count;
   wire [FTD_RING_POS_W-1:0] head_start;
   reg [FTD_RING_POS_W-1:0] head_start_s1;
+  reg head_slot_s1;
   reg head_present_s1;
   reg head_ok_s1;
   reg head_ok_s2;
@@ -159,6 +169,8 @@ module ftd_ring #(
   wire [FTD_RING_POS_W-1:0] write_dist;
   wire [FTD_RING_POS_W-1:0] commit_dist;
   wire [FTD_RING_POS_W-1:0] commit_pos;
+  wire [FTD_CW_W-1:0] head_cw_len;
+  wire [FTD_CW_W-1:0] head_cw_len_s1;
   wire [FTD_RING_POS_W-1:0] cw_len_pos;
 
   // Pops
@@ -185,7 +197,7 @@ module ftd_ring #(
   wire [FTD_RING_WORD_POS_W-1:0] word_dist;
 
   // Place each beat in its lanes
-  assign word_done = ftd_in_llr_valid && (write_lane == LAST_SLOT_LANE);
+  assign word_done = ftd_in_llr_valid && (write_lane == LAST_PART_LANE);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -203,15 +215,15 @@ module ftd_ring #(
     end
   end
 
-  genvar slot;
+  genvar part;
   generate
-    for (slot = 0; slot < SLOTS - 1; slot = slot + 1) begin : g_pack
-      localparam integer SLOT_LANE_INT = slot * LANES;
-      localparam [LANE_W-1:0] SLOT_LANE = SLOT_LANE_INT[LANE_W-1:0];
+    for (part = 0; part < PARTS - 1; part = part + 1) begin : g_pack
+      localparam integer PART_LANE_INT = part * LANES;
+      localparam [LANE_W-1:0] PART_LANE = PART_LANE_INT[LANE_W-1:0];
 
       always @(posedge clk) begin
-        if (ftd_in_llr_valid && (write_lane == SLOT_LANE)) begin
-          pack[slot*BEAT_W+:BEAT_W] <= ftd_in_llr_data;
+        if (ftd_in_llr_valid && (write_lane == PART_LANE)) begin
+          pack[part*BEAT_W+:BEAT_W] <= ftd_in_llr_data;
         end
       end
     end
@@ -276,6 +288,7 @@ module ftd_ring #(
         ftd_sync_desc_slip[FTD_DESC_SLIP_W-1:0],
         ftd_sync_desc_flags[FTD_DESC_FLAGS_W-1:0]
       };
+      desc_slot_s1 <= ftd_sync_desc_slot;
     end
   end
 
@@ -319,13 +332,13 @@ module ftd_ring #(
 
   always @(posedge clk) begin
     if (desc_valid_s1) begin
-      push_entry <= {start_pos, desc_ctx_s1};
+      push_entry <= {desc_slot_s1, start_pos, desc_ctx_s1};
     end
   end
 
   // Waiting frames in sequence order
   ftd_fifo #(
-      .WIDTH(FTD_DESC_W),
+      .WIDTH(ENTRY_W),
       .DEPTH(FTD_DESC_DEPTH),
       .COUNT_WIDTH(FTD_DESC_COUNT_W)
   ) u_queue (
@@ -341,6 +354,7 @@ module ftd_ring #(
   );
 
   assign head_start = head_entry[START_LSB+:FTD_RING_POS_W];
+  assign ftd_ring_head_slot = head_entry[ENTRY_W-1];
   assign ftd_ring_head_time = head_entry[TIME_LSB+:FTD_TIME_W];
   assign ftd_ring_head_snr = head_entry[SNR_LSB+:FTD_SNR_W];
   assign ftd_ring_head_slip = {
@@ -368,6 +382,7 @@ module ftd_ring #(
 
   always @(posedge clk) begin
     head_start_s1 <= head_start;
+    head_slot_s1  <= ftd_ring_head_slot;
   end
 
   // Measure the head against the write and commit positions
@@ -382,7 +397,8 @@ module ftd_ring #(
       write_diff[FTD_RING_POS_W-1:0];
   assign commit_dist = (commit_diff < 0) ? commit_diff[FTD_RING_POS_W-1:0] + LAP :
       commit_diff[FTD_RING_POS_W-1:0];
-  assign cw_len_pos = {{(FTD_RING_POS_W - FTD_CW_W) {1'b0}}, ftd_csr_cw_len};
+  assign head_cw_len_s1 = ftd_csr_cw_len[head_slot_s1*FTD_CW_W+:FTD_CW_W];
+  assign cw_len_pos = {{(FTD_RING_POS_W - FTD_CW_W) {1'b0}}, head_cw_len_s1};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -412,10 +428,12 @@ module ftd_ring #(
   always @(posedge clk) begin
     if (drop) begin
       ftd_ring_drop_time <= ftd_ring_head_time;
+      ftd_ring_drop_slot <= ftd_ring_head_slot;
     end
   end
 
-  // Start the copy at the head word
+  // Start the copy at the head word, with the length of its slot
+  assign head_cw_len = ftd_csr_cw_len[ftd_ring_head_slot*FTD_CW_W+:FTD_CW_W];
   assign head_word_pos = head_start[FTD_RING_POS_W-1:LANE_W];
   assign head_word = (head_word_pos >= RING_WORDS) ? head_word_pos[ADDR_W-1:0] - RING_WORDS_ADDR :
       head_word_pos[ADDR_W-1:0];
@@ -434,8 +452,8 @@ module ftd_ring #(
   ) u_copy (
       .clk(clk),
       .rst_n(rst_n),
-      .ftd_csr_cw_len(ftd_csr_cw_len),
       .start(ftd_ctl_assign),
+      .start_len(head_cw_len),
       .start_word(head_word),
       .start_lane(head_start[LANE_W-1:0]),
       .start_invert(head_entry[FTD_FLAG_INVERTED]),

@@ -7,8 +7,8 @@ module ftd_ring_copy #(
 ) (
     clk,
     rst_n,
-    ftd_csr_cw_len,
     start,
+    start_len,
     start_word,
     start_lane,
     start_invert,
@@ -41,8 +41,8 @@ module ftd_ring_copy #(
 
   input wire clk;
   input wire rst_n;
-  input wire [FTD_CW_W-1:0] ftd_csr_cw_len;
   input wire start;
+  input wire [FTD_CW_W-1:0] start_len;
   input wire [ADDR_W-1:0] start_word;
   input wire [LANE_W-1:0] start_lane;
   input wire start_invert;
@@ -83,8 +83,8 @@ module ftd_ring_copy #(
   reg [WORD_W-1:0] beat_out;
 
   // Latch the frame
-  assign beats_next = ftd_csr_cw_len[FTD_CW_W-1:LANE_W] +
-      {{(BEATS_W - 1) {1'b0}}, (ftd_csr_cw_len[LANE_W-1:0] != {LANE_W{1'b0}})};
+  assign beats_next = start_len[FTD_CW_W-1:LANE_W] +
+      {{(BEATS_W - 1) {1'b0}}, (start_len[LANE_W-1:0] != {LANE_W{1'b0}})};
   assign read_last = (read_index == beats);
 
   always @(posedge clk or negedge rst_n) begin
@@ -109,7 +109,7 @@ module ftd_ring_copy #(
   always @(posedge clk) begin
     if (start) begin
       beats <= beats_next;
-      tail_lanes <= ftd_csr_cw_len[LANE_W-1:0];
+      tail_lanes <= start_len[LANE_W-1:0];
       lane <= start_lane;
       invert <= start_invert;
       engine <= start_engine;

@@ -23,18 +23,23 @@ module ftd_plumb_sva #(
     input logic [63:0] ftd_sync_desc_time,
     input logic [7:0] ftd_sync_desc_slip,
     input logic [7:0] ftd_sync_desc_flags,
-    input logic [15:0] ftd_csr_cw_len,
-    input logic [13:0] ftd_csr_n,
-    input logic [5:0] ftd_csr_iter_max,
+    input logic ftd_sync_desc_slot,
+    input logic [2*16-1:0] ftd_csr_cw_len,
+    input logic [2*14-1:0] ftd_csr_n,
+    input logic [2*6-1:0] ftd_csr_iter_max,
     input logic [ENGINES-1:0] ftd_eng_free,
     input logic ftd_ctl_assign,
     input logic [ENGINES-1:0] ftd_ctl_assign_engine,
     input logic [5:0] ftd_ctl_bound,
+    input logic ftd_ctl_slot,
     input logic ftd_ctl_ctx_valid,
     input logic [ENGINES-1:0] ftd_ctl_ctx_engine,
     input logic ftd_ctl_ctx_bank,
+    input logic ftd_ctl_ctx_slot,
     input logic [63:0] ftd_ring_head_time,
+    input logic ftd_ring_head_slot,
     input logic ftd_ring_drop_valid,
+    input logic ftd_ring_drop_slot,
     input logic ftd_ring_copy_valid,
     input logic ftd_ring_copy_first,
     input logic ftd_ring_copy_last,
@@ -52,6 +57,7 @@ module ftd_plumb_sva #(
     // Output and engines
     input logic [ENGINES-1:0] ftd_eng_done,
     input logic [ENGINES-1:0] ftd_eng_done_bank,
+    input logic [ENGINES-1:0] ftd_eng_done_slot,
     input logic [ENGINES-1:0] ftd_out_release,
     input logic [ENGINES-1:0] ftd_out_release_bank,
     input logic m_axis_tvalid,
@@ -95,6 +101,10 @@ module ftd_plumb_sva #(
   logic [63:0] handed;
   int unsigned start_queue[$];
   logic [63:0] time_queue[$];
+  bit slot_queue[$];
+  logic head_slot;
+  logic assigned_slot;
+  logic dropped_slot;
   logic [31:0] head_start;
   logic [63:0] head_time;
   logic [31:0] flushed_at;
@@ -125,6 +135,11 @@ module ftd_plumb_sva #(
   logic egress_beat;
   logic [32:0] egress_word;
   logic [8:0] frame_words;
+  logic [13:0] record_n;
+  bit handed_slots[$];
+  logic handed_slot;
+  logic record_slot;
+  logic [1:0] bank_slot[2*ENGINES];
   logic [2*ENGINES-1:0] ctx_slots;
   logic [2*ENGINES-1:0] done_slots;
   logic [2*ENGINES-1:0] release_slots;
@@ -144,6 +159,7 @@ module ftd_plumb_sva #(
       handed   <= '0;
       start_queue.delete();
       time_queue.delete();
+      slot_queue.delete();
     end else begin
       if (ftd_in_llr_valid) begin
         written <= ftd_in_llr_index + LANES;
@@ -155,10 +171,12 @@ module ftd_plumb_sva #(
         accepted <= accepted + 64'd1;
         start_queue.push_back(ftd_sync_desc_start);
         time_queue.push_back(ftd_sync_desc_time);
+        slot_queue.push_back(ftd_sync_desc_slot);
       end
       if (RING_CHECKS && ring_pop && (start_queue.size() > 0)) begin
         void'(start_queue.pop_front());
         void'(time_queue.pop_front());
+        void'(slot_queue.pop_front());
       end
     end
   end
@@ -167,6 +185,7 @@ module ftd_plumb_sva #(
     head_known = start_queue.size() > 0;
     head_start = head_known ? start_queue[0] : '0;
     head_time = head_known ? time_queue[0] : '0;
+    head_slot = head_known ? slot_queue[0] : 1'b0;
     in_flight = start_queue.size();
   end
 
@@ -190,13 +209,24 @@ module ftd_plumb_sva #(
 
   assign head_age = written - head_start;
   assign desc_delta = written - ftd_sync_desc_start;
-  assign cw_len = {16'd0, ftd_csr_cw_len};
+  assign cw_len = {16'd0, ftd_csr_cw_len[16*int'(head_slot)+:16]};
   assign desc_slip = ftd_sync_desc_slip;
   assign push_blocked = ring_push_valid && !ring_push_ready;
   assign guard_pop = ring_pop && !ftd_ctl_assign && !push_blocked;
   assign assign_onehot = $onehot(ftd_ctl_assign_engine);
   assign copy_onehot = $onehot(ftd_ring_copy_engine);
   assign ctx_onehot = $onehot(ftd_ctl_ctx_engine);
+
+  // Follow the slot of the frame taken from the queue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      assigned_slot <= 1'b0;
+      dropped_slot  <= 1'b0;
+    end else if (ring_pop) begin
+      assigned_slot <= ftd_ctl_assign ? head_slot : assigned_slot;
+      dropped_slot  <= ftd_ctl_assign ? dropped_slot : head_slot;
+    end
+  end
 
   // Track the copy bus
   always_ff @(posedge clk or negedge rst_n) begin
@@ -219,13 +249,14 @@ module ftd_plumb_sva #(
   // Parse the egress stream
   assign egress_beat = m_axis_tvalid && m_axis_tready;
   assign egress_word = {m_axis_tlast, m_axis_tdata};
-  assign frame_words = 9'(({18'd0, ftd_csr_n} + 32'd31) >> 5);
+  assign frame_words = 9'(({18'd0, record_n} + 32'd31) >> 5);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_index <= '0;
       record_words <= 9'(HDR_WORDS);
       record_is_drop <= 1'b0;
+      record_slot <= 1'b0;
       expected_seq <= '0;
       record_cover <= '0;
       covered <= '0;
@@ -233,6 +264,7 @@ module ftd_plumb_sva #(
       word_index <= m_axis_tlast ? '0 : word_index + 9'd1;
       if (word_index == 0) begin
         record_is_drop <= m_axis_tdata[31:28] == 4'd2;
+        record_slot <= handed_slot;
         if ((m_axis_tdata[31:28] == 4'd1) && (m_axis_tdata[27:24] != 4'(REASON_TABLE))) begin
           record_words <= 9'(HDR_WORDS) + frame_words;
         end else begin
@@ -243,6 +275,48 @@ module ftd_plumb_sva #(
       end
       if (word_index == 1) begin
         expected_seq <= expected_seq + record_cover;
+      end
+    end
+  end
+
+  // List the slot of every frame handed to the output, in sequence order
+  // A record takes its frames off the list as its first word leaves, so the
+  // list head is the slot of the record that leaves next.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handed_slots.delete();
+    end else begin
+      if (egress_beat && (word_index == 0)) begin
+        for (int frame = 0; frame < ((m_axis_tdata[31:28] == 4'd2) ? int'(m_axis_tdata[15:0]) : 1); frame++) begin
+          if (handed_slots.size() > 0) begin
+            void'(handed_slots.pop_front());
+          end
+        end
+      end
+      if (ftd_ctl_ctx_valid) begin
+        handed_slots.push_back(ftd_ctl_ctx_slot);
+      end else if (ftd_ring_drop_valid) begin
+        handed_slots.push_back(1'b0);
+      end
+    end
+  end
+
+  always_comb begin
+    handed_slot = (handed_slots.size() > 0) ? handed_slots[0] : 1'b0;
+    record_n = ftd_csr_n[14*int'(handed_slot)+:14];
+  end
+
+  // Note the slot of the frame each bank holds
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int bank = 0; bank < 2 * ENGINES; bank++) begin
+        bank_slot[bank] <= 2'b00;
+      end
+    end else begin
+      for (int bank = 0; bank < 2 * ENGINES; bank++) begin
+        if (ctx_slots[bank]) begin
+          bank_slot[bank] <= {1'b1, ftd_ctl_ctx_slot};
+        end
       end
     end
   end
@@ -289,6 +363,17 @@ module ftd_plumb_sva #(
     end
   end
 
+  // Compare every result with the slot its bank was given
+  function automatic bit done_slot_ok();
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      if (ftd_eng_done[engine] &&
+          (bank_slot[2*engine+int'(ftd_eng_done_bank[engine])] != {1'b1, ftd_eng_done_slot[engine]})) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   generate
     if (RING_CHECKS) begin : g_ring
 
@@ -312,6 +397,19 @@ module ftd_plumb_sva #(
 
       a_pop_in_order :
       assert property (ring_pop |-> ftd_ring_head_time == head_time);
+
+      // A frame keeps its slot from the descriptor to its job or drop
+      a_pop_slot :
+      assert property (ring_pop |-> ftd_ring_head_slot == head_slot);
+
+      a_drop_slot :
+      assert property (ftd_ring_drop_valid |-> ftd_ring_drop_slot == dropped_slot);
+
+      a_job_slot :
+      assert property (ftd_ring_copy_valid && ftd_ring_copy_first |-> ftd_ctl_slot == assigned_slot);
+
+      a_ctx_slot :
+      assert property (ftd_ctl_ctx_valid |-> ftd_ctl_ctx_slot == assigned_slot);
 
       a_desc_seq_in_order :
       assert property (ftd_sync_desc_valid |-> ftd_sync_desc_seq == accepted[31:0]);
@@ -368,7 +466,7 @@ module ftd_plumb_sva #(
 
       a_bound_in_range :
       assert property (ftd_ring_copy_valid && ftd_ring_copy_first |->
-          (ftd_ctl_bound >= 6'd1) && (ftd_ctl_bound <= ftd_csr_iter_max));
+          (ftd_ctl_bound >= 6'd1) && (ftd_ctl_bound <= ftd_csr_iter_max[6*int'(ftd_ctl_slot)+:6]));
 
       // Hand-offs to the output never collide
       a_one_handoff :
@@ -412,6 +510,14 @@ module ftd_plumb_sva #(
       a_release_after_start :
       assert property ((release_slots & out_slot_ctx_valid) == '0);
 
+      // A result and its record keep the slot of the frame's job
+      a_done_slot :
+      assert property (ftd_eng_done != '0 |-> done_slot_ok());
+
+      a_record_slot :
+      assert property (egress_beat && !record_is_drop && (word_index == 5) |->
+          m_axis_tdata[2] == record_slot);
+
       // Egress holds under backpressure
       a_egress_stable :
       assert property (m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(egress_word));
@@ -435,7 +541,7 @@ module ftd_plumb_sva #(
 
       a_frame_header_n :
       assert property (egress_beat && (word_index == 0) && (m_axis_tdata[31:28] == 4'd1) |->
-          m_axis_tdata[15:0] == {2'b00, ftd_csr_n});
+          m_axis_tdata[15:0] == {2'b00, record_n});
 
       a_drop_header_empty :
       assert property (egress_beat && record_is_drop && (word_index >= 4) && (word_index < 6) |->
@@ -447,7 +553,7 @@ module ftd_plumb_sva #(
 
       a_frame_word5_reserved :
       assert property (egress_beat && !record_is_drop && (word_index == 5) |->
-          (m_axis_tdata[7:2] == 6'd0) && (m_axis_tdata[1:0] != 2'd3));
+          (m_axis_tdata[7:3] == 5'd0) && (m_axis_tdata[1:0] != 2'd3));
 
       // Every frame handed over leaves exactly once
       a_covered_not_ahead :

@@ -5,6 +5,7 @@ module ftd_small (
     rst_n,
     s_axis_tvalid,
     s_axis_tdata,
+    s_axis_tuser,
     time_in,
     m_axis_tvalid,
     m_axis_tready,
@@ -44,6 +45,7 @@ module ftd_small (
   input wire rst_n;
   input wire s_axis_tvalid;
   input wire [BEAT_W-1:0] s_axis_tdata;
+  input wire s_axis_tuser;
   input wire [FTD_TIME_W-1:0] time_in;
   output wire m_axis_tvalid;
   input wire m_axis_tready;
@@ -79,6 +81,7 @@ module ftd_small (
       .rst_n(rst_n),
       .s_axis_tvalid(s_axis_tvalid),
       .s_axis_tdata(s_axis_tdata),
+      .s_axis_tuser(s_axis_tuser),
       .time_in(time_in),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),

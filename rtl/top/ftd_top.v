@@ -10,6 +10,7 @@ module ftd_top #(
     rst_n,
     s_axis_tvalid,
     s_axis_tdata,
+    s_axis_tuser,
     time_in,
     m_axis_tvalid,
     m_axis_tready,
@@ -49,11 +50,13 @@ module ftd_top #(
   localparam integer STEPS = RADIX / 2;
   localparam integer COPY_W = STEPS * FTD_RING_WORD_W;
   localparam integer ENTRIES_W = STEPS * FTD_PI_ENTRY_W;
+  localparam integer CODE_SLOTS = 2;
 
   input wire clk;
   input wire rst_n;
   input wire s_axis_tvalid;
   input wire [BEAT_W-1:0] s_axis_tdata;
+  input wire s_axis_tuser;
   input wire [FTD_TIME_W-1:0] time_in;
   output wire m_axis_tvalid;
   input wire m_axis_tready;
@@ -124,6 +127,12 @@ module ftd_top #(
   wire [FTD_AVG_W-1:0] ftd_csr_gain_avg;
   wire [BUDGET_W-1:0] ftd_csr_budget;
 
+  // Per-slot profile values
+  // The register file keeps one code profile so far, and both slots read it.
+  wire [CODE_SLOTS*FTD_N_W-1:0] slot_n;
+  wire [CODE_SLOTS*FTD_CW_W-1:0] slot_cw_len;
+  wire [CODE_SLOTS*FTD_ITER_W-1:0] slot_iter_max;
+
   // Permutation table load and read
   wire ftd_csr_pi_load_valid;
   wire [FTD_N_W-1:0] ftd_csr_pi_load_index;
@@ -165,6 +174,7 @@ module ftd_top #(
   wire [FTD_SNR_W-1:0] ftd_sync_desc_snr;
   wire [FTD_SLIP_W-1:0] ftd_sync_desc_slip;
   wire [FTD_FLAGS_W-1:0] ftd_sync_desc_flags;
+  wire ftd_sync_desc_slot;
   wire ftd_sync_idle;
   wire [FTD_SEQ_W-1:0] ftd_sync_next_seq;
   wire [FTD_SYNC_STATE_W-1:0] ftd_sync_state;
@@ -180,8 +190,10 @@ module ftd_top #(
   wire [FTD_SNR_W-1:0] ftd_ring_head_snr;
   wire [FTD_SLIP_W-1:0] ftd_ring_head_slip;
   wire [FTD_FLAGS_W-1:0] ftd_ring_head_flags;
+  wire ftd_ring_head_slot;
   wire ftd_ring_drop_valid;
   wire [FTD_TIME_W-1:0] ftd_ring_drop_time;
+  wire ftd_ring_drop_slot;
   wire ftd_ring_copy_valid;
   wire [COPY_W-1:0] ftd_ring_copy_data;
   wire ftd_ring_copy_first;
@@ -192,6 +204,7 @@ module ftd_top #(
   wire ftd_ctl_assign;
   wire [ENGINES-1:0] ftd_ctl_assign_engine;
   wire [FTD_ITER_W-1:0] ftd_ctl_bound;
+  wire ftd_ctl_slot;
   wire [FTD_ITER_W-1:0] ftd_ctl_cap;
   wire ftd_ctl_cap_active;
   wire ftd_ctl_ctx_valid;
@@ -201,6 +214,7 @@ module ftd_top #(
   wire [FTD_SNR_W-1:0] ftd_ctl_ctx_snr;
   wire [FTD_SLIP_W-1:0] ftd_ctl_ctx_slip;
   wire [FTD_FLAGS_W-1:0] ftd_ctl_ctx_flags;
+  wire ftd_ctl_ctx_slot;
 
   // Engines, one slice each
   wire [ENGINES-1:0] ftd_seq_pi_restart;
@@ -216,6 +230,7 @@ module ftd_top #(
   wire [ENGINES*FTD_REASON_W-1:0] ftd_eng_done_reason;
   wire [ENGINES*FTD_CRCRES_W-1:0] ftd_eng_done_crc;
   wire [ENGINES*FTD_ERRORS_W-1:0] ftd_eng_done_errors;
+  wire [ENGINES-1:0] ftd_eng_done_slot;
   wire [ENGINES-1:0] ftd_eng_next_bank;
   wire [ENGINES-1:0] ftd_eng_free;
   wire [ENGINES-1:0] ftd_eng_idle;
@@ -229,6 +244,7 @@ module ftd_top #(
   wire [FTD_SEQ_W-1:0] ftd_out_seq;
   wire ftd_out_frame_left;
   wire [FTD_ITER_W-1:0] ftd_out_frame_iter;
+  wire ftd_out_frame_slot;
   wire ftd_out_crc_fail;
   wire ftd_out_drop_left;
   wire [FTD_DROP_COUNT_W-1:0] ftd_out_drop_count;
@@ -347,6 +363,10 @@ module ftd_top #(
       .ftd_csr_budget(ftd_csr_budget)
   );
 
+  assign slot_n = {CODE_SLOTS{ftd_csr_n}};
+  assign slot_cw_len = {CODE_SLOTS{ftd_csr_cw_len}};
+  assign slot_iter_max = {CODE_SLOTS{ftd_csr_iter_max}};
+
   // Ingress
   ftd_in #(
       .LANES(LANES)
@@ -430,6 +450,9 @@ module ftd_top #(
       .ftd_sync_slip(ftd_sync_slip)
   );
 
+  // Take every frame in slot 0 until the synchronizer reports the slot
+  assign ftd_sync_desc_slot = 1'b0;
+
   // Staging ring
   ftd_ring #(
       .ENGINES(ENGINES),
@@ -448,7 +471,8 @@ module ftd_top #(
       .ftd_sync_desc_snr(ftd_sync_desc_snr),
       .ftd_sync_desc_slip(ftd_sync_desc_slip),
       .ftd_sync_desc_flags(ftd_sync_desc_flags),
-      .ftd_csr_cw_len(ftd_csr_cw_len),
+      .ftd_sync_desc_slot(ftd_sync_desc_slot),
+      .ftd_csr_cw_len(slot_cw_len),
       .ftd_ctl_assign(ftd_ctl_assign),
       .ftd_ctl_assign_engine(ftd_ctl_assign_engine),
       .ftd_ring_head_ready(ftd_ring_head_ready),
@@ -456,8 +480,10 @@ module ftd_top #(
       .ftd_ring_head_snr(ftd_ring_head_snr),
       .ftd_ring_head_slip(ftd_ring_head_slip),
       .ftd_ring_head_flags(ftd_ring_head_flags),
+      .ftd_ring_head_slot(ftd_ring_head_slot),
       .ftd_ring_drop_valid(ftd_ring_drop_valid),
       .ftd_ring_drop_time(ftd_ring_drop_time),
+      .ftd_ring_drop_slot(ftd_ring_drop_slot),
       .ftd_ring_copy_valid(ftd_ring_copy_valid),
       .ftd_ring_copy_data(ftd_ring_copy_data),
       .ftd_ring_copy_first(ftd_ring_copy_first),
@@ -473,7 +499,7 @@ module ftd_top #(
   ) u_sched (
       .clk(clk),
       .rst_n(core_rst_n),
-      .ftd_csr_iter_max(ftd_csr_iter_max),
+      .ftd_csr_iter_max(slot_iter_max),
       .ftd_csr_budget(ftd_csr_budget),
       .ftd_ring_fill(ftd_ring_fill),
       .ftd_ring_head_ready(ftd_ring_head_ready),
@@ -481,11 +507,13 @@ module ftd_top #(
       .ftd_ring_head_snr(ftd_ring_head_snr),
       .ftd_ring_head_slip(ftd_ring_head_slip),
       .ftd_ring_head_flags(ftd_ring_head_flags),
+      .ftd_ring_head_slot(ftd_ring_head_slot),
       .ftd_eng_free(ftd_eng_free),
       .ftd_eng_next_bank(ftd_eng_next_bank),
       .ftd_ctl_assign(ftd_ctl_assign),
       .ftd_ctl_assign_engine(ftd_ctl_assign_engine),
       .ftd_ctl_bound(ftd_ctl_bound),
+      .ftd_ctl_slot(ftd_ctl_slot),
       .ftd_ctl_cap(ftd_ctl_cap),
       .ftd_ctl_cap_active(ftd_ctl_cap_active),
       .ftd_ctl_ctx_valid(ftd_ctl_ctx_valid),
@@ -494,7 +522,8 @@ module ftd_top #(
       .ftd_ctl_ctx_time(ftd_ctl_ctx_time),
       .ftd_ctl_ctx_snr(ftd_ctl_ctx_snr),
       .ftd_ctl_ctx_slip(ftd_ctl_ctx_slip),
-      .ftd_ctl_ctx_flags(ftd_ctl_ctx_flags)
+      .ftd_ctl_ctx_flags(ftd_ctl_ctx_flags),
+      .ftd_ctl_ctx_slot(ftd_ctl_ctx_slot)
   );
 
   // Shared permutation table
@@ -588,13 +617,16 @@ module ftd_top #(
     end
   endgenerate
 
+  // Report every result in slot 0 until the engines report the slot
+  assign ftd_eng_done_slot = {ENGINES{1'b0}};
+
   // In-order release and egress
   ftd_out #(
       .ENGINES(ENGINES)
   ) u_out (
       .clk(clk),
       .rst_n(core_rst_n),
-      .ftd_csr_n(ftd_csr_n),
+      .ftd_csr_n(slot_n),
       .ftd_ctl_ctx_valid(ftd_ctl_ctx_valid),
       .ftd_ctl_ctx_engine(ftd_ctl_ctx_engine),
       .ftd_ctl_ctx_bank(ftd_ctl_ctx_bank),
@@ -611,6 +643,7 @@ module ftd_top #(
       .ftd_eng_done_reason(ftd_eng_done_reason),
       .ftd_eng_done_crc(ftd_eng_done_crc),
       .ftd_eng_done_errors(ftd_eng_done_errors),
+      .ftd_eng_done_slot(ftd_eng_done_slot),
       .ftd_out_dec_addr(ftd_out_dec_addr),
       .ftd_out_dec_bank(ftd_out_dec_bank),
       .ftd_eng_dec_data(ftd_eng_dec_data),
@@ -623,12 +656,22 @@ module ftd_top #(
       .ftd_out_seq(ftd_out_seq),
       .ftd_out_frame_left(ftd_out_frame_left),
       .ftd_out_frame_iter(ftd_out_frame_iter),
+      .ftd_out_frame_slot(ftd_out_frame_slot),
       .ftd_out_crc_fail(ftd_out_crc_fail),
       .ftd_out_drop_left(ftd_out_drop_left),
       .ftd_out_drop_count(ftd_out_drop_count),
       .ftd_out_idle(ftd_out_idle)
   );
 
-  assign unused_top = ^{ftd_sync_desc_seq, ftd_csr_profile_valid, ftd_ctl_cap_active};
+  assign unused_top = ^{
+    ftd_sync_desc_seq,
+    ftd_csr_profile_valid,
+    ftd_ctl_cap_active,
+    ftd_ctl_ctx_slot,
+    s_axis_tuser,
+    ftd_ring_drop_slot,
+    ftd_ctl_slot,
+    ftd_out_frame_slot
+  };
 
 endmodule

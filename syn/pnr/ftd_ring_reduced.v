@@ -13,6 +13,7 @@ module ftd_ring_reduced (
     ftd_sync_desc_snr,
     ftd_sync_desc_slip,
     ftd_sync_desc_flags,
+    ftd_sync_desc_slot,
     ftd_csr_cw_len,
     ftd_ctl_assign,
     ftd_ctl_assign_engine,
@@ -21,8 +22,10 @@ module ftd_ring_reduced (
     ftd_ring_head_snr,
     ftd_ring_head_slip,
     ftd_ring_head_flags,
+    ftd_ring_head_slot,
     ftd_ring_drop_valid,
     ftd_ring_drop_time,
+    ftd_ring_drop_slot,
     ftd_ring_copy_valid,
     ftd_ring_copy_data,
     ftd_ring_copy_first,
@@ -46,7 +49,8 @@ module ftd_ring_reduced (
   input wire [FTD_SNR_W-1:0] ftd_sync_desc_snr;
   input wire [FTD_SLIP_W-1:0] ftd_sync_desc_slip;
   input wire [FTD_FLAGS_W-1:0] ftd_sync_desc_flags;
-  input wire [FTD_CW_W-1:0] ftd_csr_cw_len;
+  input wire ftd_sync_desc_slot;
+  input wire [2*FTD_CW_W-1:0] ftd_csr_cw_len;
   input wire ftd_ctl_assign;
   input wire [3:0] ftd_ctl_assign_engine;
   output wire ftd_ring_head_ready;
@@ -54,8 +58,10 @@ module ftd_ring_reduced (
   output wire [FTD_SNR_W-1:0] ftd_ring_head_snr;
   output wire [FTD_SLIP_W-1:0] ftd_ring_head_slip;
   output wire [FTD_FLAGS_W-1:0] ftd_ring_head_flags;
+  output wire ftd_ring_head_slot;
   output wire ftd_ring_drop_valid;
   output wire [FTD_TIME_W-1:0] ftd_ring_drop_time;
+  output wire ftd_ring_drop_slot;
   output wire ftd_ring_copy_valid;
   output wire [FTD_RING_WORD_W-1:0] ftd_ring_copy_data;
   output wire ftd_ring_copy_first;
@@ -86,6 +92,7 @@ module ftd_ring_reduced (
       .ftd_sync_desc_snr(ftd_sync_desc_snr),
       .ftd_sync_desc_slip(ftd_sync_desc_slip),
       .ftd_sync_desc_flags(ftd_sync_desc_flags),
+      .ftd_sync_desc_slot(ftd_sync_desc_slot),
       .ftd_csr_cw_len(ftd_csr_cw_len),
       .ftd_ctl_assign(ftd_ctl_assign),
       .ftd_ctl_assign_engine(ftd_ctl_assign_engine),
@@ -94,8 +101,10 @@ module ftd_ring_reduced (
       .ftd_ring_head_snr(ftd_ring_head_snr),
       .ftd_ring_head_slip(ftd_ring_head_slip),
       .ftd_ring_head_flags(ftd_ring_head_flags),
+      .ftd_ring_head_slot(ftd_ring_head_slot),
       .ftd_ring_drop_valid(ftd_ring_drop_valid),
       .ftd_ring_drop_time(ftd_ring_drop_time),
+      .ftd_ring_drop_slot(ftd_ring_drop_slot),
       .ftd_ring_copy_valid(ftd_ring_copy_valid),
       .ftd_ring_copy_data(ftd_ring_copy_data),
       .ftd_ring_copy_first(ftd_ring_copy_first),

@@ -25,7 +25,8 @@ module tb_ftd_out;
   end
 
   // Stimulus into the output stage
-  logic [13:0] csr_n;
+  logic [13:0] slot_n[2];
+  logic [27:0] csr_n;
   logic ctx_valid;
   logic [ENGINES-1:0] ctx_engine;
   logic ctx_bank;
@@ -33,6 +34,7 @@ module tb_ftd_out;
   logic [15:0] ctx_snr;
   logic [7:0] ctx_slip;
   logic [7:0] ctx_flags;
+  logic ctx_slot;
   logic drop_valid;
   logic [63:0] drop_time;
   logic [ENGINES-1:0] done;
@@ -42,6 +44,7 @@ module tb_ftd_out;
   logic [ENGINES*4-1:0] done_reason;
   logic [ENGINES*2-1:0] done_crc;
   logic [ENGINES*16-1:0] done_errors;
+  logic [ENGINES-1:0] done_slot;
   logic [ENGINES*32-1:0] dec_data;
   logic tready;
 
@@ -56,10 +59,13 @@ module tb_ftd_out;
   logic [31:0] out_seq;
   logic frame_left;
   logic [5:0] frame_iter;
+  logic frame_slot;
   logic crc_fail;
   logic drop_left;
   logic [15:0] drop_count;
   logic out_idle;
+
+  assign csr_n = {slot_n[1], slot_n[0]};
 
   ftd_out #(
       .ENGINES(ENGINES)
@@ -83,6 +89,7 @@ module tb_ftd_out;
       .ftd_eng_done_reason(done_reason),
       .ftd_eng_done_crc(done_crc),
       .ftd_eng_done_errors(done_errors),
+      .ftd_eng_done_slot(done_slot),
       .ftd_out_dec_addr(dec_addr),
       .ftd_out_dec_bank(dec_bank),
       .ftd_eng_dec_data(dec_data),
@@ -95,6 +102,7 @@ module tb_ftd_out;
       .ftd_out_seq(out_seq),
       .ftd_out_frame_left(frame_left),
       .ftd_out_frame_iter(frame_iter),
+      .ftd_out_frame_slot(frame_slot),
       .ftd_out_crc_fail(crc_fail),
       .ftd_out_drop_left(drop_left),
       .ftd_out_drop_count(drop_count),
@@ -118,18 +126,23 @@ module tb_ftd_out;
       .ftd_sync_desc_time('0),
       .ftd_sync_desc_slip('0),
       .ftd_sync_desc_flags('0),
+      .ftd_sync_desc_slot(1'b0),
       .ftd_csr_cw_len('0),
       .ftd_csr_n(csr_n),
-      .ftd_csr_iter_max(6'd32),
+      .ftd_csr_iter_max({6'd32, 6'd32}),
       .ftd_eng_free('0),
       .ftd_ctl_assign(1'b0),
       .ftd_ctl_assign_engine('0),
       .ftd_ctl_bound('0),
+      .ftd_ctl_slot(1'b0),
       .ftd_ctl_ctx_valid(ctx_valid),
       .ftd_ctl_ctx_engine(ctx_engine),
       .ftd_ctl_ctx_bank(ctx_bank),
+      .ftd_ctl_ctx_slot(ctx_slot),
       .ftd_ring_head_time('0),
+      .ftd_ring_head_slot(1'b0),
       .ftd_ring_drop_valid(drop_valid),
+      .ftd_ring_drop_slot(1'b0),
       .ftd_ring_copy_valid(1'b0),
       .ftd_ring_copy_first(1'b0),
       .ftd_ring_copy_last(1'b0),
@@ -143,6 +156,7 @@ module tb_ftd_out;
       .ring_pop(1'b0),
       .ftd_eng_done(done),
       .ftd_eng_done_bank(done_bank),
+      .ftd_eng_done_slot(done_slot),
       .ftd_out_release(release_pulse),
       .ftd_out_release_bank(release_bank),
       .m_axis_tvalid(tvalid),
@@ -192,6 +206,7 @@ module tb_ftd_out;
   int table_percent;
   bit source_enable;
   bit drops_only;
+  int slot_percent;
 
   // Frames handed to the output, by sequence number
   bit f_drop[$];
@@ -200,6 +215,7 @@ module tb_ftd_out;
   logic [15:0] f_snr[$];
   logic [7:0] f_slip[$];
   logic [7:0] f_flags[$];
+  bit f_slot[$];
   int f_engine[$];
   bit f_bank[$];
   logic [5:0] f_iter[$];
@@ -229,6 +245,7 @@ module tb_ftd_out;
   bit expect_frame_left;
   bit expect_drop_left;
   logic [5:0] expect_iter;
+  bit expect_slot;
   bit expect_crc_fail;
   logic [15:0] expect_count;
   bit last_was_full_drop;
@@ -248,6 +265,7 @@ module tb_ftd_out;
   int unsigned out_of_order_done;
   int unsigned overlapped_done;
   int unsigned max_count;
+  int unsigned slot_records[2];
 
   // Report a mismatch
   task automatic fail(input string what);
@@ -261,7 +279,7 @@ module tb_ftd_out;
     if (f_reason[seq] == 4'(REASON_TABLE)) begin
       return 0;
     end
-    return (int'(csr_n) + 31) / 32;
+    return (int'(slot_n[f_slot[seq]]) + 31) / 32;
   endfunction
 
   // Decision word as it must leave, bits past N cleared
@@ -269,7 +287,7 @@ module tb_ftd_out;
     logic [31:0] value;
     int valid_bits;
     value = f_words[seq][word];
-    valid_bits = int'(csr_n) - 32 * word;
+    valid_bits = int'(slot_n[f_slot[seq]]) - 32 * word;
     if (valid_bits < 32) begin
       value = value & ~(32'hffff_ffff >> valid_bits);
     end
@@ -284,6 +302,7 @@ module tb_ftd_out;
     f_snr.delete();
     f_slip.delete();
     f_flags.delete();
+    f_slot.delete();
     f_engine.delete();
     f_bank.delete();
     f_iter.delete();
@@ -387,9 +406,9 @@ module tb_ftd_out;
         return;
       end
       words = payload_words(seq);
-      word0 = {4'd1, f_reason[seq], 3'b000, f_flags[seq][4:0], 2'b00, csr_n};
+      word0 = {4'd1, f_reason[seq], 3'b000, f_flags[seq][4:0], 2'b00, slot_n[f_slot[seq]]};
       word4 = {2'b00, f_iter[seq], 2'b00, f_bound[seq], f_errors[seq]};
-      word5 = {f_snr[seq], f_slip[seq], 6'd0, f_crc[seq]};
+      word5 = {f_snr[seq], f_slip[seq], 5'd0, f_slot[seq], f_crc[seq]};
       if (record.size() != 6 + words) begin
         fail($sformatf(
              "frame record for %0d has %0d words, expected %0d", seq, record.size(), 6 + words));
@@ -435,6 +454,8 @@ module tb_ftd_out;
       last_was_full_drop = 1'b0;
       expect_frame_left = 1'b1;
       expect_iter = f_iter[seq];
+      expect_slot = f_slot[seq];
+      slot_records[f_slot[seq]]++;
       expect_crc_fail = f_crc[seq] == 2'(CRC_FAIL);
     end
     next_record_seq = seq + span;
@@ -462,6 +483,7 @@ module tb_ftd_out;
     f_snr.push_back(16'(rand32()));
     f_slip.push_back(8'(rand_range(-16, 16)));
     f_flags.push_back(8'(rand32() & 32'h1f));
+    f_slot.push_back(chance(slot_percent));
     f_iter.push_back(6'd0);
     f_bound.push_back(6'd0);
     f_reason.push_back(4'd0);
@@ -492,6 +514,7 @@ module tb_ftd_out;
       ctx_snr <= f_snr[$];
       ctx_slip <= f_slip[$];
       ctx_flags <= f_flags[$];
+      ctx_slot <= f_slot[$];
     end
   endtask
 
@@ -527,6 +550,7 @@ module tb_ftd_out;
     done_reason[4*engine+:4] <= f_reason[seq];
     done_crc[2*engine+:2] <= f_crc[seq];
     done_errors[16*engine+:16] <= f_errors[seq];
+    done_slot[engine] <= f_slot[seq];
   endtask
 
   // Per-cycle model, checks and stimulus
@@ -558,8 +582,10 @@ module tb_ftd_out;
       // Record events follow the last word by one cycle
       if (frame_left != expect_frame_left) begin
         fail($sformatf("frame event %0b, expected %0b", frame_left, expect_frame_left));
-      end else if (frame_left && ((frame_iter != expect_iter) || (crc_fail != expect_crc_fail))) begin
-        fail($sformatf("frame event with %0d iterations and CRC fail %0b", frame_iter, crc_fail));
+      end else if (frame_left && ((frame_iter != expect_iter) || (crc_fail != expect_crc_fail) ||
+                                  (frame_slot != expect_slot))) begin
+        fail($sformatf("frame event with %0d iterations, CRC fail %0b and slot %0b", frame_iter,
+                       crc_fail, frame_slot));
       end
       if (!frame_left && crc_fail) begin
         fail("CRC fail event without a frame event");
@@ -700,6 +726,13 @@ module tb_ftd_out;
     table_percent = 5;
     source_enable = 1'b1;
     drops_only = 1'b0;
+    slot_percent = 50;
+  endtask
+
+  // Give both slots one N
+  task automatic set_n(input logic [13:0] value);
+    slot_n[0] = value;
+    slot_n[1] = value;
   endtask
 
   // Let every record leave
@@ -745,7 +778,7 @@ module tb_ftd_out;
     end
     rng_state = rng_state ^ {32'h0, seed} ^ ({32'h0, seed} << 40);
     $display("tb_ftd_out: ENGINES %0d, seed %0d", ENGINES, seed);
-    csr_n = 14'd1784;
+    set_n(14'd1784);
     traffic();
     source_enable = 1'b0;
     // Start high so the reset below is seen as an edge
@@ -774,7 +807,7 @@ module tb_ftd_out;
     // Drops between frames with random backpressure
     $display("[%0d] phase drops: drops interleaved, random backpressure", cycle);
     traffic();
-    csr_n = 14'd1000;
+    set_n(14'd1000);
     drop_percent = 30;
     ready_percent = 60;
     stall_percent = 1;
@@ -784,7 +817,7 @@ module tb_ftd_out;
     // Long stalls let drops gather into runs
     $display("[%0d] phase stalls: long egress stalls", cycle);
     traffic();
-    csr_n = 14'd257;
+    set_n(14'd257);
     event_percent = 10;
     drop_percent = 10;
     stall_percent = 2;
@@ -798,10 +831,29 @@ module tb_ftd_out;
       fail("no drop record covered more than one frame");
     end
 
+    // Two slots of different N, mixed at random and in runs of one slot
+    $display("[%0d] phase slots: frames of two slots with their own N", cycle);
+    for (int round = 0; round < 3; round++) begin
+      traffic();
+      slot_n[0] = (round == 0) ? 14'd8920 : 14'(rand_range(256, 8920));
+      slot_n[1] = (round == 0) ? 14'd257 : 14'(rand_range(256, 8920));
+      slot_percent = (round == 2) ? 90 : 50;
+      event_percent = 3;
+      drop_percent = 15;
+      ready_percent = 80;
+      stall_percent = 1;
+      repeat (30000) @(posedge clk);
+      drain($sformatf("slots %0d, N %0d and %0d", round, slot_n[0], slot_n[1]));
+    end
+    if ((slot_records[0] == 0) || (slot_records[1] == 0)) begin
+      fail($sformatf("frame records of slot 0: %0d, of slot 1: %0d", slot_records[0],
+                     slot_records[1]));
+    end
+
     // Largest N, frames back to back
     $display("[%0d] phase long: N of 8920", cycle);
     traffic();
-    csr_n = 14'd8920;
+    set_n(14'd8920);
     event_percent = 2;
     drop_percent = 10;
     ready_percent = 90;
@@ -811,7 +863,7 @@ module tb_ftd_out;
     // A run longer than the run queue holds in full records
     $display("[%0d] phase saturate: %0d drops while the egress is held", cycle, LONG_RUN);
     traffic();
-    csr_n = 14'd256;
+    set_n(14'd256);
     drops_only = 1'b1;
     event_percent = 100;
     stall_left = 32'(LONG_RUN + 10000);
@@ -845,6 +897,8 @@ module tb_ftd_out;
 
     $display("tb_ftd_out: %0d words, %0d frame records (%0d table, %0d CRC fail), %0d drop records",
              words_out, frame_records, table_records, crc_fail_records, drop_records);
+    $display("tb_ftd_out: %0d frame records of slot 0, %0d of slot 1", slot_records[0],
+             slot_records[1]);
     $display(
         "tb_ftd_out: %0d coalesced, %0d at the count limit, %0d split, largest count %0d, %0d stalled cycles",
         coalesced_records, saturated_records, split_records, max_count, stall_cycles);

@@ -19,7 +19,8 @@ module tb_ftd_ring;
   localparam longint DROP_WAIT = 12;
   localparam longint FULL_WAIT = 6;
   localparam longint FILL_MAX = 16383;
-  localparam longint WATCHDOG_CYCLES = 3_000_000;
+  localparam longint WATCHDOG_CYCLES = 3_400_000;
+  localparam int CAP_NONE = 32;
 
   // Clock and reset
   logic   clk;
@@ -45,8 +46,11 @@ module tb_ftd_ring;
   logic [15:0] desc_snr;
   logic [7:0] desc_slip;
   logic [7:0] desc_flags;
-  logic [15:0] cw_len;
-  logic [5:0] iter_max;
+  logic desc_slot;
+  logic [15:0] slot_len[2];
+  logic [5:0] slot_iter_max[2];
+  logic [31:0] cw_lens;
+  logic [11:0] iter_maxes;
   logic [79:0] budget;
   logic [ENGINES-1:0] eng_free;
   logic [ENGINES-1:0] eng_next_bank;
@@ -57,10 +61,12 @@ module tb_ftd_ring;
   logic [15:0] head_snr;
   logic [7:0] head_slip;
   logic [7:0] head_flags;
+  logic head_slot;
   logic assign_pulse;
   logic [ENGINES-1:0] assign_engine;
   logic drop_valid;
   logic [63:0] drop_time;
+  logic drop_slot;
   logic copy_valid;
   logic [WORD*6-1:0] copy_data;
   logic copy_first;
@@ -69,6 +75,7 @@ module tb_ftd_ring;
   logic [13:0] ring_fill;
   logic ring_idle;
   logic [5:0] bound;
+  logic job_slot;
   logic [5:0] cap;
   logic cap_active;
   logic ctx_valid;
@@ -78,6 +85,10 @@ module tb_ftd_ring;
   logic [15:0] ctx_snr;
   logic [7:0] ctx_slip;
   logic [7:0] ctx_flags;
+  logic ctx_slot;
+
+  assign cw_lens = {slot_len[1], slot_len[0]};
+  assign iter_maxes = {slot_iter_max[1], slot_iter_max[0]};
 
   ftd_ring #(
       .ENGINES(ENGINES),
@@ -96,7 +107,8 @@ module tb_ftd_ring;
       .ftd_sync_desc_snr(desc_snr),
       .ftd_sync_desc_slip(desc_slip),
       .ftd_sync_desc_flags(desc_flags),
-      .ftd_csr_cw_len(cw_len),
+      .ftd_sync_desc_slot(desc_slot),
+      .ftd_csr_cw_len(cw_lens),
       .ftd_ctl_assign(assign_pulse),
       .ftd_ctl_assign_engine(assign_engine),
       .ftd_ring_head_ready(head_ready),
@@ -104,8 +116,10 @@ module tb_ftd_ring;
       .ftd_ring_head_snr(head_snr),
       .ftd_ring_head_slip(head_slip),
       .ftd_ring_head_flags(head_flags),
+      .ftd_ring_head_slot(head_slot),
       .ftd_ring_drop_valid(drop_valid),
       .ftd_ring_drop_time(drop_time),
+      .ftd_ring_drop_slot(drop_slot),
       .ftd_ring_copy_valid(copy_valid),
       .ftd_ring_copy_data(copy_data),
       .ftd_ring_copy_first(copy_first),
@@ -120,7 +134,7 @@ module tb_ftd_ring;
   ) u_sched (
       .clk(clk),
       .rst_n(rst_n),
-      .ftd_csr_iter_max(iter_max),
+      .ftd_csr_iter_max(iter_maxes),
       .ftd_csr_budget(budget),
       .ftd_ring_fill(ring_fill),
       .ftd_ring_head_ready(head_ready),
@@ -128,11 +142,13 @@ module tb_ftd_ring;
       .ftd_ring_head_snr(head_snr),
       .ftd_ring_head_slip(head_slip),
       .ftd_ring_head_flags(head_flags),
+      .ftd_ring_head_slot(head_slot),
       .ftd_eng_free(eng_free),
       .ftd_eng_next_bank(eng_next_bank),
       .ftd_ctl_assign(assign_pulse),
       .ftd_ctl_assign_engine(assign_engine),
       .ftd_ctl_bound(bound),
+      .ftd_ctl_slot(job_slot),
       .ftd_ctl_cap(cap),
       .ftd_ctl_cap_active(cap_active),
       .ftd_ctl_ctx_valid(ctx_valid),
@@ -141,7 +157,8 @@ module tb_ftd_ring;
       .ftd_ctl_ctx_time(ctx_time),
       .ftd_ctl_ctx_snr(ctx_snr),
       .ftd_ctl_ctx_slip(ctx_slip),
-      .ftd_ctl_ctx_flags(ctx_flags)
+      .ftd_ctl_ctx_flags(ctx_flags),
+      .ftd_ctl_ctx_slot(ctx_slot)
   );
 
   ftd_plumb_sva #(
@@ -162,18 +179,23 @@ module tb_ftd_ring;
       .ftd_sync_desc_time(desc_time),
       .ftd_sync_desc_slip(desc_slip),
       .ftd_sync_desc_flags(desc_flags),
-      .ftd_csr_cw_len(cw_len),
-      .ftd_csr_n(14'd256),
-      .ftd_csr_iter_max(iter_max),
+      .ftd_sync_desc_slot(desc_slot),
+      .ftd_csr_cw_len(cw_lens),
+      .ftd_csr_n({14'd256, 14'd256}),
+      .ftd_csr_iter_max(iter_maxes),
       .ftd_eng_free(eng_free),
       .ftd_ctl_assign(assign_pulse),
       .ftd_ctl_assign_engine(assign_engine),
       .ftd_ctl_bound(bound),
+      .ftd_ctl_slot(job_slot),
       .ftd_ctl_ctx_valid(ctx_valid),
       .ftd_ctl_ctx_engine(ctx_engine),
       .ftd_ctl_ctx_bank(ctx_bank),
+      .ftd_ctl_ctx_slot(ctx_slot),
       .ftd_ring_head_time(head_time),
+      .ftd_ring_head_slot(head_slot),
       .ftd_ring_drop_valid(drop_valid),
+      .ftd_ring_drop_slot(drop_slot),
       .ftd_ring_copy_valid(copy_valid),
       .ftd_ring_copy_first(copy_first),
       .ftd_ring_copy_last(copy_last),
@@ -187,6 +209,7 @@ module tb_ftd_ring;
       .ring_pop(u_ring.pop),
       .ftd_eng_done('0),
       .ftd_eng_done_bank('0),
+      .ftd_eng_done_slot('0),
       .ftd_out_release('0),
       .ftd_out_release_bank('0),
       .m_axis_tvalid(1'b0),
@@ -243,6 +266,8 @@ module tb_ftd_ring;
   int unsigned copy_end_issues;
   int unsigned sweep_count;
   bit reset_model;
+  int slot_percent;
+  bit slot_alternate;
 
   // Symbols sent, by index. The index on the ports is written + index_base.
   logic [5:0] hist[HIST_SIZE];
@@ -268,11 +293,13 @@ module tb_ftd_ring;
   logic [15:0] f_snr[$];
   logic [7:0] f_slip[$];
   logic [7:0] f_flags[$];
+  bit f_slot[$];
   int unsigned f_issue_written[$];
   longint f_issue_cycle[$];
   int unsigned issued;
   int unsigned popped;
   int unsigned next_start;
+  bit next_slot;
   int plan_lead;
   int unsigned last_issue_written;
   longint head_since;
@@ -320,6 +347,8 @@ module tb_ftd_ring;
   int unsigned flushes;
   int unsigned flush_ready;
   int unsigned flush_mid_word;
+  int unsigned slot_copies[2];
+  int unsigned slot_drops[2];
 
   // Report a mismatch
   task automatic fail(input string what);
@@ -343,7 +372,7 @@ module tb_ftd_ring;
   function automatic int cap_for(input int fill);
     int result;
     bit hit;
-    result = int'(iter_max);
+    result = CAP_NONE;
     hit = 1'b0;
     for (int entry = 0; entry < 4; entry++) begin
       int entry_cap;
@@ -445,15 +474,17 @@ module tb_ftd_ring;
     return 1'b0;
   endfunction
 
-  // Bounds the budget table allows near this cycle
-  function automatic logic [63:0] bound_window();
+  // Bounds the budget table allows near this cycle for a frame of a slot
+  function automatic logic [63:0] bound_window(input bit slot);
     logic [63:0] mask;
+    int maximum;
     mask = '0;
+    maximum = int'(slot_iter_max[slot]);
     collect_fills(LAG + 2);
     foreach (fill_candidates[index]) begin
       int limit;
       limit = cap_for(fill_candidates[index]);
-      mask[(limit<int'(iter_max))?limit : int'(iter_max)] = 1'b1;
+      mask[(limit<maximum)?limit : maximum] = 1'b1;
     end
     return mask;
   endfunction
@@ -482,6 +513,7 @@ module tb_ftd_ring;
     f_snr.delete();
     f_slip.delete();
     f_flags.delete();
+    f_slot.delete();
     f_issue_written.delete();
     f_issue_cycle.delete();
     bound_masks.delete();
@@ -492,6 +524,7 @@ module tb_ftd_ring;
     pause_left = 0;
     head_since = cycle;
     next_start = 32'(rand_range(20, 200));
+    next_slot = 1'b0;
     plan_lead = rand_range(lead_min, lead_max);
     late_pause_done = 1'b0;
     last_issue_written = 0;
@@ -551,11 +584,17 @@ module tb_ftd_ring;
       end
     end
     if (copy_first) begin
+      if (job_slot !== f_slot[copy_seq]) begin
+        fail($sformatf("frame %0d job in slot %0b, accepted in slot %0b", copy_seq, job_slot,
+                       f_slot[copy_seq]));
+      end
+      slot_copies[f_slot[copy_seq]]++;
       bounds_seen[bound] = 1'b1;
       if (!bound_masks[0][bound]) begin
         fail($sformatf(
-             "frame %0d bound %0d, the budget table allows %b near its assignment",
+             "frame %0d (slot %0b) bound %0d, the budget table allows %b near its assignment",
              copy_seq,
+             f_slot[copy_seq],
              bound,
              bound_masks[0]
              ));
@@ -634,6 +673,11 @@ module tb_ftd_ring;
                  "drop of frame %0d carries time %h, expected %h", popped, drop_time, f_time[popped]
                  ));
           end
+          if (drop_slot !== f_slot[popped]) begin
+            fail($sformatf("drop of frame %0d in slot %0b, accepted in slot %0b", popped, drop_slot,
+                           f_slot[popped]));
+          end
+          slot_drops[f_slot[popped]]++;
           if (int'(age) >= GUARD_DIST) begin
             guard_drops++;
           end else if (cycle - full_issue_cycle <= FULL_WAIT) begin
@@ -657,6 +701,10 @@ module tb_ftd_ring;
           end
           if (ctx_bank != ctx_expect_bank) begin
             fail($sformatf("frame %0d context bank %0b", ctx_seq, ctx_bank));
+          end
+          if (ctx_slot !== f_slot[ctx_seq]) begin
+            fail($sformatf("frame %0d context slot %0b, accepted in slot %0b", ctx_seq, ctx_slot,
+                           f_slot[ctx_seq]));
           end
           if ((ctx_time !== f_time[ctx_seq]) || (ctx_snr !== f_snr[ctx_seq]) || (ctx_slip !== f_slip[ctx_seq]) ||
               (ctx_flags !== f_flags[ctx_seq])) begin
@@ -724,7 +772,11 @@ module tb_ftd_ring;
           ctx_seq = popped;
           ctx_expect_engine = target;
           ctx_expect_bank = eng_next_bank[target];
-          bound_masks.push_back(bound_window());
+          if (head_slot !== f_slot[popped]) begin
+            fail($sformatf("frame %0d assigned from the head in slot %0b, accepted in slot %0b",
+                           popped, head_slot, f_slot[popped]));
+          end
+          bound_masks.push_back(bound_window(f_slot[popped]));
           popped++;
           head_since   = cycle;
           full_pending = 1'b0;
@@ -850,7 +902,7 @@ module tb_ftd_ring;
       desc_valid <= 1'b0;
       // Optionally issue a complete frame as a copy ends, so it is still in the intake
       issue_due = since(written, next_start + f_len_next()) >= plan_lead;
-      issue_due = issue_due && (written - last_issue_written >= (32'(cw_len) + 32'(gap_min)) / 2);
+      issue_due = issue_due && (written - last_issue_written >= (f_len_next() + 32'(gap_min)) / 2);
       copy_end_due = (popped == issued) && (since(written, next_start + f_len_next()) >= 0);
       copy_end_due = copy_end_due && issue_at_copy_end && copy_valid && copy_last;
       if (issue_enable && (issue_due || copy_end_due)) begin
@@ -872,9 +924,9 @@ module tb_ftd_ring;
     return (written + LANES >= last_end - 2) && (written < last_end);
   endfunction
 
-  // Codeword length of the next frame
+  // Codeword length of the next frame, from its slot
   function automatic int unsigned f_len_next();
-    return 32'(cw_len);
+    return 32'(slot_len[next_slot]);
   endfunction
 
   // Drive one beat of random LLRs
@@ -900,7 +952,8 @@ module tb_ftd_ring;
     slip = 8'(rand_range(-16, 16));
     waiting = issued - popped;
     f_start.push_back(next_start);
-    f_len.push_back(32'(cw_len));
+    f_len.push_back(f_len_next());
+    f_slot.push_back(next_slot);
     f_time.push_back(stamp);
     f_snr.push_back(16'(rand32()));
     f_slip.push_back(slip);
@@ -919,12 +972,14 @@ module tb_ftd_ring;
     desc_snr   <= f_snr[$];
     desc_slip  <= f_slip[$];
     desc_flags <= f_flags[$];
+    desc_slot  <= next_slot;
     if (waiting >= QUEUE_DEPTH) begin
       full_issue_cycle = cycle + 1;
       full_pending = 1'b1;
       full_deadline = cycle + 1 + FULL_WAIT;
     end
-    next_start = next_start + 32'(cw_len) + 32'(rand_range(gap_min, gap_max));
+    next_start = next_start + f_len_next() + 32'(rand_range(gap_min, gap_max));
+    next_slot  = slot_alternate ? !next_slot : chance(slot_percent);
 
     // Step the start lane through every lane of a word when sweeping
     if (sweep) begin
@@ -1009,7 +1064,10 @@ module tb_ftd_ring;
 
   // Default phase settings
   task automatic traffic(input logic [15:0] length);
-    cw_len = length;
+    slot_len[0] = length;
+    slot_len[1] = length;
+    slot_percent = 50;
+    slot_alternate = 1'b0;
     if (since(next_start, written) < 20) begin
       next_start = written + 32'(rand_range(20, 200));
     end
@@ -1061,8 +1119,10 @@ module tb_ftd_ring;
     $display("tb_ftd_ring: ENGINES %0d, LANES %0d, RADIX %0d, seed %0d", ENGINES, LANES, RADIX,
              seed);
 
-    iter_max = 6'd8;
-    budget   = '0;
+    slot_iter_max[0] = 6'd8;
+    slot_iter_max[1] = 6'd8;
+    budget = '0;
+    desc_slot = 1'b0;
     traffic(300);
     issue_enable = 1'b0;
     reset_model = 1'b1;
@@ -1157,7 +1217,8 @@ module tb_ftd_ring;
     // Budget caps as the ring fills behind slow engines
     $display("[%0d] phase budget: slow engines against the budget table", cycle);
     traffic(2405);
-    iter_max = 6'd10;
+    slot_iter_max[0] = 6'd10;
+    slot_iter_max[1] = 6'd6;
     budget = {6'd0, 14'd0, 6'd2, 14'd6000, 6'd4, 14'd2500, 6'd7, 14'd600};
     decode_min = 8000 * LANES;
     decode_max = 16000 * LANES;
@@ -1171,12 +1232,36 @@ module tb_ftd_ring;
     repeat (50000 / LANES) @(posedge clk);
     drain("budget");
     for (int value = 2; value <= 10; value++) begin
-      if ((value == 2 || value == 4 || value == 7 || value == 10) && !bounds_seen[value]) begin
+      if ((value == 2 || value == 4 || value == 6 || value == 7 || value == 10) && !bounds_seen[value]) begin
         fail($sformatf("bound %0d never seen", value));
       end
     end
-    budget   = '0;
-    iter_max = 6'd8;
+    budget = '0;
+    slot_iter_max[0] = 6'd8;
+    slot_iter_max[1] = 6'd8;
+
+    // Frames of two slots with their own lengths and iteration maxima
+    $display("[%0d] phase slots: alternating and random slots of different lengths", cycle);
+    for (int round = 0; round < 4; round++) begin
+      traffic(16'(rand_range(64, 3000)));
+      slot_len[1] = 16'(rand_range(64, 3000));
+      slot_iter_max[0] = 6'(rand_range(1, 32));
+      slot_iter_max[1] = 6'(rand_range(1, 32));
+      budget = (round % 2 == 1) ? {6'd0, 14'd0, 6'd0, 14'd0, 6'd3, 14'd3000, 6'd12, 14'd400} : '0;
+      slot_alternate = round < 2;
+      slot_percent = 30;
+      late_percent = 30;
+      lead_min = -60;
+      lead_max = 200;
+      decode_min = 5;
+      decode_max = (round % 2 == 1) ? 6000 : 300;
+      repeat (40000) @(posedge clk);
+      drain($sformatf("slots %0d, lengths %0d and %0d, maxima %0d and %0d", round, slot_len[0],
+                      slot_len[1], slot_iter_max[0], slot_iter_max[1]));
+    end
+    budget = '0;
+    slot_iter_max[0] = 6'd8;
+    slot_iter_max[1] = 6'd8;
 
     // Random traffic across several laps of the ring
     $display("[%0d] phase random: mixed pauses across ring laps", cycle);
@@ -1190,7 +1275,7 @@ module tb_ftd_ring;
       decode_min = rand_range(5, 200);
       decode_max = decode_min + rand_range(0, 4000);
       repeat (40000) @(posedge clk);
-      drain($sformatf("random %0d, length %0d", round, cw_len));
+      drain($sformatf("random %0d, length %0d", round, slot_len[0]));
     end
     if (ring_laps < 3) begin
       fail($sformatf("the write position wrapped only %0d times", ring_laps));
@@ -1235,7 +1320,7 @@ module tb_ftd_ring;
     traffic(1203);
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
-    index_base = 32'(-int'((next_start + 32'(cw_len) / 2) & ~32'(WORD - 1)));
+    index_base = 32'(-int'((next_start + f_len_next() / 2) & ~32'(WORD - 1)));
     @(negedge clk);
     rst_n = 1'b1;
     // verilator lint_off MULTIDRIVEN
@@ -1254,6 +1339,13 @@ module tb_ftd_ring;
         "tb_ftd_ring: %0d beats checked, %0d copies, %0d guard drops, %0d full drops, %0d late ready, %0d laps, %0d flushes",
         beats_checked, copies, guard_drops, full_drops, late_ready + late_commit, ring_laps,
         flushes);
+    $display("tb_ftd_ring: slot 0 %0d copies, %0d drops; slot 1 %0d copies, %0d drops",
+             slot_copies[0], slot_drops[0], slot_copies[1], slot_drops[1]);
+    for (int slot = 0; slot < 2; slot++) begin
+      if ((slot_copies[slot] == 0) || (slot_drops[slot] == 0)) begin
+        fail($sformatf("slot %0d was not both copied and dropped", slot));
+      end
+    end
     if (errors == 0) begin
       $display("PASS tb_ftd_ring");
     end else begin
