@@ -478,7 +478,7 @@ Copy bus (ring to engines) and scheduler
      - Latched bound, valid with the first word
    * - ftd_ctl_cap
      - 6
-     - Budget cap for the current ring fill (iteration maximum when none)
+     - Budget cap for the current ring fill (32 when no entry applies)
    * - ftd_eng_free
      - ENGINES
      - Engine e may take a frame
@@ -719,8 +719,8 @@ Mbit means 10^6 bits.
      - 657,120
      - 1
      - 1
-   * - Descriptor queue, 32 x 109
-     - 3,488
+   * - Descriptor queue, 32 x 110
+     - 3,520
      - 1
      - 1
    * - Permutation RAM, 1,115 x 120
@@ -1335,3 +1335,251 @@ smaller arrays come to 10,578 bits in large-r4 and 4,229 bits in small-r4
 bits more than now). Registers that Yosys does not infer
 as arrays, such as the alpha bypass of the core (192 bits), are in neither
 figure.
+
+Two code slots
+--------------
+
+The block holds two code slots, 0 and 1, and every accepted frame carries a
+one-bit slot from the synchronizer to the egress. The register file keeps
+both slots' active code registers and the values derived from them, and
+drives each per-slot value as one packed vector with slot s in bits
+``[s*W +: W]``, under the name the one-slot value had. A unit picks the
+slice of the frame it is working on, so a change of slot between frames
+costs no cycle and no set-up. The active code of slot s cannot change while
+a frame of slot s is in the block, because an apply of slot s needs slot s
+quiesced, so any unit may read the values of a slot at any point in the
+life of a frame of that slot.
+
+How a slot travels with a frame
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+1. ``ftd_in`` gives every beat a slot bit, from ``s_axis_tuser`` in stream
+   mode or from ``SLOT_CTRL.SELECT`` in register mode, and passes it to
+   ``ftd_sync`` beside the symbols.
+2. ``ftd_sync`` takes the bit of symbol P + F + 16 as the frame's slot, places
+   the next marker with that slot's codeword length and puts the slot in the
+   descriptor (``ftd_sync_desc_slot``).
+3. ``ftd_ring`` stores the slot in the descriptor queue entry beside the start
+   and the context, which makes the entry 110 bits wide. The slot of the head
+   selects the codeword length that the readiness check compares and the
+   length the copy latches. A drop reports the slot of the dropped head on
+   ``ftd_ring_drop_slot``.
+4. ``ftd_ctl_sched`` latches the slot of the head with the bound at the
+   assignment (``ftd_ctl_slot``). The bound is the smaller of the iteration
+   maximum of that slot and the budget cap. With no budget entry in force the cap is 32,
+   so ``ftd_ctl_cap`` never lies below the bound of a frame of either slot.
+5. The engine takes ``ftd_ctl_slot`` with the first copy word and keeps it for
+   the job. When the job ends, it reports the slot with its result on
+   ``ftd_eng_done_slot``.
+6. ``ftd_out`` keeps the slot of each decision bank from the result. The
+   record takes N and its payload length from that slot and gives the slot in
+   header word 5 bit 2. When the last word of a frame record has been taken,
+   ``ftd_out_frame_left`` is raised with ``ftd_out_frame_slot``. A drop record
+   carries no slot, and a drop run may cover frames of both slots.
+
+The register file counts each slot's frames in flight from the accepted
+descriptor (``ftd_sync_desc_valid`` with ``ftd_sync_desc_slot``) to the frame
+record event or the ring's drop, which is what ``QUIESCED`` of a slot waits
+for.
+
+Per-slot values
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Kept in
+     - Selected by
+   * - Active code registers of both slots
+     - ``ftd_csr``
+     - The unit that reads them
+   * - Codeword, register and frame lengths
+     - ``ftd_csr``
+     - ``ftd_sync`` (slot of the frame), ``ftd_ring`` (slot of the head),
+       the engine (copy slot)
+   * - Iteration maximum
+     - ``ftd_csr``
+     - ``ftd_ctl_sched`` (slot of the head at the assignment)
+   * - N
+     - ``ftd_csr``
+     - The engine (decode slot), ``ftd_pi`` (decode slot of each engine),
+       ``ftd_out`` (slot of the record)
+   * - Branch labels, puncture masks and period, tail mask
+     - ``ftd_csr``
+     - The engine (decode slot)
+   * - Derandomizer settings
+     - ``ftd_csr``
+     - The engine (copy slot)
+   * - kappa, V, stop mode, theta, CRC settings
+     - ``ftd_csr``
+     - The engine (decode slot)
+   * - Table base (``PROF_SLOT.BASE``)
+     - ``ftd_csr``
+     - ``ftd_pi`` (decode slot of each engine)
+   * - Constants a unit derives at an apply
+     - That unit, one copy per slot
+     - The unit, with the slot of its own path
+
+The marker, the synchronizer settings, the gain, the correction table, the
+budget table and ``FLUSH_IDLE`` are shared and exist once.
+
+Slot selections in the engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An engine can hold two frames of different slots at once, because the copy-in
+of its next frame runs during the last half of the current one. The engine
+therefore keeps two slot selections, both held by ``ftd_ctl_seq``:
+
+* The copy slot switches when a copy-in begins. It selects the copy length,
+  the register length and the derandomizer of the copy path in ``ftd_bm``.
+* The decode slot switches when the decoding of the new job begins, with the
+  termination init. It selects every value of the recursion, ``ftd_llr``, the
+  stopping rule, the CRC, the re-encoding and the permutation stream, and it
+  is the slot reported with the result.
+
+The termination init keeps its place in the schedule and uses the decode slot
+of the new job.
+
+New signals between units
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Slot-valued signals are 1 bit wide. The per-slot vectors of the profile bus
+are twice their one-slot widths and are not repeated here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - To
+     - Width
+     - Meaning
+   * - s_axis_tuser
+     - port
+     - ``ftd_in``
+     - 1
+     - Slot of the symbols of the beat in stream mode, steady over a frame
+   * - ftd_in_cap_slot
+     - ``ftd_in``
+     - ``ftd_sync``
+     - 1
+     - Slot bit of the captured beat
+   * - ftd_sync_desc_slot
+     - ``ftd_sync``
+     - ``ftd_ring``, ``ftd_csr``
+     - 1
+     - Slot of the accepted frame, with ``ftd_sync_desc_valid``
+   * - ftd_sync_refused
+     - ``ftd_sync``
+     - ``ftd_csr``
+     - 1
+     - Pulse per frame refused because its slot was not accepting
+   * - ftd_csr_accept
+     - ``ftd_csr``
+     - ``ftd_sync``
+     - 2
+     - Slot s may have frames accepted
+   * - ftd_csr_slot_valid
+     - ``ftd_csr``
+     - ``ftd_sync``
+     - 2
+     - Slot s has been applied with its enable set
+   * - ftd_csr_apply_slot
+     - ``ftd_csr``
+     - all
+     - 1
+     - Slot taken by the apply pulse ``ftd_csr_apply``
+   * - ftd_csr_apply_shared
+     - ``ftd_csr``
+     - all
+     - 1
+     - The apply also took the shared registers; only this restarts the
+       synchronizer
+   * - ftd_csr_pi_base
+     - ``ftd_csr``
+     - ``ftd_pi``
+     - 2 x 11
+     - First RAM word of the table region of slot s
+   * - ftd_ring_head_slot
+     - ``ftd_ring``
+     - ``ftd_ctl_sched``
+     - 1
+     - Slot of the frame at the queue head
+   * - ftd_ring_drop_slot
+     - ``ftd_ring``
+     - ``ftd_csr``
+     - 1
+     - Slot of the dropped frame, with ``ftd_ring_drop_valid``
+   * - ftd_ctl_slot
+     - ``ftd_ctl_sched``
+     - engines
+     - 1
+     - Slot of the job, latched with ``ftd_ctl_bound``
+   * - ftd_ctl_ctx_slot
+     - ``ftd_ctl_sched``
+     - checkers
+     - 1
+     - Slot of the job, with ``ftd_ctl_ctx_valid``
+   * - ftd_eng_slot
+     - engines
+     - ``ftd_pi``
+     - ENGINES
+     - Decode slot of engine e
+   * - ftd_eng_done_slot
+     - engines
+     - ``ftd_out``
+     - ENGINES
+     - Slot of the result, with ``ftd_eng_done``
+   * - ftd_out_frame_slot
+     - ``ftd_out``
+     - ``ftd_csr``
+     - 1
+     - Slot of the frame record, with ``ftd_out_frame_left``
+   * - ftd_pi_load_done
+     - ``ftd_pi``
+     - ``ftd_csr``
+     - 1
+     - Pulse when a table load or commit has been taken
+
+The plumbing checker follows every frame's slot from the descriptor to its
+job or drop and from the result to its record header, and it checks the
+record's N and payload length against that slot.
+
+Added flops
+~~~~~~~~~~~
+
+``make synth`` reports the cells of every unit. The table lists what each
+unit adds for the second slot. The flop counts are filled in from its report.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Added state
+     - Flops
+   * - ``ftd_csr``
+     - Second code profile, shadow and active, its derived values, slot state
+       and per-slot frame counts
+     -
+   * - ``ftd_in``, ``ftd_sync``
+     - Slot bit along the capture path, slot of each candidate and of the
+       frame in tracking, constants derived from the second codeword length
+     -
+   * - ``ftd_ring``
+     - Slot bit in each of the 32 queue entries (32 bits), the slot in the
+       descriptor stage, the sampled head and the drop report
+     -
+   * - ``ftd_ctl_sched``
+     - Slot of the job and of the output context
+     -
+   * - Engine (each)
+     - Copy and decode slots, per-slot constants derived at an apply
+     -
+   * - ``ftd_pi``
+     - Table base of each slot and decode slot of each engine
+     -
+   * - ``ftd_out``
+     - Slot of each decision bank, low bits of the record's N, slot in the
+       record summary queue, frame record event slot
+     -
