@@ -239,7 +239,11 @@ level.
        stopped and flushed after a frame's end with the part-filled word
        written and a second flush in the same word, reset in mid-traffic
        with a beat and a frame right after it, a frame that spans the wrap
-       of the symbol index
+       of the symbol index, frames of both code slots in every phase, and
+       alternating and random slots with their own codeword lengths and
+       iteration maxima, with and without the budget table, where the
+       length, bound, job slot, context slot and drop slot follow each
+       frame's own slot
    * - ``test-ring-large-r4``, ``test-ring-small-r4``
      - ``ftd_ring`` at ``RADIX`` = 4 and the scheduler, ``tb_ftd_ring.sv``
      - The cases of ``test-ring-large`` and ``test-ring-small`` with 16
@@ -252,7 +256,9 @@ level.
        a held egress, which is split into records of 65,535 frames and then
        released, the largest N back to back,
        random backpressure, reset in mid-traffic with a frame in the first
-       cycle after it
+       cycle after it, frames of both code slots with their own N, where the
+       header, payload length, tail mask, slot in word 5 and frame record
+       event follow each record's own slot
    * - ``model_selftest``
      - Reference model
      - Model against the encoder and the profile cases
