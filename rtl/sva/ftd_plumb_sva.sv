@@ -184,9 +184,9 @@ module ftd_plumb_sva #(
   always_comb begin
     head_known = start_queue.size() > 0;
     head_start = head_known ? start_queue[0] : '0;
-    head_time = head_known ? time_queue[0] : '0;
-    head_slot = head_known ? slot_queue[0] : 1'b0;
-    in_flight = start_queue.size();
+    head_time  = head_known ? time_queue[0] : '0;
+    head_slot  = head_known ? slot_queue[0] : 1'b0;
+    in_flight  = start_queue.size();
   end
 
   // Follow the symbols committed to the ring RAM
@@ -287,7 +287,11 @@ module ftd_plumb_sva #(
       handed_slots.delete();
     end else begin
       if (egress_beat && (word_index == 0)) begin
-        for (int frame = 0; frame < ((m_axis_tdata[31:28] == 4'd2) ? int'(m_axis_tdata[15:0]) : 1); frame++) begin
+        for (
+            int frame = 0;
+            frame < ((m_axis_tdata[31:28] == 4'd2) ? int'(m_axis_tdata[15:0]) : 1);
+            frame++
+        ) begin
           if (handed_slots.size() > 0) begin
             void'(handed_slots.pop_front());
           end

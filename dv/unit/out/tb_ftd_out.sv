@@ -584,8 +584,12 @@ module tb_ftd_out;
         fail($sformatf("frame event %0b, expected %0b", frame_left, expect_frame_left));
       end else if (frame_left && ((frame_iter != expect_iter) || (crc_fail != expect_crc_fail) ||
                                   (frame_slot != expect_slot))) begin
-        fail($sformatf("frame event with %0d iterations, CRC fail %0b and slot %0b", frame_iter,
-                       crc_fail, frame_slot));
+        fail($sformatf(
+             "frame event with %0d iterations, CRC fail %0b and slot %0b",
+             frame_iter,
+             crc_fail,
+             frame_slot
+             ));
       end
       if (!frame_left && crc_fail) begin
         fail("CRC fail event without a frame event");
@@ -808,7 +812,7 @@ module tb_ftd_out;
     $display("[%0d] phase drops: drops interleaved, random backpressure", cycle);
     traffic();
     set_n(14'd1000);
-    drop_percent = 30;
+    drop_percent  = 30;
     ready_percent = 60;
     stall_percent = 1;
     repeat (40000) @(posedge clk);
@@ -846,8 +850,8 @@ module tb_ftd_out;
       drain($sformatf("slots %0d, N %0d and %0d", round, slot_n[0], slot_n[1]));
     end
     if ((slot_records[0] == 0) || (slot_records[1] == 0)) begin
-      fail($sformatf("frame records of slot 0: %0d, of slot 1: %0d", slot_records[0],
-                     slot_records[1]));
+      fail($sformatf(
+           "frame records of slot 0: %0d, of slot 1: %0d", slot_records[0], slot_records[1]));
     end
 
     // Largest N, frames back to back
@@ -855,7 +859,7 @@ module tb_ftd_out;
     traffic();
     set_n(14'd8920);
     event_percent = 2;
-    drop_percent = 10;
+    drop_percent  = 10;
     ready_percent = 90;
     repeat (40000) @(posedge clk);
     drain("long");
@@ -874,8 +878,11 @@ module tb_ftd_out;
     repeat (12000) @(posedge clk);
     drain("saturate");
     if (saturated_records <= RUN_QUEUE) begin
-      fail($sformatf("%0d drop records at the count limit, expected more than %0d", saturated_records,
-                     RUN_QUEUE));
+      fail($sformatf(
+           "%0d drop records at the count limit, expected more than %0d",
+           saturated_records,
+           RUN_QUEUE
+           ));
     end
     if (split_records == 0) begin
       fail("no run was split into several drop records");

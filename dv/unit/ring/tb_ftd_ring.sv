@@ -585,8 +585,9 @@ module tb_ftd_ring;
     end
     if (copy_first) begin
       if (job_slot !== f_slot[copy_seq]) begin
-        fail($sformatf("frame %0d job in slot %0b, accepted in slot %0b", copy_seq, job_slot,
-                       f_slot[copy_seq]));
+        fail($sformatf(
+             "frame %0d job in slot %0b, accepted in slot %0b", copy_seq, job_slot, f_slot[copy_seq]
+             ));
       end
       slot_copies[f_slot[copy_seq]]++;
       bounds_seen[bound] = 1'b1;
@@ -674,8 +675,12 @@ module tb_ftd_ring;
                  ));
           end
           if (drop_slot !== f_slot[popped]) begin
-            fail($sformatf("drop of frame %0d in slot %0b, accepted in slot %0b", popped, drop_slot,
-                           f_slot[popped]));
+            fail($sformatf(
+                 "drop of frame %0d in slot %0b, accepted in slot %0b",
+                 popped,
+                 drop_slot,
+                 f_slot[popped]
+                 ));
           end
           slot_drops[f_slot[popped]]++;
           if (int'(age) >= GUARD_DIST) begin
@@ -703,8 +708,12 @@ module tb_ftd_ring;
             fail($sformatf("frame %0d context bank %0b", ctx_seq, ctx_bank));
           end
           if (ctx_slot !== f_slot[ctx_seq]) begin
-            fail($sformatf("frame %0d context slot %0b, accepted in slot %0b", ctx_seq, ctx_slot,
-                           f_slot[ctx_seq]));
+            fail($sformatf(
+                 "frame %0d context slot %0b, accepted in slot %0b",
+                 ctx_seq,
+                 ctx_slot,
+                 f_slot[ctx_seq]
+                 ));
           end
           if ((ctx_time !== f_time[ctx_seq]) || (ctx_snr !== f_snr[ctx_seq]) || (ctx_slip !== f_slip[ctx_seq]) ||
               (ctx_flags !== f_flags[ctx_seq])) begin
@@ -773,8 +782,12 @@ module tb_ftd_ring;
           ctx_expect_engine = target;
           ctx_expect_bank = eng_next_bank[target];
           if (head_slot !== f_slot[popped]) begin
-            fail($sformatf("frame %0d assigned from the head in slot %0b, accepted in slot %0b",
-                           popped, head_slot, f_slot[popped]));
+            fail($sformatf(
+                 "frame %0d assigned from the head in slot %0b, accepted in slot %0b",
+                 popped,
+                 head_slot,
+                 f_slot[popped]
+                 ));
           end
           bound_masks.push_back(bound_window(f_slot[popped]));
           popped++;
@@ -1256,8 +1269,14 @@ module tb_ftd_ring;
       decode_min = 5;
       decode_max = (round % 2 == 1) ? 6000 : 300;
       repeat (40000) @(posedge clk);
-      drain($sformatf("slots %0d, lengths %0d and %0d, maxima %0d and %0d", round, slot_len[0],
-                      slot_len[1], slot_iter_max[0], slot_iter_max[1]));
+      drain($sformatf(
+            "slots %0d, lengths %0d and %0d, maxima %0d and %0d",
+            round,
+            slot_len[0],
+            slot_len[1],
+            slot_iter_max[0],
+            slot_iter_max[1]
+            ));
     end
     budget = '0;
     slot_iter_max[0] = 6'd8;
@@ -1328,7 +1347,8 @@ module tb_ftd_ring;
     // verilator lint_on MULTIDRIVEN
     drive_beat();
     resets_done++;
-    $display("[%0d] wrap: index base %h, first frame at written %0d", cycle, index_base, next_start);
+    $display("[%0d] wrap: index base %h, first frame at written %0d", cycle, index_base,
+             next_start);
     repeat (20000) @(posedge clk);
     drain("wrap");
     if (issued < 10) begin
