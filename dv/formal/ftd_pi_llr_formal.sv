@@ -107,6 +107,7 @@ module ftd_pi_llr_formal #(
   logic [1:0] addr_ready;
   logic [2*FTD_PI_ENTRY_W-1:0] addr_data;
   logic [1:0] addr_err;
+  logic pi_load_done;
   logic pi_rd_done;
   logic [FTD_PI_ENTRY_W-1:0] pi_rd_data;
   logic [FTD_PI_FLAGS_W-1:0] pi_rd_flags;
@@ -125,11 +126,14 @@ module ftd_pi_llr_formal #(
   ) u_pi (
       .clk(clk),
       .rst_n(rst_n),
-      .ftd_csr_n(N_VALUE),
+      .ftd_csr_n({N_VALUE, N_VALUE}),
+      .ftd_csr_pi_base({(2 * FTD_PI_ADDR_W) {1'b0}}),
+      .ftd_eng_slot(2'b00),
       .ftd_csr_pi_load_valid(1'b0),
       .ftd_csr_pi_load_index({FTD_N_W{1'b0}}),
       .ftd_csr_pi_load_data({FTD_PI_ENTRY_W{1'b0}}),
       .ftd_csr_pi_commit(1'b0),
+      .ftd_pi_load_done(pi_load_done),
       .ftd_csr_pi_inject({FTD_PI_INJECT_W{1'b0}}),
       .ftd_csr_pi_rd_valid(read_valid),
       .ftd_csr_pi_rd_index(read_index),
@@ -449,7 +453,7 @@ module ftd_pi_llr_formal #(
   // Check the accesses of the half
   always @(*) begin
     if (rst_n) begin
-      if (u_pi.ram_en && !u_pi.ram_we && !u_pi.read_pending) begin
+      if (u_pi.ram_en && !u_pi.register_grant) begin
         assert (u_pi.ram_addr < FTD_PI_ADDR_W'(WORDS));
       end
       if (read_en) begin
@@ -501,7 +505,7 @@ module ftd_pi_llr_formal #(
   assign stream_word = u_pi.g_stream[0].u_stream.word_index;
   assign stream_count = u_pi.g_stream[0].u_stream.count;
   assign stream_inflight = u_pi.g_stream[0].u_stream.inflight;
-  assign stream_slot = u_pi.g_stream[0].u_stream.slot;
+  assign stream_slot = u_pi.g_stream[0].u_stream.position;
   assign stream_head = u_pi.g_stream[0].u_stream.entries[u_pi.g_stream[0].u_stream.read_ptr];
   assign stream_next = u_pi.g_stream[0].u_stream.entries[!u_pi.g_stream[0].u_stream.read_ptr];
   assign own_s1 = u_pi.read_s1 && !u_pi.csr_s1 && (u_pi.engine_s1 == 1'b0);
@@ -672,6 +676,7 @@ module ftd_pi_llr_formal #(
         assert (u_pi.g_stream[engine].u_stream.count + u_pi.g_stream[engine].u_stream.inflight <= 2'd2);
         assert (u_pi.g_stream[engine].u_stream.write_ptr ==
                 (u_pi.g_stream[engine].u_stream.read_ptr ^ u_pi.g_stream[engine].u_stream.count[0]));
+        assert (u_pi.g_stream[engine].u_stream.code_slot == 1'b0);
         assert (u_pi.g_stream[engine].u_stream.word_index <= LAST_WORD + 1'b1);
         if (u_pi.g_stream[engine].u_stream.fetch_more) begin
           assert (u_pi.g_stream[engine].u_stream.word_index <= LAST_WORD);
@@ -684,7 +689,8 @@ module ftd_pi_llr_formal #(
         end
       end
       if (settled) begin
-        assert (u_pi.last_index == N_VALUE - 1'b1);
+        assert ({u_pi.g_region[0].last_word, u_pi.g_region[0].last_position} == N_VALUE - 1'b1);
+        assert ({u_pi.g_region[1].last_word, u_pi.g_region[1].last_position} == N_VALUE - 1'b1);
       end
     end
   end

@@ -7,10 +7,13 @@ module ftd_pi #(
     clk,
     rst_n,
     ftd_csr_n,
+    ftd_csr_pi_base,
+    ftd_eng_slot,
     ftd_csr_pi_load_valid,
     ftd_csr_pi_load_index,
     ftd_csr_pi_load_data,
     ftd_csr_pi_commit,
+    ftd_pi_load_done,
     ftd_csr_pi_inject,
     ftd_csr_pi_rd_valid,
     ftd_csr_pi_rd_index,
@@ -31,16 +34,22 @@ module ftd_pi #(
   `include "ftd_eng_defs.vh"
 
   localparam integer STEPS = RADIX / 2;
+  localparam integer SLOTS = 2;
   localparam integer ENGINE_W = (ENGINES > 1) ? $clog2(ENGINES) : 1;
-  localparam [FTD_PI_SLOT_W-1:0] SLOT_END = {FTD_PI_SLOT_W{1'b1}};
+  localparam integer REQUESTERS = ENGINES + 1;
+  localparam integer REGISTER_PORT = ENGINES;
+  localparam [FTD_PI_SLOT_W-1:0] POSITION_END = {FTD_PI_SLOT_W{1'b1}};
 
   input wire clk;
   input wire rst_n;
-  input wire [FTD_N_W-1:0] ftd_csr_n;
+  input wire [SLOTS*FTD_N_W-1:0] ftd_csr_n;
+  input wire [SLOTS*FTD_PI_ADDR_W-1:0] ftd_csr_pi_base;
+  input wire [ENGINES-1:0] ftd_eng_slot;
   input wire ftd_csr_pi_load_valid;
   input wire [FTD_N_W-1:0] ftd_csr_pi_load_index;
   input wire [FTD_PI_ENTRY_W-1:0] ftd_csr_pi_load_data;
   input wire ftd_csr_pi_commit;
+  output reg ftd_pi_load_done;
   input wire [FTD_PI_INJECT_W-1:0] ftd_csr_pi_inject;
   input wire ftd_csr_pi_rd_valid;
   input wire [FTD_N_W-1:0] ftd_csr_pi_rd_index;
@@ -62,7 +71,7 @@ module ftd_pi #(
   reg write_pending;
   reg [FTD_PI_ADDR_W-1:0] write_word;
   reg [FTD_PI_CODE_W-1:0] write_code;
-  wire [FTD_PI_SLOT_W-1:0] load_slot;
+  wire [FTD_PI_SLOT_W-1:0] load_position;
   wire [FTD_PI_DATA_W-1:0] merged_data;
   wire [FTD_PI_ADDR_W-1:0] merged_word;
   wire write_trigger;
@@ -74,26 +83,28 @@ module ftd_pi #(
   reg read_pending;
   reg [FTD_N_W-1:0] read_index;
 
-  // Stream geometry
-  reg [FTD_N_W-1:0] last_index;
-  wire [FTD_PI_ADDR_W-1:0] last_word;
-  wire [FTD_PI_SLOT_W-1:0] last_slot;
+  // Region of each slot
+  wire [SLOTS*FTD_PI_ADDR_W-1:0] last_words;
+  wire [SLOTS*FTD_PI_SLOT_W-1:0] last_positions;
 
   // Port arbitration
-  reg [ENGINES-1:0] rr_mask;
+  reg [REQUESTERS-1:0] rr_mask;
   reg [ENGINE_W-1:0] grant_engine;
   integer engine_index;
-  wire [ENGINES-1:0] masked_request;
-  wire [ENGINES-1:0] pick;
-  wire [ENGINES-1:0] grant_onehot;
-  wire [ENGINES-1:0] grant_and_below;
+  wire [REQUESTERS-1:0] port_request;
+  wire [REQUESTERS-1:0] masked_request;
+  wire [REQUESTERS-1:0] pick;
+  wire [REQUESTERS-1:0] grant_onehot;
+  wire [REQUESTERS-1:0] grant_and_below;
   wire grant_found;
+  wire register_request;
+  wire register_grant;
+  wire store_grant;
   wire [ENGINES-1:0] fetch_request;
   wire [ENGINES-1:0] fetch_grant;
   wire [ENGINES*FTD_PI_ADDR_W-1:0] fetch_word;
   wire [ENGINES-1:0] fetch_last;
   wire [ENGINES*FTD_PI_EPOCH_W-1:0] fetch_epoch;
-  wire engine_read;
   wire ram_en;
   wire ram_we;
   wire [FTD_PI_ADDR_W-1:0] ram_addr;
@@ -105,13 +116,13 @@ module ftd_pi #(
   reg [ENGINE_W-1:0] engine_s1;
   reg [FTD_PI_EPOCH_W-1:0] epoch_s1;
   reg last_s1;
-  reg [FTD_PI_SLOT_W-1:0] slot_s1;
+  reg [FTD_PI_SLOT_W-1:0] position_s1;
   reg read_s2;
   reg csr_s2;
   reg [ENGINE_W-1:0] engine_s2;
   reg [FTD_PI_EPOCH_W-1:0] epoch_s2;
   reg last_s2;
-  reg [FTD_PI_SLOT_W-1:0] slot_s2;
+  reg [FTD_PI_SLOT_W-1:0] position_s2;
   reg [FTD_PI_DATA_W-1:0] data_s2;
   reg [FTD_PI_SYN_W-1:0] syndrome_s2;
   reg parity_error_s2;
@@ -121,19 +132,19 @@ module ftd_pi #(
   wire uncorrectable_s2;
 
   // Merge the entry being loaded into the staged word
-  assign load_slot = ftd_csr_pi_load_index[FTD_PI_SLOT_W-1:0];
+  assign load_position = ftd_csr_pi_load_index[FTD_PI_SLOT_W-1:0];
   assign merged_word = ftd_csr_pi_load_valid ? ftd_csr_pi_load_index[FTD_N_W-1:FTD_PI_SLOT_W] : stage_word;
 
-  genvar slot_index;
+  genvar position;
   generate
-    for (slot_index = 0; slot_index < FTD_PI_PER_WORD; slot_index = slot_index + 1) begin : g_merge
-      assign merged_data[slot_index*FTD_PI_ENTRY_W+:FTD_PI_ENTRY_W] =
-          (ftd_csr_pi_load_valid && (load_slot == slot_index)) ?
-          ftd_csr_pi_load_data : stage_data[slot_index*FTD_PI_ENTRY_W+:FTD_PI_ENTRY_W];
+    for (position = 0; position < FTD_PI_PER_WORD; position = position + 1) begin : g_merge
+      assign merged_data[position*FTD_PI_ENTRY_W+:FTD_PI_ENTRY_W] =
+          (ftd_csr_pi_load_valid && (load_position == position)) ?
+          ftd_csr_pi_load_data : stage_data[position*FTD_PI_ENTRY_W+:FTD_PI_ENTRY_W];
     end
   endgenerate
 
-  assign write_trigger = (ftd_csr_pi_load_valid && (load_slot == SLOT_END)) || ftd_csr_pi_commit;
+  assign write_trigger = (ftd_csr_pi_load_valid && (load_position == POSITION_END)) || ftd_csr_pi_commit;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,16 +175,14 @@ module ftd_pi #(
     end
   endgenerate
 
-  // Hold the word for the next cycle
-  // A register read requested with or before the store's trigger takes the
-  // port first and the store waits one cycle, so the read never sees a word
-  // stored after its request. Stores are at least two cycles apart, so the
-  // held word is written before the next one replaces it.
+  // Hold the word until the port is granted
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_pending <= 1'b0;
-    end else begin
-      write_pending <= write_trigger || (write_pending && read_pending);
+    end else if (write_trigger) begin
+      write_pending <= 1'b1;
+    end else if (store_grant) begin
+      write_pending <= 1'b0;
     end
   end
 
@@ -184,34 +193,64 @@ module ftd_pi #(
     end
   end
 
-  // Serve a register read in the next cycle
+  // Hold a register read until the port is granted
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_pending <= 1'b0;
       read_index   <= {FTD_N_W{1'b0}};
-    end else begin
-      read_pending <= ftd_csr_pi_rd_valid;
-      if (ftd_csr_pi_rd_valid) read_index <= ftd_csr_pi_rd_index;
+    end else if (ftd_csr_pi_rd_valid) begin
+      read_pending <= 1'b1;
+      read_index   <= ftd_csr_pi_rd_index;
+    end else if (register_grant) begin
+      read_pending <= 1'b0;
     end
   end
 
-  // Stream geometry from N
+  // Report a load once it is staged or its word is written
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_index <= {FTD_N_W{1'b0}};
+      ftd_pi_load_done <= 1'b0;
     end else begin
-      last_index <= ftd_csr_n - 1'b1;
+      ftd_pi_load_done <= (ftd_csr_pi_load_valid && !write_trigger) || store_grant;
     end
   end
 
-  assign last_word = last_index[FTD_N_W-1:FTD_PI_SLOT_W];
-  assign last_slot = last_index[FTD_PI_SLOT_W-1:0];
+  // Last word and position of each region
+  genvar slot;
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_region
+      reg [FTD_PI_ADDR_W-1:0] last_word;
+      reg [FTD_PI_SLOT_W-1:0] last_position;
+      wire [FTD_N_W-1:0] last_index;
+
+      assign last_index = ftd_csr_n[slot*FTD_N_W+:FTD_N_W] - 1'b1;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          last_word <= {FTD_PI_ADDR_W{1'b0}};
+          last_position <= {FTD_PI_SLOT_W{1'b0}};
+        end else begin
+          last_word <= ftd_csr_pi_base[slot*FTD_PI_ADDR_W+:FTD_PI_ADDR_W] +
+              last_index[FTD_N_W-1:FTD_PI_SLOT_W];
+          last_position <= last_index[FTD_PI_SLOT_W-1:0];
+        end
+      end
+
+      assign last_words[slot*FTD_PI_ADDR_W+:FTD_PI_ADDR_W] = last_word;
+      assign last_positions[slot*FTD_PI_SLOT_W+:FTD_PI_SLOT_W] = last_position;
+    end
+  endgenerate
 
   // Grant the lowest requester above the last grant, else the lowest one
-  assign masked_request = fetch_request & rr_mask;
-  assign pick = (|masked_request) ? masked_request : fetch_request;
+  // The register port is the highest requester, so every requester waits at
+  // most one grant of each other one, and with no register access pending
+  // the engines see the round robin they would see alone.
+  assign register_request = write_pending || read_pending;
+  assign port_request = {register_request, fetch_request};
+  assign masked_request = port_request & rr_mask;
+  assign pick = (|masked_request) ? masked_request : port_request;
   assign grant_onehot = pick & ~(pick - 1'b1);
-  assign grant_found = |fetch_request;
+  assign grant_found = |port_request;
   assign grant_and_below = grant_onehot | (grant_onehot - 1'b1);
 
   always @(*) begin
@@ -223,23 +262,23 @@ module ftd_pi #(
     end
   end
 
-  assign engine_read = grant_found && !write_pending && !read_pending;
-  assign fetch_grant = engine_read ? grant_onehot : {ENGINES{1'b0}};
+  assign register_grant = grant_onehot[REGISTER_PORT];
+  assign store_grant = register_grant && !read_pending;
+  assign fetch_grant = grant_onehot[ENGINES-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rr_mask <= {ENGINES{1'b0}};
-    end else if (engine_read) begin
+      rr_mask <= {REQUESTERS{1'b0}};
+    end else if (grant_found) begin
       rr_mask <= ~grant_and_below;
     end
   end
 
   // Drive the single port
-  assign ram_en = write_pending || read_pending || engine_read;
-  assign ram_we = write_pending && !read_pending;
-  assign ram_addr = read_pending ? read_index[FTD_N_W-1:FTD_PI_SLOT_W] :
-      write_pending ? write_word :
-      fetch_word[grant_engine*FTD_PI_ADDR_W+:FTD_PI_ADDR_W];
+  assign ram_en = grant_found;
+  assign ram_we = store_grant;
+  assign ram_addr = !register_grant ? fetch_word[grant_engine*FTD_PI_ADDR_W+:FTD_PI_ADDR_W] :
+      read_pending ? read_index[FTD_N_W-1:FTD_PI_SLOT_W] : write_word;
 
   ftd_ram_sp #(
       .WIDTH(FTD_PI_CODE_W),
@@ -266,11 +305,11 @@ module ftd_pi #(
   end
 
   always @(posedge clk) begin
-    csr_s1 <= read_pending;
+    csr_s1 <= register_grant;
     engine_s1 <= grant_engine;
     epoch_s1 <= fetch_epoch[grant_engine*FTD_PI_EPOCH_W+:FTD_PI_EPOCH_W];
     last_s1 <= fetch_last[grant_engine];
-    slot_s1 <= read_index[FTD_PI_SLOT_W-1:0];
+    position_s1 <= read_index[FTD_PI_SLOT_W-1:0];
   end
 
   // Compute the syndrome of the word read
@@ -284,7 +323,7 @@ module ftd_pi #(
     engine_s2 <= engine_s1;
     epoch_s2 <= epoch_s1;
     last_s2 <= last_s1;
-    slot_s2 <= slot_s1;
+    position_s2 <= position_s1;
     data_s2 <= ram_rdata[FTD_PI_DATA_W-1:0];
     syndrome_s2 <= read_check_s1 ^ ram_rdata[FTD_PI_CHECK_LSB+:FTD_PI_SYN_W];
     parity_error_s2 <= ^ram_rdata;
@@ -311,7 +350,7 @@ module ftd_pi #(
     end else begin
       ftd_pi_rd_done <= read_s2 && csr_s2;
       if (read_s2 && csr_s2) begin
-        ftd_pi_rd_data  <= fixed_s2[slot_s2*FTD_PI_ENTRY_W+:FTD_PI_ENTRY_W];
+        ftd_pi_rd_data  <= fixed_s2[position_s2*FTD_PI_ENTRY_W+:FTD_PI_ENTRY_W];
         ftd_pi_rd_flags <= {uncorrectable_s2, corrected_s2};
       end
       ftd_pi_ecc_corr   <= read_s2 && corrected_s2;
@@ -324,12 +363,15 @@ module ftd_pi #(
   generate
     for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_stream
       ftd_pi_stream #(
-          .RADIX(RADIX)
+          .RADIX(RADIX),
+          .SLOTS(SLOTS)
       ) u_stream (
           .clk(clk),
           .rst_n(rst_n),
-          .last_word(last_word),
-          .last_slot(last_slot),
+          .first_words(ftd_csr_pi_base),
+          .last_words(last_words),
+          .last_positions(last_positions),
+          .slot_select(ftd_eng_slot[engine]),
           .restart(ftd_seq_pi_restart[engine]),
           .flush(ftd_seq_pi_flush[engine]),
           .fetch_request(fetch_request[engine]),

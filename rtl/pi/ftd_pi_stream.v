@@ -1,12 +1,15 @@
 // Permutation prefetch stream of one engine
 
 module ftd_pi_stream #(
-    parameter RADIX = 2
+    parameter RADIX = 2,
+    parameter SLOTS = 2
 ) (
     clk,
     rst_n,
-    last_word,
-    last_slot,
+    first_words,
+    last_words,
+    last_positions,
+    slot_select,
     restart,
     flush,
     fetch_request,
@@ -37,14 +40,17 @@ module ftd_pi_stream #(
   localparam integer ENTRY_ERR = FTD_PI_DATA_W;
   localparam integer ENTRY_LAST = FTD_PI_DATA_W + 1;
   localparam [COUNT_W-1:0] FIFO_FULL = FIFO_WORDS[COUNT_W-1:0];
-  localparam [FTD_PI_SLOT_W-1:0] SLOT_END = {FTD_PI_SLOT_W{1'b1}};
-  localparam [FTD_PI_SLOT_W-1:0] SLOT_STEP = STEPS[FTD_PI_SLOT_W-1:0];
-  localparam [FTD_PI_SLOT_W-1:0] PAIR_MASK = SLOT_STEP - 1'b1;
+  localparam integer SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+  localparam [FTD_PI_SLOT_W-1:0] POSITION_END = {FTD_PI_SLOT_W{1'b1}};
+  localparam [FTD_PI_SLOT_W-1:0] POSITION_STEP = STEPS[FTD_PI_SLOT_W-1:0];
+  localparam [FTD_PI_SLOT_W-1:0] PAIR_MASK = POSITION_STEP - 1'b1;
 
   input wire clk;
   input wire rst_n;
-  input wire [FTD_PI_ADDR_W-1:0] last_word;
-  input wire [FTD_PI_SLOT_W-1:0] last_slot;
+  input wire [SLOTS*FTD_PI_ADDR_W-1:0] first_words;
+  input wire [SLOTS*FTD_PI_ADDR_W-1:0] last_words;
+  input wire [SLOTS*FTD_PI_SLOT_W-1:0] last_positions;
+  input wire [SLOT_W-1:0] slot_select;
   input wire restart;
   input wire flush;
   output wire fetch_request;
@@ -70,7 +76,8 @@ module ftd_pi_stream #(
   reg [COUNT_W-1:0] count;
   reg [PTR_W-1:0] write_ptr;
   reg [PTR_W-1:0] read_ptr;
-  reg [FTD_PI_SLOT_W-1:0] slot;
+  reg [FTD_PI_SLOT_W-1:0] position;
+  reg [SLOT_W-1:0] code_slot;
   reg [ENTRY_W-1:0] entries[0:FIFO_WORDS-1];
 
   wire [COUNT_W:0] committed;
@@ -78,7 +85,15 @@ module ftd_pi_stream #(
   wire pop;
   wire take;
   wire [ENTRY_W-1:0] head;
-  wire [FTD_PI_SLOT_W-1:0] end_slot;
+  wire [FTD_PI_SLOT_W-1:0] end_position;
+  wire [FTD_PI_ADDR_W-1:0] first_word;
+  wire [FTD_PI_ADDR_W-1:0] last_word;
+  wire [FTD_PI_SLOT_W-1:0] last_position;
+
+  // Region of the slot taken at the restart
+  assign first_word = first_words[slot_select*FTD_PI_ADDR_W+:FTD_PI_ADDR_W];
+  assign last_word = last_words[code_slot*FTD_PI_ADDR_W+:FTD_PI_ADDR_W];
+  assign last_position = last_positions[code_slot*FTD_PI_SLOT_W+:FTD_PI_SLOT_W];
 
   // Ask for a word while the FIFO has room for everything in flight
   assign committed = {1'b0, count} + {{(COUNT_W + 1 - FTD_PI_INFLIGHT_W) {1'b0}}, inflight};
@@ -99,11 +114,13 @@ module ftd_pi_stream #(
       epoch <= {FTD_PI_EPOCH_W{1'b0}};
       fetch_more <= 1'b0;
       word_index <= {FTD_PI_ADDR_W{1'b0}};
+      code_slot <= {SLOT_W{1'b0}};
     end else if (restart) begin
       active <= 1'b1;
       epoch <= epoch + 1'b1;
       fetch_more <= 1'b1;
-      word_index <= {FTD_PI_ADDR_W{1'b0}};
+      word_index <= first_word;
+      code_slot <= slot_select;
     end else if (flush) begin
       active <= 1'b0;
       epoch <= epoch + 1'b1;
@@ -126,16 +143,16 @@ module ftd_pi_stream #(
   end
 
   // Hand out entries of the head word
-  // At radix-4 a transfer carries an even slot and the one above it, so the
-  // word ends with the transfer that holds its last slot.
+  // At radix-4 a transfer carries an even position and the one above it, so
+  // the word ends with the transfer that holds its last position.
   assign head = entries[read_ptr];
-  assign end_slot = head[ENTRY_LAST] ? last_slot : SLOT_END;
+  assign end_position = head[ENTRY_LAST] ? last_position : POSITION_END;
   assign addr_valid = (count != {COUNT_W{1'b0}});
   assign addr_err = {STEPS{head[ENTRY_ERR]}};
   assign addr_data = head[ENTRY_ERR] ? {(STEPS * FTD_PI_ENTRY_W) {1'b0}} :
-      head[slot*FTD_PI_ENTRY_W+:STEPS*FTD_PI_ENTRY_W];
+      head[position*FTD_PI_ENTRY_W+:STEPS*FTD_PI_ENTRY_W];
   assign take = addr_valid && addr_ready;
-  assign pop = take && ((slot | PAIR_MASK) == (end_slot | PAIR_MASK));
+  assign pop = take && ((position | PAIR_MASK) == (end_position | PAIR_MASK));
 
   // FIFO pointers
   always @(posedge clk or negedge rst_n) begin
@@ -143,12 +160,12 @@ module ftd_pi_stream #(
       count <= {COUNT_W{1'b0}};
       write_ptr <= {PTR_W{1'b0}};
       read_ptr <= {PTR_W{1'b0}};
-      slot <= {FTD_PI_SLOT_W{1'b0}};
+      position <= {FTD_PI_SLOT_W{1'b0}};
     end else if (restart || flush) begin
       count <= {COUNT_W{1'b0}};
       write_ptr <= {PTR_W{1'b0}};
       read_ptr <= {PTR_W{1'b0}};
-      slot <= {FTD_PI_SLOT_W{1'b0}};
+      position <= {FTD_PI_SLOT_W{1'b0}};
     end else begin
       if (push) begin
         write_ptr <= write_ptr + 1'b1;
@@ -162,9 +179,9 @@ module ftd_pi_stream #(
         count <= count - 1'b1;
       end
       if (pop) begin
-        slot <= {FTD_PI_SLOT_W{1'b0}};
+        position <= {FTD_PI_SLOT_W{1'b0}};
       end else if (take) begin
-        slot <= slot + SLOT_STEP;
+        position <= position + POSITION_STEP;
       end
     end
   end

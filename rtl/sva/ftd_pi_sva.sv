@@ -1,12 +1,17 @@
 // Permutation prefetch checker
 
 module ftd_pi_sva #(
-    parameter int RADIX = 2
+    parameter int RADIX = 2,
+    parameter int SLOTS = 2
 ) (
     clk,
     rst_n,
+    first_words,
     last_word,
-    last_slot,
+    last_position,
+    slot_select,
+    code_slot,
+    active,
     restart,
     flush,
     fetch_request,
@@ -30,11 +35,16 @@ module ftd_pi_sva #(
   localparam int STEPS = RADIX / 2;
   localparam int FIFO_WORDS = (RADIX == 4) ? FTD_R4_PI_FIFO_WORDS : FTD_PI_FIFO_WORDS;
   localparam int COUNT_W = $clog2(FIFO_WORDS + 1);
+  localparam int SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
 
   input logic clk;
   input logic rst_n;
+  input logic [SLOTS*FTD_PI_ADDR_W-1:0] first_words;
   input logic [FTD_PI_ADDR_W-1:0] last_word;
-  input logic [FTD_PI_SLOT_W-1:0] last_slot;
+  input logic [FTD_PI_SLOT_W-1:0] last_position;
+  input logic [SLOT_W-1:0] slot_select;
+  input logic [SLOT_W-1:0] code_slot;
+  input logic active;
   input logic restart;
   input logic flush;
   input logic fetch_request;
@@ -52,8 +62,13 @@ module ftd_pi_sva #(
 
   logic [FTD_N_W:0] taken;
   logic [FTD_N_W:0] stream_length;
+  logic [FTD_PI_ADDR_W-1:0] first_word;
+  logic [FTD_PI_ADDR_W-1:0] region_words;
 
-  assign stream_length = {last_word, last_slot} + 1'b1;
+  // Region of the stream's slot
+  assign first_word = first_words[code_slot*FTD_PI_ADDR_W+:FTD_PI_ADDR_W];
+  assign region_words = last_word - first_word;
+  assign stream_length = {region_words, last_position} + 1'b1;
 
   // Entries handed out since the last restart
   always_ff @(posedge clk or negedge rst_n) begin
@@ -82,9 +97,18 @@ module ftd_pi_sva #(
   a_return_was_granted :
   assert property (@(posedge clk) disable iff (!rst_n) return_any |-> inflight != 0);
 
-  // Fetches stay inside the table
-  a_fetch_in_table :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_request |-> fetch_word <= last_word);
+  // Fetches stay inside the region of the stream's slot
+  a_fetch_in_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_request |-> (fetch_word >= first_word) && (fetch_word <= last_word));
+
+  a_region_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n) active |-> last_word >= first_word);
+
+  // The engine keeps its slot while its stream runs
+  a_slot_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active && !restart && !flush |-> slot_select == code_slot);
 
   a_grant_requested :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_grant |-> fetch_request);
@@ -129,15 +153,23 @@ module ftd_pi_sva #(
   c_flagged_entry :
   cover property (@(posedge clk) disable iff (!rst_n) addr_valid && addr_ready && (addr_err != '0));
 
+  c_restart_other_slot :
+  cover property (@(posedge clk) disable iff (!rst_n) restart && active && (slot_select != code_slot));
+
 endmodule
 
 bind ftd_pi_stream ftd_pi_sva #(
-    .RADIX(RADIX)
+    .RADIX(RADIX),
+    .SLOTS(SLOTS)
 ) u_pi_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .first_words(first_words),
     .last_word(last_word),
-    .last_slot(last_slot),
+    .last_position(last_position),
+    .slot_select(slot_select),
+    .code_slot(code_slot),
+    .active(active),
     .restart(restart),
     .flush(flush),
     .fetch_request(fetch_request),

@@ -498,17 +498,31 @@ module ftd_top #(
   );
 
   // Shared permutation table
+  // Both slots take the one profile and every engine decodes slot 0 until
+  // the register file and the engines carry two slots.
+  wire [2*FTD_N_W-1:0] pi_slot_n;
+  wire [2*FTD_PI_ADDR_W-1:0] pi_slot_base;
+  wire [ENGINES-1:0] pi_eng_slot;
+  wire ftd_pi_load_done;
+
+  assign pi_slot_n = {ftd_csr_n, ftd_csr_n};
+  assign pi_slot_base = {(2 * FTD_PI_ADDR_W) {1'b0}};
+  assign pi_eng_slot = {ENGINES{1'b0}};
+
   ftd_pi #(
       .ENGINES(ENGINES),
       .RADIX  (RADIX)
   ) u_pi (
       .clk(clk),
       .rst_n(core_rst_n),
-      .ftd_csr_n(ftd_csr_n),
+      .ftd_csr_n(pi_slot_n),
+      .ftd_csr_pi_base(pi_slot_base),
+      .ftd_eng_slot(pi_eng_slot),
       .ftd_csr_pi_load_valid(ftd_csr_pi_load_valid),
       .ftd_csr_pi_load_index(ftd_csr_pi_load_index),
       .ftd_csr_pi_load_data(ftd_csr_pi_load_data),
       .ftd_csr_pi_commit(ftd_csr_pi_commit),
+      .ftd_pi_load_done(ftd_pi_load_done),
       .ftd_csr_pi_inject(ftd_csr_pi_inject),
       .ftd_csr_pi_rd_valid(ftd_csr_pi_rd_valid),
       .ftd_csr_pi_rd_index(ftd_csr_pi_rd_index),
@@ -629,6 +643,6 @@ module ftd_top #(
       .ftd_out_idle(ftd_out_idle)
   );
 
-  assign unused_top = ^{ftd_sync_desc_seq, ftd_csr_profile_valid, ftd_ctl_cap_active};
+  assign unused_top = ^{ftd_sync_desc_seq, ftd_csr_profile_valid, ftd_ctl_cap_active, ftd_pi_load_done};
 
 endmodule
