@@ -193,14 +193,73 @@ regular part into the channel RAM (6,690 words of eight LLRs) and keeps the
 tail symbols in registers. In a half it reads the RAM in ascending order and
 produces one depunctured step per cycle.
 
-``ftd_pi`` reads the permutation RAM for all engines through one port under
-round-robin arbitration, decodes SECDED and refills each engine's prefetch
-FIFO. A register read takes the port in the cycle after its request, ahead
-of a word store, which then waits one cycle. The engines get every cycle
-that neither uses, and stores and register reads come only while the block
-is quiesced. Each engine's stream restarts at ``pi(0)`` at the start of
-every constituent-2 half and is flushed at a frame's end. An entry from an
-uncorrectable word is flagged and never used as an address.
+``ftd_pi`` reads the permutation RAM for all engines through one port,
+decodes SECDED and refills each engine's prefetch FIFO. Each engine's stream
+restarts at the first word of its decode slot's region at the start of
+every constituent-2 half, runs to that slot's N and is flushed at a frame's
+end. Word stores and register reads share the port with the streams, as
+given in Permutation port below. An entry from an uncorrectable word is
+flagged and never used as an address. The flag goes only to the stream that
+read the word, so a double error in one slot's region abandons only a frame
+that reads it, and frames of the other slot run on.
+
+Permutation port
+~~~~~~~~~~~~~~~~
+
+The port has one requester per engine and one for the register side, which
+holds the single store or register read that ``ftd_csr`` has handed over. A
+round robin grants the lowest requester above the last grant, or else the
+lowest one, and the register side is the highest requester. Every requester
+therefore waits for at most one grant of each other requester. With no
+register access pending, the engines are granted exactly as they would be
+alone, so the throughput figures do not depend on the register side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wait
+     - Bound (cycles)
+     - Large
+     - Small
+     - Checked by
+   * - Engine fetch request to its grant
+     - ``ENGINES``
+     - 4
+     - 1
+     - ``a_fair``
+   * - Register access to its grant
+     - ``ENGINES``
+     - 4
+     - 1
+     - ``a_register_fair``
+   * - Entry staged without a store, request to ``ftd_pi_load_done``
+     - 1
+     - 1
+     - 1
+     - ``a_stage_done``
+   * - Store (``ftd_csr_pi_load_valid`` at position 7 or ``ftd_csr_pi_commit``) to ``ftd_pi_load_done``
+     - 2 to ``ENGINES`` + 2
+     - 6
+     - 3
+     - ``a_store_done``
+   * - Register read request to ``ftd_pi_rd_done``
+     - 4 to ``ENGINES`` + 4
+     - 8
+     - 5
+     - ``a_read_completes``
+
+The checkers are in ``ftd_pi_port_sva``, and ``make test-pi`` and
+``make test-pi-r4`` measure the same waits against these bounds while the
+engines stream. The store's word is written in the cycle before
+``ftd_pi_load_done``, so a read handed over after that pulse returns the new
+word. Accesses are served in the order in which they are handed over,
+because ``ftd_csr`` hands over the next one only after the done pulse of the
+last.
+
+A fetch waits at most ``ENGINES`` cycles and its word arrives two cycles
+after the grant. At radix-2 an engine uses a word in eight cycles, so four
+engines load the port to one half. The radix-4 budget is given with the
+prefetch FIFO in Extrinsic access.
 
 ``ftd_siso`` stores each step in the input buffer (six banks of 64 entries,
 each bank with its own write and read port). The forward unit runs a window
@@ -653,27 +712,41 @@ Permutation table (``ftd_pi``)
    * - Signal
      - Width
      - Meaning
+   * - ftd_csr_n
+     - 2 x 14
+     - N of each slot, slot s in bits [14s + 13:14s]
+   * - ftd_csr_pi_base
+     - 2 x 11
+     - First RAM word of each slot's region, slot s in bits [11s + 10:11s]
+   * - ftd_eng_slot
+     - 1/eng
+     - Decode slot of the engine, sampled with ``ftd_seq_pi_restart`` and
+       held while its stream runs
    * - ftd_csr_pi_load_valid
      - 1
-     - Store entry (only while quiesced)
+     - Store entry
    * - ftd_csr_pi_load_index
      - 14
-     - Entry index
+     - RAM entry index (8 x BASE + i)
    * - ftd_csr_pi_load_data
      - 14
      - Entry value
    * - ftd_csr_pi_commit
      - 1
      - Write the partly filled word
+   * - ftd_pi_load_done
+     - 1
+     - The entry or commit handed over has been taken, and its word written
+       if it completed one
    * - ftd_csr_pi_inject
      - 18
      - Error injection for the next word written
    * - ftd_csr_pi_rd_valid
      - 1
-     - Read request (only while quiesced)
+     - Read request
    * - ftd_csr_pi_rd_index
      - 14
-     - Entry index to read
+     - RAM entry index to read
    * - ftd_pi_rd_done
      - 1
      - Read data valid
@@ -685,7 +758,7 @@ Permutation table (``ftd_pi``)
      - {uncorrectable, corrected}
    * - ftd_seq_pi_restart
      - 1/eng
-     - Restart the engine's stream at pi(0)
+     - Restart the engine's stream at pi(0) of its decode slot
    * - ftd_seq_pi_flush
      - 1/eng
      - Discard the engine's stream
@@ -701,6 +774,11 @@ Permutation table (``ftd_pi``)
    * - ftd_pi_ecc_corr, _uncorr
      - 1
      - One-cycle event pulses
+
+``ftd_csr`` hands over one table access at a time (an entry, a commit or a
+read) and the next one only after the done pulse of the last. Region and
+refusal checks are made in ``ftd_csr``, and ``ftd_pi`` takes every access it
+is given.
 
 Memory
 ------
@@ -1066,12 +1144,19 @@ needs its read data.
      - 4 words
      - With four engines in constituent-2 halves, round robin gives each
        engine one word every four cycles, which it uses in exactly four.
-       From a freed word to the next word's arrival takes at most six cycles
-       (request, three other grants, two for the read), and the three full
-       words behind the one in use last twelve.
+       From a freed word to the next word's arrival takes at most seven
+       cycles (request, three other engines and one register access, two
+       for the read), and the three full words behind the one in use last
+       twelve.
 
 With four engines in constituent-2 halves at once, the permutation port is
-busy in every cycle. SECDED and the abandon rule are unchanged.
+busy in every cycle. A single register access is then hidden by the FIFOs,
+but every access takes one port cycle that the engines needed, and the
+engines together lose at most one word (four transfers) of stalls for it.
+A table load stores one word per eight entries, so loading a region of
+7,136 entries while the other slot runs costs the engines at most 3,568
+stall cycles in all, spread over the load. SECDED and the abandon rule are
+unchanged.
 
 A table that puts long runs of pairs into one bank (for example
 ``pi(k) = 8(k mod 1,115) + floor(k / 1,115)`` at N = 8,920) stalls nearly

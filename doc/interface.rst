@@ -504,6 +504,14 @@ timing. An entry of an uncorrectable word is
 never used as an address: the engine abandons the frame, which leaves as a
 frame record with stop reason table and no payload.
 
+A ``PI_DATA`` write that completes a word, a ``PI_COMMIT`` and every
+``PI_DATA`` read use the permutation RAM's single port, which the engines'
+prefetches share. Such an access waits for the port at most one cycle per
+engine (4 cycles in the large build, 1 in the small build), and its
+response comes later by that wait at most. The table accesses are served in
+the order in which they arrive, so a read issued after the write response of
+a word returns the new word.
+
 Statistics
 ~~~~~~~~~~
 

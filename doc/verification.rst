@@ -176,14 +176,22 @@ level.
      - Table lengths not a multiple of eight, single and double errors on
        data and check bits, restart and flush per engine, one and four
        engines, reset under traffic with an access in the first cycle after
-       it, register reads requested from two cycles before to two cycles
-       after the last load of a word
+       it. Two slots sharing one region and two disjoint regions that fill
+       the RAM, with streams of both slots over the engines and every RAM
+       word an engine reads checked against its slot's region. One slot's
+       table loaded with single and double errors while the other slot
+       streams at full rate, and register reads while both stream. The
+       wait of every store and read is checked against the bound of the
+       permutation port and every fetch wait against ``ENGINES`` cycles. A
+       word read, rewritten and read again returns the old and then the new
+       entry
    * - ``test-pi-r4``
      - ``ftd_pi`` at radix-4, ``tb_ftd_pi.sv``
      - The same suite with two entries per transfer and four-word prefetch
        FIFOs, one and four engines, odd table lengths, and at most eight
        stalled cycles per restart when every engine takes a pair in every
-       cycle
+       cycle, plus one word of stalls (four cycles) for each cycle the
+       register side takes the port
    * - ``test-pi-xbank``
      - ``ftd_pi_xbank``, ``tb_ftd_pi_xbank.sv``
      - Halves of both constituents on the harness table (N = 1,784, no hold
