@@ -132,6 +132,7 @@ module ftd_top #(
   wire [CODE_SLOTS*FTD_N_W-1:0] slot_n;
   wire [CODE_SLOTS*FTD_CW_W-1:0] slot_cw_len;
   wire [CODE_SLOTS*FTD_ITER_W-1:0] slot_iter_max;
+  wire [CODE_SLOTS*FTD_PI_ADDR_W-1:0] slot_pi_base;
 
   // Permutation table load and read
   wire ftd_csr_pi_load_valid;
@@ -146,6 +147,7 @@ module ftd_top #(
   wire [FTD_PI_FLAGS_W-1:0] ftd_pi_rd_flags;
   wire ftd_pi_ecc_corr;
   wire ftd_pi_ecc_uncorr;
+  wire ftd_pi_load_done;
 
   // Ingress
   wire ftd_in_cap_valid;
@@ -231,6 +233,7 @@ module ftd_top #(
   wire [ENGINES*FTD_CRCRES_W-1:0] ftd_eng_done_crc;
   wire [ENGINES*FTD_ERRORS_W-1:0] ftd_eng_done_errors;
   wire [ENGINES-1:0] ftd_eng_done_slot;
+  wire [ENGINES-1:0] ftd_eng_slot;
   wire [ENGINES-1:0] ftd_eng_next_bank;
   wire [ENGINES-1:0] ftd_eng_free;
   wire [ENGINES-1:0] ftd_eng_idle;
@@ -526,6 +529,11 @@ module ftd_top #(
       .ftd_ctl_ctx_slot(ftd_ctl_ctx_slot)
   );
 
+  // Start both slots' tables at word 0 and decode every frame in slot 0
+  // until the register file and the engines report slots
+  assign slot_pi_base = {(CODE_SLOTS * FTD_PI_ADDR_W) {1'b0}};
+  assign ftd_eng_slot = {ENGINES{1'b0}};
+
   // Shared permutation table
   ftd_pi #(
       .ENGINES(ENGINES),
@@ -533,11 +541,14 @@ module ftd_top #(
   ) u_pi (
       .clk(clk),
       .rst_n(core_rst_n),
-      .ftd_csr_n(ftd_csr_n),
+      .ftd_csr_n(slot_n),
+      .ftd_csr_pi_base(slot_pi_base),
+      .ftd_eng_slot(ftd_eng_slot),
       .ftd_csr_pi_load_valid(ftd_csr_pi_load_valid),
       .ftd_csr_pi_load_index(ftd_csr_pi_load_index),
       .ftd_csr_pi_load_data(ftd_csr_pi_load_data),
       .ftd_csr_pi_commit(ftd_csr_pi_commit),
+      .ftd_pi_load_done(ftd_pi_load_done),
       .ftd_csr_pi_inject(ftd_csr_pi_inject),
       .ftd_csr_pi_rd_valid(ftd_csr_pi_rd_valid),
       .ftd_csr_pi_rd_index(ftd_csr_pi_rd_index),
@@ -671,7 +682,8 @@ module ftd_top #(
     s_axis_tuser,
     ftd_ring_drop_slot,
     ftd_ctl_slot,
-    ftd_out_frame_slot
+    ftd_out_frame_slot,
+    ftd_pi_load_done
   };
 
 endmodule
