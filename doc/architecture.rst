@@ -1545,6 +1545,16 @@ are twice their one-slot widths and are not repeated here.
      - ``ftd_in``
      - 1
      - Slot of the symbols of the beat in stream mode, steady over a frame
+   * - ftd_csr_slot_source
+     - ``ftd_csr``
+     - ``ftd_in``
+     - 1
+     - ``SLOT_CTRL.SOURCE``, 1 for stream mode
+   * - ftd_csr_slot_select
+     - ``ftd_csr``
+     - ``ftd_in``
+     - 1
+     - ``SLOT_CTRL.SELECT``, the slot of every beat in register mode
    * - ftd_in_cap_slot
      - ``ftd_in``
      - ``ftd_sync``
