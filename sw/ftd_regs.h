@@ -16,6 +16,8 @@
 #define FTD_SYMBOLS             0x024u
 #define FTD_FLUSH_IDLE          0x028u
 #define FTD_FLUSH_IDLE_MASK     0x00FFFFFFu
+#define FTD_SLOT_CTRL           0x02Cu
+#define FTD_SLOT_STATUS         0x030u
 
 #define FTD_ID_VALUE            0x46544443u
 
@@ -32,6 +34,7 @@
 #define FTD_CTRL_APPLY          (1u << 1)
 #define FTD_CTRL_STATS_CLEAR    (1u << 2)
 #define FTD_CTRL_FLUSH          (1u << 3)
+#define FTD_CTRL_APPLY_SLOT     (1u << 4)
 
 #define FTD_STATUS_QUIESCED         (1u << 0)
 #define FTD_STATUS_PROFILE_VALID    (1u << 1)
@@ -44,6 +47,19 @@
 #define FTD_STATUS_FLUSHING         (1u << 11)
 #define FTD_STATUS_ENGINE_BUSY_SHIFT 16
 #define FTD_STATUS_ENGINE_BUSY_MASK 0x000F0000u
+
+/* Code slots */
+#define FTD_SLOTS               2u
+#define FTD_SLOT_OFFSET(s)      ((s) ? 0x200u : 0x000u)
+
+#define FTD_SLOT_CTRL_SOURCE_STREAM  (1u << 0)
+#define FTD_SLOT_CTRL_SELECT         (1u << 1)
+#define FTD_SLOT_CTRL_QUIESCE(s)     (1u << (8 + ((s) & 1u)))
+
+#define FTD_SLOT_STATUS_QUIESCED(s)     (1u << (0 + ((s) & 1u)))
+#define FTD_SLOT_STATUS_VALID(s)        (1u << (4 + ((s) & 1u)))
+#define FTD_SLOT_STATUS_TABLE_LOADED(s) (1u << (8 + ((s) & 1u)))
+#define FTD_SLOT_STATUS_READY(s)        (1u << (12 + ((s) & 1u)))
 
 #define FTD_SYNC_IDLE           0u
 #define FTD_SYNC_ACQUIRING      1u
@@ -74,6 +90,7 @@
 #define FTD_APPLY_BAD_DERAND    10u
 #define FTD_APPLY_BAD_CRC       11u
 #define FTD_APPLY_BAD_GAIN      12u
+#define FTD_APPLY_BAD_REGION    13u
 
 /* Code profile */
 #define FTD_PROF_N              0x040u
@@ -99,6 +116,17 @@
 #define FTD_PROF_GAIN           0x0A4u
 #define FTD_PROF_GAIN_DEFAULT   0x0A8u
 #define FTD_PROF_BUDGET(i)      (0x0ACu + 4u * (i))
+#define FTD_PROF_SLOT           0x0BCu
+
+/* Code registers of slot s: FTD_PROF_REG(s, FTD_PROF_N) and so on */
+#define FTD_PROF_REG(s, reg)    ((reg) + FTD_SLOT_OFFSET(s))
+
+#define FTD_PROF_SLOT_BASE_MASK 0x000007FFu
+#define FTD_PROF_SLOT_ENABLE    (1u << 16)
+#define FTD_PROF_SLOT_CFG(enable, base) \
+  (((base) & FTD_PROF_SLOT_BASE_MASK) | ((enable) ? FTD_PROF_SLOT_ENABLE : 0u))
+#define FTD_PROF_SLOT0_RESET    0x00010000u
+#define FTD_PROF_SLOT1_RESET    0x00000000u
 
 #define FTD_POLY(g0, g1, g2, g3) \
   (((g0) & 0x1Fu) | (((g1) & 0x1Fu) << 8) | (((g2) & 0x1Fu) << 16) | (((g3) & 0x1Fu) << 24))
@@ -153,6 +181,14 @@
 #define FTD_PI_COMMIT           0x108u
 #define FTD_PI_INJECT           0x10Cu
 
+#define FTD_PI_WORDS            1115u
+#define FTD_PI_PER_WORD         8u
+#define FTD_PI_ADDR_INDEX_MASK  0x00003FFFu
+#define FTD_PI_ADDR_SLOT        (1u << 16)
+#define FTD_PI_ADDR_CFG(slot, index) \
+  (((index) & FTD_PI_ADDR_INDEX_MASK) | ((slot) ? FTD_PI_ADDR_SLOT : 0u))
+#define FTD_PI_REGION_WORDS(n)  (((n) + FTD_PI_PER_WORD - 1u) / FTD_PI_PER_WORD)
+
 #define FTD_PI_DATA_CORRECTED   (1u << 30)
 #define FTD_PI_DATA_UNCORR      (1u << 31)
 #define FTD_PI_INJECT_A(bit)    (((bit) & 0x7Fu) | (1u << 16))
@@ -169,6 +205,7 @@
 #define FTD_STAT_MISSES         0x15Cu
 #define FTD_STAT_SLIPS          0x160u
 #define FTD_STAT_ITERATIONS     0x164u
+#define FTD_STAT_REFUSED        0x168u
 
 /* Record header */
 #define FTD_HDR_WORDS           6u
@@ -184,6 +221,7 @@
 #define FTD_HDR4_ERRORS(w)      ((w) & 0xFFFFu)
 #define FTD_HDR5_SNR(w)         (((w) >> 16) & 0xFFFFu)
 #define FTD_HDR5_SLIP(w)        ((int)(signed char)(((w) >> 8) & 0xFFu))
+#define FTD_HDR5_SLOT(w)        (((w) >> 2) & 0x1u)
 #define FTD_HDR5_CRC(w)         ((w) & 0x3u)
 
 #define FTD_REASON_LIMIT        0u

@@ -24,6 +24,8 @@ localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_NEXT_SEQ = 12'h01C;
 localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_OUT_SEQ = 12'h020;
 localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_SYMBOLS = 12'h024;
 localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_FLUSH_IDLE = 12'h028;
+localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_SLOT_CTRL = 12'h02C;
+localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_SLOT_STATUS = 12'h030;
 
 localparam [FTD_CSR_DATA_W-1:0] FTD_ID_VALUE = 32'h46544443;
 localparam integer FTD_BUILD_VERSION = 1;
@@ -43,6 +45,7 @@ localparam integer FTD_CTRL_QUIESCE = 0;
 localparam integer FTD_CTRL_APPLY = 1;
 localparam integer FTD_CTRL_STATS_CLEAR = 2;
 localparam integer FTD_CTRL_FLUSH = 3;
+localparam integer FTD_CTRL_APPLY_SLOT = 4;
 
 // STATUS fields
 localparam integer FTD_STATUS_QUIESCED = 0;
@@ -56,6 +59,21 @@ localparam integer FTD_STATUS_POLARITY = 10;
 localparam integer FTD_STATUS_FLUSHING = 11;
 localparam integer FTD_STATUS_ENGINE_BUSY_LSB = 16;
 localparam integer FTD_STATUS_ENGINE_BUSY_W = 4;
+
+// Code slots
+localparam integer FTD_SLOTS = 2;
+localparam [FTD_CSR_ADDR_W-1:0] FTD_SLOT_STRIDE = 12'h200;
+
+// SLOT_CTRL fields
+localparam integer FTD_SLOT_CTRL_SOURCE = 0;
+localparam integer FTD_SLOT_CTRL_SELECT = 1;
+localparam integer FTD_SLOT_CTRL_QUIESCE_LSB = 8;
+
+// SLOT_STATUS fields, bit LSB + s for slot s
+localparam integer FTD_SLOT_STATUS_QUIESCED_LSB = 0;
+localparam integer FTD_SLOT_STATUS_VALID_LSB = 4;
+localparam integer FTD_SLOT_STATUS_TABLE_LOADED_LSB = 8;
+localparam integer FTD_SLOT_STATUS_READY_LSB = 12;
 
 // Interrupt events
 localparam integer FTD_IRQ_W = 9;
@@ -90,6 +108,7 @@ localparam integer FTD_APPLY_BAD_SYNC = 9;
 localparam integer FTD_APPLY_BAD_DERAND = 10;
 localparam integer FTD_APPLY_BAD_CRC = 11;
 localparam integer FTD_APPLY_BAD_GAIN = 12;
+localparam integer FTD_APPLY_BAD_REGION = 13;
 
 // Code profile
 localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_PROF_N = 12'h040;
@@ -123,7 +142,24 @@ localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_PROF_BUDGET0 = 12'h0AC;
 localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_PROF_BUDGET1 = 12'h0B0;
 localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_PROF_BUDGET2 = 12'h0B4;
 localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_PROF_BUDGET3 = 12'h0B8;
+localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_PROF_SLOT = 12'h0BC;
 localparam integer FTD_MARKER_REGS = 6;
+
+// Slot 1 code profile
+localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_PROF1_N = 12'h240;
+localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_PROF1_POLY_A = 12'h244;
+localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_PROF1_POLY_B = 12'h248;
+localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_PROF1_PUNCT = 12'h24C;
+localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_PROF1_PUNCT_CFG = 12'h250;
+localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_PROF1_DERAND_TAPS = 12'h270;
+localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_PROF1_DERAND_SEED = 12'h274;
+localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_PROF1_DERAND_CFG = 12'h278;
+localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_PROF1_DEC = 12'h27C;
+localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_PROF1_THETA = 12'h280;
+localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_PROF1_CRC_CFG = 12'h284;
+localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_PROF1_CRC_POLY = 12'h288;
+localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_PROF1_CRC_INIT = 12'h28C;
+localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_PROF1_SLOT = 12'h2BC;
 
 // Profile reset values
 localparam [FTD_CSR_DATA_W-1:0] FTD_PROF_DEC_RESET = 32'h08005020;
@@ -132,6 +168,8 @@ localparam [FTD_CSR_DATA_W-1:0] FTD_PROF_CORR1_RESET = 32'h00000101;
 localparam [FTD_CSR_DATA_W-1:0] FTD_PROF_SYNC_RESET = 32'h00000301;
 localparam [FTD_CSR_DATA_W-1:0] FTD_PROF_GAIN_RESET = 32'h00040080;
 localparam [FTD_CSR_DATA_W-1:0] FTD_PROF_GAIN_DEFAULT_RESET = 32'h00001000;
+localparam [FTD_CSR_DATA_W-1:0] FTD_PROF_SLOT0_RESET = 32'h00010000;
+localparam [FTD_CSR_DATA_W-1:0] FTD_PROF_SLOT1_RESET = 32'h00000000;
 
 // PROF_POLY fields, polynomial k of a constituent
 localparam integer FTD_POLY_STRIDE = 8;
@@ -179,12 +217,20 @@ localparam integer FTD_GAIN_AVG_MAX = 7;
 localparam integer FTD_BUDGET_FILL_LSB = 0;
 localparam integer FTD_BUDGET_CAP_LSB = 16;
 
+// PROF_SLOT fields
+localparam integer FTD_PROF_SLOT_BASE_LSB = 0;
+localparam integer FTD_PROF_SLOT_BASE_W = 11;
+localparam integer FTD_PROF_SLOT_ENABLE = 16;
+localparam integer FTD_PI_LAST_WORD = 1114;
+
 // Permutation table
 localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_PI_ADDR = 12'h100;
 localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_PI_DATA = 12'h104;
 localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_PI_COMMIT = 12'h108;
 localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_PI_INJECT = 12'h10C;
 
+localparam integer FTD_PI_ADDR_INDEX_W = 14;
+localparam integer FTD_PI_ADDR_SLOT = 16;
 localparam integer FTD_PI_DATA_CORRECTED = 30;
 localparam integer FTD_PI_DATA_UNCORR = 31;
 localparam [FTD_CSR_DATA_W-1:0] FTD_PI_INJECT_MASK = 32'h00037F7F;
@@ -200,6 +246,7 @@ localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_STAT_LOSSES = 12'h158;
 localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_STAT_MISSES = 12'h15C;
 localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_STAT_SLIPS = 12'h160;
 localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_STAT_ITERATIONS = 12'h164;
+localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_STAT_REFUSED = 12'h168;
 
 // Counter numbers, in address order
 localparam integer FTD_STATS = 10;
@@ -214,5 +261,10 @@ localparam integer FTD_STAT_LOSSES = 6;
 localparam integer FTD_STAT_MISSES = 7;
 localparam integer FTD_STAT_SLIPS = 8;
 localparam integer FTD_STAT_ITERATIONS = 9;
+localparam integer FTD_STAT_REFUSED = 10;
+
+// Record header word 5
+localparam integer FTD_HDR5_CRC_LSB = 0;
+localparam integer FTD_HDR5_SLOT = 2;
 
 /* verilator lint_on UNUSEDPARAM */
