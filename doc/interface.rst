@@ -32,6 +32,7 @@ clk                     in    1            Clock, 333 MHz
 rst_n                   in    1            Asynchronous reset, active low
 s_axis_tvalid           in    1            Ingress beat valid
 s_axis_tdata            in    8 x LANES    Signed symbols, lower index in the low byte
+s_axis_tuser            in    1            Code slot of the beat's symbols, used in stream mode
 time_in                 in    64           Time, sampled with every ingress beat
 m_axis_tvalid           out   1            Egress word valid
 m_axis_tready           in    1            Egress word accepted
@@ -68,6 +69,12 @@ symbol index in ``s_axis_tdata[7:0]``. A symbol is a signed 8-bit value,
 positive for bit 0. Symbols are numbered from 0 after reset, and
 ``time_in`` is sampled with the beat, so both symbols of a beat share its
 time. Beats may come in every cycle or with any gaps.
+
+Every beat also carries a slot bit, which selects the code slot of its
+symbols. In stream mode (``SLOT_CTRL.SOURCE`` = 1) the bit is
+``s_axis_tuser``. In register mode (``SOURCE`` = 0) it is
+``SLOT_CTRL.SELECT``, taken with each beat. ``s_axis_tuser`` is ignored in
+register mode.
 
 Egress
 ~~~~~~
@@ -115,7 +122,9 @@ the middle of traffic discards every frame in flight, the record being sent
 on the egress included, with no record of them. After reset every register
 holds its reset value, the profile holds its defaults and is not valid, no
 permutation table is loaded, ``CTRL.QUIESCE`` is 1, sequence numbers restart
-at 0, and the symbol index restarts at 0. RAM contents are never relied upon
+at 0, and the symbol index restarts at 0. Both code slots are invalid and
+not ready, with no table loaded, and no frame of either slot is counted in
+flight. RAM contents are never relied upon
 after reset.
 
 Operation
@@ -133,12 +142,143 @@ To start the block after reset:
 
 The synchronizer starts acquisition at the apply and runs whether or not the
 block is quiescing. A frame is accepted (given a sequence number) only while
-``CTRL.QUIESCE`` is 0 and the profile is valid. Once accepted, a frame always
+``CTRL.QUIESCE`` is 0 and the profile of its slot is applied and ready, as
+the Code slots section states. Once accepted, a frame always
 leaves the egress, as a frame record or inside a drop record.
 
 To change the profile or the table, set ``CTRL.QUIESCE`` and wait for
 ``STATUS.QUIESCED``. From then on no frame is accepted and none is in the
 block. Then load, apply, and clear ``CTRL.QUIESCE``.
+
+Code slots
+~~~~~~~~~~
+
+The block holds two code slots, 0 and 1. Each slot is a complete code: its
+own code registers (shadow and active) and its own region of the permutation
+RAM. The link registers (marker, synchronizer settings, gain, correction
+table, budget table and ``FLUSH_IDLE``) are shared by both slots and exist
+once. Every accepted frame carries its slot through the block, is decoded,
+checked and reported with that slot's active code, and leaves with its slot
+in the record header. Frames of both slots can be in the block at once, in
+any mix. Software that uses only slot 0 and the global ``CTRL.QUIESCE``
+sees the block exactly as a one-slot block.
+
+The slot of a frame is the slot bit of symbol P + F + 16, where P is the
+index of the first symbol of its leading marker (as located, or as
+predicted when the marker was missed) and F is the marker length. The slot
+bit must be steady over a whole frame. Only that one symbol's bit is used,
+so a bit that changes elsewhere in the frame has no effect. The
+synchronizer places the trailing marker one codeword of that slot after the
+leading marker (B = F + the codeword length of the slot). In acquisition
+each candidate takes the slot of the frame after every marker it confirms
+and looks for its next marker one codeword of that slot further on, and the
+first search interval spans the longer B of the valid slots.
+
+Region and table
+^^^^^^^^^^^^^^^^
+
+``PROF_SLOT.BASE`` is the first RAM word of the slot's table. The region of a
+slot is words BASE to BASE + ceil(N/8) - 1, so the region is empty while N is
+0. Its shadow region is taken from the shadow ``BASE`` and ``N``, its active
+region from the active ones. The RAM has words 0 to 1,114. Two slots can use
+disjoint regions, which hold two tables at once, or exactly the same region
+(same BASE and same N), which share one table.
+
+``PI_ADDR`` holds an entry index and the slot it names (``PI_ADDR.SLOT``).
+Entry i of slot s is RAM word BASE + floor(i/8) (shadow BASE of slot s) at
+position i mod 8. A ``PI_DATA`` access uses the word of ``PI_ADDR``. A
+``PI_COMMIT`` stores the staged word, which is the word of the last entry
+taken by a ``PI_DATA`` write (word 0 if there was none since reset). A
+region is live while its slot is valid and not quiesced. An access is
+refused (SLVERR, no effect, ``PI_ADDR`` does not advance, a read returns 0)
+when:
+
+* a ``PI_DATA`` write or read has its word past 1,114 or in the active
+  region of a live slot;
+* a ``PI_COMMIT`` has its staged word in the active region of a live slot;
+* a ``PI_ADDR`` write names a word (from its own index and slot) in the
+  active region of a live slot. A ``PI_ADDR`` write past word 1,114 is taken.
+
+Every other table access is taken, whatever the state of the slots.
+
+Slot state
+^^^^^^^^^^
+
+Each slot has four state bits, shown in ``SLOT_STATUS``.
+
+==============  ==================================================  =====================================================
+Bit             Set by                                              Cleared by
+==============  ==================================================  =====================================================
+VALID s         A successful apply of slot s with ``ENABLE`` 1      A successful apply of slot s with ``ENABLE`` 0, reset
+READY s         A successful apply of slot s with ``ENABLE`` 1      VALID s falling, a taken ``PI_DATA`` write or ``PI_COMMIT`` whose word lies in the active region of slot s, reset
+TABLE_LOADED s  A taken ``PI_COMMIT`` that names slot s             A taken ``PI_ADDR`` or ``PI_DATA`` write that names slot s, a change of the shadow BASE or N of slot s (rule below), reset
+QUIESCED s      See below                                           See below
+==============  ==================================================  =====================================================
+
+A ``PI_ADDR``, ``PI_DATA`` or ``PI_COMMIT`` write that sets or clears
+TABLE_LOADED of the slot it names does the same to the other slot when the
+other slot's shadow region is exactly the named slot's shadow region. A
+write to ``PROF_N`` or ``PROF_SLOT`` of slot s that changes its shadow N or
+BASE clears TABLE_LOADED s (and that of the other slot if the two shadow
+regions were the same before the write), unless a ``PI_COMMIT`` naming slot
+s has been taken since the last successful apply of slot s. The exception
+keeps the one-slot order of loading the table before writing the profile.
+A change made after the slot has been applied with its table therefore
+needs a new load.
+
+QUIESCED s is 1 when ``CTRL.QUIESCE`` or ``SLOT_CTRL.QUIESCE`` s is 1,
+``STATUS.FLUSHING`` is 0 and no accepted frame of slot s is in the block. A
+frame of slot s counts from its acceptance until the last word of its frame
+record is taken, or until the ring drops it. A dropped frame no longer
+needs its slot's code, so QUIESCED s does not wait for its drop record.
+``STATUS.QUIESCED`` keeps its global meaning and waits for every frame of
+both slots, drop records included.
+
+Slot s accepts frames while READY s is 1 and both ``CTRL.QUIESCE`` and
+``SLOT_CTRL.QUIESCE`` s are 0. A frame that the synchronizer would accept
+but whose slot is not accepting gets no sequence number and is counted in
+``STAT_REFUSED``. If its slot is valid, tracking continues with that slot's
+codeword length. If its slot is invalid, the synchronizer returns to
+acquisition, because the codeword length is unknown.
+
+Apply of a slot
+^^^^^^^^^^^^^^^
+
+A write of ``CTRL`` with ``APPLY`` applies slot ``CTRL.APPLY_SLOT`` of the
+same write. The checks of the apply errors table run in order, and the
+first that fails is reported:
+
+1. Check 1 (QUIESCED s) runs first. If ``PROF_SLOT.ENABLE`` of slot s is 0
+   and check 1 passed, the apply succeeds at once. It makes slot s invalid
+   and not ready, frees its region, takes no register and does not
+   restart the synchronizer.
+2. Otherwise checks 2 to 13 run, with TABLE_LOADED s for check 2 and the
+   shadow code registers of slot s for the code checks.
+3. Checks 6, 8, 9 and 12, which judge shared registers, run only when the
+   apply takes the shared registers.
+
+An apply takes the shared registers only when QUIESCED 0 and QUIESCED 1
+are both 1 at the apply. It then also restarts the synchronizer, as the
+one-slot block does at every apply. Otherwise it takes only the code
+registers of slot s, and the frames of the other slot and the
+synchronizer's lock are not disturbed. A successful enabling apply sets
+VALID s and READY s, and the values derived from the profile of slot s are
+formed there. Slot s accepts frames again once its quiesce requests are
+cleared.
+
+To change one slot while the other runs:
+
+1. Set ``SLOT_CTRL.QUIESCE`` s and wait for ``SLOT_STATUS.QUIESCED`` s.
+2. Write the table of slot s (``PI_ADDR`` with ``SLOT`` = s, then
+   ``PI_DATA`` for each entry, then ``PI_COMMIT``) into a region that the
+   running slot does not use, or leave the table as it is.
+3. Write the code registers of slot s, including ``PROF_SLOT``.
+4. Write ``CTRL`` with ``APPLY`` and ``APPLY_SLOT`` = s, keeping ``QUIESCE``
+   at 0.
+5. Clear ``SLOT_CTRL.QUIESCE`` s.
+
+To return a single slot to the full RAM (N = 8,920), quiesce the other slot,
+apply it with ``ENABLE`` 0, and then load and apply the first slot.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -151,20 +291,32 @@ Requests that meet
      - Outcome
    * - Write of a profile register while not quiesced
      - Taken into the shadow register; no effect until the next apply
-   * - ``CTRL.APPLY`` while ``STATUS.QUIESCED`` is 0
+   * - ``CTRL.APPLY`` of slot s while ``SLOT_STATUS.QUIESCED`` s is 0
      - Refused, SLVERR, ``APPLY_ERR`` = 1; the active profile is unchanged
    * - ``CTRL.APPLY`` with an invalid profile
      - Refused, SLVERR, ``APPLY_ERR`` gives the first failed check
-   * - ``CTRL.APPLY`` without a committed table
+   * - ``CTRL.APPLY`` of slot s with ``TABLE_LOADED`` s at 0
      - Refused, SLVERR, ``APPLY_ERR`` = 2
    * - Register write during an apply
      - Cannot happen: the apply completes before its write response
-   * - ``PI_DATA``, ``PI_COMMIT`` or ``PI_ADDR`` write while not quiesced
-     - Ignored, SLVERR
-   * - ``PI_DATA`` read while not quiesced
-     - Returns 0, SLVERR
-   * - ``PI_DATA`` write or read with ``PI_ADDR`` at or past 8,920
+   * - ``PI_DATA``, ``PI_COMMIT`` or ``PI_ADDR`` write, or ``PI_DATA`` read, whose word lies in the active region of a live slot
+     - Refused, SLVERR, read returns 0, ``PI_ADDR`` does not advance; no slot state bit changes
+   * - ``PI_DATA`` write or read with its word past 1,114 (with ``BASE`` 0, ``PI_ADDR`` at or past 8,920)
      - Ignored (read returns 0), SLVERR, ``PI_ADDR`` does not advance
+   * - Table access outside every live region while frames of both slots run
+     - Taken; no running frame is affected. ``READY`` of a quiesced slot whose active region holds the word is cleared by a write or commit
+   * - Table access while engines prefetch
+     - Both are served, in an order that is free; the response of the access is delayed by the prefetches at most as long as the architecture chapter states for the permutation RAM port
+   * - ``PI_DATA`` read taken in the same cycle as a ``PI_DATA`` write or ``PI_COMMIT``
+     - Write first, so the read returns the new entry if the write stored its word
+   * - ``PI_COMMIT`` naming slot s while the other slot has the same shadow region
+     - Sets ``TABLE_LOADED`` of both slots
+   * - ``PI_ADDR`` write naming slot s while slot s runs, with its word outside every live region
+     - Taken. ``TABLE_LOADED`` s is cleared, acceptance of slot s continues (it follows ``READY`` s), and the next apply of s fails with ``APPLY_ERR`` = 2 unless a table is committed first
+   * - Shadow ``BASE`` or ``N`` of slot s changed after its table was committed and applied
+     - ``TABLE_LOADED`` s is cleared (and that of a slot sharing the shadow region); the active profile and running frames are unaffected
+   * - Shadow ``BASE`` or ``N`` of slot s changed after a commit naming s and before the next apply of s
+     - ``TABLE_LOADED`` s is kept, as in the one-slot load order
    * - ``CTRL`` write with ``APPLY`` and a new ``QUIESCE`` value
      - The apply is judged with the old ``QUIESCE`` value, and the new value takes effect one cycle after it
    * - Read taken during an apply
@@ -175,12 +327,42 @@ Requests that meet
      - The frame finishes and is released; ``QUIESCED`` follows
    * - Quiesce cleared before ``QUIESCED`` was reached
      - Acceptance resumes; nothing is lost
+   * - ``SLOT_CTRL.QUIESCE`` s set while a frame of slot s is decoded
+     - The frame finishes and is released; ``QUIESCED`` s follows. Frames of the other slot go on
+   * - ``SLOT_CTRL.QUIESCE`` s set in the same cycle as a decision on a frame of slot s
+     - Order free: the frame is either accepted or refused, and if accepted it is released before ``QUIESCED`` s
+   * - Frame of a valid slot that is quiesced or not ready
+     - Refused, counted in ``STAT_REFUSED``; tracking continues with that slot's codeword length
+   * - Frame of an invalid slot (never applied, or disabled)
+     - Refused, counted in ``STAT_REFUSED``; the synchronizer returns to acquisition
+   * - ``SLOT_CTRL.SELECT`` or ``SOURCE`` written in the middle of a frame
+     - Beats taken from the second cycle after the write carry the new slot bit, and a beat in the first cycle after it carries either (order free). The frame takes the bit of its symbol P + F + 16
+   * - ``s_axis_tuser`` changing inside a frame
+     - Outside the rules. The frame takes the bit of its symbol P + F + 16 and is decoded with that slot, and its trailing marker is placed with that slot's codeword length
+   * - ``CTRL.APPLY`` taken with ``APPLY_SLOT`` and a ``SLOT_CTRL`` write pending on the other channel
+     - Cannot happen: writes are taken one at a time, and the apply completes before its write response
    * - A frame closes in the same cycle as ``QUIESCE`` is set
      - Order free: the frame is either accepted or not, and if accepted it is released before ``QUIESCED``
-   * - Apply while a synchronizer decision is in flight
+   * - Apply of slot s while the other slot runs (``QUIESCED`` of the other slot is 0)
+     - Takes the code registers of slot s only. Checks 6, 8, 9 and 12 do not run, the shared registers are not taken, the synchronizer keeps its state and lock, and no frame of the other slot is lost, repeated or delayed
+   * - Apply of slot s with both slots quiesced
+     - Takes the code registers of slot s and the shared registers and restarts the synchronizer. The active code registers of the other slot are kept
+   * - Apply of slot s with ``PROF_SLOT.ENABLE`` 0 and ``QUIESCED`` s at 1
+     - OKAY, ``APPLY_ERR`` = 0. ``VALID`` s and ``READY`` s fall, ``TABLE_LOADED`` s is kept, no register is taken, the synchronizer is not restarted, and the region of s no longer counts in check 13
+   * - Apply of slot s with ``PROF_SLOT.ENABLE`` 0 and ``QUIESCED`` s at 0
+     - Refused, SLVERR, ``APPLY_ERR`` = 1
+   * - Apply of slot s whose shadow region runs past word 1,114, or overlaps the active region of the other slot while that slot is valid without being exactly that region
+     - Refused, SLVERR, ``APPLY_ERR`` = 13
+   * - Apply of slot s whose shadow region is exactly the active region of the valid other slot
+     - Taken if every other check passes; the two slots share one table
+   * - Apply of slot s while the synchronizer tracks a frame of slot s
+     - The frame is refused, since slot s is quiesced. Its trailing marker is looked for with the codeword length of either profile (order free), so lock can be lost if the stream still carries slot s in the old code
+   * - Apply (with the shared registers) while a synchronizer decision is in flight
      - The decision is discarded (a lock, loss or miss about 20 cycles old may go uncounted); no frame from before the apply is accepted
    * - ``CTRL`` write with ``APPLY`` and ``STATS_CLEAR``, the apply refused
      - SLVERR with the ``APPLY_ERR`` of the refusal; the statistics are cleared all the same
+   * - Reset with frames of both slots in the block
+     - Every frame is discarded; both slots are invalid, not ready and without a table
    * - ``STATS_CLEAR`` in the same cycle as a counted event
      - The event is lost; the counter reads 0
    * - ``IRQ_STATUS`` write-1-to-clear with a new event
@@ -236,7 +418,8 @@ Word   Bits     Field
 4      15:0     Channel-error count (at most 4N); 0 in a drop record
 5      31:16    SNR estimate (8.8); 0 in a drop record
 5      15:8     Slip, signed; 0 in a drop record
-5      7:2      0
+5      7:3      0
+5      2        Code slot of the frame; 0 in a drop record
 5      1:0      CRC result: 0 not checked, 1 pass, 2 fail
 =====  =======  ===============================================================
 
@@ -270,7 +453,8 @@ that is not dropped, or when its record is due to leave, so how drops are
 grouped into runs depends on timing. A run of more than 65,535 frames leaves
 as several consecutive drop records, each covering 65,535 frames except the
 last, and every one of them carries the time of the run's first frame. A drop
-record that has started to leave is never extended.
+record that has started to leave is never extended. A run can cover frames
+of both slots.
 
 Ring and drops
 --------------
@@ -383,7 +567,7 @@ Offset  Register        Type  Reset        Fields
 ======  ==============  ====  ===========  ============================================
 0x000   ID              RO    0x46544443   Block identifier
 0x004   BUILD           RO    build        [3:0] ENGINES, [5:4] LANES, [8] LOGMAP, [9] RADIX is 4, [31:16] version 0x0001
-0x008   CTRL            RW    0x00000001   [0] QUIESCE (RW), [1] APPLY (W1S), [2] STATS_CLEAR (W1S), [3] FLUSH (W1S)
+0x008   CTRL            RW    0x00000001   [0] QUIESCE (RW), [1] APPLY (W1S), [2] STATS_CLEAR (W1S), [3] FLUSH (W1S), [4] APPLY_SLOT (WO), the slot an APPLY of the same write takes
 0x00C   STATUS          RO    0x00000001   [0] QUIESCED, [1] PROFILE_VALID, [2] TABLE_LOADED, [7:4] APPLY_ERR, [9:8] SYNC_STATE (0 idle, 1 acquiring, 2 locked), [10] POLARITY, [11] FLUSHING, [19:16] ENGINE_BUSY
 0x010   IRQ_STATUS      W1C   0            Event bits, table below
 0x014   IRQ_ENABLE      RW    0            Same bits; ``irq`` is the OR of the enabled status bits
@@ -392,15 +576,19 @@ Offset  Register        Type  Reset        Fields
 0x020   OUT_SEQ         RO    0            Sequence number the egress waits for
 0x024   SYMBOLS         RO    0            Symbols received, bits 31:0
 0x028   FLUSH_IDLE      RW    0            [23:0] idle cycles before an automatic flush, 0 for none
+0x02C   SLOT_CTRL       RW    0            [0] SOURCE (0 register mode, 1 stream mode), [1] SELECT (slot of the beats in register mode), [8] QUIESCE0, [9] QUIESCE1
+0x030   SLOT_STATUS     RO    0            [0] QUIESCED0, [1] QUIESCED1, [4] VALID0, [5] VALID1, [8] TABLE_LOADED0, [9] TABLE_LOADED1, [12] READY0, [13] READY1
 ======  ==============  ====  ===========  ============================================
 
 ``STATUS.QUIESCED`` is 1 when ``CTRL.QUIESCE`` is 1, ``STATUS.FLUSHING`` is
 0 and no accepted frame is in the block (in the queue, in an engine or in the
 egress). ``STATUS.FLUSHING`` is 1 while a flush runs.
-``STATUS.PROFILE_VALID`` is 1 from a successful apply until reset.
-``STATUS.TABLE_LOADED`` is set by ``PI_COMMIT`` and cleared by a ``PI_DATA``
-or ``PI_ADDR`` write. A profile stays valid when the table is reloaded, but an
-apply is needed before frames are accepted again.
+``STATUS.PROFILE_VALID`` reads ``SLOT_STATUS.VALID0`` and
+``STATUS.TABLE_LOADED`` reads ``SLOT_STATUS.TABLE_LOADED0``. A slot stays
+valid when its table is reloaded, but an apply is needed before its frames
+are accepted again. ``SLOT_CTRL`` is live, not shadowed. The slot state
+bits are defined under Code slots. ``SLOT_CTRL.QUIESCE`` s stops only the
+frames of slot s, while ``CTRL.QUIESCE`` stops both slots.
 
 ========  ============  ==================================================
 IRQ bit   Event         Set when
@@ -437,41 +625,57 @@ Code   Check that failed
 10     Derandomizer length outside 1 to 24 while enabled
 11     CRC width 16 with a polynomial or initial value over 16 bits, whether or not the CRC is enabled
 12     Gain averaging exponent A over 7
+13     Region of the slot past word 1,114, or overlapping the active region of the other slot while that slot is valid without being exactly that region (same BASE and same N)
 =====  ==============================================================
+
+Code 1 means that the slot named by ``APPLY_SLOT`` is not quiesced. Code 2
+judges the table flag of that slot. The code checks (3 to 5, 7, 10, 11 and
+13) judge the shadow registers of that slot. The checks of shared registers
+(6, 8, 9 and 12) run only for an apply that takes the shared registers, and
+an apply with ``ENABLE`` 0 runs check 1 alone, as the Code slots section
+states.
 
 Code profile
 ~~~~~~~~~~~~
 
 These registers are shadows. They read back what was written and take effect
-at the next successful apply.
+at the next successful apply. The code registers exist once per slot, slot 1
+at the offset of slot 0 plus 0x200, with the same fields and reset values
+except ``PROF_SLOT``. The shared registers exist once. Their offsets plus
+0x200 are not in the map.
 
-======  ==================  ==========  =====================================================
-Offset  Register            Reset       Fields
-======  ==================  ==========  =====================================================
-0x040   PROF_N              0           [13:0] N
-0x044   PROF_POLY_A         0           [4:0] g0, [12:8] g1, [20:16] g2, [28:24] g3 of constituent 1
-0x048   PROF_POLY_B         0           Same for constituent 2
-0x04C   PROF_PUNCT          0           [6:0] mask 0, [14:8] mask 1, [22:16] mask 2, [30:24] mask 3
-0x050   PROF_PUNCT_CFG      0           [1:0] P - 1, [15:8] tail mask
-0x054   PROF_MARKER_LEN     0           [7:0] F
-0x058   PROF_MARKER0 .. 5   0           Marker bits, bit i of the marker in register i / 32, bit i mod 32 (0x058 to 0x06C)
-0x070   PROF_DERAND_TAPS    0           [23:0] T
-0x074   PROF_DERAND_SEED    0           [23:0] S
-0x078   PROF_DERAND_CFG     0           [0] enable, [12:8] L
-0x07C   PROF_DEC            0x08005020  [5:0] kappa, [15:8] V, [17:16] stop mode (0 fixed, 1 S2, 2 CRC, 3 combined), [29:24] iteration maximum
-0x080   PROF_THETA          0           [11:0] theta
-0x084   PROF_CRC_CFG        0           [0] enable, [1] 32-bit width
-0x088   PROF_CRC_POLY       0           Polynomial without its top term
-0x08C   PROF_CRC_INIT       0           Initial value
-0x090   PROF_CORR0          0x01020305  Correction entries 0 to 3, entry i in bits [8i+7:8i]
-0x094   PROF_CORR1          0x00000101  Correction entries 4 to 7
-0x098   PROF_SYNC           0x00000301  [2:0] confirmation count, [11:8] miss limit
-0x09C   PROF_ACQ_THRESH     0           [17:0] acquisition threshold on ``|acc|``
-0x0A0   PROF_TRACK_THRESH   0           [14:0] tracking threshold on ``|c|``
-0x0A4   PROF_GAIN           0x00040080  [7:0] K, [8] fixed gain, [19:16] gain averaging exponent A
-0x0A8   PROF_GAIN_DEFAULT   0x00001000  [15:0] default gain
-0x0AC   PROF_BUDGET0 .. 3   0           [13:0] fill threshold in words, [21:16] cap (0x0AC to 0x0B8)
-======  ==================  ==========  =====================================================
+======  ======  ==================  ======  ==========  =====================================================
+Slot 0  Slot 1  Register            Kind    Reset       Fields
+======  ======  ==================  ======  ==========  =====================================================
+0x040   0x240   PROF_N              code    0           [13:0] N
+0x044   0x244   PROF_POLY_A         code    0           [4:0] g0, [12:8] g1, [20:16] g2, [28:24] g3 of constituent 1
+0x048   0x248   PROF_POLY_B         code    0           Same for constituent 2
+0x04C   0x24C   PROF_PUNCT          code    0           [6:0] mask 0, [14:8] mask 1, [22:16] mask 2, [30:24] mask 3
+0x050   0x250   PROF_PUNCT_CFG      code    0           [1:0] P - 1, [15:8] tail mask
+0x054   --      PROF_MARKER_LEN     shared  0           [7:0] F
+0x058   --      PROF_MARKER0 .. 5   shared  0           Marker bits, bit i of the marker in register i / 32, bit i mod 32 (0x058 to 0x06C)
+0x070   0x270   PROF_DERAND_TAPS    code    0           [23:0] T
+0x074   0x274   PROF_DERAND_SEED    code    0           [23:0] S
+0x078   0x278   PROF_DERAND_CFG     code    0           [0] enable, [12:8] L
+0x07C   0x27C   PROF_DEC            code    0x08005020  [5:0] kappa, [15:8] V, [17:16] stop mode (0 fixed, 1 S2, 2 CRC, 3 combined), [29:24] iteration maximum
+0x080   0x280   PROF_THETA          code    0           [11:0] theta
+0x084   0x284   PROF_CRC_CFG        code    0           [0] enable, [1] 32-bit width
+0x088   0x288   PROF_CRC_POLY       code    0           Polynomial without its top term
+0x08C   0x28C   PROF_CRC_INIT       code    0           Initial value
+0x090   --      PROF_CORR0          shared  0x01020305  Correction entries 0 to 3, entry i in bits [8i+7:8i]
+0x094   --      PROF_CORR1          shared  0x00000101  Correction entries 4 to 7
+0x098   --      PROF_SYNC           shared  0x00000301  [2:0] confirmation count, [11:8] miss limit
+0x09C   --      PROF_ACQ_THRESH     shared  0           [17:0] acquisition threshold on ``|acc|``
+0x0A0   --      PROF_TRACK_THRESH   shared  0           [14:0] tracking threshold on ``|c|``
+0x0A4   --      PROF_GAIN           shared  0x00040080  [7:0] K, [8] fixed gain, [19:16] gain averaging exponent A
+0x0A8   --      PROF_GAIN_DEFAULT   shared  0x00001000  [15:0] default gain
+0x0AC   --      PROF_BUDGET0 .. 3   shared  0           [13:0] fill threshold in words, [21:16] cap (0x0AC to 0x0B8)
+0x0BC   0x2BC   PROF_SLOT           code    see below   [10:0] BASE, first RAM word of the slot's table region, [16] ENABLE
+======  ======  ==================  ======  ==========  =====================================================
+
+``PROF_SLOT`` resets to 0x00010000 in slot 0 (enabled, BASE 0) and to 0 in
+slot 1, so the one-slot start sequence enables slot 0 over the whole RAM.
+``FLUSH_IDLE`` is also shared.
 
 The reset value of ``PROF_DEC`` is kappa 32, V 80, fixed mode and 8
 iterations. The reset correction table is 5, 3, 2, 1, 1, 1, 0, 0. The reset
@@ -484,14 +688,17 @@ Permutation table
 ======  ==========  ====  ======  ==========================================================
 Offset  Register    Type  Reset   Fields
 ======  ==========  ====  ======  ==========================================================
-0x100   PI_ADDR     RW    0       [13:0] entry index
+0x100   PI_ADDR     RW    0       [13:0] entry index within the slot's table, [16] SLOT, the slot whose BASE places the entry
 0x104   PI_DATA     RW    --      Write: [13:0] pi(PI_ADDR), then PI_ADDR increments. Read: [13:0] pi(PI_ADDR) corrected, [30] corrected, [31] uncorrectable; a read does not advance PI_ADDR
 0x108   PI_COMMIT   WO    --      Any write stores the partly filled word and sets TABLE_LOADED
 0x10C   PI_INJECT   RW    0       [6:0] bit a, [14:8] bit b, [16] enable a, [17] enable b; inverts those bits of the next 120-bit word written; cleared by that write and by every ``PI_COMMIT``
 ======  ==========  ====  ======  ==========================================================
 
 Entries are stored eight to a word with SECDED. A word is written when its
-entry with index 7 mod 8 is written, or by ``PI_COMMIT``. Word bits 111:0
+entry with index 7 mod 8 is written, or by ``PI_COMMIT``. The write response
+of ``PI_DATA`` and ``PI_COMMIT`` is given once the entry or word has been
+handed to the RAM port. Which accesses are refused, and what they do to the
+slot state, is stated under Code slots. Word bits 111:0
 hold the entries (entry i of the word in bits 14i + 13 to 14i) and bits
 119:112 the check bits, so ``PI_INJECT`` can reach data and check bits
 alike. Entries at or past N are never read by the engines.
@@ -523,6 +730,7 @@ Offset  Register          Counts
 0x15C   STAT_MISSES       Predicted markers (misses in tracking)
 0x160   STAT_SLIPS        Accepted frames with a nonzero slip
 0x164   STAT_ITERATIONS   Sum of the iterations of released frame records
+0x168   STAT_REFUSED      Frames that the synchronizer would have accepted but whose slot was not accepting
 ======  ================  ==========================================
 
 Update lag
@@ -549,9 +757,13 @@ later includes the event.
        ``CRC_FAIL`` bits of ``IRQ_STATUS``
      - A record, from the cycle in which its last word is taken
      - 8
+   * - ``SLOT_STATUS.QUIESCED`` s rising
+     - The last word taken of the last frame record of slot s in the block, or the write of a quiesce request, whichever is later, with ``FLUSHING`` at 0
+     - 8
    * - ``STATUS.SYNC_STATE``, ``STATUS.POLARITY``, ``NEXT_SEQ``,
-       ``STAT_LOCKS``, ``STAT_LOSSES``, ``STAT_MISSES``, ``STAT_SLIPS``, and
-       the ``LOCK`` and ``LOSS`` bits of ``IRQ_STATUS``
+       ``STAT_LOCKS``, ``STAT_LOSSES``, ``STAT_MISSES``, ``STAT_SLIPS``,
+       ``STAT_REFUSED``, and the ``LOCK`` and ``LOSS`` bits of
+       ``IRQ_STATUS``
      - A synchronizer decision, from the cycle of the beat that carries the
        last symbol it needs (symbol ``P + 16 + F - 1`` in tracking, symbol
        ``j0 + n_conf*B + F - 2`` in acquisition)
@@ -562,7 +774,12 @@ through a few pipeline stages, and 8 cycles leaves room for them. A decision
 first passes the correlator and window search, and 64 cycles is well under
 the shortest frame period, so every decision shows before the next one is
 made. A decision made by a flush shows from the cycle in which
-``STATUS.FLUSHING`` reads 0 again. An apply may discard a decision that is
+``STATUS.FLUSHING`` reads 0 again. ``SLOT_STATUS.VALID``, ``READY`` and
+``TABLE_LOADED`` follow register writes and have no lag: a read taken after
+the write response includes the change. ``SLOT_STATUS.QUIESCED`` s falls in
+the cycle after a quiesce request is cleared or a flush starts. When the
+last frame of slot s in the block is dropped, ``QUIESCED`` s can rise before
+its drop record leaves. An apply may discard a decision that is
 still within its lag, as the table of requests that meet states.
 
 Software header
