@@ -1124,6 +1124,157 @@ small-r4, 8 in large-r4) give the same half figures, but three of the four
 fail, because the harness measures throughput only over two whole rounds of
 the engines and the frames dropped at line rate leave too few records.
 
+Code slots
+----------
+
+The slot cases run the same harness with two code slots configured. You
+give slot 0 its code as usual and slot 1 its own with ``--slot1-n`` and
+``--slot1-rate`` (or ``--slot1-profile``). Slot 1 always takes slot 0's link
+settings, because the marker and the synchronizer settings are shared. The
+two slots share one region and one table when their N is the same, and
+slot 1's region follows slot 0's otherwise (``--slot-base S:W`` places a
+region at word W). The harness writes both profiles, then the tables, then
+applies slot 0 and slot 1 with ``CTRL.QUIESCE`` set, so that the first apply
+takes the shared registers.
+
+``--slots`` gives the slot of every frame sent: ``alternate``, ``random`` or
+a list such as ``0,0,1`` that repeats. In stream mode (``--slot-mode
+stream``) the harness drives the frame's slot on ``s_axis_tuser`` with every
+symbol of its marker and codeword. In register mode it writes
+``SLOT_CTRL.SELECT`` for each frame while the second half of the frame
+before it is sent, and fails if that write is taken less than 16 symbols
+before the codeword starts. In register mode ``s_axis_tuser`` carries the
+other slot, because the block must ignore it there. Every frame record's
+``SLOT`` bit is compared with the model as a header field and, apart from
+the model, with the slot sent at symbol P + F + 16 of the frame, where P is
+the leading marker the model decided. A drop record must carry ``SLOT`` 0.
+At the end of every slot case the harness reads ``SLOT_STATUS`` and
+``STAT_REFUSED`` against the model and fails unless frame records of both
+slots have left with at least one switch between consecutive records.
+
+Each case below runs in both builds as ``harness-large-slotNAME`` and
+``harness-small-slotNAME``. Those marked in the Radix-4 column also run as
+``harness-r4-large-slotNAME`` and ``harness-r4-small-slotNAME``. Run them all
+with ``make harness-slots``. They join ``make test`` when you set
+``HARNESS_SLOTS=1``, which is the setting once the slot RTL is in the build.
+The full-rate cases send at line rate with one iteration at rates 1/4 and
+1/6 (N = 512), which the single engine of the small build can decode as
+fast as it arrives, so a drop fails them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - NAME
+     - Radix-4
+     - Stimulus and what must hold
+   * - ``alt``, ``altstream``
+     - yes
+     - Alternating slots at full rate in register and in stream mode. With
+       ``--check slotchain`` every frame sent after the first accepted one
+       must lead exactly one frame record, in order.
+   * - ``random``, ``randomstream``
+     -
+     - Random slot per frame at full rate, in both modes, with
+       ``slotchain``.
+   * - ``acq1`` to ``acq4``, ``acqstream1`` to ``acqstream4``
+     -
+     - Acquisition on alternating slots (N = 256 at rates 1/3 and 1/2, so
+       the two B differ) at confirmation counts 1 to 4 in both modes. Every
+       frame after the lock must be accepted and decoded as sent.
+   * - ``slips``
+     -
+     - Slips of -3 to +3 symbols on alternating slots, so every slip falls at
+       a switch. Each slip must be seen with its size, as in the one-slot
+       ``slips`` case.
+   * - ``flip``
+     -
+     - A polarity flip in the codeword of the fourth frame sent, a slot-1
+       frame, so the first inverted marker leads a switch to slot 0.
+   * - ``predicted``
+     - yes
+     - Two symbols inserted late in the fourth frame sent and the next
+       marker sent at 10 % of its amplitude with a tracking threshold of
+       600, so the marker after the switch is late, missed and predicted.
+       The case fails unless a switch happens at a predicted leading marker.
+   * - ``located``
+     -
+     - The same late marker at full amplitude, located with a slip of 2.
+   * - ``reload``
+     - yes
+     - Slot 0 (N = 512) and slot 1 (N = 1,000 in its own region) at full
+       rate. The stream then sends slot 0 alone, slot 1 is quiesced with
+       ``SLOT_CTRL.QUIESCE1``, its profile is changed to N = 1,500, its table
+       is loaded and it is applied with ``CTRL.QUIESCE`` at 0. The
+       synchronizer must keep its lock, no slot-0 frame may be lost or go
+       past its bound, and the alternating stream must then decode with the
+       new code.
+   * - ``refused``
+     -
+     - Slots ``0,0,1`` with slot 1 never applied, so every slot-1 frame is
+       refused and sends the synchronizer back to acquisition. Slot 1 is
+       then applied under its own quiesce, so its frames are refused while
+       tracking goes on, and finally released.
+   * - ``regions``
+     -
+     - Apply checks with no traffic: a shared region of N = 4,460 taken, two
+       disjoint halves of 558 words refused with ``APPLY_ERR`` 13 because
+       the second runs past word 1,114, an overlap with the valid slot 0
+       refused, the same base with another N refused, slot 1 disabled, the
+       exact fill of N = 1,784 and 7,136 taken, N = 8,920 in slot 0 refused
+       beside the valid slot 1 and taken once slot 1 is disabled. Two
+       frames at N = 8,920 then run in slot 0.
+   * - ``liveaccess``
+     -
+     - With both slots running in their own regions, ``PI_ADDR`` into either
+       live region and ``PI_COMMIT`` of a staged word there are refused,
+       ``PI_DATA`` past word 1,114 is refused, and a word outside both
+       regions is read and written. Slot 1 is then quiesced, reloaded and
+       applied while slot 0 runs.
+   * - ``ecc``
+     -
+     - A double error in word 9 of slot 1's table. Slot-1 frames must be
+       abandoned with reason table and no slot-0 frame may be.
+   * - ``overlap``
+     - yes
+     - Slots ``0,0,1`` at N = 1,000 on a line-rate input with two
+       iterations. The period of three frames is prime to the four engines
+       of the large build, so every engine gets consecutive jobs of both
+       slots while the next copy-in overlaps the last half.
+   * - ``resets``
+     - yes
+     - Four resets at random points of alternating traffic. After each the
+       registers must hold their reset values (both slots invalid) and both
+       slots are configured again.
+   * - ``end``
+     -
+     - The input stopped after the last trailing marker of alternating
+       traffic in stream mode, ``CTRL.FLUSH``, and the drain, as in the
+       one-slot ``flush`` case. The stop position is taken from the frames as
+       sent, because the two slots differ in B.
+
+Longer slot runs are outside CI and run with ``make harness-slots-long``:
+random slots at N = 1,784 in both modes over 60 frames with a random and a
+bursty egress (``slotrandom``, ``slotrandomstream``), the exact fill of
+N = 1,784 and 7,136 under traffic (``slotfill``), and a reload of slot 1 from
+N = 1,784 to N = 4,460 over 20 frames (``slotreload``).
+
+Slot throughput
+~~~~~~~~~~~~~~~
+
+``make perf`` also runs ``harness-perf-slots-shared-BUILD`` and
+``harness-perf-slots-own-BUILD`` for both builds and both radix-4
+configurations. Each run has three phases, each after a reset on a fresh
+line-rate stream with 8 fixed iterations: slot 0's frames alone, slot 1's
+frames alone, and the two slots alternating. A phase is measured as the
+perf runs are, over whole rounds of the engines after the first. The
+reference for the alternating phase is the two single-slot figures weighted
+by the N of one frame of each. The run prints all three figures and the
+difference in percent, and fails when the alternating phase is more than
+1 % slower than its reference. The shared case is N = 4,460 at rates 1/3 and
+1/2 with one table, and the own-table case N = 1,784 and 7,136 at rate 1/3,
+which fills the RAM.
+
 Coverage
 --------
 

@@ -6,6 +6,8 @@
 #include <cstdio>
 #include <functional>
 #include <map>
+#include <type_traits>
+#include <utility>
 
 #include "Vftd_dut.h"
 #include "ftd_coverage.h"
@@ -38,6 +40,22 @@ constexpr uint64_t kSymbolProbeSpacing = 4096;
 // posted two cycles before the cycle it must see
 constexpr uint64_t kProbeLead = 2;
 
+// s_axis_tuser is driven only where the build has it, so the bench still
+// compiles against a top without code slots
+template <typename Top, typename = void>
+struct HasTuser : std::false_type {};
+template <typename Top>
+struct HasTuser<Top, std::void_t<decltype(std::declval<Top&>().s_axis_tuser)>> : std::true_type {};
+
+template <typename Top>
+void drive_tuser(Top& top, int value) {
+  if constexpr (HasTuser<Top>::value) top.s_axis_tuser = value & 1;
+}
+
+// SELECT for a frame is written in the second half of the frame before it
+// and must be taken before the frame's earliest sample point
+constexpr uint64_t kSelectMargin = 16;
+
 const char* reason_name(int reason) {
   static const char* names[] = {"limit", "S2", "CRC", "combined", "budget", "table", "dropped"};
   return reason >= 0 && reason <= 6 ? names[reason] : "unknown";
@@ -66,6 +84,7 @@ Bench::Bench(const BenchOptions& options, const StreamOptions& stream, int argc,
   top_->s_axis_tvalid = 0;
   top_->s_axis_tdata = 0;
   top_->time_in = time_base_;
+  drive_tuser(*top_, 0);
   top_->m_axis_tready = 0;
   top_->s_axil_awvalid = 0;
   top_->s_axil_awaddr = 0;
@@ -117,6 +136,7 @@ void Bench::step() {
   active_ = rst_n_ && edges_since_release_ >= 2;
   if (options_.probe && active_ && !read_.busy && !holding_polls_) post_probe();
   if (options_.poll != 0 && active_ && !read_.busy && !holding_polls_ && cycle_ % options_.poll == 0) post_poll();
+  if (select_active_ && active_ && !write_.busy) service_select(false);
   ++cycle_;
   drive();
   top_->clk = 0;
@@ -219,6 +239,8 @@ void Bench::assert_reset() {
   flushes_at_clear_ = 0;
   index_skips_.clear();
   previous_tready_ = false;
+  slot_ctrl_ = 0;
+  last_record_slot_ = -1;
   restart_lag(false);
 }
 
@@ -313,6 +335,7 @@ Bench::Sample Bench::sample() const {
   now.rresp = top_->s_axil_rresp;
   now.rdata = top_->s_axil_rdata;
   now.irq = top_->irq;
+  now.tuser = beat_tuser_;
   return now;
 }
 
@@ -384,6 +407,9 @@ void Bench::process(const Sample& now) {
     if (write_.address_done && write_.data_done) {
       write_.taken = true;
       write_taken_cycle_ = cycle_;
+      if (write_.select && transmitter_.position() > write_.select_deadline)
+        error("SLOT_CTRL.SELECT for frame " + std::to_string(write_.select_frame) + " taken at stream position " +
+              std::to_string(transmitter_.position()) + ", past " + std::to_string(write_.select_deadline));
       write_.expect = model_.write(write_.address, write_.data, write_.strobes, quiesced_now());
       if (write_.address == reg::kCtrl) model_.update_accept();
       if (write_.address == reg::kCtrl && write_.strobes == 0xf && (write_.data & reg::kCtrlStatsClear)) {
@@ -490,6 +516,16 @@ void Bench::process(const Sample& now) {
   watch_stream_end(now);
 }
 
+// Drive the slot on s_axis_tuser in stream mode. In register mode the port
+// carries the other slot, because the block must ignore it there.
+void Bench::drive_slot(int slot) {
+  const bool stream = (slot_ctrl_ & slotreg::kSourceStream) != 0;
+  beat_tuser_ = stream ? slot : slot ^ 1;
+  drive_tuser(*top_, beat_tuser_);
+}
+
+bool Bench::has_slot_port() const { return HasTuser<Vftd_dut>::value; }
+
 void Bench::drive() {
   // Ingress beat for the next edge
   stop_ingress();
@@ -528,6 +564,8 @@ void Bench::drive() {
       data |= static_cast<uint32_t>(static_cast<uint8_t>(transmitter_.next())) << (8 * lane);
     top_->s_axis_tdata = data;
     symbols_presented_ += build_.lanes;
+    beat_slot_ = transmitter_.last_slot();
+    drive_slot(beat_slot_);
   }
   top_->time_in = time_base_ + cycle_ * kTimeStep;
 
@@ -715,15 +753,56 @@ void Bench::handle_record() {
   }
   const BenchCounts before = counts_;
   const uint32_t covered = expected_seq_;
+  const int slot = static_cast<int>((words[kHeaderWords - 1] >> slotreg::kRecordSlotBit) & 1);
   if (record.type == kRecordFrame)
-    check_frame_record(record);
+    check_frame_record(record, slot);
   else
-    check_drop_record(record);
+    check_drop_record(record, slot);
   if (expected_seq_ != covered) counter_lag_[reg::kOutSeq].add(cycle_ + kLagPortEvent, expected_seq_);
   track_record(before);
 }
 
-void Bench::check_frame_record(const Record& seen) {
+// Compare the SLOT bit with the slot sent at the frame's sample point, which
+// the bench finds from the stream alone
+void Bench::check_record_slot(uint32_t seq, const SyncFrame& frame, int slot) {
+  ++counts_.slot_records[slot];
+  if (last_record_slot_ >= 0 && slot != last_record_slot_) ++counts_.slot_switches;
+  last_record_slot_ = slot;
+  if (!index_base_set_) return;
+  const int sent = slot_of_lead(frame.lead);
+  if (sent >= 0 && sent != slot)
+    error("frame " + std::to_string(seq) + ": SLOT " + std::to_string(slot) + ", but its symbols were sent in slot " +
+          std::to_string(sent));
+}
+
+int Bench::slot_of_lead(uint64_t lead) const {
+  const uint64_t sample = stream_position(lead) + static_cast<uint64_t>(model_.sync().params().marker_len) + 16;
+  const SentFrame* sent = transmitter_.frame_at(sample);
+  return sent == nullptr ? -1 : sent->slot;
+}
+
+bool Bench::next_frame_span(uint64_t lead, uint64_t& marker_pos, uint64_t& codeword_len) {
+  const uint64_t sample = stream_position(lead) + static_cast<uint64_t>(model_.sync().params().marker_len) + 16;
+  const SentFrame* current = transmitter_.frame_at(sample);
+  if (current == nullptr) return false;
+  const int number = current->number;
+  const SentFrame next = transmitter_.sent_frame(number + 1);
+  const SentFrame& after = transmitter_.sent_frame(number + 2);
+  marker_pos = next.marker_pos;
+  codeword_len = after.marker_pos - next.codeword_pos;
+  return true;
+}
+
+uint32_t Bench::outstanding_in_slot(int slot) const {
+  uint32_t count = 0;
+  for (uint32_t seq = expected_seq_; seq != model_.sync().next_seq(); ++seq) {
+    const SyncFrame* frame = model_.frame(seq);
+    if (frame != nullptr && slot_of_lead(frame->lead) == slot) ++count;
+  }
+  return count;
+}
+
+void Bench::check_frame_record(const Record& seen, int slot) {
   uint32_t seq = expected_seq_;
   if (seen.seq != seq) error("frame record has sequence " + std::to_string(seen.seq) + ", expected " + std::to_string(seq));
   const SyncFrame* frame = model_.frame(seq);
@@ -756,6 +835,7 @@ void Bench::check_frame_record(const Record& seen) {
 
   Record expected = model_.expected_frame(seq, bound, budget_stop);
   model_.frame_released(seq);
+  check_record_slot(seq, *frame, slot);
   std::vector<std::string> differences = compare_records(expected, seen);
   if (differences.empty()) {
     ++counts_.matched;
@@ -790,6 +870,7 @@ void Bench::check_frame_record(const Record& seen) {
   }
   counts_.last_release = record_start_cycle_;
   counts_.release_cycles.push_back(record_start_cycle_);
+  counts_.release_bits.push_back(static_cast<uint64_t>(seen.count));
   ++expected_seq_;
   if (record_hook_) record_hook_(seen, frame, sent);
 
@@ -802,8 +883,9 @@ void Bench::check_frame_record(const Record& seen) {
   }
 }
 
-void Bench::check_drop_record(const Record& seen) {
+void Bench::check_drop_record(const Record& seen, int slot) {
   uint32_t seq = expected_seq_;
+  if (slot != 0) error("drop record at sequence " + std::to_string(seq) + " carries SLOT 1");
   Record expected;
   expected.type = kRecordDrop;
   expected.reason = kReasonDropped;
@@ -858,6 +940,7 @@ void Bench::check_drop_record(const Record& seen) {
 
 void Bench::post_write(uint32_t address, uint32_t data, uint8_t strobes, int order) {
   finish_probe();
+  if (select_active_ && active_) service_select(true);
   write_ = WriteState();
   write_.busy = true;
   write_.address = address;
@@ -1231,6 +1314,140 @@ bool Bench::apply() {
 }
 
 void Bench::set_quiesce(bool quiesce) { write(reg::kCtrl, quiesce ? reg::kCtrlQuiesce : 0); }
+
+// Code slots
+
+namespace slotreg {
+
+bool code_register(uint32_t address) {
+  static const uint32_t code[] = {reg::kProfN,          reg::kProfPolyA,      reg::kProfPolyB,     reg::kProfPunct,
+                                  reg::kProfPunctCfg,   reg::kProfDerandTaps, reg::kProfDerandSeed, reg::kProfDerandCfg,
+                                  reg::kProfDec,        reg::kProfTheta,      reg::kProfCrcCfg,    reg::kProfCrcPoly,
+                                  reg::kProfCrcInit,    kProfSlot};
+  return std::find(std::begin(code), std::end(code), address) != std::end(code);
+}
+
+int region_words(int n) { return (n + 7) / 8; }
+
+}  // namespace slotreg
+
+void Bench::write_slot_profile(int slot, const Profile& profile, uint32_t base, bool enable, bool link) {
+  for (const auto& entry : profile_registers(profile)) {
+    const bool code = slotreg::code_register(entry.first);
+    if (!code && !link) continue;
+    write(code ? slotreg::slot_address(slot, entry.first) : entry.first, entry.second);
+  }
+  write_slot_enable(slot, base, enable);
+}
+
+void Bench::write_slot_enable(int slot, uint32_t base, bool enable) {
+  write(slotreg::slot_address(slot, slotreg::kProfSlot),
+        (base & slotreg::kProfSlotBaseMask) | (enable ? slotreg::kProfSlotEnable : 0));
+}
+
+// Load through PI_ADDR with the slot named, so entry i lands in word BASE + i / 8
+void Bench::load_slot_table(int slot, const std::vector<uint16_t>& pi, int inject_word, int inject_kind) {
+  if (slot == 0 && inject_kind == 0) {
+    load_table(pi);
+    return;
+  }
+  std::printf("[%10llu] loading %zu permutation entries into slot %d\n", static_cast<unsigned long long>(cycle_),
+              pi.size(), slot);
+  std::fflush(stdout);
+  const uint32_t name = slot ? slotreg::kPiAddrSlot : 0;
+  write(reg::kPiAddr, name);
+  for (size_t k = 0; k < pi.size() && !aborted_; ++k) {
+    if (inject_kind > 0 && k == static_cast<size_t>(inject_word) * 8) {
+      const uint32_t data_bit = 14 * 3 + 5;
+      const uint32_t check_bit = 115;
+      uint32_t inject = 0;
+      if (inject_kind == 1) inject = data_bit | (1u << 16);
+      if (inject_kind == 2) inject = data_bit | (check_bit << 8) | (3u << 16);
+      if (inject_kind == 3) inject = check_bit | (1u << 16);
+      write(reg::kPiInject, inject);
+    }
+    write(reg::kPiData, pi[k]);
+  }
+  write(reg::kPiCommit, 0);
+}
+
+int Bench::apply_slot(int slot, bool quiesce) {
+  const uint32_t control = (quiesce ? reg::kCtrlQuiesce : 0) | reg::kCtrlApply | (slot ? slotreg::kCtrlApplySlot : 0);
+  const int resp = write(reg::kCtrl, control);
+  const uint32_t status = read(reg::kStatus);
+  const int code = static_cast<int>((status >> reg::kStatusApplyErrShift) & 0xf);
+  std::printf("[%10llu] apply of slot %d %s, APPLY_ERR %d\n", static_cast<unsigned long long>(cycle_), slot,
+              resp == reg::kRespOkay ? "taken" : "refused", code);
+  std::fflush(stdout);
+  return resp == reg::kRespOkay ? 0 : code;
+}
+
+void Bench::set_slot_source(int source) {
+  slot_ctrl_ = (slot_ctrl_ & ~slotreg::kSourceStream) | (source == kSlotStream ? slotreg::kSourceStream : 0);
+  options_.slot_source = source;
+  if (source == kSlotStream && !has_slot_port()) error("stream slot mode needs s_axis_tuser, which this build lacks");
+
+  // Take SELECT from the frame being sent, then follow the plan
+  const SentFrame* current = transmitter_.frame_at(transmitter_.position());
+  const int frame = current == nullptr ? 0 : current->number;
+  const int slot = transmitter_.slot_of_frame(frame);
+  slot_ctrl_ = (slot_ctrl_ & ~slotreg::kSelect) | (slot ? slotreg::kSelect : 0);
+  select_active_ = false;
+  write(slotreg::kSlotCtrl, slot_ctrl_);
+  select_frame_ = frame + 1;
+  select_active_ = source == kSlotRegister;
+  note(std::string("slot source ") + (source == kSlotStream ? "stream" : "register") + ", frame " +
+       std::to_string(frame) + " in slot " + std::to_string(slot));
+}
+
+void Bench::set_slot_quiesce(int slot, bool quiesce) {
+  slot_ctrl_ = (slot_ctrl_ & ~slotreg::quiesce(slot)) | (quiesce ? slotreg::quiesce(slot) : 0);
+  write(slotreg::kSlotCtrl, slot_ctrl_);
+}
+
+void Bench::set_transmit_slot(int slot, const Profile& profile, const std::vector<uint16_t>& pi) {
+  transmitter_.set_slot_profile(slot, profile, pi);
+}
+
+// Write SELECT for the next frame of another slot once the frame before it is
+// half sent. A write the test posts waits for this one.
+void Bench::service_select(bool blocking) {
+  if (write_.busy && write_.select) {
+    if (!blocking) return;
+    run_until([this] { return !write_.busy; }, 2000, "a SLOT_CTRL.SELECT write");
+  }
+  if (write_.busy || (slot_ctrl_ & slotreg::kSourceStream)) return;
+  const uint64_t position = transmitter_.position();
+  for (;;) {
+    const SentFrame next = transmitter_.sent_frame(select_frame_);
+    uint64_t open = 0;
+    if (select_frame_ > 0) {
+      const SentFrame& previous = transmitter_.sent_frame(select_frame_ - 1);
+      open = (previous.codeword_pos + next.marker_pos) / 2;
+    }
+    if (position < open) return;
+    const int have = (slot_ctrl_ & slotreg::kSelect) ? 1 : 0;
+    if (next.slot == have) {
+      ++select_frame_;
+      continue;
+    }
+    slot_ctrl_ ^= slotreg::kSelect;
+    write_ = WriteState();
+    write_.busy = true;
+    write_.address = slotreg::kSlotCtrl;
+    write_.data = slot_ctrl_;
+    write_.order = kOrderTogether;
+    write_.posted = cycle_;
+    write_.select = true;
+    write_.select_frame = next.number;
+    write_.select_deadline = next.codeword_pos - kSelectMargin;
+    ++counts_.select_writes;
+    ++select_frame_;
+    if (blocking) run_until([this] { return !write_.busy; }, 2000, "a SLOT_CTRL.SELECT write");
+    return;
+  }
+}
+
 
 bool Bench::wait_quiesced(uint64_t limit) {
   uint64_t start = cycle_;

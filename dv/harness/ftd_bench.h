@@ -18,6 +18,36 @@ class Vftd_dut;
 
 namespace ftd {
 
+// Code slot registers
+namespace slotreg {
+constexpr uint32_t kSlotOffset = 0x200;
+constexpr uint32_t kSlotCtrl = 0x02C;
+constexpr uint32_t kSlotStatus = 0x030;
+constexpr uint32_t kProfSlot = 0x0BC;
+constexpr uint32_t kStatRefused = 0x168;
+constexpr uint32_t kCtrlApplySlot = 1u << 4;
+constexpr uint32_t kSourceStream = 1u << 0;
+constexpr uint32_t kSelect = 1u << 1;
+constexpr uint32_t kProfSlotBaseMask = 0x7ff;
+constexpr uint32_t kProfSlotEnable = 1u << 16;
+constexpr uint32_t kPiAddrSlot = 1u << 16;
+constexpr int kPiWords = 1115;
+constexpr int kApplyErrRegion = 13;
+constexpr int kRecordSlotBit = 2;   // header word 5
+constexpr uint32_t quiesce(int slot) { return 1u << (8 + slot); }
+constexpr uint32_t quiesced(int slot) { return 1u << slot; }
+constexpr uint32_t valid(int slot) { return 1u << (4 + slot); }
+constexpr uint32_t table_loaded(int slot) { return 1u << (8 + slot); }
+constexpr uint32_t ready(int slot) { return 1u << (12 + slot); }
+
+// Code registers keep a copy per slot, the link registers have one
+bool code_register(uint32_t address);
+constexpr uint32_t slot_address(int slot, uint32_t address) { return slot ? address + kSlotOffset : address; }
+int region_words(int n);
+}  // namespace slotreg
+
+enum SlotSource { kSlotRegister = 0, kSlotStream = 1 };
+
 enum IngressPattern { kIngressAuto = 0, kIngressLine, kIngressGaps };
 enum EgressPattern { kEgressReady = 0, kEgressRandom, kEgressBursty, kEgressStall, kEgressLong };
 enum WriteOrder { kOrderTogether = 0, kOrderAddressFirst, kOrderDataFirst, kOrderRandom };
@@ -39,6 +69,7 @@ struct BenchOptions {
   int max_errors = 20;
   bool verbose = false;
   bool rand_reset = true;
+  int slot_source = kSlotRegister;
   std::vector<std::string> plusargs;
 };
 
@@ -56,12 +87,16 @@ struct BenchCounts {
   uint64_t last_release = 0;
   uint64_t released_bits = 0;     // N of every frame record after the first
   std::vector<uint64_t> release_cycles;  // header cycle of every frame record
+  std::vector<uint64_t> release_bits;    // and its N
   uint64_t ready_gap_max = 0;     // longest gap inside a record with the sink ready
   uint64_t ready_gaps = 0;        // cycles of such gaps
   uint64_t ready_resumes = 0;     // cycles inside a record in which the sink became ready
   uint64_t polls = 0;             // counter reads checked in traffic
   uint64_t probes = 0;            // of them, reads timed from an event
   uint64_t probes_at_bound = 0;   // and taken exactly at the lag bound
+  uint64_t slot_records[2] = {0, 0};   // frame records by the SLOT bit
+  uint64_t slot_switches = 0;     // frame records whose slot differs from the record before
+  uint64_t select_writes = 0;     // SLOT_CTRL.SELECT writes made for the slot plan
 };
 
 class Bench {
@@ -111,6 +146,27 @@ class Bench {
   bool wait_quiesced(uint64_t limit);
   void quiesce_between_frames();
 
+  // Code slots. The profile of slot 1 writes its code registers only, unless
+  // link is set. The register-mode slot of each frame is written to
+  // SLOT_CTRL.SELECT by the bench while the frame before it is sent.
+  void write_slot_profile(int slot, const Profile& profile, uint32_t base, bool enable, bool link);
+  void write_slot_enable(int slot, uint32_t base, bool enable);
+  void load_slot_table(int slot, const std::vector<uint16_t>& pi, int inject_word = -1, int inject_kind = 0);
+  int apply_slot(int slot, bool quiesce);
+  void set_slot_source(int source);
+  void set_slot_quiesce(int slot, bool quiesce);
+  uint32_t slot_ctrl() const { return slot_ctrl_; }
+  void set_transmit_slot(int slot, const Profile& profile, const std::vector<uint16_t>& pi);
+  void set_slot_plan(const std::vector<int>& plan, bool random) { transmitter_.set_slot_plan(plan, random); }
+  bool has_slot_port() const;
+  int sent_slot(int frame) { return transmitter_.slot_of_frame(frame); }
+  int frames_sent() const { return transmitter_.frames_started(); }
+  // Slot as sent at the sample point of a frame that leads at a model position
+  int slot_of_lead(uint64_t lead) const;
+  uint32_t outstanding_in_slot(int slot) const;
+  // Stream position of the marker after the frame that leads at a model
+  // position, and the codeword length of the frame that marker leads
+  bool next_frame_span(uint64_t lead, uint64_t& marker_pos, uint64_t& codeword_len);
   // Ingress and egress
   void set_ingress(bool enable) { ingress_enabled_ = enable; }
   void set_duty(double duty) { options_.duty = duty; }
@@ -122,6 +178,7 @@ class Bench {
   // and the sent frame are null where they are not known.
   using RecordHook = std::function<void(const Record&, const SyncFrame*, const SentFrame*)>;
   void set_record_hook(const RecordHook& hook) { record_hook_ = hook; }
+  const RecordHook& record_hook() const { return record_hook_; }
 
   // Observer called once per cycle while the block is out of reset, with the
   // values the flops take at the coming edge
@@ -188,6 +245,9 @@ class Bench {
     bool response_seen = false;
     AccessResult expect;
     uint64_t posted = 0;
+    bool select = false;          // posted by the bench for the slot plan
+    int select_frame = 0;
+    uint64_t select_deadline = 0; // stream position the beats must not pass before it is taken
   };
   struct ReadState {
     bool busy = false;
@@ -230,6 +290,7 @@ class Bench {
     int rresp = 0;
     uint32_t rdata = 0;
     bool irq = false;
+    int tuser = 0;
   };
 
   Sample sample() const;
@@ -244,8 +305,9 @@ class Bench {
   void watch_stream_end(const Sample& now);
   void power_up();
   void handle_record();
-  void check_frame_record(const Record& record);
-  void check_drop_record(const Record& record);
+  void check_frame_record(const Record& record, int slot);
+  void check_drop_record(const Record& record, int slot);
+  void check_record_slot(uint32_t seq, const SyncFrame& frame, int slot);
   void compare_read(uint32_t data, int resp);
   void post_poll();
   void check_poll(uint32_t data);
@@ -255,6 +317,8 @@ class Bench {
   void track_sync(uint64_t due);
   void track_record(const BenchCounts& before);
   void schedule_probe(const std::vector<uint32_t>& candidates, uint64_t due);
+  void service_select(bool blocking);
+  void drive_slot(int slot);
   void post_probe();
   void finish_probe();
   std::string register_name(uint32_t address) const;
@@ -284,6 +348,14 @@ class Bench {
   uint64_t index_base_ = 0;       // stream position of symbol index 0
   bool index_base_set_ = false;
   uint64_t beat_stream_pos_ = 0;  // stream position of the beat driven
+  int beat_slot_ = 0;             // slot of the symbols of that beat as sent
+  int beat_tuser_ = 0;            // s_axis_tuser driven with it
+
+  // Code slots
+  uint32_t slot_ctrl_ = 0;        // SLOT_CTRL as last written
+  int select_frame_ = 0;          // next sent frame whose SELECT the bench must write
+  bool select_active_ = false;
+  int last_record_slot_ = -1;
 
   // Egress
   int stall_left_ = 0;

@@ -10,6 +10,7 @@
 #include "ftd_bench.h"
 #include "ftd_corners.h"
 #include "ftd_halves.h"
+#include "ftd_slots.h"
 
 using namespace ftd;
 
@@ -67,6 +68,20 @@ struct Options {
   uint32_t flush_idle = 0;
   bool quiesce_first = false;
   int refused_clear = kRefusedNone;
+
+  // Code slots
+  SlotOptions slots;
+  std::string slot1_path;
+  int slot1_n = 0;
+  std::string slot1_rate;
+  std::string reload_rate;
+  int reload_n = 0;
+  bool slot_perf = false;
+  double slot_perf_limit = 1.0;
+  Profile slot0_profile;
+  Profile slot1_profile;
+  std::vector<uint16_t> slot0_pi;
+  std::vector<uint16_t> slot1_pi;
 };
 
 void usage() {
@@ -95,10 +110,16 @@ void usage() {
       "            the apply refused because QUIESCE is 0, because QUIESCE is set by the same write, or for\n"
       "            an invalid N)\n"
 
+      "  slots     --slots alternate|random|LIST (slot of each frame, LIST such as 0,0,1 repeated),\n"
+      "            --slot-mode register|stream, --slot1-profile FILE | --slot1-n N --slot1-rate R,\n"
+      "            --slot-base S:W (region of slot S at word W), --slot1-unapplied, --inject-slot S,\n"
+      "            --slot-case %s, --reload-n N --reload-rate R (reload case),\n"
+      "            --attenuate K:P (marker of sent frame K at P %% of its amplitude),\n"
+      "            --slot-perf (each slot alone, then alternating), --slot-perf-limit PERCENT\n"
       "  checks    --allow-drops, --min-drops K, --expect-clean, --watchdog C, --max-cycles C, --max-errors E,\n"
       "            --verbose, --no-rand-reset\n"
       "  corners   --check NAME, NAME one of %s, --drop-run K (droprun: the held run is exactly K frames)\n",
-      corner_check_names());
+      slot_case_names(), corner_check_names());
 }
 
 bool rate_masks(const std::string& rate, Profile& profile) {
@@ -226,6 +247,7 @@ bool parse(int argc, char** argv, Options& options) {
       options.inject_word = std::atoi(text.substr(0, colon).c_str());
       options.inject_kind = std::atoi(text.substr(colon + 1).c_str());
       if (options.inject_kind < 1 || options.inject_kind > 3) return false;
+      options.slots.table_error = options.inject_kind == 2;
     } else if (arg == "--frames") options.frames = std::atoi(value().c_str());
     else if (arg == "--ingress") {
       std::string mode = value();
@@ -295,8 +317,51 @@ bool parse(int argc, char** argv, Options& options) {
     else if (arg == "--verbose") options.bench.verbose = true;
     else if (arg == "--no-rand-reset") options.bench.rand_reset = false;
     else if (arg == "--check") {
-      if (!parse_corner_check(value(), options.corners)) return false;
-    } else if (arg == "--help" || arg == "-h") {
+      std::string name = value();
+      if (!parse_slot_check(name, options.slots) && !parse_corner_check(name, options.corners)) return false;
+    } else if (arg == "--slots") {
+      std::string plan = value();
+      options.slots.enabled = true;
+      if (plan == "alternate") options.stream.slot_plan = {0, 1};
+      else if (plan == "random") options.stream.random_slots = true;
+      else {
+        options.stream.slot_plan.clear();
+        for (char c : plan) {
+          if (c == '0' || c == '1') options.stream.slot_plan.push_back(c - '0');
+          else if (c != ',') return false;
+        }
+        if (options.stream.slot_plan.empty()) return false;
+      }
+    } else if (arg == "--slot-mode") {
+      std::string mode = value();
+      if (mode == "register") options.slots.source = kSlotRegister;
+      else if (mode == "stream") options.slots.source = kSlotStream;
+      else return false;
+    } else if (arg == "--slot1-profile") options.slot1_path = value();
+    else if (arg == "--slot1-n") options.slot1_n = std::atoi(value().c_str());
+    else if (arg == "--slot1-rate") options.slot1_rate = value();
+    else if (arg == "--slot-base") {
+      std::string text = value();
+      size_t colon = text.find(':');
+      if (colon == std::string::npos) return false;
+      int slot = std::atoi(text.substr(0, colon).c_str());
+      if (slot < 0 || slot > 1) return false;
+      options.slots.base[slot] = std::atoi(text.substr(colon + 1).c_str());
+    } else if (arg == "--slot1-unapplied") options.slots.slot1_applied = false;
+    else if (arg == "--inject-slot") options.slots.inject_slot = std::atoi(value().c_str()) & 1;
+    else if (arg == "--slot-case") {
+      if (!parse_slot_case(value(), options.slots)) return false;
+    } else if (arg == "--reload-n") options.reload_n = std::atoi(value().c_str());
+    else if (arg == "--reload-rate") options.reload_rate = value();
+    else if (arg == "--attenuate") {
+      std::string text = value();
+      size_t colon = text.find(':');
+      if (colon == std::string::npos) return false;
+      options.stream.attenuated.push_back({std::atoi(text.substr(0, colon).c_str()),
+                                           std::atoi(text.substr(colon + 1).c_str())});
+    } else if (arg == "--slot-perf") options.slot_perf = true;
+    else if (arg == "--slot-perf-limit") options.slot_perf_limit = std::atof(value().c_str());
+    else if (arg == "--help" || arg == "-h") {
       usage();
       std::exit(0);
     } else {
@@ -363,12 +428,33 @@ void check_reset_values(Bench& bench) {
   bench.note("reset values checked");
 }
 
+// Copy the link settings, which the two slots share, from slot 0's profile
+void share_link(const Profile& link, Profile& profile) {
+  profile.marker_len = link.marker_len;
+  profile.marker = link.marker;
+  std::copy(std::begin(link.corr), std::end(link.corr), std::begin(profile.corr));
+  profile.conf_count = link.conf_count;
+  profile.miss_limit = link.miss_limit;
+  profile.acq_thresh = link.acq_thresh;
+  profile.track_thresh = link.track_thresh;
+  profile.gain_scale = link.gain_scale;
+  profile.gain_fixed = link.gain_fixed;
+  profile.gain_default = link.gain_default;
+  profile.gain_avg = link.gain_avg;
+  std::copy(std::begin(link.budget), std::end(link.budget), std::begin(profile.budget));
+}
+
 bool configure(Bench& bench, const Profile& profile, const std::vector<uint16_t>& pi, const Options& options) {
   bench.write(reg::kIrqEnable, kIrqAll);
   if (options.flush_trigger == kFlushByIdle && options.stream_end != kEndDrain)
     bench.write(reg::kFlushIdle, options.flush_idle != 0 ? options.flush_idle : kDefaultFlushIdle);
-  bench.load_table(pi, options.inject_word, options.inject_kind);
+  if (options.slots.enabled)
+    return configure_slots(bench, options.slots, profile, pi, options.slot1_profile, options.slot1_pi,
+                           options.inject_word, options.inject_kind);
+
+  // Write the profile ahead of the table, because a change of N clears the table's flag
   bench.write_profile(profile);
+  bench.load_table(pi, options.inject_word, options.inject_kind);
   if (!bench.apply()) {
     bench.error("apply of profile " + profile.name + " refused");
     return false;
@@ -464,12 +550,17 @@ void end_stream(Bench& bench, const Options& options, uint32_t target, Rng& rng)
   // Stop after or before the last trailing marker, or halfway into the codeword after it
   uint64_t lead = sync.markers().back().offset;
   uint64_t stop = bench.stream_position(lead) + period;
+  uint64_t codeword = static_cast<uint64_t>(params.cw_len);
+
+  // Take the trailing marker from the stream as sent, because the two slots differ in B
+  if (options.slots.enabled && !bench.next_frame_span(lead, stop, codeword))
+    bench.error("no sent frame at the last marker the model decided");
   const char* where = "before the trailing marker of";
   if (options.stream_end == kEndAfterMarker) {
     stop += marker;
     where = "after the trailing marker of";
   } else if (options.stream_end == kEndInCodeword) {
-    stop += marker + static_cast<uint64_t>(params.cw_len) / 2;
+    stop += marker + codeword / 2;
     where = "in the codeword after";
   } else if (options.stream_end == kEndAfterDecision) {
     stop += kTrackHalfWindow + marker;
@@ -721,7 +812,8 @@ void axi_rules(Bench& bench, const Profile& profile, const std::vector<uint16_t>
   check_reset_values(bench);
 
   // Addresses outside the map
-  const uint32_t unmapped[] = {0x02c, 0x03c, 0x0bc, 0x0fc, 0x110, 0x13c, 0x168, 0x800, 0xffc};
+  // Link registers have no copy in slot 1's range (0x254, 0x298)
+  const uint32_t unmapped[] = {0x034, 0x03c, 0x0c0, 0x0fc, 0x110, 0x13c, 0x16c, 0x254, 0x298, 0x800, 0xffc};
   for (uint32_t address : unmapped) {
     int resp = 0;
     uint32_t data = bench.read(address, &resp);
@@ -868,8 +960,10 @@ void refused_clear(Bench& bench, int mode) {
   const uint32_t n = bench.read(reg::kProfN);
   int code = 1;
   std::string what = "APPLY with STATS_CLEAR while QUIESCE is 0";
+  // A change of N after an apply clears the table's flag, so the table is committed again
   if (mode == kRefusedProfile) {
     bench.write(reg::kProfN, 255);
+    bench.write(reg::kPiCommit, 0);
     control |= reg::kCtrlQuiesce;
     code = 3;
     what = "APPLY with STATS_CLEAR while quiesced, N 255";
@@ -893,7 +987,10 @@ void refused_clear(Bench& bench, int mode) {
     bench.error("CTRL.QUIESCE reads " + std::to_string(quiesce) + " after the refused apply");
 
   // Restore the profile and quiesce again
-  if (mode == kRefusedProfile) bench.write(reg::kProfN, n);
+  if (mode == kRefusedProfile) {
+    bench.write(reg::kProfN, n);
+    bench.write(reg::kPiCommit, 0);
+  }
   bench.set_quiesce(true);
   bench.wait_quiesced(100000);
 }
@@ -976,6 +1073,25 @@ int main(int argc, char** argv) {
     return 2;
   }
 
+  // Give slot 1 its own code on slot 0's link, and slot 0's table where the two share a region
+  if (options.slots.enabled || options.slot_perf) {
+    options.slots.enabled = true;
+    Profile second;
+    const std::string rate = options.slot1_rate.empty() ? options.rate : options.slot1_rate;
+    const int n = options.slot1_n > 0 ? options.slot1_n : profile.n;
+    if (!make_profile(options, options.slot1_path, n, rate, 1, second)) {
+      std::printf("FAIL ftd_harness: bad slot 1 profile\n");
+      return 2;
+    }
+    share_link(profile, second);
+    uint32_t base[2];
+    slot_bases(options.slots, profile, second, base);
+    options.slot1_profile = second;
+    options.slot1_pi = (base[0] == base[1] && second.n == profile.n) ? pi : make_perm(second);
+    std::printf("ftd_harness: slot 1 profile %s (N %d, C %d, B %d), %s slot mode\n", second.name.c_str(), second.n,
+                second.cw_len(), second.frame_len(), options.slots.source == kSlotStream ? "stream" : "register");
+  }
+
   // Pace the ingress unless the test asks for line rate or gaps
   options.bench.duty = options.duty > 0 ? options.duty : paced_duty(profile, build);
   if (options.bench.ingress == kIngressLine) options.bench.duty = 1.0;
@@ -994,6 +1110,8 @@ int main(int argc, char** argv) {
   bench.set_transmit_profile(profile, pi);
   Rng rng(options.bench.seed ^ 0x7363656eull);
   CornerMonitor corners(bench, options.corners, options.stream, profile);
+  if (options.slots.enabled) bench.set_transmit_slot(1, options.slot1_profile, options.slot1_pi);
+  SlotMonitor slots(bench, options.slots);
 
   // Bring the block up
   reset_block(bench, options.early_access, rng);
@@ -1003,7 +1121,25 @@ int main(int argc, char** argv) {
   else {
     check_reset_values(bench);
     if (options.corners.wrap_frame >= 0) corners.preload_wrap();
-    configure(bench, profile, pi, options);
+    if (options.slot_perf) {
+      SlotPerfOptions perf;
+      perf.frames = options.frames;
+      perf.limit_percent = options.slot_perf_limit;
+      slot_perf(bench, options.slots, profile, pi, options.slot1_profile, options.slot1_pi, perf);
+      options.frames = 0;
+    } else if (options.slots.scenario == kSlotRegions) {
+      Profile full;
+      std::vector<uint16_t> full_pi;
+      slot_regions(bench, profile, options.bench.seed, full, full_pi);
+      bench.set_slot_plan({0}, false);
+      bench.set_transmit_profile(full, full_pi, true);
+      bench.set_slot_source(options.slots.source);
+      bench.clear_interrupts();
+      bench.set_ingress(true);
+      bench.set_quiesce(false);
+    } else {
+      configure(bench, profile, pi, options);
+    }
   }
 
   // Traffic, with a stall of the egress when drops are wanted
@@ -1038,6 +1174,23 @@ int main(int argc, char** argv) {
   // Resets at random points of the traffic
   if (options.resets > 0 && !bench.aborted()) random_resets(bench, corners, profile, pi, options, rng);
 
+  // Code slot cases, then the drain below
+  if (options.slots.scenario == kSlotReload && !bench.aborted()) {
+    Profile reloaded;
+    const int n = options.reload_n > 0 ? options.reload_n : options.slot1_profile.n;
+    const std::string rate = options.reload_rate.empty() ? options.rate : options.reload_rate;
+    if (!make_profile(options, "", n, rate, 2, reloaded)) {
+      bench.error("bad reload profile");
+    } else {
+      share_link(profile, reloaded);
+      reload_slot(bench, options.slots, profile, options.slot1_profile, reloaded, make_perm(reloaded), target);
+    }
+  } else if (options.slots.scenario == kSlotRefused && !bench.aborted()) {
+    refused_slots(bench, options.slots, profile, options.slot1_profile, target);
+  } else if (options.slots.scenario == kSlotLiveAccess && !bench.aborted()) {
+    live_table_access(bench, options.slots, profile, pi, options.slot1_profile, options.slot1_pi);
+  }
+
   // Watch the ring fill, and the polarity on both sides of a flip
   if (options.corners.held_max) corners.watch_ring(target);
   if (options.corners.flip) {
@@ -1065,8 +1218,8 @@ int main(int argc, char** argv) {
     } else {
       std::vector<uint16_t> second_pi = make_perm(second);
       bench.set_transmit_profile(second, second_pi, true);
-      bench.load_table(second_pi);
       bench.write_profile(second);
+      bench.load_table(second_pi);
       if (!bench.apply()) bench.error("apply of the second profile refused");
       bench.set_duty(options.duty > 0 ? options.duty : paced_duty(second, build));
       bench.set_ingress(true);
@@ -1089,6 +1242,7 @@ int main(int argc, char** argv) {
   bench.set_ingress(false);
   if (!bench.aborted()) bench.final_checks(true);
   corners.finish();
+  if (options.slots.enabled && !bench.aborted()) slots.finish();
 
   // Scenario expectations
   const BenchCounts& counts = bench.counts();

@@ -14,7 +14,7 @@ HARNESS_CXXFLAGS := -O2 $(HARNESS_CFLAGS)
 HARNESS_MODEL_SOURCES := $(addprefix $(HARNESS_MODEL_DIR)/,ftd_code.cpp ftd_channel.cpp \
   ftd_engine_model.cpp ftd_sync_model.cpp ftd_system_model.cpp)
 HARNESS_SOURCES := $(addprefix $(HARNESS_DIR)/,ftd_harness.cpp ftd_bench.cpp ftd_stream.cpp ftd_corners.cpp \
-  ftd_halves.cpp) $(HARNESS_MODEL_SOURCES)
+  ftd_halves.cpp ftd_slots.cpp) $(HARNESS_MODEL_SOURCES)
 HARNESS_PRELOAD := $(HARNESS_DIR)/index_preload.vlt $(HARNESS_DIR)/half_probe.vlt
 HARNESS_DEPS := $(HARNESS_SOURCES) $(wildcard $(HARNESS_DIR)/*.h $(HARNESS_MODEL_DIR)/*.h) \
   $(wildcard rtl/*.f rtl/*/*.v rtl/*/*.sv rtl/include/*.vh) $(HARNESS_DIR)/harness.mk $(HARNESS_PRELOAD)
@@ -217,6 +217,87 @@ harness-r4-full:
 	$(call run_tests,$(foreach build,$(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_R4_FULL), \
 	  $(call harness_r4_name,$(build),$(test)))),)
 
+# Code slots, both builds. HARNESS_SLOTS=1 adds them to TOP_TESTS once the
+# slot RTL is in the build, and harness-slots runs them either way. The full
+# rate cases send at line rate with one iteration at rates 1/4 and 1/6, which
+# the small build's single engine keeps up with, so no frame may drop.
+HARNESS_SLOT_FULL := --n 512 --rate 1/4 --slot1-rate 1/6 --ingress line --iters 1 --ebn0 3
+HARNESS_SLOT_PAIR := --n 256 --rate 1/3 --slot1-rate 1/2
+HARNESS_SLOT_ARGS_alt := $(HARNESS_SLOT_FULL) --slots alternate --slot-mode register --frames 8 --check slotchain \
+  --seed 301
+HARNESS_SLOT_ARGS_altstream := $(HARNESS_SLOT_FULL) --slots alternate --slot-mode stream --frames 8 \
+  --check slotchain --seed 302
+HARNESS_SLOT_ARGS_random := $(HARNESS_SLOT_FULL) --slots random --slot-mode register --frames 10 --check slotchain \
+  --seed 303
+HARNESS_SLOT_ARGS_randomstream := $(HARNESS_SLOT_FULL) --slots random --slot-mode stream --frames 10 \
+  --check slotchain --seed 304
+$(foreach conf,1 2 3 4,$(eval HARNESS_SLOT_ARGS_acq$(conf) := $(HARNESS_SLOT_PAIR) --slots alternate \
+  --slot-mode register --conf $(conf) --frames 6 --ebn0 4 --expect-clean --check slotchain --seed 30$(conf)5))
+$(foreach conf,1 2 3 4,$(eval HARNESS_SLOT_ARGS_acqstream$(conf) := $(HARNESS_SLOT_PAIR) --slots alternate \
+  --slot-mode stream --conf $(conf) --frames 6 --ebn0 4 --expect-clean --check slotchain --seed 30$(conf)6))
+HARNESS_SLOT_ARGS_slips := --n 640 --rate 1/2 --slot1-rate 1/3 --slots alternate --frames 9 --ebn0 4 --slip 2:1 \
+  --slip 3:-1 --slip 4:2 --slip 5:-2 --slip 6:3 --slip 7:-3 --check slips --seed 311
+HARNESS_SLOT_ARGS_flip := --n 512 --rate 1/3 --slot1-rate 1/2 --slots alternate --slot-mode stream --frames 7 \
+  --ebn0 3 --flip 3 --check flip --seed 312
+HARNESS_SLOT_ARGS_predicted := --n 512 --rate 1/3 --slot1-rate 1/2 --slots alternate --frames 7 --ebn0 4 \
+  --slip 3:2 --attenuate 4:10 --track-thresh 600 --miss-limit 2 --check predictedswitch --seed 313
+HARNESS_SLOT_ARGS_located := --n 512 --rate 1/3 --slot1-rate 1/2 --slots alternate --slot-mode stream --frames 7 \
+  --ebn0 4 --slip 3:2 --check slips --seed 314
+HARNESS_SLOT_ARGS_reload := --slot-case reload --n 512 --rate 1/4 --slot1-n 1000 --slot1-rate 1/6 --reload-n 1500 \
+  --reload-rate 1/4 --slots alternate --ingress line --iters 1 --ebn0 3 --frames 6 --check slotchain --seed 315
+HARNESS_SLOT_ARGS_refused := --slot-case refused --slot1-unapplied $(HARNESS_SLOT_PAIR) --slots 0,0,1 --frames 4 \
+  --ebn0 4 --seed 316
+HARNESS_SLOT_ARGS_regions := --slot-case regions --n 1784 --rate 1/3 --iters 1 --frames 2 --ebn0 3 --seed 317
+HARNESS_SLOT_ARGS_liveaccess := --slot-case liveaccess --n 512 --rate 1/3 --slot1-n 1000 --slot1-rate 1/2 \
+  --slots alternate --frames 4 --ebn0 3 --seed 318
+HARNESS_SLOT_ARGS_ecc := --n 512 --rate 1/3 --slot1-n 1000 --slot1-rate 1/2 --slots alternate --frames 6 --ebn0 3 \
+  --inject 9:2 --inject-slot 1 --seed 319
+HARNESS_SLOT_ARGS_overlap := --n 1000 --rate 1/4 --slot1-rate 1/6 --slots 0,0,1 --ingress line --iters 2 \
+  --frames 12 --ebn0 3 --allow-drops --seed 320
+HARNESS_SLOT_ARGS_resets := $(HARNESS_SLOT_PAIR) --slots alternate --frames 3 --ebn0 4 --resets 4 --egress random \
+  --seed 321
+HARNESS_SLOT_ARGS_end := $(HARNESS_SLOT_PAIR) --slots alternate --slot-mode stream --frames 4 --ebn0 3 --end marker \
+  --flush control --expect-clean --seed 322
+HARNESS_SLOT_CI := alt altstream random randomstream acq1 acq2 acq3 acq4 acqstream1 acqstream2 acqstream3 \
+  acqstream4 slips flip predicted located reload refused regions liveaccess ecc overlap resets end
+HARNESS_SLOT_R4_CI := alt altstream predicted reload overlap resets
+
+$(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_SLOT_CI), \
+  $(eval $(call $(call harness_kind,harness-$(build)-slot$(test)),harness-$(build)-slot$(test),$(build), \
+    $(HARNESS_SLOT_ARGS_$(test))))))
+$(foreach build,$(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_SLOT_R4_CI), \
+  $(eval $(call $(call harness_kind,$(call harness_r4_name,$(build),slot$(test))),$(call harness_r4_name,$(build),slot$(test)),$(build), \
+    $(HARNESS_SLOT_ARGS_$(test))))))
+HARNESS_SLOT_TESTS := $(foreach build,$(HARNESS_BUILDS),$(addprefix harness-$(build)-slot,$(HARNESS_SLOT_CI))) \
+  $(foreach build,$(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_SLOT_R4_CI), \
+    $(call harness_r4_name,$(build),slot$(test))))
+HARNESS_SLOTS ?= 0
+ifeq ($(HARNESS_SLOTS),1)
+TOP_TESTS += $(HARNESS_SLOT_TESTS)
+endif
+
+.PHONY: harness-slots
+harness-slots:
+	$(call run_tests,$(HARNESS_SLOT_TESTS),)
+
+# Longer slot runs, outside CI
+HARNESS_SLOT_LONG_ARGS_random := --n 1784 --rate 1/3 --slot1-rate 1/2 --slots random --frames 60 --ebn0 1.5 \
+  --egress random --seed 331
+HARNESS_SLOT_LONG_ARGS_randomstream := --n 1784 --rate 1/3 --slot1-rate 1/2 --slots random --slot-mode stream \
+  --frames 60 --ebn0 1.5 --egress bursty --seed 332
+HARNESS_SLOT_LONG_ARGS_fill := --n 1784 --rate 1/3 --slot1-n 7136 --slot1-rate 1/3 --slots 0,0,0,1 --frames 12 \
+  --ebn0 1.5 --expect-clean --seed 333
+HARNESS_SLOT_LONG_ARGS_reload := --slot-case reload --n 1784 --rate 1/3 --slot1-n 1784 --slot1-rate 1/2 --slot-base 1:223 \
+  --reload-n 4460 --reload-rate 1/2 --slots alternate --ingress line --iters 2 --ebn0 2 --frames 20 --check slotchain \
+  --seed 334
+HARNESS_SLOT_LONG := random randomstream fill reload
+$(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_SLOT_LONG), \
+  $(eval $(call harness_test,harness-long-$(build)-slot$(test),$(build),$(HARNESS_SLOT_LONG_ARGS_$(test))))))
+
+.PHONY: harness-slots-long
+harness-slots-long:
+	$(call run_tests,$(foreach build,$(HARNESS_BUILDS),$(addprefix harness-long-$(build)-slot,$(HARNESS_SLOT_LONG))),)
+
 # Longer runs, outside CI
 HARNESS_LONG_ARGS_typical := --n 1784 --rate 1/6 --marker-len 192 --iters 10 --ebn0 0.4 --frames 40 --seed 11
 HARNESS_LONG_ARGS_r13crc := --profile dv/tests/cases/profile_r13_n1000.txt --frames 40 --ebn0 1.5 --seed 41
@@ -256,9 +337,26 @@ $(eval $(call harness_test,harness-perf-v128-small,small,--perf --frames 24 --se
 $(eval $(call harness_test,harness-perf-large-r4,large-r4,--perf --perf-limit 2.15 --frames 40 --seed 51))
 $(eval $(call harness_test,harness-perf-small-r4,small-r4,--perf --perf-limit 8.5 --frames 24 --seed 52))
 
+# Two slots against each slot alone at 8 fixed iterations, line-rate input
+# and a free egress: one shared table (N = 4,460 at rates 1/3 and 1/2) and
+# two tables that fill the RAM (N = 1,784 and 7,136 at rate 1/3)
+HARNESS_PERF_SLOT_FRAMES_large := 40
+HARNESS_PERF_SLOT_FRAMES_small := 24
+HARNESS_PERF_SLOT_FRAMES_large-r4 := 40
+HARNESS_PERF_SLOT_FRAMES_small-r4 := 24
+HARNESS_PERF_SLOT_RUN := --slot-perf --slot-perf-limit 1.0 --iters 8 --stop fixed --ingress line --allow-drops
+HARNESS_PERF_SLOT_ARGS_shared := --n 4460 --rate 1/3 --slot1-rate 1/2 --seed 58
+HARNESS_PERF_SLOT_ARGS_own := --n 1784 --rate 1/3 --slot1-n 7136 --slot1-rate 1/3 --seed 59
+$(foreach build,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS),$(foreach pair,shared own, \
+  $(eval $(call harness_test,harness-perf-slots-$(pair)-$(build),$(build),$(HARNESS_PERF_SLOT_RUN) \
+    --frames $(HARNESS_PERF_SLOT_FRAMES_$(build)) $(HARNESS_PERF_SLOT_ARGS_$(pair))))))
+HARNESS_PERF_SLOTS := $(foreach build,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS), \
+  harness-perf-slots-shared-$(build) harness-perf-slots-own-$(build))
+
 .PHONY: harness-perf
 harness-perf: harness-perf-large harness-perf-small harness-perf-v128-large harness-perf-v128-small \
-  harness-perf-large-r4 harness-perf-small-r4
+  harness-perf-large-r4 harness-perf-small-r4 \
+  $(HARNESS_PERF_SLOTS)
 
 # Long throughput runs at the perf settings and limits, outside CI. Each must
 # measure at least HARNESS_PERF_LONG_ROUNDS whole rounds of the engines after

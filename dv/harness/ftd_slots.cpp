@@ -1,0 +1,493 @@
+// Code slot cases of the top-level harness
+
+#include "ftd_slots.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <string>
+
+namespace ftd {
+
+namespace {
+
+constexpr uint32_t kIrqAll = (1u << reg::kIrqBits) - 1;
+const char* const kCaseNames[kSlotCases] = {"traffic", "reload", "refused", "regions", "liveaccess"};
+
+void expect(Bench& bench, bool good, const std::string& what) {
+  if (!good) bench.error(what);
+}
+
+// Read SLOT_STATUS and compare the bits the test knows
+void expect_slot_status(Bench& bench, uint32_t mask, uint32_t want, const std::string& when) {
+  const uint32_t status = bench.read(slotreg::kSlotStatus);
+  if ((status & mask) != want) {
+    char text[200];
+    std::snprintf(text, sizeof(text), "SLOT_STATUS 0x%04x %s, expected 0x%04x under mask 0x%04x", status,
+                  when.c_str(), want, mask);
+    bench.error(text);
+  }
+}
+
+void expect_apply(Bench& bench, int slot, bool quiesce, int want, const std::string& what) {
+  const int code = bench.apply_slot(slot, quiesce);
+  if (code != want)
+    bench.error(what + ": apply of slot " + std::to_string(slot) + " gave APPLY_ERR " + std::to_string(code) +
+                ", expected " + std::to_string(want));
+}
+
+bool wait_slot_quiesced(Bench& bench, int slot, uint64_t limit) {
+  const uint64_t start = bench.cycle();
+  while (!bench.aborted()) {
+    if (bench.read(slotreg::kSlotStatus) & slotreg::quiesced(slot)) return true;
+    if (bench.cycle() - start > limit) {
+      bench.error("SLOT_STATUS.QUIESCED" + std::to_string(slot) + " not reached within " + std::to_string(limit) +
+                  " cycles (" + std::to_string(bench.outstanding_in_slot(slot)) + " frames of the slot outstanding)");
+      return false;
+    }
+    bench.run(256);
+  }
+  return false;
+}
+
+// Run until the stream has passed every frame of a slot already planned
+void pass_slot_frames(Bench& bench, int slot) {
+  const int planned = bench.frames_sent();
+  int last = -1;
+  for (int frame = 0; frame < planned; ++frame)
+    if (bench.sent_slot(frame) == slot) last = frame;
+  if (last < 0) return;
+  const uint64_t limit = 4000000;
+  bench.run_until([&] { return bench.frames_sent() > last + 2; }, limit,
+                  "the stream to pass sent frame " + std::to_string(last) + " of slot " + std::to_string(slot));
+}
+
+void run_accepted(Bench& bench, uint32_t target) {
+  const uint64_t limit = 400ull * bench.model().sync().params().frame_len * (target + 4) + 4000000;
+  bench.run_until([&] { return bench.model().sync().next_seq() >= target; }, limit,
+                  std::to_string(target) + " accepted frames");
+}
+
+}  // namespace
+
+bool parse_slot_case(const std::string& name, SlotOptions& options) {
+  for (int index = 0; index < kSlotCases; ++index)
+    if (name == kCaseNames[index]) {
+      options.scenario = index;
+      options.enabled = true;
+      if (index == kSlotRegions) options.both_slots = false;
+      return true;
+    }
+  return false;
+}
+
+bool parse_slot_check(const std::string& name, SlotOptions& options) {
+  if (name == "slotchain") options.chain = true;
+  else if (name == "predictedswitch") options.predicted_switch = true;
+  else return false;
+  return true;
+}
+
+const char* slot_case_names() { return "traffic, reload, refused, regions, liveaccess"; }
+
+void slot_bases(const SlotOptions& options, const Profile& slot0, const Profile& slot1, uint32_t base[2]) {
+  base[0] = options.base[0] >= 0 ? static_cast<uint32_t>(options.base[0]) : 0;
+  if (options.base[1] >= 0)
+    base[1] = static_cast<uint32_t>(options.base[1]);
+  else if (slot1.n == slot0.n)
+    base[1] = base[0];
+  else
+    base[1] = base[0] + static_cast<uint32_t>(slotreg::region_words(slot0.n));
+}
+
+bool configure_slots(Bench& bench, const SlotOptions& options, const Profile& slot0, const std::vector<uint16_t>& pi0,
+                     const Profile& slot1, const std::vector<uint16_t>& pi1, int inject_word, int inject_kind) {
+  uint32_t base[2];
+  slot_bases(options, slot0, slot1, base);
+  const bool shared = base[0] == base[1] && slot0.n == slot1.n;
+  bench.write(reg::kIrqEnable, kIrqAll);
+
+  // Write both profiles ahead of the tables, so that the load of a shared region sets both flags
+  bench.write_slot_profile(0, slot0, base[0], true, true);
+  bench.write_slot_profile(1, slot1, base[1], true, false);
+  bench.load_slot_table(0, pi0, options.inject_slot == 0 ? inject_word : -1, options.inject_slot == 0 ? inject_kind : 0);
+  if (!shared)
+    bench.load_slot_table(1, pi1, options.inject_slot == 1 ? inject_word : -1,
+                          options.inject_slot == 1 ? inject_kind : 0);
+  if (bench.aborted()) return false;
+
+  // Apply slot 0, which takes the link registers, then slot 1
+  int code = bench.apply_slot(0, true);
+  if (code != 0) {
+    bench.error("apply of slot 0 (" + slot0.name + ") refused with APPLY_ERR " + std::to_string(code));
+    return false;
+  }
+  if (options.slot1_applied) {
+    code = bench.apply_slot(1, true);
+    if (code != 0) {
+      bench.error("apply of slot 1 (" + slot1.name + ") refused with APPLY_ERR " + std::to_string(code));
+      return false;
+    }
+  }
+  const uint32_t valid = slotreg::valid(0) | (options.slot1_applied ? slotreg::valid(1) : 0);
+  expect_slot_status(bench, slotreg::valid(0) | slotreg::valid(1), valid, "after the applies");
+
+  bench.set_slot_source(options.source);
+  bench.clear_interrupts();
+  bench.set_ingress(true);
+  bench.set_quiesce(false);
+  char text[200];
+  std::snprintf(text, sizeof(text), "slots active: 0 is %s at base %u (B %d), 1 is %s at base %u (B %d)%s%s",
+                slot0.name.c_str(), base[0], slot0.frame_len(), slot1.name.c_str(), base[1], slot1.frame_len(),
+                shared ? ", one shared table" : "", options.slot1_applied ? "" : ", slot 1 never applied");
+  bench.note(text);
+  return true;
+}
+
+// Monitor
+
+SlotMonitor::SlotMonitor(Bench& bench, const SlotOptions& options) : bench_(bench), options_(options) {
+  next_ = bench_.record_hook();
+  bench_.set_record_hook(
+      [this](const Record& seen, const SyncFrame* frame, const SentFrame* sent) { record(seen, frame, sent); });
+}
+
+void SlotMonitor::record(const Record& seen, const SyncFrame* frame, const SentFrame* sent) {
+  if (next_) next_(seen, frame, sent);
+  if (seen.type != kRecordFrame || frame == nullptr) return;
+  const int slot = bench_.slot_of_lead(frame->lead);
+  if (slot < 0) return;
+  ++records_[slot];
+
+  // A table error strikes the frames of its own slot only
+  if (seen.reason == kReasonTable) {
+    ++table_stops_[slot];
+    if (!options_.table_error || slot != options_.inject_slot)
+      bench_.error("frame " + std::to_string(seen.seq) + " of slot " + std::to_string(slot) +
+                   " abandoned for a table error in another slot's region");
+  }
+  const bool switched = last_slot_ >= 0 && slot != last_slot_;
+  if (switched) ++switches_;
+  if (switched && (frame->flags & kFlagLeadPredicted)) {
+    ++predicted_switches_;
+    bench_.note("frame " + std::to_string(seen.seq) + ": switch to slot " + std::to_string(slot) +
+                " at a predicted leading marker");
+  }
+  last_slot_ = slot;
+
+  // Check that no sent frame was skipped
+  if (options_.chain && sent != nullptr) {
+    if (last_sent_ >= 0 && sent->number != last_sent_ + 1) {
+      ++chain_gaps_;
+      bench_.error("frame " + std::to_string(seen.seq) + " leads at sent frame " + std::to_string(sent->number) +
+                   ", but the record before it was sent frame " + std::to_string(last_sent_));
+    }
+    last_sent_ = sent->number;
+  }
+}
+
+void SlotMonitor::finish() {
+  const uint32_t status = bench_.read(slotreg::kSlotStatus);
+  const uint32_t refused = bench_.read(slotreg::kStatRefused);
+  char text[240];
+  std::snprintf(text, sizeof(text),
+                "slots: %llu frame records sent in slot 0, %llu in slot 1, %llu switches (%llu at a predicted "
+                "leading marker), %llu SELECT writes, SLOT_STATUS 0x%04x, STAT_REFUSED %u",
+                static_cast<unsigned long long>(records_[0]), static_cast<unsigned long long>(records_[1]),
+                static_cast<unsigned long long>(switches_), static_cast<unsigned long long>(predicted_switches_),
+                static_cast<unsigned long long>(bench_.counts().select_writes), status, refused);
+  bench_.note(text);
+  const BenchCounts& counts = bench_.counts();
+  if (options_.both_slots && (counts.slot_records[0] == 0 || counts.slot_records[1] == 0))
+    bench_.error("frame records with SLOT 0 and with SLOT 1 expected, saw " + std::to_string(counts.slot_records[0]) +
+                 " and " + std::to_string(counts.slot_records[1]));
+  if (options_.both_slots && counts.slot_switches == 0)
+    bench_.error("no change of SLOT between consecutive frame records");
+  if (options_.predicted_switch && predicted_switches_ == 0)
+    bench_.error("no slot switch at a predicted leading marker");
+  if (options_.table_error && table_stops_[options_.inject_slot] == 0)
+    bench_.error("no frame of slot " + std::to_string(options_.inject_slot) + " abandoned for its table error");
+  if (options_.source == kSlotRegister && bench_.counts().select_writes == 0 && switches_ > 0)
+    bench_.error("slots switched in register mode without a SELECT write");
+}
+
+// Reload of slot 1 under traffic
+
+void reload_slot(Bench& bench, const SlotOptions& options, const Profile& slot0, const Profile& slot1,
+                 const Profile& reloaded, const std::vector<uint16_t>& reloaded_pi, uint32_t target) {
+  (void)slot1;
+  uint32_t base[2];
+  slot_bases(options, slot0, reloaded, base);
+  run_accepted(bench, target);
+  if (bench.aborted()) return;
+
+  // Send slot 0 alone and quiesce slot 1 once its frames have passed
+  bench.set_slot_plan({0}, false);
+  pass_slot_frames(bench, 1);
+  const uint64_t locks = bench.model().sync().locks();
+  const uint64_t losses = bench.model().sync().losses();
+  const uint32_t accepted = bench.model().sync().next_seq();
+  const int first_frame = bench.frames_sent();
+  bench.note("quiescing slot 1 with slot 0 running, " + std::to_string(bench.outstanding_in_slot(1)) +
+             " frames of slot 1 in flight");
+  bench.set_slot_quiesce(1, true);
+  wait_slot_quiesced(bench, 1, 4000000);
+  expect_slot_status(bench, slotreg::quiesced(0) | slotreg::quiesced(1), slotreg::quiesced(1),
+                     "with slot 1 quiesced and slot 0 running");
+
+  // Load and apply slot 1 while slot 0 frames keep arriving
+  bench.write_slot_profile(1, reloaded, base[1], true, false);
+  expect_slot_status(bench, slotreg::table_loaded(0) | slotreg::table_loaded(1), slotreg::table_loaded(0),
+                     "after slot 1's N or base changed");
+  bench.load_slot_table(1, reloaded_pi);
+  expect_slot_status(bench, slotreg::table_loaded(0) | slotreg::table_loaded(1) | slotreg::ready(0),
+                     slotreg::table_loaded(0) | slotreg::table_loaded(1) | slotreg::ready(0),
+                     "after slot 1's table was loaded");
+  expect_apply(bench, 1, false, 0, "reload with slot 0 running");
+  bench.set_transmit_slot(1, reloaded, reloaded_pi);
+  bench.set_slot_quiesce(1, false);
+  bench.set_slot_plan({0, 1}, false);
+  bench.note("slot 1 reloaded as " + reloaded.name + " with slot 0 running");
+
+  // Check that slot 0 kept its lock and lost no frame
+  run_accepted(bench, bench.model().sync().next_seq() + target);
+  if (bench.model().sync().locks() != locks || bench.model().sync().losses() != losses)
+    bench.error("the synchronizer lost or regained lock during the reload of slot 1");
+  uint32_t slot0_sent = 0;
+  for (int frame = first_frame; frame < bench.frames_sent() - 2; ++frame)
+    if (bench.sent_slot(frame) == 0) ++slot0_sent;
+  bench.note("reload: " + std::to_string(bench.model().sync().next_seq() - accepted) + " frames accepted after the "
+             "quiesce of slot 1, " + std::to_string(slot0_sent) + " frames of slot 0 sent");
+}
+
+// Refused frames
+
+void refused_slots(Bench& bench, const SlotOptions& options, const Profile& slot0, const Profile& slot1,
+                   uint32_t target) {
+  (void)options;
+  (void)slot0;
+  (void)slot1;
+
+  // Frames of slot 1 while it was never applied send the synchronizer back to acquisition
+  bench.note("frames of the never-applied slot 1 with slot 0");
+  bench.run_until([&] { return bench.frames_sent() >= static_cast<int>(2 * target); },
+                  400ull * bench.model().sync().params().frame_len * (2 * target + 4) + 4000000,
+                  std::to_string(2 * target) + " frames sent");
+  expect_slot_status(bench, slotreg::valid(0) | slotreg::valid(1), slotreg::valid(0), "with slot 1 never applied");
+
+  // Apply slot 1 under its own quiesce, so its frames are refused while tracking goes on
+  bench.set_slot_quiesce(1, true);
+  wait_slot_quiesced(bench, 1, 400000);
+  expect_apply(bench, 1, false, 0, "apply of the quiesced slot 1 with slot 0 running");
+  const uint64_t losses = bench.model().sync().losses();
+  const uint32_t accepted = bench.model().sync().next_seq();
+  bench.note("frames of the quiesced slot 1 with slot 0");
+  bench.run_until([&] { return bench.model().sync().next_seq() >= accepted + target; },
+                  400ull * bench.model().sync().params().frame_len * (2 * target + 4) + 4000000,
+                  "slot 0 frames beside the quiesced slot 1");
+  if (bench.model().sync().losses() != losses) bench.error("lock lost on frames of a quiesced slot");
+
+  // Release slot 1 and run both
+  bench.set_slot_quiesce(1, false);
+  run_accepted(bench, bench.model().sync().next_seq() + target);
+}
+
+// Regions
+
+void slot_regions(Bench& bench, const Profile& base_profile, uint64_t seed, Profile& full,
+                  std::vector<uint16_t>& full_pi) {
+  auto profile_of = [&](int n, int salt) {
+    Profile profile = base_profile;
+    profile.n = n;
+    profile.name = "n" + std::to_string(n);
+    profile.perm = "random";
+    profile.perm_seed = seed + static_cast<uint64_t>(salt);
+    return profile;
+  };
+  auto load = [&](int slot, const Profile& profile, uint32_t base) {
+    bench.write_slot_profile(slot, profile, base, true, slot == 0);
+    bench.load_slot_table(slot, make_perm(profile));
+  };
+  const uint32_t both_valid = slotreg::valid(0) | slotreg::valid(1);
+
+  // Shared region: two slots of N 4,460 at base 0
+  const Profile half = profile_of(4460, 1);
+  load(0, half, 0);
+  bench.write_slot_profile(1, half, 0, true, false);
+  bench.write(reg::kPiCommit, 0);
+  expect_apply(bench, 0, true, 0, "slot 0 at N 4460, base 0");
+  expect_apply(bench, 1, true, 0, "slot 1 sharing slot 0's region");
+  expect_slot_status(bench, both_valid, both_valid, "with a shared region");
+
+  // Disjoint halves of 558 words each run past word 1,114
+  load(1, half, 558);
+  expect_apply(bench, 1, true, slotreg::kApplyErrRegion, "slot 1 at N 4460, base 558, past the RAM");
+
+  // Overlap with the valid slot 0, not the same region
+  load(1, half, 100);
+  expect_apply(bench, 1, true, slotreg::kApplyErrRegion, "slot 1 at N 4460, base 100, over slot 0");
+
+  // Same base with another N is an overlap too
+  const Profile other = profile_of(4000, 2);
+  load(1, other, 0);
+  expect_apply(bench, 1, true, slotreg::kApplyErrRegion, "slot 1 at N 4000, base 0, over slot 0 at N 4460");
+
+  // Disable slot 1 to free its region, then fill the RAM exactly: N 1,784 in words 0 to 222 and N 7,136 in 223 to 1,114
+  bench.write_slot_enable(1, 100, false);
+  expect_apply(bench, 1, true, 0, "disable of slot 1");
+  const Profile small = profile_of(1784, 3);
+  const Profile large = profile_of(7136, 4);
+  load(0, small, 0);
+  expect_apply(bench, 0, true, 0, "slot 0 at N 1784, base 0");
+  load(1, large, 223);
+  expect_apply(bench, 1, true, 0, "slot 1 at N 7136, base 223, filling the RAM");
+  expect_slot_status(bench, both_valid, both_valid, "with the RAM filled exactly");
+
+  // N 8,920 in slot 0 overlaps the valid slot 1 until slot 1 is disabled again
+  full = profile_of(8920, 5);
+  full_pi = make_perm(full);
+  bench.write_slot_profile(0, full, 0, true, true);
+  bench.load_slot_table(0, full_pi);
+  expect_apply(bench, 0, true, slotreg::kApplyErrRegion, "slot 0 at N 8920 beside the valid slot 1");
+  bench.write_slot_enable(1, 223, false);
+  expect_apply(bench, 1, true, 0, "disable of slot 1");
+  expect_slot_status(bench, both_valid, slotreg::valid(0), "after slot 1 was disabled");
+  expect_apply(bench, 0, true, 0, "slot 0 at N 8920 with slot 1 disabled");
+  bench.note("regions: shared, past the RAM, overlap, exact fill and disable checked");
+}
+
+// Table access against live regions
+
+void live_table_access(Bench& bench, const SlotOptions& options, const Profile& slot0,
+                       const std::vector<uint16_t>& pi0, const Profile& slot1, const std::vector<uint16_t>& pi1) {
+  (void)pi0;
+  uint32_t base[2];
+  slot_bases(options, slot0, slot1, base);
+  if (base[0] == base[1] && slot0.n == slot1.n) {
+    bench.error("the live access case needs two disjoint regions");
+    return;
+  }
+  run_accepted(bench, 2);
+  bench.note("table access with both slots running");
+
+  // PI_ADDR into a live region is refused and keeps its value
+  const uint32_t before = bench.read(reg::kPiAddr);
+  for (int slot = 0; slot < 2; ++slot) {
+    const uint32_t entry = (slot ? slotreg::kPiAddrSlot : 0) | static_cast<uint32_t>((slot ? slot1.n : slot0.n) / 2);
+    expect(bench, bench.write(reg::kPiAddr, entry) == reg::kRespSlverr,
+           "PI_ADDR write into the live region of slot " + std::to_string(slot) + " taken");
+  }
+  expect(bench, bench.read(reg::kPiAddr) == before, "PI_ADDR changed by a refused write");
+
+  // The staged word is slot 1's last, in its live region
+  expect(bench, bench.write(reg::kPiCommit, 0) == reg::kRespSlverr, "PI_COMMIT of a word in a live region taken");
+
+  // Past the last word of the RAM, PI_ADDR is taken and PI_DATA refused
+  const uint32_t past = static_cast<uint32_t>(8 * (slotreg::kPiWords - static_cast<int>(base[1])));
+  expect(bench, bench.write(reg::kPiAddr, slotreg::kPiAddrSlot | past) == reg::kRespOkay,
+         "PI_ADDR write past word 1,114 refused");
+  expect(bench, bench.write(reg::kPiData, 1) == reg::kRespSlverr, "PI_DATA write past word 1,114 taken");
+  int resp = 0;
+  uint32_t data = bench.read(reg::kPiData, &resp);
+  expect(bench, resp == reg::kRespSlverr && data == 0, "PI_DATA read past word 1,114 not refused with 0");
+
+  // A word outside both regions is taken while both slots run
+  const uint32_t spare = static_cast<uint32_t>(8 * (base[1] + slotreg::region_words(slot1.n)));
+  expect(bench, bench.write(reg::kPiAddr, spare) == reg::kRespOkay, "PI_ADDR write outside every region refused");
+  data = bench.read(reg::kPiData, &resp);
+  expect(bench, resp == reg::kRespOkay, "PI_DATA read outside every region refused");
+  expect(bench, bench.write(reg::kPiData, 5) == reg::kRespOkay, "PI_DATA write outside every region refused");
+
+  // Quiesce slot 1 and reload its own region while slot 0 runs
+  bench.set_slot_quiesce(1, true);
+  wait_slot_quiesced(bench, 1, 4000000);
+  bench.load_slot_table(1, pi1);
+  expect_slot_status(bench, slotreg::table_loaded(1) | slotreg::ready(1) | slotreg::ready(0),
+                     slotreg::table_loaded(1) | slotreg::ready(0), "after slot 1's table was reloaded");
+  expect_apply(bench, 1, false, 0, "apply of slot 1 after its reload");
+  bench.set_slot_quiesce(1, false);
+  run_accepted(bench, bench.model().sync().next_seq() + 2);
+}
+
+// Throughput of two slots
+
+namespace {
+
+struct PerfPhase {
+  std::string name;
+  double cycles_per_bit = 0.0;
+  uint64_t bits = 0;
+  bool measured = false;
+};
+
+// Cycles per bit between frame records over whole rounds of the engines after the first
+PerfPhase measure_phase(Bench& bench, const std::string& name, size_t first_record, int frames) {
+  PerfPhase phase;
+  phase.name = name;
+  const BuildConfig build = build_config(bench.options().build);
+  const size_t engines = static_cast<size_t>(build.engines);
+  const size_t wanted = first_record + static_cast<size_t>(frames);
+  bench.run_until([&] { return bench.counts().release_cycles.size() >= wanted; }, 400000000ull,
+                  std::to_string(frames) + " frame records of " + name);
+  const std::vector<uint64_t>& releases = bench.counts().release_cycles;
+  const std::vector<uint64_t>& sizes = bench.counts().release_bits;
+  const size_t count = releases.size() - first_record;
+  const size_t rounds = count > engines ? (count - 1 - engines) / engines : 0;
+  if (rounds == 0) {
+    bench.error(name + ": too few frame records for a whole round of the engines");
+    return phase;
+  }
+  const size_t from = first_record + engines;
+  const size_t to = from + rounds * engines;
+  for (size_t k = from + 1; k <= to; ++k) phase.bits += sizes[k];
+  phase.cycles_per_bit = static_cast<double>(releases[to] - releases[from]) / static_cast<double>(phase.bits);
+  phase.measured = true;
+  std::printf("PERF build %s, %s: %.4f cycles per decoded bit over %zu whole rounds of the engines\n",
+              build.name.c_str(), name.c_str(), phase.cycles_per_bit, rounds);
+  std::fflush(stdout);
+  return phase;
+}
+
+}  // namespace
+
+void slot_perf(Bench& bench, const SlotOptions& options, const Profile& slot0, const std::vector<uint16_t>& pi0,
+               const Profile& slot1, const std::vector<uint16_t>& pi1, const SlotPerfOptions& perf) {
+  struct Run {
+    std::string name;
+    std::vector<int> plan;
+  };
+  const Run runs[] = {{"slot 0 alone (" + slot0.name + ")", {0}},
+                      {"slot 1 alone (" + slot1.name + ")", {1}},
+                      {"alternating slots", {0, 1}}};
+  PerfPhase phases[3];
+  Rng rng(0x70657266ull);
+  for (int index = 0; index < 3 && !bench.aborted(); ++index) {
+    // Restart the block and the stream for each phase
+    bench.assert_reset();
+    bench.run(8);
+    bench.release_reset();
+    bench.run(4);
+    bench.set_slot_plan(runs[index].plan, false);
+    bench.set_transmit_profile(slot0, pi0, true);
+    bench.set_transmit_slot(1, slot1, pi1);
+    if (!configure_slots(bench, options, slot0, pi0, slot1, pi1, -1, 0)) return;
+    const size_t first = bench.counts().release_cycles.size();
+    phases[index] = measure_phase(bench, runs[index].name, first, perf.frames);
+  }
+  if (!phases[0].measured || !phases[1].measured || !phases[2].measured) return;
+
+  // Weigh each slot alone by the bits of one frame of it, as the alternating stream sends them
+  const double weight0 = static_cast<double>(slot0.n);
+  const double weight1 = static_cast<double>(slot1.n);
+  const double alone = (phases[0].cycles_per_bit * weight0 + phases[1].cycles_per_bit * weight1) / (weight0 + weight1);
+  const double difference = 100.0 * (phases[2].cycles_per_bit - alone) / alone;
+  const BuildConfig build = build_config(bench.options().build);
+  std::printf("PERF build %s: alternating %.4f against %.4f cycles per decoded bit for each slot alone, %+.3f %% "
+              "(limit %.1f %%)\n",
+              build.name.c_str(), phases[2].cycles_per_bit, alone, difference, perf.limit_percent);
+  std::fflush(stdout);
+  if (difference > perf.limit_percent)
+    bench.error("slot switching costs " + std::to_string(difference) + " % of the cycles per bit, limit " +
+                std::to_string(perf.limit_percent) + " %");
+}
+
+}  // namespace ftd
