@@ -1268,8 +1268,9 @@ configurations. Each run has three phases, each after a reset on a fresh
 line-rate stream with 8 fixed iterations: slot 0's frames alone, slot 1's
 frames alone, and the two slots alternating. A phase is measured as the
 perf runs are, over whole rounds of the engines after the first. The
-reference for the alternating phase is the two single-slot figures weighted
-by the N of one frame of each. The run prints all three figures and the
+reference for the alternating phase is the two single-slot figures, each
+weighted by the bits of that slot's records measured in the alternating
+phase, because frames dropped at line rate can change the mix. The run prints all three figures and the
 difference in percent, and fails when the alternating phase is more than
 1 % slower than its reference. The shared case is N = 4,460 at rates 1/3 and
 1/2 with one table, and the own-table case N = 1,784 and 7,136 at rate 1/3,

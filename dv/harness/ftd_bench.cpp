@@ -871,6 +871,7 @@ void Bench::check_frame_record(const Record& seen, int slot) {
   counts_.last_release = record_start_cycle_;
   counts_.release_cycles.push_back(record_start_cycle_);
   counts_.release_bits.push_back(static_cast<uint64_t>(seen.count));
+  counts_.release_slots.push_back(slot);
   ++expected_seq_;
   if (record_hook_) record_hook_(seen, frame, sent);
 

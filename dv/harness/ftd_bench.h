@@ -88,6 +88,7 @@ struct BenchCounts {
   uint64_t released_bits = 0;     // N of every frame record after the first
   std::vector<uint64_t> release_cycles;  // header cycle of every frame record
   std::vector<uint64_t> release_bits;    // and its N
+  std::vector<int> release_slots;        // and its SLOT bit
   uint64_t ready_gap_max = 0;     // longest gap inside a record with the sink ready
   uint64_t ready_gaps = 0;        // cycles of such gaps
   uint64_t ready_resumes = 0;     // cycles inside a record in which the sink became ready
@@ -161,6 +162,8 @@ class Bench {
   bool has_slot_port() const;
   int sent_slot(int frame) { return transmitter_.slot_of_frame(frame); }
   int frames_sent() const { return transmitter_.frames_started(); }
+  uint64_t transmit_position() const { return transmitter_.position(); }
+  uint64_t sent_marker_position(int frame) { return transmitter_.sent_frame(frame).marker_pos; }
   // Slot as sent at the sample point of a frame that leads at a model position
   int slot_of_lead(uint64_t lead) const;
   uint32_t outstanding_in_slot(int slot) const;

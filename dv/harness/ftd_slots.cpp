@@ -56,8 +56,8 @@ void pass_slot_frames(Bench& bench, int slot) {
   for (int frame = 0; frame < planned; ++frame)
     if (bench.sent_slot(frame) == slot) last = frame;
   if (last < 0) return;
-  const uint64_t limit = 4000000;
-  bench.run_until([&] { return bench.frames_sent() > last + 2; }, limit,
+  const uint64_t end = bench.sent_marker_position(last + 2);
+  bench.run_until([&] { return bench.transmit_position() >= end; }, 4000000,
                   "the stream to pass sent frame " + std::to_string(last) + " of slot " + std::to_string(slot));
 }
 
@@ -415,7 +415,8 @@ namespace {
 struct PerfPhase {
   std::string name;
   double cycles_per_bit = 0.0;
-  uint64_t bits = 0;
+  uint64_t cycles = 0;
+  uint64_t bits[2] = {0, 0};     // by the SLOT bit of the records measured
   bool measured = false;
 };
 
@@ -438,8 +439,9 @@ PerfPhase measure_phase(Bench& bench, const std::string& name, size_t first_reco
   }
   const size_t from = first_record + engines;
   const size_t to = from + rounds * engines;
-  for (size_t k = from + 1; k <= to; ++k) phase.bits += sizes[k];
-  phase.cycles_per_bit = static_cast<double>(releases[to] - releases[from]) / static_cast<double>(phase.bits);
+  for (size_t k = from + 1; k <= to; ++k) phase.bits[bench.counts().release_slots[k]] += sizes[k];
+  phase.cycles = releases[to] - releases[from];
+  phase.cycles_per_bit = static_cast<double>(phase.cycles) / static_cast<double>(phase.bits[0] + phase.bits[1]);
   phase.measured = true;
   std::printf("PERF build %s, %s: %.4f cycles per decoded bit over %zu whole rounds of the engines\n",
               build.name.c_str(), name.c_str(), phase.cycles_per_bit, rounds);
@@ -475,10 +477,14 @@ void slot_perf(Bench& bench, const SlotOptions& options, const Profile& slot0, c
   }
   if (!phases[0].measured || !phases[1].measured || !phases[2].measured) return;
 
-  // Weigh each slot alone by the bits of one frame of it, as the alternating stream sends them
-  const double weight0 = static_cast<double>(slot0.n);
-  const double weight1 = static_cast<double>(slot1.n);
-  const double alone = (phases[0].cycles_per_bit * weight0 + phases[1].cycles_per_bit * weight1) / (weight0 + weight1);
+  // Weigh each slot alone by the bits of its records in the alternating phase, since drops can change the mix
+  const double bits0 = static_cast<double>(phases[2].bits[0]);
+  const double bits1 = static_cast<double>(phases[2].bits[1]);
+  if (bits0 == 0 || bits1 == 0) {
+    bench.error("the alternating phase measured records of one slot only");
+    return;
+  }
+  const double alone = (phases[0].cycles_per_bit * bits0 + phases[1].cycles_per_bit * bits1) / (bits0 + bits1);
   const double difference = 100.0 * (phases[2].cycles_per_bit - alone) / alone;
   const BuildConfig build = build_config(bench.options().build);
   std::printf("PERF build %s: alternating %.4f against %.4f cycles per decoded bit for each slot alone, %+.3f %% "
