@@ -20,14 +20,33 @@ constexpr uint32_t kSaturated16 = 65535;
 
 }  // namespace
 
+SlotLength slot_length(const Profile& profile) {
+  SlotLength length;
+  length.valid = true;
+  length.cw_len = profile.cw_len();
+  length.frame_len = profile.frame_len();
+  return length;
+}
+
+void SyncParams::set_slot(int index, const SlotLength& length) {
+  slot[index] = length;
+  cw_len = 0;
+  frame_len = 0;
+  for (const SlotLength& code : slot) {
+    if (code.valid && code.frame_len > frame_len) {
+      cw_len = code.cw_len;
+      frame_len = code.frame_len;
+    }
+  }
+}
+
 SyncParams sync_params(const Profile& profile) {
   SyncParams params;
   params.marker_len = profile.marker_len;
   params.marker.assign(profile.marker_len, 0);
   for (int i = 0; i < profile.marker_len && i < static_cast<int>(profile.marker.size()); ++i)
     params.marker[i] = profile.marker[i] & 1;
-  params.cw_len = profile.cw_len();
-  params.frame_len = profile.frame_len();
+  params.set_slot(0, slot_length(profile));
   params.conf_count = profile.conf_count;
   params.miss_limit = profile.miss_limit;
   params.acq_thresh = profile.acq_thresh;
@@ -44,18 +63,23 @@ SyncModel::SyncModel(const SyncOptions& options) : options_(options) { reset(); 
 void SyncModel::reset() {
   params_ = SyncParams();
   active_ = false;
-  accept_ = false;
+  accept_[0] = false;
+  accept_[1] = false;
   state_ = kSyncIdle;
   polarity_ = false;
   index_base_ = 0;
   symbol_.clear();
+  slot_.clear();
   time_.clear();
   energy_prefix_.assign(1, 0);
   gain_steps_.assign(1, GainStep{0, static_cast<uint16_t>(kResetGain)});
   acq_j0_ = 0;
-  acq_interval_ = 0;
+  acq_first_ = 0;
   candidates_.clear();
   predicted_ = 0;
+  lead_pending_ = false;
+  lead_decided_ = 0;
+  lead_slot_ = 0;
   miss_count_ = 0;
   last_marker_ = MarkerEvent();
   first_after_acq_ = false;
@@ -69,6 +93,7 @@ void SyncModel::reset() {
   losses_ = 0;
   misses_ = 0;
   slips_ = 0;
+  refused_ = 0;
   stream_start_ = 0;
   ending_ = false;
   flushes_ = 0;
@@ -97,17 +122,35 @@ bool SyncModel::preload_index(uint32_t index) {
   return true;
 }
 
-void SyncModel::set_accept(bool accept) { accept_ = accept; }
+void SyncModel::apply_slot(int slot, const SlotLength& length) {
+  params_.set_slot(slot, length);
 
-void SyncModel::push_beat(const int8_t* symbols, int count, uint64_t time) {
+  // Start the attempt that waited for a valid slot
+  if (active_ && state_ == kSyncAcquiring && acq_first_ == 0) start_acquisition(symbols());
+}
+
+void SyncModel::set_accept(bool accept) {
+  accept_[0] = accept;
+  accept_[1] = accept;
+}
+
+void SyncModel::set_accept(int slot, bool accept) { accept_[slot] = accept; }
+
+void SyncModel::push_beat(const int8_t* symbols, int count, uint64_t time, int slot) {
   for (int lane = 0; lane < count; ++lane) {
     int8_t y = symbols[lane];
     symbol_.push_back(y);
+    slot_.push_back(static_cast<uint8_t>(slot & 1));
     time_.push_back(time);
     energy_prefix_.push_back(energy_prefix_.back() + static_cast<int64_t>(y) * y);
+    uint64_t last = symbol_.size() - 1;
+
+    // Sample the slot of the frame after the lead marker
+    if (active_ && state_ == kSyncLocked && lead_pending_ &&
+        last == last_marker_.offset + params_.marker_len + kTrackHalf)
+      take_lead_slot(slot_[last]);
 
     // Offset whose last symbol just arrived
-    uint64_t last = symbol_.size() - 1;
     if (active_ && last + 1 >= static_cast<uint64_t>(params_.marker_len))
       process_offset(last + 1 - params_.marker_len);
   }
@@ -168,40 +211,111 @@ bool SyncModel::stronger(int64_t magnitude_a, uint64_t offset_a, int64_t magnitu
 
 uint64_t SyncModel::next_decision() const {
   const uint64_t tail = kTrackHalf + params_.marker_len - 1;
-  if (state_ == kSyncLocked) return predicted_ + tail;
-  if (state_ == kSyncAcquiring)
-    return acq_j0_ + static_cast<uint64_t>(params_.conf_count) * params_.frame_len + tail;
+
+  // Shortest frame of the valid slots
+  uint64_t shortest = 0;
+  for (const SlotLength& code : params_.slot)
+    if (code.valid && (shortest == 0 || static_cast<uint64_t>(code.frame_len) < shortest)) shortest = code.frame_len;
+
+  if (state_ == kSyncLocked) {
+    if (lead_pending_) return last_marker_.offset + shortest + tail;
+    return predicted_ + tail;
+  }
+  if (state_ == kSyncAcquiring && acq_first_ != 0)
+    return acq_j0_ + acq_first_ + static_cast<uint64_t>(params_.conf_count - 1) * shortest + tail;
   return UINT64_MAX;
 }
 
 void SyncModel::start_acquisition(uint64_t j0) {
   state_ = kSyncAcquiring;
   acq_j0_ = j0;
-  acq_interval_ = 0;
+  acq_first_ = params_.frame_len;
+  lead_pending_ = false;
   candidates_.clear();
 }
 
 void SyncModel::process_offset(uint64_t offset) {
   if (state_ == kSyncAcquiring) {
-    if (offset >= acq_j0_) acquire_offset(offset);
+    if (acq_first_ != 0 && offset >= acq_j0_) acquire_offset(offset);
   } else if (state_ == kSyncLocked) {
-    if (offset == predicted_ + kTrackHalf) track_decide();
+    if (!lead_pending_ && offset == predicted_ + kTrackHalf) track_decide();
   }
 }
 
+void SyncModel::sample_chains() {
+  const uint64_t delay = params_.marker_len + kTrackHalf;
+  for (Candidate& kept : candidates_) {
+    if (kept.dropped || kept.sampled || kept.summed >= params_.conf_count) continue;
+    if (kept.last + delay >= symbols()) continue;
+    const SlotLength& code = params_.slot[slot_[kept.last + delay]];
+    if (!code.valid) {
+      kept.dropped = true;
+      continue;
+    }
+    kept.next = kept.last + code.frame_len;
+    kept.sampled = true;
+  }
+}
+
+void SyncModel::lead_decided(uint64_t decided_at) {
+  lead_pending_ = true;
+  lead_decided_ = decided_at;
+  uint64_t sample = last_marker_.offset + params_.marker_len + kTrackHalf;
+  if (sample < symbols()) take_lead_slot(slot_[sample]);
+}
+
+void SyncModel::take_lead_slot(int slot) {
+  const int f = params_.marker_len;
+  lead_pending_ = false;
+  lead_slot_ = slot;
+  const SlotLength& code = params_.slot[slot];
+  if (code.valid) {
+    predicted_ = last_marker_.offset + code.frame_len;
+    return;
+  }
+
+  // Refuse the frame of an invalid slot and acquire again after the sample
+  uint64_t sample = last_marker_.offset + f + kTrackHalf;
+  SyncFrame frame;
+  frame.refused = true;
+  frame.invalid_slot = true;
+  frame.slot = slot;
+  frame.lead = last_marker_.offset;
+  frame.decided_at = std::max(lead_decided_, sample);
+  frame.time = time_[last_marker_.offset + f - 1];
+  frame.inverted = last_marker_.inverted;
+  frames_.push_back(frame);
+  ++refused_;
+  first_after_acq_ = false;
+  start_acquisition(frame.decided_at + 2 - f);
+}
+
 void SyncModel::acquire_offset(uint64_t offset) {
-  const uint64_t period = params_.frame_len;
-  uint64_t interval = (offset - acq_j0_) / period;
+  const uint64_t first_end = acq_j0_ + acq_first_;
+  const int conf = params_.conf_count;
   int32_t corr = correlation(offset);
   uint32_t power = energy(offset);
 
-  // Keep the eight strongest of interval 0
-  if (interval == 0) {
+  // Confirm each chain that reaches this offset
+  sample_chains();
+  for (Candidate& kept : candidates_) {
+    if (kept.dropped || !kept.sampled || kept.next != offset) continue;
+    kept.acc += corr;
+    kept.last_corr = corr;
+    kept.energy = power;
+    kept.last = offset;
+    kept.sampled = false;
+    ++kept.summed;
+  }
+
+  // Keep the eight strongest of the first interval
+  if (offset < first_end) {
     Candidate entry;
     entry.origin = offset;
     entry.acc = corr;
     entry.last_corr = corr;
     entry.energy = power;
+    entry.last = offset;
     auto position = std::find_if(candidates_.begin(), candidates_.end(), [&](const Candidate& kept) {
       return stronger(std::abs(corr), offset, std::abs(kept.acc), kept.origin);
     });
@@ -209,28 +323,28 @@ void SyncModel::acquire_offset(uint64_t offset) {
       candidates_.insert(position, entry);
       if (candidates_.size() > kCandidates) candidates_.pop_back();
     }
-  } else {
-    // Confirm each candidate one period on
-    for (Candidate& kept : candidates_) {
-      if (kept.origin + interval * period == offset) {
-        kept.acc += corr;
-        kept.last_corr = corr;
-        kept.energy = power;
-      }
-    }
+    if (offset + 1 < first_end) return;
   }
 
-  uint64_t last_offset = acq_j0_ + static_cast<uint64_t>(params_.conf_count) * period - 1;
-  if (offset != last_offset) return;
+  // Close once every chain has ended its last interval. A chain's intervals
+  // keep the phase of the first one, so one slot closes at j0 + n_conf*B - 1.
+  uint64_t close = first_end - 1;
+  for (const Candidate& kept : candidates_) {
+    if (!kept.dropped && kept.summed < conf) return;
+    close = std::max(close, first_end - 1 + (kept.last - kept.origin));
+  }
+  if (offset < close) return;
 
   // Pick the winner of the attempt
   AcqAttempt attempt;
   attempt.j0 = acq_j0_;
+  attempt.first_len = acq_first_;
   attempt.decided_at = offset + params_.marker_len - 1;
   attempt.kept = static_cast<int>(candidates_.size());
   for (size_t i = 0; i < candidates_.size(); ++i) attempt.candidates[i] = candidates_[i].origin;
   const Candidate* winner = nullptr;
   for (const Candidate& kept : candidates_) {
+    if (kept.dropped) continue;
     if (winner == nullptr ||
         stronger(std::abs(kept.acc), kept.origin, std::abs(winner->acc), winner->origin))
       winner = &kept;
@@ -238,6 +352,7 @@ void SyncModel::acquire_offset(uint64_t offset) {
   if (winner == nullptr || std::abs(winner->acc) < params_.acq_thresh) {
     if (winner != nullptr) {
       attempt.winner = winner->origin;
+      attempt.winner_last = winner->last;
       attempt.acc = winner->acc;
     }
     attempts_.push_back(attempt);
@@ -246,13 +361,14 @@ void SyncModel::acquire_offset(uint64_t offset) {
   }
   attempt.locked = true;
   attempt.winner = winner->origin;
+  attempt.winner_last = winner->last;
   attempt.acc = winner->acc;
   attempts_.push_back(attempt);
 
-  // Declare lock on the winner
+  // Declare lock on the winner's last marker
   MarkerEvent marker;
   marker.kind = kMarkerAcquired;
-  marker.offset = winner->origin + static_cast<uint64_t>(params_.conf_count - 1) * period;
+  marker.offset = winner->last;
   marker.decided_at = attempt.decided_at;
   marker.corr = winner->last_corr;
   marker.acc = winner->acc;
@@ -266,15 +382,14 @@ void SyncModel::acquire_offset(uint64_t offset) {
   polarity_ = marker.inverted;
   miss_count_ = 0;
   last_marker_ = marker;
-  predicted_ = marker.offset + period;
   first_after_acq_ = true;
   average_.restart();
   ++locks_;
   candidates_.clear();
+  lead_decided(marker.decided_at);
 }
 
 void SyncModel::track_decide(uint64_t received) {
-  const uint64_t period = params_.frame_len;
   const int f = params_.marker_len;
 
   // Cut the window to the offsets whose marker was received
@@ -352,13 +467,22 @@ void SyncModel::track_decide(uint64_t received) {
   }
   polarity_ = marker.inverted;
   last_marker_ = marker;
-  predicted_ = marker.offset + period;
   first_after_acq_ = false;
+  if (!ending_) lead_decided(marker.decided_at);
 }
 
 bool SyncModel::flush() {
   if (symbols() == stream_start_) return false;
   ++flushes_;
+
+  // Take the last slot bit when the stream ends before the slot sample. The
+  // frame is cut either way, so only its miss is seen.
+  if (state_ == kSyncLocked && lead_pending_) {
+    int slot = slot_.empty() ? 0 : slot_.back();
+    lead_pending_ = false;
+    lead_slot_ = slot;
+    predicted_ = last_marker_.offset + (params_.slot[slot].valid ? params_.slot[slot].frame_len : params_.frame_len);
+  }
 
   // Decide the pending frame on what was received
   if (state_ == kSyncLocked) {
@@ -379,16 +503,18 @@ bool SyncModel::flush() {
 void SyncModel::close_frame(const MarkerEvent& trail) {
   const MarkerEvent& lead = last_marker_;
   const int f = params_.marker_len;
+  const SlotLength& code = params_.slot[lead_slot_];
   SyncFrame frame;
+  frame.slot = lead_slot_;
   frame.lead = lead.offset;
   frame.trail = trail.offset;
   frame.decided_at = trail.decided_at;
   frame.slip = static_cast<int>(static_cast<int64_t>(trail.offset) -
-                                static_cast<int64_t>(lead.offset) - params_.frame_len);
+                                static_cast<int64_t>(lead.offset) - code.frame_len);
 
   // Justify by the stronger marker, the leading one on a tie
   bool left = lead.strength >= trail.strength;
-  frame.start = left ? lead.offset + f : trail.offset - params_.cw_len;
+  frame.start = left ? lead.offset + f : trail.offset - code.cw_len;
   frame.inverted = left ? lead.inverted : trail.inverted;
   frame.time = time_[lead.offset + f - 1];
   frame.snr = last_snr_;
@@ -402,8 +528,10 @@ void SyncModel::close_frame(const MarkerEvent& trail) {
   frame.flags = flags;
 
   // Discard a frame whose codeword the stream end cut
-  frame.cut = ending_ && frame.start + params_.cw_len > symbols();
-  frame.accepted = accept_ && !frame.cut;
+  frame.cut = ending_ && frame.start + code.cw_len > symbols();
+  frame.accepted = accept_[frame.slot] && !frame.cut;
+  frame.refused = !accept_[frame.slot] && !frame.cut;
+  if (frame.refused) ++refused_;
   if (frame.accepted) {
     frame.seq = next_seq_++;
     if (frame.slip != 0) ++slips_;
@@ -413,9 +541,10 @@ void SyncModel::close_frame(const MarkerEvent& trail) {
 }
 
 void SyncModel::fill_llrs(SyncFrame& frame) const {
-  frame.ring_llrs.resize(params_.cw_len);
-  frame.copy_llrs.resize(params_.cw_len);
-  for (int i = 0; i < params_.cw_len; ++i) {
+  const int length = params_.slot[frame.slot].cw_len;
+  frame.ring_llrs.resize(length);
+  frame.copy_llrs.resize(length);
+  for (int i = 0; i < length; ++i) {
     int r = llr_at(frame.start + i);
     frame.ring_llrs[i] = static_cast<int8_t>(r);
     frame.copy_llrs[i] = static_cast<int8_t>(frame.inverted ? -r : r);

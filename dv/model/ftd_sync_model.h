@@ -11,12 +11,22 @@ namespace ftd {
 
 struct Profile;
 
+constexpr int kSlots = 2;
+
+// Codeword length of one code slot as ftd_sync uses it
+struct SlotLength {
+  bool valid = false;
+  int cw_len = 0;                // C_s
+  int frame_len = 0;             // B_s = F + C_s
+};
+
 // Active profile as ftd_in and ftd_sync see it, one field per ftd_csr_* value
 struct SyncParams {
   int marker_len = 96;           // F
   std::vector<uint8_t> marker;   // m_0 first, F bits
-  int cw_len = 0;                // C
-  int frame_len = 0;             // B = F + C
+  int cw_len = 0;                // C of the longer frame of the valid slots
+  int frame_len = 0;             // B of the first search interval, the longer of the valid slots
+  SlotLength slot[kSlots];
   int conf_count = 1;            // confirmation count, 1 to 4
   int miss_limit = 3;            // 1 to 15
   int acq_thresh = 0;            // on |acc|
@@ -25,9 +35,15 @@ struct SyncParams {
   bool gain_fixed = false;
   int gain_default = 4096;
   int gain_avg = 4;              // A, averaging over 2^A markers
+
+  // Set one slot (a default SlotLength makes it invalid) and update the longer frame
+  void set_slot(int index, const SlotLength& length);
+  int frame_len_of(int index) const { return slot[index].frame_len; }
 };
 
+// Shared fields from the profile, with the profile's code in slot 0 and slot 1 invalid
 SyncParams sync_params(const Profile& profile);
+SlotLength slot_length(const Profile& profile);
 
 // STATUS.SYNC_STATE encoding
 enum SyncState { kSyncIdle = 0, kSyncAcquiring = 1, kSyncLocked = 2 };
@@ -67,12 +83,15 @@ struct MarkerEvent {
   uint64_t gain_from = 0;    // M + F, first index quantized with gain (reported only)
 };
 
-// One acquisition attempt, closed when its last confirming interval ends
+// One acquisition attempt. Each candidate follows its own chain of markers,
+// and the attempt closes when the last chain's final interval ends.
 struct AcqAttempt {
   uint64_t j0 = 0;
-  uint64_t decided_at = 0;   // index of the last symbol of offset j0 + n_conf*B - 1
+  int first_len = 0;         // span of the first search interval
+  uint64_t decided_at = 0;   // last symbol of the closing offset (j0 + n_conf*B - 1 for one slot)
   bool locked = false;
   uint64_t winner = 0;       // original offset l of the winner
+  uint64_t winner_last = 0;  // offset of the winner's last confirmed marker
   int32_t acc = 0;
   uint64_t candidates[8] = {};  // kept offsets, strongest first
   int kept = 0;
@@ -87,10 +106,14 @@ enum FrameFlag {
   kFlagFirstAfterAcq = 1 << 4
 };
 
-// A frame closed by a tracked marker. Frames closed while ftd_csr_accept is
-// low are listed with accepted false and no sequence number.
+// A frame closed by a tracked marker. Frames closed while ftd_csr_accept of
+// their slot is low are listed as refused, with no sequence number. A frame
+// whose slot is invalid is listed as refused with no trailing marker.
 struct SyncFrame {
   bool accepted = false;
+  bool refused = false;      // counted in STAT_REFUSED
+  bool invalid_slot = false; // slot not valid: trail and codeword unknown
+  int slot = 0;              // slot bit of symbol lead + F + 16
   uint32_t seq = 0;          // ftd_sync_desc_seq
   uint64_t start = 0;        // ftd_sync_desc_start is symbol_index(start)
   uint64_t lead = 0;         // M0
@@ -121,11 +144,19 @@ class SyncModel {
   // after the beat of the write-response cycle and before the beats after it.
   void apply(const SyncParams& params);
 
-  // ftd_csr_accept for every frame decided by a symbol pushed from now on
-  void set_accept(bool accept);
+  // Apply of one slot that leaves the shared registers and the lock alone.
+  // The new length serves every slot sample taken from the next symbol on.
+  void apply_slot(int slot, const SlotLength& length);
 
-  // One ingress beat of count symbols (the lower index first) and its time
-  void push_beat(const int8_t* symbols, int count, uint64_t time);
+  // ftd_csr_accept of both slots, or of one, for every frame decided by a
+  // symbol pushed from now on
+  void set_accept(bool accept);
+  void set_accept(int slot, bool accept);
+  bool accepting(int slot) const { return accept_[slot]; }
+
+  // One ingress beat of count symbols (the lower index first), its time and
+  // the slot bit that ftd_in carries with it
+  void push_beat(const int8_t* symbols, int count, uint64_t time, int slot = 0);
 
   // End of stream after the last symbol pushed. The pending frame is decided
   // on the markers received, and acquisition restarts at the next symbol.
@@ -147,6 +178,7 @@ class SyncModel {
   // Stream so far
   uint64_t symbols() const { return static_cast<uint64_t>(symbol_.size()); }
   int8_t symbol_at(uint64_t index) const { return symbol_[index]; }
+  int slot_at(uint64_t index) const { return slot_[index]; }
   uint64_t time_at(uint64_t index) const { return time_[index]; }
 
   // Ingress: gain in force and quantized LLR (ftd_in_llr_data) per index
@@ -170,11 +202,13 @@ class SyncModel {
   uint64_t losses() const { return losses_; }
   uint64_t misses() const { return misses_; }
   uint64_t slips() const { return slips_; }   // accepted frames with slip != 0
+  uint64_t refused() const { return refused_; }  // STAT_REFUSED
   uint16_t last_snr() const { return last_snr_; }
   const SyncParams& params() const { return params_; }
 
   // Index of the symbol that completes the next tracking decision. While
-  // acquiring it is the earliest index at which a frame could close.
+  // acquiring, or before the slot of the next frame is sampled, it is the
+  // earliest index at which a frame could close.
   uint64_t next_decision() const;
 
   // Averaged marker statistics
@@ -196,6 +230,11 @@ class SyncModel {
     int32_t acc = 0;
     int32_t last_corr = 0;
     uint32_t energy = 0;
+    uint64_t last = 0;       // offset of the last marker summed
+    uint64_t next = 0;       // offset of the next confirmation, once sampled
+    bool sampled = false;
+    bool dropped = false;    // sampled a slot that is not valid
+    int summed = 1;
   };
   struct GainStep {
     uint64_t from = 0;
@@ -204,6 +243,9 @@ class SyncModel {
 
   void process_offset(uint64_t offset);
   void acquire_offset(uint64_t offset);
+  void sample_chains();
+  void lead_decided(uint64_t decided_at);
+  void take_lead_slot(int slot);
   void track_decide(uint64_t received = UINT64_MAX);
   void start_acquisition(uint64_t j0);
   void close_frame(const MarkerEvent& trail);
@@ -212,23 +254,27 @@ class SyncModel {
   SyncOptions options_;
   SyncParams params_;
   bool active_ = false;
-  bool accept_ = false;
+  bool accept_[kSlots] = {false, false};
   int state_ = kSyncIdle;
   bool polarity_ = false;
 
   uint32_t index_base_ = 0;    // symbol index of position 0
   std::vector<int8_t> symbol_;
+  std::vector<uint8_t> slot_;
   std::vector<uint64_t> time_;
   std::vector<int64_t> energy_prefix_;   // sum of y^2 over indices below i
   std::vector<GainStep> gain_steps_;     // ascending from
 
   // Acquisition
   uint64_t acq_j0_ = 0;
-  int acq_interval_ = 0;
+  int acq_first_ = 0;          // 0 while no slot is valid
   std::vector<Candidate> candidates_;
 
   // Tracking
   uint64_t predicted_ = 0;     // P
+  bool lead_pending_ = false;  // slot of the frame after the lead not sampled yet
+  uint64_t lead_decided_ = 0;
+  int lead_slot_ = 0;
   int miss_count_ = 0;
   MarkerEvent last_marker_;
   bool first_after_acq_ = false;
@@ -243,6 +289,7 @@ class SyncModel {
   uint64_t losses_ = 0;
   uint64_t misses_ = 0;
   uint64_t slips_ = 0;
+  uint64_t refused_ = 0;
 
   // Stream end
   uint64_t stream_start_ = 0;  // symbols at the last flush, reset or apply

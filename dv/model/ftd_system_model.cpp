@@ -12,13 +12,23 @@ namespace {
 constexpr uint32_t kVersion = 0x0001;
 constexpr uint32_t kEntryMask = 0x3fff;
 constexpr int kEntriesPerWord = 8;
-constexpr int kPiEntries = 1 << 14;
+constexpr int kPiEntries = kPiWords * kEntriesPerWord;
 constexpr int kMarkerRegisters = 6;
 constexpr int kBudgetEntries = 4;
+constexpr uint32_t kProfSlotMask = reg::kProfSlotBaseMask | reg::kProfSlotEnable;
+constexpr uint32_t kPiAddrMask = reg::kPiAddrIndexMask | reg::kPiAddrSlot;
 
-// Field masks of the shadowed profile registers
+// Per-slot code registers at slot 0's offsets
+const uint32_t kCodeRegisters[] = {reg::kProfN,          reg::kProfPolyA,      reg::kProfPolyB,
+                                   reg::kProfPunct,      reg::kProfPunctCfg,   reg::kProfDerandTaps,
+                                   reg::kProfDerandSeed, reg::kProfDerandCfg,  reg::kProfDec,
+                                   reg::kProfTheta,      reg::kProfCrcCfg,     reg::kProfCrcPoly,
+                                   reg::kProfCrcInit,    reg::kProfSlot};
+
+// Field masks of the shadowed profile registers, both slots
 const std::map<uint32_t, uint32_t>& shadow_masks() {
-  static const std::map<uint32_t, uint32_t> masks = {
+  static const std::map<uint32_t, uint32_t> masks = [] {
+    std::map<uint32_t, uint32_t> values = {
       {reg::kProfN, 0x00003fff},          {reg::kProfPolyA, 0x1f1f1f1f},
       {reg::kProfPolyB, 0x1f1f1f1f},      {reg::kProfPunct, 0x7f7f7f7f},
       {reg::kProfPunctCfg, 0x0000ff03},   {reg::kProfMarkerLen, 0x000000ff},
@@ -34,7 +44,10 @@ const std::map<uint32_t, uint32_t>& shadow_masks() {
       {reg::kProfTrackThresh, 0x00007fff}, {reg::kProfGain, 0x000f01ff},
       {reg::kProfGainDefault, 0x0000ffff}, {reg::kProfBudget0 + 0, 0x003f3fff},
       {reg::kProfBudget0 + 4, 0x003f3fff}, {reg::kProfBudget0 + 8, 0x003f3fff},
-      {reg::kProfBudget0 + 12, 0x003f3fff}};
+      {reg::kProfBudget0 + 12, 0x003f3fff}, {reg::kProfSlot, kProfSlotMask}};
+    for (uint32_t address : kCodeRegisters) values[address + reg::kSlotStride] = values.at(address);
+    return values;
+  }();
   return masks;
 }
 
@@ -47,6 +60,8 @@ std::map<uint32_t, uint32_t> shadow_reset() {
   values[reg::kProfSync] = 0x00000301;
   values[reg::kProfGain] = 0x00040080;
   values[reg::kProfGainDefault] = 0x00001000;
+  values[reg::kProfDec + reg::kSlotStride] = values[reg::kProfDec];
+  values[reg::kProfSlot] = reg::kProfSlotEnable;
   return values;
 }
 
@@ -134,6 +149,36 @@ std::vector<std::pair<uint32_t, uint32_t>> profile_registers(const Profile& prof
   return writes;
 }
 
+std::vector<std::pair<uint32_t, uint32_t>> profile_registers(const Profile& profile, int slot) {
+  std::vector<std::pair<uint32_t, uint32_t>> writes;
+  for (const auto& entry : profile_registers(profile)) {
+    if (slot == 0)
+      writes.push_back(entry);
+    else if (slot_register(entry.first))
+      writes.push_back({entry.first + reg::kSlotStride, entry.second});
+  }
+  return writes;
+}
+
+bool slot_register(uint32_t address) {
+  for (uint32_t code : kCodeRegisters)
+    if (code == address) return true;
+  return false;
+}
+
+bool Region::overlaps(const Region& other) const {
+  if (words == 0 || other.words == 0) return false;
+  return base < other.base + other.words && other.base < base + words;
+}
+
+Region slot_region(uint32_t prof_slot, uint32_t prof_n) {
+  Region region;
+  region.base = static_cast<int>(prof_slot & reg::kProfSlotBaseMask);
+  region.n = static_cast<int>(prof_n & 0x3fff);
+  region.words = (region.n + kEntriesPerWord - 1) / kEntriesPerWord;
+  return region;
+}
+
 Profile profile_from_registers(const std::map<uint32_t, uint32_t>& shadow) {
   Profile profile;
   profile.name = "registers";
@@ -194,7 +239,8 @@ Profile profile_from_registers(const std::map<uint32_t, uint32_t>& shadow) {
   return profile;
 }
 
-int apply_check(const std::map<uint32_t, uint32_t>& shadow, bool quiesced, bool table_loaded) {
+int apply_check(const std::map<uint32_t, uint32_t>& shadow, bool quiesced, bool table_loaded, bool shared,
+                const Region* other) {
   if (!quiesced) return 1;
   if (!table_loaded) return 2;
   Profile profile = profile_from_registers(shadow);
@@ -206,14 +252,19 @@ int apply_check(const std::map<uint32_t, uint32_t>& shadow, bool quiesced, bool 
   for (int p = 0; p < profile.punct_period; ++p) period_symbols += __builtin_popcount(profile.punct_mask[p]);
   if (period_symbols > 6 * profile.punct_period || period_symbols == 0) return 5;
 
-  if (profile.marker_len < 16 || profile.marker_len > 192) return 6;
+  if (shared && (profile.marker_len < 16 || profile.marker_len > 192)) return 6;
   if (profile.kappa == 0 || profile.acq_len > 128 || profile.iter_max < 1 || profile.iter_max > 32) return 7;
-  for (int i = 0; i < 8; ++i)
+  for (int i = 0; i < 8 && shared; ++i)
     if (profile.corr[i] > 15) return 8;
-  if (profile.conf_count < 1 || profile.conf_count > 4 || profile.miss_limit == 0) return 9;
+  if (shared && (profile.conf_count < 1 || profile.conf_count > 4 || profile.miss_limit == 0)) return 9;
   if (profile.derand_en && (profile.derand_len < 1 || profile.derand_len > 24)) return 10;
   if (!profile.crc_wide && (profile.crc_poly > 0xffff || profile.crc_init > 0xffff)) return 11;
-  if (profile.gain_avg > 7) return 12;
+  if (shared && profile.gain_avg > 7) return 12;
+
+  // Region inside the RAM, apart from the other slot's or exactly it
+  Region region = slot_region(lookup(shadow, reg::kProfSlot), lookup(shadow, reg::kProfN));
+  if (region.base + region.words > kPiWords) return reg::kApplyErrRegion;
+  if (other != nullptr && region.overlaps(*other) && !region.same(*other)) return reg::kApplyErrRegion;
   return 0;
 }
 
@@ -225,63 +276,176 @@ void RegisterModel::reset() {
   shadow_ = shadow_reset();
   active_shadow_ = shadow_;
   ctrl_ = reg::kCtrlQuiesce;
+  slot_ctrl_ = 0;
   irq_enable_ = 0;
   flush_idle_ = 0;
   apply_error_ = 0;
-  profile_valid_ = false;
-  table_loaded_ = false;
-  applied_table_ = false;
+  for (int slot = 0; slot < kSlots; ++slot) {
+    valid_[slot] = false;
+    ready_[slot] = false;
+    table_loaded_[slot] = false;
+    active_table_[slot].clear();
+  }
   pi_addr_ = 0;
   pi_inject_ = 0;
   table_.assign(kPiEntries, 0);
-  written_.assign(kPiEntries, 0);
   word_errors_.clear();
-  active_table_.clear();
   pending_word_ = -1;
+  staged_word_ = 0;
+  committed_[0] = false;
+  committed_[1] = false;
 }
 
 bool RegisterModel::mapped(uint32_t address) const {
   if (address & 3) return false;
-  if (address <= reg::kFlushIdle) return true;
+  if (address <= reg::kSlotStatus) return true;
   if (is_shadow(address)) return true;
   if (address >= reg::kPiAddr && address <= reg::kPiInject) return true;
-  if (address >= reg::kStatFrames && address <= reg::kStatIterations) return true;
+  if (address >= reg::kStatFrames && address <= reg::kStatRefused) return true;
   return false;
 }
 
+bool RegisterModel::quiesce(int slot) const {
+  return quiesce() || ((slot_ctrl_ >> (reg::kSlotCtrlQuiesceShift + slot)) & 1) != 0;
+}
+
 uint32_t RegisterModel::shadow(uint32_t address) const { return lookup(shadow_, address); }
+
+std::map<uint32_t, uint32_t> RegisterModel::shadow_profile(int slot) const {
+  std::map<uint32_t, uint32_t> values = shadow_;
+  for (uint32_t address : kCodeRegisters) values[address] = lookup(shadow_, address + slot * reg::kSlotStride);
+  return values;
+}
+
+std::map<uint32_t, uint32_t> RegisterModel::active_profile(int slot) const {
+  std::map<uint32_t, uint32_t> values = active_shadow_;
+  for (uint32_t address : kCodeRegisters) values[address] = lookup(active_shadow_, address + slot * reg::kSlotStride);
+  return values;
+}
+
+Region RegisterModel::shadow_region(int slot) const {
+  uint32_t offset = slot * reg::kSlotStride;
+  return slot_region(lookup(shadow_, reg::kProfSlot + offset), lookup(shadow_, reg::kProfN + offset));
+}
+
+Region RegisterModel::active_region(int slot) const {
+  uint32_t offset = slot * reg::kSlotStride;
+  return slot_region(lookup(active_shadow_, reg::kProfSlot + offset), lookup(active_shadow_, reg::kProfN + offset));
+}
+
+int RegisterModel::pi_word() const {
+  Region region = shadow_region(pi_slot());
+  return region.base + static_cast<int>((pi_addr_ & reg::kPiAddrIndexMask) / kEntriesPerWord);
+}
 
 int RegisterModel::word_errors(int word) const {
   auto it = word_errors_.find(word);
   return it == word_errors_.end() ? 0 : it->second;
 }
 
+bool RegisterModel::live_word(int word, const Quiesced& quiesced, bool past_end) const {
+  if (past_end && word >= kPiWords) return true;
+  for (int slot = 0; slot < kSlots; ++slot)
+    if (valid_[slot] && !quiesced.slot[slot] && active_region(slot).contains(word)) return true;
+  return false;
+}
+
+void RegisterModel::set_table_loaded(int slot, bool loaded) {
+  table_loaded_[slot] = loaded;
+  if (shadow_region(1 - slot).same(shadow_region(slot))) table_loaded_[1 - slot] = loaded;
+}
+
+void RegisterModel::clear_ready_at(int word) {
+  for (int slot = 0; slot < kSlots; ++slot)
+    if (active_region(slot).contains(word)) ready_[slot] = false;
+}
+
 void RegisterModel::store_word() {
+  uint32_t inject = pi_inject_;
+  pi_inject_ = 0;
   if (pending_word_ < 0) return;
 
   // Count the bits the injection inverts in this word
   int errors = 0;
-  bool enable_a = field(pi_inject_, 16, 1) != 0;
-  bool enable_b = field(pi_inject_, 17, 1) != 0;
-  uint32_t bit_a = field(pi_inject_, 0, 7);
-  uint32_t bit_b = field(pi_inject_, 8, 7);
+  bool enable_a = field(inject, 16, 1) != 0;
+  bool enable_b = field(inject, 17, 1) != 0;
+  uint32_t bit_a = field(inject, 0, 7);
+  uint32_t bit_b = field(inject, 8, 7);
   if (enable_a && bit_a < 120) ++errors;
   if (enable_b && bit_b < 120) ++errors;
   if (enable_a && enable_b && bit_a == bit_b) errors = 0;
   word_errors_[pending_word_] = errors;
-  pi_inject_ = 0;
   pending_word_ = -1;
 }
 
-AccessResult RegisterModel::write(uint32_t address, uint32_t data, uint8_t strobes, bool quiesced) {
+void RegisterModel::apply(int slot, const Quiesced& quiesced, AccessResult& result) {
+  result.apply = true;
+  result.apply_slot = slot;
+  const bool shared = quiesced.slot[0] && quiesced.slot[1];
+  std::map<uint32_t, uint32_t> shadow = shadow_profile(slot);
+  int error = 0;
+  if (!quiesced.slot[slot]) {
+    error = 1;
+  } else if ((lookup(shadow, reg::kProfSlot) & reg::kProfSlotEnable) == 0) {
+    // Disable: the slot turns invalid and frees its region, nothing else is taken
+    valid_[slot] = false;
+    ready_[slot] = false;
+    active_table_[slot].clear();
+    result.applied = true;
+    result.apply_disabled = true;
+  } else {
+    Region other = active_region(1 - slot);
+    error = apply_check(shadow, true, table_loaded_[slot], shared, valid_[1 - slot] ? &other : nullptr);
+  }
+  apply_error_ = error;
+  result.apply_error = error;
+  if (error != 0) {
+    result.resp = reg::kRespSlverr;
+    return;
+  }
+  committed_[slot] = false;
+  if (result.apply_disabled) return;
+
+  // Take the slot's code, and the shared registers when both slots are quiesced
+  for (uint32_t address : kCodeRegisters) {
+    uint32_t own = address + slot * reg::kSlotStride;
+    active_shadow_[own] = lookup(shadow_, own);
+  }
+  if (shared) {
+    for (const auto& entry : shadow_masks()) {
+      uint32_t address = entry.first;
+      bool code = slot_register(address) || slot_register(address - reg::kSlotStride);
+      if (!code) active_shadow_[address] = lookup(shadow_, address);
+    }
+  }
+  result.applied = true;
+  result.apply_shared = shared;
+  valid_[slot] = true;
+  ready_[slot] = true;
+  Region region = active_region(slot);
+  active_table_[slot].assign(table_.begin() + region.base * kEntriesPerWord,
+                             table_.begin() + region.base * kEntriesPerWord + region.n);
+}
+
+AccessResult RegisterModel::write(uint32_t address, uint32_t data, uint8_t strobes, const Quiesced& quiesced) {
   AccessResult result;
   if (strobes != 0xf || !mapped(address)) {
     result.resp = reg::kRespSlverr;
     return result;
   }
 
+  // A new BASE or N clears the slot's table flag, and a sharer's, unless a
+  // commit of the slot came after its last apply (table before profile)
   if (is_shadow(address)) {
-    shadow_[address] = data & shadow_masks().at(address);
+    uint32_t value = data & shadow_masks().at(address);
+    uint32_t old = lookup(shadow_, address);
+    for (int slot = 0; slot < kSlots; ++slot) {
+      uint32_t offset = slot * reg::kSlotStride;
+      bool moved = (address == reg::kProfN + offset && old != value) ||
+                   (address == reg::kProfSlot + offset && ((old ^ value) & reg::kProfSlotBaseMask) != 0);
+      if (moved && !committed_[slot]) set_table_loaded(slot, false);
+    }
+    shadow_[address] = value;
     return result;
   }
 
@@ -289,21 +453,7 @@ AccessResult RegisterModel::write(uint32_t address, uint32_t data, uint8_t strob
     case reg::kCtrl: {
       ctrl_ = data & reg::kCtrlQuiesce;
       result.flush = (data & reg::kCtrlFlush) != 0;
-      if (data & reg::kCtrlApply) {
-        result.apply = true;
-        int error = apply_check(shadow_, quiesced, table_loaded_);
-        apply_error_ = error;
-        result.apply_error = error;
-        if (error == 0) {
-          result.applied = true;
-          active_shadow_ = shadow_;
-          profile_valid_ = true;
-          applied_table_ = true;
-          active_table_ = table_;
-        } else {
-          result.resp = reg::kRespSlverr;
-        }
-      }
+      if (data & reg::kCtrlApply) apply((data & reg::kCtrlApplySlot) != 0 ? 1 : 0, quiesced, result);
       break;
     }
     case reg::kIrqEnable:
@@ -312,35 +462,46 @@ AccessResult RegisterModel::write(uint32_t address, uint32_t data, uint8_t strob
     case reg::kFlushIdle:
       flush_idle_ = data & reg::kFlushIdleMask;
       break;
-    case reg::kPiAddr:
-      if (!quiesced) {
+    case reg::kSlotCtrl:
+      slot_ctrl_ = data & reg::kSlotCtrlMask;
+      break;
+    case reg::kPiAddr: {
+      int slot = (data & reg::kPiAddrSlot) != 0 ? 1 : 0;
+      int word = shadow_region(slot).base + static_cast<int>((data & reg::kPiAddrIndexMask) / kEntriesPerWord);
+      if (live_word(word, quiesced, false)) {
         result.resp = reg::kRespSlverr;
         break;
       }
-      pi_addr_ = data & kEntryMask;
-      table_loaded_ = false;
-      applied_table_ = false;
+      pi_addr_ = data & kPiAddrMask;
+      set_table_loaded(slot, false);
       break;
-    case reg::kPiData:
-      if (!quiesced) {
+    }
+    case reg::kPiData: {
+      int word = pi_word();
+      if (live_word(word, quiesced, true)) {
         result.resp = reg::kRespSlverr;
         break;
       }
-      table_[pi_addr_] = static_cast<uint16_t>(data & kEntryMask);
-      written_[pi_addr_] = 1;
-      pending_word_ = static_cast<int>(pi_addr_ / kEntriesPerWord);
-      if (pi_addr_ % kEntriesPerWord == kEntriesPerWord - 1) store_word();
-      pi_addr_ = (pi_addr_ + 1) & kEntryMask;
-      table_loaded_ = false;
-      applied_table_ = false;
+      uint32_t index = pi_addr_ & reg::kPiAddrIndexMask;
+      int entry = word * kEntriesPerWord + static_cast<int>(index % kEntriesPerWord);
+      table_[entry] = static_cast<uint16_t>(data & kEntryMask);
+      pending_word_ = word;
+      staged_word_ = word;
+      if (index % kEntriesPerWord == kEntriesPerWord - 1) store_word();
+      pi_addr_ = (pi_addr_ & reg::kPiAddrSlot) | ((index + 1) & reg::kPiAddrIndexMask);
+      set_table_loaded(pi_slot(), false);
+      clear_ready_at(word);
       break;
+    }
     case reg::kPiCommit:
-      if (!quiesced) {
+      if (live_word(staged_word_, quiesced, false)) {
         result.resp = reg::kRespSlverr;
         break;
       }
       store_word();
-      table_loaded_ = true;
+      set_table_loaded(pi_slot(), true);
+      committed_[pi_slot()] = true;
+      clear_ready_at(staged_word_);
       break;
     case reg::kPiInject:
       pi_inject_ = data & 0x00037f7f;
@@ -352,7 +513,7 @@ AccessResult RegisterModel::write(uint32_t address, uint32_t data, uint8_t strob
   return result;
 }
 
-AccessResult RegisterModel::read(uint32_t address, bool quiesced) const {
+AccessResult RegisterModel::read(uint32_t address, const Quiesced& quiesced) const {
   AccessResult result;
   result.mask = 0xffffffff;
   if (!mapped(address)) {
@@ -377,9 +538,9 @@ AccessResult RegisterModel::read(uint32_t address, bool quiesced) const {
       break;
     case reg::kStatus:
       // Sync state, polarity and engine state are compared by the harness
-      result.data = (quiesced ? reg::kStatusQuiesced : 0) |
-                    (profile_valid_ ? reg::kStatusProfileValid : 0) |
-                    (table_loaded_ ? reg::kStatusTableLoaded : 0) |
+      result.data = (quiesced.all ? reg::kStatusQuiesced : 0) |
+                    (valid_[0] ? reg::kStatusProfileValid : 0) |
+                    (table_loaded_[0] ? reg::kStatusTableLoaded : 0) |
                     (static_cast<uint32_t>(apply_error_) << reg::kStatusApplyErrShift);
       result.mask = 0x000000f7;
       break;
@@ -389,23 +550,35 @@ AccessResult RegisterModel::read(uint32_t address, bool quiesced) const {
     case reg::kFlushIdle:
       result.data = flush_idle_;
       break;
+    case reg::kSlotCtrl:
+      result.data = slot_ctrl_;
+      break;
+    case reg::kSlotStatus:
+      for (int slot = 0; slot < kSlots; ++slot) {
+        if (quiesced.slot[slot]) result.data |= 1u << (reg::kSlotStatusQuiescedShift + slot);
+        if (valid_[slot]) result.data |= 1u << (reg::kSlotStatusValidShift + slot);
+        if (table_loaded_[slot]) result.data |= 1u << (reg::kSlotStatusTableLoadedShift + slot);
+        if (ready_[slot]) result.data |= 1u << (reg::kSlotStatusReadyShift + slot);
+      }
+      if (!quiesced.per_slot) result.mask &= ~(3u << reg::kSlotStatusQuiescedShift);
+      break;
     case reg::kPiAddr:
       result.data = pi_addr_;
       break;
     case reg::kPiData: {
-      if (!quiesced) {
+      int word = pi_word();
+      if (live_word(word, quiesced, true)) {
         result.resp = reg::kRespSlverr;
         result.data = 0;
         break;
       }
-      int word = static_cast<int>(pi_addr_ / kEntriesPerWord);
       int errors = word_errors(word);
-      bool stored = word_errors_.count(word) != 0;
-      if (!stored) {
+      if (!word_stored(word)) {
         result.mask = 0;
         break;
       }
-      result.data = table_[pi_addr_];
+      int entry = word * kEntriesPerWord + static_cast<int>((pi_addr_ & reg::kPiAddrIndexMask) % kEntriesPerWord);
+      result.data = table_[entry];
       if (errors == 1) result.data |= 1u << 30;
       if (errors >= 2) {
         result.data = 1u << 31;
@@ -439,7 +612,8 @@ std::vector<uint32_t> Record::words() const {
   words[4] = (static_cast<uint32_t>(iterations & 0xff) << 24) | (static_cast<uint32_t>(bound & 0xff) << 16) |
              static_cast<uint32_t>(errors & 0xffff);
   words[5] = (static_cast<uint32_t>(snr) << 16) | (static_cast<uint32_t>(slip & 0xff) << 8) |
-             (static_cast<uint32_t>(reserved & 0x3f) << 2) | static_cast<uint32_t>(crc & 3);
+             (static_cast<uint32_t>(reserved & 0x1f) << 3) | (static_cast<uint32_t>(slot & 1) << 2) |
+             static_cast<uint32_t>(crc & 3);
   words.insert(words.end(), payload.begin(), payload.end());
   return words;
 }
@@ -448,9 +622,9 @@ std::string Record::header_text() const {
   char text[256];
   std::snprintf(text, sizeof(text),
                 "type %d reason %d flags 0x%02x count %d seq %u time 0x%016llx iter %d bound %d "
-                "errors %d snr 0x%04x slip %d crc %d payload %zu",
+                "errors %d snr 0x%04x slip %d slot %d crc %d payload %zu",
                 type, reason, flags, count, seq, static_cast<unsigned long long>(time), iterations,
-                bound, errors, snr, slip, crc, payload.size());
+                bound, errors, snr, slip, slot, crc, payload.size());
   return text;
 }
 
@@ -471,7 +645,8 @@ bool parse_record(const std::vector<uint32_t>& words, Record& record, std::strin
   record.errors = static_cast<int>(field(words[4], 0, 16));
   record.snr = static_cast<uint16_t>(field(words[5], 16, 16));
   record.slip = static_cast<int8_t>(field(words[5], 8, 8));
-  record.reserved = static_cast<int>(field(words[5], 2, 6));
+  record.slot = static_cast<int>(field(words[5], 2, 1));
+  record.reserved = static_cast<int>(field(words[5], 3, 5));
   record.crc = static_cast<int>(field(words[5], 0, 2));
   record.payload.assign(words.begin() + kHeaderWords, words.end());
   if (record.type != kRecordFrame && record.type != kRecordDrop) {
@@ -507,7 +682,8 @@ std::vector<std::string> compare_records(const Record& expected, const Record& s
   }
   check("snr", expected.snr, seen.snr);
   check("slip", expected.slip, seen.slip);
-  check("word 5 bits 7:2", 0, seen.reserved);
+  check("slot", expected.slot, seen.slot);
+  check("word 5 bits 7:3", 0, seen.reserved);
   check("payload words", static_cast<long long>(expected.payload.size()),
         static_cast<long long>(seen.payload.size()));
 
@@ -539,10 +715,13 @@ SystemModel::SystemModel(const BuildConfig& build, const SyncOptions& options)
 void SystemModel::reset() {
   registers_.reset();
   sync_.reset();
-  profile_ = Profile();
-  engine_ = EngineParams();
-  table_uncorrectable_ = false;
-  table_corrected_ = false;
+  for (int slot = 0; slot < kSlots; ++slot) {
+    profile_[slot] = Profile();
+    engine_[slot] = EngineParams();
+    table_uncorrectable_[slot] = false;
+    table_corrected_[slot] = false;
+  }
+  last_apply_ = AccessResult();
   for (int kind = 0; kind < kTableErrorKinds; ++kind) {
     stat_reads_[kind] = TableReads();
     irq_reads_[kind] = TableReads();
@@ -553,9 +732,11 @@ void SystemModel::reset() {
   frames_seen_ = 0;
 }
 
-AccessResult SystemModel::write(uint32_t address, uint32_t data, uint8_t strobes, bool quiesced) {
+AccessResult SystemModel::write(uint32_t address, uint32_t data, uint8_t strobes, const Quiesced& quiesced) {
   AccessResult result = registers_.write(address, data, strobes, quiesced);
   if (strobes != 0xf) return result;
+  if (result.apply) last_apply_ = result;
+  update_accept();
 
   // Clear the table reads behind the counters or the interrupt bits
   if (address == reg::kCtrl && (data & reg::kCtrlStatsClear)) {
@@ -573,12 +754,16 @@ AccessResult SystemModel::write(uint32_t address, uint32_t data, uint8_t strobes
   return result;
 }
 
-AccessResult SystemModel::read(uint32_t address, bool quiesced) {
+void SystemModel::update_accept() {
+  for (int slot = 0; slot < kSlots; ++slot) sync_.set_accept(slot, registers_.accept(slot));
+}
+
+AccessResult SystemModel::read(uint32_t address, const Quiesced& quiesced) {
   AccessResult result = registers_.read(address, quiesced);
   if (address != reg::kPiData || result.resp != reg::kRespOkay) return result;
 
   // Count the word behind a PI_DATA read. A word never stored holds whatever the RAM held.
-  int word = static_cast<int>(registers_.pi_addr() / kEntriesPerWord);
+  int word = registers_.pi_word();
   if (!registers_.word_stored(word)) {
     note_table_read(kTableCorrected, by_seq_.size(), false);
     note_table_read(kTableUncorrectable, by_seq_.size(), false);
@@ -593,10 +778,12 @@ AccessResult SystemModel::read(uint32_t address, bool quiesced) {
 void SystemModel::frame_released(uint32_t seq) {
   // Engines read the words below N in order and stop at an uncorrectable one,
   // so a corrected word in the same table may go unread.
-  if (table_uncorrectable_) {
+  const SyncFrame* released = frame(seq);
+  int slot = released == nullptr ? 0 : released->slot;
+  if (table_uncorrectable_[slot]) {
     note_table_read(kTableUncorrectable, seq, true);
-    if (table_corrected_) note_table_read(kTableCorrected, seq, false);
-  } else if (table_corrected_) {
+    if (table_corrected_[slot]) note_table_read(kTableCorrected, seq, false);
+  } else if (table_corrected_[slot]) {
     note_table_read(kTableCorrected, seq, true);
   }
 }
@@ -609,29 +796,56 @@ void SystemModel::note_table_read(TableErrorKind kind, size_t seq, bool certain)
   if (certain && seq >= irq_clear_seq_[kind]) irq_reads_[kind].certain = true;
 }
 
-void SystemModel::apply_taken() {
-  profile_ = profile_from_registers(registers_.active_shadows());
-  std::vector<uint16_t> pi = registers_.active_table();
-  pi.resize(profile_.n);
-  engine_ = engine_params(profile_, build_.logmap, pi);
+void SystemModel::take_slot(int slot) {
+  profile_[slot] = profile_from_registers(registers_.active_profile(slot));
+  std::vector<uint16_t> pi = registers_.active_table(slot);
+  pi.resize(profile_[slot].n);
+  engine_[slot] = engine_params(profile_[slot], build_.logmap, pi);
 
-  // Words that hold entries below N decide the outcome of this profile's
+  // Words that hold entries below N decide the outcome of this slot's
   // frames. The table reads already counted stay until reset or a clear.
-  table_uncorrectable_ = false;
-  table_corrected_ = false;
-  int words = (profile_.n + kEntriesPerWord - 1) / kEntriesPerWord;
-  for (int w = 0; w < words; ++w) {
+  table_uncorrectable_[slot] = false;
+  table_corrected_[slot] = false;
+  Region region = registers_.active_region(slot);
+  for (int w = region.base; w < region.base + region.words; ++w) {
     int errors = registers_.word_errors(w);
-    if (errors == 1) table_corrected_ = true;
-    if (errors >= 2) table_uncorrectable_ = true;
+    if (errors == 1) table_corrected_[slot] = true;
+    if (errors >= 2) table_uncorrectable_[slot] = true;
   }
-
-  sync_.apply(sync_params(profile_));
-  sync_.set_accept(registers_.accept());
 }
 
-void SystemModel::push_beat(const int8_t* symbols, int count, uint64_t time) {
-  sync_.push_beat(symbols, count, time);
+void SystemModel::apply_taken() {
+  const AccessResult& apply = last_apply_;
+  if (!apply.applied) return;
+  const int slot = apply.apply_slot;
+
+  // Disable: the slot's length goes, the lock stays
+  if (apply.apply_disabled) {
+    sync_.apply_slot(slot, SlotLength());
+    update_accept();
+    return;
+  }
+
+  take_slot(slot);
+  if (!apply.apply_shared) {
+    sync_.apply_slot(slot, slot_length(profile_[slot]));
+    update_accept();
+    return;
+  }
+
+  // Shared apply: the other slot keeps its code under the new shared registers
+  const int other = 1 - slot;
+  if (registers_.profile_valid(other)) take_slot(other);
+  SyncParams params = sync_params(profile_[slot]);
+  for (int s = 0; s < kSlots; ++s)
+    params.set_slot(s, registers_.profile_valid(s) ? slot_length(profile_[s]) : SlotLength());
+  sync_.apply(params);
+  update_accept();
+}
+
+void SystemModel::push_beat(const int8_t* symbols, int count, uint64_t time, int tuser) {
+  int slot = registers_.stream_slots() ? (tuser & 1) : registers_.selected_slot();
+  sync_.push_beat(symbols, count, time, slot);
   collect_frames();
 }
 
@@ -652,28 +866,36 @@ const SyncFrame* SystemModel::frame(uint32_t seq) const {
   return &sync_.frames()[by_seq_[seq]];
 }
 
+bool SystemModel::slot_in_flight(int slot, uint32_t first_open) const {
+  for (size_t seq = first_open; seq < by_seq_.size(); ++seq)
+    if (sync_.frames()[by_seq_[seq]].slot == slot) return true;
+  return false;
+}
+
 Record SystemModel::expected_frame(uint32_t seq, int bound, int budget_stop, EngineResult* result) const {
   const SyncFrame* sync_frame = frame(seq);
+  const int slot = sync_frame->slot;
   Record record;
   record.type = kRecordFrame;
   record.flags = sync_frame->flags;
-  record.count = profile_.n;
+  record.count = profile_[slot].n;
   record.seq = seq;
   record.time = sync_frame->time;
   record.snr = sync_frame->snr;
   record.slip = sync_frame->slip;
+  record.slot = slot;
 
-  if (table_uncorrectable_) {
+  if (table_uncorrectable_[slot]) {
     record.reason = kReasonTable;
     return record;
   }
 
-  // Decode the copy-bus LLRs
+  // Decode the copy-bus LLRs with the slot's own code
   std::vector<int> symbols(sync_frame->copy_llrs.begin(), sync_frame->copy_llrs.end());
   EngineOptions options;
   options.bound = bound;
   options.budget_from = budget_stop;
-  EngineResult decoded = decode_frame(engine_, symbols, options);
+  EngineResult decoded = decode_frame(engine_[slot], symbols, options);
   record.reason = decoded.reason;
   record.iterations = decoded.iterations;
   record.bound = decoded.bound;
@@ -684,15 +906,16 @@ Record SystemModel::expected_frame(uint32_t seq, int bound, int budget_stop, Eng
   return record;
 }
 
-std::vector<int> SystemModel::legal_bounds() const {
-  std::vector<int> bounds = {profile_.iter_max};
-  for (const BudgetEntry& entry : profile_.budget)
-    if (entry.cap != 0) bounds.push_back(std::min(profile_.iter_max, entry.cap));
+std::vector<int> SystemModel::legal_bounds(int slot) const {
+  const Profile& profile = profile_[slot];
+  std::vector<int> bounds = {profile.iter_max};
+  for (const BudgetEntry& entry : profile.budget)
+    if (entry.cap != 0) bounds.push_back(std::min(profile.iter_max, entry.cap));
   return bounds;
 }
 
-bool SystemModel::budget_stop_legal(int iteration) const {
-  for (const BudgetEntry& entry : profile_.budget)
+bool SystemModel::budget_stop_legal(int iteration, int slot) const {
+  for (const BudgetEntry& entry : profile_[slot].budget)
     if (entry.cap != 0 && entry.cap <= iteration) return true;
   return false;
 }

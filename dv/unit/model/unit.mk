@@ -5,7 +5,8 @@ MODEL_BUILD_DIR := $(BUILD)/model
 MODEL_CXX ?= g++
 MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -pthread
 MODEL_HEADERS := $(wildcard $(MODEL_SRC_DIR)/*.h)
-MODEL_LIB_OBJECTS := $(addprefix $(MODEL_BUILD_DIR)/,ftd_code.o ftd_channel.o ftd_engine_model.o ftd_float_model.o)
+MODEL_LIB_OBJECTS := $(addprefix $(MODEL_BUILD_DIR)/,ftd_code.o ftd_channel.o ftd_engine_model.o ftd_float_model.o \
+  ftd_sync_model.o ftd_system_model.o)
 MODEL_OBJECTS := $(MODEL_LIB_OBJECTS) $(MODEL_BUILD_DIR)/model_selftest.o $(MODEL_BUILD_DIR)/accuracy.o
 
 # Include path and library for the unit harnesses that link the model
