@@ -236,7 +236,12 @@ void SyncModel::start_acquisition(uint64_t j0) {
 
 void SyncModel::process_offset(uint64_t offset) {
   if (state_ == kSyncAcquiring) {
-    if (acq_first_ != 0 && offset >= acq_j0_) acquire_offset(offset);
+    if (acq_first_ == 0 || offset < acq_j0_) return;
+    acquire_offset(offset);
+
+    // A chain of the other slot can hold the close past the winner's next
+    // window. Take such overdue decisions at once so that lock is not lost.
+    while (state_ == kSyncLocked && !lead_pending_ && predicted_ + kTrackHalf <= offset) track_decide();
   } else if (state_ == kSyncLocked) {
     if (!lead_pending_ && offset == predicted_ + kTrackHalf) track_decide();
   }

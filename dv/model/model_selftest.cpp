@@ -13,6 +13,8 @@
 #include "ftd_code.h"
 #include "ftd_engine_model.h"
 #include "ftd_float_model.h"
+#include "ftd_sync_model.h"
+#include "ftd_system_model.h"
 
 using namespace ftd;
 
@@ -1204,6 +1206,530 @@ void test_units() {
   end("arithmetic building blocks");
 }
 
+
+// Two code slots: registers
+
+const Quiesced kAllQuiesced(true, true, true);
+const Quiesced kSlot0Live(false, false, true);
+const Quiesced kBothLive(false, false, false);
+
+uint32_t slot_offset(int slot) { return slot == 0 ? 0 : reg::kSlotStride; }
+
+void write_slot(RegisterModel& registers, const Profile& profile, int slot, int base, bool enable) {
+  for (const auto& entry : profile_registers(profile, slot)) registers.write(entry.first, entry.second, 0xf, kAllQuiesced);
+  uint32_t prof_slot = static_cast<uint32_t>(base) | (enable ? reg::kProfSlotEnable : 0);
+  registers.write(reg::kProfSlot + slot_offset(slot), prof_slot, 0xf, kAllQuiesced);
+}
+
+void write_field(RegisterModel& registers, uint32_t address, uint32_t value) {
+  registers.write(address, value, 0xf, kAllQuiesced);
+}
+
+void load_slot_table(RegisterModel& registers, int slot, int entries, const Quiesced& quiesced, int first = 0) {
+  registers.write(reg::kPiAddr, static_cast<uint32_t>(first) | (slot == 0 ? 0 : reg::kPiAddrSlot), 0xf, quiesced);
+  for (int k = first; k < entries; ++k) registers.write(reg::kPiData, static_cast<uint32_t>(k), 0xf, quiesced);
+  registers.write(reg::kPiCommit, 0, 0xf, quiesced);
+}
+
+AccessResult apply_slot(RegisterModel& registers, int slot, const Quiesced& quiesced) {
+  uint32_t ctrl = reg::kCtrlQuiesce | reg::kCtrlApply | (slot == 0 ? 0 : reg::kCtrlApplySlot);
+  return registers.write(reg::kCtrl, ctrl, 0xf, quiesced);
+}
+
+int status_apply_error(const RegisterModel& registers) {
+  return static_cast<int>((registers.read(reg::kStatus, kAllQuiesced).data >> reg::kStatusApplyErrShift) & 0xf);
+}
+
+Profile slot_code(int n) {
+  Profile profile = load("profile_r13_n1784.txt");
+  profile.n = n;
+  return profile;
+}
+
+void test_slot_apply_errors() {
+  begin("two slots: apply errors in order");
+  RegisterModel registers(build_config("large"));
+  Profile code = slot_code(1784);
+
+  // Check 1, then check 2 before any table
+  write_slot(registers, code, 0, 0, true);
+  AccessResult result = apply_slot(registers, 0, Quiesced(false, false, true));
+  check(result.apply_error == 1 && result.resp == reg::kRespSlverr && !registers.profile_valid(0),
+        "slot 0 not quiesced: error %d", result.apply_error);
+  result = apply_slot(registers, 0, kAllQuiesced);
+  check(result.apply_error == 2 && status_apply_error(registers) == 2, "no table: error %d", result.apply_error);
+  load_slot_table(registers, 0, 1784, kAllQuiesced);
+  check(registers.table_loaded(0) && !registers.table_loaded(1), "commit naming slot 0 sets TABLE_LOADED0 alone");
+
+  // Each fault alone gives its own code; the shadow is restored after each
+  struct Fault {
+    uint32_t address;
+    uint32_t value;
+    int error;
+  };
+  const Fault faults[] = {
+      {reg::kProfN, 100, 3},
+      {reg::kProfPolyA, 0x1f151b18, 4},
+      {reg::kProfPunct, 0, 5},
+      {reg::kProfMarkerLen, 8, 6},
+      {reg::kProfDec, 0x08005000, 7},
+      {reg::kProfCorr0, 0x01020310, 8},
+      {reg::kProfSync, 0x00000305, 9},
+      {reg::kProfDerandCfg, 0x00000001, 10},
+      {reg::kProfCrcPoly, 0x00011021, 11},
+      {reg::kProfGain, 0x00080080, 12},
+      {reg::kProfSlot, reg::kProfSlotEnable | 1000, 13},
+  };
+  for (const Fault& fault : faults) {
+    uint32_t kept = registers.shadow(fault.address);
+    write_field(registers, fault.address, fault.value);
+    result = apply_slot(registers, 0, kAllQuiesced);
+    check(result.apply_error == fault.error && status_apply_error(registers) == fault.error &&
+              result.resp == reg::kRespSlverr && !result.applied,
+          "fault at 0x%03x: error %d, expected %d", fault.address, result.apply_error, fault.error);
+    write_field(registers, fault.address, kept);
+  }
+
+  // The first failing check wins
+  write_field(registers, reg::kProfN, 100);
+  write_field(registers, reg::kProfMarkerLen, 8);
+  result = apply_slot(registers, 0, kAllQuiesced);
+  check(result.apply_error == 3, "N and marker both bad: error %d, expected 3", result.apply_error);
+  write_field(registers, reg::kProfN, 1784);
+  write_field(registers, reg::kProfMarkerLen, 96);
+
+  // The table stays loaded across N and BASE changes made before the apply
+  check(registers.table_loaded(0), "TABLE_LOADED0 kept while the profile is written after the load");
+  result = apply_slot(registers, 0, kAllQuiesced);
+  check(result.applied && result.apply_error == 0 && result.resp == reg::kRespOkay && result.apply_shared,
+        "valid profile refused with error %d", result.apply_error);
+  check(registers.profile_valid(0) && registers.ready(0) && !registers.profile_valid(1),
+        "VALID0 and READY0 after the apply");
+
+  // After the apply a change of N clears the flag
+  write_field(registers, reg::kProfN, 1785);
+  check(!registers.table_loaded(0), "N changed after the apply keeps TABLE_LOADED0");
+  write_field(registers, reg::kProfN, 1784);
+  end("two slots: apply errors in order");
+}
+
+void test_slot_shared_apply() {
+  begin("two slots: shared and one-slot apply");
+  RegisterModel registers(build_config("large"));
+  Profile code = slot_code(1784);
+  write_slot(registers, code, 0, 0, true);
+  write_slot(registers, code, 1, 0, true);
+
+  // Both shadow regions are (0, 1784), so one commit loads both flags
+  load_slot_table(registers, 0, 1784, kAllQuiesced);
+  check(registers.table_loaded(0) && registers.table_loaded(1), "shared region: one commit sets both flags");
+  AccessResult result = apply_slot(registers, 0, kAllQuiesced);
+  check(result.applied && result.apply_shared, "slot 0 with both quiesced: applied %d shared %d", result.applied,
+        result.apply_shared);
+
+  // Shared faults are not judged while slot 0 runs, and the shared registers stay
+  write_field(registers, reg::kProfMarkerLen, 8);
+  write_field(registers, reg::kProfSync, 0x00000305);
+  result = apply_slot(registers, 1, kSlot0Live);
+  check(result.applied && !result.apply_shared && result.apply_error == 0,
+        "slot 1 alone with bad shared shadows: error %d shared %d", result.apply_error, result.apply_shared);
+  check(registers.active_profile(1).at(reg::kProfMarkerLen) == 96 &&
+            registers.active_profile(0).at(reg::kProfSync) == 0x00000301,
+        "one-slot apply took the shared registers");
+  check(registers.profile_valid(1) && registers.ready(1) && registers.ready(0), "VALID1 and READY1, READY0 kept");
+
+  // With both quiesced the same apply judges the shared registers
+  result = apply_slot(registers, 1, kAllQuiesced);
+  check(result.apply_error == 6, "slot 1 with both quiesced and F 8: error %d, expected 6", result.apply_error);
+  write_field(registers, reg::kProfMarkerLen, 96);
+  result = apply_slot(registers, 1, kAllQuiesced);
+  check(result.apply_error == 9, "confirmation count 5: error %d, expected 9", result.apply_error);
+  write_field(registers, reg::kProfSync, 0x00000302);
+  result = apply_slot(registers, 1, kAllQuiesced);
+  check(result.applied && result.apply_shared && registers.active_profile(0).at(reg::kProfSync) == 0x00000302,
+        "shared apply of slot 1 did not take PROF_SYNC");
+
+  // Slot 1 code registers live at +0x200, its shared offsets are unmapped
+  check(registers.mapped(0x240) && registers.mapped(0x2BC) && !registers.mapped(0x254) && !registers.mapped(0x298),
+        "slot 1 register map");
+  check(registers.write(0x298, 1, 0xf, kAllQuiesced).resp == reg::kRespSlverr, "write to 0x298 not refused");
+
+  // Acceptance per slot
+  registers.write(reg::kCtrl, 0, 0xf, kAllQuiesced);
+  registers.write(reg::kSlotCtrl, 1u << (reg::kSlotCtrlQuiesceShift + 1), 0xf, kAllQuiesced);
+  check(registers.accept(0) && !registers.accept(1), "QUIESCE1 stops slot 1 alone");
+  registers.write(reg::kCtrl, reg::kCtrlQuiesce, 0xf, kAllQuiesced);
+  check(!registers.accept(0) && !registers.accept(1), "CTRL.QUIESCE stops both slots");
+  end("two slots: shared and one-slot apply");
+}
+
+void test_slot_regions() {
+  begin("two slots: regions");
+
+  // Two slots at N 4,460 need 558 + 558 words, one too many when disjoint.
+  // A load of slot 1 while slot 0 runs is refused in slot 0's words, so a
+  // shared region gets its flag from slot 0's load.
+  const int shared_bases[] = {558, 557, 1, 0};
+  const int shared_errors[] = {13, 13, 13, 0};
+  for (int i = 0; i < 4; ++i) {
+    RegisterModel registers(build_config("large"));
+    Profile code = slot_code(4460);
+    write_slot(registers, code, 0, 0, true);
+    write_slot(registers, code, 1, shared_bases[i], true);
+    load_slot_table(registers, 0, 4460, kAllQuiesced);
+    AccessResult result = apply_slot(registers, 0, kAllQuiesced);
+    check(result.applied, "slot 0 at N 4460: error %d", result.apply_error);
+    int first = shared_bases[i] < 558 ? (558 - shared_bases[i]) * 8 : 0;
+    if (shared_bases[i] != 0) load_slot_table(registers, 1, 4460, kSlot0Live, first);
+    check(registers.table_loaded(1), "slot 1 at base %d: no table", shared_bases[i]);
+    result = apply_slot(registers, 1, kSlot0Live);
+    check(result.apply_error == shared_errors[i], "slot 1 at N 4460, base %d: error %d, expected %d",
+          shared_bases[i], result.apply_error, shared_errors[i]);
+  }
+
+  // N 1,784 (223 words) and N 7,136 (892 words) fill the RAM exactly
+  RegisterModel registers(build_config("large"));
+  Profile small_code = slot_code(1784);
+  Profile large_code = slot_code(7136);
+  write_slot(registers, small_code, 0, 0, true);
+  load_slot_table(registers, 0, 1784, kAllQuiesced);
+  AccessResult result = apply_slot(registers, 0, kAllQuiesced);
+  check(result.applied, "slot 0 at N 1784: error %d", result.apply_error);
+  const int bases[] = {222, 224, 223};
+  const int errors[] = {13, 13, 0};
+  for (int i = 0; i < 3; ++i) {
+    // Start the load of base 222 at entry 8, since PI_ADDR into word 222 is refused
+    write_slot(registers, large_code, 1, bases[i], true);
+    load_slot_table(registers, 1, 7136, kSlot0Live, bases[i] == 222 ? 8 : 0);
+    result = apply_slot(registers, 1, kSlot0Live);
+    check(result.apply_error == errors[i], "slot 1 at N 7136, base %d: error %d, expected %d", bases[i],
+          result.apply_error, errors[i]);
+  }
+  check(registers.profile_valid(0) && registers.profile_valid(1), "both slots valid at an exact fill");
+
+  // Slot 0 cannot grow to N 8,920 while slot 1 is valid
+  Profile full_code = slot_code(8920);
+  write_slot(registers, full_code, 0, 0, true);
+  load_slot_table(registers, 0, 8920, kAllQuiesced);
+  result = apply_slot(registers, 0, kAllQuiesced);
+  check(result.apply_error == 13, "N 8920 beside a valid slot 1: error %d, expected 13", result.apply_error);
+
+  // Disable slot 1: only check 1 runs, even with a bad N
+  write_field(registers, reg::kProfSlot + reg::kSlotStride, 223);
+  write_field(registers, reg::kProfN + reg::kSlotStride, 0);
+  result = apply_slot(registers, 1, Quiesced(false, true, false));
+  check(result.apply_error == 1, "disable of a running slot: error %d, expected 1", result.apply_error);
+  bool loaded = registers.table_loaded(1);
+  result = apply_slot(registers, 1, kAllQuiesced);
+  check(result.applied && result.apply_disabled && !result.apply_shared && result.apply_error == 0 &&
+            result.resp == reg::kRespOkay,
+        "disable refused with error %d", result.apply_error);
+  check(!registers.profile_valid(1) && !registers.ready(1) && registers.table_loaded(1) == loaded,
+        "disable: VALID1 %d READY1 %d, TABLE_LOADED1 changed", registers.profile_valid(1), registers.ready(1));
+
+  // The freed region lets slot 0 take the whole RAM
+  result = apply_slot(registers, 0, kAllQuiesced);
+  check(result.applied && registers.active_region(0).words == 1115, "N 8920 after the disable: error %d",
+        result.apply_error);
+  end("two slots: regions");
+}
+
+void test_slot_table_access() {
+  begin("two slots: table access and refusals");
+  RegisterModel registers(build_config("large"));
+  Profile small_code = slot_code(1784);
+  Profile large_code = slot_code(7136);
+  write_slot(registers, small_code, 0, 0, true);
+  write_slot(registers, large_code, 1, 223, true);
+  load_slot_table(registers, 0, 1784, kAllQuiesced);
+  load_slot_table(registers, 1, 7136, kAllQuiesced);
+  check(apply_slot(registers, 0, kAllQuiesced).applied && apply_slot(registers, 1, kAllQuiesced).applied,
+        "set-up applies refused");
+
+  // Slot 0 runs and slot 1 is quiesced
+  AccessResult result = registers.write(reg::kPiAddr, 5, 0xf, kSlot0Live);
+  check(result.resp == reg::kRespSlverr && registers.pi_addr() == reg::kPiAddrSlot + 7136,
+        "PI_ADDR into the live region taken (PI_ADDR 0x%x)", registers.pi_addr());
+  result = registers.write(reg::kPiAddr, reg::kPiAddrSlot | 16, 0xf, kSlot0Live);
+  check(result.resp == reg::kRespOkay && registers.pi_word() == 225, "PI_ADDR of slot 1 entry 16: word %d",
+        registers.pi_word());
+  check(!registers.table_loaded(1) && registers.table_loaded(0), "PI_ADDR of slot 1 cleared the wrong flag");
+  check(registers.ready(1), "PI_ADDR cleared READY1");
+  result = registers.write(reg::kPiData, 77, 0xf, kSlot0Live);
+  check(result.resp == reg::kRespOkay && (registers.pi_addr() & reg::kPiAddrIndexMask) == 17,
+        "PI_DATA outside the live region refused");
+  check(!registers.ready(1) && registers.ready(0), "PI_DATA in slot 1's region: READY1 %d READY0 %d",
+        registers.ready(1), registers.ready(0));
+  check(registers.table()[225 * 8] == 77, "entry 16 of slot 1 not stored at entry 1800");
+
+  // The same accesses refused once slot 1 runs too
+  result = registers.write(reg::kPiData, 78, 0xf, kBothLive);
+  check(result.resp == reg::kRespSlverr && (registers.pi_addr() & reg::kPiAddrIndexMask) == 17,
+        "PI_DATA into slot 1's live region taken");
+  AccessResult read = registers.read(reg::kPiData, kBothLive);
+  check(read.resp == reg::kRespSlverr && read.data == 0, "PI_DATA read in a live region taken");
+  result = registers.write(reg::kPiCommit, 0, 0xf, kBothLive);
+  check(result.resp == reg::kRespSlverr && !registers.table_loaded(1), "PI_COMMIT of a live staged word taken");
+  result = registers.write(reg::kPiCommit, 0, 0xf, kSlot0Live);
+  check(result.resp == reg::kRespOkay && registers.table_loaded(1) && registers.table_loaded(0),
+        "PI_COMMIT with slot 1 quiesced refused");
+
+  // Past word 1,114: PI_ADDR is taken, PI_DATA is refused
+  result = registers.write(reg::kPiAddr, reg::kPiAddrSlot | 7136, 0xf, kSlot0Live);
+  check(result.resp == reg::kRespOkay && registers.pi_word() == 1115, "PI_ADDR past the RAM refused");
+  result = registers.write(reg::kPiData, 1, 0xf, kSlot0Live);
+  check(result.resp == reg::kRespSlverr && (registers.pi_addr() & reg::kPiAddrIndexMask) == 7136,
+        "PI_DATA past word 1114 taken");
+  read = registers.read(reg::kPiData, kAllQuiesced);
+  check(read.resp == reg::kRespSlverr && read.data == 0, "PI_DATA read past word 1114 taken");
+
+  // SLOT_STATUS: QUIESCED1, VALID0, VALID1, TABLE_LOADED0 and READY0, since
+  // the last PI_ADDR write cleared TABLE_LOADED1
+  read = registers.read(reg::kSlotStatus, kSlot0Live);
+  check(read.data == 0x1132 && read.mask == 0xffffffff, "SLOT_STATUS 0x%08x, expected 0x00001132", read.data);
+  read = registers.read(reg::kSlotStatus, Quiesced(false));
+  check((read.mask & 3) == 0, "SLOT_STATUS.QUIESCED predicted from the global flag alone");
+  read = registers.read(reg::kStatus, kSlot0Live);
+  check((read.data & 0x7) == 0x6, "STATUS shows slot 0: 0x%x", read.data & 0x7);
+  end("two slots: table access and refusals");
+}
+
+void test_slot_records() {
+  begin("two slots: record slot field");
+  Record record;
+  record.type = kRecordFrame;
+  record.slot = 1;
+  record.crc = 2;
+  record.slip = -1;
+  std::vector<uint32_t> words = record.words();
+  check(words[5] == 0x0000ff06, "word 5 0x%08x, expected 0x0000ff06", words[5]);
+  Record parsed;
+  std::string error;
+  check(parse_record(words, parsed, error) && parsed.slot == 1 && parsed.reserved == 0 && parsed.crc == 2,
+        "slot not parsed from word 5");
+  Record other = parsed;
+  other.slot = 0;
+  check(compare_records(parsed, other).size() == 1, "slot difference not reported");
+  words[5] |= 1u << 3;
+  parse_record(words, parsed, error);
+  check(compare_records(record, parsed).size() == 1, "bit 3 of word 5 not checked");
+  end("two slots: record slot field");
+}
+
+// Two code slots: synchronizer on noiseless streams. Codewords are zeros, so
+// the markers are the only correlation peaks and every position below is
+// the sum of the frame lengths before it.
+
+constexpr int kTestMarker = 32;
+constexpr int kTestAmplitude = 20;
+const int kTestCodeword[2] = {600, 900};
+
+struct SlotStream {
+  std::vector<int8_t> symbols;
+  std::vector<int> slots;
+  std::vector<uint64_t> markers;
+  std::vector<int> frame_slots;
+};
+
+std::vector<uint8_t> test_marker() { return random_marker(kTestMarker, 29); }
+
+// Frames of the given slots after a zero prefix; inserted[k] zeros go into codeword k
+SlotStream slot_stream(const std::vector<int>& pattern, int frames, int prefix, const std::vector<int>& inserted = {},
+                       int weak_frame = -1) {
+  SlotStream stream;
+  std::vector<uint8_t> marker = test_marker();
+  stream.symbols.assign(prefix, 0);
+  stream.slots.assign(prefix, pattern[0]);
+  for (int k = 0; k <= frames; ++k) {
+    int slot = pattern[k % pattern.size()];
+    int amplitude = k == weak_frame ? kTestAmplitude * 3 / 4 : kTestAmplitude;
+    stream.markers.push_back(stream.symbols.size());
+    stream.frame_slots.push_back(slot);
+    for (int i = 0; i < kTestMarker; ++i) {
+      stream.symbols.push_back(static_cast<int8_t>(marker[i] ? -amplitude : amplitude));
+      stream.slots.push_back(slot);
+    }
+    int length = kTestCodeword[slot] + (k < static_cast<int>(inserted.size()) ? inserted[k] : 0);
+    stream.symbols.insert(stream.symbols.end(), length, 0);
+    stream.slots.insert(stream.slots.end(), length, slot);
+  }
+  return stream;
+}
+
+SyncParams slot_sync_params(int conf_count, bool slot1_valid) {
+  SyncParams params;
+  params.marker_len = kTestMarker;
+  params.marker = test_marker();
+  params.conf_count = conf_count;
+  params.miss_limit = 3;
+  params.acq_thresh = 24 * kTestAmplitude;
+  params.track_thresh = 20 * kTestAmplitude;
+  for (int slot = 0; slot < kSlots; ++slot) {
+    SlotLength length;
+    length.valid = slot == 0 || slot1_valid;
+    length.cw_len = kTestCodeword[slot];
+    length.frame_len = kTestMarker + kTestCodeword[slot];
+    params.set_slot(slot, length.valid ? length : SlotLength());
+  }
+  return params;
+}
+
+void run_stream(SyncModel& model, const SlotStream& stream) {
+  for (size_t i = 0; i < stream.symbols.size(); ++i)
+    model.push_beat(&stream.symbols[i], 1, i, stream.slots[i]);
+}
+
+std::vector<const SyncFrame*> accepted_frames(const SyncModel& model) {
+  std::vector<const SyncFrame*> frames;
+  for (const SyncFrame& frame : model.frames())
+    if (frame.accepted) frames.push_back(&frame);
+  return frames;
+}
+
+void test_slot_acquisition() {
+  begin("two slots: acquisition on alternating slots");
+
+  // The test marker's sidelobes stay under both thresholds
+  std::vector<uint8_t> marker = test_marker();
+  int sidelobe = 0;
+  for (int shift = 1; shift < kTestMarker; ++shift) {
+    int sum = 0;
+    for (int i = shift; i < kTestMarker; ++i) sum += (marker[i] == marker[i - shift] ? 1 : -1) * kTestAmplitude;
+    sidelobe = std::max(sidelobe, std::abs(sum));
+  }
+  check(sidelobe < 20 * kTestAmplitude, "test marker sidelobe %d", sidelobe);
+
+  // One valid slot: the attempt closes at j0 + n_conf*B - 1 as before
+  for (int conf = 1; conf <= 4; ++conf) {
+    SyncModel model;
+    model.apply(slot_sync_params(conf, false));
+    model.set_accept(true);
+    SlotStream stream = slot_stream({0}, 10, 100);
+    run_stream(model, stream);
+    const AcqAttempt& attempt = model.attempts().front();
+    check(attempt.locked && attempt.winner == 100 && attempt.first_len == 632 &&
+              attempt.decided_at == static_cast<uint64_t>(conf * 632 - 1 + kTestMarker - 1),
+          "one slot, confirmation count %d: winner %llu, decided at %llu", conf,
+          static_cast<unsigned long long>(attempt.winner), static_cast<unsigned long long>(attempt.decided_at));
+  }
+
+  // Alternating slots lock on the true chain at every confirmation count
+  for (int first = 0; first < 2; ++first) {
+    for (int conf = 1; conf <= 4; ++conf) {
+      SyncModel model;
+      model.apply(slot_sync_params(conf, true));
+      model.set_accept(true);
+      SlotStream stream = slot_stream({first, 1 - first}, 14, 100);
+      run_stream(model, stream);
+      std::vector<const SyncFrame*> frames = accepted_frames(model);
+      check(model.locks() == 1 && model.misses() == 0 && model.refused() == 0,
+            "first slot %d, count %d: %llu locks, %llu misses", first, conf,
+            static_cast<unsigned long long>(model.locks()), static_cast<unsigned long long>(model.misses()));
+      check(!model.markers().empty() && model.markers().front().offset == stream.markers[conf - 1],
+            "first slot %d, count %d: lock at %llu, expected %llu", first, conf,
+            static_cast<unsigned long long>(model.markers().front().offset),
+            static_cast<unsigned long long>(stream.markers[conf - 1]));
+      int expected = 14 - (conf - 1);
+      check(static_cast<int>(frames.size()) == expected, "first slot %d, count %d: %zu frames, expected %d", first,
+            conf, frames.size(), expected);
+      for (size_t j = 0; j < frames.size() && static_cast<int>(j) < expected; ++j) {
+        size_t k = conf - 1 + j;
+        const SyncFrame& frame = *frames[j];
+        uint8_t flags = j == 0 ? kFlagFirstAfterAcq : 0;
+        check(frame.seq == j && frame.lead == stream.markers[k] && frame.trail == stream.markers[k + 1] &&
+                  frame.slot == stream.frame_slots[k] && frame.start == stream.markers[k] + kTestMarker &&
+                  frame.slip == 0 && frame.flags == flags &&
+                  static_cast<int>(frame.copy_llrs.size()) == kTestCodeword[frame.slot],
+              "first slot %d, count %d, frame %zu: lead %llu slot %d slip %d flags 0x%02x", first, conf, k,
+              static_cast<unsigned long long>(frame.lead), frame.slot, frame.slip, frame.flags);
+      }
+    }
+  }
+
+  // The first interval spans the longer frame: a marker at 700 lies past B0
+  SyncModel model;
+  model.apply(slot_sync_params(1, true));
+  model.set_accept(true);
+  SlotStream stream = slot_stream({1, 0}, 4, 700);
+  run_stream(model, stream);
+  check(model.attempts().size() >= 1 && model.attempts()[0].locked && model.attempts()[0].winner == 700,
+        "marker at 700 not found in the first interval");
+  end("two slots: acquisition on alternating slots");
+}
+
+void test_slot_tracking() {
+  begin("two slots: slips and refusals");
+
+  // Two zeros inserted into frame 3 (slot 1) slip by 2 against B1, and a weak
+  // leading marker of frame 5 (slot 1) makes it right-justified
+  {
+    SyncModel model;
+    model.apply(slot_sync_params(1, true));
+    model.set_accept(true);
+    SlotStream stream = slot_stream({0, 1}, 8, 100, {0, 0, 0, 2}, 5);
+    run_stream(model, stream);
+    std::vector<const SyncFrame*> frames = accepted_frames(model);
+    check(frames.size() == 8, "%zu frames, expected 8", frames.size());
+    if (frames.size() == 8) {
+      check(frames[3]->slot == 1 && frames[3]->slip == 2 && frames[3]->trail == stream.markers[4],
+            "frame 3: slot %d slip %d", frames[3]->slot, frames[3]->slip);
+      check(frames[2]->slip == 0 && frames[4]->slip == 0, "slip spread to a neighbour");
+      check(frames[5]->flags == kFlagRightJustified && frames[5]->start == stream.markers[6] - kTestCodeword[1],
+            "frame 5: flags 0x%02x start %llu", frames[5]->flags, static_cast<unsigned long long>(frames[5]->start));
+    }
+    check(model.slips() == 1, "%llu slips counted", static_cast<unsigned long long>(model.slips()));
+  }
+
+  // Slot 1 valid but not accepting: its frames are refused and tracking goes on
+  {
+    SyncModel model;
+    model.apply(slot_sync_params(1, true));
+    model.set_accept(0, true);
+    model.set_accept(1, false);
+    SlotStream stream = slot_stream({0, 1}, 10, 100);
+    run_stream(model, stream);
+    std::vector<const SyncFrame*> frames = accepted_frames(model);
+    check(model.refused() == 5 && frames.size() == 5 && model.locks() == 1 && model.misses() == 0,
+          "refused %llu, accepted %zu, locks %llu", static_cast<unsigned long long>(model.refused()), frames.size(),
+          static_cast<unsigned long long>(model.locks()));
+    for (size_t j = 0; j < frames.size(); ++j)
+      check(frames[j]->seq == j && frames[j]->slot == 0 && frames[j]->lead == stream.markers[2 * j],
+            "accepted frame %zu: lead %llu", j, static_cast<unsigned long long>(frames[j]->lead));
+  }
+
+  // Slot 1 invalid: the frame after each slot-1 marker is refused and
+  // acquisition restarts 18 symbols past that marker
+  {
+    SyncModel model;
+    model.apply(slot_sync_params(1, false));
+    model.set_accept(true);
+    SlotStream stream = slot_stream({0, 1}, 8, 100);
+    run_stream(model, stream);
+    const uint64_t m1 = stream.markers[1];
+    const std::vector<AcqAttempt>& attempts = model.attempts();
+    check(attempts.size() >= 3, "%zu attempts", attempts.size());
+    if (attempts.size() >= 3) {
+      check(attempts[0].first_len == 632 && attempts[0].locked && attempts[0].winner == 100, "attempt 0");
+      check(attempts[1].j0 == m1 + 18 && !attempts[1].locked, "attempt 1 at %llu, expected %llu",
+            static_cast<unsigned long long>(attempts[1].j0), static_cast<unsigned long long>(m1 + 18));
+      check(attempts[2].j0 == m1 + 650 && attempts[2].locked && attempts[2].winner == stream.markers[2],
+            "attempt 2 at %llu winner %llu", static_cast<unsigned long long>(attempts[2].j0),
+            static_cast<unsigned long long>(attempts[2].winner));
+    }
+    std::vector<const SyncFrame*> frames = accepted_frames(model);
+    check(frames.size() == 4 && model.refused() == 4, "accepted %zu, refused %llu", frames.size(),
+          static_cast<unsigned long long>(model.refused()));
+    for (size_t j = 0; j < frames.size(); ++j)
+      check(frames[j]->slot == 0 && frames[j]->lead == stream.markers[2 * j] &&
+                frames[j]->trail == stream.markers[2 * j + 1],
+            "accepted frame %zu: lead %llu", j, static_cast<unsigned long long>(frames[j]->lead));
+    int invalid = 0;
+    for (const SyncFrame& frame : model.frames()) invalid += frame.invalid_slot ? 1 : 0;
+    check(invalid == 4, "%d frames of the invalid slot listed", invalid);
+  }
+  end("two slots: slips and refusals");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1222,6 +1748,13 @@ int main(int argc, char** argv) {
   test_saturated();
   test_stopping();
   test_high_snr();
+  test_slot_apply_errors();
+  test_slot_shared_apply();
+  test_slot_regions();
+  test_slot_table_access();
+  test_slot_records();
+  test_slot_acquisition();
+  test_slot_tracking();
   double seconds =
       std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
   std::printf("[model] SUMMARY: %s (%d checks, %d failed, %.1f s)\n",
