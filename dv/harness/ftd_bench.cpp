@@ -229,6 +229,8 @@ void Bench::assert_reset() {
   for (uint64_t& base : sync_base_) base = 0;
   last_quiesced_ = true;
   quiesced_changed_ = cycle_;
+  last_slot_quiesced_[0] = last_slot_quiesced_[1] = false;
+  slot_quiesced_changed_ = cycle_;
   progress_cycle_ = cycle_;
   idle_cycles_ = 0;
   idle_flushed_ = false;
@@ -384,7 +386,7 @@ void Bench::process(const Sample& now) {
     uint64_t locks = sync.locks();
     uint64_t losses = sync.losses();
     uint64_t received = sync.symbols();
-    model_.push_beat(symbols, build_.lanes, now.time);
+    model_.push_beat(symbols, build_.lanes, now.time, now.tuser);
     if (sync.next_seq() != accepted) progress_cycle_ = cycle_;
     track_sync(cycle_ + kLagSyncDecision);
     counter_lag_[reg::kSymbols].add(cycle_ + kLagPortEvent, sync.symbols());
@@ -410,7 +412,7 @@ void Bench::process(const Sample& now) {
       if (write_.select && transmitter_.position() > write_.select_deadline)
         error("SLOT_CTRL.SELECT for frame " + std::to_string(write_.select_frame) + " taken at stream position " +
               std::to_string(transmitter_.position()) + ", past " + std::to_string(write_.select_deadline));
-      write_.expect = model_.write(write_.address, write_.data, write_.strobes, quiesced_now());
+      write_.expect = model_.write(write_.address, write_.data, write_.strobes, quiesced_state());
       if (write_.address == reg::kCtrl) model_.update_accept();
       if (write_.address == reg::kCtrl && write_.strobes == 0xf && (write_.data & reg::kCtrlStatsClear)) {
         poll_epoch_ = cycle_;
@@ -431,7 +433,7 @@ void Bench::process(const Sample& now) {
     read_.taken = true;
     read_.taken_cycle = cycle_;
     if (!read_.poll) read_taken_cycle_ = cycle_;
-    read_.expect = model_.read(read_.address, quiesced_now());
+    read_.expect = model_.read(read_.address, quiesced_state());
     read_.quiesce_stable = cycle_ - quiesced_changed_ > kQuiesceSettle && !flush_near();
   }
 
@@ -445,7 +447,7 @@ void Bench::process(const Sample& now) {
         if (write_.expect.applied) {
           // Decisions still in flight when the apply was taken may be discarded
           for (uint32_t address : {reg::kNextSeq, reg::kStatLocks, reg::kStatLosses, reg::kStatMisses,
-                                   reg::kStatSlips})
+                                   reg::kStatSlips, reg::kStatRefused})
             counter_lag_[address].forgive_pending(write_taken_cycle_);
           status_lag_.forgive_pending(write_taken_cycle_);
           irq_lag_[reg::kIrqLock].forgive_pending(write_taken_cycle_);
@@ -506,6 +508,12 @@ void Bench::process(const Sample& now) {
   previous_rdata_ = now.rdata;
 
   // Track the quiesced state for the interrupt and status checks
+  const Quiesced state = quiesced_state();
+  if (state.slot[0] != last_slot_quiesced_[0] || state.slot[1] != last_slot_quiesced_[1]) {
+    last_slot_quiesced_[0] = state.slot[0];
+    last_slot_quiesced_[1] = state.slot[1];
+    slot_quiesced_changed_ = cycle_;
+  }
   bool quiesced = quiesced_now();
   if (quiesced != last_quiesced_) {
     last_quiesced_ = quiesced;
@@ -519,7 +527,7 @@ void Bench::process(const Sample& now) {
 // Drive the slot on s_axis_tuser in stream mode. In register mode the port
 // carries the other slot, because the block must ignore it there.
 void Bench::drive_slot(int slot) {
-  const bool stream = (slot_ctrl_ & slotreg::kSourceStream) != 0;
+  const bool stream = (slot_ctrl_ & reg::kSlotCtrlSource) != 0;
   beat_tuser_ = stream ? slot : slot ^ 1;
   drive_tuser(*top_, beat_tuser_);
 }
@@ -813,19 +821,19 @@ void Bench::check_frame_record(const Record& seen, int slot) {
   }
 
   // Take a capped bound and a budget stop from the record when the table allows them
-  const Profile& profile = model_.active_profile();
+  const Profile& profile = model_.active_profile(frame->slot);
   int bound = profile.iter_max;
   int budget_stop = 0;
   bool budget = false;
   for (const BudgetEntry& entry : profile.budget) budget = budget || entry.cap != 0;
   if (budget) {
-    std::vector<int> legal = model_.legal_bounds();
+    std::vector<int> legal = model_.legal_bounds(frame->slot);
     if (std::find(legal.begin(), legal.end(), seen.bound) != legal.end())
       bound = seen.bound;
     else
       error("frame " + std::to_string(seq) + ": bound " + std::to_string(seen.bound) + " is not one the budget table gives");
     if (seen.reason == kReasonBudget) {
-      if (model_.budget_stop_legal(seen.iterations))
+      if (model_.budget_stop_legal(seen.iterations, frame->slot))
         budget_stop = seen.iterations;
       else
         error("frame " + std::to_string(seq) + ": budget stop at iteration " + std::to_string(seen.iterations) +
@@ -1057,6 +1065,9 @@ void Bench::check_poll(uint32_t data) {
     case reg::kStatSlips:
       ceiling = sync.slips() - sync_base_[3];
       break;
+    case reg::kStatRefused:
+      ceiling = sync.refused() - sync_base_[4];
+      break;
     case reg::kNextSeq:
     case reg::kOutSeq:
       ceiling = sync.next_seq();
@@ -1142,6 +1153,7 @@ void Bench::restart_lag(bool stats_only) {
   counter_lag_[reg::kStatLosses].restart(sync.losses());
   counter_lag_[reg::kStatMisses].restart(sync.misses());
   counter_lag_[reg::kStatSlips].restart(sync.slips());
+  counter_lag_[reg::kStatRefused].restart(sync.refused());
   if (stats_only) return;
 
   counter_lag_[reg::kNextSeq].restart(0);
@@ -1149,7 +1161,7 @@ void Bench::restart_lag(bool stats_only) {
   counter_lag_[reg::kSymbols].restart(0);
   status_lag_.restart(sync.state(), sync.polarity());
   for (IrqLag& bit : irq_lag_) bit.restart();
-  sync_seen_ = SyncSeen{sync.locks(), sync.losses(), sync.misses(), sync.slips(),
+  sync_seen_ = SyncSeen{sync.locks(), sync.losses(), sync.misses(), sync.slips(), sync.refused(),
                         sync.next_seq(), sync.state(), sync.polarity()};
   probe_queue_.clear();
 }
@@ -1157,7 +1169,7 @@ void Bench::restart_lag(bool stats_only) {
 // Record the synchronizer's changes since the last call, due by the given cycle
 void Bench::track_sync(uint64_t due) {
   const SyncModel& sync = model_.sync();
-  const SyncSeen now{sync.locks(), sync.losses(), sync.misses(), sync.slips(),
+  const SyncSeen now{sync.locks(), sync.losses(), sync.misses(), sync.slips(), sync.refused(),
                      sync.next_seq(), sync.state(), sync.polarity()};
   std::vector<uint32_t> changed;
 
@@ -1181,6 +1193,7 @@ void Bench::track_sync(uint64_t due) {
   count(reg::kStatLosses, sync_seen_.losses, now.losses);
   count(reg::kStatMisses, sync_seen_.misses, now.misses);
   count(reg::kStatSlips, sync_seen_.slips, now.slips);
+  count(reg::kStatRefused, sync_seen_.refused, now.refused);
 
   if (!changed.empty()) {
     last_decision_cycle_ = cycle_;
@@ -1258,7 +1271,9 @@ std::string Bench::register_name(uint32_t address) const {
       {reg::kStatDropped, "STAT_DROPPED"}, {reg::kStatCrcFail, "STAT_CRC_FAIL"},
       {reg::kStatEccCorr, "STAT_ECC_CORR"}, {reg::kStatEccUncorr, "STAT_ECC_UNCORR"},
       {reg::kStatLocks, "STAT_LOCKS"}, {reg::kStatLosses, "STAT_LOSSES"}, {reg::kStatMisses, "STAT_MISSES"},
-      {reg::kStatSlips, "STAT_SLIPS"}, {reg::kStatIterations, "STAT_ITERATIONS"}};
+      {reg::kStatSlips, "STAT_SLIPS"}, {reg::kStatIterations, "STAT_ITERATIONS"},
+      {reg::kStatRefused, "STAT_REFUSED"}, {reg::kSlotCtrl, "SLOT_CTRL"}, {reg::kSlotStatus, "SLOT_STATUS"},
+      {reg::kProfSlot, "PROF_SLOT"}, {reg::kProfSlot + reg::kSlotStride, "PROF_SLOT of slot 1"}};
   auto it = names.find(address);
   char text[32];
   if (it != names.end()) {
@@ -1318,23 +1333,10 @@ void Bench::set_quiesce(bool quiesce) { write(reg::kCtrl, quiesce ? reg::kCtrlQu
 
 // Code slots
 
-namespace slotreg {
-
-bool code_register(uint32_t address) {
-  static const uint32_t code[] = {reg::kProfN,          reg::kProfPolyA,      reg::kProfPolyB,     reg::kProfPunct,
-                                  reg::kProfPunctCfg,   reg::kProfDerandTaps, reg::kProfDerandSeed, reg::kProfDerandCfg,
-                                  reg::kProfDec,        reg::kProfTheta,      reg::kProfCrcCfg,    reg::kProfCrcPoly,
-                                  reg::kProfCrcInit,    kProfSlot};
-  return std::find(std::begin(code), std::end(code), address) != std::end(code);
-}
-
-int region_words(int n) { return (n + 7) / 8; }
-
-}  // namespace slotreg
 
 void Bench::write_slot_profile(int slot, const Profile& profile, uint32_t base, bool enable, bool link) {
   for (const auto& entry : profile_registers(profile)) {
-    const bool code = slotreg::code_register(entry.first);
+    const bool code = slot_register(entry.first);
     if (!code && !link) continue;
     write(code ? slotreg::slot_address(slot, entry.first) : entry.first, entry.second);
   }
@@ -1342,8 +1344,8 @@ void Bench::write_slot_profile(int slot, const Profile& profile, uint32_t base, 
 }
 
 void Bench::write_slot_enable(int slot, uint32_t base, bool enable) {
-  write(slotreg::slot_address(slot, slotreg::kProfSlot),
-        (base & slotreg::kProfSlotBaseMask) | (enable ? slotreg::kProfSlotEnable : 0));
+  write(slotreg::slot_address(slot, reg::kProfSlot),
+        (base & reg::kProfSlotBaseMask) | (enable ? reg::kProfSlotEnable : 0));
 }
 
 // Load through PI_ADDR with the slot named, so entry i lands in word BASE + i / 8
@@ -1355,7 +1357,7 @@ void Bench::load_slot_table(int slot, const std::vector<uint16_t>& pi, int injec
   std::printf("[%10llu] loading %zu permutation entries into slot %d\n", static_cast<unsigned long long>(cycle_),
               pi.size(), slot);
   std::fflush(stdout);
-  const uint32_t name = slot ? slotreg::kPiAddrSlot : 0;
+  const uint32_t name = slot ? reg::kPiAddrSlot : 0;
   write(reg::kPiAddr, name);
   for (size_t k = 0; k < pi.size() && !aborted_; ++k) {
     if (inject_kind > 0 && k == static_cast<size_t>(inject_word) * 8) {
@@ -1373,7 +1375,7 @@ void Bench::load_slot_table(int slot, const std::vector<uint16_t>& pi, int injec
 }
 
 int Bench::apply_slot(int slot, bool quiesce) {
-  const uint32_t control = (quiesce ? reg::kCtrlQuiesce : 0) | reg::kCtrlApply | (slot ? slotreg::kCtrlApplySlot : 0);
+  const uint32_t control = (quiesce ? reg::kCtrlQuiesce : 0) | reg::kCtrlApply | (slot ? reg::kCtrlApplySlot : 0);
   const int resp = write(reg::kCtrl, control);
   const uint32_t status = read(reg::kStatus);
   const int code = static_cast<int>((status >> reg::kStatusApplyErrShift) & 0xf);
@@ -1384,7 +1386,7 @@ int Bench::apply_slot(int slot, bool quiesce) {
 }
 
 void Bench::set_slot_source(int source) {
-  slot_ctrl_ = (slot_ctrl_ & ~slotreg::kSourceStream) | (source == kSlotStream ? slotreg::kSourceStream : 0);
+  slot_ctrl_ = (slot_ctrl_ & ~reg::kSlotCtrlSource) | (source == kSlotStream ? reg::kSlotCtrlSource : 0);
   options_.slot_source = source;
   if (source == kSlotStream && !has_slot_port()) error("stream slot mode needs s_axis_tuser, which this build lacks");
 
@@ -1392,9 +1394,9 @@ void Bench::set_slot_source(int source) {
   const SentFrame* current = transmitter_.frame_at(transmitter_.position());
   const int frame = current == nullptr ? 0 : current->number;
   const int slot = transmitter_.slot_of_frame(frame);
-  slot_ctrl_ = (slot_ctrl_ & ~slotreg::kSelect) | (slot ? slotreg::kSelect : 0);
+  slot_ctrl_ = (slot_ctrl_ & ~reg::kSlotCtrlSelect) | (slot ? reg::kSlotCtrlSelect : 0);
   select_active_ = false;
-  write(slotreg::kSlotCtrl, slot_ctrl_);
+  write(reg::kSlotCtrl, slot_ctrl_);
   select_frame_ = frame + 1;
   select_active_ = source == kSlotRegister;
   note(std::string("slot source ") + (source == kSlotStream ? "stream" : "register") + ", frame " +
@@ -1403,7 +1405,7 @@ void Bench::set_slot_source(int source) {
 
 void Bench::set_slot_quiesce(int slot, bool quiesce) {
   slot_ctrl_ = (slot_ctrl_ & ~slotreg::quiesce(slot)) | (quiesce ? slotreg::quiesce(slot) : 0);
-  write(slotreg::kSlotCtrl, slot_ctrl_);
+  write(reg::kSlotCtrl, slot_ctrl_);
 }
 
 void Bench::set_transmit_slot(int slot, const Profile& profile, const std::vector<uint16_t>& pi) {
@@ -1417,7 +1419,7 @@ void Bench::service_select(bool blocking) {
     if (!blocking) return;
     run_until([this] { return !write_.busy; }, 2000, "a SLOT_CTRL.SELECT write");
   }
-  if (write_.busy || (slot_ctrl_ & slotreg::kSourceStream)) return;
+  if (write_.busy || (slot_ctrl_ & reg::kSlotCtrlSource)) return;
   const uint64_t position = transmitter_.position();
   for (;;) {
     const SentFrame next = transmitter_.sent_frame(select_frame_);
@@ -1427,15 +1429,15 @@ void Bench::service_select(bool blocking) {
       open = (previous.codeword_pos + next.marker_pos) / 2;
     }
     if (position < open) return;
-    const int have = (slot_ctrl_ & slotreg::kSelect) ? 1 : 0;
+    const int have = (slot_ctrl_ & reg::kSlotCtrlSelect) ? 1 : 0;
     if (next.slot == have) {
       ++select_frame_;
       continue;
     }
-    slot_ctrl_ ^= slotreg::kSelect;
+    slot_ctrl_ ^= reg::kSlotCtrlSelect;
     write_ = WriteState();
     write_.busy = true;
-    write_.address = slotreg::kSlotCtrl;
+    write_.address = reg::kSlotCtrl;
     write_.data = slot_ctrl_;
     write_.order = kOrderTogether;
     write_.posted = cycle_;
@@ -1507,6 +1509,22 @@ uint32_t Bench::outstanding() const { return model_.sync().next_seq() - expected
 
 bool Bench::quiesced_now() const {
   return model_.registers().quiesce() && outstanding() == 0 && !flushing_now();
+}
+
+// QUIESCED0 and QUIESCED1 are predicted only where they are exact: away from
+// a flush and their own changes, and in runs that cannot drop, because a
+// dropped frame leaves its slot before its drop record is seen
+Quiesced Bench::quiesced_state() const {
+  bool slot[2];
+  for (int s = 0; s < 2; ++s)
+    slot[s] = model_.registers().quiesce(s) && !flushing_now() && !model_.slot_in_flight(s, expected_seq_);
+  if (options_.allow_drops || flush_near() || cycle_ - slot_quiesced_changed_ <= kQuiesceSettle) {
+    Quiesced state(quiesced_now());
+    state.slot[0] = slot[0];
+    state.slot[1] = slot[1];
+    return state;
+  }
+  return Quiesced(quiesced_now(), slot[0], slot[1]);
 }
 
 void Bench::clear_interrupts() {
@@ -1619,6 +1637,7 @@ void Bench::clear_statistics() {
   sync_base_[1] = sync.losses();
   sync_base_[2] = sync.misses();
   sync_base_[3] = sync.slips();
+  sync_base_[4] = sync.refused();
 }
 
 // Compare the statistics counters with the records and the synchronizer
@@ -1629,9 +1648,11 @@ void Bench::check_statistics(const std::string& when) {
       {reg::kStatFrames, stats_.frame_records},      {reg::kStatDropped, stats_.dropped_frames},
       {reg::kStatCrcFail, stats_.crc_fail},          {reg::kStatIterations, stats_.iterations},
       {reg::kStatLocks, sync.locks() - sync_base_[0]}, {reg::kStatLosses, sync.losses() - sync_base_[1]},
-      {reg::kStatMisses, sync.misses() - sync_base_[2]}, {reg::kStatSlips, sync.slips() - sync_base_[3]}};
+      {reg::kStatMisses, sync.misses() - sync_base_[2]}, {reg::kStatSlips, sync.slips() - sync_base_[3]},
+      {reg::kStatRefused, sync.refused() - sync_base_[4]}};
   std::string text = "statistics " + when + ":";
   for (const auto& counter : counters) {
+    if (counter.first == reg::kStatRefused && !has_slot_port()) continue;
     uint32_t seen = read(counter.first);
     text += " " + register_name(counter.first) + " " + std::to_string(seen);
     if (seen != static_cast<uint32_t>(counter.second))

@@ -18,32 +18,16 @@ class Vftd_dut;
 
 namespace ftd {
 
-// Code slot registers
+// Code slot fields, on the model's register map
 namespace slotreg {
-constexpr uint32_t kSlotOffset = 0x200;
-constexpr uint32_t kSlotCtrl = 0x02C;
-constexpr uint32_t kSlotStatus = 0x030;
-constexpr uint32_t kProfSlot = 0x0BC;
-constexpr uint32_t kStatRefused = 0x168;
-constexpr uint32_t kCtrlApplySlot = 1u << 4;
-constexpr uint32_t kSourceStream = 1u << 0;
-constexpr uint32_t kSelect = 1u << 1;
-constexpr uint32_t kProfSlotBaseMask = 0x7ff;
-constexpr uint32_t kProfSlotEnable = 1u << 16;
-constexpr uint32_t kPiAddrSlot = 1u << 16;
-constexpr int kPiWords = 1115;
-constexpr int kApplyErrRegion = 13;
 constexpr int kRecordSlotBit = 2;   // header word 5
-constexpr uint32_t quiesce(int slot) { return 1u << (8 + slot); }
-constexpr uint32_t quiesced(int slot) { return 1u << slot; }
-constexpr uint32_t valid(int slot) { return 1u << (4 + slot); }
-constexpr uint32_t table_loaded(int slot) { return 1u << (8 + slot); }
-constexpr uint32_t ready(int slot) { return 1u << (12 + slot); }
-
-// Code registers keep a copy per slot, the link registers have one
-bool code_register(uint32_t address);
-constexpr uint32_t slot_address(int slot, uint32_t address) { return slot ? address + kSlotOffset : address; }
-int region_words(int n);
+constexpr uint32_t quiesce(int slot) { return 1u << (reg::kSlotCtrlQuiesceShift + slot); }
+constexpr uint32_t quiesced(int slot) { return 1u << (reg::kSlotStatusQuiescedShift + slot); }
+constexpr uint32_t valid(int slot) { return 1u << (reg::kSlotStatusValidShift + slot); }
+constexpr uint32_t table_loaded(int slot) { return 1u << (reg::kSlotStatusTableLoadedShift + slot); }
+constexpr uint32_t ready(int slot) { return 1u << (reg::kSlotStatusReadyShift + slot); }
+constexpr uint32_t slot_address(int slot, uint32_t address) { return slot ? address + reg::kSlotStride : address; }
+constexpr int region_words(int n) { return (n + 7) / 8; }
 }  // namespace slotreg
 
 enum SlotSource { kSlotRegister = 0, kSlotStream = 1 };
@@ -223,6 +207,7 @@ class Bench {
   bool aborted() const { return aborted_; }
   uint32_t outstanding() const;
   bool quiesced_now() const;
+  Quiesced quiesced_state() const;
   void clear_interrupts();
   void final_checks(bool clear_stats);
   void check_statistics(const std::string& when);
@@ -269,6 +254,7 @@ class Bench {
     uint64_t losses = 0;
     uint64_t misses = 0;
     uint64_t slips = 0;
+    uint64_t refused = 0;
     uint32_t next_seq = 0;
     int state = 0;
     bool polarity = false;
@@ -406,6 +392,8 @@ class Bench {
   uint64_t read_taken_cycle_ = 0;
   bool last_quiesced_ = true;
   uint64_t quiesced_changed_ = 0;
+  bool last_slot_quiesced_[2] = {true, true};
+  uint64_t slot_quiesced_changed_ = 0;
 
   // Results
   int errors_ = 0;
@@ -417,7 +405,7 @@ class Bench {
   uint64_t locks_at_clear_ = 0;
   uint64_t losses_at_clear_ = 0;
   bool quiesced_rose_ = false;
-  uint64_t sync_base_[4] = {};    // locks, losses, misses, slips at STATS_CLEAR
+  uint64_t sync_base_[5] = {};    // locks, losses, misses, slips, refused at STATS_CLEAR
   RecordHook record_hook_;
   CycleHook cycle_hook_;
 

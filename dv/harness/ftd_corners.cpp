@@ -120,8 +120,9 @@ void CornerMonitor::record(const Record& seen, const SyncFrame* frame, const Sen
   next_seq_ = seen.seq + 1;
   if (options_.drop_run && held_run_open_) close_held_run();
 
-  // Check iterations against the bound and the bound against the maximum
-  const int maximum = bench_.model().active_profile().iter_max;
+  // Check iterations against the bound and the bound against the maximum of the frame's slot
+  const int slot = frame != nullptr ? frame->slot : 0;
+  const int maximum = bench_.model().active_profile(slot).iter_max;
   if (seen.iterations > seen.bound || seen.bound > maximum) {
     ++over_bound_;
     bench_.error(tag + std::to_string(seen.iterations) + " iterations with bound " + std::to_string(seen.bound) +
@@ -138,7 +139,7 @@ void CornerMonitor::record(const Record& seen, const SyncFrame* frame, const Sen
 
   // Count stops at the first evaluation of the mode's rule
   if (options_.first_stop) {
-    const int mode = bench_.model().active_profile().stop_mode;
+    const int mode = bench_.model().active_profile(slot).stop_mode;
     const int reason = mode == kStopCrc ? kReasonCrc : mode == kStopCombined ? kReasonCombined : kReasonS2;
     if (seen.iterations == 1 && seen.reason == reason)
       ++first_stops_;

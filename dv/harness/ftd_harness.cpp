@@ -413,10 +413,19 @@ void reset_block(Bench& bench, bool early, Rng& rng) {
 
 // Reset values of every register the model predicts, and the counters
 void check_reset_values(Bench& bench) {
+  const uint32_t slot_registers[] = {reg::kSlotCtrl, reg::kSlotStatus, reg::kProfSlot, reg::kStatRefused};
+  if (!bench.has_slot_port()) bench.note("this build has no code slots, so their registers are not read");
   for (uint32_t address = 0; address < 0x170; address += 4) {
     if (address == reg::kSymbols || address == reg::kPiData) continue;
     if (!bench.model().registers().mapped(address)) continue;
+    if (!bench.has_slot_port() && std::find(std::begin(slot_registers), std::end(slot_registers), address) !=
+                                      std::end(slot_registers))
+      continue;
     bench.read(address);
+  }
+  if (bench.has_slot_port()) {
+    for (const auto& entry : profile_registers(Profile(), 1)) bench.read(entry.first);
+    bench.read(reg::kProfSlot + reg::kSlotStride);
   }
   uint32_t zero_after_reset[] = {reg::kIrqStatus, reg::kRingFill, reg::kNextSeq, reg::kOutSeq};
   for (uint32_t address : zero_after_reset)
@@ -908,8 +917,11 @@ void axi_rules(Bench& bench, const Profile& profile, const std::vector<uint16_t>
   bench.read(reg::kFlushIdle);
   bench.write(reg::kFlushIdle, 0);
 
-  // A good apply, then the requests refused while not quiesced
+  // A good apply with PI_ADDR inside the table, then the requests refused while not quiesced. The
+  // commit stores the last word again and sets TABLE_LOADED, which the PI_ADDR write cleared.
   bench.write(reg::kIrqEnable, kIrqAll);
+  bench.write(reg::kPiAddr, 8);
+  bench.write(reg::kPiCommit, 0);
   if (!bench.apply()) bench.error("apply of the good profile refused");
   bench.clear_interrupts();
   bench.set_ingress(true);

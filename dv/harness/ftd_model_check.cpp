@@ -427,6 +427,107 @@ void check_table_errors(const BuildConfig& build) {
               build.name.c_str());
 }
 
+// Two slots sharing one table on one link, the frame slots drawn from a plan.
+// In stream mode the slot goes with every beat, in register mode SELECT is
+// written as each frame starts and the beats carry the other slot.
+void check_slots(const BuildConfig& build, bool stream, int conf, bool random, bool slot1_applied) {
+  Profile slots[2];
+  for (int slot = 0; slot < 2; ++slot) {
+    Profile& profile = slots[slot];
+    profile.name = slot == 0 ? "r13" : "r12";
+    profile.n = 256;
+    profile.punct_period = slot == 0 ? 1 : 2;
+    profile.punct_mask[0] = slot == 0 ? 0x13 : 0x03;
+    profile.punct_mask[1] = slot == 0 ? 0 : 0x11;
+    profile.tail_mask = slot == 0 ? 0x23 : 0x21;
+    profile.marker_len = 64;
+    profile.marker = random_marker(64, 9);
+    profile.conf_count = conf;
+    profile.perm = "random";
+    profile.perm_seed = 3;
+  }
+  const std::vector<uint16_t> pi = make_perm(slots[0]);
+  StreamOptions options;
+  options.ebn0_db = 4.0;
+  if (random)
+    options.random_slots = true;
+  else
+    options.slot_plan = slot1_applied ? std::vector<int>{0, 1} : std::vector<int>{0, 0, 1};
+  Transmitter transmitter(options, 40 + static_cast<uint64_t>(conf));
+  transmitter.set_slot_profile(0, slots[0], pi);
+  transmitter.set_slot_profile(1, slots[1], pi);
+
+  // Write both profiles on one region, load the table once and apply both slots
+  SystemModel model(build);
+  const Quiesced quiet(true, true, true);
+  for (const auto& entry : profile_registers(slots[0])) model.write(entry.first, entry.second, 0xf, quiet);
+  for (const auto& entry : profile_registers(slots[1], 1)) model.write(entry.first, entry.second, 0xf, quiet);
+  model.write(reg::kProfSlot, reg::kProfSlotEnable, 0xf, quiet);
+  model.write(reg::kProfSlot + reg::kSlotStride, reg::kProfSlotEnable, 0xf, quiet);
+  model.write(reg::kPiAddr, 0, 0xf, quiet);
+  for (uint16_t entry : pi) model.write(reg::kPiData, entry, 0xf, quiet);
+  model.write(reg::kPiCommit, 0, 0xf, quiet);
+  for (int slot = 0; slot < (slot1_applied ? 2 : 1); ++slot) {
+    const uint32_t control = reg::kCtrlQuiesce | reg::kCtrlApply | (slot ? reg::kCtrlApplySlot : 0);
+    AccessResult result = model.write(reg::kCtrl, control, 0xf, quiet);
+    if (!result.applied) fail("slots: apply of slot " + std::to_string(slot) + " refused with error " +
+                              std::to_string(result.apply_error));
+    model.apply_taken();
+  }
+  uint32_t slot_ctrl = stream ? reg::kSlotCtrlSource : 0;
+  model.write(reg::kSlotCtrl, slot_ctrl, 0xf, quiet);
+  model.write(reg::kCtrl, 0, 0xf, Quiesced(false, false, false));
+  model.update_accept();
+
+  // Send frames, following the plan with SELECT in register mode
+  const int frames = 12;
+  uint64_t time = 0;
+  while (transmitter.frames_started() < frames + 2) {
+    const SentFrame* current = transmitter.frame_at(transmitter.position());
+    const int slot = current == nullptr ? transmitter.slot_of_frame(0) : current->slot;
+    if (!stream && ((slot_ctrl & reg::kSlotCtrlSelect) != 0) != (slot == 1)) {
+      slot_ctrl ^= reg::kSlotCtrlSelect;
+      model.write(reg::kSlotCtrl, slot_ctrl, 0xf, Quiesced(false, false, false));
+    }
+    int8_t beat[2];
+    for (int lane = 0; lane < build.lanes; ++lane) beat[lane] = transmitter.next();
+    const int tuser = stream ? transmitter.last_slot() : transmitter.last_slot() ^ 1;
+    model.push_beat(beat, build.lanes, time++, tuser);
+  }
+
+  // Check each accepted frame's slot and decoding, and that none was skipped after the lock
+  const std::string name = std::string("slots ") + build.name + (stream ? " stream" : " register") + " conf " +
+                           std::to_string(conf) + (random ? " random" : "") + (slot1_applied ? "" : " slot 1 unapplied");
+  int counted[2] = {0, 0};
+  int previous = -1;
+  for (uint32_t seq = 0; seq < model.sync().next_seq(); ++seq) {
+    const SyncFrame* frame = model.frame(seq);
+    const SentFrame* sent = transmitter.frame_at(frame->lead + 64 + 16);
+    if (sent == nullptr || sent->marker_pos != frame->lead) {
+      fail(name + ": frame " + std::to_string(seq) + " leads at no sent marker");
+      continue;
+    }
+    if (frame->slot != sent->slot)
+      fail(name + ": frame " + std::to_string(seq) + " in slot " + std::to_string(frame->slot) + ", sent in slot " +
+           std::to_string(sent->slot));
+    if (slot1_applied && previous >= 0 && sent->number != previous + 1)
+      fail(name + ": sent frame " + std::to_string(previous + 1) + " not accepted");
+    if (!slot1_applied && sent->slot == 1) fail(name + ": a frame of the unapplied slot 1 accepted");
+    previous = sent->number;
+    ++counted[frame->slot & 1];
+    Record record = model.expected_frame(seq, slots[frame->slot].iter_max, 0);
+    if (record.slot != frame->slot) fail(name + ": record of frame " + std::to_string(seq) + " has the wrong slot");
+    if (record.payload != pack_decisions(sent->info))
+      fail(name + ": frame " + std::to_string(seq) + " not decoded as sent");
+  }
+  if (counted[0] == 0 || (slot1_applied && counted[1] == 0)) fail(name + ": frames of both slots expected");
+  if (slot1_applied && model.sync().refused() != 0) fail(name + ": frames refused");
+  if (!slot1_applied && model.sync().refused() == 0) fail(name + ": no frame of the unapplied slot 1 refused");
+  std::printf("%s: %d frames in slot 0, %d in slot 1, %llu refused, %llu locks\n", name.c_str(), counted[0],
+              counted[1], static_cast<unsigned long long>(model.sync().refused()),
+              static_cast<unsigned long long>(model.sync().locks()));
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -447,6 +548,15 @@ int main(int argc, char** argv) {
   check_flush();
   check_table_errors(build_config("large"));
   check_table_errors(build_config("small"));
+  for (const char* build : {"large", "small"}) {
+    for (int conf = 1; conf <= 4; ++conf) {
+      check_slots(build_config(build), false, conf, false, true);
+      check_slots(build_config(build), true, conf, false, true);
+    }
+    check_slots(build_config(build), false, 1, true, true);
+    check_slots(build_config(build), true, 2, true, true);
+    check_slots(build_config(build), true, 1, false, false);
+  }
   std::printf("%s model-check: %d failures\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;
 }

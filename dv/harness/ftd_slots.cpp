@@ -19,7 +19,7 @@ void expect(Bench& bench, bool good, const std::string& what) {
 
 // Read SLOT_STATUS and compare the bits the test knows
 void expect_slot_status(Bench& bench, uint32_t mask, uint32_t want, const std::string& when) {
-  const uint32_t status = bench.read(slotreg::kSlotStatus);
+  const uint32_t status = bench.read(reg::kSlotStatus);
   if ((status & mask) != want) {
     char text[200];
     std::snprintf(text, sizeof(text), "SLOT_STATUS 0x%04x %s, expected 0x%04x under mask 0x%04x", status,
@@ -38,7 +38,7 @@ void expect_apply(Bench& bench, int slot, bool quiesce, int want, const std::str
 bool wait_slot_quiesced(Bench& bench, int slot, uint64_t limit) {
   const uint64_t start = bench.cycle();
   while (!bench.aborted()) {
-    if (bench.read(slotreg::kSlotStatus) & slotreg::quiesced(slot)) return true;
+    if (bench.read(reg::kSlotStatus) & slotreg::quiesced(slot)) return true;
     if (bench.cycle() - start > limit) {
       bench.error("SLOT_STATUS.QUIESCED" + std::to_string(slot) + " not reached within " + std::to_string(limit) +
                   " cycles (" + std::to_string(bench.outstanding_in_slot(slot)) + " frames of the slot outstanding)");
@@ -104,6 +104,10 @@ bool configure_slots(Bench& bench, const SlotOptions& options, const Profile& sl
   uint32_t base[2];
   slot_bases(options, slot0, slot1, base);
   const bool shared = base[0] == base[1] && slot0.n == slot1.n;
+  if (!bench.has_slot_port()) {
+    bench.error("this build has no code slots (no s_axis_tuser), so no slot case can run");
+    return false;
+  }
   bench.write(reg::kIrqEnable, kIrqAll);
 
   // Write both profiles ahead of the tables, so that the load of a shared region sets both flags
@@ -186,8 +190,8 @@ void SlotMonitor::record(const Record& seen, const SyncFrame* frame, const SentF
 }
 
 void SlotMonitor::finish() {
-  const uint32_t status = bench_.read(slotreg::kSlotStatus);
-  const uint32_t refused = bench_.read(slotreg::kStatRefused);
+  const uint32_t status = bench_.read(reg::kSlotStatus);
+  const uint32_t refused = bench_.read(reg::kStatRefused);
   char text[240];
   std::snprintf(text, sizeof(text),
                 "slots: %llu frame records sent in slot 0, %llu in slot 1, %llu switches (%llu at a predicted "
@@ -320,16 +324,16 @@ void slot_regions(Bench& bench, const Profile& base_profile, uint64_t seed, Prof
 
   // Disjoint halves of 558 words each run past word 1,114
   load(1, half, 558);
-  expect_apply(bench, 1, true, slotreg::kApplyErrRegion, "slot 1 at N 4460, base 558, past the RAM");
+  expect_apply(bench, 1, true, reg::kApplyErrRegion, "slot 1 at N 4460, base 558, past the RAM");
 
   // Overlap with the valid slot 0, not the same region
   load(1, half, 100);
-  expect_apply(bench, 1, true, slotreg::kApplyErrRegion, "slot 1 at N 4460, base 100, over slot 0");
+  expect_apply(bench, 1, true, reg::kApplyErrRegion, "slot 1 at N 4460, base 100, over slot 0");
 
   // Same base with another N is an overlap too
   const Profile other = profile_of(4000, 2);
   load(1, other, 0);
-  expect_apply(bench, 1, true, slotreg::kApplyErrRegion, "slot 1 at N 4000, base 0, over slot 0 at N 4460");
+  expect_apply(bench, 1, true, reg::kApplyErrRegion, "slot 1 at N 4000, base 0, over slot 0 at N 4460");
 
   // Disable slot 1 to free its region, then fill the RAM exactly: N 1,784 in words 0 to 222 and N 7,136 in 223 to 1,114
   bench.write_slot_enable(1, 100, false);
@@ -347,7 +351,7 @@ void slot_regions(Bench& bench, const Profile& base_profile, uint64_t seed, Prof
   full_pi = make_perm(full);
   bench.write_slot_profile(0, full, 0, true, true);
   bench.load_slot_table(0, full_pi);
-  expect_apply(bench, 0, true, slotreg::kApplyErrRegion, "slot 0 at N 8920 beside the valid slot 1");
+  expect_apply(bench, 0, true, reg::kApplyErrRegion, "slot 0 at N 8920 beside the valid slot 1");
   bench.write_slot_enable(1, 223, false);
   expect_apply(bench, 1, true, 0, "disable of slot 1");
   expect_slot_status(bench, both_valid, slotreg::valid(0), "after slot 1 was disabled");
@@ -372,7 +376,7 @@ void live_table_access(Bench& bench, const SlotOptions& options, const Profile& 
   // PI_ADDR into a live region is refused and keeps its value
   const uint32_t before = bench.read(reg::kPiAddr);
   for (int slot = 0; slot < 2; ++slot) {
-    const uint32_t entry = (slot ? slotreg::kPiAddrSlot : 0) | static_cast<uint32_t>((slot ? slot1.n : slot0.n) / 2);
+    const uint32_t entry = (slot ? reg::kPiAddrSlot : 0) | static_cast<uint32_t>((slot ? slot1.n : slot0.n) / 2);
     expect(bench, bench.write(reg::kPiAddr, entry) == reg::kRespSlverr,
            "PI_ADDR write into the live region of slot " + std::to_string(slot) + " taken");
   }
@@ -382,8 +386,8 @@ void live_table_access(Bench& bench, const SlotOptions& options, const Profile& 
   expect(bench, bench.write(reg::kPiCommit, 0) == reg::kRespSlverr, "PI_COMMIT of a word in a live region taken");
 
   // Past the last word of the RAM, PI_ADDR is taken and PI_DATA refused
-  const uint32_t past = static_cast<uint32_t>(8 * (slotreg::kPiWords - static_cast<int>(base[1])));
-  expect(bench, bench.write(reg::kPiAddr, slotreg::kPiAddrSlot | past) == reg::kRespOkay,
+  const uint32_t past = static_cast<uint32_t>(8 * (kPiWords - static_cast<int>(base[1])));
+  expect(bench, bench.write(reg::kPiAddr, reg::kPiAddrSlot | past) == reg::kRespOkay,
          "PI_ADDR write past word 1,114 refused");
   expect(bench, bench.write(reg::kPiData, 1) == reg::kRespSlverr, "PI_DATA write past word 1,114 taken");
   int resp = 0;
