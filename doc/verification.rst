@@ -59,7 +59,12 @@ against the blocks as sent. Its table case loads a table with an
 uncorrectable word, decodes frames under it and under a clean table applied
 after it, and checks which table reads the model keeps for the ECC counters
 and interrupt bits across the apply, ``STATS_CLEAR``, ``IRQ_STATUS`` clears
-and reset.
+and reset. Its slot cases send two slots that share one table (N = 256 at
+rates 1/3 and 1/2) in register and in stream mode, alternating at
+confirmation counts 1 to 4 and in random order. Every accepted frame must
+carry the slot it was sent in, decode as sent, and follow the frame before
+it with no sent frame skipped after the lock. With slot 1 never applied,
+its frames must all be refused and counted.
 ``make model_accuracy`` measures the frame error rates of the fixed-point
 and floating-point models. The frames of each point are sent as streams of
 250 consecutive frames, and each stream starts from a restart of the marker
@@ -1186,7 +1191,8 @@ fast as it arrives, so a drop fails them.
      -
      - Slips of -3 to +3 symbols on alternating slots, so every slip falls at
        a switch. Each slip must be seen with its size, as in the one-slot
-       ``slips`` case.
+       ``slips`` case, and with ``--check slipswitch`` a switch must follow
+       a slipped frame at a located marker.
    * - ``flip``
      -
      - A polarity flip in the codeword of the fourth frame sent, a slot-1
@@ -1199,7 +1205,9 @@ fast as it arrives, so a drop fails them.
        The case fails unless a switch happens at a predicted leading marker.
    * - ``located``
      -
-     - The same late marker at full amplitude, located with a slip of 2.
+     - The same late marker at full amplitude in stream mode. It is
+       located, the frame before it carries a slip of 2, and
+       ``slipswitch`` must count the switch there.
    * - ``reload``
      - yes
      - Slot 0 (N = 512) and slot 1 (N = 1,000 in its own region) at full
@@ -1238,9 +1246,12 @@ fast as it arrives, so a drop fails them.
    * - ``overlap``
      - yes
      - Slots ``0,0,1`` at N = 1,000 on a line-rate input with two
-       iterations. The period of three frames is prime to the four engines
-       of the large build, so every engine gets consecutive jobs of both
-       slots while the next copy-in overlaps the last half.
+       iterations, drops allowed. The period of three frames is prime to
+       the four engines of the large build, so consecutive jobs of one
+       engine differ in slot, and the input keeps a job waiting whenever a
+       last half starts, which is where the next copy-in overlaps it. The
+       harness does not see which engine took a frame, so it checks the
+       records against the model but does not count the overlaps.
    * - ``resets``
      - yes
      - Four resets at random points of alternating traffic. After each the

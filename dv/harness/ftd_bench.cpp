@@ -1193,7 +1193,7 @@ void Bench::track_sync(uint64_t due) {
   count(reg::kStatLosses, sync_seen_.losses, now.losses);
   count(reg::kStatMisses, sync_seen_.misses, now.misses);
   count(reg::kStatSlips, sync_seen_.slips, now.slips);
-  count(reg::kStatRefused, sync_seen_.refused, now.refused);
+  if (has_slot_port()) count(reg::kStatRefused, sync_seen_.refused, now.refused);
 
   if (!changed.empty()) {
     last_decision_cycle_ = cycle_;

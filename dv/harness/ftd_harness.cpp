@@ -118,8 +118,8 @@ void usage() {
       "            --slot-perf (each slot alone, then alternating), --slot-perf-limit PERCENT\n"
       "  checks    --allow-drops, --min-drops K, --expect-clean, --watchdog C, --max-cycles C, --max-errors E,\n"
       "            --verbose, --no-rand-reset\n"
-      "  corners   --check NAME, NAME one of %s, --drop-run K (droprun: the held run is exactly K frames)\n",
-      slot_case_names(), corner_check_names());
+      "  corners   --check NAME, NAME one of %s or %s, --drop-run K (droprun: the held run is exactly K frames)\n",
+      slot_case_names(), corner_check_names(), slot_check_names());
 }
 
 bool rate_masks(const std::string& rate, Profile& profile) {
@@ -1195,12 +1195,12 @@ int main(int argc, char** argv) {
       bench.error("bad reload profile");
     } else {
       share_link(profile, reloaded);
-      reload_slot(bench, options.slots, profile, options.slot1_profile, reloaded, make_perm(reloaded), target);
+      reload_slot(bench, options.slots, profile, reloaded, make_perm(reloaded), target);
     }
   } else if (options.slots.scenario == kSlotRefused && !bench.aborted()) {
-    refused_slots(bench, options.slots, profile, options.slot1_profile, target);
+    refused_slots(bench, target);
   } else if (options.slots.scenario == kSlotLiveAccess && !bench.aborted()) {
-    live_table_access(bench, options.slots, profile, pi, options.slot1_profile, options.slot1_pi);
+    live_table_access(bench, options.slots, profile, options.slot1_profile, options.slot1_pi);
   }
 
   // Watch the ring fill, and the polarity on both sides of a flip

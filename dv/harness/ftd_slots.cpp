@@ -83,11 +83,14 @@ bool parse_slot_case(const std::string& name, SlotOptions& options) {
 bool parse_slot_check(const std::string& name, SlotOptions& options) {
   if (name == "slotchain") options.chain = true;
   else if (name == "predictedswitch") options.predicted_switch = true;
+  else if (name == "slipswitch") options.slip_switch = true;
   else return false;
   return true;
 }
 
 const char* slot_case_names() { return "traffic, reload, refused, regions, liveaccess"; }
+
+const char* slot_check_names() { return "slotchain, predictedswitch, slipswitch"; }
 
 void slot_bases(const SlotOptions& options, const Profile& slot0, const Profile& slot1, uint32_t base[2]) {
   base[0] = options.base[0] >= 0 ? static_cast<uint32_t>(options.base[0]) : 0;
@@ -176,7 +179,13 @@ void SlotMonitor::record(const Record& seen, const SyncFrame* frame, const SentF
     bench_.note("frame " + std::to_string(seen.seq) + ": switch to slot " + std::to_string(slot) +
                 " at a predicted leading marker");
   }
+  if (switched && !(frame->flags & kFlagLeadPredicted) && last_slip_ != 0) {
+    ++slip_switches_;
+    bench_.note("frame " + std::to_string(seen.seq) + ": switch to slot " + std::to_string(slot) +
+                " at a located marker after a slip of " + std::to_string(last_slip_));
+  }
   last_slot_ = slot;
+  last_slip_ = seen.slip;
 
   // Check that no sent frame was skipped
   if (options_.chain && sent != nullptr) {
@@ -208,6 +217,8 @@ void SlotMonitor::finish() {
     bench_.error("no change of SLOT between consecutive frame records");
   if (options_.predicted_switch && predicted_switches_ == 0)
     bench_.error("no slot switch at a predicted leading marker");
+  if (options_.slip_switch && slip_switches_ == 0)
+    bench_.error("no slot switch at a located marker after a slip");
   if (options_.table_error && table_stops_[options_.inject_slot] == 0)
     bench_.error("no frame of slot " + std::to_string(options_.inject_slot) + " abandoned for its table error");
   if (options_.source == kSlotRegister && bench_.counts().select_writes == 0 && switches_ > 0)
@@ -216,9 +227,8 @@ void SlotMonitor::finish() {
 
 // Reload of slot 1 under traffic
 
-void reload_slot(Bench& bench, const SlotOptions& options, const Profile& slot0, const Profile& slot1,
-                 const Profile& reloaded, const std::vector<uint16_t>& reloaded_pi, uint32_t target) {
-  (void)slot1;
+void reload_slot(Bench& bench, const SlotOptions& options, const Profile& slot0, const Profile& reloaded,
+                 const std::vector<uint16_t>& reloaded_pi, uint32_t target) {
   uint32_t base[2];
   slot_bases(options, slot0, reloaded, base);
   run_accepted(bench, target);
@@ -265,11 +275,7 @@ void reload_slot(Bench& bench, const SlotOptions& options, const Profile& slot0,
 
 // Refused frames
 
-void refused_slots(Bench& bench, const SlotOptions& options, const Profile& slot0, const Profile& slot1,
-                   uint32_t target) {
-  (void)options;
-  (void)slot0;
-  (void)slot1;
+void refused_slots(Bench& bench, uint32_t target) {
 
   // Frames of slot 1 while it was never applied send the synchronizer back to acquisition
   bench.note("frames of the never-applied slot 1 with slot 0");
@@ -361,9 +367,8 @@ void slot_regions(Bench& bench, const Profile& base_profile, uint64_t seed, Prof
 
 // Table access against live regions
 
-void live_table_access(Bench& bench, const SlotOptions& options, const Profile& slot0,
-                       const std::vector<uint16_t>& pi0, const Profile& slot1, const std::vector<uint16_t>& pi1) {
-  (void)pi0;
+void live_table_access(Bench& bench, const SlotOptions& options, const Profile& slot0, const Profile& slot1,
+                       const std::vector<uint16_t>& pi1) {
   uint32_t base[2];
   slot_bases(options, slot0, slot1, base);
   if (base[0] == base[1] && slot0.n == slot1.n) {

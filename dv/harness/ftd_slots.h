@@ -31,6 +31,7 @@ struct SlotOptions {
   // Checks chosen with --check
   bool chain = false;            // slotchain: every frame sent after the first accepted one is accepted
   bool predicted_switch = false; // predictedswitch: a slot switch at a predicted leading marker
+  bool slip_switch = false;      // slipswitch: a slot switch at a located marker after a slip
   bool both_slots = true;        // frame records of both slots must leave
 };
 
@@ -38,6 +39,7 @@ struct SlotOptions {
 bool parse_slot_case(const std::string& name, SlotOptions& options);
 bool parse_slot_check(const std::string& name, SlotOptions& options);
 const char* slot_case_names();
+const char* slot_check_names();
 
 // Region bases the options give, or the defaults: one shared region when N
 // is the same, else slot 1 right after slot 0
@@ -68,18 +70,19 @@ class SlotMonitor {
   uint64_t records_[2] = {0, 0};
   uint64_t switches_ = 0;
   uint64_t predicted_switches_ = 0;
+  uint64_t slip_switches_ = 0;
+  int last_slip_ = 0;
   uint64_t chain_gaps_ = 0;
   uint64_t table_stops_[2] = {0, 0};
   int last_slot_ = -1;
 };
 
 // Slot 1 reloaded with a new code and applied while slot 0 runs at full rate
-void reload_slot(Bench& bench, const SlotOptions& options, const Profile& slot0, const Profile& slot1,
-                 const Profile& reloaded, const std::vector<uint16_t>& reloaded_pi, uint32_t target);
+void reload_slot(Bench& bench, const SlotOptions& options, const Profile& slot0, const Profile& reloaded,
+                 const std::vector<uint16_t>& reloaded_pi, uint32_t target);
 
 // Frames of a never-applied slot, then of a quiesced one, then accepted
-void refused_slots(Bench& bench, const SlotOptions& options, const Profile& slot0, const Profile& slot1,
-                   uint32_t target);
+void refused_slots(Bench& bench, uint32_t target);
 
 // Region checks of the apply: shared, overlapping, past the RAM, exact fill and disable
 // and leave slot 0 applied at N 8,920 with that profile and table
@@ -87,8 +90,8 @@ void slot_regions(Bench& bench, const Profile& base_profile, uint64_t seed, Prof
                   std::vector<uint16_t>& full_pi);
 
 // Table access into a live region refused, into a quiesced one taken
-void live_table_access(Bench& bench, const SlotOptions& options, const Profile& slot0,
-                       const std::vector<uint16_t>& pi0, const Profile& slot1, const std::vector<uint16_t>& pi1);
+void live_table_access(Bench& bench, const SlotOptions& options, const Profile& slot0, const Profile& slot1,
+                       const std::vector<uint16_t>& pi1);
 
 // Cycles per bit of two slots alternating against each slot's frames alone
 struct SlotPerfOptions {

@@ -236,13 +236,13 @@ $(foreach conf,1 2 3 4,$(eval HARNESS_SLOT_ARGS_acq$(conf) := $(HARNESS_SLOT_PAI
 $(foreach conf,1 2 3 4,$(eval HARNESS_SLOT_ARGS_acqstream$(conf) := $(HARNESS_SLOT_PAIR) --slots alternate \
   --slot-mode stream --conf $(conf) --frames 6 --ebn0 4 --expect-clean --check slotchain --seed 30$(conf)6))
 HARNESS_SLOT_ARGS_slips := --n 640 --rate 1/2 --slot1-rate 1/3 --slots alternate --frames 9 --ebn0 4 --slip 2:1 \
-  --slip 3:-1 --slip 4:2 --slip 5:-2 --slip 6:3 --slip 7:-3 --check slips --seed 311
+  --slip 3:-1 --slip 4:2 --slip 5:-2 --slip 6:3 --slip 7:-3 --check slips --check slipswitch --seed 311
 HARNESS_SLOT_ARGS_flip := --n 512 --rate 1/3 --slot1-rate 1/2 --slots alternate --slot-mode stream --frames 7 \
   --ebn0 3 --flip 3 --check flip --seed 312
 HARNESS_SLOT_ARGS_predicted := --n 512 --rate 1/3 --slot1-rate 1/2 --slots alternate --frames 7 --ebn0 4 \
   --slip 3:2 --attenuate 4:10 --track-thresh 600 --miss-limit 2 --check predictedswitch --seed 313
 HARNESS_SLOT_ARGS_located := --n 512 --rate 1/3 --slot1-rate 1/2 --slots alternate --slot-mode stream --frames 7 \
-  --ebn0 4 --slip 3:2 --check slips --seed 314
+  --ebn0 4 --slip 3:2 --check slipswitch --seed 314
 HARNESS_SLOT_ARGS_reload := --slot-case reload --n 512 --rate 1/4 --slot1-n 1000 --slot1-rate 1/6 --reload-n 1500 \
   --reload-rate 1/4 --slots alternate --ingress line --iters 1 --ebn0 3 --frames 6 --check slotchain --seed 315
 HARNESS_SLOT_ARGS_refused := --slot-case refused --slot1-unapplied $(HARNESS_SLOT_PAIR) --slots 0,0,1 --frames 4 \
