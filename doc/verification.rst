@@ -1154,8 +1154,9 @@ other slot, because the block must ignore it there. Every frame record's
 the model, with the slot sent at symbol P + F + 16 of the frame, where P is
 the leading marker the model decided. A drop record must carry ``SLOT`` 0.
 At the end of every slot case the harness reads ``SLOT_STATUS`` and
-``STAT_REFUSED`` against the model and fails unless frame records of both
-slots have left with at least one switch between consecutive records.
+``STAT_REFUSED`` against the model. Every case but ``regions`` also fails
+unless frame records of both slots have left, with at least one switch
+between consecutive records.
 
 Each case below runs in both builds as ``harness-large-slotNAME`` and
 ``harness-small-slotNAME``. Those marked in the Radix-4 column also run as

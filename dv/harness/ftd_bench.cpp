@@ -242,6 +242,7 @@ void Bench::assert_reset() {
   index_skips_.clear();
   previous_tready_ = false;
   slot_ctrl_ = 0;
+  select_active_ = false;
   last_record_slot_ = -1;
   restart_lag(false);
 }
