@@ -1730,6 +1730,141 @@ void test_slot_tracking() {
   end("two slots: slips and refusals");
 }
 
+// Two code slots: frames of two codes through the system model
+
+struct SlotFrameSent {
+  int slot = 0;
+  uint64_t marker = 0;
+  std::vector<uint8_t> info;
+};
+
+void test_slot_system() {
+  begin("two slots: system model with two codes at N 1784");
+  Profile codes[2] = {load("profile_r13_n1784.txt"), load("profile_r12_n1784.txt")};
+  Profile sent_codes[2] = {codes[0], codes[1]};
+  sent_codes[1].marker_len = codes[0].marker_len;
+  sent_codes[1].marker = codes[0].marker;
+  std::vector<uint16_t> pi = make_perm(codes[0]);
+  check(pi == make_perm(codes[1]), "the two profiles do not share one permutation");
+
+  // Register mode, stream mode, and stream mode with slot 1 quiesced
+  for (int mode = 0; mode < 3; ++mode) {
+    const int stream_mode = mode == 0 ? 0 : 1;
+    const bool quiesce1 = mode == 2;
+    SystemModel model(build_config("large"));
+
+    // Both slots on one region, so one load of slot 0 loads both
+    for (const auto& entry : profile_registers(codes[0])) model.write(entry.first, entry.second, 0xf, kAllQuiesced);
+    for (const auto& entry : profile_registers(codes[1], 1)) model.write(entry.first, entry.second, 0xf, kAllQuiesced);
+    model.write(reg::kProfSlot + reg::kSlotStride, reg::kProfSlotEnable, 0xf, kAllQuiesced);
+    model.write(reg::kProfBudget0, 100 | (6u << 16), 0xf, kAllQuiesced);
+    model.write(reg::kPiAddr, 0, 0xf, kAllQuiesced);
+    for (int k = 0; k < codes[0].n; ++k) model.write(reg::kPiData, pi[k], 0xf, kAllQuiesced);
+    model.write(reg::kPiCommit, 0, 0xf, kAllQuiesced);
+    for (int slot = 0; slot < 2; ++slot) {
+      uint32_t ctrl = reg::kCtrlQuiesce | reg::kCtrlApply | (slot == 0 ? 0 : reg::kCtrlApplySlot);
+      AccessResult result = model.write(reg::kCtrl, ctrl, 0xf, kAllQuiesced);
+      check(result.applied && result.apply_shared, "mode %d: apply of slot %d refused with error %d", stream_mode,
+            slot, result.apply_error);
+      model.apply_taken();
+    }
+    uint32_t slot_ctrl = (stream_mode ? reg::kSlotCtrlSource : 0) |
+                         (quiesce1 ? 1u << (reg::kSlotCtrlQuiesceShift + 1) : 0);
+    model.write(reg::kSlotCtrl, slot_ctrl, 0xf, kAllQuiesced);
+    model.write(reg::kCtrl, 0, 0xf, kBothLive);
+
+    // Bounds: each slot's maximum, or the shared cap of 6 below it
+    std::vector<int> bounds[2] = {model.legal_bounds(0), model.legal_bounds(1)};
+    check(bounds[0] == std::vector<int>({8, 6}) && bounds[1] == std::vector<int>({10, 6}),
+          "mode %d: legal bounds differ from {8, 6} and {10, 6}", stream_mode);
+
+    // Send alternating frames, noiseless. The other slot source carries the wrong slot.
+    Rng rng(41 + stream_mode);
+    std::vector<SlotFrameSent> sent;
+    const int frames = 6;
+    std::vector<int8_t> prefix(50, 0);
+    for (int8_t& symbol : prefix) model.push_beat(&symbol, 1, 0, 0);
+    uint64_t position = prefix.size();
+    auto send = [&](int count) {
+      for (int k = 0; k < count; ++k) {
+        int slot = sent.size() % 2 == 0 ? 0 : 1;
+        SlotFrameSent frame;
+        frame.slot = slot;
+        frame.marker = position;
+        frame.info = random_block(sent_codes[slot], rng);
+        std::vector<uint8_t> bits = frame_bits(sent_codes[slot], encode_codeword(sent_codes[slot], pi, frame.info));
+        if (!stream_mode) model.write(reg::kSlotCtrl, slot == 1 ? reg::kSlotCtrlSelect : 0, 0xf, kBothLive);
+        for (uint8_t bit : bits) {
+          int8_t symbol = static_cast<int8_t>(bit ? -kTestAmplitude : kTestAmplitude);
+          int tuser = stream_mode ? slot : 1 - slot;
+          model.push_beat(&symbol, 1, position++, tuser);
+        }
+        sent.push_back(frame);
+      }
+    };
+    send(frames + 1);
+
+    // With QUIESCE1 the three slot-1 frames are refused and lock holds
+    if (quiesce1) {
+      check(model.sync().next_seq() == 3 && model.sync().refused() == 3 && model.sync().locks() == 1,
+            "slot 1 quiesced: %u accepted, %llu refused", model.sync().next_seq(),
+            static_cast<unsigned long long>(model.sync().refused()));
+      for (uint32_t seq = 0; seq < model.sync().next_seq() && seq < 3; ++seq) {
+        Record record = model.expected_frame(seq, 8, 0);
+        check(record.slot == 0 && model.frame(seq)->lead == sent[2 * seq].marker &&
+                  record.payload == pack_decisions(sent[2 * seq].info),
+              "slot 1 quiesced, frame %u not slot-0 frame %u", seq, 2 * seq);
+      }
+
+      // Apply slot 1 alone with kappa 40 while slot 0 runs: the lock holds
+      size_t attempts = model.sync().attempts().size();
+      model.write(reg::kProfDec + reg::kSlotStride, 0x0a005028, 0xf, kSlot0Live);
+      AccessResult result = model.write(reg::kCtrl, reg::kCtrlApply | reg::kCtrlApplySlot, 0xf, kSlot0Live);
+      check(result.applied && !result.apply_shared, "one-slot apply of slot 1: error %d", result.apply_error);
+      model.apply_taken();
+      model.write(reg::kSlotCtrl, reg::kSlotCtrlSource, 0xf, kBothLive);
+      send(4);
+      check(model.sync().attempts().size() == attempts && model.sync().locks() == 1 && model.sync().next_seq() == 7,
+            "after the one-slot apply: %zu attempts, %llu locks, %u accepted", model.sync().attempts().size(),
+            static_cast<unsigned long long>(model.sync().locks()), model.sync().next_seq());
+      check(model.active_profile(1).kappa == 40 && model.active_profile(1).iter_max == 10 &&
+                model.active_profile(0).kappa == 32,
+            "kappa per slot after the one-slot apply");
+      const SyncFrame* frame = model.frame(3);
+      check(frame != nullptr && frame->slot == 0 && frame->lead == sent[6].marker, "frame 3 is not sent frame 6");
+      frame = model.frame(4);
+      check(frame != nullptr && frame->slot == 1 && frame->lead == sent[7].marker &&
+                model.expected_frame(4, 10, 0).payload == pack_decisions(sent[7].info),
+            "frame 4 is not sent frame 7 decoded with slot 1's new profile");
+      continue;
+    }
+
+    // Every frame after the first marker decodes as sent with its own code
+    check(model.sync().next_seq() == static_cast<uint32_t>(frames) && model.sync().refused() == 0,
+          "mode %d: %u frames accepted, expected %d", stream_mode, model.sync().next_seq(), frames);
+    for (uint32_t seq = 0; seq < model.sync().next_seq() && seq < static_cast<uint32_t>(frames); ++seq) {
+      const SyncFrame* frame = model.frame(seq);
+      const SlotFrameSent& want = sent[seq];
+      int iterations = codes[want.slot].iter_max;
+      Record record = model.expected_frame(seq, iterations, 0);
+      check(frame->slot == want.slot && frame->lead == want.marker && frame->slip == 0,
+            "mode %d, frame %u: slot %d lead %llu", stream_mode, seq, frame->slot,
+            static_cast<unsigned long long>(frame->lead));
+      check(record.slot == want.slot && record.count == 1784 && record.iterations == iterations &&
+                record.bound == iterations && record.payload == pack_decisions(want.info),
+            "mode %d, frame %u: record slot %d count %d iterations %d", stream_mode, seq, record.slot, record.count,
+            record.iterations);
+      int crc = want.slot == 0 ? 1 : 0;
+      check(record.crc == crc, "mode %d, frame %u: CRC result %d, expected %d", stream_mode, seq, record.crc, crc);
+    }
+    // Sequence 4 is the last frame of slot 0 and 5 the last of slot 1
+    check(model.slot_in_flight(0, 4) && !model.slot_in_flight(0, 5) && model.slot_in_flight(1, 5) &&
+              !model.slot_in_flight(1, 6),
+          "mode %d: frames in flight per slot", stream_mode);
+  }
+  end("two slots: system model with two codes at N 1784");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1755,6 +1890,7 @@ int main(int argc, char** argv) {
   test_slot_records();
   test_slot_acquisition();
   test_slot_tracking();
+  test_slot_system();
   double seconds =
       std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
   std::printf("[model] SUMMARY: %s (%d checks, %d failed, %.1f s)\n",
