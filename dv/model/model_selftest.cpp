@@ -1658,7 +1658,7 @@ void test_slot_acquisition() {
 }
 
 void test_slot_tracking() {
-  begin("two slots: slips and refusals");
+  begin("two slots: slips, refusals and stream end");
 
   // Two zeros inserted into frame 3 (slot 1) slip by 2 against B1, and a weak
   // leading marker of frame 5 (slot 1) makes it right-justified
@@ -1727,7 +1727,26 @@ void test_slot_tracking() {
     for (const SyncFrame& frame : model.frames()) invalid += frame.invalid_slot ? 1 : 0;
     check(invalid == 4, "%d frames of the invalid slot listed", invalid);
   }
-  end("two slots: slips and refusals");
+  // Stream end after the codeword of a slot-1 frame: decided with B1 and
+  // accepted, trailing marker predicted. Ending inside it discards the frame.
+  for (int cut = 0; cut < 2; ++cut) {
+    SyncModel model;
+    model.apply(slot_sync_params(1, true));
+    model.set_accept(true);
+    SlotStream stream = slot_stream({0, 1}, 4, 100);
+    const uint64_t m3 = stream.markers[3];
+    const uint64_t end = m3 + kTestMarker + kTestCodeword[1] - (cut ? 10 : 0);
+    for (uint64_t i = 0; i < end; ++i) model.push_beat(&stream.symbols[i], 1, i, stream.slots[i]);
+    check(model.flush(), "flush refused");
+    const SyncFrame& last = model.frames().back();
+    check(last.slot == 1 && last.lead == m3 && last.trail == m3 + kTestMarker + kTestCodeword[1] &&
+              last.cut == (cut != 0) && last.accepted == !cut && !last.refused &&
+              (last.flags & kFlagTrailPredicted) != 0,
+          "flush %s the codeword: slot %d trail %llu cut %d accepted %d", cut ? "inside" : "after", last.slot,
+          static_cast<unsigned long long>(last.trail), last.cut, last.accepted);
+    check(model.next_seq() == (cut ? 3u : 4u) && model.refused() == 0, "flush: %u accepted", model.next_seq());
+  }
+  end("two slots: slips, refusals and stream end");
 }
 
 // Two code slots: frames of two codes through the system model
