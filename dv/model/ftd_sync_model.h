@@ -112,7 +112,7 @@ enum FrameFlag {
 struct SyncFrame {
   bool accepted = false;
   bool refused = false;      // counted in STAT_REFUSED
-  bool invalid_slot = false; // slot not valid: trail and codeword unknown
+  bool invalid_slot = false; // slot not valid, so no trail and no codeword
   int slot = 0;              // slot bit of symbol lead + F + 16
   uint32_t seq = 0;          // ftd_sync_desc_seq
   uint64_t start = 0;        // ftd_sync_desc_start is symbol_index(start)

@@ -387,7 +387,7 @@ void RegisterModel::apply(int slot, const Quiesced& quiesced, AccessResult& resu
   if (!quiesced.slot[slot]) {
     error = 1;
   } else if ((lookup(shadow, reg::kProfSlot) & reg::kProfSlotEnable) == 0) {
-    // Disable: the slot turns invalid and frees its region, nothing else is taken
+    // Disable the slot and free its region, taking nothing else
     valid_[slot] = false;
     ready_[slot] = false;
     active_table_[slot].clear();
@@ -819,7 +819,7 @@ void SystemModel::apply_taken() {
   if (!apply.applied) return;
   const int slot = apply.apply_slot;
 
-  // Disable: the slot's length goes, the lock stays
+  // Drop a disabled slot's length and keep the lock
   if (apply.apply_disabled) {
     sync_.apply_slot(slot, SlotLength());
     update_accept();
@@ -833,7 +833,7 @@ void SystemModel::apply_taken() {
     return;
   }
 
-  // Shared apply: the other slot keeps its code under the new shared registers
+  // Retake the other slot under the new shared registers
   const int other = 1 - slot;
   if (registers_.profile_valid(other)) take_slot(other);
   SyncParams params = sync_params(profile_[slot]);

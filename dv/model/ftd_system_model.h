@@ -192,8 +192,8 @@ struct AccessResult {
   bool apply_disabled = false; // the apply made its slot invalid
 };
 
-// Register file: shadows of both slots, control bits, table loading and
-// apply. Counters, ring fill and engine state are timing dependent and are
+// Register file with the shadows of both slots, control bits, table loading
+// and apply. Counters, ring fill and engine state are timing dependent and are
 // compared by the harness, not predicted here.
 class RegisterModel {
  public:
@@ -212,7 +212,7 @@ class RegisterModel {
   bool stream_slots() const { return (slot_ctrl_ & reg::kSlotCtrlSource) != 0; }
   int selected_slot() const { return (slot_ctrl_ & reg::kSlotCtrlSelect) != 0 ? 1 : 0; }
 
-  // Per-slot state of SLOT_STATUS; STATUS shows slot 0
+  // Per-slot state of SLOT_STATUS, of which STATUS shows slot 0
   bool profile_valid(int slot = 0) const { return valid_[slot]; }
   bool ready(int slot) const { return ready_[slot]; }
   bool table_loaded(int slot = 0) const { return table_loaded_[slot]; }
@@ -233,7 +233,7 @@ class RegisterModel {
   Region shadow_region(int slot) const;
   Region active_region(int slot) const;
 
-  // Table as loaded: entries by absolute index (8 x word + position), and
+  // Table as loaded, with entries by absolute index (8 x word + position), and
   // per word the number of inverted bits
   const std::vector<uint16_t>& table() const { return table_; }
   int word_errors(int word) const;
@@ -333,10 +333,10 @@ class SystemModel {
   // Call after the beat of the write-response cycle of a taken apply. A
   // shared apply restarts the synchronizer, an apply of one slot does not.
   void apply_taken();
-  // Acceptance follows every write; this call is kept for the bench
+  // Acceptance follows every write, and this call is kept for the bench
   void update_accept();
 
-  // tuser is s_axis_tuser of the beat; in register mode SLOT_CTRL.SELECT
+  // tuser is s_axis_tuser of the beat. In register mode SLOT_CTRL.SELECT
   // as the model holds it is taken instead
   void push_beat(const int8_t* symbols, int count, uint64_t time, int tuser = 0);
 

@@ -1207,7 +1207,7 @@ void test_units() {
 }
 
 
-// Two code slots: registers
+// Code slot registers
 
 const Quiesced kAllQuiesced(true, true, true);
 const Quiesced kSlot0Live(false, false, true);
@@ -1261,7 +1261,7 @@ void test_slot_apply_errors() {
   load_slot_table(registers, 0, 1784, kAllQuiesced);
   check(registers.table_loaded(0) && !registers.table_loaded(1), "commit naming slot 0 sets TABLE_LOADED0 alone");
 
-  // Each fault alone gives its own code; the shadow is restored after each
+  // Give each fault alone its own code, restoring the shadow after each
   struct Fault {
     uint32_t address;
     uint32_t value;
@@ -1414,7 +1414,7 @@ void test_slot_regions() {
   result = apply_slot(registers, 0, kAllQuiesced);
   check(result.apply_error == 13, "N 8920 beside a valid slot 1: error %d, expected 13", result.apply_error);
 
-  // Disable slot 1: only check 1 runs, even with a bad N
+  // Disable slot 1, which runs check 1 alone even with a bad N
   write_field(registers, reg::kProfSlot + reg::kSlotStride, 223);
   write_field(registers, reg::kProfN + reg::kSlotStride, 0);
   result = apply_slot(registers, 1, Quiesced(false, true, false));
@@ -1474,7 +1474,7 @@ void test_slot_table_access() {
   check(result.resp == reg::kRespOkay && registers.table_loaded(1) && registers.table_loaded(0),
         "PI_COMMIT with slot 1 quiesced refused");
 
-  // Past word 1,114: PI_ADDR is taken, PI_DATA is refused
+  // Take PI_ADDR past word 1,114 but refuse PI_DATA there
   result = registers.write(reg::kPiAddr, reg::kPiAddrSlot | 7136, 0xf, kSlot0Live);
   check(result.resp == reg::kRespOkay && registers.pi_word() == 1115, "PI_ADDR past the RAM refused");
   result = registers.write(reg::kPiData, 1, 0xf, kSlot0Live);
@@ -1483,7 +1483,7 @@ void test_slot_table_access() {
   read = registers.read(reg::kPiData, kAllQuiesced);
   check(read.resp == reg::kRespSlverr && read.data == 0, "PI_DATA read past word 1114 taken");
 
-  // SLOT_STATUS: QUIESCED1, VALID0, VALID1, TABLE_LOADED0 and READY0, since
+  // Expect QUIESCED1, VALID0, VALID1, TABLE_LOADED0 and READY0, since
   // the last PI_ADDR write cleared TABLE_LOADED1
   read = registers.read(reg::kSlotStatus, kSlot0Live);
   check(read.data == 0x1132 && read.mask == 0xffffffff, "SLOT_STATUS 0x%08x, expected 0x00001132", read.data);
@@ -1516,7 +1516,7 @@ void test_slot_records() {
   end("two slots: record slot field");
 }
 
-// Two code slots: synchronizer on noiseless streams. Codewords are zeros, so
+// Code slot synchronizer on noiseless streams. Codewords are zeros, so
 // the markers are the only correlation peaks and every position below is
 // the sum of the frame lengths before it.
 
@@ -1599,7 +1599,7 @@ void test_slot_acquisition() {
   }
   check(sidelobe < 20 * kTestAmplitude, "test marker sidelobe %d", sidelobe);
 
-  // One valid slot: the attempt closes at j0 + n_conf*B - 1 as before
+  // Close at j0 + n_conf*B - 1 with one valid slot, as before
   for (int conf = 1; conf <= 4; ++conf) {
     SyncModel model;
     model.apply(slot_sync_params(conf, false));
@@ -1646,7 +1646,7 @@ void test_slot_acquisition() {
     }
   }
 
-  // The first interval spans the longer frame: a marker at 700 lies past B0
+  // Find a marker at 700, past B0, since the first interval spans the longer frame
   SyncModel model;
   model.apply(slot_sync_params(1, true));
   model.set_accept(true);
@@ -1680,7 +1680,7 @@ void test_slot_tracking() {
     check(model.slips() == 1, "%llu slips counted", static_cast<unsigned long long>(model.slips()));
   }
 
-  // Slot 1 valid but not accepting: its frames are refused and tracking goes on
+  // Refuse the frames of a valid slot 1 that is not accepting, and keep tracking
   {
     SyncModel model;
     model.apply(slot_sync_params(1, true));
@@ -1697,7 +1697,7 @@ void test_slot_tracking() {
             "accepted frame %zu: lead %llu", j, static_cast<unsigned long long>(frames[j]->lead));
   }
 
-  // Slot 1 invalid: the frame after each slot-1 marker is refused and
+  // With slot 1 invalid the frame after each slot-1 marker is refused and
   // acquisition restarts 18 symbols past that marker
   {
     SyncModel model;
@@ -1727,8 +1727,8 @@ void test_slot_tracking() {
     for (const SyncFrame& frame : model.frames()) invalid += frame.invalid_slot ? 1 : 0;
     check(invalid == 4, "%d frames of the invalid slot listed", invalid);
   }
-  // Stream end after the codeword of a slot-1 frame: decided with B1 and
-  // accepted, trailing marker predicted. Ending inside it discards the frame.
+  // End the stream after the codeword of a slot-1 frame, which is accepted
+  // with B1 and a predicted trailing marker. Ending inside it discards the frame.
   for (int cut = 0; cut < 2; ++cut) {
     SyncModel model;
     model.apply(slot_sync_params(1, true));
@@ -1749,7 +1749,7 @@ void test_slot_tracking() {
   end("two slots: slips, refusals and stream end");
 }
 
-// Two code slots: frames of two codes through the system model
+// Two codes through the system model
 
 struct SlotFrameSent {
   int slot = 0;
@@ -1792,7 +1792,7 @@ void test_slot_system() {
     model.write(reg::kSlotCtrl, slot_ctrl, 0xf, kAllQuiesced);
     model.write(reg::kCtrl, 0, 0xf, kBothLive);
 
-    // Bounds: each slot's maximum, or the shared cap of 6 below it
+    // Bound each slot by its maximum or the shared cap of 6
     std::vector<int> bounds[2] = {model.legal_bounds(0), model.legal_bounds(1)};
     check(bounds[0] == std::vector<int>({8, 6}) && bounds[1] == std::vector<int>({10, 6}),
           "mode %d: legal bounds differ from {8, 6} and {10, 6}", stream_mode);
@@ -1835,7 +1835,7 @@ void test_slot_system() {
               "slot 1 quiesced, frame %u not slot-0 frame %u", seq, 2 * seq);
       }
 
-      // Apply slot 1 alone with kappa 40 while slot 0 runs: the lock holds
+      // Apply slot 1 alone with kappa 40 while slot 0 runs, keeping the lock
       size_t attempts = model.sync().attempts().size();
       model.write(reg::kProfDec + reg::kSlotStride, 0x0a005028, 0xf, kSlot0Live);
       AccessResult result = model.write(reg::kCtrl, reg::kCtrlApply | reg::kCtrlApplySlot, 0xf, kSlot0Live);
