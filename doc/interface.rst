@@ -219,9 +219,10 @@ A ``PI_ADDR``, ``PI_DATA`` or ``PI_COMMIT`` write that sets or clears
 TABLE_LOADED of the slot it names does the same to the other slot when the
 other slot's shadow region is exactly the named slot's shadow region. A
 write to ``PROF_N`` or ``PROF_SLOT`` of slot s that changes its shadow N or
-BASE clears TABLE_LOADED s (and that of the other slot if the two shadow
-regions were the same before the write), unless a ``PI_COMMIT`` naming slot
-s has been taken since the last successful apply of slot s. The exception
+BASE clears TABLE_LOADED s, and that of the other slot if the two shadow
+regions were the same before the write. Each flag is kept, though, while a
+``PI_COMMIT`` naming its own slot has been taken since the last successful
+apply of that slot. The exception
 keeps the one-slot order of loading the table before writing the profile.
 A change made after the slot has been applied with its table therefore
 needs a new load.
@@ -248,8 +249,11 @@ A write of ``CTRL`` with ``APPLY`` applies slot ``CTRL.APPLY_SLOT`` of the
 same write. The checks of the apply errors table run in order, and the
 first that fails is reported:
 
-1. Check 1 (QUIESCED s) runs first. If ``PROF_SLOT.ENABLE`` of slot s is 0
-   and check 1 passed, the apply succeeds at once. It makes slot s invalid
+1. Check 1 runs first. While ``CTRL.QUIESCE`` is 1 it requires
+   ``STATUS.QUIESCED``, exactly as in the one-slot block. While
+   ``CTRL.QUIESCE`` is 0 it requires ``SLOT_STATUS.QUIESCED`` s. If
+   ``PROF_SLOT.ENABLE`` of slot s is 0 and check 1 passed, the apply
+   succeeds at once. It makes slot s invalid
    and not ready, frees its region, takes no register and does not
    restart the synchronizer.
 2. Otherwise checks 2 to 13 run, with TABLE_LOADED s for check 2 and the
@@ -257,9 +261,10 @@ first that fails is reported:
 3. Checks 6, 8, 9 and 12, which judge shared registers, run only when the
    apply takes the shared registers.
 
-An apply takes the shared registers only when QUIESCED 0 and QUIESCED 1
-are both 1 at the apply. It then also restarts the synchronizer, as the
-one-slot block does at every apply. Otherwise it takes only the code
+An apply takes the shared registers only when it is made with
+``CTRL.QUIESCE`` at 1, so that both slots and the whole block are quiesced.
+It then also restarts the synchronizer, as the one-slot block does at every
+apply. Otherwise it takes only the code
 registers of slot s, and the frames of the other slot and the
 synchronizer's lock are not disturbed. A successful enabling apply sets
 VALID s and READY s, and the values derived from the profile of slot s are
@@ -291,7 +296,7 @@ Requests that meet
      - Outcome
    * - Write of a profile register while not quiesced
      - Taken into the shadow register; no effect until the next apply
-   * - ``CTRL.APPLY`` of slot s while ``SLOT_STATUS.QUIESCED`` s is 0
+   * - ``CTRL.APPLY`` of slot s while ``STATUS.QUIESCED`` is 0 and ``CTRL.QUIESCE`` is 1, or while ``SLOT_STATUS.QUIESCED`` s is 0 and ``CTRL.QUIESCE`` is 0
      - Refused, SLVERR, ``APPLY_ERR`` = 1; the active profile is unchanged
    * - ``CTRL.APPLY`` with an invalid profile
      - Refused, SLVERR, ``APPLY_ERR`` gives the first failed check
@@ -343,13 +348,15 @@ Requests that meet
      - Cannot happen: writes are taken one at a time, and the apply completes before its write response
    * - A frame closes in the same cycle as ``QUIESCE`` is set
      - Order free: the frame is either accepted or not, and if accepted it is released before ``QUIESCED``
-   * - Apply of slot s while the other slot runs (``QUIESCED`` of the other slot is 0)
+   * - Apply of slot s with ``CTRL.QUIESCE`` at 0 while the other slot runs
      - Takes the code registers of slot s only. Checks 6, 8, 9 and 12 do not run, the shared registers are not taken, the synchronizer keeps its state and lock, and no frame of the other slot is lost, repeated or delayed
-   * - Apply of slot s with both slots quiesced
-     - Takes the code registers of slot s and the shared registers and restarts the synchronizer. The active code registers of the other slot are kept
-   * - Apply of slot s with ``PROF_SLOT.ENABLE`` 0 and ``QUIESCED`` s at 1
+   * - Apply of slot s with ``CTRL.QUIESCE`` at 1 and ``STATUS.QUIESCED`` at 1
+     - Takes the code registers of slot s and the shared registers and restarts the synchronizer. The active code registers of the other slot are kept, and its frame length follows a new marker length
+   * - Apply of slot s with ``CTRL.QUIESCE`` at 0 and both slot quiesce requests set
+     - Takes the code registers of slot s only. The shared registers need an apply made under ``CTRL.QUIESCE``
+   * - Apply of slot s with ``PROF_SLOT.ENABLE`` 0 that passes check 1
      - OKAY, ``APPLY_ERR`` = 0. ``VALID`` s and ``READY`` s fall, ``TABLE_LOADED`` s is kept, no register is taken, the synchronizer is not restarted, and the region of s no longer counts in check 13
-   * - Apply of slot s with ``PROF_SLOT.ENABLE`` 0 and ``QUIESCED`` s at 0
+   * - Apply of slot s with ``PROF_SLOT.ENABLE`` 0 that fails check 1
      - Refused, SLVERR, ``APPLY_ERR`` = 1
    * - Apply of slot s whose shadow region runs past word 1,114, or overlaps the active region of the other slot while that slot is valid without being exactly that region
      - Refused, SLVERR, ``APPLY_ERR`` = 13
@@ -628,7 +635,8 @@ Code   Check that failed
 13     Region of the slot past word 1,114, or overlapping the active region of the other slot while that slot is valid without being exactly that region (same BASE and same N)
 =====  ==============================================================
 
-Code 1 means that the slot named by ``APPLY_SLOT`` is not quiesced. Code 2
+Code 1 means that the block (under ``CTRL.QUIESCE``) or the slot named by
+``APPLY_SLOT`` (under its own request) is not quiesced. Code 2
 judges the table flag of that slot. The code checks (3 to 5, 7, 10, 11 and
 13) judge the shadow registers of that slot. The checks of shared registers
 (6, 8, 9 and 12) run only for an apply that takes the shared registers, and
