@@ -10,10 +10,13 @@ rtl/bm/ftd_bm_read_radix4.v
 rtl/bm/ftd_bm_tail.v
 rtl/csr/ftd_csr.v
 rtl/csr/ftd_csr_apply.v
+rtl/csr/ftd_csr_code.v
 rtl/csr/ftd_csr_labels.v
 rtl/csr/ftd_csr_profile.v
 rtl/csr/ftd_csr_read.v
+rtl/csr/ftd_csr_slots.v
 rtl/csr/ftd_csr_stats.v
+rtl/csr/ftd_csr_table.v
 rtl/csr/ftd_csr_write.v
 rtl/ctl/ftd_ctl_sched.v
 rtl/ctl/ftd_ctl_seq.v

@@ -39,16 +39,23 @@ module ftd_csr #(
     ftd_sync_loss,
     ftd_sync_miss,
     ftd_sync_slip,
+    ftd_sync_refused,
+    ftd_sync_desc_valid,
+    ftd_sync_desc_slot,
+    ftd_ring_drop_valid,
+    ftd_ring_drop_slot,
     ftd_ring_fill,
     ftd_ring_idle,
     ftd_eng_idle,
     ftd_out_seq,
     ftd_out_frame_left,
+    ftd_out_frame_slot,
     ftd_out_frame_iter,
     ftd_out_crc_fail,
     ftd_out_drop_left,
     ftd_out_drop_count,
     ftd_out_idle,
+    ftd_pi_load_done,
     ftd_pi_rd_done,
     ftd_pi_rd_data,
     ftd_pi_rd_flags,
@@ -61,8 +68,13 @@ module ftd_csr #(
     ftd_csr_pi_inject,
     ftd_csr_pi_rd_valid,
     ftd_csr_pi_rd_index,
-    ftd_csr_profile_valid,
+    ftd_csr_slot_valid,
+    ftd_csr_slot_source,
+    ftd_csr_slot_select,
+    ftd_csr_pi_base,
     ftd_csr_apply,
+    ftd_csr_apply_slot,
+    ftd_csr_apply_shared,
     ftd_csr_accept,
     ftd_csr_flush,
     ftd_csr_flush_idle,
@@ -112,12 +124,12 @@ module ftd_csr #(
   localparam integer ACQ_THRESH_W = FTD_ACC_W;
   localparam integer TRACK_THRESH_W = FTD_MAG_W;
   localparam integer SYNC_STATE_W = FTD_STATUS_SYNC_STATE_W;
-  localparam integer PI_ENTRIES = FTD_PI_WORDS * FTD_PI_PER_WORD;
   localparam integer BUSY_W = FTD_STATUS_ENGINE_BUSY_W;
   localparam integer STAT_INDEX_W = 4;
+  localparam integer SLOTS = FTD_SLOTS;
+  localparam integer BASE_W = FTD_PROF_SLOT_BASE_W;
+  localparam integer WORD_W = BASE_W + 1;
 
-  localparam [FTD_N_W-1:0] PI_END = PI_ENTRIES[FTD_N_W-1:0];
-  localparam [FTD_PI_SLOT_W-1:0] SLOT_LAST = {FTD_PI_SLOT_W{1'b1}};
   localparam [FTD_APPLY_ERR_W-1:0] APPLY_OK = FTD_APPLY_OK[FTD_APPLY_ERR_W-1:0];
   localparam [FTD_CSR_ADDR_W-1:0] STAT_FIRST_WORD = FTD_REG_STAT_FRAMES >> 2;
   localparam [STAT_INDEX_W-1:0] STAT_FIRST = STAT_FIRST_WORD[STAT_INDEX_W-1:0];
@@ -165,57 +177,69 @@ module ftd_csr #(
   input wire ftd_sync_loss;
   input wire ftd_sync_miss;
   input wire ftd_sync_slip;
+  input wire ftd_sync_refused;
+  input wire ftd_sync_desc_valid;
+  input wire ftd_sync_desc_slot;
+  input wire ftd_ring_drop_valid;
+  input wire ftd_ring_drop_slot;
   input wire [FTD_FILL_W-1:0] ftd_ring_fill;
   input wire ftd_ring_idle;
   input wire [ENGINES-1:0] ftd_eng_idle;
   input wire [FTD_SEQ_W-1:0] ftd_out_seq;
   input wire ftd_out_frame_left;
+  input wire ftd_out_frame_slot;
   input wire [FTD_ITER_W-1:0] ftd_out_frame_iter;
   input wire ftd_out_crc_fail;
   input wire ftd_out_drop_left;
   input wire [FTD_DROP_COUNT_W-1:0] ftd_out_drop_count;
   input wire ftd_out_idle;
+  input wire ftd_pi_load_done;
   input wire ftd_pi_rd_done;
   input wire [FTD_PI_ENTRY_W-1:0] ftd_pi_rd_data;
   input wire [FTD_PI_FLAGS_W-1:0] ftd_pi_rd_flags;
   input wire ftd_pi_ecc_corr;
   input wire ftd_pi_ecc_uncorr;
-  output reg ftd_csr_pi_load_valid;
-  output reg [FTD_N_W-1:0] ftd_csr_pi_load_index;
-  output reg [FTD_PI_ENTRY_W-1:0] ftd_csr_pi_load_data;
-  output reg ftd_csr_pi_commit;
-  output reg [FTD_PI_INJECT_W-1:0] ftd_csr_pi_inject;
-  output reg ftd_csr_pi_rd_valid;
-  output reg [FTD_N_W-1:0] ftd_csr_pi_rd_index;
-  output wire ftd_csr_profile_valid;
+  output wire ftd_csr_pi_load_valid;
+  output wire [FTD_N_W-1:0] ftd_csr_pi_load_index;
+  output wire [FTD_PI_ENTRY_W-1:0] ftd_csr_pi_load_data;
+  output wire ftd_csr_pi_commit;
+  output wire [FTD_PI_INJECT_W-1:0] ftd_csr_pi_inject;
+  output wire ftd_csr_pi_rd_valid;
+  output wire [FTD_N_W-1:0] ftd_csr_pi_rd_index;
+  output wire [SLOTS-1:0] ftd_csr_slot_valid;
+  output wire ftd_csr_slot_source;
+  output wire ftd_csr_slot_select;
+  output wire [SLOTS*BASE_W-1:0] ftd_csr_pi_base;
   output wire ftd_csr_apply;
-  output wire ftd_csr_accept;
+  output wire ftd_csr_apply_slot;
+  output wire ftd_csr_apply_shared;
+  output wire [SLOTS-1:0] ftd_csr_accept;
   output reg ftd_csr_flush;
   output reg [FTD_FLUSH_IDLE_W-1:0] ftd_csr_flush_idle;
-  output wire [FTD_N_W-1:0] ftd_csr_n;
-  output wire [FTD_LABELS_W-1:0] ftd_csr_labels_a;
-  output wire [FTD_LABELS_W-1:0] ftd_csr_labels_b;
-  output wire [FTD_BM_MASKS_W-1:0] ftd_csr_punct_masks;
-  output wire [FTD_PUNCT_PERIOD_W-1:0] ftd_csr_punct_period;
-  output wire [FTD_OUTS_TAIL-1:0] ftd_csr_tail_mask;
-  output wire [FTD_CW_W-1:0] ftd_csr_cw_len;
-  output wire [FTD_CW_W-1:0] ftd_csr_reg_len;
-  output wire [FTD_CW_W-1:0] ftd_csr_frame_len;
+  output wire [SLOTS*FTD_N_W-1:0] ftd_csr_n;
+  output wire [SLOTS*FTD_LABELS_W-1:0] ftd_csr_labels_a;
+  output wire [SLOTS*FTD_LABELS_W-1:0] ftd_csr_labels_b;
+  output wire [SLOTS*FTD_BM_MASKS_W-1:0] ftd_csr_punct_masks;
+  output wire [SLOTS*FTD_PUNCT_PERIOD_W-1:0] ftd_csr_punct_period;
+  output wire [SLOTS*FTD_OUTS_TAIL-1:0] ftd_csr_tail_mask;
+  output wire [SLOTS*FTD_CW_W-1:0] ftd_csr_cw_len;
+  output wire [SLOTS*FTD_CW_W-1:0] ftd_csr_reg_len;
+  output wire [SLOTS*FTD_CW_W-1:0] ftd_csr_frame_len;
   output wire [FTD_MARKER_MAX-1:0] ftd_csr_marker;
   output wire [FTD_MARKER_LEN_W-1:0] ftd_csr_marker_len;
-  output wire ftd_csr_derand_en;
-  output wire [FTD_LFSR_W-1:0] ftd_csr_derand_taps;
-  output wire [FTD_LFSR_W-1:0] ftd_csr_derand_seed;
-  output wire [FTD_LFSR_LEN_W-1:0] ftd_csr_derand_len;
-  output wire [FTD_KAPPA_W-1:0] ftd_csr_kappa;
-  output wire [FTD_ACQ_W-1:0] ftd_csr_acq_len;
-  output wire [FTD_DEC_STOP_W-1:0] ftd_csr_stop_mode;
-  output wire [FTD_ITER_W-1:0] ftd_csr_iter_max;
-  output wire [FTD_THETA_W-1:0] ftd_csr_theta;
-  output wire ftd_csr_crc_en;
-  output wire ftd_csr_crc_wide;
-  output wire [FTD_CRC_W-1:0] ftd_csr_crc_poly;
-  output wire [FTD_CRC_W-1:0] ftd_csr_crc_init;
+  output wire [SLOTS-1:0] ftd_csr_derand_en;
+  output wire [SLOTS*FTD_LFSR_W-1:0] ftd_csr_derand_taps;
+  output wire [SLOTS*FTD_LFSR_W-1:0] ftd_csr_derand_seed;
+  output wire [SLOTS*FTD_LFSR_LEN_W-1:0] ftd_csr_derand_len;
+  output wire [SLOTS*FTD_KAPPA_W-1:0] ftd_csr_kappa;
+  output wire [SLOTS*FTD_ACQ_W-1:0] ftd_csr_acq_len;
+  output wire [SLOTS*FTD_DEC_STOP_W-1:0] ftd_csr_stop_mode;
+  output wire [SLOTS*FTD_ITER_W-1:0] ftd_csr_iter_max;
+  output wire [SLOTS*FTD_THETA_W-1:0] ftd_csr_theta;
+  output wire [SLOTS-1:0] ftd_csr_crc_en;
+  output wire [SLOTS-1:0] ftd_csr_crc_wide;
+  output wire [SLOTS*FTD_CRC_W-1:0] ftd_csr_crc_poly;
+  output wire [SLOTS*FTD_CRC_W-1:0] ftd_csr_crc_init;
   output wire [FTD_CORR_TABLE_W-1:0] ftd_csr_corr;
   output wire [FTD_CONF_W-1:0] ftd_csr_conf_count;
   output wire [FTD_MISS_W-1:0] ftd_csr_miss_limit;
@@ -248,9 +272,6 @@ module ftd_csr #(
   // Control and status
   wire ctrl_quiesce;
   wire quiesce_pending;
-  reg profile_valid;
-  reg applied_table;
-  reg table_loaded;
   reg [FTD_APPLY_ERR_W-1:0] apply_err;
   reg accept_prev;
   reg idle_prev;
@@ -264,12 +285,38 @@ module ftd_csr #(
   wire apply_done;
   wire [FTD_APPLY_ERR_W-1:0] apply_error;
   wire stats_clear;
+  wire [FTD_CSR_DATA_W-1:0] slot_ctrl_word;
+  wire [FTD_CSR_DATA_W-1:0] slot_status_word;
+
+  // Slots
+  wire [SLOTS-1:0] slot_quiesce;
+  wire [SLOTS-1:0] slot_quiesced;
+  wire [SLOTS-1:0] slot_ready;
+  wire [SLOTS-1:0] slot_loaded;
+  wire [SLOTS-1:0] slot_live;
+  wire [SLOTS-1:0] apply_success;
+  wire [SLOTS-1:0] slot_enabled;
+  wire [SLOTS-1:0] slot_disabled;
+  wire [SLOTS-1:0] region_changed;
+  wire [SLOTS*BASE_W-1:0] shadow_base;
+  wire [SLOTS*FTD_N_W-1:0] shadow_n;
+  wire [SLOTS*BASE_W-1:0] active_base;
+  wire [SLOTS*WORD_W-1:0] active_end;
+  wire shadow_same;
 
   // Permutation table
-  reg [FTD_N_W-1:0] pi_addr;
-  reg [FTD_PI_INJECT_W-1:0] pi_inject;
-  wire pi_addr_in_range;
-  wire pi_word_written;
+  wire table_refused;
+  wire read_refused;
+  wire table_named;
+  wire table_addr_taken;
+  wire table_data_taken;
+  wire table_commit_taken;
+  wire [SLOTS-1:0] table_store_hit;
+  wire table_busy;
+  wire table_done;
+  wire table_reading;
+  wire [FTD_CSR_DATA_W-1:0] pi_addr_word;
+  wire [FTD_CSR_DATA_W-1:0] pi_inject_word;
 
   // Interrupt and statistics
   reg [FTD_IRQ_W-1:0] irq_status;
@@ -294,8 +341,8 @@ module ftd_csr #(
       .s_axil_bvalid(s_axil_bvalid),
       .s_axil_bready(s_axil_bready),
       .s_axil_bresp(s_axil_bresp),
-      .quiesced(quiesced),
-      .pi_addr_in_range(pi_addr_in_range),
+      .table_refused(table_refused),
+      .table_done(table_done),
       .apply_done(apply_done),
       .apply_error(apply_error),
       .write_en(write_en),
@@ -323,39 +370,20 @@ module ftd_csr #(
     end
   end
 
-  // Apply result and table state
+  // Apply result
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apply_err <= APPLY_OK;
-      profile_valid <= 1'b0;
-      applied_table <= 1'b0;
-      table_loaded <= 1'b0;
-    end else begin
-      if (apply_busy && apply_done) begin
-        apply_err <= apply_error;
-        if (apply_error == APPLY_OK) begin
-          profile_valid <= 1'b1;
-          applied_table <= 1'b1;
-        end
-      end
-
-      if (write_en && ((write_addr == FTD_REG_PI_ADDR) || (write_addr == FTD_REG_PI_DATA))) begin
-        table_loaded  <= 1'b0;
-        applied_table <= 1'b0;
-      end else if (write_en && (write_addr == FTD_REG_PI_COMMIT)) begin
-        table_loaded <= 1'b1;
-      end
+    end else if (apply_busy && apply_done) begin
+      apply_err <= apply_error;
     end
   end
-
-  assign ftd_csr_profile_valid = profile_valid && applied_table;
-  assign ftd_csr_accept = applied_table && !ctrl_quiesce;
 
   // Quiesce detection
   // A synchronizer decision is not a frame in flight unless it can be
   // accepted, and accept reaches the descriptor one cycle later.
   assign all_idle = ftd_ring_idle && (&ftd_eng_idle) && ftd_out_idle && !ftd_in_flushing &&
-      (ftd_sync_idle || !(ftd_csr_accept || accept_prev));
+      (ftd_sync_idle || !((|ftd_csr_accept) || accept_prev));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -364,7 +392,7 @@ module ftd_csr #(
       idle_settled <= 1'b1;
       quiesced_prev <= 1'b1;
     end else begin
-      accept_prev <= ftd_csr_accept;
+      accept_prev <= |ftd_csr_accept;
       idle_prev <= all_idle;
       idle_settled <= all_idle && idle_prev;
       quiesced_prev <= quiesced;
@@ -374,42 +402,81 @@ module ftd_csr #(
   // A flush lowers QUIESCED at once, so no apply is judged during one
   assign quiesced = ctrl_quiesce && idle_settled && !ftd_in_flushing;
 
+  // Slot control, acceptance and accounting
+  assign shadow_same = (shadow_base[0+:BASE_W] == shadow_base[BASE_W+:BASE_W]) &&
+      (shadow_n[0+:FTD_N_W] == shadow_n[FTD_N_W+:FTD_N_W]);
+
+  ftd_csr_slots u_slots (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write_en(write_en),
+      .write_addr(write_addr),
+      .write_data(write_data),
+      .ctrl_quiesce(ctrl_quiesce),
+      .ftd_in_flushing(ftd_in_flushing),
+      .ftd_sync_idle(ftd_sync_idle),
+      .ftd_sync_desc_valid(ftd_sync_desc_valid),
+      .ftd_sync_desc_slot(ftd_sync_desc_slot),
+      .ftd_out_frame_left(ftd_out_frame_left),
+      .ftd_out_frame_slot(ftd_out_frame_slot),
+      .ftd_ring_drop_valid(ftd_ring_drop_valid),
+      .ftd_ring_drop_slot(ftd_ring_drop_slot),
+      .apply_success(apply_success),
+      .slot_enabled(slot_enabled),
+      .slot_disabled(slot_disabled),
+      .region_changed(region_changed),
+      .shadow_same(shadow_same),
+      .table_named(table_named),
+      .table_addr_taken(table_addr_taken),
+      .table_data_taken(table_data_taken),
+      .table_commit_taken(table_commit_taken),
+      .table_store_hit(table_store_hit),
+      .slot_source(ftd_csr_slot_source),
+      .slot_select(ftd_csr_slot_select),
+      .quiesce_request(slot_quiesce),
+      .quiesced(slot_quiesced),
+      .valid(ftd_csr_slot_valid),
+      .ready(slot_ready),
+      .table_loaded(slot_loaded),
+      .accept(ftd_csr_accept),
+      .live(slot_live)
+  );
+
+  assign ftd_csr_pi_base = shadow_base;
+
   // Permutation table port
-  assign pi_addr_in_range = pi_addr < PI_END;
-  assign pi_word_written = write_en && (((write_addr == FTD_REG_PI_DATA) &&
-      (pi_addr[FTD_PI_SLOT_W-1:0] == SLOT_LAST)) || (write_addr == FTD_REG_PI_COMMIT));
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pi_addr <= {FTD_N_W{1'b0}};
-      pi_inject <= {FTD_PI_INJECT_W{1'b0}};
-      ftd_csr_pi_load_valid <= 1'b0;
-      ftd_csr_pi_commit <= 1'b0;
-      ftd_csr_pi_inject <= {FTD_PI_INJECT_W{1'b0}};
-    end else begin
-      if (write_en && (write_addr == FTD_REG_PI_ADDR)) pi_addr <= write_data[FTD_N_W-1:0];
-      if (write_en && (write_addr == FTD_REG_PI_DATA)) pi_addr <= pi_addr + 1'b1;
-
-      // Clear the injection when its word is written
-      // The copy on the port lags a cycle, so that word still sees it.
-      if (write_en && (write_addr == FTD_REG_PI_INJECT)) begin
-        pi_inject <= write_data[FTD_PI_INJECT_W-1:0] & FTD_PI_INJECT_MASK[FTD_PI_INJECT_W-1:0];
-      end else if (pi_word_written) begin
-        pi_inject <= {FTD_PI_INJECT_W{1'b0}};
-      end
-      ftd_csr_pi_inject <= pi_inject;
-
-      ftd_csr_pi_load_valid <= write_en && (write_addr == FTD_REG_PI_DATA);
-      ftd_csr_pi_commit <= write_en && (write_addr == FTD_REG_PI_COMMIT);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (write_en && (write_addr == FTD_REG_PI_DATA)) begin
-      ftd_csr_pi_load_index <= pi_addr;
-      ftd_csr_pi_load_data  <= write_data[FTD_PI_ENTRY_W-1:0];
-    end
-  end
+  ftd_csr_table u_table (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write_en(write_en),
+      .write_addr(write_addr),
+      .write_data(write_data),
+      .shadow_base(shadow_base),
+      .active_base(active_base),
+      .active_end(active_end),
+      .live(slot_live),
+      .write_refused(table_refused),
+      .read_refused(read_refused),
+      .table_named(table_named),
+      .table_addr_taken(table_addr_taken),
+      .table_data_taken(table_data_taken),
+      .table_commit_taken(table_commit_taken),
+      .table_store_hit(table_store_hit),
+      .table_busy(table_busy),
+      .table_done(table_done),
+      .table_start(table_start),
+      .table_reading(table_reading),
+      .pi_addr_word(pi_addr_word),
+      .pi_inject_word(pi_inject_word),
+      .ftd_pi_load_done(ftd_pi_load_done),
+      .ftd_csr_pi_load_valid(ftd_csr_pi_load_valid),
+      .ftd_csr_pi_load_index(ftd_csr_pi_load_index),
+      .ftd_csr_pi_load_data(ftd_csr_pi_load_data),
+      .ftd_csr_pi_commit(ftd_csr_pi_commit),
+      .ftd_csr_pi_inject(ftd_csr_pi_inject),
+      .ftd_csr_pi_rd_valid(ftd_csr_pi_rd_valid),
+      .ftd_csr_pi_rd_index(ftd_csr_pi_rd_index)
+  );
 
   // Interrupt
   assign irq_events[FTD_IRQ_FRAME] = ftd_out_frame_left;
@@ -454,6 +521,7 @@ module ftd_csr #(
       .ftd_sync_loss(ftd_sync_loss),
       .ftd_sync_miss(ftd_sync_miss),
       .ftd_sync_slip(ftd_sync_slip),
+      .ftd_sync_refused(ftd_sync_refused),
       .counters(counters)
   );
 
@@ -468,11 +536,25 @@ module ftd_csr #(
       .read_data(profile_word),
       .read_hit(profile_hit),
       .apply_start(apply_start),
-      .quiesced(quiesced),
-      .table_loaded(table_loaded),
+      .apply_slot(write_data[FTD_CTRL_APPLY_SLOT]),
+      .ctrl_quiesce(ctrl_quiesce),
+      .quiesced_all(quiesced),
+      .quiesced(slot_quiesced),
+      .table_loaded(slot_loaded),
+      .slot_valid(ftd_csr_slot_valid),
       .apply_done(apply_done),
       .apply_error(apply_error),
+      .apply_success(apply_success),
+      .slot_enabled(slot_enabled),
+      .slot_disabled(slot_disabled),
+      .region_changed(region_changed),
+      .shadow_base(shadow_base),
+      .shadow_n(shadow_n),
+      .active_base(active_base),
+      .active_end(active_end),
       .ftd_csr_apply(ftd_csr_apply),
+      .ftd_csr_apply_slot(ftd_csr_apply_slot),
+      .ftd_csr_apply_shared(ftd_csr_apply_shared),
       .ftd_csr_n(ftd_csr_n),
       .ftd_csr_labels_a(ftd_csr_labels_a),
       .ftd_csr_labels_b(ftd_csr_labels_b),
@@ -527,16 +609,37 @@ module ftd_csr #(
     ftd_sync_state,
     apply_err,
     1'b0,
-    table_loaded,
-    profile_valid,
+    slot_loaded[0],
+    ftd_csr_slot_valid[0],
     quiesced
+  };
+
+  assign slot_ctrl_word = {
+    {(FTD_CSR_DATA_W - FTD_SLOT_CTRL_QUIESCE_LSB - SLOTS) {1'b0}},
+    slot_quiesce,
+    {(FTD_SLOT_CTRL_QUIESCE_LSB - FTD_SLOT_CTRL_SELECT - 1) {1'b0}},
+    ftd_csr_slot_select,
+    ftd_csr_slot_source
+  };
+
+  assign slot_status_word = {
+    {(FTD_CSR_DATA_W - FTD_SLOT_STATUS_READY_LSB - SLOTS) {1'b0}},
+    slot_ready,
+    {(FTD_SLOT_STATUS_READY_LSB - FTD_SLOT_STATUS_TABLE_LOADED_LSB - SLOTS) {1'b0}},
+    slot_loaded,
+    {(FTD_SLOT_STATUS_TABLE_LOADED_LSB - FTD_SLOT_STATUS_VALID_LSB - SLOTS) {1'b0}},
+    ftd_csr_slot_valid,
+    {(FTD_SLOT_STATUS_VALID_LSB - FTD_SLOT_STATUS_QUIESCED_LSB - SLOTS) {1'b0}},
+    slot_quiesced
   };
 
   // Select the read data
   // Reads wait while an apply runs, so a read taken with the apply write
   // returns the result of the apply.
-  assign read_stall = apply_busy || quiesce_pending;
-  assign table_read = (read_addr == FTD_REG_PI_DATA) && quiesced && pi_addr_in_range;
+  // A table read also waits for a table store taken before it.
+  assign read_stall = apply_busy || quiesce_pending ||
+      ((read_addr == FTD_REG_PI_DATA) && (table_busy || table_data_taken || table_commit_taken));
+  assign table_read = (read_addr == FTD_REG_PI_DATA) && !read_refused;
 
   always @(*) begin
     read_word = {FTD_CSR_DATA_W{1'b0}};
@@ -553,10 +656,12 @@ module ftd_csr #(
       FTD_REG_OUT_SEQ: read_word = ftd_out_seq;
       FTD_REG_SYMBOLS: read_word = ftd_in_symbols;
       FTD_REG_FLUSH_IDLE: read_word[FTD_FLUSH_IDLE_W-1:0] = ftd_csr_flush_idle;
-      FTD_REG_PI_ADDR: read_word[FTD_N_W-1:0] = pi_addr;
+      FTD_REG_SLOT_CTRL: read_word = slot_ctrl_word;
+      FTD_REG_SLOT_STATUS: read_word = slot_status_word;
+      FTD_REG_PI_ADDR: read_word = pi_addr_word;
       FTD_REG_PI_DATA: read_hit = 1'b0;
       FTD_REG_PI_COMMIT: read_word = {FTD_CSR_DATA_W{1'b0}};
-      FTD_REG_PI_INJECT: read_word[FTD_PI_INJECT_W-1:0] = pi_inject;
+      FTD_REG_PI_INJECT: read_word = pi_inject_word;
       default: begin
         if (stat_hit) begin
           read_word = stat_word;
@@ -569,23 +674,10 @@ module ftd_csr #(
   end
 
   // Select the counter
-  assign stat_hit = (read_addr >= FTD_REG_STAT_FRAMES) && (read_addr <= FTD_REG_STAT_ITERATIONS) &&
+  assign stat_hit = (read_addr >= FTD_REG_STAT_FRAMES) && (read_addr <= FTD_REG_STAT_REFUSED) &&
       (read_addr[1:0] == 2'b00);
   assign stat_index = read_addr[2+:STAT_INDEX_W] - STAT_FIRST;
   assign stat_word = counters[stat_index*FTD_STAT_W+:FTD_STAT_W];
-
-  // Read the table word at the entry index
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ftd_csr_pi_rd_valid <= 1'b0;
-    end else begin
-      ftd_csr_pi_rd_valid <= table_start;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (table_start) ftd_csr_pi_rd_index <= pi_addr;
-  end
 
   assign table_word = {
     ftd_pi_rd_flags[FTD_PI_FLAG_UNCORR],
@@ -611,6 +703,7 @@ module ftd_csr #(
       .read_stall(read_stall),
       .table_read(table_read),
       .table_start(table_start),
+      .table_reading(table_reading),
       .table_word(table_word),
       .ftd_pi_rd_done(ftd_pi_rd_done)
   );

@@ -4,6 +4,8 @@ module ftd_csr_apply (
     clk,
     rst_n,
     start,
+    shared,
+    disabling,
     quiesced,
     table_loaded,
     n,
@@ -25,18 +27,24 @@ module ftd_csr_apply (
     crc_poly_high,
     crc_init_high,
     gain_avg,
+    base,
+    other_valid,
+    other_base,
+    other_end,
+    other_n,
     done,
     error,
     reg_len,
-    cw_len,
-    frame_len
+    cw_len
 );
 
   `include "ftd_defs.vh"
   `include "ftd_eng_defs.vh"
   `include "ftd_regs.vh"
 
-  localparam integer CHECKS = 12;
+  localparam integer CHECKS = 13;
+  localparam integer BASE_W = FTD_PROF_SLOT_BASE_W;
+  localparam integer WORD_W = BASE_W + 1;
   localparam integer PERIOD_W = FTD_PUNCT_PERIOD_W + 1;
   localparam integer PHASE_COUNT_W = 3;
   localparam integer PERIOD_SUM_W = 5;
@@ -50,8 +58,7 @@ module ftd_csr_apply (
   localparam [STATE_W-1:0] S_DIVIDE = 3'd2;
   localparam [STATE_W-1:0] S_SUM = 3'd3;
   localparam [STATE_W-1:0] S_CODEWORD = 3'd4;
-  localparam [STATE_W-1:0] S_FRAME = 3'd5;
-  localparam [STATE_W-1:0] S_FINISH = 3'd6;
+  localparam [STATE_W-1:0] S_FINISH = 3'd5;
 
   localparam [FTD_N_W-1:0] N_LOW = FTD_N_MIN[FTD_N_W-1:0];
   localparam [FTD_N_W-1:0] N_HIGH = FTD_N_MAX[FTD_N_W-1:0];
@@ -62,12 +69,15 @@ module ftd_csr_apply (
   localparam [FTD_GAIN_AVG_W-1:0] AVG_HIGH = FTD_GAIN_AVG_MAX[FTD_GAIN_AVG_W-1:0];
   localparam [FTD_CONF_W-1:0] CONF_HIGH = FTD_CONF_MAX[FTD_CONF_W-1:0];
   localparam [FTD_LFSR_LEN_W-1:0] DERAND_HIGH = FTD_LFSR_W[FTD_LFSR_LEN_W-1:0];
+  localparam [WORD_W-1:0] WORDS_IN_RAM = FTD_PI_WORDS[WORD_W-1:0];
   localparam integer TOP_BIT_INT = FTD_N_W - 1;
   localparam [BIT_INDEX_W-1:0] TOP_BIT = TOP_BIT_INT[BIT_INDEX_W-1:0];
 
   input wire clk;
   input wire rst_n;
   input wire start;
+  input wire shared;
+  input wire disabling;
   input wire quiesced;
   input wire table_loaded;
   input wire [FTD_N_W-1:0] n;
@@ -89,15 +99,20 @@ module ftd_csr_apply (
   input wire [CRC_HIGH_W-1:0] crc_poly_high;
   input wire [CRC_HIGH_W-1:0] crc_init_high;
   input wire [FTD_GAIN_AVG_W-1:0] gain_avg;
+  input wire [BASE_W-1:0] base;
+  input wire other_valid;
+  input wire [BASE_W-1:0] other_base;
+  input wire [WORD_W-1:0] other_end;
+  input wire [FTD_N_W-1:0] other_n;
   output wire done;
   output reg [FTD_APPLY_ERR_W-1:0] error;
   output reg [FTD_CW_W-1:0] reg_len;
   output reg [FTD_CW_W-1:0] cw_len;
-  output reg [FTD_CW_W-1:0] frame_len;
 
   reg [STATE_W-1:0] state;
   reg [CHECKS:1] failed;
   reg [FTD_APPLY_ERR_W-1:0] first_failed;
+  reg [CHECKS:1] checked;
   wire [FTD_CORR_ENTRIES-1:0] corr_oversize;
   integer check;
 
@@ -116,6 +131,20 @@ module ftd_csr_apply (
   wire [PERIOD_W-1:0] remainder_shifted;
   wire take;
   reg [FTD_CW_W-1:0] product;
+
+  // Region of the slot against the RAM and the other slot
+  wire [WORD_W-1:0] region_words;
+  wire [WORD_W-1:0] region_end;
+  wire region_past;
+  wire region_overlap;
+  wire region_same;
+
+  assign region_words = {1'b0, n[FTD_N_W-1:FTD_PI_SLOT_W]} +
+      {{(WORD_W - 1) {1'b0}}, |n[FTD_PI_SLOT_W-1:0]};
+  assign region_end = {1'b0, base} + region_words;
+  assign region_past = region_end > WORDS_IN_RAM;
+  assign region_overlap = ({1'b0, base} < other_end) && ({1'b0, other_base} < region_end);
+  assign region_same = (base == other_base) && (n == other_n);
 
   // Flag correction entries over four bits
   genvar corr_entry;
@@ -176,16 +205,35 @@ module ftd_csr_apply (
       failed[FTD_APPLY_BAD_CRC] <= !crc_wide &&
           ((crc_poly_high != {CRC_HIGH_W{1'b0}}) || (crc_init_high != {CRC_HIGH_W{1'b0}}));
       failed[FTD_APPLY_BAD_GAIN] <= gain_avg > AVG_HIGH;
+      failed[FTD_APPLY_BAD_REGION] <= region_past || (other_valid && region_overlap && !region_same);
       period_sum_q <= period_sum;
     end
   end
 
 
+  // Select the checks this apply runs
+  // A disabling apply runs the quiesce check alone, and the shared
+  // registers are judged only when the apply takes them.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checked <= {CHECKS{1'b1}};
+    end else if (start) begin
+      checked <= {CHECKS{!disabling}};
+      checked[FTD_APPLY_NOT_QUIESCED] <= 1'b1;
+      if (!shared) begin
+        checked[FTD_APPLY_BAD_MARKER] <= 1'b0;
+        checked[FTD_APPLY_BAD_CORR] <= 1'b0;
+        checked[FTD_APPLY_BAD_SYNC] <= 1'b0;
+        checked[FTD_APPLY_BAD_GAIN] <= 1'b0;
+      end
+    end
+  end
+
   // Report the lowest failed check
   always @(*) begin
     first_failed = FTD_APPLY_OK[FTD_APPLY_ERR_W-1:0];
     for (check = CHECKS; check >= 1; check = check - 1) begin
-      if (failed[check]) begin
+      if (failed[check] && checked[check]) begin
         first_failed = check[FTD_APPLY_ERR_W-1:0];
       end
     end
@@ -205,7 +253,6 @@ module ftd_csr_apply (
       product <= {FTD_CW_W{1'b0}};
       reg_len <= {FTD_CW_W{1'b0}};
       cw_len <= {FTD_CW_W{1'b0}};
-      frame_len <= {FTD_CW_W{1'b0}};
     end else begin
       case (state)
         S_IDLE: begin
@@ -217,7 +264,7 @@ module ftd_csr_apply (
           bit_index <= TOP_BIT;
           remainder <= {FTD_PUNCT_PERIOD_W{1'b0}};
           product <= {FTD_CW_W{1'b0}};
-          state <= (failed != {CHECKS{1'b0}}) ? S_FINISH : S_DIVIDE;
+          state <= ((failed & checked) != {CHECKS{1'b0}}) ? S_FINISH : S_DIVIDE;
         end
 
         S_DIVIDE: begin
@@ -236,12 +283,7 @@ module ftd_csr_apply (
 
         S_CODEWORD: begin
           cw_len <= reg_len + {{(FTD_CW_W - PHASE_COUNT_W - 3) {1'b0}}, tail_count, 2'b00};
-          state  <= S_FRAME;
-        end
-
-        S_FRAME: begin
-          frame_len <= cw_len + {{(FTD_CW_W - FTD_MARKER_LEN_W) {1'b0}}, marker_len};
-          state <= S_FINISH;
+          state  <= S_FINISH;
         end
 
         default: begin

@@ -16,6 +16,7 @@ module ftd_csr_read (
     read_stall,
     table_read,
     table_start,
+    table_reading,
     table_word,
     ftd_pi_rd_done
 );
@@ -48,6 +49,7 @@ module ftd_csr_read (
   input wire read_stall;
   input wire table_read;
   output wire table_start;
+  output wire table_reading;
   input wire [FTD_CSR_DATA_W-1:0] table_word;
   input wire ftd_pi_rd_done;
 
@@ -103,5 +105,6 @@ module ftd_csr_read (
 
   assign s_axil_arready = rst_n && (read_state == R_IDLE);
   assign s_axil_rvalid  = read_state == R_RESP;
+  assign table_reading  = read_state == R_TABLE;
 
 endmodule

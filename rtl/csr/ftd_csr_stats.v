@@ -15,6 +15,7 @@ module ftd_csr_stats (
     ftd_sync_loss,
     ftd_sync_miss,
     ftd_sync_slip,
+    ftd_sync_refused,
     counters
 );
 
@@ -36,6 +37,7 @@ module ftd_csr_stats (
   input wire ftd_sync_loss;
   input wire ftd_sync_miss;
   input wire ftd_sync_slip;
+  input wire ftd_sync_refused;
   output wire [FTD_STATS*FTD_STAT_W-1:0] counters;
 
   wire [FTD_STAT_W-1:0] step[0:FTD_STATS-1];
@@ -53,6 +55,7 @@ module ftd_csr_stats (
   assign step[FTD_STAT_SLIPS] = {{(FTD_STAT_W - 1) {1'b0}}, ftd_sync_slip};
   assign step[FTD_STAT_ITERATIONS] = ftd_out_frame_left ?
       {{(FTD_STAT_W - FTD_ITER_W) {1'b0}}, ftd_out_frame_iter} : {FTD_STAT_W{1'b0}};
+  assign step[FTD_STAT_REFUSED] = {{(FTD_STAT_W - 1) {1'b0}}, ftd_sync_refused};
 
   // Count, with a clear that wins over an event in the same cycle
   genvar index;

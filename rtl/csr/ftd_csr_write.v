@@ -13,8 +13,8 @@ module ftd_csr_write (
     s_axil_bvalid,
     s_axil_bready,
     s_axil_bresp,
-    quiesced,
-    pi_addr_in_range,
+    table_refused,
+    table_done,
     apply_done,
     apply_error,
     write_en,
@@ -39,7 +39,8 @@ module ftd_csr_write (
   // Write channel states
   localparam [STATE_W-1:0] W_IDLE = 2'd0;
   localparam [STATE_W-1:0] W_APPLY = 2'd1;
-  localparam [STATE_W-1:0] W_RESP = 2'd2;
+  localparam [STATE_W-1:0] W_TABLE = 2'd2;
+  localparam [STATE_W-1:0] W_RESP = 2'd3;
 
   input wire clk;
   input wire rst_n;
@@ -53,8 +54,8 @@ module ftd_csr_write (
   output wire s_axil_bvalid;
   input wire s_axil_bready;
   output reg [FTD_CSR_RESP_W-1:0] s_axil_bresp;
-  input wire quiesced;
-  input wire pi_addr_in_range;
+  input wire table_refused;
+  input wire table_done;
   input wire apply_done;
   input wire [FTD_APPLY_ERR_W-1:0] apply_error;
   output wire write_en;
@@ -80,7 +81,7 @@ module ftd_csr_write (
   wire write_whole;
   wire write_mapped;
   wire write_refused;
-  wire table_write;
+  wire table_store;
 
   // Accept one write at a time
   // The readies are gated by the reset itself, so they are low in reset and
@@ -117,16 +118,14 @@ module ftd_csr_write (
   // Decode the write
   assign write_whole = write_strb == STRB_ALL;
   assign write_mapped = mapped(write_addr);
-  assign table_write = (write_addr == FTD_REG_PI_ADDR) || (write_addr == FTD_REG_PI_DATA) ||
-      (write_addr == FTD_REG_PI_COMMIT);
-  assign write_refused = !write_whole || !write_mapped || (table_write && !quiesced) ||
-      ((write_addr == FTD_REG_PI_DATA) && !pi_addr_in_range);
+  assign table_store = (write_addr == FTD_REG_PI_DATA) || (write_addr == FTD_REG_PI_COMMIT);
+  assign write_refused = !write_whole || !write_mapped || table_refused;
   assign write_en = write_fire && !write_refused;
 
   assign apply_start = write_en && (write_addr == FTD_REG_CTRL) && write_data[FTD_CTRL_APPLY];
   assign stats_clear = write_en && (write_addr == FTD_REG_CTRL) && write_data[FTD_CTRL_STATS_CLEAR];
 
-  // Answer at once, or after the apply has finished
+  // Answer at once, after the apply, or once the table port has the store
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_state  <= W_IDLE;
@@ -135,7 +134,13 @@ module ftd_csr_write (
       case (write_state)
         W_IDLE: begin
           if (write_fire) begin
-            write_state  <= apply_start ? W_APPLY : W_RESP;
+            if (apply_start) begin
+              write_state <= W_APPLY;
+            end else if (write_en && table_store) begin
+              write_state <= W_TABLE;
+            end else begin
+              write_state <= W_RESP;
+            end
             s_axil_bresp <= write_refused ? RESP_SLVERR : RESP_OKAY;
           end
         end
@@ -145,6 +150,10 @@ module ftd_csr_write (
             write_state  <= W_RESP;
             s_axil_bresp <= (apply_error == APPLY_OK) ? RESP_OKAY : RESP_SLVERR;
           end
+        end
+
+        W_TABLE: begin
+          if (table_done) write_state <= W_RESP;
         end
 
         default: begin
@@ -178,10 +187,13 @@ module ftd_csr_write (
   function mapped;
     input [FTD_CSR_ADDR_W-1:0] address;
     begin
-      mapped = (address[1:0] == 2'b00) && ((address <= FTD_REG_FLUSH_IDLE) ||
-          ((address >= FTD_REG_PROF_N) && (address <= FTD_REG_PROF_BUDGET3)) ||
+      mapped = (address[1:0] == 2'b00) && ((address <= FTD_REG_SLOT_STATUS) ||
+          ((address >= FTD_REG_PROF_N) && (address <= FTD_REG_PROF_SLOT)) ||
           ((address >= FTD_REG_PI_ADDR) && (address <= FTD_REG_PI_INJECT)) ||
-          ((address >= FTD_REG_STAT_FRAMES) && (address <= FTD_REG_STAT_ITERATIONS)));
+          ((address >= FTD_REG_STAT_FRAMES) && (address <= FTD_REG_STAT_REFUSED)) ||
+          ((address >= FTD_REG_PROF1_N) && (address <= FTD_REG_PROF1_PUNCT_CFG)) ||
+          ((address >= FTD_REG_PROF1_DERAND_TAPS) && (address <= FTD_REG_PROF1_CRC_INIT)) ||
+          (address == FTD_REG_PROF1_SLOT));
     end
   endfunction
 

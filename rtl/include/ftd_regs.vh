@@ -249,7 +249,7 @@ localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_STAT_ITERATIONS = 12'h164;
 localparam [FTD_CSR_ADDR_W-1:0] FTD_REG_STAT_REFUSED = 12'h168;
 
 // Counter numbers, in address order
-localparam integer FTD_STATS = 10;
+localparam integer FTD_STATS = 11;
 localparam integer FTD_STAT_W = 32;
 localparam integer FTD_STAT_FRAMES = 0;
 localparam integer FTD_STAT_DROPPED = 1;

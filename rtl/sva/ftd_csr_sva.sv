@@ -25,17 +25,29 @@ module ftd_csr_sva #(
     input logic irq,
     input logic quiesced,
     input logic ctrl_quiesce,
+    input logic [1:0] slot_quiesce,
+    input logic [1:0] slot_quiesced,
+    input logic [1:0] slot_live,
+    input logic [1:0] slot_valid,
+    input logic [21:0] active_base,
+    input logic [23:0] active_end,
+    input logic [13:0] in_flight_all,
+    input logic table_store_taken,
+    input logic [1:0] table_store_hit,
+    input logic [11:0] staged_word,
     input logic ftd_csr_apply,
-    input logic ftd_csr_accept,
+    input logic ftd_csr_apply_slot,
+    input logic ftd_csr_apply_shared,
+    input logic [1:0] ftd_csr_accept,
     input logic ftd_csr_flush,
     input logic ftd_in_flushing,
-    input logic ftd_csr_profile_valid,
     input logic [PROFILE_W-1:0] profile,
     input logic ftd_csr_pi_load_valid,
     input logic [13:0] ftd_csr_pi_load_index,
     input logic ftd_csr_pi_commit,
     input logic ftd_csr_pi_rd_valid,
     input logic [13:0] ftd_csr_pi_rd_index,
+    input logic ftd_pi_load_done,
     input logic ftd_pi_rd_done
 );
 
@@ -54,6 +66,11 @@ module ftd_csr_sva #(
   logic w_open;
   logic ar_open;
   logic table_open;
+  logic load_open;
+  logic [1:0] slot_quiesced_prev;
+  logic handing;
+  logic [11:0] handed_word;
+  logic [1:0] handed_hit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -61,7 +78,10 @@ module ftd_csr_sva #(
       w_open <= 1'b0;
       ar_open <= 1'b0;
       table_open <= 1'b0;
+      load_open <= 1'b0;
+      slot_quiesced_prev <= 2'b00;
     end else begin
+      slot_quiesced_prev <= slot_quiesced;
       if (s_axil_awvalid && s_axil_awready) aw_open <= 1'b1;
       else if (s_axil_bvalid && s_axil_bready) aw_open <= 1'b0;
       if (s_axil_wvalid && s_axil_wready) w_open <= 1'b1;
@@ -70,6 +90,7 @@ module ftd_csr_sva #(
       else if (s_axil_rvalid && s_axil_rready) ar_open <= 1'b0;
       if (ftd_csr_pi_rd_valid) table_open <= 1'b1;
       else if (ftd_pi_rd_done) table_open <= 1'b0;
+      load_open <= (load_open || handing) && !ftd_pi_load_done;
     end
   end
 
@@ -134,32 +155,56 @@ module ftd_csr_sva #(
   a_flush_request_known :
   assert property (!$isunknown(ftd_csr_flush));
 
-  // The profile changes only at an apply, while quiesced
+  // The profile changes only at an apply of a quiesced slot
   a_profile_stable :
-  assert property (!$stable(profile) |-> $past(quiesced) && ftd_csr_apply);
+  assert property (!$stable(profile) |-> slot_quiesced_prev[ftd_csr_apply_slot] && ftd_csr_apply);
 
   a_apply_quiesced :
-  assert property (ftd_csr_apply |-> quiesced);
+  assert property (ftd_csr_apply |-> slot_quiesced[ftd_csr_apply_slot]);
+
+  a_apply_shared_quiesced :
+  assert property (ftd_csr_apply_shared |-> ftd_csr_apply && (&slot_quiesced));
 
   a_apply_answered :
   assert property (ftd_csr_apply |-> s_axil_bvalid && s_axil_bresp == RESP_OKAY && $rose(
       s_axil_bvalid
   ));
 
-  a_accept_not_quiescing :
-  assert property (ftd_csr_accept |-> !ctrl_quiesce && ftd_csr_profile_valid);
+  for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+    a_accept_not_quiescing :
+    assert property (ftd_csr_accept[slot] |-> !ctrl_quiesce && !slot_quiesce[slot] && slot_valid[slot]);
+  end
 
-  // Table traffic only while quiesced, inside the RAM and one read at a time
-  a_load_quiesced :
-  assert property (ftd_csr_pi_load_valid || ftd_csr_pi_commit |-> $past(quiesced));
+  // Find the slots whose active region holds the word handed to the port
+  assign handing = ftd_csr_pi_load_valid || ftd_csr_pi_commit;
+  assign handed_word = ftd_csr_pi_commit ? staged_word : {1'b0, ftd_csr_pi_load_index[13:3]};
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_region
+    assign handed_hit[slot] = ({1'b0, active_base[slot*11+:11]} <= handed_word) &&
+        (handed_word < active_end[slot*12+:12]);
+  end
+
+  // No store into the region of a slot that is not quiesced
+  a_store_outside_live :
+  assert property (table_store_taken |-> (table_store_hit & slot_live) == 2'b00);
+
+  a_handed_outside_used :
+  assert property (handing |-> !(handed_hit[0] && (ftd_csr_accept[0] || in_flight_all[6:0] != '0)) &&
+                   !(handed_hit[1] && (ftd_csr_accept[1] || in_flight_all[13:7] != '0)));
+
+  // One table access at the port at a time
+  a_one_table_access :
+  assert property (handing || ftd_csr_pi_rd_valid |-> !load_open && !table_open &&
+                   !(ftd_csr_pi_load_valid && ftd_csr_pi_commit) && !(handing && ftd_csr_pi_rd_valid));
+
+  a_load_done_expected :
+  assert property (ftd_pi_load_done |-> load_open || handing);
 
   a_load_in_range :
   assert property (ftd_csr_pi_load_valid |-> int'(ftd_csr_pi_load_index) < PI_ENTRIES);
 
-  a_table_read_quiesced :
-  assert property (ftd_csr_pi_rd_valid |-> $past(
-      quiesced
-  ) && int'(ftd_csr_pi_rd_index) < PI_ENTRIES && !table_open);
+  a_table_read_in_range :
+  assert property (ftd_csr_pi_rd_valid |-> int'(ftd_csr_pi_rd_index) < PI_ENTRIES && !table_open);
 
   a_table_read_done :
   assert property (ftd_pi_rd_done |-> table_open);
@@ -245,11 +290,22 @@ bind ftd_csr ftd_csr_sva #(
     .irq(irq),
     .quiesced(quiesced),
     .ctrl_quiesce(ctrl_quiesce),
+    .slot_quiesce(slot_quiesce),
+    .slot_quiesced(slot_quiesced),
+    .slot_live(slot_live),
+    .slot_valid(ftd_csr_slot_valid),
+    .active_base(active_base),
+    .active_end(active_end),
+    .in_flight_all(u_slots.in_flight_all),
+    .table_store_taken(table_data_taken || table_commit_taken),
+    .table_store_hit(table_store_hit),
+    .staged_word(u_table.staged_word),
     .ftd_csr_apply(ftd_csr_apply),
+    .ftd_csr_apply_slot(ftd_csr_apply_slot),
+    .ftd_csr_apply_shared(ftd_csr_apply_shared),
     .ftd_csr_accept(ftd_csr_accept),
     .ftd_csr_flush(ftd_csr_flush),
     .ftd_in_flushing(ftd_in_flushing),
-    .ftd_csr_profile_valid(ftd_csr_profile_valid),
     .profile({
       ftd_csr_n,
       ftd_csr_labels_a,
@@ -290,5 +346,6 @@ bind ftd_csr ftd_csr_sva #(
     .ftd_csr_pi_commit(ftd_csr_pi_commit),
     .ftd_csr_pi_rd_valid(ftd_csr_pi_rd_valid),
     .ftd_csr_pi_rd_index(ftd_csr_pi_rd_index),
+    .ftd_pi_load_done(ftd_pi_load_done),
     .ftd_pi_rd_done(ftd_pi_rd_done)
 );

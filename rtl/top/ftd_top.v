@@ -84,35 +84,41 @@ module ftd_top #(
   wire core_rst_n;
 
   // Profile bus
-  wire ftd_csr_profile_valid;
+  wire [FTD_SLOTS-1:0] ftd_csr_slot_valid;
+  wire ftd_csr_slot_source;
+  wire ftd_csr_slot_select;
+  wire [FTD_SLOTS*FTD_PROF_SLOT_BASE_W-1:0] ftd_csr_pi_base;
   wire ftd_csr_apply;
-  wire ftd_csr_accept;
+  wire ftd_csr_apply_slot;
+  wire ftd_csr_apply_shared;
+  wire [FTD_SLOTS-1:0] ftd_csr_accept;
+  wire ftd_pi_load_done;
   wire ftd_csr_flush;
   wire [FTD_FLUSH_IDLE_W-1:0] ftd_csr_flush_idle;
-  wire [FTD_N_W-1:0] ftd_csr_n;
-  wire [FTD_LABELS_W-1:0] ftd_csr_labels_a;
-  wire [FTD_LABELS_W-1:0] ftd_csr_labels_b;
-  wire [FTD_BM_MASKS_W-1:0] ftd_csr_punct_masks;
-  wire [FTD_BM_PERIOD_W-1:0] ftd_csr_punct_period;
-  wire [FTD_OUTS_TAIL-1:0] ftd_csr_tail_mask;
-  wire [FTD_CW_W-1:0] ftd_csr_cw_len;
-  wire [FTD_CW_W-1:0] ftd_csr_reg_len;
-  wire [FTD_CW_W-1:0] ftd_csr_frame_len;
+  wire [FTD_SLOTS*FTD_N_W-1:0] ftd_csr_n;
+  wire [FTD_SLOTS*FTD_LABELS_W-1:0] ftd_csr_labels_a;
+  wire [FTD_SLOTS*FTD_LABELS_W-1:0] ftd_csr_labels_b;
+  wire [FTD_SLOTS*FTD_BM_MASKS_W-1:0] ftd_csr_punct_masks;
+  wire [FTD_SLOTS*FTD_BM_PERIOD_W-1:0] ftd_csr_punct_period;
+  wire [FTD_SLOTS*FTD_OUTS_TAIL-1:0] ftd_csr_tail_mask;
+  wire [FTD_SLOTS*FTD_CW_W-1:0] ftd_csr_cw_len;
+  wire [FTD_SLOTS*FTD_CW_W-1:0] ftd_csr_reg_len;
+  wire [FTD_SLOTS*FTD_CW_W-1:0] ftd_csr_frame_len;
   wire [FTD_MARKER_MAX-1:0] ftd_csr_marker;
   wire [FTD_MARKER_LEN_W-1:0] ftd_csr_marker_len;
-  wire ftd_csr_derand_en;
-  wire [FTD_LFSR_W-1:0] ftd_csr_derand_taps;
-  wire [FTD_LFSR_W-1:0] ftd_csr_derand_seed;
-  wire [FTD_LFSR_LEN_W-1:0] ftd_csr_derand_len;
-  wire [FTD_KAPPA_W-1:0] ftd_csr_kappa;
-  wire [FTD_ACQ_W-1:0] ftd_csr_acq_len;
-  wire [FTD_DEC_STOP_W-1:0] ftd_csr_stop_mode;
-  wire [FTD_ITER_W-1:0] ftd_csr_iter_max;
-  wire [FTD_THETA_W-1:0] ftd_csr_theta;
-  wire ftd_csr_crc_en;
-  wire ftd_csr_crc_wide;
-  wire [FTD_CRC_W-1:0] ftd_csr_crc_poly;
-  wire [FTD_CRC_W-1:0] ftd_csr_crc_init;
+  wire [FTD_SLOTS-1:0] ftd_csr_derand_en;
+  wire [FTD_SLOTS*FTD_LFSR_W-1:0] ftd_csr_derand_taps;
+  wire [FTD_SLOTS*FTD_LFSR_W-1:0] ftd_csr_derand_seed;
+  wire [FTD_SLOTS*FTD_LFSR_LEN_W-1:0] ftd_csr_derand_len;
+  wire [FTD_SLOTS*FTD_KAPPA_W-1:0] ftd_csr_kappa;
+  wire [FTD_SLOTS*FTD_ACQ_W-1:0] ftd_csr_acq_len;
+  wire [FTD_SLOTS*FTD_DEC_STOP_W-1:0] ftd_csr_stop_mode;
+  wire [FTD_SLOTS*FTD_ITER_W-1:0] ftd_csr_iter_max;
+  wire [FTD_SLOTS*FTD_THETA_W-1:0] ftd_csr_theta;
+  wire [FTD_SLOTS-1:0] ftd_csr_crc_en;
+  wire [FTD_SLOTS-1:0] ftd_csr_crc_wide;
+  wire [FTD_SLOTS*FTD_CRC_W-1:0] ftd_csr_crc_poly;
+  wire [FTD_SLOTS*FTD_CRC_W-1:0] ftd_csr_crc_init;
   wire [FTD_CORR_TABLE_W-1:0] ftd_csr_corr;
   wire [FTD_CONF_W-1:0] ftd_csr_conf_count;
   wire [FTD_MISS_W-1:0] ftd_csr_miss_limit;
@@ -284,16 +290,23 @@ module ftd_top #(
       .ftd_sync_loss(ftd_sync_loss),
       .ftd_sync_miss(ftd_sync_miss),
       .ftd_sync_slip(ftd_sync_slip),
+      .ftd_sync_refused(1'b0),
+      .ftd_sync_desc_valid(ftd_sync_desc_valid),
+      .ftd_sync_desc_slot(1'b0),
+      .ftd_ring_drop_valid(ftd_ring_drop_valid),
+      .ftd_ring_drop_slot(1'b0),
       .ftd_ring_fill(ftd_ring_fill),
       .ftd_ring_idle(ftd_ring_idle),
       .ftd_eng_idle(ftd_eng_idle),
       .ftd_out_seq(ftd_out_seq),
       .ftd_out_frame_left(ftd_out_frame_left),
+      .ftd_out_frame_slot(1'b0),
       .ftd_out_frame_iter(ftd_out_frame_iter),
       .ftd_out_crc_fail(ftd_out_crc_fail),
       .ftd_out_drop_left(ftd_out_drop_left),
       .ftd_out_drop_count(ftd_out_drop_count),
       .ftd_out_idle(ftd_out_idle),
+      .ftd_pi_load_done(ftd_pi_load_done),
       .ftd_pi_rd_done(ftd_pi_rd_done),
       .ftd_pi_rd_data(ftd_pi_rd_data),
       .ftd_pi_rd_flags(ftd_pi_rd_flags),
@@ -306,8 +319,13 @@ module ftd_top #(
       .ftd_csr_pi_inject(ftd_csr_pi_inject),
       .ftd_csr_pi_rd_valid(ftd_csr_pi_rd_valid),
       .ftd_csr_pi_rd_index(ftd_csr_pi_rd_index),
-      .ftd_csr_profile_valid(ftd_csr_profile_valid),
+      .ftd_csr_slot_valid(ftd_csr_slot_valid),
+      .ftd_csr_slot_source(ftd_csr_slot_source),
+      .ftd_csr_slot_select(ftd_csr_slot_select),
+      .ftd_csr_pi_base(ftd_csr_pi_base),
       .ftd_csr_apply(ftd_csr_apply),
+      .ftd_csr_apply_slot(ftd_csr_apply_slot),
+      .ftd_csr_apply_shared(ftd_csr_apply_shared),
       .ftd_csr_accept(ftd_csr_accept),
       .ftd_csr_flush(ftd_csr_flush),
       .ftd_csr_flush_idle(ftd_csr_flush_idle),
@@ -393,11 +411,11 @@ module ftd_top #(
       .clk(clk),
       .rst_n(core_rst_n),
       .ftd_csr_apply(ftd_csr_apply),
-      .ftd_csr_accept(ftd_csr_accept),
+      .ftd_csr_accept(ftd_csr_accept[0]),
       .ftd_csr_marker(ftd_csr_marker),
       .ftd_csr_marker_len(ftd_csr_marker_len),
-      .ftd_csr_cw_len(ftd_csr_cw_len),
-      .ftd_csr_frame_len(ftd_csr_frame_len),
+      .ftd_csr_cw_len(ftd_csr_cw_len[0+:FTD_CW_W]),
+      .ftd_csr_frame_len(ftd_csr_frame_len[0+:FTD_CW_W]),
       .ftd_csr_conf_count(ftd_csr_conf_count),
       .ftd_csr_miss_limit(ftd_csr_miss_limit),
       .ftd_csr_acq_thresh(ftd_csr_acq_thresh),
@@ -448,7 +466,7 @@ module ftd_top #(
       .ftd_sync_desc_snr(ftd_sync_desc_snr),
       .ftd_sync_desc_slip(ftd_sync_desc_slip),
       .ftd_sync_desc_flags(ftd_sync_desc_flags),
-      .ftd_csr_cw_len(ftd_csr_cw_len),
+      .ftd_csr_cw_len(ftd_csr_cw_len[0+:FTD_CW_W]),
       .ftd_ctl_assign(ftd_ctl_assign),
       .ftd_ctl_assign_engine(ftd_ctl_assign_engine),
       .ftd_ring_head_ready(ftd_ring_head_ready),
@@ -473,7 +491,7 @@ module ftd_top #(
   ) u_sched (
       .clk(clk),
       .rst_n(core_rst_n),
-      .ftd_csr_iter_max(ftd_csr_iter_max),
+      .ftd_csr_iter_max(ftd_csr_iter_max[0+:FTD_ITER_W]),
       .ftd_csr_budget(ftd_csr_budget),
       .ftd_ring_fill(ftd_ring_fill),
       .ftd_ring_head_ready(ftd_ring_head_ready),
@@ -504,7 +522,7 @@ module ftd_top #(
   ) u_pi (
       .clk(clk),
       .rst_n(core_rst_n),
-      .ftd_csr_n(ftd_csr_n),
+      .ftd_csr_n(ftd_csr_n[0+:FTD_N_W]),
       .ftd_csr_pi_load_valid(ftd_csr_pi_load_valid),
       .ftd_csr_pi_load_index(ftd_csr_pi_load_index),
       .ftd_csr_pi_load_data(ftd_csr_pi_load_data),
@@ -536,25 +554,25 @@ module ftd_top #(
           .clk(clk),
           .rst_n(core_rst_n),
           .ftd_csr_apply(ftd_csr_apply),
-          .ftd_csr_n(ftd_csr_n),
-          .ftd_csr_labels_a(ftd_csr_labels_a),
-          .ftd_csr_labels_b(ftd_csr_labels_b),
-          .ftd_csr_punct_masks(ftd_csr_punct_masks),
-          .ftd_csr_punct_period(ftd_csr_punct_period),
-          .ftd_csr_tail_mask(ftd_csr_tail_mask),
-          .ftd_csr_reg_len(ftd_csr_reg_len),
-          .ftd_csr_derand_en(ftd_csr_derand_en),
-          .ftd_csr_derand_taps(ftd_csr_derand_taps),
-          .ftd_csr_derand_seed(ftd_csr_derand_seed),
-          .ftd_csr_derand_len(ftd_csr_derand_len),
-          .ftd_csr_kappa(ftd_csr_kappa),
-          .ftd_csr_acq_len(ftd_csr_acq_len),
-          .ftd_csr_stop_mode(ftd_csr_stop_mode),
-          .ftd_csr_theta(ftd_csr_theta),
-          .ftd_csr_crc_en(ftd_csr_crc_en),
-          .ftd_csr_crc_wide(ftd_csr_crc_wide),
-          .ftd_csr_crc_poly(ftd_csr_crc_poly),
-          .ftd_csr_crc_init(ftd_csr_crc_init),
+          .ftd_csr_n(ftd_csr_n[0+:FTD_N_W]),
+          .ftd_csr_labels_a(ftd_csr_labels_a[0+:FTD_LABELS_W]),
+          .ftd_csr_labels_b(ftd_csr_labels_b[0+:FTD_LABELS_W]),
+          .ftd_csr_punct_masks(ftd_csr_punct_masks[0+:FTD_BM_MASKS_W]),
+          .ftd_csr_punct_period(ftd_csr_punct_period[0+:FTD_BM_PERIOD_W]),
+          .ftd_csr_tail_mask(ftd_csr_tail_mask[0+:FTD_OUTS_TAIL]),
+          .ftd_csr_reg_len(ftd_csr_reg_len[0+:FTD_CW_W]),
+          .ftd_csr_derand_en(ftd_csr_derand_en[0]),
+          .ftd_csr_derand_taps(ftd_csr_derand_taps[0+:FTD_LFSR_W]),
+          .ftd_csr_derand_seed(ftd_csr_derand_seed[0+:FTD_LFSR_W]),
+          .ftd_csr_derand_len(ftd_csr_derand_len[0+:FTD_LFSR_LEN_W]),
+          .ftd_csr_kappa(ftd_csr_kappa[0+:FTD_KAPPA_W]),
+          .ftd_csr_acq_len(ftd_csr_acq_len[0+:FTD_ACQ_W]),
+          .ftd_csr_stop_mode(ftd_csr_stop_mode[0+:FTD_DEC_STOP_W]),
+          .ftd_csr_theta(ftd_csr_theta[0+:FTD_THETA_W]),
+          .ftd_csr_crc_en(ftd_csr_crc_en[0]),
+          .ftd_csr_crc_wide(ftd_csr_crc_wide[0]),
+          .ftd_csr_crc_poly(ftd_csr_crc_poly[0+:FTD_CRC_W]),
+          .ftd_csr_crc_init(ftd_csr_crc_init[0+:FTD_CRC_W]),
           .ftd_csr_corr(ftd_csr_corr),
           .ftd_ring_copy_valid(ftd_ring_copy_valid),
           .ftd_ring_copy_data(ftd_ring_copy_data),
@@ -594,7 +612,7 @@ module ftd_top #(
   ) u_out (
       .clk(clk),
       .rst_n(core_rst_n),
-      .ftd_csr_n(ftd_csr_n),
+      .ftd_csr_n(ftd_csr_n[0+:FTD_N_W]),
       .ftd_ctl_ctx_valid(ftd_ctl_ctx_valid),
       .ftd_ctl_ctx_engine(ftd_ctl_ctx_engine),
       .ftd_ctl_ctx_bank(ftd_ctl_ctx_bank),
@@ -629,6 +647,42 @@ module ftd_top #(
       .ftd_out_idle(ftd_out_idle)
   );
 
-  assign unused_top = ^{ftd_sync_desc_seq, ftd_csr_profile_valid, ftd_ctl_cap_active};
+  // The permutation unit takes every table store in the cycle it is handed over
+  assign ftd_pi_load_done = ftd_csr_pi_load_valid || ftd_csr_pi_commit;
+
+  // Slot 1 and the slot controls wait for the slot-aware units
+  assign unused_top = ^{
+    ftd_sync_desc_seq,
+    ftd_ctl_cap_active,
+    ftd_csr_slot_valid,
+    ftd_csr_slot_source,
+    ftd_csr_slot_select,
+    ftd_csr_pi_base,
+    ftd_csr_apply_slot,
+    ftd_csr_apply_shared,
+    ftd_csr_accept[1],
+    ftd_csr_n[FTD_N_W+:FTD_N_W],
+    ftd_csr_labels_a[FTD_LABELS_W+:FTD_LABELS_W],
+    ftd_csr_labels_b[FTD_LABELS_W+:FTD_LABELS_W],
+    ftd_csr_punct_masks[FTD_BM_MASKS_W+:FTD_BM_MASKS_W],
+    ftd_csr_punct_period[FTD_BM_PERIOD_W+:FTD_BM_PERIOD_W],
+    ftd_csr_tail_mask[FTD_OUTS_TAIL+:FTD_OUTS_TAIL],
+    ftd_csr_cw_len[FTD_CW_W+:FTD_CW_W],
+    ftd_csr_reg_len[FTD_CW_W+:FTD_CW_W],
+    ftd_csr_frame_len[FTD_CW_W+:FTD_CW_W],
+    ftd_csr_derand_en[1],
+    ftd_csr_derand_taps[FTD_LFSR_W+:FTD_LFSR_W],
+    ftd_csr_derand_seed[FTD_LFSR_W+:FTD_LFSR_W],
+    ftd_csr_derand_len[FTD_LFSR_LEN_W+:FTD_LFSR_LEN_W],
+    ftd_csr_kappa[FTD_KAPPA_W+:FTD_KAPPA_W],
+    ftd_csr_acq_len[FTD_ACQ_W+:FTD_ACQ_W],
+    ftd_csr_stop_mode[FTD_DEC_STOP_W+:FTD_DEC_STOP_W],
+    ftd_csr_iter_max[FTD_ITER_W+:FTD_ITER_W],
+    ftd_csr_theta[FTD_THETA_W+:FTD_THETA_W],
+    ftd_csr_crc_en[1],
+    ftd_csr_crc_wide[1],
+    ftd_csr_crc_poly[FTD_CRC_W+:FTD_CRC_W],
+    ftd_csr_crc_init[FTD_CRC_W+:FTD_CRC_W]
+  };
 
 endmodule

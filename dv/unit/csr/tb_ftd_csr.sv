@@ -168,16 +168,28 @@ module tb_ftd_csr #(
 
   // Profile bus
   logic profile_valid;
-  logic apply_pulse;
+  logic [1:0] slot_valid;
+  logic [1:0] accept_slots;
   logic accept;
+  logic apply_pulse;
+  logic apply_slot;
+  logic apply_shared;
+  logic slot_source;
+  logic slot_select;
+  logic [21:0] pi_base;
+  logic pi_load_done;
   logic flush_pulse;
   logic [23:0] flush_idle_bus;
+  logic [27:0] bus_n_slots;
   logic [13:0] bus_n;
   logic [127:0] bus_labels_a;
   logic [127:0] bus_labels_b;
   logic [27:0] bus_punct_masks;
   logic [1:0] bus_punct_period;
   logic [7:0] bus_tail_mask;
+  logic [31:0] bus_cw_len_slots;
+  logic [31:0] bus_reg_len_slots;
+  logic [31:0] bus_frame_len_slots;
   logic [15:0] bus_cw_len;
   logic [15:0] bus_reg_len;
   logic [15:0] bus_frame_len;
@@ -206,6 +218,52 @@ module tb_ftd_csr #(
   logic [15:0] bus_gain_default;
   logic [2:0] bus_gain_avg;
   logic [79:0] bus_budget;
+
+  logic [255:0] bus_labels_a_slots;
+  logic [255:0] bus_labels_b_slots;
+  logic [55:0] bus_punct_masks_slots;
+  logic [3:0] bus_punct_period_slots;
+  logic [15:0] bus_tail_mask_slots;
+  logic [1:0] bus_derand_en_slots;
+  logic [47:0] bus_derand_taps_slots;
+  logic [47:0] bus_derand_seed_slots;
+  logic [9:0] bus_derand_len_slots;
+  logic [11:0] bus_kappa_slots;
+  logic [15:0] bus_acq_len_slots;
+  logic [3:0] bus_stop_mode_slots;
+  logic [11:0] bus_iter_max_slots;
+  logic [23:0] bus_theta_slots;
+  logic [1:0] bus_crc_en_slots;
+  logic [1:0] bus_crc_wide_slots;
+  logic [63:0] bus_crc_poly_slots;
+  logic [63:0] bus_crc_init_slots;
+
+  // Slot 0 carries the one-slot profile
+  assign bus_labels_a = bus_labels_a_slots[127:0];
+  assign bus_labels_b = bus_labels_b_slots[127:0];
+  assign bus_punct_masks = bus_punct_masks_slots[27:0];
+  assign bus_punct_period = bus_punct_period_slots[1:0];
+  assign bus_tail_mask = bus_tail_mask_slots[7:0];
+  assign bus_derand_en = bus_derand_en_slots[0:0];
+  assign bus_derand_taps = bus_derand_taps_slots[23:0];
+  assign bus_derand_seed = bus_derand_seed_slots[23:0];
+  assign bus_derand_len = bus_derand_len_slots[4:0];
+  assign bus_kappa = bus_kappa_slots[5:0];
+  assign bus_acq_len = bus_acq_len_slots[7:0];
+  assign bus_stop_mode = bus_stop_mode_slots[1:0];
+  assign bus_iter_max = bus_iter_max_slots[5:0];
+  assign bus_theta = bus_theta_slots[11:0];
+  assign bus_crc_en = bus_crc_en_slots[0:0];
+  assign bus_crc_wide = bus_crc_wide_slots[0:0];
+  assign bus_crc_poly = bus_crc_poly_slots[31:0];
+  assign bus_crc_init = bus_crc_init_slots[31:0];
+  assign bus_n = bus_n_slots[13:0];
+  assign bus_cw_len = bus_cw_len_slots[15:0];
+  assign bus_reg_len = bus_reg_len_slots[15:0];
+  assign bus_frame_len = bus_frame_len_slots[15:0];
+  assign accept = accept_slots[0];
+  assign profile_valid = slot_valid[0];
+  assign pi_load_done = pi_load_valid || pi_commit;
 
   ftd_csr #(
       .ENGINES(ENGINES),
@@ -245,16 +303,23 @@ module tb_ftd_csr #(
       .ftd_sync_loss(sync_loss),
       .ftd_sync_miss(sync_miss),
       .ftd_sync_slip(sync_slip),
+      .ftd_sync_refused(1'b0),
+      .ftd_sync_desc_valid(1'b0),
+      .ftd_sync_desc_slot(1'b0),
+      .ftd_ring_drop_valid(1'b0),
+      .ftd_ring_drop_slot(1'b0),
       .ftd_ring_fill(ring_fill),
       .ftd_ring_idle(ring_idle),
       .ftd_eng_idle(eng_idle),
       .ftd_out_seq(out_seq),
       .ftd_out_frame_left(out_frame_left),
+      .ftd_out_frame_slot(1'b0),
       .ftd_out_frame_iter(out_frame_iter),
       .ftd_out_crc_fail(out_crc_fail),
       .ftd_out_drop_left(out_drop_left),
       .ftd_out_drop_count(out_drop_count),
       .ftd_out_idle(out_idle),
+      .ftd_pi_load_done(pi_load_done),
       .ftd_pi_rd_done(pi_rd_done),
       .ftd_pi_rd_data(pi_rd_data),
       .ftd_pi_rd_flags(pi_rd_flags),
@@ -267,35 +332,40 @@ module tb_ftd_csr #(
       .ftd_csr_pi_inject(pi_inject),
       .ftd_csr_pi_rd_valid(pi_rd_valid),
       .ftd_csr_pi_rd_index(pi_rd_index),
-      .ftd_csr_profile_valid(profile_valid),
+      .ftd_csr_slot_valid(slot_valid),
+      .ftd_csr_slot_source(slot_source),
+      .ftd_csr_slot_select(slot_select),
+      .ftd_csr_pi_base(pi_base),
       .ftd_csr_apply(apply_pulse),
-      .ftd_csr_accept(accept),
+      .ftd_csr_apply_slot(apply_slot),
+      .ftd_csr_apply_shared(apply_shared),
+      .ftd_csr_accept(accept_slots),
       .ftd_csr_flush(flush_pulse),
       .ftd_csr_flush_idle(flush_idle_bus),
-      .ftd_csr_n(bus_n),
-      .ftd_csr_labels_a(bus_labels_a),
-      .ftd_csr_labels_b(bus_labels_b),
-      .ftd_csr_punct_masks(bus_punct_masks),
-      .ftd_csr_punct_period(bus_punct_period),
-      .ftd_csr_tail_mask(bus_tail_mask),
-      .ftd_csr_cw_len(bus_cw_len),
-      .ftd_csr_reg_len(bus_reg_len),
-      .ftd_csr_frame_len(bus_frame_len),
+      .ftd_csr_n(bus_n_slots),
+      .ftd_csr_labels_a(bus_labels_a_slots),
+      .ftd_csr_labels_b(bus_labels_b_slots),
+      .ftd_csr_punct_masks(bus_punct_masks_slots),
+      .ftd_csr_punct_period(bus_punct_period_slots),
+      .ftd_csr_tail_mask(bus_tail_mask_slots),
+      .ftd_csr_cw_len(bus_cw_len_slots),
+      .ftd_csr_reg_len(bus_reg_len_slots),
+      .ftd_csr_frame_len(bus_frame_len_slots),
       .ftd_csr_marker(bus_marker),
       .ftd_csr_marker_len(bus_marker_len),
-      .ftd_csr_derand_en(bus_derand_en),
-      .ftd_csr_derand_taps(bus_derand_taps),
-      .ftd_csr_derand_seed(bus_derand_seed),
-      .ftd_csr_derand_len(bus_derand_len),
-      .ftd_csr_kappa(bus_kappa),
-      .ftd_csr_acq_len(bus_acq_len),
-      .ftd_csr_stop_mode(bus_stop_mode),
-      .ftd_csr_iter_max(bus_iter_max),
-      .ftd_csr_theta(bus_theta),
-      .ftd_csr_crc_en(bus_crc_en),
-      .ftd_csr_crc_wide(bus_crc_wide),
-      .ftd_csr_crc_poly(bus_crc_poly),
-      .ftd_csr_crc_init(bus_crc_init),
+      .ftd_csr_derand_en(bus_derand_en_slots),
+      .ftd_csr_derand_taps(bus_derand_taps_slots),
+      .ftd_csr_derand_seed(bus_derand_seed_slots),
+      .ftd_csr_derand_len(bus_derand_len_slots),
+      .ftd_csr_kappa(bus_kappa_slots),
+      .ftd_csr_acq_len(bus_acq_len_slots),
+      .ftd_csr_stop_mode(bus_stop_mode_slots),
+      .ftd_csr_iter_max(bus_iter_max_slots),
+      .ftd_csr_theta(bus_theta_slots),
+      .ftd_csr_crc_en(bus_crc_en_slots),
+      .ftd_csr_crc_wide(bus_crc_wide_slots),
+      .ftd_csr_crc_poly(bus_crc_poly_slots),
+      .ftd_csr_crc_init(bus_crc_init_slots),
       .ftd_csr_corr(bus_corr),
       .ftd_csr_conf_count(bus_conf_count),
       .ftd_csr_miss_limit(bus_miss_limit),

@@ -1,9 +1,9 @@
 # Register file unit test, large and small build parameters
 
 CSR_BUILD := $(BUILD)/csr
-CSR_RTL := rtl/csr/ftd_csr.v rtl/csr/ftd_csr_profile.v rtl/csr/ftd_csr_apply.v rtl/csr/ftd_csr_labels.v \
-  rtl/csr/ftd_csr_read.v rtl/csr/ftd_csr_stats.v rtl/csr/ftd_csr_write.v
-CSR_SVA := rtl/sva/ftd_csr_sva.sv
+CSR_RTL := rtl/csr/ftd_csr.v rtl/csr/ftd_csr_profile.v rtl/csr/ftd_csr_apply.v rtl/csr/ftd_csr_code.v rtl/csr/ftd_csr_labels.v \
+  rtl/csr/ftd_csr_read.v rtl/csr/ftd_csr_slots.v rtl/csr/ftd_csr_stats.v rtl/csr/ftd_csr_table.v rtl/csr/ftd_csr_write.v
+CSR_SVA := rtl/sva/ftd_csr_sva.sv rtl/sva/ftd_csr_slots_sva.sv
 CSR_TB := dv/unit/csr/tb_ftd_csr.sv
 
 # Each module includes the shared localparam headers whole and uses part of them
