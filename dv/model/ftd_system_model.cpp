@@ -378,13 +378,16 @@ void RegisterModel::store_word() {
   pending_word_ = -1;
 }
 
-void RegisterModel::apply(int slot, const Quiesced& quiesced, AccessResult& result) {
+void RegisterModel::apply(int slot, bool global, const Quiesced& quiesced, AccessResult& result) {
   result.apply = true;
   result.apply_slot = slot;
-  const bool shared = quiesced.slot[0] && quiesced.slot[1];
+
+  // Under CTRL.QUIESCE the block must be quiesced and the shared registers
+  // are taken, otherwise the slot alone must be
+  const bool shared = global;
   std::map<uint32_t, uint32_t> shadow = shadow_profile(slot);
   int error = 0;
-  if (!quiesced.slot[slot]) {
+  if (!(global ? quiesced.all : quiesced.slot[slot])) {
     error = 1;
   } else if ((lookup(shadow, reg::kProfSlot) & reg::kProfSlotEnable) == 0) {
     // Disable the slot and free its region, taking nothing else
@@ -434,8 +437,9 @@ AccessResult RegisterModel::write(uint32_t address, uint32_t data, uint8_t strob
     return result;
   }
 
-  // A new BASE or N clears the slot's table flag, and a sharer's, unless a
-  // commit of the slot came after its last apply (table before profile)
+  // A new BASE or N clears the slot's table flag, and a sharer's. A flag
+  // whose own slot had a commit since its last apply is kept, so the table
+  // can still be loaded before the profile is written.
   if (is_shadow(address)) {
     uint32_t value = data & shadow_masks().at(address);
     uint32_t old = lookup(shadow_, address);
@@ -443,7 +447,10 @@ AccessResult RegisterModel::write(uint32_t address, uint32_t data, uint8_t strob
       uint32_t offset = slot * reg::kSlotStride;
       bool moved = (address == reg::kProfN + offset && old != value) ||
                    (address == reg::kProfSlot + offset && ((old ^ value) & reg::kProfSlotBaseMask) != 0);
-      if (moved && !committed_[slot]) set_table_loaded(slot, false);
+      if (!moved) continue;
+      bool sharer = shadow_region(1 - slot).same(shadow_region(slot));
+      if (!committed_[slot]) table_loaded_[slot] = false;
+      if (sharer && !committed_[1 - slot]) table_loaded_[1 - slot] = false;
     }
     shadow_[address] = value;
     return result;
@@ -451,9 +458,11 @@ AccessResult RegisterModel::write(uint32_t address, uint32_t data, uint8_t strob
 
   switch (address) {
     case reg::kCtrl: {
+      // Judge the apply with the QUIESCE value from before this write
+      const bool global = quiesce();
       ctrl_ = data & reg::kCtrlQuiesce;
       result.flush = (data & reg::kCtrlFlush) != 0;
-      if (data & reg::kCtrlApply) apply((data & reg::kCtrlApplySlot) != 0 ? 1 : 0, quiesced, result);
+      if (data & reg::kCtrlApply) apply((data & reg::kCtrlApplySlot) != 0 ? 1 : 0, global, quiesced, result);
       break;
     }
     case reg::kIrqEnable:

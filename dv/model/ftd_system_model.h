@@ -160,9 +160,10 @@ struct Region {
 Region slot_region(uint32_t prof_slot, uint32_t prof_n);
 
 // Apply checks of the interface chapter on one slot's shadow values at slot
-// 0's offsets (0 = pass). Checks of the shared registers run only when
-// shared is set. other is the active region of the other slot when that slot
-// is valid, null otherwise.
+// 0's offsets (0 = pass). quiesced is STATUS.QUIESCED for an apply under
+// CTRL.QUIESCE and QUIESCED s otherwise. Checks of the shared registers run
+// only when shared is set (an apply under CTRL.QUIESCE). other is the active
+// region of the other slot when that slot is valid, null otherwise.
 int apply_check(const std::map<uint32_t, uint32_t>& shadow, bool quiesced, bool table_loaded,
                 bool shared = true, const Region* other = nullptr);
 
@@ -188,7 +189,7 @@ struct AccessResult {
   bool applied = false;     // and the profile was taken
   int apply_error = 0;
   int apply_slot = 0;       // CTRL.APPLY_SLOT of the write
-  bool apply_shared = false;   // the apply took the shared registers
+  bool apply_shared = false;   // the apply took the shared registers (made under CTRL.QUIESCE)
   bool apply_disabled = false; // the apply made its slot invalid
 };
 
@@ -251,7 +252,7 @@ class RegisterModel {
   bool live_word(int word, const Quiesced& quiesced, bool past_end) const;
   void set_table_loaded(int slot, bool loaded);
   void clear_ready_at(int word);
-  void apply(int slot, const Quiesced& quiesced, AccessResult& result);
+  void apply(int slot, bool global, const Quiesced& quiesced, AccessResult& result);
 
   BuildConfig build_;
   std::map<uint32_t, uint32_t> shadow_;

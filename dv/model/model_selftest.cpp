@@ -1231,8 +1231,15 @@ void load_slot_table(RegisterModel& registers, int slot, int entries, const Quie
   registers.write(reg::kPiCommit, 0, 0xf, quiesced);
 }
 
+// Apply under CTRL.QUIESCE when the block is quiesced, else under the slot requests
 AccessResult apply_slot(RegisterModel& registers, int slot, const Quiesced& quiesced) {
-  uint32_t ctrl = reg::kCtrlQuiesce | reg::kCtrlApply | (slot == 0 ? 0 : reg::kCtrlApplySlot);
+  uint32_t quiesce = quiesced.all ? reg::kCtrlQuiesce : 0;
+  uint32_t requests = 0;
+  for (int s = 0; s < kSlots; ++s)
+    if (quiesced.slot[s]) requests |= 1u << (reg::kSlotCtrlQuiesceShift + s);
+  registers.write(reg::kSlotCtrl, requests, 0xf, quiesced);
+  registers.write(reg::kCtrl, quiesce, 0xf, quiesced);
+  uint32_t ctrl = quiesce | reg::kCtrlApply | (slot == 0 ? 0 : reg::kCtrlApplySlot);
   return registers.write(reg::kCtrl, ctrl, 0xf, quiesced);
 }
 
@@ -1349,6 +1356,19 @@ void test_slot_shared_apply() {
   check(result.applied && result.apply_shared && registers.active_profile(0).at(reg::kProfSync) == 0x00000302,
         "shared apply of slot 1 did not take PROF_SYNC");
 
+  // Under CTRL.QUIESCE the block must be quiesced, whatever the slot shows
+  registers.write(reg::kCtrl, reg::kCtrlQuiesce, 0xf, kAllQuiesced);
+  result = registers.write(reg::kCtrl, reg::kCtrlQuiesce | reg::kCtrlApply | reg::kCtrlApplySlot, 0xf,
+                           Quiesced(false, true, true));
+  check(result.apply_error == 1, "apply under CTRL.QUIESCE before STATUS.QUIESCED: error %d", result.apply_error);
+
+  // Both slot requests without CTRL.QUIESCE still leave the shared registers
+  write_field(registers, reg::kProfSync, 0x00000305);
+  result = apply_slot(registers, 1, Quiesced(false, true, true));
+  check(result.applied && !result.apply_shared, "apply under both slot requests: error %d shared %d",
+        result.apply_error, result.apply_shared);
+  write_field(registers, reg::kProfSync, 0x00000302);
+
   // Slot 1 code registers live at +0x200, its shared offsets are unmapped
   check(registers.mapped(0x240) && registers.mapped(0x2BC) && !registers.mapped(0x254) && !registers.mapped(0x298),
         "slot 1 register map");
@@ -1360,6 +1380,25 @@ void test_slot_shared_apply() {
   check(registers.accept(0) && !registers.accept(1), "QUIESCE1 stops slot 1 alone");
   registers.write(reg::kCtrl, reg::kCtrlQuiesce, 0xf, kAllQuiesced);
   check(!registers.accept(0) && !registers.accept(1), "CTRL.QUIESCE stops both slots");
+  // A sharer's flag is cleared with the moved slot's unless the sharer had its own commit
+  {
+    RegisterModel sharing(build_config("large"));
+    write_slot(sharing, code, 0, 0, true);
+    write_slot(sharing, code, 1, 0, true);
+    load_slot_table(sharing, 0, 1784, kAllQuiesced);
+    check(apply_slot(sharing, 0, kAllQuiesced).applied && apply_slot(sharing, 1, kAllQuiesced).applied,
+          "sharing set-up refused");
+    write_field(sharing, reg::kProfN, 1776);
+    check(!sharing.table_loaded(0) && !sharing.table_loaded(1), "N of slot 0 moved: flags %d %d",
+          sharing.table_loaded(0), sharing.table_loaded(1));
+    write_field(sharing, reg::kProfN, 1784);
+    sharing.write(reg::kPiAddr, reg::kPiAddrSlot, 0xf, kAllQuiesced);
+    sharing.write(reg::kPiData, 0, 0xf, kAllQuiesced);
+    sharing.write(reg::kPiCommit, 0, 0xf, kAllQuiesced);
+    write_field(sharing, reg::kProfN, 1776);
+    check(!sharing.table_loaded(0) && sharing.table_loaded(1), "after slot 1's own commit: flags %d %d",
+          sharing.table_loaded(0), sharing.table_loaded(1));
+  }
   end("two slots: shared and one-slot apply");
 }
 
