@@ -1923,6 +1923,33 @@ void test_slot_system() {
   end("two slots: system model with two codes at N 1784");
 }
 
+void test_slot_table_errors() {
+  begin("two slots: table error in one slot's region");
+  SystemModel model(build_config("large"));
+  Profile code = load("profile_r13_n1784.txt");
+  std::vector<uint16_t> pi = make_perm(code);
+  for (const auto& entry : profile_registers(code)) model.write(entry.first, entry.second, 0xf, kAllQuiesced);
+  for (const auto& entry : profile_registers(code, 1)) model.write(entry.first, entry.second, 0xf, kAllQuiesced);
+  model.write(reg::kProfSlot + reg::kSlotStride, reg::kProfSlotEnable | 223, 0xf, kAllQuiesced);
+
+  // Load both tables, with two bits inverted in word 3 of slot 1 (RAM word 226)
+  for (int slot = 0; slot < 2; ++slot) {
+    model.write(reg::kPiAddr, slot == 0 ? 0 : reg::kPiAddrSlot, 0xf, kAllQuiesced);
+    for (int k = 0; k < code.n; ++k) {
+      if (slot == 1 && k == 24) model.write(reg::kPiInject, 5 | (9u << 8) | (3u << 16), 0xf, kAllQuiesced);
+      model.write(reg::kPiData, pi[k], 0xf, kAllQuiesced);
+    }
+    model.write(reg::kPiCommit, 0, 0xf, kAllQuiesced);
+    uint32_t ctrl = reg::kCtrlQuiesce | reg::kCtrlApply | (slot == 0 ? 0 : reg::kCtrlApplySlot);
+    check(model.write(reg::kCtrl, ctrl, 0xf, kAllQuiesced).applied, "apply of slot %d refused", slot);
+    model.apply_taken();
+  }
+  check(model.registers().word_errors(226) == 2 && model.registers().word_errors(3) == 0, "injected word misplaced");
+  check(!model.table_uncorrectable(0) && model.table_uncorrectable(1) && !model.table_corrected(0),
+        "uncorrectable flags per slot: %d %d", model.table_uncorrectable(0), model.table_uncorrectable(1));
+  end("two slots: table error in one slot's region");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1949,6 +1976,7 @@ int main(int argc, char** argv) {
   test_slot_acquisition();
   test_slot_tracking();
   test_slot_system();
+  test_slot_table_errors();
   double seconds =
       std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
   std::printf("[model] SUMMARY: %s (%d checks, %d failed, %.1f s)\n",
