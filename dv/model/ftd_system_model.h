@@ -160,9 +160,10 @@ struct Region {
 Region slot_region(uint32_t prof_slot, uint32_t prof_n);
 
 // Apply checks of the interface chapter on one slot's shadow values at slot
-// 0's offsets (0 = pass). Checks of the shared registers run only when
-// shared is set. other is the active region of the other slot when that slot
-// is valid, null otherwise.
+// 0's offsets (0 = pass). quiesced is STATUS.QUIESCED for an apply under
+// CTRL.QUIESCE and QUIESCED s otherwise. Checks of the shared registers run
+// only when shared is set (an apply under CTRL.QUIESCE). other is the active
+// region of the other slot when that slot is valid, null otherwise.
 int apply_check(const std::map<uint32_t, uint32_t>& shadow, bool quiesced, bool table_loaded,
                 bool shared = true, const Region* other = nullptr);
 
@@ -188,12 +189,12 @@ struct AccessResult {
   bool applied = false;     // and the profile was taken
   int apply_error = 0;
   int apply_slot = 0;       // CTRL.APPLY_SLOT of the write
-  bool apply_shared = false;   // the apply took the shared registers
+  bool apply_shared = false;   // the apply took the shared registers (made under CTRL.QUIESCE)
   bool apply_disabled = false; // the apply made its slot invalid
 };
 
-// Register file: shadows of both slots, control bits, table loading and
-// apply. Counters, ring fill and engine state are timing dependent and are
+// Register file with the shadows of both slots, control bits, table loading
+// and apply. Counters, ring fill and engine state are timing dependent and are
 // compared by the harness, not predicted here.
 class RegisterModel {
  public:
@@ -212,7 +213,7 @@ class RegisterModel {
   bool stream_slots() const { return (slot_ctrl_ & reg::kSlotCtrlSource) != 0; }
   int selected_slot() const { return (slot_ctrl_ & reg::kSlotCtrlSelect) != 0 ? 1 : 0; }
 
-  // Per-slot state of SLOT_STATUS; STATUS shows slot 0
+  // Per-slot state of SLOT_STATUS, of which STATUS shows slot 0
   bool profile_valid(int slot = 0) const { return valid_[slot]; }
   bool ready(int slot) const { return ready_[slot]; }
   bool table_loaded(int slot = 0) const { return table_loaded_[slot]; }
@@ -233,7 +234,7 @@ class RegisterModel {
   Region shadow_region(int slot) const;
   Region active_region(int slot) const;
 
-  // Table as loaded: entries by absolute index (8 x word + position), and
+  // Table as loaded, with entries by absolute index (8 x word + position), and
   // per word the number of inverted bits
   const std::vector<uint16_t>& table() const { return table_; }
   int word_errors(int word) const;
@@ -251,7 +252,7 @@ class RegisterModel {
   bool live_word(int word, const Quiesced& quiesced, bool past_end) const;
   void set_table_loaded(int slot, bool loaded);
   void clear_ready_at(int word);
-  void apply(int slot, const Quiesced& quiesced, AccessResult& result);
+  void apply(int slot, bool global, const Quiesced& quiesced, AccessResult& result);
 
   BuildConfig build_;
   std::map<uint32_t, uint32_t> shadow_;
@@ -333,10 +334,10 @@ class SystemModel {
   // Call after the beat of the write-response cycle of a taken apply. A
   // shared apply restarts the synchronizer, an apply of one slot does not.
   void apply_taken();
-  // Acceptance follows every write; this call is kept for the bench
+  // Acceptance follows every write, and this call is kept for the bench
   void update_accept();
 
-  // tuser is s_axis_tuser of the beat; in register mode SLOT_CTRL.SELECT
+  // tuser is s_axis_tuser of the beat. In register mode SLOT_CTRL.SELECT
   // as the model holds it is taken instead
   void push_beat(const int8_t* symbols, int count, uint64_t time, int tuser = 0);
 

@@ -1207,7 +1207,7 @@ void test_units() {
 }
 
 
-// Two code slots: registers
+// Code slot registers
 
 const Quiesced kAllQuiesced(true, true, true);
 const Quiesced kSlot0Live(false, false, true);
@@ -1231,8 +1231,15 @@ void load_slot_table(RegisterModel& registers, int slot, int entries, const Quie
   registers.write(reg::kPiCommit, 0, 0xf, quiesced);
 }
 
+// Apply under CTRL.QUIESCE when the block is quiesced, else under the slot requests
 AccessResult apply_slot(RegisterModel& registers, int slot, const Quiesced& quiesced) {
-  uint32_t ctrl = reg::kCtrlQuiesce | reg::kCtrlApply | (slot == 0 ? 0 : reg::kCtrlApplySlot);
+  uint32_t quiesce = quiesced.all ? reg::kCtrlQuiesce : 0;
+  uint32_t requests = 0;
+  for (int s = 0; s < kSlots; ++s)
+    if (quiesced.slot[s]) requests |= 1u << (reg::kSlotCtrlQuiesceShift + s);
+  registers.write(reg::kSlotCtrl, requests, 0xf, quiesced);
+  registers.write(reg::kCtrl, quiesce, 0xf, quiesced);
+  uint32_t ctrl = quiesce | reg::kCtrlApply | (slot == 0 ? 0 : reg::kCtrlApplySlot);
   return registers.write(reg::kCtrl, ctrl, 0xf, quiesced);
 }
 
@@ -1261,7 +1268,7 @@ void test_slot_apply_errors() {
   load_slot_table(registers, 0, 1784, kAllQuiesced);
   check(registers.table_loaded(0) && !registers.table_loaded(1), "commit naming slot 0 sets TABLE_LOADED0 alone");
 
-  // Each fault alone gives its own code; the shadow is restored after each
+  // Give each fault alone its own code, restoring the shadow after each
   struct Fault {
     uint32_t address;
     uint32_t value;
@@ -1349,6 +1356,19 @@ void test_slot_shared_apply() {
   check(result.applied && result.apply_shared && registers.active_profile(0).at(reg::kProfSync) == 0x00000302,
         "shared apply of slot 1 did not take PROF_SYNC");
 
+  // Under CTRL.QUIESCE the block must be quiesced, whatever the slot shows
+  registers.write(reg::kCtrl, reg::kCtrlQuiesce, 0xf, kAllQuiesced);
+  result = registers.write(reg::kCtrl, reg::kCtrlQuiesce | reg::kCtrlApply | reg::kCtrlApplySlot, 0xf,
+                           Quiesced(false, true, true));
+  check(result.apply_error == 1, "apply under CTRL.QUIESCE before STATUS.QUIESCED: error %d", result.apply_error);
+
+  // Both slot requests without CTRL.QUIESCE still leave the shared registers
+  write_field(registers, reg::kProfSync, 0x00000305);
+  result = apply_slot(registers, 1, Quiesced(false, true, true));
+  check(result.applied && !result.apply_shared, "apply under both slot requests: error %d shared %d",
+        result.apply_error, result.apply_shared);
+  write_field(registers, reg::kProfSync, 0x00000302);
+
   // Slot 1 code registers live at +0x200, its shared offsets are unmapped
   check(registers.mapped(0x240) && registers.mapped(0x2BC) && !registers.mapped(0x254) && !registers.mapped(0x298),
         "slot 1 register map");
@@ -1360,6 +1380,25 @@ void test_slot_shared_apply() {
   check(registers.accept(0) && !registers.accept(1), "QUIESCE1 stops slot 1 alone");
   registers.write(reg::kCtrl, reg::kCtrlQuiesce, 0xf, kAllQuiesced);
   check(!registers.accept(0) && !registers.accept(1), "CTRL.QUIESCE stops both slots");
+  // A sharer's flag is cleared with the moved slot's unless the sharer had its own commit
+  {
+    RegisterModel sharing(build_config("large"));
+    write_slot(sharing, code, 0, 0, true);
+    write_slot(sharing, code, 1, 0, true);
+    load_slot_table(sharing, 0, 1784, kAllQuiesced);
+    check(apply_slot(sharing, 0, kAllQuiesced).applied && apply_slot(sharing, 1, kAllQuiesced).applied,
+          "sharing set-up refused");
+    write_field(sharing, reg::kProfN, 1776);
+    check(!sharing.table_loaded(0) && !sharing.table_loaded(1), "N of slot 0 moved: flags %d %d",
+          sharing.table_loaded(0), sharing.table_loaded(1));
+    write_field(sharing, reg::kProfN, 1784);
+    sharing.write(reg::kPiAddr, reg::kPiAddrSlot, 0xf, kAllQuiesced);
+    sharing.write(reg::kPiData, 0, 0xf, kAllQuiesced);
+    sharing.write(reg::kPiCommit, 0, 0xf, kAllQuiesced);
+    write_field(sharing, reg::kProfN, 1776);
+    check(!sharing.table_loaded(0) && sharing.table_loaded(1), "after slot 1's own commit: flags %d %d",
+          sharing.table_loaded(0), sharing.table_loaded(1));
+  }
   end("two slots: shared and one-slot apply");
 }
 
@@ -1414,7 +1453,7 @@ void test_slot_regions() {
   result = apply_slot(registers, 0, kAllQuiesced);
   check(result.apply_error == 13, "N 8920 beside a valid slot 1: error %d, expected 13", result.apply_error);
 
-  // Disable slot 1: only check 1 runs, even with a bad N
+  // Disable slot 1, which runs check 1 alone even with a bad N
   write_field(registers, reg::kProfSlot + reg::kSlotStride, 223);
   write_field(registers, reg::kProfN + reg::kSlotStride, 0);
   result = apply_slot(registers, 1, Quiesced(false, true, false));
@@ -1474,7 +1513,7 @@ void test_slot_table_access() {
   check(result.resp == reg::kRespOkay && registers.table_loaded(1) && registers.table_loaded(0),
         "PI_COMMIT with slot 1 quiesced refused");
 
-  // Past word 1,114: PI_ADDR is taken, PI_DATA is refused
+  // Take PI_ADDR past word 1,114 but refuse PI_DATA there
   result = registers.write(reg::kPiAddr, reg::kPiAddrSlot | 7136, 0xf, kSlot0Live);
   check(result.resp == reg::kRespOkay && registers.pi_word() == 1115, "PI_ADDR past the RAM refused");
   result = registers.write(reg::kPiData, 1, 0xf, kSlot0Live);
@@ -1483,7 +1522,7 @@ void test_slot_table_access() {
   read = registers.read(reg::kPiData, kAllQuiesced);
   check(read.resp == reg::kRespSlverr && read.data == 0, "PI_DATA read past word 1114 taken");
 
-  // SLOT_STATUS: QUIESCED1, VALID0, VALID1, TABLE_LOADED0 and READY0, since
+  // Expect QUIESCED1, VALID0, VALID1, TABLE_LOADED0 and READY0, since
   // the last PI_ADDR write cleared TABLE_LOADED1
   read = registers.read(reg::kSlotStatus, kSlot0Live);
   check(read.data == 0x1132 && read.mask == 0xffffffff, "SLOT_STATUS 0x%08x, expected 0x00001132", read.data);
@@ -1516,7 +1555,7 @@ void test_slot_records() {
   end("two slots: record slot field");
 }
 
-// Two code slots: synchronizer on noiseless streams. Codewords are zeros, so
+// Code slot synchronizer on noiseless streams. Codewords are zeros, so
 // the markers are the only correlation peaks and every position below is
 // the sum of the frame lengths before it.
 
@@ -1599,7 +1638,7 @@ void test_slot_acquisition() {
   }
   check(sidelobe < 20 * kTestAmplitude, "test marker sidelobe %d", sidelobe);
 
-  // One valid slot: the attempt closes at j0 + n_conf*B - 1 as before
+  // Close at j0 + n_conf*B - 1 with one valid slot, as before
   for (int conf = 1; conf <= 4; ++conf) {
     SyncModel model;
     model.apply(slot_sync_params(conf, false));
@@ -1646,7 +1685,7 @@ void test_slot_acquisition() {
     }
   }
 
-  // The first interval spans the longer frame: a marker at 700 lies past B0
+  // Find a marker at 700, past B0, since the first interval spans the longer frame
   SyncModel model;
   model.apply(slot_sync_params(1, true));
   model.set_accept(true);
@@ -1658,7 +1697,7 @@ void test_slot_acquisition() {
 }
 
 void test_slot_tracking() {
-  begin("two slots: slips and refusals");
+  begin("two slots: slips, refusals and stream end");
 
   // Two zeros inserted into frame 3 (slot 1) slip by 2 against B1, and a weak
   // leading marker of frame 5 (slot 1) makes it right-justified
@@ -1680,7 +1719,7 @@ void test_slot_tracking() {
     check(model.slips() == 1, "%llu slips counted", static_cast<unsigned long long>(model.slips()));
   }
 
-  // Slot 1 valid but not accepting: its frames are refused and tracking goes on
+  // Refuse the frames of a valid slot 1 that is not accepting, and keep tracking
   {
     SyncModel model;
     model.apply(slot_sync_params(1, true));
@@ -1697,7 +1736,7 @@ void test_slot_tracking() {
             "accepted frame %zu: lead %llu", j, static_cast<unsigned long long>(frames[j]->lead));
   }
 
-  // Slot 1 invalid: the frame after each slot-1 marker is refused and
+  // With slot 1 invalid the frame after each slot-1 marker is refused and
   // acquisition restarts 18 symbols past that marker
   {
     SyncModel model;
@@ -1727,7 +1766,188 @@ void test_slot_tracking() {
     for (const SyncFrame& frame : model.frames()) invalid += frame.invalid_slot ? 1 : 0;
     check(invalid == 4, "%d frames of the invalid slot listed", invalid);
   }
-  end("two slots: slips and refusals");
+  // End the stream after the codeword of a slot-1 frame, which is accepted
+  // with B1 and a predicted trailing marker. Ending inside it discards the frame.
+  for (int cut = 0; cut < 2; ++cut) {
+    SyncModel model;
+    model.apply(slot_sync_params(1, true));
+    model.set_accept(true);
+    SlotStream stream = slot_stream({0, 1}, 4, 100);
+    const uint64_t m3 = stream.markers[3];
+    const uint64_t end = m3 + kTestMarker + kTestCodeword[1] - (cut ? 10 : 0);
+    for (uint64_t i = 0; i < end; ++i) model.push_beat(&stream.symbols[i], 1, i, stream.slots[i]);
+    check(model.flush(), "flush refused");
+    const SyncFrame& last = model.frames().back();
+    check(last.slot == 1 && last.lead == m3 && last.trail == m3 + kTestMarker + kTestCodeword[1] &&
+              last.cut == (cut != 0) && last.accepted == !cut && !last.refused &&
+              (last.flags & kFlagTrailPredicted) != 0,
+          "flush %s the codeword: slot %d trail %llu cut %d accepted %d", cut ? "inside" : "after", last.slot,
+          static_cast<unsigned long long>(last.trail), last.cut, last.accepted);
+    check(model.next_seq() == (cut ? 3u : 4u) && model.refused() == 0, "flush: %u accepted", model.next_seq());
+  }
+  end("two slots: slips, refusals and stream end");
+}
+
+// Two codes through the system model
+
+struct SlotFrameSent {
+  int slot = 0;
+  uint64_t marker = 0;
+  std::vector<uint8_t> info;
+};
+
+void test_slot_system() {
+  begin("two slots: system model with two codes at N 1784");
+  Profile codes[2] = {load("profile_r13_n1784.txt"), load("profile_r12_n1784.txt")};
+  Profile sent_codes[2] = {codes[0], codes[1]};
+  sent_codes[1].marker_len = codes[0].marker_len;
+  sent_codes[1].marker = codes[0].marker;
+  std::vector<uint16_t> pi = make_perm(codes[0]);
+  check(pi == make_perm(codes[1]), "the two profiles do not share one permutation");
+
+  // Register mode, stream mode, and stream mode with slot 1 quiesced
+  for (int mode = 0; mode < 3; ++mode) {
+    const int stream_mode = mode == 0 ? 0 : 1;
+    const bool quiesce1 = mode == 2;
+    SystemModel model(build_config("large"));
+
+    // Both slots on one region, so one load of slot 0 loads both
+    for (const auto& entry : profile_registers(codes[0])) model.write(entry.first, entry.second, 0xf, kAllQuiesced);
+    for (const auto& entry : profile_registers(codes[1], 1)) model.write(entry.first, entry.second, 0xf, kAllQuiesced);
+    model.write(reg::kProfSlot + reg::kSlotStride, reg::kProfSlotEnable, 0xf, kAllQuiesced);
+    model.write(reg::kProfBudget0, 100 | (6u << 16), 0xf, kAllQuiesced);
+    model.write(reg::kPiAddr, 0, 0xf, kAllQuiesced);
+    for (int k = 0; k < codes[0].n; ++k) model.write(reg::kPiData, pi[k], 0xf, kAllQuiesced);
+    model.write(reg::kPiCommit, 0, 0xf, kAllQuiesced);
+    for (int slot = 0; slot < 2; ++slot) {
+      uint32_t ctrl = reg::kCtrlQuiesce | reg::kCtrlApply | (slot == 0 ? 0 : reg::kCtrlApplySlot);
+      AccessResult result = model.write(reg::kCtrl, ctrl, 0xf, kAllQuiesced);
+      check(result.applied && result.apply_shared, "mode %d: apply of slot %d refused with error %d", stream_mode,
+            slot, result.apply_error);
+      model.apply_taken();
+    }
+    uint32_t slot_ctrl = (stream_mode ? reg::kSlotCtrlSource : 0) |
+                         (quiesce1 ? 1u << (reg::kSlotCtrlQuiesceShift + 1) : 0);
+    model.write(reg::kSlotCtrl, slot_ctrl, 0xf, kAllQuiesced);
+    model.write(reg::kCtrl, 0, 0xf, kBothLive);
+
+    // Bound each slot by its maximum or the shared cap of 6
+    std::vector<int> bounds[2] = {model.legal_bounds(0), model.legal_bounds(1)};
+    check(bounds[0] == std::vector<int>({8, 6}) && bounds[1] == std::vector<int>({10, 6}),
+          "mode %d: legal bounds differ from {8, 6} and {10, 6}", stream_mode);
+
+    // Send alternating frames, noiseless. The other slot source carries the wrong slot.
+    Rng rng(41 + stream_mode);
+    std::vector<SlotFrameSent> sent;
+    const int frames = 6;
+    std::vector<int8_t> prefix(50, 0);
+    for (int8_t& symbol : prefix) model.push_beat(&symbol, 1, 0, 0);
+    uint64_t position = prefix.size();
+    auto send = [&](int count) {
+      for (int k = 0; k < count; ++k) {
+        int slot = sent.size() % 2 == 0 ? 0 : 1;
+        SlotFrameSent frame;
+        frame.slot = slot;
+        frame.marker = position;
+        frame.info = random_block(sent_codes[slot], rng);
+        std::vector<uint8_t> bits = frame_bits(sent_codes[slot], encode_codeword(sent_codes[slot], pi, frame.info));
+        if (!stream_mode) model.write(reg::kSlotCtrl, slot == 1 ? reg::kSlotCtrlSelect : 0, 0xf, kBothLive);
+        for (uint8_t bit : bits) {
+          int8_t symbol = static_cast<int8_t>(bit ? -kTestAmplitude : kTestAmplitude);
+          int tuser = stream_mode ? slot : 1 - slot;
+          model.push_beat(&symbol, 1, position++, tuser);
+        }
+        sent.push_back(frame);
+      }
+    };
+    send(frames + 1);
+
+    // With QUIESCE1 the three slot-1 frames are refused and lock holds
+    if (quiesce1) {
+      check(model.sync().next_seq() == 3 && model.sync().refused() == 3 && model.sync().locks() == 1,
+            "slot 1 quiesced: %u accepted, %llu refused", model.sync().next_seq(),
+            static_cast<unsigned long long>(model.sync().refused()));
+      for (uint32_t seq = 0; seq < model.sync().next_seq() && seq < 3; ++seq) {
+        Record record = model.expected_frame(seq, 8, 0);
+        check(record.slot == 0 && model.frame(seq)->lead == sent[2 * seq].marker &&
+                  record.payload == pack_decisions(sent[2 * seq].info),
+              "slot 1 quiesced, frame %u not slot-0 frame %u", seq, 2 * seq);
+      }
+
+      // Apply slot 1 alone with kappa 40 while slot 0 runs, keeping the lock
+      size_t attempts = model.sync().attempts().size();
+      model.write(reg::kProfDec + reg::kSlotStride, 0x0a005028, 0xf, kSlot0Live);
+      AccessResult result = model.write(reg::kCtrl, reg::kCtrlApply | reg::kCtrlApplySlot, 0xf, kSlot0Live);
+      check(result.applied && !result.apply_shared, "one-slot apply of slot 1: error %d", result.apply_error);
+      model.apply_taken();
+      model.write(reg::kSlotCtrl, reg::kSlotCtrlSource, 0xf, kBothLive);
+      send(4);
+      check(model.sync().attempts().size() == attempts && model.sync().locks() == 1 && model.sync().next_seq() == 7,
+            "after the one-slot apply: %zu attempts, %llu locks, %u accepted", model.sync().attempts().size(),
+            static_cast<unsigned long long>(model.sync().locks()), model.sync().next_seq());
+      check(model.active_profile(1).kappa == 40 && model.active_profile(1).iter_max == 10 &&
+                model.active_profile(0).kappa == 32,
+            "kappa per slot after the one-slot apply");
+      const SyncFrame* frame = model.frame(3);
+      check(frame != nullptr && frame->slot == 0 && frame->lead == sent[6].marker, "frame 3 is not sent frame 6");
+      frame = model.frame(4);
+      check(frame != nullptr && frame->slot == 1 && frame->lead == sent[7].marker &&
+                model.expected_frame(4, 10, 0).payload == pack_decisions(sent[7].info),
+            "frame 4 is not sent frame 7 decoded with slot 1's new profile");
+      continue;
+    }
+
+    // Every frame after the first marker decodes as sent with its own code
+    check(model.sync().next_seq() == static_cast<uint32_t>(frames) && model.sync().refused() == 0,
+          "mode %d: %u frames accepted, expected %d", stream_mode, model.sync().next_seq(), frames);
+    for (uint32_t seq = 0; seq < model.sync().next_seq() && seq < static_cast<uint32_t>(frames); ++seq) {
+      const SyncFrame* frame = model.frame(seq);
+      const SlotFrameSent& want = sent[seq];
+      int iterations = codes[want.slot].iter_max;
+      Record record = model.expected_frame(seq, iterations, 0);
+      check(frame->slot == want.slot && frame->lead == want.marker && frame->slip == 0,
+            "mode %d, frame %u: slot %d lead %llu", stream_mode, seq, frame->slot,
+            static_cast<unsigned long long>(frame->lead));
+      check(record.slot == want.slot && record.count == 1784 && record.iterations == iterations &&
+                record.bound == iterations && record.payload == pack_decisions(want.info),
+            "mode %d, frame %u: record slot %d count %d iterations %d", stream_mode, seq, record.slot, record.count,
+            record.iterations);
+      int crc = want.slot == 0 ? 1 : 0;
+      check(record.crc == crc, "mode %d, frame %u: CRC result %d, expected %d", stream_mode, seq, record.crc, crc);
+    }
+    // Sequence 4 is the last frame of slot 0 and 5 the last of slot 1
+    check(model.slot_in_flight(0, 4) && !model.slot_in_flight(0, 5) && model.slot_in_flight(1, 5) &&
+              !model.slot_in_flight(1, 6),
+          "mode %d: frames in flight per slot", stream_mode);
+  }
+  end("two slots: system model with two codes at N 1784");
+}
+
+void test_slot_table_errors() {
+  begin("two slots: table error in one slot's region");
+  SystemModel model(build_config("large"));
+  Profile code = load("profile_r13_n1784.txt");
+  std::vector<uint16_t> pi = make_perm(code);
+  for (const auto& entry : profile_registers(code)) model.write(entry.first, entry.second, 0xf, kAllQuiesced);
+  for (const auto& entry : profile_registers(code, 1)) model.write(entry.first, entry.second, 0xf, kAllQuiesced);
+  model.write(reg::kProfSlot + reg::kSlotStride, reg::kProfSlotEnable | 223, 0xf, kAllQuiesced);
+
+  // Load both tables, with two bits inverted in word 3 of slot 1 (RAM word 226)
+  for (int slot = 0; slot < 2; ++slot) {
+    model.write(reg::kPiAddr, slot == 0 ? 0 : reg::kPiAddrSlot, 0xf, kAllQuiesced);
+    for (int k = 0; k < code.n; ++k) {
+      if (slot == 1 && k == 24) model.write(reg::kPiInject, 5 | (9u << 8) | (3u << 16), 0xf, kAllQuiesced);
+      model.write(reg::kPiData, pi[k], 0xf, kAllQuiesced);
+    }
+    model.write(reg::kPiCommit, 0, 0xf, kAllQuiesced);
+    uint32_t ctrl = reg::kCtrlQuiesce | reg::kCtrlApply | (slot == 0 ? 0 : reg::kCtrlApplySlot);
+    check(model.write(reg::kCtrl, ctrl, 0xf, kAllQuiesced).applied, "apply of slot %d refused", slot);
+    model.apply_taken();
+  }
+  check(model.registers().word_errors(226) == 2 && model.registers().word_errors(3) == 0, "injected word misplaced");
+  check(!model.table_uncorrectable(0) && model.table_uncorrectable(1) && !model.table_corrected(0),
+        "uncorrectable flags per slot: %d %d", model.table_uncorrectable(0), model.table_uncorrectable(1));
+  end("two slots: table error in one slot's region");
 }
 
 }  // namespace
@@ -1755,6 +1975,8 @@ int main(int argc, char** argv) {
   test_slot_records();
   test_slot_acquisition();
   test_slot_tracking();
+  test_slot_system();
+  test_slot_table_errors();
   double seconds =
       std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
   std::printf("[model] SUMMARY: %s (%d checks, %d failed, %.1f s)\n",
