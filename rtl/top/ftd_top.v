@@ -50,7 +50,6 @@ module ftd_top #(
   localparam integer STEPS = RADIX / 2;
   localparam integer COPY_W = STEPS * FTD_RING_WORD_W;
   localparam integer ENTRIES_W = STEPS * FTD_PI_ENTRY_W;
-  localparam integer CODE_SLOTS = 2;
 
   input wire clk;
   input wire rst_n;
@@ -87,35 +86,41 @@ module ftd_top #(
   wire core_rst_n;
 
   // Profile bus
-  wire ftd_csr_profile_valid;
+  wire [FTD_SLOTS-1:0] ftd_csr_slot_valid;
+  wire ftd_csr_slot_source;
+  wire ftd_csr_slot_select;
+  wire [FTD_SLOTS*FTD_PROF_SLOT_BASE_W-1:0] ftd_csr_pi_base;
   wire ftd_csr_apply;
-  wire ftd_csr_accept;
+  wire ftd_csr_apply_slot;
+  wire ftd_csr_apply_shared;
+  wire [FTD_SLOTS-1:0] ftd_csr_accept;
+  wire ftd_pi_load_done;
   wire ftd_csr_flush;
   wire [FTD_FLUSH_IDLE_W-1:0] ftd_csr_flush_idle;
-  wire [FTD_N_W-1:0] ftd_csr_n;
-  wire [FTD_LABELS_W-1:0] ftd_csr_labels_a;
-  wire [FTD_LABELS_W-1:0] ftd_csr_labels_b;
-  wire [FTD_BM_MASKS_W-1:0] ftd_csr_punct_masks;
-  wire [FTD_BM_PERIOD_W-1:0] ftd_csr_punct_period;
-  wire [FTD_OUTS_TAIL-1:0] ftd_csr_tail_mask;
-  wire [FTD_CW_W-1:0] ftd_csr_cw_len;
-  wire [FTD_CW_W-1:0] ftd_csr_reg_len;
-  wire [FTD_CW_W-1:0] ftd_csr_frame_len;
+  wire [FTD_SLOTS*FTD_N_W-1:0] ftd_csr_n;
+  wire [FTD_SLOTS*FTD_LABELS_W-1:0] ftd_csr_labels_a;
+  wire [FTD_SLOTS*FTD_LABELS_W-1:0] ftd_csr_labels_b;
+  wire [FTD_SLOTS*FTD_BM_MASKS_W-1:0] ftd_csr_punct_masks;
+  wire [FTD_SLOTS*FTD_BM_PERIOD_W-1:0] ftd_csr_punct_period;
+  wire [FTD_SLOTS*FTD_OUTS_TAIL-1:0] ftd_csr_tail_mask;
+  wire [FTD_SLOTS*FTD_CW_W-1:0] ftd_csr_cw_len;
+  wire [FTD_SLOTS*FTD_CW_W-1:0] ftd_csr_reg_len;
+  wire [FTD_SLOTS*FTD_CW_W-1:0] ftd_csr_frame_len;
   wire [FTD_MARKER_MAX-1:0] ftd_csr_marker;
   wire [FTD_MARKER_LEN_W-1:0] ftd_csr_marker_len;
-  wire ftd_csr_derand_en;
-  wire [FTD_LFSR_W-1:0] ftd_csr_derand_taps;
-  wire [FTD_LFSR_W-1:0] ftd_csr_derand_seed;
-  wire [FTD_LFSR_LEN_W-1:0] ftd_csr_derand_len;
-  wire [FTD_KAPPA_W-1:0] ftd_csr_kappa;
-  wire [FTD_ACQ_W-1:0] ftd_csr_acq_len;
-  wire [FTD_DEC_STOP_W-1:0] ftd_csr_stop_mode;
-  wire [FTD_ITER_W-1:0] ftd_csr_iter_max;
-  wire [FTD_THETA_W-1:0] ftd_csr_theta;
-  wire ftd_csr_crc_en;
-  wire ftd_csr_crc_wide;
-  wire [FTD_CRC_W-1:0] ftd_csr_crc_poly;
-  wire [FTD_CRC_W-1:0] ftd_csr_crc_init;
+  wire [FTD_SLOTS-1:0] ftd_csr_derand_en;
+  wire [FTD_SLOTS*FTD_LFSR_W-1:0] ftd_csr_derand_taps;
+  wire [FTD_SLOTS*FTD_LFSR_W-1:0] ftd_csr_derand_seed;
+  wire [FTD_SLOTS*FTD_LFSR_LEN_W-1:0] ftd_csr_derand_len;
+  wire [FTD_SLOTS*FTD_KAPPA_W-1:0] ftd_csr_kappa;
+  wire [FTD_SLOTS*FTD_ACQ_W-1:0] ftd_csr_acq_len;
+  wire [FTD_SLOTS*FTD_DEC_STOP_W-1:0] ftd_csr_stop_mode;
+  wire [FTD_SLOTS*FTD_ITER_W-1:0] ftd_csr_iter_max;
+  wire [FTD_SLOTS*FTD_THETA_W-1:0] ftd_csr_theta;
+  wire [FTD_SLOTS-1:0] ftd_csr_crc_en;
+  wire [FTD_SLOTS-1:0] ftd_csr_crc_wide;
+  wire [FTD_SLOTS*FTD_CRC_W-1:0] ftd_csr_crc_poly;
+  wire [FTD_SLOTS*FTD_CRC_W-1:0] ftd_csr_crc_init;
   wire [FTD_CORR_TABLE_W-1:0] ftd_csr_corr;
   wire [FTD_CONF_W-1:0] ftd_csr_conf_count;
   wire [FTD_MISS_W-1:0] ftd_csr_miss_limit;
@@ -126,13 +131,6 @@ module ftd_top #(
   wire [FTD_GAIN_W-1:0] ftd_csr_gain_default;
   wire [FTD_AVG_W-1:0] ftd_csr_gain_avg;
   wire [BUDGET_W-1:0] ftd_csr_budget;
-
-  // Per-slot profile values
-  // The register file keeps one code profile so far, and both slots read it.
-  wire [CODE_SLOTS*FTD_N_W-1:0] slot_n;
-  wire [CODE_SLOTS*FTD_CW_W-1:0] slot_cw_len;
-  wire [CODE_SLOTS*FTD_ITER_W-1:0] slot_iter_max;
-  wire [CODE_SLOTS*FTD_PI_ADDR_W-1:0] slot_pi_base;
 
   // Permutation table load and read
   wire ftd_csr_pi_load_valid;
@@ -147,7 +145,6 @@ module ftd_top #(
   wire [FTD_PI_FLAGS_W-1:0] ftd_pi_rd_flags;
   wire ftd_pi_ecc_corr;
   wire ftd_pi_ecc_uncorr;
-  wire ftd_pi_load_done;
 
   // Ingress
   wire ftd_in_cap_valid;
@@ -303,16 +300,23 @@ module ftd_top #(
       .ftd_sync_loss(ftd_sync_loss),
       .ftd_sync_miss(ftd_sync_miss),
       .ftd_sync_slip(ftd_sync_slip),
+      .ftd_sync_refused(1'b0),
+      .ftd_sync_desc_valid(ftd_sync_desc_valid),
+      .ftd_sync_desc_slot(1'b0),
+      .ftd_ring_drop_valid(ftd_ring_drop_valid),
+      .ftd_ring_drop_slot(ftd_ring_drop_slot),
       .ftd_ring_fill(ftd_ring_fill),
       .ftd_ring_idle(ftd_ring_idle),
       .ftd_eng_idle(ftd_eng_idle),
       .ftd_out_seq(ftd_out_seq),
       .ftd_out_frame_left(ftd_out_frame_left),
+      .ftd_out_frame_slot(ftd_out_frame_slot),
       .ftd_out_frame_iter(ftd_out_frame_iter),
       .ftd_out_crc_fail(ftd_out_crc_fail),
       .ftd_out_drop_left(ftd_out_drop_left),
       .ftd_out_drop_count(ftd_out_drop_count),
       .ftd_out_idle(ftd_out_idle),
+      .ftd_pi_load_done(ftd_pi_load_done),
       .ftd_pi_rd_done(ftd_pi_rd_done),
       .ftd_pi_rd_data(ftd_pi_rd_data),
       .ftd_pi_rd_flags(ftd_pi_rd_flags),
@@ -325,8 +329,13 @@ module ftd_top #(
       .ftd_csr_pi_inject(ftd_csr_pi_inject),
       .ftd_csr_pi_rd_valid(ftd_csr_pi_rd_valid),
       .ftd_csr_pi_rd_index(ftd_csr_pi_rd_index),
-      .ftd_csr_profile_valid(ftd_csr_profile_valid),
+      .ftd_csr_slot_valid(ftd_csr_slot_valid),
+      .ftd_csr_slot_source(ftd_csr_slot_source),
+      .ftd_csr_slot_select(ftd_csr_slot_select),
+      .ftd_csr_pi_base(ftd_csr_pi_base),
       .ftd_csr_apply(ftd_csr_apply),
+      .ftd_csr_apply_slot(ftd_csr_apply_slot),
+      .ftd_csr_apply_shared(ftd_csr_apply_shared),
       .ftd_csr_accept(ftd_csr_accept),
       .ftd_csr_flush(ftd_csr_flush),
       .ftd_csr_flush_idle(ftd_csr_flush_idle),
@@ -365,10 +374,6 @@ module ftd_top #(
       .ftd_csr_gain_avg(ftd_csr_gain_avg),
       .ftd_csr_budget(ftd_csr_budget)
   );
-
-  assign slot_n = {CODE_SLOTS{ftd_csr_n}};
-  assign slot_cw_len = {CODE_SLOTS{ftd_csr_cw_len}};
-  assign slot_iter_max = {CODE_SLOTS{ftd_csr_iter_max}};
 
   // Ingress
   ftd_in #(
@@ -416,11 +421,11 @@ module ftd_top #(
       .clk(clk),
       .rst_n(core_rst_n),
       .ftd_csr_apply(ftd_csr_apply),
-      .ftd_csr_accept(ftd_csr_accept),
+      .ftd_csr_accept(ftd_csr_accept[0]),
       .ftd_csr_marker(ftd_csr_marker),
       .ftd_csr_marker_len(ftd_csr_marker_len),
-      .ftd_csr_cw_len(ftd_csr_cw_len),
-      .ftd_csr_frame_len(ftd_csr_frame_len),
+      .ftd_csr_cw_len(ftd_csr_cw_len[0+:FTD_CW_W]),
+      .ftd_csr_frame_len(ftd_csr_frame_len[0+:FTD_CW_W]),
       .ftd_csr_conf_count(ftd_csr_conf_count),
       .ftd_csr_miss_limit(ftd_csr_miss_limit),
       .ftd_csr_acq_thresh(ftd_csr_acq_thresh),
@@ -475,7 +480,7 @@ module ftd_top #(
       .ftd_sync_desc_slip(ftd_sync_desc_slip),
       .ftd_sync_desc_flags(ftd_sync_desc_flags),
       .ftd_sync_desc_slot(ftd_sync_desc_slot),
-      .ftd_csr_cw_len(slot_cw_len),
+      .ftd_csr_cw_len(ftd_csr_cw_len),
       .ftd_ctl_assign(ftd_ctl_assign),
       .ftd_ctl_assign_engine(ftd_ctl_assign_engine),
       .ftd_ring_head_ready(ftd_ring_head_ready),
@@ -502,7 +507,7 @@ module ftd_top #(
   ) u_sched (
       .clk(clk),
       .rst_n(core_rst_n),
-      .ftd_csr_iter_max(slot_iter_max),
+      .ftd_csr_iter_max(ftd_csr_iter_max),
       .ftd_csr_budget(ftd_csr_budget),
       .ftd_ring_fill(ftd_ring_fill),
       .ftd_ring_head_ready(ftd_ring_head_ready),
@@ -529,9 +534,7 @@ module ftd_top #(
       .ftd_ctl_ctx_slot(ftd_ctl_ctx_slot)
   );
 
-  // Start both slots' tables at word 0 and decode every frame in slot 0
-  // until the register file and the engines report slots
-  assign slot_pi_base = {(CODE_SLOTS * FTD_PI_ADDR_W) {1'b0}};
+  // Decode every frame in slot 0 until the engines report slots
   assign ftd_eng_slot = {ENGINES{1'b0}};
 
   // Shared permutation table
@@ -541,8 +544,8 @@ module ftd_top #(
   ) u_pi (
       .clk(clk),
       .rst_n(core_rst_n),
-      .ftd_csr_n(slot_n),
-      .ftd_csr_pi_base(slot_pi_base),
+      .ftd_csr_n(ftd_csr_n),
+      .ftd_csr_pi_base(ftd_csr_pi_base),
       .ftd_eng_slot(ftd_eng_slot),
       .ftd_csr_pi_load_valid(ftd_csr_pi_load_valid),
       .ftd_csr_pi_load_index(ftd_csr_pi_load_index),
@@ -576,25 +579,25 @@ module ftd_top #(
           .clk(clk),
           .rst_n(core_rst_n),
           .ftd_csr_apply(ftd_csr_apply),
-          .ftd_csr_n(ftd_csr_n),
-          .ftd_csr_labels_a(ftd_csr_labels_a),
-          .ftd_csr_labels_b(ftd_csr_labels_b),
-          .ftd_csr_punct_masks(ftd_csr_punct_masks),
-          .ftd_csr_punct_period(ftd_csr_punct_period),
-          .ftd_csr_tail_mask(ftd_csr_tail_mask),
-          .ftd_csr_reg_len(ftd_csr_reg_len),
-          .ftd_csr_derand_en(ftd_csr_derand_en),
-          .ftd_csr_derand_taps(ftd_csr_derand_taps),
-          .ftd_csr_derand_seed(ftd_csr_derand_seed),
-          .ftd_csr_derand_len(ftd_csr_derand_len),
-          .ftd_csr_kappa(ftd_csr_kappa),
-          .ftd_csr_acq_len(ftd_csr_acq_len),
-          .ftd_csr_stop_mode(ftd_csr_stop_mode),
-          .ftd_csr_theta(ftd_csr_theta),
-          .ftd_csr_crc_en(ftd_csr_crc_en),
-          .ftd_csr_crc_wide(ftd_csr_crc_wide),
-          .ftd_csr_crc_poly(ftd_csr_crc_poly),
-          .ftd_csr_crc_init(ftd_csr_crc_init),
+          .ftd_csr_n(ftd_csr_n[0+:FTD_N_W]),
+          .ftd_csr_labels_a(ftd_csr_labels_a[0+:FTD_LABELS_W]),
+          .ftd_csr_labels_b(ftd_csr_labels_b[0+:FTD_LABELS_W]),
+          .ftd_csr_punct_masks(ftd_csr_punct_masks[0+:FTD_BM_MASKS_W]),
+          .ftd_csr_punct_period(ftd_csr_punct_period[0+:FTD_BM_PERIOD_W]),
+          .ftd_csr_tail_mask(ftd_csr_tail_mask[0+:FTD_OUTS_TAIL]),
+          .ftd_csr_reg_len(ftd_csr_reg_len[0+:FTD_CW_W]),
+          .ftd_csr_derand_en(ftd_csr_derand_en[0]),
+          .ftd_csr_derand_taps(ftd_csr_derand_taps[0+:FTD_LFSR_W]),
+          .ftd_csr_derand_seed(ftd_csr_derand_seed[0+:FTD_LFSR_W]),
+          .ftd_csr_derand_len(ftd_csr_derand_len[0+:FTD_LFSR_LEN_W]),
+          .ftd_csr_kappa(ftd_csr_kappa[0+:FTD_KAPPA_W]),
+          .ftd_csr_acq_len(ftd_csr_acq_len[0+:FTD_ACQ_W]),
+          .ftd_csr_stop_mode(ftd_csr_stop_mode[0+:FTD_DEC_STOP_W]),
+          .ftd_csr_theta(ftd_csr_theta[0+:FTD_THETA_W]),
+          .ftd_csr_crc_en(ftd_csr_crc_en[0]),
+          .ftd_csr_crc_wide(ftd_csr_crc_wide[0]),
+          .ftd_csr_crc_poly(ftd_csr_crc_poly[0+:FTD_CRC_W]),
+          .ftd_csr_crc_init(ftd_csr_crc_init[0+:FTD_CRC_W]),
           .ftd_csr_corr(ftd_csr_corr),
           .ftd_ring_copy_valid(ftd_ring_copy_valid),
           .ftd_ring_copy_data(ftd_ring_copy_data),
@@ -637,7 +640,7 @@ module ftd_top #(
   ) u_out (
       .clk(clk),
       .rst_n(core_rst_n),
-      .ftd_csr_n(slot_n),
+      .ftd_csr_n(ftd_csr_n),
       .ftd_ctl_ctx_valid(ftd_ctl_ctx_valid),
       .ftd_ctl_ctx_engine(ftd_ctl_ctx_engine),
       .ftd_ctl_ctx_bank(ftd_ctl_ctx_bank),
@@ -674,16 +677,41 @@ module ftd_top #(
       .ftd_out_idle(ftd_out_idle)
   );
 
+  // Slot 1 and the slot controls wait for the slot-aware units
   assign unused_top = ^{
     ftd_sync_desc_seq,
-    ftd_csr_profile_valid,
     ftd_ctl_cap_active,
     ftd_ctl_ctx_slot,
-    s_axis_tuser,
-    ftd_ring_drop_slot,
     ftd_ctl_slot,
-    ftd_out_frame_slot,
-    ftd_pi_load_done
+    s_axis_tuser,
+    ftd_csr_slot_valid,
+    ftd_csr_slot_source,
+    ftd_csr_slot_select,
+    ftd_csr_apply_slot,
+    ftd_csr_apply_shared,
+    ftd_csr_accept[1],
+    ftd_csr_n[FTD_N_W+:FTD_N_W],
+    ftd_csr_labels_a[FTD_LABELS_W+:FTD_LABELS_W],
+    ftd_csr_labels_b[FTD_LABELS_W+:FTD_LABELS_W],
+    ftd_csr_punct_masks[FTD_BM_MASKS_W+:FTD_BM_MASKS_W],
+    ftd_csr_punct_period[FTD_BM_PERIOD_W+:FTD_BM_PERIOD_W],
+    ftd_csr_tail_mask[FTD_OUTS_TAIL+:FTD_OUTS_TAIL],
+    ftd_csr_cw_len[FTD_CW_W+:FTD_CW_W],
+    ftd_csr_reg_len[FTD_CW_W+:FTD_CW_W],
+    ftd_csr_frame_len[FTD_CW_W+:FTD_CW_W],
+    ftd_csr_derand_en[1],
+    ftd_csr_derand_taps[FTD_LFSR_W+:FTD_LFSR_W],
+    ftd_csr_derand_seed[FTD_LFSR_W+:FTD_LFSR_W],
+    ftd_csr_derand_len[FTD_LFSR_LEN_W+:FTD_LFSR_LEN_W],
+    ftd_csr_kappa[FTD_KAPPA_W+:FTD_KAPPA_W],
+    ftd_csr_acq_len[FTD_ACQ_W+:FTD_ACQ_W],
+    ftd_csr_stop_mode[FTD_DEC_STOP_W+:FTD_DEC_STOP_W],
+    ftd_csr_iter_max[FTD_ITER_W+:FTD_ITER_W],
+    ftd_csr_theta[FTD_THETA_W+:FTD_THETA_W],
+    ftd_csr_crc_en[1],
+    ftd_csr_crc_wide[1],
+    ftd_csr_crc_poly[FTD_CRC_W+:FTD_CRC_W],
+    ftd_csr_crc_init[FTD_CRC_W+:FTD_CRC_W]
   };
 
 endmodule
