@@ -183,28 +183,70 @@ Whenever the synchronizer compares two offsets it uses the total order:
 larger magnitude first, and for equal magnitudes the smaller offset first.
 "Strongest" and "the best eight" refer to this order.
 
+Code slots
+~~~~~~~~~~
+
+Every symbol carries the slot bit of its beat, taken from ``s_axis_tuser``
+or ``SLOT_CTRL.SELECT`` as the interface chapter states. The frame that
+follows a marker at P (located, predicted or confirmed) belongs to the slot
+given by the bit of symbol ``P + F + 16``. No other bit of the frame is used.
+Slot s has the codeword length ``C_s`` of its active profile and the marker
+period ``B_s = F + C_s``. Wherever the sections below use B or C after a
+marker at P, they are those of the slot of the frame that follows P.
+``B_max`` is the largest ``B_s`` of the valid slots, or ``B_0`` when no slot
+is valid.
+
+Only an apply that takes the shared registers restarts the synchronizer. An
+apply of one slot alone leaves its state, its lock and its candidates as
+they are.
+
 Acquisition
 ~~~~~~~~~~~
 
-Acquisition starts at offset ``j0``. After an apply, ``j0`` is the index of
-the first symbol of the first beat accepted after the first cycle in which
-``s_axil_bvalid`` is high for the apply's write. After a loss of lock and
+Acquisition starts at offset ``j0``. After an apply that takes the shared
+registers, ``j0`` is the index of the first symbol of the first beat
+accepted after the first cycle in which ``s_axil_bvalid`` is high for the
+apply's write. After a loss of lock, after a frame of an invalid slot and
 after a flush it is given below, and after a failed acquisition it is the
-offset after the last one correlated.
-Acquisition divides the stream into search
-intervals of B offsets, interval n holding ``j0 + n*B .. j0 + (n+1)*B - 1``.
+offset after the last one correlated. An attempt covers the offsets
+``j0 .. E``, where ``E = j0 + n_conf*B_max - 1`` and n_conf is the
+confirmation count (1 to 4).
 
-* In interval 0, the eight strongest offsets by ``|c_j|`` are kept, each
-  with ``acc = c_j`` (signed) and the time of its last symbol ``j + F - 1``.
-* In interval n = 1 .. n_conf - 1 (n_conf is the confirmation count, 1 to 4),
-  each kept candidate at offset l adds ``c_{l + n*B}`` to its ``acc``, and
-  its time is replaced by that of offset ``l + n*B``.
-* After the last confirming interval (that is, once offset
-  ``j0 + n_conf*B - 1`` has been correlated) the winner is the candidate with
-  the largest ``|acc|``, ties to the smaller original offset. If ``|acc|`` is
-  below the acquisition threshold, acquisition starts again at the next
-  offset. Otherwise lock is declared with the marker at ``M = l + (n_conf -
-  1)*B`` and polarity inverted when ``acc < 0``.
+* In the first ``B_max`` offsets (``j0 .. j0 + B_max - 1``), the eight
+  strongest offsets by ``|c_j|`` are kept as candidates, each with ``acc =
+  c_j`` (signed), the time of its last symbol ``j + F - 1`` and its marker
+  at ``m = j``.
+* Each candidate follows its own chain of markers. Its next marker is
+  ``m + B``, with B of the slot of the frame after m. If that slot is not
+  valid, the candidate is dropped. While the candidate has made fewer than
+  n_conf - 1 confirmations, its next marker is a confirmation: the
+  candidate adds ``c`` of that offset to its ``acc``, takes the time of that
+  offset, and m moves there. After n_conf - 1 confirmations the candidate is
+  complete, and m moves on to each next marker without adding to ``acc``.
+* Once offset E has been correlated, the winner is the candidate with the
+  largest ``|acc|``, ties to the smaller original offset. If ``|acc|`` is
+  below the acquisition threshold, acquisition starts again at ``E + 1``.
+  Otherwise lock is declared with the marker at the winner's m and polarity
+  inverted when ``acc < 0``. The strength of that marker is ``|acc|`` when m
+  is the winner's last confirmation. When m has moved on, its strength is 0
+  and the marker counts as predicted (flag 1 of the frame it leads).
+
+When every valid slot has the same B, the chains move in steps of B. The
+candidate at offset l then confirms at ``l + n*B`` (n = 1 .. n_conf - 1),
+lock is declared at ``M = l + (n_conf - 1)*B``, and no marker moves on
+before E.
+
+The tracking window of a complete candidate's next marker X (see Tracking)
+can open before E. At most one such window is followed during the attempt.
+When the window of a complete candidate opens (offset ``X - 16`` is
+correlated), it is followed if no window is followed, or if the candidate is
+stronger than the one whose window is followed (larger ``|acc|``, ties to the
+smaller original offset). A followed window is dropped when another takes
+its place, when its candidate's marker moves on, or when its candidate is
+dropped. At lock, the winner's next marker X is searched as in tracking if
+``X - 16 > E`` or if its window is followed. A followed window that has
+already ended is decided at once on its offsets. Otherwise X is taken as a
+predicted marker.
 
 Nothing else is stored, so a slip during acquisition only costs a retry.
 
@@ -222,6 +264,22 @@ miss: the marker is taken at P with the previous polarity, strength 0 and
 the time of symbol ``P + F - 1``, and the miss count is incremented. When the
 miss count reaches the miss limit (1 to 15), lock is lost, no frame is issued
 for that marker, and acquisition restarts with ``j0 = P + 17``.
+
+Refused frames
+~~~~~~~~~~~~~~
+
+A frame is closed by the rules of the Frames section with B and C of its own
+slot. If that slot does not accept frames (see the slot state in the
+interface chapter), the frame is refused: it gets no sequence number and no
+descriptor, it counts once in ``STAT_REFUSED``, and tracking goes on with B
+of that slot. A frame that a flush discards because its codeword was not
+received whole is not counted.
+
+When the slot of the frame after a tracked marker P, or after the marker of
+a lock, is not valid, that frame is refused at once and counted in the same
+way, from the beat that carries symbol ``P + F + 16``. Lock then ends with no
+``LOSS`` event and no count in ``STAT_LOSSES``, and acquisition restarts with
+``j0 = P + 64``, since the next marker cannot be placed.
 
 Stream end
 ~~~~~~~~~~
@@ -243,7 +301,7 @@ the last ones received.
 
 The marker closes the pending frame by the rules of the next section (slip,
 left- or right-justified choice, polarity, time and flags). The frame is
-accepted, when acceptance is open, only if its whole codeword was received,
+accepted, when its slot accepts frames, only if its whole codeword was received,
 that is, its start plus C is at most L. Otherwise it is discarded with no
 sequence number and no record.
 
@@ -258,13 +316,15 @@ Frames
 ~~~~~~
 
 Each marker found in tracking closes the frame between the previous marker
-M0 and this marker M1, and issues its descriptor (unless the marker caused a
-loss of lock, or the block is quiescing, in which case the frame is not
-accepted and gets no sequence number). The first frame after acquisition is
+M0 and this marker M1, and issues its descriptor with the frame's slot
+(unless the marker caused a loss of lock, or the frame's slot is not
+accepting, in which case the frame is not accepted and gets no sequence
+number). The first frame after acquisition is
 the one after the winning marker. Let ``s0``, ``s1`` be the strengths of the
 two markers: ``|c|`` when located in tracking, ``|acc|`` for the winner of an
 acquisition, and 0 when predicted.
 
+* B and C are those of the frame's slot, the slot of the frame after M0.
 * ``slip = M1 - M0 - B`` (from -16 to 16).
 * If ``s0 >= s1`` the codeword is taken left-justified, starting at ``M0 + F``.
   Otherwise it is right-justified and starts at ``M1 - C``. In both cases it

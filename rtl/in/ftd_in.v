@@ -7,8 +7,9 @@ module ftd_in #(
     rst_n,
     s_axis_tvalid,
     s_axis_tdata,
+    s_axis_tuser,
     time_in,
-    ftd_csr_apply,
+    ftd_csr_apply_shared,
     ftd_csr_marker_len,
     ftd_csr_gain_scale,
     ftd_csr_gain_fixed,
@@ -16,6 +17,8 @@ module ftd_in #(
     ftd_csr_flush,
     ftd_csr_flush_idle,
     ftd_csr_gain_avg,
+    ftd_csr_slot_source,
+    ftd_csr_slot_select,
     ftd_sync_report_valid,
     ftd_sync_report_pos,
     ftd_sync_report_mag,
@@ -27,6 +30,7 @@ module ftd_in #(
     ftd_in_cap_first,
     ftd_in_cap_data,
     ftd_in_cap_time,
+    ftd_in_cap_slot,
     ftd_in_line,
     ftd_in_symbols,
     ftd_in_snr,
@@ -68,8 +72,9 @@ module ftd_in #(
   input wire rst_n;
   input wire s_axis_tvalid;
   input wire [BEAT_W-1:0] s_axis_tdata;
+  input wire s_axis_tuser;
   input wire [FTD_TIME_W-1:0] time_in;
-  input wire ftd_csr_apply;
+  input wire ftd_csr_apply_shared;
   input wire [FTD_MARKER_LEN_W-1:0] ftd_csr_marker_len;
   input wire [FTD_SCALE_W-1:0] ftd_csr_gain_scale;
   input wire ftd_csr_gain_fixed;
@@ -77,6 +82,8 @@ module ftd_in #(
   input wire ftd_csr_flush;
   input wire [FTD_IDLE_W-1:0] ftd_csr_flush_idle;
   input wire [FTD_AVG_W-1:0] ftd_csr_gain_avg;
+  input wire ftd_csr_slot_source;
+  input wire ftd_csr_slot_select;
   input wire ftd_sync_report_valid;
   input wire [FTD_SYMIDX_W-1:0] ftd_sync_report_pos;
   input wire [FTD_MAG_W-1:0] ftd_sync_report_mag;
@@ -88,6 +95,7 @@ module ftd_in #(
   output reg ftd_in_cap_first;
   output reg [BEAT_W-1:0] ftd_in_cap_data;
   output reg [FTD_TIME_W-1:0] ftd_in_cap_time;
+  output reg ftd_in_cap_slot;
   output reg [FTD_LINE_W-1:0] ftd_in_line;
   output reg [FTD_SYMIDX_W-1:0] ftd_in_symbols;
   output reg [FTD_SNR_W-1:0] ftd_in_snr;
@@ -160,7 +168,7 @@ module ftd_in #(
     end else begin
       ftd_in_cap_valid <= beat_take;
       ftd_in_cap_first <= beat_take && first_pending;
-      if (ftd_csr_apply || ftd_in_flush_done) first_pending <= 1'b1;
+      if (ftd_csr_apply_shared || ftd_in_flush_done) first_pending <= 1'b1;
       else if (beat_take) first_pending <= 1'b0;
       ftd_in_symbols <= symbols_next;
     end
@@ -171,6 +179,7 @@ module ftd_in #(
     if (beat_take) begin
       ftd_in_cap_data <= s_axis_tdata;
       ftd_in_cap_time <= time_in;
+      ftd_in_cap_slot <= ftd_csr_slot_source ? s_axis_tuser : ftd_csr_slot_select;
       cap_index <= ftd_in_symbols;
     end else if (ftd_in_flushing && flush_step == STEP_LOAD) begin
       cap_index <= ftd_in_symbols;
@@ -200,7 +209,7 @@ module ftd_in #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       taken_since <= 1'b0;
-    end else if (flush_start || ftd_csr_apply) begin
+    end else if (flush_start || ftd_csr_apply_shared) begin
       taken_since <= 1'b0;
     end else if (beat_take) begin
       taken_since <= 1'b1;
@@ -288,7 +297,7 @@ module ftd_in #(
     append = 1'b0;
     append_gain = ftd_csr_gain_default;
     append_from = symbols_next[FTD_FROM_W-1:0];
-    if (ftd_csr_apply) begin
+    if (ftd_csr_apply_shared) begin
       if (work_count != 0 && work_from[work_count-1] == append_from) begin
         work_count = work_count - 1'b1;
       end
@@ -332,7 +341,7 @@ module ftd_in #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ftd_in_snr <= {FTD_SNR_W{1'b0}};
-    end else if (ftd_csr_apply) begin
+    end else if (ftd_csr_apply_shared) begin
       ftd_in_snr <= {FTD_SNR_W{1'b0}};
     end else if (gain_done) begin
       ftd_in_snr <= gain_snr;
@@ -342,7 +351,7 @@ module ftd_in #(
   ftd_in_gain u_gain (
       .clk(clk),
       .rst_n(rst_n),
-      .ftd_csr_apply(ftd_csr_apply),
+      .ftd_csr_apply_shared(ftd_csr_apply_shared),
       .ftd_csr_marker_len(ftd_csr_marker_len),
       .ftd_csr_gain_scale(ftd_csr_gain_scale),
       .ftd_csr_gain_avg(ftd_csr_gain_avg),

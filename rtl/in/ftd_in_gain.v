@@ -3,7 +3,7 @@
 module ftd_in_gain (
     clk,
     rst_n,
-    ftd_csr_apply,
+    ftd_csr_apply_shared,
     ftd_csr_marker_len,
     ftd_csr_gain_scale,
     ftd_csr_gain_avg,
@@ -41,7 +41,7 @@ module ftd_in_gain (
 
   input wire clk;
   input wire rst_n;
-  input wire ftd_csr_apply;
+  input wire ftd_csr_apply_shared;
   input wire [FTD_MARKER_LEN_W-1:0] ftd_csr_marker_len;
   input wire [FTD_SCALE_W-1:0] ftd_csr_gain_scale;
   input wire [FTD_AVG_W-1:0] ftd_csr_gain_avg;
@@ -107,7 +107,7 @@ module ftd_in_gain (
     if (!rst_n) begin
       phase <= PHASE_IDLE;
       step  <= {FTD_DIV_COUNT_W{1'b0}};
-    end else if (ftd_csr_apply) begin
+    end else if (ftd_csr_apply_shared) begin
       phase <= PHASE_IDLE;
     end else begin
       case (phase)
@@ -145,7 +145,7 @@ module ftd_in_gain (
   end
 
   // Sum each marker until 2^A are in, then let the sums decay by 1/2^A per marker
-  assign restart = ftd_csr_apply || ftd_sync_lock || ftd_sync_loss;
+  assign restart = ftd_csr_apply_shared || ftd_sync_lock || ftd_sync_loss;
   assign length = COUNT_ONE << ftd_csr_gain_avg;
   assign filling = count < length;
   assign mag_wide = {{(FTD_MAG_SUM_W - FTD_MAG_W) {1'b0}}, mag_s1};

@@ -17,7 +17,7 @@ localparam integer FTD_QUANT_W = FTD_PROD_W - FTD_GAIN_FRAC + 1;
 // A gain still in the divider when the drain starts switches at a symbol at
 // most 50 places behind the last one, which the drain reaches 30 steps later
 // at two symbols per cycle. The flush ends at step 30 + 112 / LANES, after
-// the last gain and estimate, due by step 29, are in force.
+// the last gain and estimate, due by step 30, are in force.
 localparam integer FTD_LINE_FILL_W = 8;
 localparam integer FTD_FLUSH_STEP_W = 8;
 localparam integer FTD_FLUSH_END_STEP = 1;
@@ -72,6 +72,15 @@ localparam integer FTD_INTERVAL_W = 2;
 localparam integer FTD_WREL_W = 6;
 localparam integer FTD_WIN_SPAN = 2 * FTD_TRACK_HALF;
 localparam integer FTD_EARLY_MAX = 24;
+
+// Code slots
+// A frame's slot is the bit of symbol P + F + 16, the newest symbol of
+// offset P + 17. After a frame of an invalid slot, acquisition restarts at
+// offset P + 64. A marker located early in its window is decided about 45
+// offsets later, so the lanes reach P + 64 only after the restart settles.
+localparam integer FTD_CODE_SLOTS = 2;
+localparam integer FTD_SLOT_SAMPLE_AHEAD = FTD_TRACK_HALF + 1;
+localparam integer FTD_SLOT_RESTART_AHEAD = 4 * FTD_TRACK_HALF;
 
 // Synchronizer modes
 localparam integer FTD_MODE_W = 2;

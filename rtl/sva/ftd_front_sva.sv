@@ -22,7 +22,17 @@ module ftd_front_sva (
     input logic winner_early,
     input logic low_end,
     input logic low_decide,
-    input logic high_valid
+    input logic high_valid,
+    input logic [31:0] lane_offset,
+    input logic lane_slot,
+    input logic ftd_sync_desc_slot,
+    input logic ftd_sync_refused,
+    input logic frame_close,
+    input logic [31:0] lead_offset,
+    input logic window_armed,
+    input logic [31:0] window_start,
+    input logic [31:0] slot_marker,
+    input logic [31:0] frame_len
 );
 
   localparam int HALF = 16;
@@ -33,6 +43,45 @@ module ftd_front_sva (
   int unsigned low_lane_decisions;
 
   logic [31:0] seq_expected;
+
+  // Slot bit of every offset's sample symbol, by offset modulo 2^17
+  localparam int SLOT_INDEX_W = 17;
+  localparam int SAMPLE_AHEAD = HALF + 1;
+  bit slot_at[1 << SLOT_INDEX_W];
+  logic [31:0] close_lead;
+
+  function automatic bit slot_of(input logic [31:0] marker);
+    logic [31:0] sample;
+    sample = marker + 32'(SAMPLE_AHEAD);
+    return slot_at[sample[SLOT_INDEX_W-1:0]];
+  endfunction
+
+  function automatic logic [31:0] length_of(input bit slot);
+    return slot ? {16'd0, frame_len[31:16]} : {16'd0, frame_len[15:0]};
+  endfunction
+
+  // Record the lane slot of both offsets of every lane cycle
+  always_ff @(posedge clk) begin
+    if (lane_valid[1]) begin
+      slot_at[lane_offset[SLOT_INDEX_W-1:0]] <= lane_slot;
+      slot_at[SLOT_INDEX_W'(lane_offset - 32'd1)] <= lane_slot;
+    end
+    if (frame_close) close_lead <= lead_offset;
+  end
+
+  // A descriptor carries the slot sampled after its leading marker
+  a_desc_slot_sampled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_sync_desc_valid |-> ftd_sync_desc_slot == slot_of(close_lead));
+
+  // A window opens B - 16 after its marker, with B of the sampled slot
+  a_window_follows_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(window_armed) |->
+      window_start == slot_marker + length_of(slot_of(slot_marker)) - 32'(HALF));
+
+  a_refused_not_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ftd_sync_refused && ftd_sync_desc_valid));
 
   // Sequence numbers count issued descriptors from reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -280,7 +329,17 @@ bind ftd_sync ftd_front_sva u_front_sva (
     .winner_early(u_decide.best_early),
     .low_end(u_decide.lane_end[0]),
     .low_decide(u_decide.lane_decide[0]),
-    .high_valid(lane_valid[1])
+    .high_valid(lane_valid[1]),
+    .lane_offset(lane_offset),
+    .lane_slot(lane_slot),
+    .ftd_sync_desc_slot(ftd_sync_desc_slot),
+    .ftd_sync_refused(ftd_sync_refused),
+    .frame_close(u_frame.frame_close),
+    .lead_offset(u_frame.lead_offset),
+    .window_armed(window_armed),
+    .window_start(u_frame.window_start),
+    .slot_marker(u_frame.slot_marker),
+    .frame_len(frame_len)
 );
 
 bind ftd_in ftd_front_in_sva #(
@@ -288,7 +347,7 @@ bind ftd_in ftd_front_in_sva #(
 ) u_front_in_sva (
     .clk(clk),
     .rst_n(rst_n),
-    .ftd_csr_apply(ftd_csr_apply),
+    .ftd_csr_apply(ftd_csr_apply_shared),
     .ftd_csr_gain_fixed(ftd_csr_gain_fixed),
     .ftd_in_symbols(ftd_in_symbols),
     .flushing(ftd_in_flushing),
@@ -372,7 +431,7 @@ endmodule
 bind ftd_in_gain ftd_in_gain_sva u_in_gain_sva (
     .clk(clk),
     .rst_n(rst_n),
-    .ftd_csr_apply(ftd_csr_apply),
+    .ftd_csr_apply(ftd_csr_apply_shared),
     .ftd_csr_marker_len(ftd_csr_marker_len),
     .ftd_csr_gain_avg(ftd_csr_gain_avg),
     .ftd_sync_lock(ftd_sync_lock),

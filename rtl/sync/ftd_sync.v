@@ -5,7 +5,7 @@ module ftd_sync #(
 ) (
     clk,
     rst_n,
-    ftd_csr_apply,
+    ftd_csr_apply_shared,
     ftd_csr_accept,
     ftd_csr_marker,
     ftd_csr_marker_len,
@@ -15,11 +15,13 @@ module ftd_sync #(
     ftd_csr_miss_limit,
     ftd_csr_acq_thresh,
     ftd_csr_track_thresh,
+    ftd_csr_slot_valid,
     ftd_in_cap_valid,
     ftd_in_cap_first,
     ftd_in_cap_data,
     ftd_in_cap_time,
     ftd_in_cap_end,
+    ftd_in_cap_slot,
     ftd_in_line,
     ftd_in_snr,
     ftd_sync_report_valid,
@@ -33,6 +35,8 @@ module ftd_sync #(
     ftd_sync_desc_snr,
     ftd_sync_desc_slip,
     ftd_sync_desc_flags,
+    ftd_sync_desc_slot,
+    ftd_sync_refused,
     ftd_sync_idle,
     ftd_sync_next_seq,
     ftd_sync_state,
@@ -48,24 +52,27 @@ module ftd_sync #(
   `include "ftd_regs.vh"
 
   localparam integer BEAT_W = LANES * FTD_SYM_W;
+  localparam integer CODE_SLOTS = FTD_CODE_SLOTS;
 
   input wire clk;
   input wire rst_n;
-  input wire ftd_csr_apply;
-  input wire ftd_csr_accept;
+  input wire ftd_csr_apply_shared;
+  input wire [CODE_SLOTS-1:0] ftd_csr_accept;
   input wire [FTD_MARKER_MAX-1:0] ftd_csr_marker;
   input wire [FTD_MARKER_LEN_W-1:0] ftd_csr_marker_len;
-  input wire [FTD_CW_W-1:0] ftd_csr_cw_len;
-  input wire [FTD_CW_W-1:0] ftd_csr_frame_len;
+  input wire [CODE_SLOTS*FTD_CW_W-1:0] ftd_csr_cw_len;
+  input wire [CODE_SLOTS*FTD_CW_W-1:0] ftd_csr_frame_len;
   input wire [FTD_CONF_W-1:0] ftd_csr_conf_count;
   input wire [FTD_MISS_W-1:0] ftd_csr_miss_limit;
   input wire [FTD_ACC_W-1:0] ftd_csr_acq_thresh;
   input wire [FTD_MAG_W-1:0] ftd_csr_track_thresh;
+  input wire [CODE_SLOTS-1:0] ftd_csr_slot_valid;
   input wire ftd_in_cap_valid;
   input wire ftd_in_cap_first;
   input wire [BEAT_W-1:0] ftd_in_cap_data;
   input wire [FTD_TIME_W-1:0] ftd_in_cap_time;
   input wire ftd_in_cap_end;
+  input wire ftd_in_cap_slot;
   input wire [FTD_LINE_W-1:0] ftd_in_line;
   input wire [FTD_SNR_W-1:0] ftd_in_snr;
   output wire ftd_sync_report_valid;
@@ -79,6 +86,8 @@ module ftd_sync #(
   output wire [FTD_SNR_W-1:0] ftd_sync_desc_snr;
   output wire [FTD_SLIP_W-1:0] ftd_sync_desc_slip;
   output wire [FTD_FLAGS_W-1:0] ftd_sync_desc_flags;
+  output wire ftd_sync_desc_slot;
+  output wire ftd_sync_refused;
   output wire ftd_sync_idle;
   output wire [FTD_SEQ_W-1:0] ftd_sync_next_seq;
   output wire [FTD_SYNC_STATE_W-1:0] ftd_sync_state;
@@ -91,8 +100,10 @@ module ftd_sync #(
   // Boundary registers
   wire [FTD_MARKER_MAX-1:0] marker;
   wire [FTD_MARKER_LEN_W-1:0] marker_len;
-  wire [FTD_CW_W-1:0] cw_len;
-  wire [FTD_CW_W-1:0] frame_len;
+  wire [CODE_SLOTS*FTD_CW_W-1:0] cw_len;
+  wire [CODE_SLOTS*FTD_CW_W-1:0] frame_len;
+  wire [CODE_SLOTS-1:0] slot_valid;
+  wire [FTD_CW_W-1:0] acq_len;
   wire [FTD_CONF_W-1:0] conf_count;
   wire [FTD_MISS_W-1:0] miss_limit;
   wire [FTD_ACC_W-1:0] acq_thresh;
@@ -103,6 +114,7 @@ module ftd_sync #(
   wire [FTD_TIME_W-1:0] cap_time;
   wire cap_end;
   wire [FTD_LINE_W-1:0] line;
+  wire corr_slot;
 
   // Correlator to lanes
   wire corr_valid;
@@ -126,6 +138,7 @@ module ftd_sync #(
   wire [2*FTD_WREL_W-1:0] lane_wrel;
   wire [FTD_TIME_W-1:0] lane_time;
   wire lane_flush;
+  wire lane_slot;
   wire [FTD_SYMIDX_W-1:0] received;
 
   // Decisions to frames
@@ -143,6 +156,8 @@ module ftd_sync #(
   wire [FTD_ACC_MAG_W-1:0] best_mag;
   wire best_neg;
   wire [FTD_TIME_W-1:0] best_time;
+  wire best_slot;
+  wire best_sampled;
   wire [FTD_MAG_W-1:0] peak_mag;
   wire peak_neg;
   wire [FTD_ENERGY_W-1:0] peak_energy;
@@ -150,6 +165,8 @@ module ftd_sync #(
   wire [FTD_TIME_W-1:0] center_time;
   wire window_armed;
   wire [FTD_SYMIDX_W-1:0] window_key;
+  wire restart_valid;
+  wire [FTD_SYMIDX_W-1:0] restart_offset;
 
   ftd_sync_boundary #(
       .LANES(LANES)
@@ -164,11 +181,13 @@ module ftd_sync #(
       .ftd_csr_miss_limit(ftd_csr_miss_limit),
       .ftd_csr_acq_thresh(ftd_csr_acq_thresh),
       .ftd_csr_track_thresh(ftd_csr_track_thresh),
+      .ftd_csr_slot_valid(ftd_csr_slot_valid),
       .ftd_in_cap_valid(ftd_in_cap_valid),
       .ftd_in_cap_first(ftd_in_cap_first),
       .ftd_in_cap_data(ftd_in_cap_data),
       .ftd_in_cap_time(ftd_in_cap_time),
       .ftd_in_cap_end(ftd_in_cap_end),
+      .ftd_in_cap_slot(ftd_in_cap_slot),
       .ftd_in_line(ftd_in_line),
       .ftd_sync_mode(mode),
       .ftd_sync_ev_decide(ev_decide),
@@ -181,12 +200,15 @@ module ftd_sync #(
       .ftd_sync_miss_limit(miss_limit),
       .ftd_sync_acq_thresh(acq_thresh),
       .ftd_sync_track_thresh(track_thresh),
+      .ftd_sync_slot_valid(slot_valid),
+      .ftd_sync_acq_len(acq_len),
       .ftd_sync_cap_valid(cap_valid),
       .ftd_sync_cap_first(cap_first),
       .ftd_sync_cap_data(cap_data),
       .ftd_sync_cap_time(cap_time),
       .ftd_sync_cap_end(cap_end),
       .ftd_sync_line(line),
+      .ftd_sync_corr_slot(corr_slot),
       .ftd_sync_idle(ftd_sync_idle),
       .ftd_sync_state(ftd_sync_state)
   );
@@ -219,7 +241,7 @@ module ftd_sync #(
   ) u_prep (
       .clk(clk),
       .rst_n(rst_n),
-      .ftd_csr_apply(ftd_csr_apply),
+      .ftd_csr_apply_shared(ftd_csr_apply_shared),
       .ftd_csr_marker_len(marker_len),
       .ftd_csr_track_thresh(track_thresh),
       .ftd_sync_corr_valid(corr_valid),
@@ -230,6 +252,9 @@ module ftd_sync #(
       .ftd_sync_corr_energy_low(corr_energy_low),
       .ftd_sync_corr_time(corr_time),
       .ftd_sync_corr_flush(corr_flush),
+      .ftd_sync_corr_slot(corr_slot),
+      .ftd_sync_restart_valid(restart_valid),
+      .ftd_sync_restart_offset(restart_offset),
       .ftd_sync_window_armed(window_armed),
       .ftd_sync_window_key(window_key),
       .ftd_sync_lane_valid(lane_valid),
@@ -243,17 +268,21 @@ module ftd_sync #(
       .ftd_sync_lane_wrel(lane_wrel),
       .ftd_sync_lane_time(lane_time),
       .ftd_sync_lane_flush(lane_flush),
+      .ftd_sync_lane_slot(lane_slot),
       .ftd_sync_received(received)
   );
 
-  ftd_sync_decide u_decide (
+  ftd_sync_decide #(
+      .LANES(LANES)
+  ) u_decide (
       .clk(clk),
       .rst_n(rst_n),
-      .ftd_csr_apply(ftd_csr_apply),
+      .ftd_csr_apply_shared(ftd_csr_apply_shared),
       .ftd_csr_conf_count(conf_count),
       .ftd_csr_miss_limit(miss_limit),
-      .ftd_csr_frame_len(frame_len),
       .ftd_csr_acq_thresh(acq_thresh),
+      .ftd_sync_acq_len(acq_len),
+      .ftd_sync_restart_valid(restart_valid),
       .ftd_sync_lane_valid(lane_valid),
       .ftd_sync_lane_offset(lane_offset),
       .ftd_sync_lane_corr(lane_corr),
@@ -265,6 +294,7 @@ module ftd_sync #(
       .ftd_sync_lane_wrel(lane_wrel),
       .ftd_sync_lane_time(lane_time),
       .ftd_sync_lane_flush(lane_flush),
+      .ftd_sync_lane_slot(lane_slot),
       .ftd_sync_mode(mode),
       .ftd_sync_ev_lock(ev_lock),
       .ftd_sync_ev_decide(ev_decide),
@@ -279,6 +309,8 @@ module ftd_sync #(
       .ftd_sync_best_mag(best_mag),
       .ftd_sync_best_neg(best_neg),
       .ftd_sync_best_time(best_time),
+      .ftd_sync_best_slot(best_slot),
+      .ftd_sync_best_sampled(best_sampled),
       .ftd_sync_peak_mag(peak_mag),
       .ftd_sync_peak_neg(peak_neg),
       .ftd_sync_peak_energy(peak_energy),
@@ -291,13 +323,17 @@ module ftd_sync #(
   ) u_frame (
       .clk(clk),
       .rst_n(rst_n),
-      .ftd_csr_apply(ftd_csr_apply),
+      .ftd_csr_apply_shared(ftd_csr_apply_shared),
       .ftd_csr_accept(ftd_csr_accept),
       .ftd_csr_marker_len(marker_len),
       .ftd_csr_cw_len(cw_len),
       .ftd_csr_frame_len(frame_len),
+      .ftd_csr_slot_valid(slot_valid),
       .ftd_in_snr(ftd_in_snr),
       .ftd_sync_received(received),
+      .ftd_sync_lane_valid_high(lane_valid[1]),
+      .ftd_sync_lane_offset(lane_offset),
+      .ftd_sync_lane_slot(lane_slot),
       .ftd_sync_ev_lock(ev_lock),
       .ftd_sync_ev_decide(ev_decide),
       .ftd_sync_ev_located(ev_located),
@@ -311,6 +347,8 @@ module ftd_sync #(
       .ftd_sync_best_mag(best_mag),
       .ftd_sync_best_neg(best_neg),
       .ftd_sync_best_time(best_time),
+      .ftd_sync_best_slot(best_slot),
+      .ftd_sync_best_sampled(best_sampled),
       .ftd_sync_peak_mag(peak_mag),
       .ftd_sync_peak_neg(peak_neg),
       .ftd_sync_peak_energy(peak_energy),
@@ -325,7 +363,11 @@ module ftd_sync #(
       .ftd_sync_desc_snr(ftd_sync_desc_snr),
       .ftd_sync_desc_slip(ftd_sync_desc_slip),
       .ftd_sync_desc_flags(ftd_sync_desc_flags),
+      .ftd_sync_desc_slot(ftd_sync_desc_slot),
       .ftd_sync_next_seq(ftd_sync_next_seq),
+      .ftd_sync_refused(ftd_sync_refused),
+      .ftd_sync_restart_valid(restart_valid),
+      .ftd_sync_restart_offset(restart_offset),
       .ftd_sync_report_valid(ftd_sync_report_valid),
       .ftd_sync_report_pos(ftd_sync_report_pos),
       .ftd_sync_report_mag(ftd_sync_report_mag),

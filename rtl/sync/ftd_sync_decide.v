@@ -1,13 +1,16 @@
 // Acquisition and tracking decisions
 
-module ftd_sync_decide (
+module ftd_sync_decide #(
+    parameter LANES = 2
+) (
     clk,
     rst_n,
-    ftd_csr_apply,
+    ftd_csr_apply_shared,
     ftd_csr_conf_count,
     ftd_csr_miss_limit,
-    ftd_csr_frame_len,
     ftd_csr_acq_thresh,
+    ftd_sync_acq_len,
+    ftd_sync_restart_valid,
     ftd_sync_lane_valid,
     ftd_sync_lane_offset,
     ftd_sync_lane_corr,
@@ -19,6 +22,7 @@ module ftd_sync_decide (
     ftd_sync_lane_wrel,
     ftd_sync_lane_time,
     ftd_sync_lane_flush,
+    ftd_sync_lane_slot,
     ftd_sync_mode,
     ftd_sync_ev_lock,
     ftd_sync_ev_decide,
@@ -33,6 +37,8 @@ module ftd_sync_decide (
     ftd_sync_best_mag,
     ftd_sync_best_neg,
     ftd_sync_best_time,
+    ftd_sync_best_slot,
+    ftd_sync_best_sampled,
     ftd_sync_peak_mag,
     ftd_sync_peak_neg,
     ftd_sync_peak_energy,
@@ -51,14 +57,17 @@ module ftd_sync_decide (
   localparam [FTD_WREL_W-1:0] WREL_END = FTD_WIN_SPAN[FTD_WREL_W-1:0];
   localparam [FTD_REL_W-1:0] EARLY_MAX = FTD_EARLY_MAX[FTD_REL_W-1:0];
   localparam [FTD_SYMIDX_W-1:0] ONE = 1;
+  localparam [FTD_SYMIDX_W-1:0] LANE_SPAN = LANES - 1;
+  localparam [FTD_SYMIDX_W-1:0] SAMPLE_AHEAD = FTD_SLOT_SAMPLE_AHEAD;
 
   input wire clk;
   input wire rst_n;
-  input wire ftd_csr_apply;
+  input wire ftd_csr_apply_shared;
   input wire [FTD_CONF_W-1:0] ftd_csr_conf_count;
   input wire [FTD_MISS_W-1:0] ftd_csr_miss_limit;
-  input wire [FTD_CW_W-1:0] ftd_csr_frame_len;
   input wire [FTD_ACC_W-1:0] ftd_csr_acq_thresh;
+  input wire [FTD_CW_W-1:0] ftd_sync_acq_len;
+  input wire ftd_sync_restart_valid;
   input wire [1:0] ftd_sync_lane_valid;
   input wire [FTD_SYMIDX_W-1:0] ftd_sync_lane_offset;
   input wire [2*FTD_CORR_VAL_W-1:0] ftd_sync_lane_corr;
@@ -70,6 +79,7 @@ module ftd_sync_decide (
   input wire [2*FTD_WREL_W-1:0] ftd_sync_lane_wrel;
   input wire [FTD_TIME_W-1:0] ftd_sync_lane_time;
   input wire ftd_sync_lane_flush;
+  input wire ftd_sync_lane_slot;
   output reg [FTD_MODE_W-1:0] ftd_sync_mode;
   output reg ftd_sync_ev_lock;
   output reg ftd_sync_ev_decide;
@@ -84,6 +94,8 @@ module ftd_sync_decide (
   output reg [FTD_ACC_MAG_W-1:0] ftd_sync_best_mag;
   output reg ftd_sync_best_neg;
   output reg [FTD_TIME_W-1:0] ftd_sync_best_time;
+  output reg ftd_sync_best_slot;
+  output reg ftd_sync_best_sampled;
   output reg [FTD_MAG_W-1:0] ftd_sync_peak_mag;
   output reg ftd_sync_peak_neg;
   output reg [FTD_ENERGY_W-1:0] ftd_sync_peak_energy;
@@ -101,6 +113,9 @@ module ftd_sync_decide (
   reg peak_ge;
   reg [FTD_WREL_W-1:0] peak_rel;
   reg window_seen;
+  reg [FTD_SYMIDX_W-1:0] best_sample_at;
+  wire [FTD_SYMIDX_W-1:0] best_sample_gap;
+  wire best_sample_hit;
 
   // Lane views
   wire [FTD_SYMIDX_W-1:0] lane_offset[0:1];
@@ -201,7 +216,7 @@ module ftd_sync_decide (
   // every cycle, so they need no reset.
   always @(posedge clk) begin
     last_interval <= conf_less_one[FTD_INTERVAL_W-1:0];
-    last_rel <= ftd_csr_frame_len - 1'b1;
+    last_rel <= ftd_sync_acq_len - 1'b1;
   end
 
   // Place each lane in the attempt. After a lane ends an attempt or decides
@@ -257,7 +272,8 @@ module ftd_sync_decide (
     end
   end
 
-  assign list_clear = ftd_csr_apply || ftd_sync_lane_flush || lane_end[1] || lane_decide[1];
+  assign list_clear = ftd_csr_apply_shared || ftd_sync_lane_flush || ftd_sync_restart_valid ||
+      lane_end[1] || lane_decide[1];
 
   ftd_sync_list u_list (
       .clk(clk),
@@ -349,10 +365,12 @@ module ftd_sync_decide (
 
   // Resolve the mode and the records
   always @(*) begin
-    if (ftd_csr_apply) begin
+    if (ftd_csr_apply_shared) begin
       mode_next = MODE_WAIT;
     end else if (ftd_sync_lane_flush) begin
       mode_next = ftd_sync_mode == MODE_IDLE ? MODE_IDLE : MODE_WAIT;
+    end else if (ftd_sync_restart_valid) begin
+      mode_next = MODE_WAIT;
     end else if (lock_low || lock_high) begin
       mode_next = MODE_TRACK;
     end else if ((lane_decide[0] && !loss_low) || (lane_decide[1] && !loss_high)) begin
@@ -363,7 +381,7 @@ module ftd_sync_decide (
 
     winner_early = lock_low ? after_low_early : after_high_early;
 
-    if (ftd_csr_apply || ftd_sync_lane_flush) begin
+    if (ftd_csr_apply_shared || ftd_sync_lane_flush || ftd_sync_restart_valid) begin
       best_valid_next = 1'b0;
     end else if (lock_low) begin
       best_valid_next = 1'b1;
@@ -373,7 +391,7 @@ module ftd_sync_decide (
       best_valid_next = after_high_valid;
     end
 
-    if (ftd_csr_apply || ftd_sync_lane_flush) begin
+    if (ftd_csr_apply_shared || ftd_sync_lane_flush || ftd_sync_restart_valid) begin
       peak_valid_next = 1'b0;
     end else if ((lock_low || lock_high) && !winner_early) begin
       peak_valid_next = 1'b0;
@@ -405,10 +423,11 @@ module ftd_sync_decide (
       acq_interval <= interval_walk;
       best_valid <= best_valid_next;
       peak_valid <= peak_valid_next;
-      if (ftd_csr_apply || window_drop) window_seen <= 1'b0;
+      if (ftd_csr_apply_shared || ftd_sync_restart_valid || window_drop) window_seen <= 1'b0;
       else if (window_now) window_seen <= 1'b1;
 
-      if (ftd_csr_apply || ftd_sync_lane_flush || lock_low || lock_high) begin
+      if (ftd_csr_apply_shared || ftd_sync_lane_flush || ftd_sync_restart_valid || lock_low ||
+          lock_high) begin
         miss_count <= {FTD_MISS_W{1'b0}};
       end else if (lane_decide[0]) begin
         miss_count <= located_low ? {FTD_MISS_W{1'b0}} : miss_after[FTD_MISS_W-1:0];
@@ -417,14 +436,14 @@ module ftd_sync_decide (
       end
 
       // Events for the frame stage, none in the cycle of an apply
-      ftd_sync_ev_lock   <= !ftd_csr_apply && (lock_low || lock_high);
-      ftd_sync_ev_decide <= !ftd_csr_apply && (lane_decide[0] || lane_decide[1] || cut);
+      ftd_sync_ev_lock   <= !ftd_csr_apply_shared && (lock_low || lock_high);
+      ftd_sync_ev_decide <= !ftd_csr_apply_shared && (lane_decide[0] || lane_decide[1] || cut);
       if (cut) begin
         ftd_sync_ev_located <= located_cut;
       end else begin
         ftd_sync_ev_located <= lane_decide[0] ? located_low : located_high;
       end
-      ftd_sync_ev_loss <= !ftd_csr_apply && (loss_low || loss_high);
+      ftd_sync_ev_loss <= !ftd_csr_apply_shared && (loss_low || loss_high);
       if (cut) begin
         ftd_sync_ev_rel <= located_cut ? peak_high_rel : WREL_CENTER;
       end else if (lane_decide[0]) begin
@@ -432,11 +451,36 @@ module ftd_sync_decide (
       end else begin
         ftd_sync_ev_rel <= located_high ? peak_high_rel : WREL_CENTER;
       end
-      ftd_sync_ev_early <= !ftd_csr_apply && ((take_best_low && value_early[0]) ||
+      ftd_sync_ev_early <= !ftd_csr_apply_shared && ((take_best_low && value_early[0]) ||
           (take_best_high && value_early[1] && high_real));
-      ftd_sync_ev_restart <= !ftd_csr_apply && (fail_low || fail_high || loss_low || loss_high);
-      ftd_sync_ev_flush <= !ftd_csr_apply && ftd_sync_lane_flush;
+      ftd_sync_ev_restart <= !ftd_csr_apply_shared && (fail_low || fail_high || loss_low || loss_high);
+      ftd_sync_ev_flush <= !ftd_csr_apply_shared && ftd_sync_lane_flush;
     end
+  end
+
+  // Sample the slot of the best record's frame, the slot bit of the newest
+  // symbol of the offset SAMPLE_AHEAD past it. The sampler goes on after the
+  // attempt, because a winner near the end of it is sampled after the lock.
+  assign best_sample_gap = lane_offset[1] - best_sample_at;
+  assign best_sample_hit = ftd_sync_lane_valid[1] && best_sample_gap <= LANE_SPAN;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ftd_sync_best_sampled <= 1'b0;
+    end else if (take_best_low || (take_best_high && !lock_low)) begin
+      ftd_sync_best_sampled <= 1'b0;
+    end else if (best_sample_hit) begin
+      ftd_sync_best_sampled <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take_best_high && !lock_low) begin
+      best_sample_at <= lane_offset[1] + SAMPLE_AHEAD;
+    end else if (take_best_low) begin
+      best_sample_at <= lane_offset[0] + SAMPLE_AHEAD;
+    end
+    if (!ftd_sync_best_sampled && best_sample_hit) ftd_sync_best_slot <= ftd_sync_lane_slot;
   end
 
   // Record data

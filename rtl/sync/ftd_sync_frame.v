@@ -5,13 +5,17 @@ module ftd_sync_frame #(
 ) (
     clk,
     rst_n,
-    ftd_csr_apply,
+    ftd_csr_apply_shared,
     ftd_csr_accept,
     ftd_csr_marker_len,
     ftd_csr_cw_len,
     ftd_csr_frame_len,
+    ftd_csr_slot_valid,
     ftd_in_snr,
     ftd_sync_received,
+    ftd_sync_lane_valid_high,
+    ftd_sync_lane_offset,
+    ftd_sync_lane_slot,
     ftd_sync_ev_lock,
     ftd_sync_ev_decide,
     ftd_sync_ev_located,
@@ -25,6 +29,8 @@ module ftd_sync_frame #(
     ftd_sync_best_mag,
     ftd_sync_best_neg,
     ftd_sync_best_time,
+    ftd_sync_best_slot,
+    ftd_sync_best_sampled,
     ftd_sync_peak_mag,
     ftd_sync_peak_neg,
     ftd_sync_peak_energy,
@@ -39,7 +45,11 @@ module ftd_sync_frame #(
     ftd_sync_desc_snr,
     ftd_sync_desc_slip,
     ftd_sync_desc_flags,
+    ftd_sync_desc_slot,
     ftd_sync_next_seq,
+    ftd_sync_refused,
+    ftd_sync_restart_valid,
+    ftd_sync_restart_offset,
     ftd_sync_report_valid,
     ftd_sync_report_pos,
     ftd_sync_report_mag,
@@ -59,16 +69,29 @@ module ftd_sync_frame #(
   localparam integer KEY_BACK_VALUE = FTD_TRACK_HALF + LANES;
   localparam [WINDOW_STEP_W-1:0] WINDOW_BACK = FTD_TRACK_HALF[WINDOW_STEP_W-1:0];
   localparam [KEY_STEP_W-1:0] KEY_BACK = KEY_BACK_VALUE[KEY_STEP_W-1:0];
+  localparam integer CODE_SLOTS = FTD_CODE_SLOTS;
+  localparam integer HISTORY = 32;
+  localparam integer HISTORY_INDEX_W = 5;
+  localparam integer LANE_SHIFT = LANES > 1 ? 1 : 0;
+  localparam [FTD_SYMIDX_W-1:0] HISTORY_SPAN = HISTORY * LANES;
+  localparam [FTD_SYMIDX_W-1:0] SAMPLE_AHEAD = FTD_SLOT_SAMPLE_AHEAD;
+  localparam [FTD_SYMIDX_W-1:0] RESTART_AHEAD = FTD_SLOT_RESTART_AHEAD;
+  localparam integer LATE_MARGIN_VALUE = 3 * LANES;
+  localparam [FTD_SYMIDX_W-1:0] LATE_MARGIN = LATE_MARGIN_VALUE;
 
   input wire clk;
   input wire rst_n;
-  input wire ftd_csr_apply;
-  input wire ftd_csr_accept;
+  input wire ftd_csr_apply_shared;
+  input wire [CODE_SLOTS-1:0] ftd_csr_accept;
   input wire [FTD_MARKER_LEN_W-1:0] ftd_csr_marker_len;
-  input wire [FTD_CW_W-1:0] ftd_csr_cw_len;
-  input wire [FTD_CW_W-1:0] ftd_csr_frame_len;
+  input wire [CODE_SLOTS*FTD_CW_W-1:0] ftd_csr_cw_len;
+  input wire [CODE_SLOTS*FTD_CW_W-1:0] ftd_csr_frame_len;
+  input wire [CODE_SLOTS-1:0] ftd_csr_slot_valid;
   input wire [FTD_SNR_W-1:0] ftd_in_snr;
   input wire [FTD_SYMIDX_W-1:0] ftd_sync_received;
+  input wire ftd_sync_lane_valid_high;
+  input wire [FTD_SYMIDX_W-1:0] ftd_sync_lane_offset;
+  input wire ftd_sync_lane_slot;
   input wire ftd_sync_ev_lock;
   input wire ftd_sync_ev_decide;
   input wire ftd_sync_ev_located;
@@ -82,6 +105,8 @@ module ftd_sync_frame #(
   input wire [FTD_ACC_MAG_W-1:0] ftd_sync_best_mag;
   input wire ftd_sync_best_neg;
   input wire [FTD_TIME_W-1:0] ftd_sync_best_time;
+  input wire ftd_sync_best_slot;
+  input wire ftd_sync_best_sampled;
   input wire [FTD_MAG_W-1:0] ftd_sync_peak_mag;
   input wire ftd_sync_peak_neg;
   input wire [FTD_ENERGY_W-1:0] ftd_sync_peak_energy;
@@ -96,7 +121,11 @@ module ftd_sync_frame #(
   output reg [FTD_SNR_W-1:0] ftd_sync_desc_snr;
   output reg [FTD_SLIP_W-1:0] ftd_sync_desc_slip;
   output reg [FTD_FLAGS_W-1:0] ftd_sync_desc_flags;
+  output reg ftd_sync_desc_slot;
   output reg [FTD_SEQ_W-1:0] ftd_sync_next_seq;
+  output reg ftd_sync_refused;
+  output reg ftd_sync_restart_valid;
+  output reg [FTD_SYMIDX_W-1:0] ftd_sync_restart_offset;
   output reg ftd_sync_report_valid;
   output reg [FTD_SYMIDX_W-1:0] ftd_sync_report_pos;
   output reg [FTD_MAG_W-1:0] ftd_sync_report_mag;
@@ -115,18 +144,50 @@ module ftd_sync_frame #(
   reg lead_predicted;
   reg [FTD_TIME_W-1:0] lead_time;
   reg first_after_acq;
+  reg lead_slot;
 
   wire [FTD_SYMIDX_W-1:0] len;
   wire [FTD_SYMIDX_W-1:0] cw_len;
   wire [FTD_SYMIDX_W-1:0] frame_len;
-  reg [WINDOW_STEP_W-1:0] window_offset;
-  reg [KEY_STEP_W-1:0] key_offset;
+  reg [WINDOW_STEP_W-1:0] window_offset[0:CODE_SLOTS-1];
+  reg [KEY_STEP_W-1:0] key_offset[0:CODE_SLOTS-1];
   wire [FTD_SYMIDX_W-1:0] window_step;
   wire [FTD_SYMIDX_W-1:0] key_step;
   wire [FTD_SYMIDX_W-1:0] base;
   wire [FTD_SYMIDX_W-1:0] rel_step;
+  wire [FTD_SYMIDX_W-1:0] marker_next;
   wire move_window;
   wire frame_close;
+  wire frame_accepting;
+
+  // Slot of the next frame
+  reg slot_wait;
+  reg slot_wait_best;
+  reg slot_for_lead;
+  reg [FTD_SYMIDX_W-1:0] slot_marker;
+  reg [FTD_SYMIDX_W-1:0] slot_sample_at;
+  reg [HISTORY-1:0] slot_history;
+  reg [FTD_SYMIDX_W-1:0] history_offset;
+  wire [FTD_SYMIDX_W-1:0] slot_gap;
+  wire [FTD_SYMIDX_W-1:0] history_index;
+  wire [FTD_SYMIDX_W-HISTORY_INDEX_W-1:0] unused_index_bits;
+  wire slot_found;
+  wire slot_hit;
+  wire best_ready;
+  wire slot_known;
+  wire slot_now;
+  wire slot_ok;
+  wire slot_fail;
+  wire slot_taken;
+  wire lead_fail;
+  wire arm_now;
+  wire arm_late;
+  wire [FTD_SYMIDX_W-1:0] window_next;
+  wire [FTD_SYMIDX_W-1:0] window_lead;
+  wire keep_window;
+  wire lock_direct;
+  wire arm_slot;
+  wire [FTD_SYMIDX_W-1:0] arm_marker;
   reg [FTD_SYMIDX_W-1:0] lead_gap;
   wire received_whole;
   wire frame_take;
@@ -142,22 +203,59 @@ module ftd_sync_frame #(
   wire [FTD_SLIP_W-1:0] slip;
   wire [FTD_FLAGS_W-1:0] flags;
 
+  // Lengths of the frame's own slot
   assign len = {{(FTD_SYMIDX_W - FTD_MARKER_LEN_W) {1'b0}}, ftd_csr_marker_len};
-  assign cw_len = {{(FTD_SYMIDX_W - FTD_CW_W) {1'b0}}, ftd_csr_cw_len};
-  assign frame_len = {{(FTD_SYMIDX_W - FTD_CW_W) {1'b0}}, ftd_csr_frame_len};
+  assign cw_len = {
+    {(FTD_SYMIDX_W - FTD_CW_W) {1'b0}}, ftd_csr_cw_len[lead_slot*FTD_CW_W+:FTD_CW_W]
+  };
+  assign frame_len = {
+    {(FTD_SYMIDX_W - FTD_CW_W) {1'b0}}, ftd_csr_frame_len[lead_slot*FTD_CW_W+:FTD_CW_W]
+  };
 
-  // Hold the window and key steps in two's complement. They follow the
-  // profile every cycle, so they need no reset.
-  always @(posedge clk) begin
-    window_offset <= {1'b0, ftd_csr_frame_len} - WINDOW_BACK;
-    key_offset <= {2'b00, ftd_csr_frame_len} +
-        {{(KEY_STEP_W - FTD_MARKER_LEN_W) {1'b0}}, ftd_csr_marker_len} - KEY_BACK;
+  // Hold the window and key steps of each slot in two's complement. They
+  // follow the profile every cycle, so they need no reset.
+  always @(posedge clk) begin : b_steps
+    integer slot;
+    for (slot = 0; slot < CODE_SLOTS; slot = slot + 1) begin
+      window_offset[slot] <= {1'b0, ftd_csr_frame_len[slot*FTD_CW_W+:FTD_CW_W]} - WINDOW_BACK;
+      key_offset[slot] <= {2'b00, ftd_csr_frame_len[slot*FTD_CW_W+:FTD_CW_W]} +
+          {{(KEY_STEP_W - FTD_MARKER_LEN_W) {1'b0}}, ftd_csr_marker_len} - KEY_BACK;
+    end
   end
 
-  assign window_step = {
-    {(FTD_SYMIDX_W - WINDOW_STEP_W) {window_offset[WINDOW_STEP_W-1]}}, window_offset
-  };
-  assign key_step = {{(FTD_SYMIDX_W - KEY_STEP_W) {key_offset[KEY_STEP_W-1]}}, key_offset};
+  // Keep the slot bits of the last lane cycles
+  // A marker located late in its window is decided after the lanes have
+  // passed its sample offset, so the sample is read back from this history.
+  always @(posedge clk) begin
+    if (ftd_sync_lane_valid_high) begin
+      slot_history   <= {slot_history[HISTORY-2:0], ftd_sync_lane_slot};
+      history_offset <= ftd_sync_lane_offset;
+    end
+  end
+
+  // Find the slot of the frame after each new marker
+  // A lock can come long after its winner was passed, so it takes the
+  // decision unit's sample of the winner instead.
+  assign slot_gap = history_offset - slot_sample_at;
+  assign slot_found = slot_gap < HISTORY_SPAN;
+  assign history_index = slot_gap >> LANE_SHIFT;
+  assign unused_index_bits = history_index[FTD_SYMIDX_W-1:HISTORY_INDEX_W];
+  assign slot_hit = slot_wait && slot_found;
+  assign best_ready = slot_wait_best && ftd_sync_best_sampled;
+  assign slot_known = slot_hit || best_ready;
+  assign slot_now = best_ready ? ftd_sync_best_slot :
+      slot_history[history_index[HISTORY_INDEX_W-1:0]];
+  assign slot_ok = slot_known && ftd_csr_slot_valid[slot_now];
+  assign slot_fail = slot_known && !ftd_csr_slot_valid[slot_now];
+
+  // An early window already armed for the winner stays open through the lock
+  assign keep_window = ftd_sync_ev_lock && (slot_wait || ftd_sync_window_armed) &&
+      slot_marker == ftd_sync_best_offset;
+  assign slot_taken = slot_known && (!move_window || keep_window) && !ftd_sync_ev_flush &&
+      !ftd_sync_ev_restart;
+  assign lead_fail = slot_taken && slot_fail && (slot_for_lead || keep_window);
+  assign lock_direct = ftd_sync_ev_lock && !keep_window && ftd_sync_best_sampled &&
+      ftd_csr_slot_valid[ftd_sync_best_slot];
 
   // Next window starts B - 16 after the marker it follows
   assign frame_close = ftd_sync_ev_decide && !ftd_sync_ev_loss;
@@ -166,6 +264,26 @@ module ftd_sync_frame #(
       (ftd_sync_ev_lock ? ftd_sync_best_offset : window_start);
   assign rel_step = (ftd_sync_ev_early || ftd_sync_ev_lock) ? {FTD_SYMIDX_W{1'b0}} :
       {{(FTD_SYMIDX_W - FTD_WREL_W) {1'b0}}, ftd_sync_ev_rel};
+  assign marker_next = base + rel_step;
+  assign arm_slot = lock_direct ? ftd_sync_best_slot : slot_now;
+  assign arm_marker = lock_direct ? ftd_sync_best_offset : slot_marker;
+  // Never arm a window that the lanes have already reached
+  // A window armed now first shows in the lanes three lane cycles after the
+  // history's newest offset. Only an acquisition over slots of different B
+  // can place one earlier, and a new attempt is then started, since the
+  // window would never come.
+  assign arm_now = lock_direct || (slot_taken && slot_ok);
+  assign window_next = arm_marker + window_step;
+  assign window_lead = window_next - history_offset;
+  assign arm_late = arm_now && (window_lead[FTD_SYMIDX_W-1] || window_lead < LATE_MARGIN);
+
+  assign window_step = {
+    {(FTD_SYMIDX_W - WINDOW_STEP_W) {window_offset[arm_slot][WINDOW_STEP_W-1]}},
+    window_offset[arm_slot]
+  };
+  assign key_step = {
+    {(FTD_SYMIDX_W - KEY_STEP_W) {key_offset[arm_slot][KEY_STEP_W-1]}}, key_offset[arm_slot]
+  };
 
   // Close the frame between the two markers
   assign trail_offset = window_start + {{(FTD_SYMIDX_W - FTD_WREL_W) {1'b0}}, ftd_sync_ev_rel};
@@ -195,7 +313,8 @@ module ftd_sync_frame #(
   end
 
   assign received_whole = !left || lead_gap >= frame_len;
-  assign frame_take = frame_close && ftd_csr_accept && (!ftd_sync_ev_flush || received_whole);
+  assign frame_accepting = frame_close && (!ftd_sync_ev_flush || received_whole);
+  assign frame_take = frame_accepting && ftd_csr_accept[lead_slot];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -209,7 +328,13 @@ module ftd_sync_frame #(
       ftd_sync_loss <= 1'b0;
       ftd_sync_miss <= 1'b0;
       ftd_sync_slip <= 1'b0;
-    end else if (ftd_csr_apply) begin
+      ftd_sync_refused <= 1'b0;
+      ftd_sync_restart_valid <= 1'b0;
+      slot_wait <= 1'b0;
+      slot_wait_best <= 1'b0;
+      lead_slot <= 1'b0;
+      slot_for_lead <= 1'b0;
+    end else if (ftd_csr_apply_shared) begin
       ftd_sync_window_armed <= 1'b0;
       ftd_sync_polarity <= 1'b0;
       first_after_acq <= 1'b0;
@@ -219,10 +344,40 @@ module ftd_sync_frame #(
       ftd_sync_loss <= 1'b0;
       ftd_sync_miss <= 1'b0;
       ftd_sync_slip <= 1'b0;
+      ftd_sync_refused <= 1'b0;
+      ftd_sync_restart_valid <= 1'b0;
+      slot_wait <= 1'b0;
+      slot_wait_best <= 1'b0;
+      lead_slot <= 1'b0;
+      slot_for_lead <= 1'b0;
     end else begin
-      if (ftd_sync_ev_flush) ftd_sync_window_armed <= 1'b0;
-      else if (move_window) ftd_sync_window_armed <= 1'b1;
-      else if (ftd_sync_ev_restart) ftd_sync_window_armed <= 1'b0;
+      // Arm the window once the slot of its frame is known
+      if (ftd_sync_ev_flush || ftd_sync_ev_restart) begin
+        ftd_sync_window_armed <= 1'b0;
+        slot_wait <= 1'b0;
+        slot_wait_best <= 1'b0;
+      end else if (keep_window) begin
+        ftd_sync_window_armed <= ftd_sync_window_armed || (slot_taken && slot_ok && !arm_late);
+        slot_wait <= slot_wait && !slot_known;
+      end else if (lock_direct) begin
+        ftd_sync_window_armed <= !arm_late;
+        slot_wait <= 1'b0;
+        slot_wait_best <= 1'b0;
+      end else if (ftd_sync_ev_lock) begin
+        ftd_sync_window_armed <= 1'b0;
+        slot_wait <= 1'b0;
+        slot_wait_best <= 1'b1;
+      end else if (move_window) begin
+        ftd_sync_window_armed <= 1'b0;
+        slot_wait <= 1'b1;
+        slot_wait_best <= 1'b0;
+      end else if (slot_taken) begin
+        ftd_sync_window_armed <= slot_ok && !arm_late;
+        slot_wait <= 1'b0;
+        slot_wait_best <= 1'b0;
+      end
+      if (lock_direct) lead_slot <= ftd_sync_best_slot;
+      else if (slot_taken) lead_slot <= slot_now;
 
       if (ftd_sync_ev_lock) ftd_sync_polarity <= ftd_sync_best_neg;
       else if (frame_close) ftd_sync_polarity <= trail_neg;
@@ -239,13 +394,31 @@ module ftd_sync_frame #(
       ftd_sync_loss <= ftd_sync_ev_loss;
       ftd_sync_miss <= ftd_sync_ev_decide && !ftd_sync_ev_located;
       ftd_sync_slip <= frame_take && slip != {FTD_SLIP_W{1'b0}};
+
+      // Refuse a frame of a slot that is not accepting, and leave tracking
+      // when the next frame's slot is invalid
+      ftd_sync_refused <= (frame_accepting && !ftd_csr_accept[lead_slot]) || lead_fail;
+      ftd_sync_restart_valid <= lead_fail || arm_late;
+
+      // An early window's sample only serves the candidate, not yet a lead
+      if (ftd_sync_ev_lock || frame_close) slot_for_lead <= 1'b1;
+      else if (ftd_sync_ev_early) slot_for_lead <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    if (move_window) begin
-      window_start <= base + rel_step + window_step;
-      ftd_sync_window_key <= base + rel_step + key_step;
+    if (arm_now) begin
+      window_start <= window_next;
+      ftd_sync_window_key <= arm_marker + key_step;
+    end
+    if (move_window && !keep_window) begin
+      slot_marker <= marker_next;
+      slot_sample_at <= marker_next + SAMPLE_AHEAD;
+    end
+    if (lead_fail && slot_wait) begin
+      ftd_sync_restart_offset <= slot_marker + RESTART_AHEAD;
+    end else begin
+      ftd_sync_restart_offset <= history_offset + RESTART_AHEAD;
     end
 
     if (ftd_sync_ev_lock) begin
@@ -269,6 +442,7 @@ module ftd_sync_frame #(
       ftd_sync_desc_snr <= ftd_in_snr;
       ftd_sync_desc_slip <= slip;
       ftd_sync_desc_flags <= flags;
+      ftd_sync_desc_slot <= lead_slot;
       ftd_sync_report_pos <= trail_offset;
       ftd_sync_report_mag <= ftd_sync_peak_mag;
       ftd_sync_report_energy <= ftd_sync_peak_energy;

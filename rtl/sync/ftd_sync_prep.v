@@ -5,7 +5,7 @@ module ftd_sync_prep #(
 ) (
     clk,
     rst_n,
-    ftd_csr_apply,
+    ftd_csr_apply_shared,
     ftd_csr_marker_len,
     ftd_csr_track_thresh,
     ftd_sync_corr_valid,
@@ -16,6 +16,9 @@ module ftd_sync_prep #(
     ftd_sync_corr_energy_low,
     ftd_sync_corr_time,
     ftd_sync_corr_flush,
+    ftd_sync_corr_slot,
+    ftd_sync_restart_valid,
+    ftd_sync_restart_offset,
     ftd_sync_window_armed,
     ftd_sync_window_key,
     ftd_sync_lane_valid,
@@ -29,6 +32,7 @@ module ftd_sync_prep #(
     ftd_sync_lane_wrel,
     ftd_sync_lane_time,
     ftd_sync_lane_flush,
+    ftd_sync_lane_slot,
     ftd_sync_received
 );
 
@@ -43,7 +47,7 @@ module ftd_sync_prep #(
 
   input wire clk;
   input wire rst_n;
-  input wire ftd_csr_apply;
+  input wire ftd_csr_apply_shared;
   input wire [FTD_MARKER_LEN_W-1:0] ftd_csr_marker_len;
   input wire [FTD_MAG_W-1:0] ftd_csr_track_thresh;
   input wire ftd_sync_corr_valid;
@@ -54,6 +58,9 @@ module ftd_sync_prep #(
   input wire [FTD_ENERGY_W-1:0] ftd_sync_corr_energy_low;
   input wire [FTD_TIME_W-1:0] ftd_sync_corr_time;
   input wire ftd_sync_corr_flush;
+  input wire ftd_sync_corr_slot;
+  input wire ftd_sync_restart_valid;
+  input wire [FTD_SYMIDX_W-1:0] ftd_sync_restart_offset;
   input wire ftd_sync_window_armed;
   input wire [FTD_SYMIDX_W-1:0] ftd_sync_window_key;
   output reg [1:0] ftd_sync_lane_valid;
@@ -67,6 +74,7 @@ module ftd_sync_prep #(
   output reg [2*FTD_WREL_W-1:0] ftd_sync_lane_wrel;
   output reg [FTD_TIME_W-1:0] ftd_sync_lane_time;
   output reg ftd_sync_lane_flush;
+  output reg ftd_sync_lane_slot;
   output wire [FTD_SYMIDX_W-1:0] ftd_sync_received;
 
   // Symbols that reached this stage
@@ -109,14 +117,18 @@ module ftd_sync_prep #(
     end else begin
       if (ftd_sync_corr_valid) count <= count + LANE_STEP;
       ftd_sync_lane_flush <= ftd_sync_corr_flush;
-      if (ftd_csr_apply || ftd_sync_corr_flush) start_known <= 1'b0;
+      if (ftd_csr_apply_shared || ftd_sync_corr_flush) start_known <= 1'b0;
+      else if (ftd_sync_restart_valid) start_known <= 1'b1;
       else if (ftd_sync_corr_valid && ftd_sync_corr_first) start_known <= 1'b1;
       ftd_sync_lane_valid <= {ftd_sync_corr_valid, ftd_sync_corr_valid && LANES > 1};
     end
   end
 
+  // A restart names its first offset, which the lanes have not reached yet
   always @(posedge clk) begin
-    if (ftd_sync_corr_valid && ftd_sync_corr_first) begin
+    if (ftd_sync_restart_valid) begin
+      start_key <= ftd_sync_restart_offset + len_less_lanes;
+    end else if (ftd_sync_corr_valid && ftd_sync_corr_first) begin
       start_key <= count + len_less_lanes;
     end
   end
@@ -133,8 +145,8 @@ module ftd_sync_prep #(
       ftd_sync_lane_strong <= {mag_high >= ftd_csr_track_thresh, mag_low >= ftd_csr_track_thresh};
       ftd_sync_lane_energy <= {ftd_sync_corr_energy_high, ftd_sync_corr_energy_low};
       ftd_sync_lane_start <= {
-        start_known && !ftd_csr_apply && count == start_key,
-        LANES > 1 && start_known && !ftd_csr_apply && count == start_key + ONE
+        start_known && !ftd_csr_apply_shared && count == start_key,
+        LANES > 1 && start_known && !ftd_csr_apply_shared && count == start_key + ONE
       };
       ftd_sync_lane_window <= {
         ftd_sync_window_armed && window_rel <= SPAN,
@@ -143,6 +155,7 @@ module ftd_sync_prep #(
       };
       ftd_sync_lane_wrel <= {window_rel[FTD_WREL_W-1:0], window_rel_low[FTD_WREL_W-1:0]};
       ftd_sync_lane_time <= ftd_sync_corr_time;
+      ftd_sync_lane_slot <= ftd_sync_corr_slot;
     end
   end
 

@@ -95,7 +95,10 @@ class Bench {
     top_->clk = 0;
     top_->rst_n = 0;
     top_->s_axis_tvalid = 0;
-    top_->ftd_csr_apply = 0;
+    top_->s_axis_tuser = 0;
+    top_->ftd_csr_slot_source = 0;
+    top_->ftd_csr_slot_select = 0;
+    top_->ftd_csr_apply_shared = 0;
     top_->ftd_csr_flush = 0;
     top_->ftd_csr_flush_idle = 0;
     top_->ftd_sync_report_valid = 0;
@@ -250,7 +253,7 @@ long run_case(const CaseSpec& spec) {
     top.s_axis_tvalid = beat;
     top.s_axis_tdata = data;
     top.time_in = time;
-    top.ftd_csr_apply = apply_now;
+    top.ftd_csr_apply_shared = apply_now;
 
     // Report each located marker the model decides, after the set delay
     top.ftd_sync_report_valid = 0;
@@ -304,7 +307,7 @@ long run_case(const CaseSpec& spec) {
       ++located;
     }
     bench.tick();
-    top.ftd_csr_apply = 0;
+    top.ftd_csr_apply_shared = 0;
     if (bench.assertion_failed()) {
       score.fail("assertion failed at cycle %llu", static_cast<unsigned long long>(bench.cycle()));
       break;
@@ -436,9 +439,9 @@ long run_idle_case(const std::string& name, const ftd::Profile& profile) {
   for (int i = 0; i < 3; ++i) bench.tick();
   top.rst_n = 1;
   bench.set_profile(profile);
-  top.ftd_csr_apply = 1;
+  top.ftd_csr_apply_shared = 1;
   bench.tick();
-  top.ftd_csr_apply = 0;
+  top.ftd_csr_apply_shared = 0;
   for (int i = 0; i < 4; ++i) {
     top.s_axis_tvalid = 1;
     top.s_axis_tdata = rng.below(1u << (8 * kLanes));

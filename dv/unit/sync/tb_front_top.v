@@ -7,6 +7,7 @@ module tb_front_top #(
     rst_n,
     s_axis_tvalid,
     s_axis_tdata,
+    s_axis_tuser,
     time_in,
     ftd_csr_apply,
     ftd_csr_accept,
@@ -18,6 +19,9 @@ module tb_front_top #(
     ftd_csr_miss_limit,
     ftd_csr_acq_thresh,
     ftd_csr_track_thresh,
+    ftd_csr_slot_valid,
+    ftd_csr_slot_source,
+    ftd_csr_slot_select,
     ftd_csr_gain_scale,
     ftd_csr_gain_fixed,
     ftd_csr_gain_default,
@@ -33,6 +37,8 @@ module tb_front_top #(
     ftd_sync_desc_snr,
     ftd_sync_desc_slip,
     ftd_sync_desc_flags,
+    ftd_sync_desc_slot,
+    ftd_sync_refused,
     ftd_sync_idle,
     ftd_sync_next_seq,
     ftd_sync_state,
@@ -48,22 +54,27 @@ module tb_front_top #(
 
   localparam integer BEAT_W = LANES * FTD_SYM_W;
   localparam integer LLRS_W = LANES * FTD_LLR_W;
+  localparam integer CODE_SLOTS = FTD_CODE_SLOTS;
 
   input wire clk;
   input wire rst_n;
   input wire s_axis_tvalid;
   input wire [BEAT_W-1:0] s_axis_tdata;
+  input wire s_axis_tuser;
   input wire [FTD_TIME_W-1:0] time_in;
   input wire ftd_csr_apply;
-  input wire ftd_csr_accept;
+  input wire [CODE_SLOTS-1:0] ftd_csr_accept;
   input wire [FTD_MARKER_MAX-1:0] ftd_csr_marker;
   input wire [FTD_MARKER_LEN_W-1:0] ftd_csr_marker_len;
-  input wire [FTD_CW_W-1:0] ftd_csr_cw_len;
-  input wire [FTD_CW_W-1:0] ftd_csr_frame_len;
+  input wire [CODE_SLOTS*FTD_CW_W-1:0] ftd_csr_cw_len;
+  input wire [CODE_SLOTS*FTD_CW_W-1:0] ftd_csr_frame_len;
   input wire [FTD_CONF_W-1:0] ftd_csr_conf_count;
   input wire [FTD_MISS_W-1:0] ftd_csr_miss_limit;
   input wire [FTD_ACC_W-1:0] ftd_csr_acq_thresh;
   input wire [FTD_MAG_W-1:0] ftd_csr_track_thresh;
+  input wire [CODE_SLOTS-1:0] ftd_csr_slot_valid;
+  input wire ftd_csr_slot_source;
+  input wire ftd_csr_slot_select;
   input wire [FTD_SCALE_W-1:0] ftd_csr_gain_scale;
   input wire ftd_csr_gain_fixed;
   input wire [FTD_GAIN_W-1:0] ftd_csr_gain_default;
@@ -79,6 +90,8 @@ module tb_front_top #(
   output wire [FTD_SNR_W-1:0] ftd_sync_desc_snr;
   output wire [FTD_SLIP_W-1:0] ftd_sync_desc_slip;
   output wire [FTD_FLAGS_W-1:0] ftd_sync_desc_flags;
+  output wire ftd_sync_desc_slot;
+  output wire ftd_sync_refused;
   output wire ftd_sync_idle;
   output wire [FTD_SEQ_W-1:0] ftd_sync_next_seq;
   output wire [FTD_SYNC_STATE_W-1:0] ftd_sync_state;
@@ -93,6 +106,7 @@ module tb_front_top #(
   wire cap_first;
   wire [BEAT_W-1:0] cap_data;
   wire [FTD_TIME_W-1:0] cap_time;
+  wire cap_slot;
   wire [FTD_LINE_W-1:0] line;
   wire [FTD_SNR_W-1:0] snr;
   wire report_valid;
@@ -108,8 +122,9 @@ module tb_front_top #(
       .rst_n(rst_n),
       .s_axis_tvalid(s_axis_tvalid),
       .s_axis_tdata(s_axis_tdata),
+      .s_axis_tuser(s_axis_tuser),
       .time_in(time_in),
-      .ftd_csr_apply(ftd_csr_apply),
+      .ftd_csr_apply_shared(ftd_csr_apply),
       .ftd_csr_marker_len(ftd_csr_marker_len),
       .ftd_csr_gain_scale(ftd_csr_gain_scale),
       .ftd_csr_gain_fixed(ftd_csr_gain_fixed),
@@ -117,6 +132,8 @@ module tb_front_top #(
       .ftd_csr_flush(1'b0),
       .ftd_csr_flush_idle({FTD_IDLE_W{1'b0}}),
       .ftd_csr_gain_avg(ftd_csr_gain_avg),
+      .ftd_csr_slot_source(ftd_csr_slot_source),
+      .ftd_csr_slot_select(ftd_csr_slot_select),
       .ftd_sync_report_valid(report_valid),
       .ftd_sync_report_pos(report_pos),
       .ftd_sync_report_mag(report_mag),
@@ -128,6 +145,7 @@ module tb_front_top #(
       .ftd_in_cap_first(cap_first),
       .ftd_in_cap_data(cap_data),
       .ftd_in_cap_time(cap_time),
+      .ftd_in_cap_slot(cap_slot),
       .ftd_in_line(line),
       .ftd_in_symbols(ftd_in_symbols),
       .ftd_in_snr(snr),
@@ -144,7 +162,7 @@ module tb_front_top #(
   ) u_sync (
       .clk(clk),
       .rst_n(rst_n),
-      .ftd_csr_apply(ftd_csr_apply),
+      .ftd_csr_apply_shared(ftd_csr_apply),
       .ftd_csr_accept(ftd_csr_accept),
       .ftd_csr_marker(ftd_csr_marker),
       .ftd_csr_marker_len(ftd_csr_marker_len),
@@ -154,11 +172,13 @@ module tb_front_top #(
       .ftd_csr_miss_limit(ftd_csr_miss_limit),
       .ftd_csr_acq_thresh(ftd_csr_acq_thresh),
       .ftd_csr_track_thresh(ftd_csr_track_thresh),
+      .ftd_csr_slot_valid(ftd_csr_slot_valid),
       .ftd_in_cap_valid(cap_valid),
       .ftd_in_cap_first(cap_first),
       .ftd_in_cap_data(cap_data),
       .ftd_in_cap_time(cap_time),
       .ftd_in_cap_end(cap_end),
+      .ftd_in_cap_slot(cap_slot),
       .ftd_in_line(line),
       .ftd_in_snr(snr),
       .ftd_sync_report_valid(report_valid),
@@ -172,6 +192,8 @@ module tb_front_top #(
       .ftd_sync_desc_snr(ftd_sync_desc_snr),
       .ftd_sync_desc_slip(ftd_sync_desc_slip),
       .ftd_sync_desc_flags(ftd_sync_desc_flags),
+      .ftd_sync_desc_slot(ftd_sync_desc_slot),
+      .ftd_sync_refused(ftd_sync_refused),
       .ftd_sync_idle(ftd_sync_idle),
       .ftd_sync_next_seq(ftd_sync_next_seq),
       .ftd_sync_state(ftd_sync_state),

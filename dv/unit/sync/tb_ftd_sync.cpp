@@ -120,6 +120,9 @@ class Bench {
     top_->clk = 0;
     top_->rst_n = 0;
     top_->s_axis_tvalid = 0;
+    top_->s_axis_tuser = 0;
+    top_->ftd_csr_slot_source = 0;
+    top_->ftd_csr_slot_select = 0;
     top_->ftd_csr_apply = 0;
     top_->ftd_csr_accept = 0;
     top_->eval();
@@ -154,6 +157,7 @@ class Bench {
     top_->ftd_csr_marker_len = profile.marker_len;
     top_->ftd_csr_cw_len = profile.cw_len();
     top_->ftd_csr_frame_len = profile.frame_len();
+    top_->ftd_csr_slot_valid = 1;
     top_->ftd_csr_conf_count = profile.conf_count;
     top_->ftd_csr_miss_limit = profile.miss_limit;
     top_->ftd_csr_acq_thresh = profile.acq_thresh;
