@@ -22,6 +22,7 @@
 #include "ftd_coverage.h"
 #include "ftd_sync_model.h"
 #include "front_stream.h"
+#include "slot_cases.h"
 #include "sync_rate.h"
 
 #ifndef FTD_LANES
@@ -1131,6 +1132,7 @@ int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   for (int i = 1; i < argc; ++i) {
     if (std::string(argv[i]) == "--rate") return run_sync_rate(argc, argv);
+    if (std::string(argv[i]) == "--slots") return run_slot_cases();
   }
 
   std::string dir = "dv/tests/cases";

@@ -8,8 +8,8 @@ SYNC_SVA := rtl/sva/ftd_front_sva.sv
 SYNC_TOP := dv/unit/sync/tb_front_top.v
 SYNC_PRELOAD := dv/unit/sync/index_preload.vlt
 SYNC_MODEL := dv/model/ftd_code.cpp dv/model/ftd_channel.cpp dv/model/ftd_sync_model.cpp
-SYNC_TB := dv/unit/sync/tb_ftd_sync.cpp dv/unit/sync/sync_rate.cpp
-SYNC_DEPS := $(SYNC_RTL) $(SYNC_SVA) $(SYNC_TOP) $(SYNC_PRELOAD) $(SYNC_MODEL) $(SYNC_TB) dv/unit/sync/front_stream.h dv/unit/sync/sync_rate.h \
+SYNC_TB := dv/unit/sync/tb_ftd_sync.cpp dv/unit/sync/sync_rate.cpp dv/unit/sync/slot_cases.cpp
+SYNC_DEPS := $(SYNC_RTL) $(SYNC_SVA) $(SYNC_TOP) $(SYNC_PRELOAD) $(SYNC_MODEL) $(SYNC_TB) dv/unit/sync/front_stream.h dv/unit/sync/sync_rate.h dv/unit/sync/slot_cases.h \
 	$(wildcard rtl/include/*.vh) $(wildcard dv/model/*.h)
 SYNC_VERILATOR_FLAGS := --cc --exe --build -j 4 --assert $(VERILATOR_LANGUAGE) \
 	--output-split 5000 --output-split-cfuncs 5000 --top-module tb_front_top \
@@ -61,3 +61,16 @@ unit-sync-rate: $(SYNC_BUILD)/lanes1/Vtb_front_top $(SYNC_BUILD)/lanes2/Vtb_fron
 	exit $$status
 
 UNIT_TESTS += unit-sync-rate
+
+# Streams of two code slots, checked against the rules of the specification.
+# Cases the RTL does not meet yet are reported as XFAIL and do not fail.
+.PHONY: unit-sync-slots
+unit-sync-slots: $(SYNC_BUILD)/lanes1/Vtb_front_top $(SYNC_BUILD)/lanes2/Vtb_front_top
+	@status=0; \
+	for lanes in 1 2; do \
+	  $(SYNC_BUILD)/lanes$$lanes/Vtb_front_top +verilator+rand+reset+2 --slots \
+	    $(call coverage_file,unit-sync-slots.lanes$$lanes) || status=1; \
+	done; \
+	exit $$status
+
+UNIT_TESTS += unit-sync-slots

@@ -1,0 +1,506 @@
+// Code slot cases for the ingress and synchronizer
+
+#include <verilated.h>
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vtb_front_top.h"
+#include "ftd_channel.h"
+#include "ftd_coverage.h"
+#include "slot_cases.h"
+
+#ifndef FTD_LANES
+#error "FTD_LANES must match the LANES parameter of the build"
+#endif
+
+namespace {
+
+constexpr int kLanes = FTD_LANES;
+constexpr int kMarkerLen = 64;
+constexpr int kAmplitude = 20;
+constexpr int kNoise = 4;
+constexpr int kHalf = 16;
+constexpr int kSampleAhead = kHalf + 1;
+constexpr int kRestartAhead = 4 * kHalf;
+constexpr int kTailCycles = 400;
+constexpr int kMaxReports = 8;
+
+// One alternating-slot stream and the block's slot set-up
+struct SlotCase {
+  std::string name;
+  std::vector<int> slots;                   // slot of each frame
+  int cw_len[2] = {700, 1100};
+  int conf_count = 1;
+  int valid = 3;                            // VALID bits of the two slots
+  int accept = 3;                           // slots that accept frames
+  bool stream_mode = true;                  // slot from s_axis_tuser, else SELECT
+  std::vector<std::pair<int, int>> slips;   // frame, symbols inserted (> 0) or deleted (< 0)
+  int flip_frame = -1;                      // stream inverted from the middle of this codeword
+  int late_frame = -1;                      // marker of this frame 2 late and attenuated
+  int prefix = 37;                          // noise ahead of the first marker
+  uint32_t seed = 1;
+
+  // Expected to fail until the acquisition follows each candidate's chain
+  bool expect_fail = false;
+};
+
+// Built stream with the true marker positions
+struct SlotStream {
+  std::vector<int8_t> symbols;
+  std::vector<uint8_t> slot_of_symbol;
+  std::vector<int64_t> markers;             // marker k leads frame k
+  std::vector<uint8_t> marker_bits;
+};
+
+struct Descriptor {
+  uint32_t start;
+  uint32_t seq;
+  int slot;
+  int slip;
+  int flags;
+};
+
+int8_t clip(int value) { return static_cast<int8_t>(std::max(-128, std::min(127, value))); }
+
+SlotStream build(const SlotCase& spec, ftd::Rng& rng) {
+  SlotStream out;
+  for (int i = 0; i < kMarkerLen; ++i) out.marker_bits.push_back(static_cast<uint8_t>(rng.bit()));
+  auto noise = [&]() { return static_cast<int>(rng.below(2 * kNoise + 1)) - kNoise; };
+  auto push = [&](int value, int slot) {
+    out.symbols.push_back(clip(value));
+    out.slot_of_symbol.push_back(static_cast<uint8_t>(slot));
+  };
+  int first_slot = spec.slots.empty() ? 0 : spec.slots[0];
+  for (int i = 0; i < spec.prefix; ++i) push((rng.bit() ? kAmplitude : -kAmplitude) + noise(), first_slot);
+
+  // Frames of marker and codeword, each carrying its own slot bit
+  size_t frames = spec.slots.size();
+  for (size_t frame = 0; frame <= frames; ++frame) {
+    int slot = frame < frames ? spec.slots[frame] : spec.slots.back();
+    if (static_cast<int>(frame) == spec.late_frame) {
+      push(noise(), slot);
+      push(noise(), slot);
+    }
+    out.markers.push_back(static_cast<int64_t>(out.symbols.size()));
+    int scale = static_cast<int>(frame) == spec.late_frame ? 1 : kAmplitude;
+    for (int i = 0; i < kMarkerLen; ++i) {
+      push((out.marker_bits[i] ? -scale : scale) + noise(), slot);
+    }
+    if (frame == frames) break;
+    int length = spec.cw_len[slot];
+    for (const auto& slip : spec.slips) {
+      if (slip.first == static_cast<int>(frame)) length += slip.second;
+    }
+    for (int i = 0; i < length; ++i) push((rng.bit() ? kAmplitude : -kAmplitude) + noise(), slot);
+  }
+  for (int i = 0; i < 3 * kMarkerLen; ++i) push(noise(), spec.slots.back());
+
+  // The late marker moves every later marker by the two symbols before it
+  if (spec.flip_frame >= 0) {
+    size_t from = static_cast<size_t>(out.markers[spec.flip_frame] + kMarkerLen +
+                                      spec.cw_len[spec.slots[spec.flip_frame]] / 2);
+    for (size_t i = from; i < out.symbols.size(); ++i) out.symbols[i] = clip(-out.symbols[i]);
+  }
+  return out;
+}
+
+// Correlation of the marker at one offset, written from the arithmetic chapter
+int correlate(const SlotStream& stream, int64_t offset) {
+  int sum = 0;
+  for (int i = 0; i < kMarkerLen; ++i) {
+    int64_t at = offset + i;
+    if (at < 0 || at >= static_cast<int64_t>(stream.symbols.size())) continue;
+    sum += (stream.marker_bits[i] ? -1 : 1) * stream.symbols[at];
+  }
+  return sum;
+}
+
+class SlotBench {
+ public:
+  explicit SlotBench(uint32_t seed) {
+    context_ = std::make_unique<VerilatedContext>();
+    context_->randReset(2);
+    context_->randSeed(static_cast<int>(seed & 0x7fffffff));
+    context_->fatalOnError(false);
+    top_ = std::make_unique<Vtb_front_top>(context_.get());
+    top_->clk = 0;
+    top_->rst_n = 0;
+    top_->s_axis_tvalid = 0;
+    top_->s_axis_tuser = 0;
+    top_->ftd_csr_slot_source = 0;
+    top_->ftd_csr_slot_select = 0;
+    top_->ftd_csr_apply = 0;
+    top_->ftd_csr_accept = 0;
+    top_->eval();
+  }
+
+  ~SlotBench() { ftd::write_coverage(context_.get()); }
+
+  Vtb_front_top& top() { return *top_; }
+  bool assertion_failed() const { return context_->gotError(); }
+
+  void tick() {
+    top_->clk = 1;
+    top_->eval();
+    top_->clk = 0;
+    top_->eval();
+  }
+
+ private:
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vtb_front_top> top_;
+};
+
+struct Result {
+  std::vector<Descriptor> descriptors;
+  int refused = 0;
+  int locks = 0;
+  bool assertion = false;
+};
+
+Result simulate(const SlotCase& spec, const SlotStream& stream, int track_thresh) {
+  Result result;
+  SlotBench bench(spec.seed);
+  Vtb_front_top& top = bench.top();
+  for (int i = 0; i < 4; ++i) bench.tick();
+  top.rst_n = 1;
+
+  // Profile of both slots and the shared link settings
+  for (int word = 0; word < 6; ++word) top.ftd_csr_marker[word] = 0;
+  for (int i = 0; i < kMarkerLen; ++i) {
+    if (stream.marker_bits[i]) top.ftd_csr_marker[i / 32] |= 1u << (i % 32);
+  }
+  top.ftd_csr_marker_len = kMarkerLen;
+  top.ftd_csr_cw_len = static_cast<uint32_t>(spec.cw_len[0]) |
+                       (static_cast<uint32_t>(spec.cw_len[1]) << 16);
+  top.ftd_csr_frame_len = static_cast<uint32_t>(spec.cw_len[0] + kMarkerLen) |
+                          (static_cast<uint32_t>(spec.cw_len[1] + kMarkerLen) << 16);
+  top.ftd_csr_slot_valid = spec.valid;
+  top.ftd_csr_slot_source = spec.stream_mode;
+  top.ftd_csr_conf_count = spec.conf_count;
+  top.ftd_csr_miss_limit = 3;
+  top.ftd_csr_acq_thresh = 0;
+  top.ftd_csr_track_thresh = track_thresh;
+  top.ftd_csr_gain_scale = 64;
+  top.ftd_csr_gain_fixed = 1;
+  top.ftd_csr_gain_default = 4096;
+  top.ftd_csr_gain_avg = 0;
+  top.ftd_csr_accept = spec.accept;
+  top.ftd_csr_apply = 1;
+  bench.tick();
+  top.ftd_csr_apply = 0;
+
+  auto sample = [&]() {
+    if (top.ftd_sync_desc_valid) {
+      Descriptor desc;
+      desc.start = top.ftd_sync_desc_start;
+      desc.seq = top.ftd_sync_desc_seq;
+      desc.slot = top.ftd_sync_desc_slot;
+      desc.slip = static_cast<int8_t>(top.ftd_sync_desc_slip);
+      desc.flags = top.ftd_sync_desc_flags;
+      result.descriptors.push_back(desc);
+    }
+    if (top.ftd_sync_refused) ++result.refused;
+    if (top.ftd_sync_lock) ++result.locks;
+    if (bench.assertion_failed()) result.assertion = true;
+  };
+
+  // Line rate, the slot bit beside every beat
+  for (size_t next = 0; next + kLanes <= stream.symbols.size(); next += kLanes) {
+    uint32_t data = 0;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      data |= static_cast<uint32_t>(static_cast<uint8_t>(stream.symbols[next + lane])) << (8 * lane);
+    }
+    int slot = stream.slot_of_symbol[next];
+    top.s_axis_tvalid = 1;
+    top.s_axis_tdata = data;
+    top.s_axis_tuser = spec.stream_mode ? slot : 0;
+    top.ftd_csr_slot_select = spec.stream_mode ? 0 : slot;
+    bench.tick();
+    sample();
+  }
+  top.s_axis_tvalid = 0;
+  for (int i = 0; i < kTailCycles; ++i) {
+    bench.tick();
+    sample();
+  }
+  return result;
+}
+
+// Expected frames from the stream as built and the rules of the specification
+struct Expected {
+  int64_t lead;        // leading marker, located or predicted
+  bool lead_predicted;
+  int slot;
+  int64_t start;
+  int slip;
+};
+
+long check(const SlotCase& spec, const SlotStream& stream, const Result& result, int track_thresh) {
+  long failures = 0;
+  int reports = 0;
+  auto fail = [&](const std::string& text) {
+    ++failures;
+    if (reports++ < kMaxReports) std::printf("  FAIL: %s\n", text.c_str());
+  };
+  if (result.assertion) fail("assertion failed");
+
+  // Follow the markers as tracking sees them. A marker whose correlation is
+  // below the tracking threshold is predicted one codeword of the previous
+  // frame's slot after the previous marker.
+  size_t frames = spec.slots.size();
+  std::vector<int64_t> lead(frames + 1);
+  std::vector<bool> predicted(frames + 1, false);
+  lead[0] = stream.markers[0];
+  for (size_t k = 1; k <= frames; ++k) {
+    int64_t truth = stream.markers[k];
+    if (std::abs(correlate(stream, truth)) < track_thresh) {
+      int previous_slot = stream.slot_of_symbol[lead[k - 1] + kMarkerLen + kHalf];
+      lead[k] = lead[k - 1] + kMarkerLen + spec.cw_len[previous_slot];
+      predicted[k] = true;
+    } else {
+      lead[k] = truth;
+    }
+  }
+  std::vector<Expected> expected;
+  for (size_t k = 0; k < frames; ++k) {
+    Expected frame;
+    frame.lead = lead[k];
+    frame.lead_predicted = predicted[k];
+    frame.slot = stream.slot_of_symbol[lead[k] + kMarkerLen + kHalf];
+    int length = spec.cw_len[frame.slot];
+    frame.slip = static_cast<int>(lead[k + 1] - lead[k] - kMarkerLen - length);
+    int s0 = predicted[k] ? 0 : std::abs(correlate(stream, lead[k]));
+    int s1 = predicted[k + 1] ? 0 : std::abs(correlate(stream, lead[k + 1]));
+    frame.start = s0 >= s1 ? lead[k] + kMarkerLen : lead[k + 1] - length;
+    expected.push_back(frame);
+  }
+
+  // Every descriptor matches one frame, and the frames after the first one
+  // issued are all there unless their slot refuses them
+  int first = -1;
+  size_t at = 0;
+  uint32_t seq = 0;
+  int refused_expected = 0;
+  for (const Descriptor& desc : result.descriptors) {
+    int frame = -1;
+    for (size_t k = 0; k < frames; ++k) {
+      if (std::llabs(static_cast<int64_t>(desc.start) - (expected[k].lead + kMarkerLen)) <= 2 * kHalf) {
+        frame = static_cast<int>(k);
+      }
+    }
+    char text[200];
+    if (frame < 0) {
+      std::snprintf(text, sizeof(text), "descriptor seq %u start %u matches no frame", desc.seq, desc.start);
+      fail(text);
+      continue;
+    }
+    if (first < 0) {
+      first = frame;
+      at = static_cast<size_t>(frame);
+    }
+    while (static_cast<int>(at) < frame) {
+      if (!((spec.accept >> expected[at].slot) & 1)) {
+        ++refused_expected;
+      } else {
+        std::snprintf(text, sizeof(text), "frame %zu (slot %d) issued no descriptor", at, expected[at].slot);
+        fail(text);
+      }
+      ++at;
+    }
+    const Expected& want = expected[frame];
+    bool first_frame = frame == first;
+    if (desc.slot != want.slot || desc.seq != seq ||
+        (!first_frame && (static_cast<int64_t>(desc.start) != want.start || desc.slip != want.slip))) {
+      std::snprintf(text, sizeof(text),
+                    "frame %d: seq %u start %u slot %d slip %d, expected seq %u start %lld slot %d slip %d",
+                    frame, desc.seq, desc.start, desc.slot, desc.slip, seq,
+                    static_cast<long long>(want.start), want.slot, want.slip);
+      fail(text);
+    }
+    if (!((spec.accept >> want.slot) & 1)) fail("descriptor for a slot that does not accept frames");
+    if (spec.flip_frame >= 0 && frame > spec.flip_frame && (desc.flags & 1) == 0) {
+      fail("frame after the polarity flip not marked inverted");
+    }
+    ++seq;
+    at = static_cast<size_t>(frame) + 1;
+  }
+
+  // Trailing frames of refused slots up to the end
+  while (first >= 0 && at < frames) {
+    if (!((spec.accept >> expected[at].slot) & 1)) ++refused_expected;
+    ++at;
+  }
+
+  // Lock within the attempt's span of n_conf intervals of the longer B
+  int bound = spec.conf_count + 2;
+  if (first < 0) {
+    fail("no descriptor");
+  } else if (first > bound) {
+    char text[120];
+    std::snprintf(text, sizeof(text), "first descriptor at frame %d, later than frame %d", first, bound);
+    fail(text);
+  }
+  if (result.refused < refused_expected) {
+    char text[120];
+    std::snprintf(text, sizeof(text), "%d frames refused, expected at least %d", result.refused,
+                  refused_expected);
+    fail(text);
+  }
+  std::printf("  %zu frames, %zu descriptors from frame %d, %d refused, %d locks\n", frames,
+              result.descriptors.size(), first, result.refused, result.locks);
+  return failures;
+}
+
+// A frame of an invalid slot sends the synchronizer back to acquisition at
+// P + 64, so it locks again on the frames that follow
+long check_invalid(const SlotCase& spec, const SlotStream& stream, const Result& result) {
+  long failures = 0;
+  auto fail = [&](const char* text) {
+    ++failures;
+    std::printf("  FAIL: %s\n", text);
+  };
+  if (result.assertion) fail("assertion failed");
+  int invalid_frame = -1;
+  for (size_t k = 0; k < spec.slots.size(); ++k) {
+    if (!((spec.valid >> spec.slots[k]) & 1)) {
+      invalid_frame = static_cast<int>(k);
+      break;
+    }
+  }
+  int64_t restart = stream.markers[invalid_frame] + kRestartAhead;
+  bool before = false;
+  bool after = false;
+  for (const Descriptor& desc : result.descriptors) {
+    if (!((spec.valid >> desc.slot) & 1)) fail("descriptor of an invalid slot");
+    if (static_cast<int64_t>(desc.start) < stream.markers[invalid_frame]) before = true;
+    if (static_cast<int64_t>(desc.start) > restart) after = true;
+  }
+  if (!before) fail("no frame accepted ahead of the invalid slot");
+  if (!after) fail("no frame accepted after the new acquisition");
+  if (result.refused < 1) fail("frame of the invalid slot not counted");
+  if (result.locks < 2) fail("synchronizer did not lock again");
+  std::printf("  %zu descriptors, %d refused, %d locks\n", result.descriptors.size(), result.refused,
+              result.locks);
+  return failures;
+}
+
+std::vector<SlotCase> make_slot_cases() {
+  std::vector<SlotCase> cases;
+  std::vector<int> alternate;
+  for (int k = 0; k < 12; ++k) alternate.push_back(k % 2);
+
+  // Tracking through switches, after an acquisition on frames of the slot
+  // with the longer B, which no chain rule can disturb
+  SlotCase base;
+  base.slots = {1, 1, 1, 1, 1, 0, 1, 0, 0, 1, 0, 1, 1, 0};
+  base.name = "slots_track_alternate";
+  base.seed = 11;
+  cases.push_back(base);
+
+  SlotCase select = base;
+  select.name = "slots_track_register_mode";
+  select.stream_mode = false;
+  select.seed = 12;
+  cases.push_back(select);
+
+  SlotCase slip = base;
+  slip.name = "slots_slip_at_switch";
+  slip.slips = {{4, 2}, {5, -3}, {7, 1}};
+  slip.seed = 13;
+  cases.push_back(slip);
+
+  SlotCase flip = base;
+  flip.name = "slots_flip_at_switch";
+  flip.flip_frame = 5;
+  flip.seed = 14;
+  cases.push_back(flip);
+
+  SlotCase late = base;
+  late.name = "slots_late_predicted_at_switch";
+  late.late_frame = 5;
+  late.seed = 15;
+  cases.push_back(late);
+
+  SlotCase refused = base;
+  refused.name = "slots_refused_slot";
+  refused.accept = 2;
+  refused.seed = 16;
+  cases.push_back(refused);
+
+  // Acquisition on alternating slots at every confirmation count
+  for (int conf = 1; conf <= 4; ++conf) {
+    SlotCase acquire;
+    acquire.name = "slots_acquire_conf" + std::to_string(conf);
+    acquire.slots = alternate;
+    acquire.conf_count = conf;
+    acquire.seed = 20 + conf;
+    acquire.expect_fail = conf >= 3;
+    cases.push_back(acquire);
+    SlotCase select_acquire = acquire;
+    select_acquire.name += "_register_mode";
+    select_acquire.stream_mode = false;
+    select_acquire.seed = 30 + conf;
+    cases.push_back(select_acquire);
+  }
+
+  // Equal lengths in both slots, where the chains stay in step
+  SlotCase equal;
+  equal.name = "slots_acquire_equal_lengths_conf3";
+  equal.slots = alternate;
+  equal.cw_len[1] = equal.cw_len[0];
+  equal.conf_count = 3;
+  equal.seed = 41;
+  cases.push_back(equal);
+  return cases;
+}
+
+}  // namespace
+
+int run_slot_cases() {
+  int run = 0;
+  int failed = 0;
+  int expected_failures = 0;
+  std::vector<SlotCase> cases = make_slot_cases();
+
+  // A frame of an invalid slot in the middle of slot 0 traffic
+  SlotCase invalid;
+  invalid.name = "slots_invalid_slot";
+  invalid.slots = {0, 0, 0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0};
+  invalid.valid = 1;
+  invalid.accept = 1;
+  invalid.seed = 17;
+
+  int track_thresh = kMarkerLen * kAmplitude / 2;
+  for (size_t number = 0; number <= cases.size(); ++number) {
+    const SlotCase& spec = number < cases.size() ? cases[number] : invalid;
+    std::printf("case %s (LANES=%d)\n", spec.name.c_str(), kLanes);
+    ftd::Rng rng(spec.seed);
+    SlotStream stream = build(spec, rng);
+    Result result = simulate(spec, stream, track_thresh);
+    long failures = number < cases.size() ? check(spec, stream, result, track_thresh)
+                                          : check_invalid(spec, stream, result);
+    ++run;
+    if (failures == 0 && spec.expect_fail) {
+      std::printf("  XPASS %s: passes, take it off the expected failures\n", spec.name.c_str());
+    } else if (failures == 0) {
+      std::printf("  PASS %s\n", spec.name.c_str());
+    } else if (spec.expect_fail) {
+      std::printf("  XFAIL %s: acquisition does not follow each candidate's chain yet\n",
+                  spec.name.c_str());
+      ++expected_failures;
+    } else {
+      std::printf("  FAIL %s\n", spec.name.c_str());
+      ++failed;
+    }
+  }
+  std::printf("sync slots LANES=%d: %d passed, %d failed, %d expected failures\n", kLanes,
+              run - failed - expected_failures, failed, expected_failures);
+  return failed == 0 ? 0 : 1;
+}
