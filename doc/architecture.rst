@@ -382,8 +382,10 @@ Ingress to synchronizer and ring
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Both units are built together, so their interface stays inside the pair
-(the shift line ``ftd_in_line``, the captured beat ``ftd_in_cap_*``, the
-marker reports ``ftd_sync_report_*`` and the estimate ``ftd_in_snr``).
+(the shift line ``ftd_in_line``, the captured beat ``ftd_in_cap_*`` with its
+slot bit ``ftd_in_cap_slot``, the marker reports ``ftd_sync_report_*`` and
+the estimate ``ftd_in_snr``). Both restart only on
+``ftd_csr_apply_shared``, the apply that takes the shared registers.
 ``ftd_in`` also reads ``ftd_sync_polarity``, ``ftd_sync_lock`` and
 ``ftd_sync_loss`` to restart the marker averaging.
 ``ftd_in`` gives the ring ``ftd_in_llr_valid``, ``ftd_in_llr_data``
@@ -395,7 +397,16 @@ For the register file, ``ftd_sync`` drives ``ftd_sync_next_seq``,
 ``ftd_sync_lock``, ``ftd_sync_loss``, ``ftd_sync_miss`` and
 ``ftd_sync_slip`` (accepted frames only), and ``ftd_in`` drives
 ``ftd_in_symbols``. ``ftd_sync_idle`` is low from a frame decision until the
-cycle after its descriptor.
+cycle after its descriptor. ``ftd_sync_refused`` pulses once for every frame
+that ``STAT_REFUSED`` counts. A descriptor with its ``ftd_sync_desc_slot``
+is the accepted-frame event of that slot.
+
+The slot bit of each beat is delayed by the correlator's three stages in
+``ftd_sync_boundary``, so it reaches the lanes beside the offsets whose
+newest symbol is in that beat. The slot of the frame after a marker at P is
+the bit of lane offset P + 17. A marker located early in its window is only
+decided after the lanes have passed that offset, so ``ftd_sync_frame``
+keeps the bits of the last 32 lane cycles and reads the sample back.
 
 .. list-table::
    :header-rows: 1
@@ -449,6 +460,9 @@ Synchronizer to ring
    * - ftd_sync_desc_flags
      - 8
      - Header flags, polarity in bit 0
+   * - ftd_sync_desc_slot
+     - 1
+     - Code slot of the frame
    * - ftd_sync_idle
      - 1
      - No descriptor is in flight

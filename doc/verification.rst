@@ -227,6 +227,17 @@ level.
        input, acceptance toggled, reset in traffic, a new profile, the
        symbol index wrapping inside a codeword, a marker and the first
        search interval, seeded random streams, one and two lanes
+   * - ``unit-sync-slots``
+     - ``ftd_in`` and ``ftd_sync``, ``slot_cases.cpp``
+     - Streams whose frames switch between two code slots of different
+       length, in stream and register mode, each descriptor's start, slot,
+       slip and sequence checked against the stream's marker positions by
+       the rules of the arithmetic chapter. A slip, a polarity flip and a
+       late, attenuated marker at a switch, a slot that refuses frames, a
+       frame of an invalid slot, and acquisition on alternating slots at
+       confirmation counts 1 to 4 and on two slots of equal length. The
+       acquisitions at counts 3 and 4 on different lengths are expected
+       failures (see the README)
    * - ``unit-sync-rate``
      - ``ftd_in`` and ``ftd_sync``, ``sync_rate.cpp``
      - 300 single-marker acquisition trials per build at 0 dB, every

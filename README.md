@@ -222,6 +222,16 @@ layouts still missing, with their best figures (see the sign-off chapter):
 - `ftd_ram_1r1w` holds a second copy of its macro tiling (about 55 lines) for
   the registered write port of the ring, so that every other instance keeps
   its netlist. A new macro shape must be added to both copies.
+- Acquisition over two valid code slots of different codeword length does
+  not yet follow each candidate's own chain of markers. It confirms every
+  candidate at `l + n*B_max`, which finds the markers of a stream of one
+  slot and of two slots of equal length, but not of a stream that
+  alternates lengths at confirmation counts 3 and 4. There it can lock on
+  a wrong offset, and the frames it then accepts are not the stream's
+  frames. The four cases of `unit-sync-slots` that show it are reported as
+  expected failures. When the winner's next window has already passed at
+  the lock, the synchronizer starts a new attempt instead of taking the
+  marker as predicted.
 - `ftd_out.v` and `ftd_csr.v` are 623 and 616 lines long, of which 546 and
   550 are logic.
 - Only the four perf runs with a limit have been repeated over long runs
