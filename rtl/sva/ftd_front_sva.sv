@@ -46,14 +46,13 @@ module ftd_front_sva (
 
   // Slot bit of every offset's sample symbol, by offset modulo 2^17
   localparam int SLOT_INDEX_W = 17;
-  localparam int SAMPLE_AHEAD = HALF + 1;
+  localparam logic [31:0] SAMPLE_AHEAD = HALF + 1;
+  localparam logic [31:0] WINDOW_BACK = HALF;
   bit slot_at[1 << SLOT_INDEX_W];
   logic [31:0] close_lead;
 
   function automatic bit slot_of(input logic [31:0] marker);
-    logic [31:0] sample;
-    sample = marker + 32'(SAMPLE_AHEAD);
-    return slot_at[sample[SLOT_INDEX_W-1:0]];
+    return slot_at[SLOT_INDEX_W'(marker+SAMPLE_AHEAD)];
   endfunction
 
   function automatic logic [31:0] length_of(input bit slot);
@@ -78,7 +77,7 @@ module ftd_front_sva (
   a_window_follows_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       $rose(window_armed) |->
-      window_start == slot_marker + length_of(slot_of(slot_marker)) - 32'(HALF));
+      window_start == slot_marker + length_of(slot_of(slot_marker)) - WINDOW_BACK);
 
   a_refused_not_issued :
   assert property (@(posedge clk) disable iff (!rst_n) !(ftd_sync_refused && ftd_sync_desc_valid));
