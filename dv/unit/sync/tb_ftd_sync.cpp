@@ -22,6 +22,7 @@
 #include "ftd_coverage.h"
 #include "ftd_sync_model.h"
 #include "front_stream.h"
+#include "slot_cases.h"
 #include "sync_rate.h"
 
 #ifndef FTD_LANES
@@ -120,6 +121,9 @@ class Bench {
     top_->clk = 0;
     top_->rst_n = 0;
     top_->s_axis_tvalid = 0;
+    top_->s_axis_tuser = 0;
+    top_->ftd_csr_slot_source = 0;
+    top_->ftd_csr_slot_select = 0;
     top_->ftd_csr_apply = 0;
     top_->ftd_csr_accept = 0;
     top_->eval();
@@ -154,6 +158,7 @@ class Bench {
     top_->ftd_csr_marker_len = profile.marker_len;
     top_->ftd_csr_cw_len = profile.cw_len();
     top_->ftd_csr_frame_len = profile.frame_len();
+    top_->ftd_csr_slot_valid = 1;
     top_->ftd_csr_conf_count = profile.conf_count;
     top_->ftd_csr_miss_limit = profile.miss_limit;
     top_->ftd_csr_acq_thresh = profile.acq_thresh;
@@ -1127,6 +1132,7 @@ int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   for (int i = 1; i < argc; ++i) {
     if (std::string(argv[i]) == "--rate") return run_sync_rate(argc, argv);
+    if (std::string(argv[i]) == "--slots") return run_slot_cases();
   }
 
   std::string dir = "dv/tests/cases";
