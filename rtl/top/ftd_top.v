@@ -149,6 +149,7 @@ module ftd_top #(
   // Ingress
   wire ftd_in_cap_valid;
   wire ftd_in_cap_first;
+  wire ftd_in_cap_slot;
   wire [BEAT_W-1:0] ftd_in_cap_data;
   wire [FTD_TIME_W-1:0] ftd_in_cap_time;
   wire [FTD_LINE_W-1:0] ftd_in_line;
@@ -174,6 +175,7 @@ module ftd_top #(
   wire [FTD_SLIP_W-1:0] ftd_sync_desc_slip;
   wire [FTD_FLAGS_W-1:0] ftd_sync_desc_flags;
   wire ftd_sync_desc_slot;
+  wire ftd_sync_refused;
   wire ftd_sync_idle;
   wire [FTD_SEQ_W-1:0] ftd_sync_next_seq;
   wire [FTD_SYNC_STATE_W-1:0] ftd_sync_state;
@@ -300,9 +302,9 @@ module ftd_top #(
       .ftd_sync_loss(ftd_sync_loss),
       .ftd_sync_miss(ftd_sync_miss),
       .ftd_sync_slip(ftd_sync_slip),
-      .ftd_sync_refused(1'b0),
+      .ftd_sync_refused(ftd_sync_refused),
       .ftd_sync_desc_valid(ftd_sync_desc_valid),
-      .ftd_sync_desc_slot(1'b0),
+      .ftd_sync_desc_slot(ftd_sync_desc_slot),
       .ftd_ring_drop_valid(ftd_ring_drop_valid),
       .ftd_ring_drop_slot(ftd_ring_drop_slot),
       .ftd_ring_fill(ftd_ring_fill),
@@ -383,8 +385,9 @@ module ftd_top #(
       .rst_n(core_rst_n),
       .s_axis_tvalid(s_axis_tvalid),
       .s_axis_tdata(s_axis_tdata),
+      .s_axis_tuser(s_axis_tuser),
       .time_in(time_in),
-      .ftd_csr_apply(ftd_csr_apply),
+      .ftd_csr_apply_shared(ftd_csr_apply_shared),
       .ftd_csr_marker_len(ftd_csr_marker_len),
       .ftd_csr_gain_scale(ftd_csr_gain_scale),
       .ftd_csr_gain_fixed(ftd_csr_gain_fixed),
@@ -392,6 +395,8 @@ module ftd_top #(
       .ftd_csr_flush(ftd_csr_flush),
       .ftd_csr_flush_idle(ftd_csr_flush_idle),
       .ftd_csr_gain_avg(ftd_csr_gain_avg),
+      .ftd_csr_slot_source(ftd_csr_slot_source),
+      .ftd_csr_slot_select(ftd_csr_slot_select),
       .ftd_sync_report_valid(ftd_sync_report_valid),
       .ftd_sync_report_pos(ftd_sync_report_pos),
       .ftd_sync_report_mag(ftd_sync_report_mag),
@@ -403,6 +408,7 @@ module ftd_top #(
       .ftd_in_cap_first(ftd_in_cap_first),
       .ftd_in_cap_data(ftd_in_cap_data),
       .ftd_in_cap_time(ftd_in_cap_time),
+      .ftd_in_cap_slot(ftd_in_cap_slot),
       .ftd_in_line(ftd_in_line),
       .ftd_in_symbols(ftd_in_symbols),
       .ftd_in_snr(ftd_in_snr),
@@ -420,21 +426,23 @@ module ftd_top #(
   ) u_sync (
       .clk(clk),
       .rst_n(core_rst_n),
-      .ftd_csr_apply(ftd_csr_apply),
-      .ftd_csr_accept(ftd_csr_accept[0]),
+      .ftd_csr_apply_shared(ftd_csr_apply_shared),
+      .ftd_csr_accept(ftd_csr_accept),
       .ftd_csr_marker(ftd_csr_marker),
       .ftd_csr_marker_len(ftd_csr_marker_len),
-      .ftd_csr_cw_len(ftd_csr_cw_len[0+:FTD_CW_W]),
-      .ftd_csr_frame_len(ftd_csr_frame_len[0+:FTD_CW_W]),
+      .ftd_csr_cw_len(ftd_csr_cw_len),
+      .ftd_csr_frame_len(ftd_csr_frame_len),
       .ftd_csr_conf_count(ftd_csr_conf_count),
       .ftd_csr_miss_limit(ftd_csr_miss_limit),
       .ftd_csr_acq_thresh(ftd_csr_acq_thresh),
       .ftd_csr_track_thresh(ftd_csr_track_thresh),
+      .ftd_csr_slot_valid(ftd_csr_slot_valid),
       .ftd_in_cap_valid(ftd_in_cap_valid),
       .ftd_in_cap_first(ftd_in_cap_first),
       .ftd_in_cap_data(ftd_in_cap_data),
       .ftd_in_cap_time(ftd_in_cap_time),
       .ftd_in_cap_end(ftd_in_cap_end),
+      .ftd_in_cap_slot(ftd_in_cap_slot),
       .ftd_in_line(ftd_in_line),
       .ftd_in_snr(ftd_in_snr),
       .ftd_sync_report_valid(ftd_sync_report_valid),
@@ -448,6 +456,8 @@ module ftd_top #(
       .ftd_sync_desc_snr(ftd_sync_desc_snr),
       .ftd_sync_desc_slip(ftd_sync_desc_slip),
       .ftd_sync_desc_flags(ftd_sync_desc_flags),
+      .ftd_sync_desc_slot(ftd_sync_desc_slot),
+      .ftd_sync_refused(ftd_sync_refused),
       .ftd_sync_idle(ftd_sync_idle),
       .ftd_sync_next_seq(ftd_sync_next_seq),
       .ftd_sync_state(ftd_sync_state),
@@ -457,9 +467,6 @@ module ftd_top #(
       .ftd_sync_miss(ftd_sync_miss),
       .ftd_sync_slip(ftd_sync_slip)
   );
-
-  // Take every frame in slot 0 until the synchronizer reports the slot
-  assign ftd_sync_desc_slot = 1'b0;
 
   // Staging ring
   ftd_ring #(
@@ -683,22 +690,14 @@ module ftd_top #(
     ftd_ctl_cap_active,
     ftd_ctl_ctx_slot,
     ftd_ctl_slot,
-    s_axis_tuser,
-    ftd_csr_slot_valid,
-    ftd_csr_slot_source,
-    ftd_csr_slot_select,
     ftd_csr_apply_slot,
-    ftd_csr_apply_shared,
-    ftd_csr_accept[1],
     ftd_csr_n[FTD_N_W+:FTD_N_W],
     ftd_csr_labels_a[FTD_LABELS_W+:FTD_LABELS_W],
     ftd_csr_labels_b[FTD_LABELS_W+:FTD_LABELS_W],
     ftd_csr_punct_masks[FTD_BM_MASKS_W+:FTD_BM_MASKS_W],
     ftd_csr_punct_period[FTD_BM_PERIOD_W+:FTD_BM_PERIOD_W],
     ftd_csr_tail_mask[FTD_OUTS_TAIL+:FTD_OUTS_TAIL],
-    ftd_csr_cw_len[FTD_CW_W+:FTD_CW_W],
     ftd_csr_reg_len[FTD_CW_W+:FTD_CW_W],
-    ftd_csr_frame_len[FTD_CW_W+:FTD_CW_W],
     ftd_csr_derand_en[1],
     ftd_csr_derand_taps[FTD_LFSR_W+:FTD_LFSR_W],
     ftd_csr_derand_seed[FTD_LFSR_W+:FTD_LFSR_W],
