@@ -18,7 +18,9 @@ module ftd_ctl_formal #(
     input logic copy_first,
     input logic copy_engine,
     input logic [5:0] bound,
+    input logic slot,
     input logic [5:0] cap,
+    input logic [1:0] setup_busy,
     input logic load_done,
     input logic term_done,
     input logic half_done,
@@ -95,6 +97,9 @@ module ftd_ctl_formal #(
   logic next_bank;
   logic free;
   logic idle;
+  logic copy_slot;
+  logic decode_slot;
+  logic done_slot;
 
   ftd_ctl_seq #(
       .RADIX(RADIX)
@@ -108,7 +113,9 @@ module ftd_ctl_formal #(
       .ftd_ring_copy_first(copy_first),
       .ftd_ring_copy_engine(copy_engine),
       .ftd_ctl_bound(bound),
+      .ftd_ctl_slot(slot),
       .ftd_ctl_cap(cap),
+      .ftd_bm_setup_busy(setup_busy),
       .ftd_bm_load_done(load_done),
       .ftd_seq_term_start(term_start),
       .ftd_siso_term_done(term_done),
@@ -118,6 +125,8 @@ module ftd_ctl_formal #(
       .ftd_seq_dec_bank(dec_bank),
       .ftd_seq_iter(seq_iter),
       .ftd_seq_bound(seq_bound),
+      .ftd_seq_copy_slot(copy_slot),
+      .ftd_seq_decode_slot(decode_slot),
       .ftd_llr_half_done(half_done),
       .ftd_llr_min_abs(min_abs),
       .ftd_llr_crc_pass(crc_pass),
@@ -134,6 +143,7 @@ module ftd_ctl_formal #(
       .ftd_eng_done_reason(done_reason),
       .ftd_eng_done_crc(done_crc),
       .ftd_eng_done_errors(done_errors),
+      .ftd_eng_done_slot(done_slot),
       .ftd_eng_next_bank(next_bank),
       .ftd_out_release(release_pulse),
       .ftd_out_release_bank(release_bank),
@@ -160,6 +170,9 @@ module ftd_ctl_formal #(
   logic frame_open;
   logic [5:0] frame_bound;
   logic frame_bank;
+  logic frame_slot;
+  logic queued_slot;
+  logic last_slot;
   logic start_frame;
   logic [1:0] frames;
   logic [5:0] queued_bound;
@@ -199,6 +212,9 @@ module ftd_ctl_formal #(
       frames       <= 2'd0;
       frame_bound  <= 6'd0;
       frame_bank   <= 1'b0;
+      frame_slot   <= 1'b0;
+      queued_slot  <= 1'b0;
+      last_slot    <= 1'b0;
       queued_bound <= 6'd0;
       queued_bank  <= 1'b0;
       active       <= 1'b0;
@@ -210,14 +226,18 @@ module ftd_ctl_formal #(
       if (done) begin
         frame_bound <= queued_bound;
         frame_bank  <= queued_bank;
+        frame_slot  <= queued_slot;
       end
       if (start_frame && (frames == 2'd0 || (frames == 2'd1 && done))) begin
         frame_bound <= bound;
         frame_bank  <= next_bank;
+        frame_slot  <= slot;
       end else if (start_frame) begin
         queued_bound <= bound;
         queued_bank  <= next_bank;
+        queued_slot  <= slot;
       end
+      if (start_frame) last_slot <= slot;
       if (term_start) active <= 1'b1;
       if (done) active <= 1'b0;
       // The sequencer takes an end of half even in the half's first cycle
@@ -277,6 +297,19 @@ module ftd_ctl_formal #(
       if (active) begin
         assert ((seq_bound == frame_bound) && (seq_iter <= seq_bound));
       end
+
+      // Each frame keeps its slot from its copy-in to its record
+      if (done) begin
+        assert (done_slot == decode_slot);
+        assert (decode_slot == frame_slot);
+      end
+      if (active || term_start) begin
+        assert (decode_slot == frame_slot);
+      end
+      if (frame_open) begin
+        assert (copy_slot == last_slot);
+      end
+      assert (!(free && (setup_busy != 2'b00)));
 
       // A second frame only at radix-4, during a last half whose channel
       // words are read, and never behind an abandoned frame. A frame known to

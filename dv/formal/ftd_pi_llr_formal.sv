@@ -158,6 +158,8 @@ module ftd_pi_llr_formal #(
   logic [FTD_DEC_WORD_W-1:0] dec_data;
   logic engine_free;
   logic engine_idle;
+  logic done_slot;
+  logic engine_slot;
 
   ftd_engine #(
       .LOGMAP(1)
@@ -165,25 +167,26 @@ module ftd_pi_llr_formal #(
       .clk(clk),
       .rst_n(rst_n),
       .ftd_csr_apply(1'b0),
-      .ftd_csr_n(N_VALUE),
-      .ftd_csr_labels_a(labels_a),
-      .ftd_csr_labels_b(labels_b),
-      .ftd_csr_punct_masks(punct_masks),
-      .ftd_csr_punct_period(punct_period),
-      .ftd_csr_tail_mask(tail_mask),
-      .ftd_csr_reg_len(reg_len),
-      .ftd_csr_derand_en(derand_en),
-      .ftd_csr_derand_taps(derand_taps),
-      .ftd_csr_derand_seed(derand_seed),
-      .ftd_csr_derand_len(derand_len),
-      .ftd_csr_kappa(kappa),
-      .ftd_csr_acq_len(acq_len),
-      .ftd_csr_stop_mode(stop_mode),
-      .ftd_csr_theta(theta),
-      .ftd_csr_crc_en(crc_en),
-      .ftd_csr_crc_wide(crc_wide),
-      .ftd_csr_crc_poly(crc_poly),
-      .ftd_csr_crc_init(crc_init),
+      .ftd_csr_apply_slot(1'b0),
+      .ftd_csr_n({2{N_VALUE}}),
+      .ftd_csr_labels_a({2{labels_a}}),
+      .ftd_csr_labels_b({2{labels_b}}),
+      .ftd_csr_punct_masks({2{punct_masks}}),
+      .ftd_csr_punct_period({2{punct_period}}),
+      .ftd_csr_tail_mask({2{tail_mask}}),
+      .ftd_csr_reg_len({2{reg_len}}),
+      .ftd_csr_derand_en({2{derand_en}}),
+      .ftd_csr_derand_taps({2{derand_taps}}),
+      .ftd_csr_derand_seed({2{derand_seed}}),
+      .ftd_csr_derand_len({2{derand_len}}),
+      .ftd_csr_kappa({2{kappa}}),
+      .ftd_csr_acq_len({2{acq_len}}),
+      .ftd_csr_stop_mode({2{stop_mode}}),
+      .ftd_csr_theta({2{theta}}),
+      .ftd_csr_crc_en({2{crc_en}}),
+      .ftd_csr_crc_wide({2{crc_wide}}),
+      .ftd_csr_crc_poly({2{crc_poly}}),
+      .ftd_csr_crc_init({2{crc_init}}),
       .ftd_csr_corr(corr),
       .ftd_ring_copy_valid(copy_valid),
       .ftd_ring_copy_data(copy_data),
@@ -191,6 +194,7 @@ module ftd_pi_llr_formal #(
       .ftd_ring_copy_last(copy_last),
       .ftd_ring_copy_engine(copy_engine),
       .ftd_ctl_bound(bound),
+      .ftd_ctl_slot(1'b0),
       .ftd_ctl_cap(cap),
       .ftd_pi_addr_valid(addr_valid[0]),
       .ftd_pi_addr_ready(engine_ready),
@@ -205,6 +209,7 @@ module ftd_pi_llr_formal #(
       .ftd_eng_done_reason(done_reason),
       .ftd_eng_done_crc(done_crc),
       .ftd_eng_done_errors(done_errors),
+      .ftd_eng_done_slot(done_slot),
       .ftd_eng_next_bank(next_bank),
       .ftd_out_release(release_pulse),
       .ftd_out_release_bank(release_bank),
@@ -212,7 +217,8 @@ module ftd_pi_llr_formal #(
       .ftd_out_dec_bank(dec_bank),
       .ftd_eng_dec_data(dec_data),
       .ftd_eng_free(engine_free),
-      .ftd_eng_idle(engine_idle)
+      .ftd_eng_idle(engine_idle),
+      .ftd_eng_slot(engine_slot)
   );
 
   // Signals inside the engine

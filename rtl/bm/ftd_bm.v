@@ -6,6 +6,7 @@ module ftd_bm #(
     clk,
     rst_n,
     ftd_csr_apply,
+    ftd_csr_apply_slot,
     ftd_csr_n,
     ftd_csr_punct_masks,
     ftd_csr_punct_period,
@@ -20,6 +21,9 @@ module ftd_bm #(
     ftd_ring_copy_first,
     ftd_ring_copy_last,
     ftd_ring_copy_engine,
+    ftd_seq_copy_slot,
+    ftd_seq_decode_slot,
+    ftd_bm_setup_busy,
     ftd_bm_load_done,
     ftd_bm_tail,
     ftd_seq_half_start,
@@ -65,6 +69,7 @@ module ftd_bm #(
   localparam integer COPY_W = STEPS * FTD_RING_WORD_W;
   localparam integer COPY_LANE_W = FTD_BM_LANE_W + STEPS - 1;
   localparam integer INDEX_W = (RADIX == 4) ? BANK_ADDR_W : FTD_CH_ADDR_W;
+  localparam integer SLOTS = FTD_ENG_SLOTS;
 
   localparam [FTD_CW_W-1:0] LANE_LAST = {
     {(FTD_CW_W - FTD_BM_LANE_W) {1'b0}}, {FTD_BM_LANE_W{1'b1}}
@@ -76,20 +81,24 @@ module ftd_bm #(
   input wire clk;
   input wire rst_n;
   input wire ftd_csr_apply;
-  input wire [FTD_N_W-1:0] ftd_csr_n;
-  input wire [FTD_BM_MASKS_W-1:0] ftd_csr_punct_masks;
-  input wire [FTD_BM_PERIOD_W-1:0] ftd_csr_punct_period;
-  input wire [FTD_OUTS_TAIL-1:0] ftd_csr_tail_mask;
-  input wire [FTD_CW_W-1:0] ftd_csr_reg_len;
-  input wire ftd_csr_derand_en;
-  input wire [FTD_LFSR_W-1:0] ftd_csr_derand_taps;
-  input wire [FTD_LFSR_W-1:0] ftd_csr_derand_seed;
-  input wire [FTD_LFSR_LEN_W-1:0] ftd_csr_derand_len;
+  input wire ftd_csr_apply_slot;
+  input wire [SLOTS*FTD_N_W-1:0] ftd_csr_n;
+  input wire [SLOTS*FTD_BM_MASKS_W-1:0] ftd_csr_punct_masks;
+  input wire [SLOTS*FTD_BM_PERIOD_W-1:0] ftd_csr_punct_period;
+  input wire [SLOTS*FTD_OUTS_TAIL-1:0] ftd_csr_tail_mask;
+  input wire [SLOTS*FTD_CW_W-1:0] ftd_csr_reg_len;
+  input wire [SLOTS-1:0] ftd_csr_derand_en;
+  input wire [SLOTS*FTD_LFSR_W-1:0] ftd_csr_derand_taps;
+  input wire [SLOTS*FTD_LFSR_W-1:0] ftd_csr_derand_seed;
+  input wire [SLOTS*FTD_LFSR_LEN_W-1:0] ftd_csr_derand_len;
   input wire ftd_ring_copy_valid;
   input wire [STEPS*FTD_RING_WORD_W-1:0] ftd_ring_copy_data;
   input wire ftd_ring_copy_first;
   input wire ftd_ring_copy_last;
   input wire ftd_ring_copy_engine;
+  input wire ftd_seq_copy_slot;
+  input wire ftd_seq_decode_slot;
+  output wire [SLOTS-1:0] ftd_bm_setup_busy;
   output wire ftd_bm_load_done;
   output wire [FTD_BM_TAIL_W-1:0] ftd_bm_tail;
   input wire ftd_seq_half_start;
@@ -121,6 +130,22 @@ module ftd_bm #(
   output wire ftd_bm_read_done;
   output wire ftd_bm_busy;
 
+  // Copy path profile, by the copy slot
+  wire [FTD_OUTS_TAIL-1:0] copy_tail_mask;
+  wire [FTD_CW_W-1:0] copy_reg_len;
+  wire copy_derand_en;
+
+  // Derandomizer set-up profile, by the slot being set up
+  wire setup_select;
+  wire [FTD_LFSR_W-1:0] setup_taps;
+  wire [FTD_LFSR_W-1:0] setup_seed;
+  wire [FTD_LFSR_LEN_W-1:0] setup_len;
+
+  // Read path profile, by the decode slot
+  wire [FTD_N_W-1:0] decode_n;
+  wire [FTD_BM_MASKS_W-1:0] decode_punct_masks;
+  wire [FTD_BM_PERIOD_W-1:0] decode_punct_period;
+
   // Copy word as taken
   reg copy_valid_s0;
   reg copy_first_s0;
@@ -130,7 +155,6 @@ module ftd_bm #(
   wire [INDEX_W-1:0] word_index_s0;
   wire [LANES-1:0] flip_s0;
   wire [COPY_W-1:0] derand_s0;
-  wire setup_busy;
 
   // Derandomized word
   reg copy_valid_s1;
@@ -139,13 +163,25 @@ module ftd_bm #(
   reg [INDEX_W-1:0] word_index_s1;
   reg [COPY_W-1:0] derand_s1;
 
-  // Regular part size in copy words
-  reg [INDEX_W-1:0] copy_words;
-  wire [FTD_CW_W-1:0] copy_len_rounded;
-  wire unused_rounding;
+  // Regular part size in copy words, per slot
+  reg [SLOTS*INDEX_W-1:0] copy_words_slots;
+  wire [INDEX_W-1:0] copy_words;
+  wire [INDEX_W-1:0] decode_copy_words;
   wire read_busy;
 
   genvar lane;
+  genvar slot;
+
+  // Select each path's profile
+  assign copy_tail_mask = ftd_csr_tail_mask[ftd_seq_copy_slot*FTD_OUTS_TAIL+:FTD_OUTS_TAIL];
+  assign copy_reg_len = ftd_csr_reg_len[ftd_seq_copy_slot*FTD_CW_W+:FTD_CW_W];
+  assign copy_derand_en = ftd_csr_derand_en[ftd_seq_copy_slot];
+  assign setup_taps = ftd_csr_derand_taps[setup_select*FTD_LFSR_W+:FTD_LFSR_W];
+  assign setup_seed = ftd_csr_derand_seed[setup_select*FTD_LFSR_W+:FTD_LFSR_W];
+  assign setup_len = ftd_csr_derand_len[setup_select*FTD_LFSR_LEN_W+:FTD_LFSR_LEN_W];
+  assign decode_n = ftd_csr_n[ftd_seq_decode_slot*FTD_N_W+:FTD_N_W];
+  assign decode_punct_masks = ftd_csr_punct_masks[ftd_seq_decode_slot*FTD_BM_MASKS_W+:FTD_BM_MASKS_W];
+  assign decode_punct_period = ftd_csr_punct_period[ftd_seq_decode_slot*FTD_BM_PERIOD_W+:FTD_BM_PERIOD_W];
 
   // Take this engine's copy words
   always @(posedge clk or negedge rst_n) begin
@@ -181,14 +217,17 @@ module ftd_bm #(
       .clk(clk),
       .rst_n(rst_n),
       .ftd_csr_apply(ftd_csr_apply),
-      .ftd_csr_derand_en(ftd_csr_derand_en),
-      .ftd_csr_derand_taps(ftd_csr_derand_taps),
-      .ftd_csr_derand_seed(ftd_csr_derand_seed),
-      .ftd_csr_derand_len(ftd_csr_derand_len),
+      .ftd_csr_apply_slot(ftd_csr_apply_slot),
+      .ftd_csr_derand_en(copy_derand_en),
+      .ftd_csr_derand_taps(setup_taps),
+      .ftd_csr_derand_seed(setup_seed),
+      .ftd_csr_derand_len(setup_len),
+      .copy_slot(ftd_seq_copy_slot),
       .word_valid(copy_valid_s0),
       .word_first(copy_first_s0),
       .word_flip(flip_s0),
-      .setup_busy(setup_busy)
+      .setup_select(setup_select),
+      .setup_busy(ftd_bm_setup_busy)
   );
 
   generate
@@ -219,17 +258,29 @@ module ftd_bm #(
     derand_s1 <= derand_s0;
   end
 
-  // Size the regular part in copy words
-  assign copy_len_rounded = ftd_csr_reg_len + COPY_LANE_LAST;
-  assign unused_rounding  = ^copy_len_rounded[COPY_LANE_W-1:0];
+  // Size the regular part of each slot in copy words
+  // Each slot keeps its own size, because the copy slot switches with the
+  // first copy word, one cycle before that word is compared with the size.
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+      wire [FTD_CW_W-1:0] copy_len_rounded;
+      wire unused_rounding;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      copy_words <= {INDEX_W{1'b0}};
-    end else begin
-      copy_words <= copy_len_rounded[FTD_CW_W-1:COPY_LANE_W];
+      assign copy_len_rounded = ftd_csr_reg_len[slot*FTD_CW_W+:FTD_CW_W] + COPY_LANE_LAST;
+      assign unused_rounding  = ^copy_len_rounded[COPY_LANE_W-1:0];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          copy_words_slots[slot*INDEX_W+:INDEX_W] <= {INDEX_W{1'b0}};
+        end else begin
+          copy_words_slots[slot*INDEX_W+:INDEX_W] <= copy_len_rounded[FTD_CW_W-1:COPY_LANE_W];
+        end
+      end
     end
-  end
+  endgenerate
+
+  assign copy_words = copy_words_slots[ftd_seq_copy_slot*INDEX_W+:INDEX_W];
+  assign decode_copy_words = copy_words_slots[ftd_seq_decode_slot*INDEX_W+:INDEX_W];
 
   // Split off the tail
   ftd_bm_tail #(
@@ -237,8 +288,8 @@ module ftd_bm #(
   ) u_tail (
       .clk(clk),
       .rst_n(rst_n),
-      .ftd_csr_reg_len(ftd_csr_reg_len),
-      .ftd_csr_tail_mask(ftd_csr_tail_mask),
+      .ftd_csr_reg_len(copy_reg_len),
+      .ftd_csr_tail_mask(copy_tail_mask),
       .word_valid(copy_valid_s1),
       .word_index(word_index_s1),
       .word_data(derand_s1),
@@ -247,7 +298,7 @@ module ftd_bm #(
       .ftd_bm_tail(ftd_bm_tail)
   );
 
-  assign ftd_bm_busy = setup_busy || copy_valid_s0 || copy_valid_s1 || read_busy;
+  assign ftd_bm_busy = ftd_bm_setup_busy[ftd_seq_decode_slot] || copy_valid_s0 || copy_valid_s1 || read_busy;
 
   generate
     if (RADIX == 2) begin : g_radix2
@@ -259,10 +310,10 @@ module ftd_bm #(
       ftd_bm_read u_read (
           .clk(clk),
           .rst_n(rst_n),
-          .ftd_csr_n(ftd_csr_n),
-          .ftd_csr_punct_masks(ftd_csr_punct_masks),
-          .ftd_csr_punct_period(ftd_csr_punct_period),
-          .reg_words(copy_words),
+          .ftd_csr_n(decode_n),
+          .ftd_csr_punct_masks(decode_punct_masks),
+          .ftd_csr_punct_period(decode_punct_period),
+          .reg_words(decode_copy_words),
           .ftd_seq_half_start(ftd_seq_half_start),
           .ftd_seq_half_c2(ftd_seq_half_c2),
           .read_en(read_en),
@@ -301,10 +352,9 @@ module ftd_bm #(
       assign ftd_bm_read_done = 1'b0;
       assign unused_radix2 = ftd_bm_pair_ready;
     end else begin : g_radix4
-      // Regular part size in channel words
-      reg [FTD_CH_ADDR_W-1:0] reg_words;
-      wire [FTD_CW_W-1:0] reg_len_rounded;
-      wire unused_reg_rounding;
+      // Regular part size in channel words, per slot
+      reg [SLOTS*FTD_CH_ADDR_W-1:0] reg_words_slots;
+      wire [FTD_CH_ADDR_W-1:0] reg_words;
 
       // Bank ports
       wire even_read;
@@ -315,17 +365,24 @@ module ftd_bm #(
       wire [FTD_RING_WORD_W-1:0] odd_data;
       wire unused_radix4;
 
-      // Size the regular part in channel words
-      assign reg_len_rounded = ftd_csr_reg_len + LANE_LAST;
-      assign unused_reg_rounding = ^reg_len_rounded[FTD_BM_LANE_W-1:0];
+      // Size the regular part of each slot in channel words
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot_words
+        wire [FTD_CW_W-1:0] reg_len_rounded;
+        wire unused_reg_rounding;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          reg_words <= {FTD_CH_ADDR_W{1'b0}};
-        end else begin
-          reg_words <= reg_len_rounded[FTD_CW_W-1:FTD_BM_LANE_W];
+        assign reg_len_rounded = ftd_csr_reg_len[slot*FTD_CW_W+:FTD_CW_W] + LANE_LAST;
+        assign unused_reg_rounding = ^reg_len_rounded[FTD_BM_LANE_W-1:0];
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            reg_words_slots[slot*FTD_CH_ADDR_W+:FTD_CH_ADDR_W] <= {FTD_CH_ADDR_W{1'b0}};
+          end else begin
+            reg_words_slots[slot*FTD_CH_ADDR_W+:FTD_CH_ADDR_W] <= reg_len_rounded[FTD_CW_W-1:FTD_BM_LANE_W];
+          end
         end
       end
+
+      assign reg_words = reg_words_slots[ftd_seq_decode_slot*FTD_CH_ADDR_W+:FTD_CH_ADDR_W];
 
       // Store even and odd words in two banks
       // A copy word holds channel words 2j and 2j + 1, so both banks are
@@ -362,9 +419,9 @@ module ftd_bm #(
       ftd_bm_read_radix4 u_read (
           .clk(clk),
           .rst_n(rst_n),
-          .ftd_csr_n(ftd_csr_n),
-          .ftd_csr_punct_masks(ftd_csr_punct_masks),
-          .ftd_csr_punct_period(ftd_csr_punct_period),
+          .ftd_csr_n(decode_n),
+          .ftd_csr_punct_masks(decode_punct_masks),
+          .ftd_csr_punct_period(decode_punct_period),
           .reg_words(reg_words),
           .ftd_seq_half_start(ftd_seq_half_start),
           .ftd_seq_half_c2(ftd_seq_half_c2),
@@ -401,7 +458,7 @@ module ftd_bm #(
       assign ftd_bm_ch_we = 1'b0;
       assign ftd_bm_ch_addr = {FTD_CH_ADDR_W{1'b0}};
       assign ftd_bm_ch_wdata = {FTD_RING_WORD_W{1'b0}};
-      assign unused_radix4 = ^{ftd_bm_step_ready, ftd_eng_ch_rdata};
+      assign unused_radix4 = ^{ftd_bm_step_ready, ftd_eng_ch_rdata, decode_copy_words};
     end
   endgenerate
 

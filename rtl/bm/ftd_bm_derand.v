@@ -6,13 +6,16 @@ module ftd_bm_derand #(
     clk,
     rst_n,
     ftd_csr_apply,
+    ftd_csr_apply_slot,
     ftd_csr_derand_en,
     ftd_csr_derand_taps,
     ftd_csr_derand_seed,
     ftd_csr_derand_len,
+    copy_slot,
     word_valid,
     word_first,
     word_flip,
+    setup_select,
     setup_busy
 );
 
@@ -38,22 +41,35 @@ module ftd_bm_derand #(
   input wire clk;
   input wire rst_n;
   input wire ftd_csr_apply;
+  input wire ftd_csr_apply_slot;
   input wire ftd_csr_derand_en;
   input wire [FTD_LFSR_W-1:0] ftd_csr_derand_taps;
   input wire [FTD_LFSR_W-1:0] ftd_csr_derand_seed;
   input wire [FTD_LFSR_LEN_W-1:0] ftd_csr_derand_len;
+  input wire copy_slot;
   input wire word_valid;
   input wire word_first;
   output wire [LANES-1:0] word_flip;
-  output wire setup_busy;
+  output wire setup_select;
+  output wire [FTD_ENG_SLOTS-1:0] setup_busy;
 
   // Setup state
   reg setup_active;
+  reg setup_slot;
+  reg [FTD_ENG_SLOTS-1:0] pending;
+  wire restart;
+  wire resume;
+  wire setup_start;
+  wire start_slot;
   reg [FTD_BM_SETUP_W-1:0] setup_step;
   reg [FTD_LFSR_W-1:0] lfsr;
   reg [FTD_LFSR_W-1:0] lookahead;
-  reg [STORED-1:0] preload;
-  reg [REC_W-1:0] recurrence;
+  wire [STORED-1:0] preload;
+  wire [REC_W-1:0] recurrence;
+
+  // Stored sequence and recurrence of each slot
+  reg [FTD_ENG_SLOTS*STORED-1:0] preload_slots;
+  reg [FTD_ENG_SLOTS*REC_W-1:0] recurrence_slots;
   wire [FTD_LFSR_W-1:0] length_mask;
   wire [FTD_LFSR_W-1:0] top_bit;
   wire [FTD_LFSR_W-1:0] taps_masked;
@@ -89,7 +105,32 @@ module ftd_bm_derand #(
 
   assign reverse_shift = REGISTER_MAX - {1'b0, ftd_csr_derand_len};
 
-  // Run the sequence once per apply
+  // Start a set-up at each apply, or once the other slot's set-up has ended
+  // An apply of one slot during the other slot's set-up waits as pending,
+  // because both set-ups share the sequence registers. Its profile values
+  // cannot change meanwhile, since only an apply of that slot changes them.
+  assign restart = ftd_csr_apply && (!setup_active || (setup_slot == ftd_csr_apply_slot));
+  assign resume = !setup_active && !ftd_csr_apply && (pending != {FTD_ENG_SLOTS{1'b0}});
+  assign setup_start = restart || resume;
+
+  // Only the slot not being set up can be pending, so pending[1] names it
+  assign start_slot = restart ? ftd_csr_apply_slot : pending[1];
+  assign setup_select = setup_start ? start_slot : setup_slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending <= {FTD_ENG_SLOTS{1'b0}};
+    end else begin
+      if (ftd_csr_apply && !restart) begin
+        pending[ftd_csr_apply_slot] <= 1'b1;
+      end
+      if (resume) begin
+        pending[start_slot] <= 1'b0;
+      end
+    end
+  end
+
+  // Run the sequence into the slot's own copy
   // The first STORED symbols are kept, and the taps of the recurrence that
   // reaches LANES symbols back are found by stepping the tap vector LANES - 1
   // times.
@@ -97,9 +138,11 @@ module ftd_bm_derand #(
     if (!rst_n) begin
       setup_active <= 1'b0;
       setup_step   <= {FTD_BM_SETUP_W{1'b0}};
-    end else if (ftd_csr_apply) begin
+      setup_slot   <= 1'b0;
+    end else if (setup_start) begin
       setup_active <= 1'b1;
       setup_step   <= {FTD_BM_SETUP_W{1'b0}};
+      setup_slot   <= start_slot;
     end else if (setup_active) begin
       setup_step <= setup_step + 1'b1;
       if (setup_step == SETUP_LAST) begin
@@ -109,22 +152,27 @@ module ftd_bm_derand #(
   end
 
   always @(posedge clk) begin
-    if (ftd_csr_apply) begin
+    if (setup_start) begin
       lfsr <= ftd_csr_derand_seed & length_mask;
       lookahead <= taps_masked;
     end else if (setup_active) begin
-      preload <= {lfsr[0], preload[STORED-1:1]};
+      preload_slots[setup_slot*STORED+:STORED] <= {lfsr[0], preload_slots[setup_slot*STORED+1+:STORED-1]};
       lfsr <= (lfsr >> 1) | (lfsr_feedback ? top_bit : {FTD_LFSR_W{1'b0}});
       if (setup_step <= LOOKAHEAD_LAST) begin
         lookahead <= ((lookahead << 1) & length_mask) ^ (lookahead_top ? taps_masked : {FTD_LFSR_W{1'b0}});
       end
       if (setup_step == SETUP_LAST) begin
-        recurrence <= lookahead_reversed >> reverse_shift;
+        recurrence_slots[setup_slot*REC_W+:REC_W] <= lookahead_reversed >> reverse_shift;
       end
     end
   end
 
-  assign setup_busy = setup_active;
+  assign setup_busy[0] = (setup_active && !setup_slot) || pending[0];
+  assign setup_busy[1] = (setup_active && setup_slot) || pending[1];
+
+  // Read the copy slot's sequence
+  assign preload = preload_slots[copy_slot*STORED+:STORED];
+  assign recurrence = recurrence_slots[copy_slot*REC_W+:REC_W];
 
   // Take the first words from the stored symbols
   assign word_number = word_first ? {SLOT_W{1'b0}} : preload_word;

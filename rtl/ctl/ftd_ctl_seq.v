@@ -12,7 +12,9 @@ module ftd_ctl_seq #(
     ftd_ring_copy_first,
     ftd_ring_copy_engine,
     ftd_ctl_bound,
+    ftd_ctl_slot,
     ftd_ctl_cap,
+    ftd_bm_setup_busy,
     ftd_bm_load_done,
     ftd_seq_term_start,
     ftd_siso_term_done,
@@ -22,6 +24,8 @@ module ftd_ctl_seq #(
     ftd_seq_dec_bank,
     ftd_seq_iter,
     ftd_seq_bound,
+    ftd_seq_copy_slot,
+    ftd_seq_decode_slot,
     ftd_llr_half_done,
     ftd_llr_min_abs,
     ftd_llr_crc_pass,
@@ -38,6 +42,7 @@ module ftd_ctl_seq #(
     ftd_eng_done_reason,
     ftd_eng_done_crc,
     ftd_eng_done_errors,
+    ftd_eng_done_slot,
     ftd_eng_next_bank,
     ftd_out_release,
     ftd_out_release_bank,
@@ -72,7 +77,9 @@ module ftd_ctl_seq #(
   input wire ftd_ring_copy_first;
   input wire ftd_ring_copy_engine;
   input wire [FTD_ITER_W-1:0] ftd_ctl_bound;
+  input wire ftd_ctl_slot;
   input wire [FTD_ITER_W-1:0] ftd_ctl_cap;
+  input wire [FTD_ENG_SLOTS-1:0] ftd_bm_setup_busy;
   input wire ftd_bm_load_done;
   output reg ftd_seq_term_start;
   input wire ftd_siso_term_done;
@@ -82,6 +89,8 @@ module ftd_ctl_seq #(
   output reg ftd_seq_dec_bank;
   output reg [FTD_ITER_W-1:0] ftd_seq_iter;
   output reg [FTD_ITER_W-1:0] ftd_seq_bound;
+  output reg ftd_seq_copy_slot;
+  output reg ftd_seq_decode_slot;
   input wire ftd_llr_half_done;
   input wire [FTD_SEQ_MIN_W-1:0] ftd_llr_min_abs;
   input wire ftd_llr_crc_pass;
@@ -98,6 +107,7 @@ module ftd_ctl_seq #(
   output reg [FTD_REASON_W-1:0] ftd_eng_done_reason;
   output reg [FTD_CRCRES_W-1:0] ftd_eng_done_crc;
   output reg [FTD_SEQ_ERR_W-1:0] ftd_eng_done_errors;
+  output reg ftd_eng_done_slot;
   output reg ftd_eng_next_bank;
   input wire ftd_out_release;
   input wire ftd_out_release_bank;
@@ -161,6 +171,7 @@ module ftd_ctl_seq #(
       ftd_seq_dec_bank <= 1'b0;
       ftd_seq_iter <= {FTD_ITER_W{1'b0}};
       ftd_seq_bound <= {FTD_ITER_W{1'b0}};
+      ftd_seq_decode_slot <= 1'b0;
       ftd_seq_pi_restart <= 1'b0;
       ftd_seq_pi_flush <= 1'b0;
       abandon <= 1'b0;
@@ -174,6 +185,7 @@ module ftd_ctl_seq #(
       ftd_eng_done_reason <= REASON_LIMIT;
       ftd_eng_done_crc <= CRC_NONE;
       ftd_eng_done_errors <= {FTD_SEQ_ERR_W{1'b0}};
+      ftd_eng_done_slot <= 1'b0;
     end else begin
       ftd_seq_term_start <= 1'b0;
       ftd_seq_half_start <= 1'b0;
@@ -186,6 +198,7 @@ module ftd_ctl_seq #(
             state <= FTD_SEQ_COPY;
             ftd_seq_dec_bank <= ftd_eng_next_bank;
             ftd_seq_bound <= ftd_ctl_bound;
+            ftd_seq_decode_slot <= ftd_ctl_slot;
             ftd_seq_iter <= ITER_ONE;
             ftd_seq_pi_restart <= 1'b1;
             abandon <= 1'b0;
@@ -196,6 +209,7 @@ module ftd_ctl_seq #(
             state <= FTD_SEQ_COPY;
             ftd_seq_dec_bank <= queued_bank;
             ftd_seq_bound <= queued_bound;
+            ftd_seq_decode_slot <= ftd_seq_copy_slot;
             ftd_seq_iter <= ITER_ONE;
             abandon <= 1'b0;
             last_half <= 1'b0;
@@ -264,6 +278,7 @@ module ftd_ctl_seq #(
           ftd_eng_done_bank <= ftd_seq_dec_bank;
           ftd_eng_done_iter <= ftd_seq_iter;
           ftd_eng_done_bound <= ftd_seq_bound;
+          ftd_eng_done_slot <= ftd_seq_decode_slot;
           if (abandon) begin
             ftd_eng_done_reason <= REASON_TABLE;
             ftd_eng_done_crc <= CRC_NONE;
@@ -294,6 +309,17 @@ module ftd_ctl_seq #(
       crc_pass_q <= ftd_llr_crc_pass;
       errors_q <= ftd_llr_errors;
       cap_q <= ftd_ctl_cap;
+    end
+  end
+
+  // Copy slot of the frame being copied in
+  // A queued frame keeps it until it becomes the engine's frame, since no
+  // other frame is taken before then.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ftd_seq_copy_slot <= 1'b0;
+    end else if (assign_frame) begin
+      ftd_seq_copy_slot <= ftd_ctl_slot;
     end
   end
 
@@ -410,8 +436,11 @@ module ftd_ctl_seq #(
     end
   end
 
+  // Offer no frame while a derandomizer set-up runs
+  // The slot of the next frame is not known before it is assigned, so a
+  // set-up of either slot holds the offer until it ends.
   assign ftd_eng_free = out_of_reset && ((state == FTD_SEQ_IDLE) || early_offer) && !queued &&
-      !bank_busy[ftd_eng_next_bank];
+      !bank_busy[ftd_eng_next_bank] && (ftd_bm_setup_busy == {FTD_ENG_SLOTS{1'b0}});
   assign ftd_eng_idle = (state == FTD_SEQ_IDLE) && (bank_busy == {FTD_SEQ_BANKS{1'b0}});
 
 endmodule

@@ -7,6 +7,7 @@ module ftd_engine #(
     clk,
     rst_n,
     ftd_csr_apply,
+    ftd_csr_apply_slot,
     ftd_csr_n,
     ftd_csr_labels_a,
     ftd_csr_labels_b,
@@ -33,6 +34,7 @@ module ftd_engine #(
     ftd_ring_copy_last,
     ftd_ring_copy_engine,
     ftd_ctl_bound,
+    ftd_ctl_slot,
     ftd_ctl_cap,
     ftd_pi_addr_valid,
     ftd_pi_addr_ready,
@@ -47,6 +49,7 @@ module ftd_engine #(
     ftd_eng_done_reason,
     ftd_eng_done_crc,
     ftd_eng_done_errors,
+    ftd_eng_done_slot,
     ftd_eng_next_bank,
     ftd_out_release,
     ftd_out_release_bank,
@@ -54,7 +57,8 @@ module ftd_engine #(
     ftd_out_dec_bank,
     ftd_eng_dec_data,
     ftd_eng_free,
-    ftd_eng_idle
+    ftd_eng_idle,
+    ftd_eng_slot
 );
 
   `include "ftd_defs.vh"
@@ -63,29 +67,31 @@ module ftd_engine #(
 
   localparam integer STEPS = RADIX / 2;
   localparam integer COPY_W = STEPS * FTD_RING_WORD_W;
+  localparam integer SLOTS = FTD_ENG_SLOTS;
 
   input wire clk;
   input wire rst_n;
   input wire ftd_csr_apply;
-  input wire [FTD_N_W-1:0] ftd_csr_n;
-  input wire [FTD_LABELS_W-1:0] ftd_csr_labels_a;
-  input wire [FTD_LABELS_W-1:0] ftd_csr_labels_b;
-  input wire [FTD_BM_MASKS_W-1:0] ftd_csr_punct_masks;
-  input wire [FTD_BM_PERIOD_W-1:0] ftd_csr_punct_period;
-  input wire [FTD_OUTS_TAIL-1:0] ftd_csr_tail_mask;
-  input wire [FTD_CW_W-1:0] ftd_csr_reg_len;
-  input wire ftd_csr_derand_en;
-  input wire [FTD_LFSR_W-1:0] ftd_csr_derand_taps;
-  input wire [FTD_LFSR_W-1:0] ftd_csr_derand_seed;
-  input wire [FTD_LFSR_LEN_W-1:0] ftd_csr_derand_len;
-  input wire [FTD_KAPPA_W-1:0] ftd_csr_kappa;
-  input wire [FTD_ACQ_W-1:0] ftd_csr_acq_len;
-  input wire [1:0] ftd_csr_stop_mode;
-  input wire [FTD_THETA_W-1:0] ftd_csr_theta;
-  input wire ftd_csr_crc_en;
-  input wire ftd_csr_crc_wide;
-  input wire [FTD_CRC_W-1:0] ftd_csr_crc_poly;
-  input wire [FTD_CRC_W-1:0] ftd_csr_crc_init;
+  input wire ftd_csr_apply_slot;
+  input wire [SLOTS*FTD_N_W-1:0] ftd_csr_n;
+  input wire [SLOTS*FTD_LABELS_W-1:0] ftd_csr_labels_a;
+  input wire [SLOTS*FTD_LABELS_W-1:0] ftd_csr_labels_b;
+  input wire [SLOTS*FTD_BM_MASKS_W-1:0] ftd_csr_punct_masks;
+  input wire [SLOTS*FTD_BM_PERIOD_W-1:0] ftd_csr_punct_period;
+  input wire [SLOTS*FTD_OUTS_TAIL-1:0] ftd_csr_tail_mask;
+  input wire [SLOTS*FTD_CW_W-1:0] ftd_csr_reg_len;
+  input wire [SLOTS-1:0] ftd_csr_derand_en;
+  input wire [SLOTS*FTD_LFSR_W-1:0] ftd_csr_derand_taps;
+  input wire [SLOTS*FTD_LFSR_W-1:0] ftd_csr_derand_seed;
+  input wire [SLOTS*FTD_LFSR_LEN_W-1:0] ftd_csr_derand_len;
+  input wire [SLOTS*FTD_KAPPA_W-1:0] ftd_csr_kappa;
+  input wire [SLOTS*FTD_ACQ_W-1:0] ftd_csr_acq_len;
+  input wire [SLOTS*2-1:0] ftd_csr_stop_mode;
+  input wire [SLOTS*FTD_THETA_W-1:0] ftd_csr_theta;
+  input wire [SLOTS-1:0] ftd_csr_crc_en;
+  input wire [SLOTS-1:0] ftd_csr_crc_wide;
+  input wire [SLOTS*FTD_CRC_W-1:0] ftd_csr_crc_poly;
+  input wire [SLOTS*FTD_CRC_W-1:0] ftd_csr_crc_init;
   input wire [FTD_CORR_TABLE_W-1:0] ftd_csr_corr;
   input wire ftd_ring_copy_valid;
   input wire [COPY_W-1:0] ftd_ring_copy_data;
@@ -93,6 +99,7 @@ module ftd_engine #(
   input wire ftd_ring_copy_last;
   input wire ftd_ring_copy_engine;
   input wire [FTD_ITER_W-1:0] ftd_ctl_bound;
+  input wire ftd_ctl_slot;
   input wire [FTD_ITER_W-1:0] ftd_ctl_cap;
   input wire ftd_pi_addr_valid;
   output wire ftd_pi_addr_ready;
@@ -107,6 +114,7 @@ module ftd_engine #(
   output wire [FTD_REASON_W-1:0] ftd_eng_done_reason;
   output wire [FTD_CRCRES_W-1:0] ftd_eng_done_crc;
   output wire [FTD_SEQ_ERR_W-1:0] ftd_eng_done_errors;
+  output wire ftd_eng_done_slot;
   output wire ftd_eng_next_bank;
   input wire ftd_out_release;
   input wire ftd_out_release_bank;
@@ -115,6 +123,27 @@ module ftd_engine #(
   output wire [FTD_DEC_WORD_W-1:0] ftd_eng_dec_data;
   output wire ftd_eng_free;
   output wire ftd_eng_idle;
+  output wire ftd_eng_slot;
+
+  // Slot selections
+  wire ftd_seq_copy_slot;
+  wire ftd_seq_decode_slot;
+  wire [SLOTS-1:0] ftd_bm_setup_busy;
+
+  // Decode slot profile
+  wire [FTD_N_W-1:0] ftd_eng_n;
+  wire [FTD_LABELS_W-1:0] ftd_eng_labels_a;
+  wire [FTD_LABELS_W-1:0] ftd_eng_labels_b;
+  wire [FTD_BM_MASKS_W-1:0] ftd_eng_punct_masks;
+  wire [FTD_BM_PERIOD_W-1:0] ftd_eng_punct_period;
+  wire [FTD_KAPPA_W-1:0] ftd_eng_kappa;
+  wire [FTD_ACQ_W-1:0] ftd_eng_acq_len;
+  wire [1:0] ftd_eng_stop_mode;
+  wire [FTD_THETA_W-1:0] ftd_eng_theta;
+  wire ftd_eng_crc_en;
+  wire ftd_eng_crc_wide;
+  wire [FTD_CRC_W-1:0] ftd_eng_crc_poly;
+  wire [FTD_CRC_W-1:0] ftd_eng_crc_init;
 
   // Sequencer controls
   wire ftd_seq_term_start;
@@ -215,20 +244,40 @@ module ftd_engine #(
   wire [FTD_SEQ_ERR_W-1:0] ftd_llr_errors;
   wire unused_engine;
 
+  // Select the decode slot's profile
+  // The recursion, the output stage and the stopping rule take the frame
+  // being decoded, and the copy path inside ftd_bm takes the copy slot.
+  assign ftd_eng_n = ftd_csr_n[ftd_seq_decode_slot*FTD_N_W+:FTD_N_W];
+  assign ftd_eng_labels_a = ftd_csr_labels_a[ftd_seq_decode_slot*FTD_LABELS_W+:FTD_LABELS_W];
+  assign ftd_eng_labels_b = ftd_csr_labels_b[ftd_seq_decode_slot*FTD_LABELS_W+:FTD_LABELS_W];
+  assign ftd_eng_punct_masks = ftd_csr_punct_masks[ftd_seq_decode_slot*FTD_BM_MASKS_W+:FTD_BM_MASKS_W];
+  assign ftd_eng_punct_period = ftd_csr_punct_period[ftd_seq_decode_slot*FTD_BM_PERIOD_W+:FTD_BM_PERIOD_W];
+  assign ftd_eng_kappa = ftd_csr_kappa[ftd_seq_decode_slot*FTD_KAPPA_W+:FTD_KAPPA_W];
+  assign ftd_eng_acq_len = ftd_csr_acq_len[ftd_seq_decode_slot*FTD_ACQ_W+:FTD_ACQ_W];
+  assign ftd_eng_stop_mode = ftd_csr_stop_mode[ftd_seq_decode_slot*2+:2];
+  assign ftd_eng_theta = ftd_csr_theta[ftd_seq_decode_slot*FTD_THETA_W+:FTD_THETA_W];
+  assign ftd_eng_crc_en = ftd_csr_crc_en[ftd_seq_decode_slot];
+  assign ftd_eng_crc_wide = ftd_csr_crc_wide[ftd_seq_decode_slot];
+  assign ftd_eng_crc_poly = ftd_csr_crc_poly[ftd_seq_decode_slot*FTD_CRC_W+:FTD_CRC_W];
+  assign ftd_eng_crc_init = ftd_csr_crc_init[ftd_seq_decode_slot*FTD_CRC_W+:FTD_CRC_W];
+  assign ftd_eng_slot = ftd_seq_decode_slot;
+
   // Sequencer
   ftd_ctl_seq #(
       .RADIX(RADIX)
   ) u_seq (
       .clk(clk),
       .rst_n(rst_n),
-      .ftd_csr_stop_mode(ftd_csr_stop_mode),
-      .ftd_csr_theta(ftd_csr_theta),
-      .ftd_csr_crc_en(ftd_csr_crc_en),
+      .ftd_csr_stop_mode(ftd_eng_stop_mode),
+      .ftd_csr_theta(ftd_eng_theta),
+      .ftd_csr_crc_en(ftd_eng_crc_en),
       .ftd_ring_copy_valid(ftd_ring_copy_valid),
       .ftd_ring_copy_first(ftd_ring_copy_first),
       .ftd_ring_copy_engine(ftd_ring_copy_engine),
       .ftd_ctl_bound(ftd_ctl_bound),
+      .ftd_ctl_slot(ftd_ctl_slot),
       .ftd_ctl_cap(ftd_ctl_cap),
+      .ftd_bm_setup_busy(ftd_bm_setup_busy),
       .ftd_bm_load_done(ftd_bm_load_done),
       .ftd_seq_term_start(ftd_seq_term_start),
       .ftd_siso_term_done(ftd_siso_term_done),
@@ -238,6 +287,8 @@ module ftd_engine #(
       .ftd_seq_dec_bank(ftd_seq_dec_bank),
       .ftd_seq_iter(ftd_seq_iter),
       .ftd_seq_bound(ftd_seq_bound),
+      .ftd_seq_copy_slot(ftd_seq_copy_slot),
+      .ftd_seq_decode_slot(ftd_seq_decode_slot),
       .ftd_llr_half_done(ftd_llr_half_done),
       .ftd_llr_min_abs(ftd_llr_min_abs),
       .ftd_llr_crc_pass(ftd_llr_crc_pass),
@@ -254,6 +305,7 @@ module ftd_engine #(
       .ftd_eng_done_reason(ftd_eng_done_reason),
       .ftd_eng_done_crc(ftd_eng_done_crc),
       .ftd_eng_done_errors(ftd_eng_done_errors),
+      .ftd_eng_done_slot(ftd_eng_done_slot),
       .ftd_eng_next_bank(ftd_eng_next_bank),
       .ftd_out_release(ftd_out_release),
       .ftd_out_release_bank(ftd_out_release_bank),
@@ -268,6 +320,7 @@ module ftd_engine #(
       .clk(clk),
       .rst_n(rst_n),
       .ftd_csr_apply(ftd_csr_apply),
+      .ftd_csr_apply_slot(ftd_csr_apply_slot),
       .ftd_csr_n(ftd_csr_n),
       .ftd_csr_punct_masks(ftd_csr_punct_masks),
       .ftd_csr_punct_period(ftd_csr_punct_period),
@@ -282,6 +335,9 @@ module ftd_engine #(
       .ftd_ring_copy_first(ftd_ring_copy_first),
       .ftd_ring_copy_last(ftd_ring_copy_last),
       .ftd_ring_copy_engine(ftd_ring_copy_engine),
+      .ftd_seq_copy_slot(ftd_seq_copy_slot),
+      .ftd_seq_decode_slot(ftd_seq_decode_slot),
+      .ftd_bm_setup_busy(ftd_bm_setup_busy),
       .ftd_bm_load_done(ftd_bm_load_done),
       .ftd_bm_tail(ftd_bm_tail),
       .ftd_seq_half_start(ftd_seq_half_start),
@@ -395,7 +451,7 @@ module ftd_engine #(
       ftd_pi_xbank u_xbank (
           .clk(clk),
           .rst_n(rst_n),
-          .ftd_csr_n(ftd_csr_n),
+          .ftd_csr_n(ftd_eng_n),
           .ftd_seq_half_start(ftd_seq_half_start),
           .ftd_seq_half_c2(ftd_seq_half_c2),
           .ftd_seq_half_first(ftd_seq_half_first),
@@ -454,11 +510,11 @@ module ftd_engine #(
   ) u_siso (
       .clk(clk),
       .rst_n(rst_n),
-      .ftd_csr_n(ftd_csr_n),
-      .ftd_csr_labels_a(ftd_csr_labels_a),
-      .ftd_csr_labels_b(ftd_csr_labels_b),
+      .ftd_csr_n(ftd_eng_n),
+      .ftd_csr_labels_a(ftd_eng_labels_a),
+      .ftd_csr_labels_b(ftd_eng_labels_b),
       .ftd_csr_corr(ftd_csr_corr),
-      .ftd_csr_acq_len(ftd_csr_acq_len),
+      .ftd_csr_acq_len(ftd_eng_acq_len),
       .ftd_seq_term_start(ftd_seq_term_start),
       .ftd_bm_tail(ftd_bm_tail),
       .ftd_siso_term_done(ftd_siso_term_done),
@@ -500,17 +556,17 @@ module ftd_engine #(
   ) u_llr (
       .clk(clk),
       .rst_n(rst_n),
-      .ftd_csr_n(ftd_csr_n),
-      .ftd_csr_labels_a(ftd_csr_labels_a),
-      .ftd_csr_labels_b(ftd_csr_labels_b),
+      .ftd_csr_n(ftd_eng_n),
+      .ftd_csr_labels_a(ftd_eng_labels_a),
+      .ftd_csr_labels_b(ftd_eng_labels_b),
       .ftd_csr_corr(ftd_csr_corr),
-      .ftd_csr_kappa(ftd_csr_kappa),
-      .ftd_csr_punct_masks(ftd_csr_punct_masks),
-      .ftd_csr_punct_period(ftd_csr_punct_period),
-      .ftd_csr_crc_en(ftd_csr_crc_en),
-      .ftd_csr_crc_wide(ftd_csr_crc_wide),
-      .ftd_csr_crc_poly(ftd_csr_crc_poly),
-      .ftd_csr_crc_init(ftd_csr_crc_init),
+      .ftd_csr_kappa(ftd_eng_kappa),
+      .ftd_csr_punct_masks(ftd_eng_punct_masks),
+      .ftd_csr_punct_period(ftd_eng_punct_period),
+      .ftd_csr_crc_en(ftd_eng_crc_en),
+      .ftd_csr_crc_wide(ftd_eng_crc_wide),
+      .ftd_csr_crc_poly(ftd_eng_crc_poly),
+      .ftd_csr_crc_init(ftd_eng_crc_init),
       .ftd_seq_half_start(ftd_seq_half_start),
       .ftd_seq_half_c2(ftd_seq_half_c2),
       .ftd_seq_dec_bank(ftd_seq_dec_bank),

@@ -39,6 +39,9 @@ localparam integer FTD_BM_SLOT_W = 3;
 // Derandomizer setup counter
 localparam integer FTD_BM_SETUP_W = 6;
 
+// Code slots of an engine's jobs
+localparam integer FTD_ENG_SLOTS = 2;
+
 // Engine input join
 localparam integer FTD_ENG_JOIN_DEPTH = 3;
 localparam integer FTD_ENG_JOIN_COUNT_W = 2;

@@ -9,6 +9,11 @@ module ftd_eng_sva #(
     ftd_ring_copy_valid,
     ftd_ring_copy_first,
     ftd_ring_copy_engine,
+    ftd_ctl_slot,
+    ftd_seq_copy_slot,
+    ftd_seq_decode_slot,
+    ftd_bm_setup_busy,
+    ftd_eng_done_slot,
     ftd_eng_free,
     ftd_seq_term_start,
     ftd_siso_term_done,
@@ -62,6 +67,11 @@ module ftd_eng_sva #(
   input logic ftd_ring_copy_valid;
   input logic ftd_ring_copy_first;
   input logic ftd_ring_copy_engine;
+  input logic ftd_ctl_slot;
+  input logic ftd_seq_copy_slot;
+  input logic ftd_seq_decode_slot;
+  input logic [FTD_ENG_SLOTS-1:0] ftd_bm_setup_busy;
+  input logic ftd_eng_done_slot;
   input logic ftd_eng_free;
   input logic ftd_seq_term_start;
   input logic ftd_siso_term_done;
@@ -121,6 +131,8 @@ module ftd_eng_sva #(
   logic read_seen[FTD_N_MAX];
   logic write_seen[FTD_N_MAX];
   logic assign_frame;
+  logic [1:0] open_slots;
+  logic copy_busy;
 
   assign assign_frame = ftd_ring_copy_valid && ftd_ring_copy_engine && ftd_ring_copy_first;
   assign half_end = (RADIX == 4) ? ftd_pi_xw_done : ftd_llr_half_done;
@@ -190,6 +202,58 @@ module ftd_eng_sva #(
       end
     end
   end
+
+  // Slot of each open frame, oldest first
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_slots <= '0;
+    end else begin
+      logic [1:0] slots;
+      logic position;
+      slots = open_slots;
+      position = frames_open[1] || (frames_open[0] && !ftd_eng_done);
+      if (ftd_eng_done) slots = {1'b0, slots[1]};
+      if (assign_frame) slots[position] = ftd_ctl_slot;
+      open_slots <= slots;
+    end
+  end
+
+  // Copy slot from the first copy word, decode slot over the whole frame
+  a_copy_slot_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      assign_frame |=> ftd_seq_copy_slot == $past(ftd_ctl_slot));
+
+  a_copy_slot_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !assign_frame |=> $stable(ftd_seq_copy_slot));
+
+  a_decode_slot_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active || term_running || ftd_seq_term_start |-> $stable(ftd_seq_decode_slot));
+
+  a_decode_slot_of_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_seq_term_start |-> ftd_seq_decode_slot == open_slots[0]);
+
+  a_done_slot_of_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_eng_done |-> ftd_eng_done_slot == open_slots[0] && ftd_seq_decode_slot == open_slots[0]);
+
+  // Nothing starts on a slot whose derandomizer set-up runs
+  assign copy_busy = ftd_bm_setup_busy[ftd_ring_copy_first ? ftd_ctl_slot : ftd_seq_copy_slot];
+
+  a_no_copy_during_setup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_ring_copy_valid && ftd_ring_copy_engine |-> !copy_busy);
+
+  a_no_decode_during_setup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      term_running || half_running || ftd_seq_term_start || ftd_seq_half_start |->
+      !ftd_bm_setup_busy[ftd_seq_decode_slot]);
+
+  a_no_offer_during_setup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftd_bm_setup_busy != '0 |-> !ftd_eng_free);
 
   // Frames are only given to a free engine
   a_assign_when_free :
@@ -366,6 +430,10 @@ module ftd_eng_sva #(
       c_overlap :
       cover property (@(posedge clk) disable iff (!rst_n) assign_frame && half_running);
 
+      c_overlap_two_slots :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          assign_frame && half_running && (ftd_ctl_slot != ftd_seq_decode_slot));
+
       c_overlap_loaded :
       cover property (@(posedge clk) disable iff (!rst_n)
           ftd_seq_term_start && (frames_open == 2'd1) && $past(
@@ -384,6 +452,12 @@ module ftd_eng_sva #(
   cover property (@(posedge clk) disable iff (!rst_n)
       ftd_eng_done && ftd_eng_done_iter < ftd_eng_done_bound);
 
+  c_setup_during_half :
+  cover property (@(posedge clk) disable iff (!rst_n) half_running && (ftd_bm_setup_busy != '0));
+
+  c_done_slot_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) ftd_eng_done && ftd_eng_done_slot);
+
 endmodule
 
 bind ftd_engine ftd_eng_sva #(
@@ -391,10 +465,15 @@ bind ftd_engine ftd_eng_sva #(
 ) u_eng_sva (
     .clk(clk),
     .rst_n(rst_n),
-    .ftd_csr_n(ftd_csr_n),
+    .ftd_csr_n(ftd_eng_n),
     .ftd_ring_copy_valid(ftd_ring_copy_valid),
     .ftd_ring_copy_first(ftd_ring_copy_first),
     .ftd_ring_copy_engine(ftd_ring_copy_engine),
+    .ftd_ctl_slot(ftd_ctl_slot),
+    .ftd_seq_copy_slot(ftd_seq_copy_slot),
+    .ftd_seq_decode_slot(ftd_seq_decode_slot),
+    .ftd_bm_setup_busy(ftd_bm_setup_busy),
+    .ftd_eng_done_slot(ftd_eng_done_slot),
     .ftd_eng_free(ftd_eng_free),
     .ftd_seq_term_start(ftd_seq_term_start),
     .ftd_siso_term_done(ftd_siso_term_done),

@@ -219,6 +219,8 @@ module ftd_top #(
   wire [ENGINES-1:0] ftd_eng_next_bank;
   wire [ENGINES-1:0] ftd_eng_free;
   wire [ENGINES-1:0] ftd_eng_idle;
+  wire [ENGINES-1:0] ftd_eng_done_slot;
+  wire [ENGINES-1:0] ftd_eng_slot;
   wire [ENGINES*FTD_DEC_WORD_W-1:0] ftd_eng_dec_data;
 
   // Egress
@@ -536,25 +538,26 @@ module ftd_top #(
           .clk(clk),
           .rst_n(core_rst_n),
           .ftd_csr_apply(ftd_csr_apply),
-          .ftd_csr_n(ftd_csr_n),
-          .ftd_csr_labels_a(ftd_csr_labels_a),
-          .ftd_csr_labels_b(ftd_csr_labels_b),
-          .ftd_csr_punct_masks(ftd_csr_punct_masks),
-          .ftd_csr_punct_period(ftd_csr_punct_period),
-          .ftd_csr_tail_mask(ftd_csr_tail_mask),
-          .ftd_csr_reg_len(ftd_csr_reg_len),
-          .ftd_csr_derand_en(ftd_csr_derand_en),
-          .ftd_csr_derand_taps(ftd_csr_derand_taps),
-          .ftd_csr_derand_seed(ftd_csr_derand_seed),
-          .ftd_csr_derand_len(ftd_csr_derand_len),
-          .ftd_csr_kappa(ftd_csr_kappa),
-          .ftd_csr_acq_len(ftd_csr_acq_len),
-          .ftd_csr_stop_mode(ftd_csr_stop_mode),
-          .ftd_csr_theta(ftd_csr_theta),
-          .ftd_csr_crc_en(ftd_csr_crc_en),
-          .ftd_csr_crc_wide(ftd_csr_crc_wide),
-          .ftd_csr_crc_poly(ftd_csr_crc_poly),
-          .ftd_csr_crc_init(ftd_csr_crc_init),
+          .ftd_csr_apply_slot(1'b0),
+          .ftd_csr_n({FTD_ENG_SLOTS{ftd_csr_n}}),
+          .ftd_csr_labels_a({FTD_ENG_SLOTS{ftd_csr_labels_a}}),
+          .ftd_csr_labels_b({FTD_ENG_SLOTS{ftd_csr_labels_b}}),
+          .ftd_csr_punct_masks({FTD_ENG_SLOTS{ftd_csr_punct_masks}}),
+          .ftd_csr_punct_period({FTD_ENG_SLOTS{ftd_csr_punct_period}}),
+          .ftd_csr_tail_mask({FTD_ENG_SLOTS{ftd_csr_tail_mask}}),
+          .ftd_csr_reg_len({FTD_ENG_SLOTS{ftd_csr_reg_len}}),
+          .ftd_csr_derand_en({FTD_ENG_SLOTS{ftd_csr_derand_en}}),
+          .ftd_csr_derand_taps({FTD_ENG_SLOTS{ftd_csr_derand_taps}}),
+          .ftd_csr_derand_seed({FTD_ENG_SLOTS{ftd_csr_derand_seed}}),
+          .ftd_csr_derand_len({FTD_ENG_SLOTS{ftd_csr_derand_len}}),
+          .ftd_csr_kappa({FTD_ENG_SLOTS{ftd_csr_kappa}}),
+          .ftd_csr_acq_len({FTD_ENG_SLOTS{ftd_csr_acq_len}}),
+          .ftd_csr_stop_mode({FTD_ENG_SLOTS{ftd_csr_stop_mode}}),
+          .ftd_csr_theta({FTD_ENG_SLOTS{ftd_csr_theta}}),
+          .ftd_csr_crc_en({FTD_ENG_SLOTS{ftd_csr_crc_en}}),
+          .ftd_csr_crc_wide({FTD_ENG_SLOTS{ftd_csr_crc_wide}}),
+          .ftd_csr_crc_poly({FTD_ENG_SLOTS{ftd_csr_crc_poly}}),
+          .ftd_csr_crc_init({FTD_ENG_SLOTS{ftd_csr_crc_init}}),
           .ftd_csr_corr(ftd_csr_corr),
           .ftd_ring_copy_valid(ftd_ring_copy_valid),
           .ftd_ring_copy_data(ftd_ring_copy_data),
@@ -562,6 +565,7 @@ module ftd_top #(
           .ftd_ring_copy_last(ftd_ring_copy_last),
           .ftd_ring_copy_engine(ftd_ring_copy_engine[engine]),
           .ftd_ctl_bound(ftd_ctl_bound),
+          .ftd_ctl_slot(1'b0),
           .ftd_ctl_cap(ftd_ctl_cap),
           .ftd_pi_addr_valid(ftd_pi_addr_valid[engine]),
           .ftd_pi_addr_ready(ftd_pi_addr_ready[engine]),
@@ -576,6 +580,7 @@ module ftd_top #(
           .ftd_eng_done_reason(ftd_eng_done_reason[engine*FTD_REASON_W+:FTD_REASON_W]),
           .ftd_eng_done_crc(ftd_eng_done_crc[engine*FTD_CRCRES_W+:FTD_CRCRES_W]),
           .ftd_eng_done_errors(ftd_eng_done_errors[engine*FTD_ERRORS_W+:FTD_ERRORS_W]),
+          .ftd_eng_done_slot(ftd_eng_done_slot[engine]),
           .ftd_eng_next_bank(ftd_eng_next_bank[engine]),
           .ftd_out_release(ftd_out_release[engine]),
           .ftd_out_release_bank(ftd_out_release_bank[engine]),
@@ -583,7 +588,8 @@ module ftd_top #(
           .ftd_out_dec_bank(ftd_out_dec_bank[engine]),
           .ftd_eng_dec_data(ftd_eng_dec_data[engine*FTD_DEC_WORD_W+:FTD_DEC_WORD_W]),
           .ftd_eng_free(ftd_eng_free[engine]),
-          .ftd_eng_idle(ftd_eng_idle[engine])
+          .ftd_eng_idle(ftd_eng_idle[engine]),
+          .ftd_eng_slot(ftd_eng_slot[engine])
       );
     end
   endgenerate
@@ -629,6 +635,6 @@ module ftd_top #(
       .ftd_out_idle(ftd_out_idle)
   );
 
-  assign unused_top = ^{ftd_sync_desc_seq, ftd_csr_profile_valid, ftd_ctl_cap_active};
+  assign unused_top = ^{ftd_sync_desc_seq, ftd_csr_profile_valid, ftd_ctl_cap_active, ftd_eng_done_slot, ftd_eng_slot};
 
 endmodule

@@ -30,6 +30,7 @@ struct Harness {
   long cycle = 0;
   long watchdog_from = 0;
   int errors = 0;
+  int slot = 1;
 
   void tick() {
     top->clk = 0;
@@ -79,12 +80,21 @@ void set_profile(Harness& h, const ftd::Profile& profile) {
   top->derand_taps = profile.derand_taps & 0xffffff;
   top->derand_seed = profile.derand_seed & 0xffffff;
   top->derand_len = profile.derand_len;
+
+  // Apply each case to the other slot, so that both slots' set-ups are used
+  h.slot ^= 1;
+  top->slot = h.slot;
   top->apply = 1;
   h.tick();
   top->apply = 0;
-  for (int i = 0; i < 40; ++i) h.tick();
+  top->eval();
+  if (!(top->setup_busy & (1u << h.slot))) h.error("no set-up reported after the apply");
+  if (top->setup_busy & (1u << (h.slot ^ 1))) h.error("set-up reported for the other slot");
+  int setup = 0;
+  for (; (top->setup_busy & (1u << h.slot)) && setup < 100; ++setup) h.tick();
   for (int i = 0; top->busy && i < 100; ++i) h.tick();
   if (top->busy) h.error("busy after the profile was applied");
+  if (h.cycle < 200) std::printf("[%ld] slot %d set-up took %d cycles\n", h.cycle, h.slot, setup + 1);
 }
 
 // Compare the tail bus with the model's fields

@@ -6,6 +6,7 @@ module tb_bm_top #(
     input logic clk,
     input logic rst_n,
     input logic apply,
+    input logic slot,
     input logic [13:0] n,
     input logic [27:0] punct_masks,
     input logic [1:0] punct_period,
@@ -46,8 +47,31 @@ module tb_bm_top #(
     output logic read_done,
     output logic [1:0] bank_reads,
     output logic channel_en,
-    output logic busy
+    output logic busy,
+    output logic [1:0] setup_busy
 );
+
+  // Place the profile in the case's slot and its complement in the other
+  // slot, so that a wrong selection shows in the results
+  logic [27:0] slot_n;
+  logic [55:0] slot_punct_masks;
+  logic [3:0] slot_punct_period;
+  logic [15:0] slot_tail_mask;
+  logic [31:0] slot_reg_len;
+  logic [1:0] slot_derand_en;
+  logic [47:0] slot_derand_taps;
+  logic [47:0] slot_derand_seed;
+  logic [9:0] slot_derand_len;
+
+  assign slot_n = slot ? {n, ~n} : {~n, n};
+  assign slot_punct_masks = slot ? {punct_masks, ~punct_masks} : {~punct_masks, punct_masks};
+  assign slot_punct_period = slot ? {punct_period, ~punct_period} : {~punct_period, punct_period};
+  assign slot_tail_mask = slot ? {tail_mask, ~tail_mask} : {~tail_mask, tail_mask};
+  assign slot_reg_len = slot ? {reg_len, ~reg_len} : {~reg_len, reg_len};
+  assign slot_derand_en = slot ? {derand_en, ~derand_en} : {~derand_en, derand_en};
+  assign slot_derand_taps = slot ? {derand_taps, ~derand_taps} : {~derand_taps, derand_taps};
+  assign slot_derand_seed = slot ? {derand_seed, ~derand_seed} : {~derand_seed, derand_seed};
+  assign slot_derand_len = slot ? {derand_len, ~derand_len} : {~derand_len, derand_len};
 
   logic ch_en;
   logic ch_we;
@@ -61,20 +85,24 @@ module tb_bm_top #(
       .clk(clk),
       .rst_n(rst_n),
       .ftd_csr_apply(apply),
-      .ftd_csr_n(n),
-      .ftd_csr_punct_masks(punct_masks),
-      .ftd_csr_punct_period(punct_period),
-      .ftd_csr_tail_mask(tail_mask),
-      .ftd_csr_reg_len(reg_len),
-      .ftd_csr_derand_en(derand_en),
-      .ftd_csr_derand_taps(derand_taps),
-      .ftd_csr_derand_seed(derand_seed),
-      .ftd_csr_derand_len(derand_len),
+      .ftd_csr_apply_slot(slot),
+      .ftd_csr_n(slot_n),
+      .ftd_csr_punct_masks(slot_punct_masks),
+      .ftd_csr_punct_period(slot_punct_period),
+      .ftd_csr_tail_mask(slot_tail_mask),
+      .ftd_csr_reg_len(slot_reg_len),
+      .ftd_csr_derand_en(slot_derand_en),
+      .ftd_csr_derand_taps(slot_derand_taps),
+      .ftd_csr_derand_seed(slot_derand_seed),
+      .ftd_csr_derand_len(slot_derand_len),
       .ftd_ring_copy_valid(copy_valid),
       .ftd_ring_copy_data(copy_data),
       .ftd_ring_copy_first(copy_first),
       .ftd_ring_copy_last(copy_last),
       .ftd_ring_copy_engine(copy_engine),
+      .ftd_seq_copy_slot(slot),
+      .ftd_seq_decode_slot(slot),
+      .ftd_bm_setup_busy(setup_busy),
       .ftd_bm_load_done(load_done),
       .ftd_bm_tail(tail),
       .ftd_seq_half_start(half_start),

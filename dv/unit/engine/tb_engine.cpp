@@ -126,6 +126,7 @@ struct Expect {
   ftd::EngineResult result;
   int bound = 0;
   int n = 0;
+  int slot = 0;
   long copy_cycle = 0;
 };
 
@@ -136,8 +137,19 @@ struct Done {
   int reason = 0;
   int crc = 0;
   int errors = 0;
+  int slot = 0;
+  int decode_slot = 0;
   long cycle = 0;
 };
+
+// Put one slot's field into a packed per-slot port of up to 64 bits
+template <typename T>
+void put_slot(T& port, int slot, int width, uint64_t value) {
+  uint64_t mask = ((width >= 64) ? ~0ull : ((1ull << width) - 1)) << (slot * width);
+  uint64_t packed = static_cast<uint64_t>(port);
+  packed = (packed & ~mask) | ((value << (slot * width)) & mask);
+  port = static_cast<T>(packed);
+}
 
 class Bench {
  public:
@@ -166,6 +178,12 @@ class Bench {
     if (top_->hold) ++hold_cycles_;
     if (top_->starve) ++starve_cycles_;
     if (top_->join_starve) ++join_starve_cycles_;
+    if (top_->setup_busy) ++setup_cycles_;
+    if (top_->setup_busy && top_->in_half) ++setup_in_half_cycles_;
+    if (top_->setup_busy && top_->free) {
+      score_.check(false, "engine offered during a derandomizer set-up at cycle " +
+                              std::to_string(cycle_));
+    }
     if (top_->done) {
       Done done;
       done.bank = top_->done_bank;
@@ -174,6 +192,8 @@ class Bench {
       done.reason = top_->done_reason;
       done.crc = top_->done_crc;
       done.errors = top_->done_errors;
+      done.slot = top_->done_slot;
+      done.decode_slot = top_->eng_slot;
       done.cycle = cycle_;
       dones_.push_back(done);
     }
@@ -185,6 +205,8 @@ class Bench {
 
   void idle_inputs() {
     top_->apply = 0;
+    top_->apply_slot = 0;
+    top_->slot = 0;
     top_->pi_load_valid = 0;
     top_->pi_commit = 0;
     top_->pi_inject = 0;
@@ -209,10 +231,10 @@ class Bench {
     dones_.clear();
   }
 
-  // Profile bus as ftd_csr drives it
-  void configure(const ftd::Profile& profile, const ftd::EngineParams& params) {
+  // Profile bus of one slot as ftd_csr drives it
+  void configure(const ftd::Profile& profile, const ftd::EngineParams& params, int slot = 0) {
     Vtb_engine_top* t = top_.get();
-    t->n = params.n;
+    put_slot(t->n, slot, 14, params.n);
     for (int w = 0; w < 4; ++w) {
       uint32_t a = 0;
       uint32_t b = 0;
@@ -220,38 +242,44 @@ class Bench {
         a |= static_cast<uint32_t>(params.labels[0][8 * w + i] & 0xf) << (4 * i);
         b |= static_cast<uint32_t>(params.labels[1][8 * w + i] & 0xf) << (4 * i);
       }
-      t->labels_a[w] = a;
-      t->labels_b[w] = b;
+      t->labels_a[4 * slot + w] = a;
+      t->labels_b[4 * slot + w] = b;
     }
     uint32_t masks = 0;
     for (int p = 0; p < 4; ++p) masks |= static_cast<uint32_t>(params.punct_mask[p] & 0x7f) << (7 * p);
-    t->punct_masks = masks;
-    t->punct_period = params.punct_period - 1;
-    t->tail_mask = params.tail_mask;
-    t->reg_len = profile.reg_len();
-    t->derand_en = params.derand_en;
-    t->derand_taps = params.derand_taps & 0xffffff;
-    t->derand_seed = params.derand_seed & 0xffffff;
-    t->derand_len = params.derand_len;
-    t->kappa = params.kappa;
-    t->acq_len = params.acq_len;
-    t->stop_mode = params.stop_mode;
-    t->theta = params.theta;
-    t->crc_en = params.crc_en;
-    t->crc_wide = params.crc_wide;
-    t->crc_poly = params.crc_poly;
-    t->crc_init = params.crc_init;
+    put_slot(t->punct_masks, slot, 28, masks);
+    put_slot(t->punct_period, slot, 2, params.punct_period - 1);
+    put_slot(t->tail_mask, slot, 8, params.tail_mask);
+    put_slot(t->reg_len, slot, 16, profile.reg_len());
+    put_slot(t->derand_en, slot, 1, params.derand_en);
+    put_slot(t->derand_taps, slot, 24, params.derand_taps & 0xffffff);
+    put_slot(t->derand_seed, slot, 24, params.derand_seed & 0xffffff);
+    put_slot(t->derand_len, slot, 5, params.derand_len);
+    put_slot(t->kappa, slot, 6, params.kappa);
+    put_slot(t->acq_len, slot, 8, params.acq_len);
+    put_slot(t->stop_mode, slot, 2, params.stop_mode);
+    put_slot(t->theta, slot, 12, params.theta);
+    put_slot(t->crc_en, slot, 1, params.crc_en);
+    put_slot(t->crc_wide, slot, 1, params.crc_wide);
+    put_slot(t->crc_poly, slot, 32, params.crc_poly);
+    put_slot(t->crc_init, slot, 32, params.crc_init);
     uint32_t corr = 0;
     for (int i = 0; i < 8; ++i) corr |= static_cast<uint32_t>(params.corr[i] & 0xf) << (4 * i);
     t->corr = corr;
   }
 
-  // Wait out the derandomizer setup, which lasts 32 cycles at radix-2 and 48 at radix-4
-  void apply() {
+  // Apply one slot and go on at once: the engine holds its offer while the
+  // set-up runs, so a frame can be copied at the first free cycle
+  void apply(int slot = 0) {
     top_->apply = 1;
+    top_->apply_slot = slot;
     tick();
     top_->apply = 0;
-    for (int i = 0; i < (kSteps == 1 ? 40 : 64); ++i) tick();
+    top_->apply_slot = 0;
+    top_->eval();
+    score_.check((top_->setup_busy >> slot) & 1, "no set-up after the apply of slot " +
+                                                     std::to_string(slot));
+    score_.check(!top_->free, "engine free in the cycle after an apply");
   }
 
   // Load the table entry by entry, with a double error in one word when asked
@@ -283,11 +311,12 @@ class Bench {
     return false;
   }
 
-  // Copy one frame, one word per cycle, the bound with the first word
-  void copy(const std::vector<int>& llr, int bound, int cap) {
+  // Copy one frame, one word per cycle, the bound and slot with the first word
+  void copy(const std::vector<int>& llr, int bound, int cap, int slot = 0) {
     int words = static_cast<int>((llr.size() + kLanes - 1) / kLanes);
     top_->bound = bound;
     top_->cap = cap;
+    top_->slot = slot;
     for (int j = 0; j < words; ++j) {
       uint32_t word[3] = {0, 0, 0};
       for (int i = 0; i < kLanes; ++i) {
@@ -307,6 +336,9 @@ class Bench {
 #endif
       tick();
       if (j == 0) score_.check(!top_->free, "engine still free after the first copy word");
+      score_.check(static_cast<int>(top_->copy_slot) == slot,
+                   "copy slot " + std::to_string(top_->copy_slot) + " during a copy-in of slot " +
+                       std::to_string(slot));
     }
     top_->copy_valid = 0;
     top_->copy_engine = 0;
@@ -338,6 +370,8 @@ class Bench {
   long hold_cycles() const { return hold_cycles_; }
   long starve_cycles() const { return starve_cycles_; }
   long join_starve_cycles() const { return join_starve_cycles_; }
+  long setup_cycles() const { return setup_cycles_; }
+  long setup_in_half_cycles() const { return setup_in_half_cycles_; }
 
  private:
   std::unique_ptr<Vtb_engine_top> top_;
@@ -346,6 +380,8 @@ class Bench {
   long hold_cycles_ = 0;
   long starve_cycles_ = 0;
   long join_starve_cycles_ = 0;
+  long setup_cycles_ = 0;
+  long setup_in_half_cycles_ = 0;
   std::deque<Done> dones_;
 };
 
@@ -380,6 +416,10 @@ ftd::Profile case_profile(const CaseSpec& spec, const std::string& folder, std::
 // Compare one record and its decisions with the expectation
 void check_record(Bench& bench, Score& score, const Expect& want, const Done& got,
                   const std::string& label) {
+  score.check(got.slot == want.slot, label + ": done slot " + std::to_string(got.slot) +
+                                         ", expected " + std::to_string(want.slot));
+  score.check(got.decode_slot == want.slot, label + ": decode slot " +
+                                                std::to_string(got.decode_slot) + " at its end");
   if (want.table_error) {
     score.check(got.reason == kReasonTable,
                 label + ": stop reason " + std::to_string(got.reason) + ", expected table error");
@@ -516,6 +556,234 @@ bool run_back_to_back(const CaseSpec& spec, const ftd::Profile& profile, Bench& 
               bench.cycle());
   return score.failures == 0;
 }
+
+// Two code slots sharing one table. Each slot has its own profile, and
+// frames of both follow each other as soon as the engine is free, so at
+// radix-4 a frame of one slot is copied in during the last half of a frame
+// of the other. Slot 1 is given a new profile while a slot-0 frame decodes.
+struct SlotSpec {
+  const char* profile;
+  int stop_mode;
+  int theta;
+  int crc;
+  int bound;
+  bool derand;
+  int acq_len;
+  int kappa;  // 0 keeps the profile's kappa
+};
+
+struct TwoSlotSpec {
+  const char* name;
+  int n;  // 0 keeps slot 0's N, which both slots then use
+  SlotSpec slots[2];
+  SlotSpec slot1_later;        // slot 1 after its second apply
+  const char* pattern;         // slot of each frame
+  int reapply_before;          // frame from which slot 1 uses slot1_later
+  double ebn0;
+  uint64_t seed;
+};
+
+const TwoSlotSpec kTwoSlotCases[] = {
+    {"two_slots_r13_r12_n1784",
+     0,
+     {{"profile_r13_n1784.txt", 0, 0, 0, 3, false, 80, 0},
+      {"profile_r12_n1784.txt", 1, 60, 16, 5, true, 32, 40}},
+     {"profile_r12_n1784.txt", 0, 0, 32, 2, true, 127, 20},
+     "01010011",
+     6,
+     1.5,
+     301},
+    {"two_slots_r16_r14_n1001",
+     1001,
+     {{"profile_r16_n1784.txt", 3, 30, 32, 6, true, 0, 0},
+      {"profile_r14_n1784.txt", 0, 0, 16, 2, false, 128, 0}},
+     {"profile_r14_n1784.txt", 1, 40, 0, 4, true, 1, 0},
+     "0110100101",
+     7,
+     1.0,
+     302},
+};
+
+ftd::Profile slot_profile(const SlotSpec& slot, int n, uint64_t seed, const std::string& folder,
+                          std::string& error) {
+  CaseSpec spec{};
+  spec.name = "slot";
+  spec.profile = slot.profile;
+  spec.n = n;
+  spec.stop_mode = slot.stop_mode;
+  spec.theta = slot.theta;
+  spec.crc = slot.crc;
+  spec.bound = slot.bound;
+  spec.derand = slot.derand;
+  spec.acq_len = slot.acq_len;
+  spec.seed = seed;
+  ftd::Profile profile = case_profile(spec, folder, error);
+  if (slot.kappa) profile.kappa = slot.kappa;
+  if (error.empty()) error = ftd::check_profile(profile);
+  return profile;
+}
+
+bool run_two_slots(const TwoSlotSpec& spec, const std::string& folder, VerilatedContext* context,
+                   Score& total) {
+  Score score;
+  std::string error;
+  ftd::Profile profiles[3];
+  profiles[0] = slot_profile(spec.slots[0], spec.n, spec.seed, folder, error);
+  int n = profiles[0].n;
+  if (error.empty()) profiles[1] = slot_profile(spec.slots[1], n, spec.seed, folder, error);
+  if (error.empty()) profiles[2] = slot_profile(spec.slot1_later, n, spec.seed, folder, error);
+  if (error.empty() && profiles[2].derand_en) {
+    profiles[2].derand_seed = 0x1357;
+    error = ftd::check_profile(profiles[2]);
+  }
+  if (!error.empty()) {
+    std::printf("  FAIL: profile: %s\n", error.c_str());
+    ++total.failures;
+    return false;
+  }
+
+  // One table for both slots, from slot 0's profile
+  std::vector<uint16_t> pi = ftd::make_perm(profiles[0]);
+  ftd::EngineParams params[3];
+  for (int p = 0; p < 3; ++p) params[p] = ftd::engine_params(profiles[p], FTD_LOGMAP != 0, pi);
+
+  // Give every slot slot 0's correction table, which the slots share
+  for (int p = 1; p < 3; ++p) std::memcpy(params[p].corr, params[0].corr, sizeof(params[0].corr));
+
+  // Frames with their slots and the model's results
+  ftd::Rng rng(spec.seed);
+  ftd::AwgnChannel channel(spec.seed * 7919);
+  size_t count = std::strlen(spec.pattern);
+  std::vector<std::vector<int>> frames;
+  std::vector<Expect> expects;
+  std::vector<int> bounds;
+  for (size_t f = 0; f < count; ++f) {
+    int slot = spec.pattern[f] - '0';
+    int version = (slot == 1 && static_cast<int>(f) >= spec.reapply_before) ? 2 : slot;
+    const ftd::Profile& profile = profiles[version];
+    double sigma = ftd::ebn0_to_sigma(spec.ebn0, profile.rate());
+    std::vector<uint8_t> bits = ftd::random_block(profile, rng);
+    std::vector<uint8_t> codeword = ftd::encode_codeword(profile, pi, bits);
+    ftd::ReceivedFrame received = ftd::receive_frame(profile, codeword, channel, sigma, 32.0, 127);
+    Expect want;
+    want.n = n;
+    want.slot = slot;
+    want.bound = profile.iter_max;
+    ftd::EngineOptions options;
+    options.bound = profile.iter_max;
+    want.result = ftd::decode_frame(params[version], received.llr, options);
+    frames.push_back(received.llr);
+    expects.push_back(want);
+    bounds.push_back(profile.iter_max);
+  }
+
+  // Both slots applied back to back, then the first frame at the first free cycle
+  Bench bench(context, score);
+  bench.reset(4);
+  bench.configure(profiles[0], params[0], 0);
+  bench.configure(profiles[1], params[1], 1);
+  bench.load_table(pi, -1);
+  long applied = bench.cycle();
+  bench.apply(0);
+  bench.apply(1);
+  bool free = bench.wait_free(1000);
+  score.check(free, "engine never free after the two applies");
+  std::printf("  [%ld] both slots applied, engine free %ld cycles after the first apply\n",
+              bench.cycle(), bench.cycle() - applied);
+
+  size_t next = 0;
+  size_t checked = 0;
+  std::deque<size_t> in_flight;
+  int overlaps = 0;
+  int mixed_overlaps = 0;
+  bool reapplied = false;
+  bool reapplied_under_slot0 = false;
+  long start = bench.cycle();
+  long limit = start + static_cast<long>(count) * (400L * n * 8 + 100000);
+  while (checked < count && bench.cycle() < limit) {
+    Vtb_engine_top* t = bench.top();
+    t->eval();
+
+    // Check each record against the oldest frame in flight
+    if (!bench.dones().empty()) {
+      Done got = bench.dones().front();
+      bench.dones().pop_front();
+      if (in_flight.empty()) {
+        score.check(false, "record with no frame in flight");
+        break;
+      }
+      size_t f = in_flight.front();
+      in_flight.pop_front();
+      std::string label = std::string(spec.name) + " frame " + std::to_string(f);
+      check_record(bench, score, expects[f], got, label);
+      std::printf("  [%ld] frame %zu, slot %d: %d iterations, reason %d, CRC %d, errors %d\n",
+                  bench.cycle(), f, got.slot, got.iter, got.reason, got.crc, got.errors);
+      ++checked;
+      bench.release(got.bank);
+      continue;
+    }
+
+    // Give slot 1 its new profile once no slot-1 frame is left in the engine,
+    // in the first half of the slot-0 frame copied last
+    if (!reapplied && static_cast<int>(next) == spec.reapply_before) {
+      bool slot1_busy = false;
+      for (size_t f : in_flight) slot1_busy = slot1_busy || expects[f].slot == 1;
+      long copy_words = static_cast<long>((frames[next - 1].size() + kLanes - 1) / kLanes);
+      bool in_half = bench.cycle() > expects[next - 1].copy_cycle + copy_words + n / (2 * kSteps);
+      if (!slot1_busy && (in_half || in_flight.empty())) {
+        for (size_t f : in_flight) reapplied_under_slot0 = reapplied_under_slot0 || expects[f].slot == 0;
+        bench.configure(profiles[2], params[2], 1);
+        bench.apply(1);
+        reapplied = true;
+        std::printf("  [%ld] slot 1 applied again with %zu slot-0 frames in the engine\n",
+                    bench.cycle(), in_flight.size());
+        continue;
+      }
+    }
+
+    // Copy the next frame once the engine is free
+    if (next < count && t->free && (reapplied || static_cast<int>(next) != spec.reapply_before)) {
+      if (!in_flight.empty()) {
+        ++overlaps;
+        if (expects[in_flight.back()].slot != expects[next].slot) ++mixed_overlaps;
+        std::printf("  [%ld] frame %zu (slot %d) copied during the last half of frame %zu (slot %d)\n",
+                    bench.cycle(), next, expects[next].slot, in_flight.back(),
+                    expects[in_flight.back()].slot);
+      }
+      expects[next].copy_cycle = bench.cycle();
+      bench.copy(frames[next], bounds[next], bounds[next], expects[next].slot);
+      in_flight.push_back(next);
+      ++next;
+      continue;
+    }
+    bench.tick();
+  }
+
+  score.check(checked == count, "only " + std::to_string(checked) + " of " +
+                                    std::to_string(count) + " frames finished");
+  score.check(reapplied, "slot 1 was never applied again");
+  score.check(reapplied_under_slot0, "slot 1 was applied again with no slot-0 frame decoding");
+  score.check(bench.setup_in_half_cycles() > 0, "no set-up ran during a half");
+  if (FTD_RADIX == 4) {
+    score.check(mixed_overlaps > 0, "no copy-in overlapped a frame of the other slot");
+  } else {
+    score.check(overlaps == 0, "a copy-in overlapped a frame at radix-2");
+  }
+  for (int i = 0; i < 4; ++i) bench.tick();
+  score.check(bench.top()->idle, "engine not idle after every bank was released");
+  score.check(bench.dones().empty(), "unexpected extra record");
+  std::printf("  %zu frames in %ld cycles, %d overlaps, %d of them across slots, %ld set-up cycles,"
+              " %ld of them in a half\n",
+              count, bench.cycle() - start, overlaps, mixed_overlaps, bench.setup_cycles(),
+              bench.setup_in_half_cycles());
+  bench.top()->final();
+  std::printf("  %ld checks, %ld failures, %ld cycles\n", score.checks, score.failures,
+              bench.cycle());
+  total.checks += score.checks;
+  total.failures += score.failures;
+  return score.failures == 0;
+}
+
 
 bool run_case(const CaseSpec& spec, const std::string& folder, VerilatedContext* context,
               Score& total) {
@@ -728,6 +996,16 @@ int main(int argc, char** argv) {
     if (spec.radix4_only && FTD_RADIX != 4) continue;
     std::printf("case %s\n", spec.name);
     if (run_case(spec, folder, context.get(), total)) {
+      ++passed;
+    } else {
+      ++failed;
+    }
+  }
+  for (const TwoSlotSpec& spec : kTwoSlotCases) {
+    if (!only.empty() && only != spec.name) continue;
+    if (skip == spec.name) continue;
+    std::printf("case %s\n", spec.name);
+    if (run_two_slots(spec, folder, context.get(), total)) {
       ++passed;
     } else {
       ++failed;

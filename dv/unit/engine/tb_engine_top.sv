@@ -7,25 +7,26 @@ module tb_engine_top #(
     input logic clk,
     input logic rst_n,
     input logic apply,
-    input logic [13:0] n,
-    input logic [127:0] labels_a,
-    input logic [127:0] labels_b,
-    input logic [27:0] punct_masks,
-    input logic [1:0] punct_period,
-    input logic [7:0] tail_mask,
-    input logic [15:0] reg_len,
-    input logic derand_en,
-    input logic [23:0] derand_taps,
-    input logic [23:0] derand_seed,
-    input logic [4:0] derand_len,
-    input logic [5:0] kappa,
-    input logic [7:0] acq_len,
-    input logic [1:0] stop_mode,
-    input logic [11:0] theta,
-    input logic crc_en,
-    input logic crc_wide,
-    input logic [31:0] crc_poly,
-    input logic [31:0] crc_init,
+    input logic apply_slot,
+    input logic [2*14-1:0] n,
+    input logic [2*128-1:0] labels_a,
+    input logic [2*128-1:0] labels_b,
+    input logic [2*28-1:0] punct_masks,
+    input logic [2*2-1:0] punct_period,
+    input logic [2*8-1:0] tail_mask,
+    input logic [2*16-1:0] reg_len,
+    input logic [1:0] derand_en,
+    input logic [2*24-1:0] derand_taps,
+    input logic [2*24-1:0] derand_seed,
+    input logic [2*5-1:0] derand_len,
+    input logic [2*6-1:0] kappa,
+    input logic [2*8-1:0] acq_len,
+    input logic [2*2-1:0] stop_mode,
+    input logic [2*12-1:0] theta,
+    input logic [1:0] crc_en,
+    input logic [1:0] crc_wide,
+    input logic [2*32-1:0] crc_poly,
+    input logic [2*32-1:0] crc_init,
     input logic [31:0] corr,
     input logic pi_load_valid,
     input logic [13:0] pi_load_index,
@@ -40,6 +41,7 @@ module tb_engine_top #(
     input logic copy_last,
     input logic copy_engine,
     input logic [5:0] bound,
+    input logic slot,
     input logic [5:0] cap,
     output logic done,
     output logic done_bank,
@@ -48,6 +50,7 @@ module tb_engine_top #(
     output logic [3:0] done_reason,
     output logic [1:0] done_crc,
     output logic [15:0] done_errors,
+    output logic done_slot,
     output logic next_bank,
     input logic release_valid,
     input logic release_bank,
@@ -56,6 +59,10 @@ module tb_engine_top #(
     output logic [31:0] dec_data,
     output logic free,
     output logic idle,
+    output logic eng_slot,
+    output logic copy_slot,
+    output logic [1:0] setup_busy,
+    output logic in_half,
     output logic hold,
     output logic starve,
     output logic join_starve
@@ -72,6 +79,10 @@ module tb_engine_top #(
   logic addr_ready;
   logic [STEPS*14-1:0] addr_data;
   logic [STEPS-1:0] addr_err;
+  logic [13:0] pi_n;
+
+  // Both slots share one table here, so the stream runs to the decode slot's N
+  assign pi_n = n[eng_slot*14+:14];
 
   ftd_pi #(
       .ENGINES(1),
@@ -79,7 +90,7 @@ module tb_engine_top #(
   ) u_pi (
       .clk(clk),
       .rst_n(rst_n),
-      .ftd_csr_n(n),
+      .ftd_csr_n(pi_n),
       .ftd_csr_pi_load_valid(pi_load_valid),
       .ftd_csr_pi_load_index(pi_load_index),
       .ftd_csr_pi_load_data(pi_load_data),
@@ -107,6 +118,7 @@ module tb_engine_top #(
       .clk(clk),
       .rst_n(rst_n),
       .ftd_csr_apply(apply),
+      .ftd_csr_apply_slot(apply_slot),
       .ftd_csr_n(n),
       .ftd_csr_labels_a(labels_a),
       .ftd_csr_labels_b(labels_b),
@@ -133,6 +145,7 @@ module tb_engine_top #(
       .ftd_ring_copy_last(copy_last),
       .ftd_ring_copy_engine(copy_engine),
       .ftd_ctl_bound(bound),
+      .ftd_ctl_slot(slot),
       .ftd_ctl_cap(cap),
       .ftd_pi_addr_valid(addr_valid),
       .ftd_pi_addr_ready(addr_ready),
@@ -147,6 +160,7 @@ module tb_engine_top #(
       .ftd_eng_done_reason(done_reason),
       .ftd_eng_done_crc(done_crc),
       .ftd_eng_done_errors(done_errors),
+      .ftd_eng_done_slot(done_slot),
       .ftd_eng_next_bank(next_bank),
       .ftd_out_release(release_valid),
       .ftd_out_release_bank(release_bank),
@@ -154,13 +168,17 @@ module tb_engine_top #(
       .ftd_out_dec_bank(dec_bank),
       .ftd_eng_dec_data(dec_data),
       .ftd_eng_free(free),
-      .ftd_eng_idle(idle)
+      .ftd_eng_idle(idle),
+      .ftd_eng_slot(eng_slot)
   );
 
   // Stall cycles for the report
   assign hold = u_engine.ftd_eng_hold;
   assign starve = u_engine.ftd_eng_starve;
   assign join_starve = u_engine.ftd_pi_starve;
+  assign copy_slot = u_engine.ftd_seq_copy_slot;
+  assign setup_busy = u_engine.ftd_bm_setup_busy;
+  assign in_half = u_engine.u_seq.state == 3'd3;
 
   // Register reads are not used here
   logic unused_read;
