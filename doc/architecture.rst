@@ -644,6 +644,97 @@ masks, which keeps the reorder buffer at five bits per step. The sequencer
 drives ``ftd_eng_abandoned`` once a flagged permutation entry has been met,
 and the output stage then drops its remaining extrinsic writes.
 
+Code slots in the engine
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+An engine takes the code slot of each frame on ``ftd_ctl_slot`` with the
+first copy word, as it takes the bound. The sequencer keeps two slot
+selections. The copy slot follows the copy path and
+switches with the first copy word. The decode slot follows the recursion and
+switches when the new frame becomes the sequencer's frame, which is at its
+assignment when the engine is idle and, for a frame taken during a last half,
+once the previous frame has been handed over. The termination init therefore
+runs with the new frame's slot and keeps its place in the schedule. A frame
+that ends reports its slot on ``ftd_eng_done_slot`` with ``ftd_eng_done``,
+and ``ftd_eng_slot`` gives the decode slot to ``ftd_pi``, which samples it
+at each restart of the permutation stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Copy slot
+     - Decode slot
+   * - ``ftd_bm``
+     - Derandomizer, copy length, tail split
+     - Step or pair reader (N, puncturing, regular length)
+   * - ``ftd_siso``
+     - None
+     - N, V, branch labels, termination init
+   * - ``ftd_llr``
+     - None
+     - N, labels, kappa, puncturing, CRC, re-encoding
+   * - ``ftd_pi_xbank`` (radix-4)
+     - None
+     - N
+   * - ``ftd_ctl`` sequencer
+     - None
+     - Stop mode, theta, CRC enable
+
+``ftd_engine`` selects the decode slot's values from the per-slot profile
+bus for the recursion, the output stage and the sequencer, and ``ftd_bm``
+receives both slots and both selections. The correction table is shared by
+the slots and is not selected. The two selections differ from the copy-in of
+a frame taken during a last half until the frame before it has been handed
+over. At radix-2 they are always equal, because the sequencer takes no frame
+before the previous one has been handed over.
+
+Values that the units derive from the profile when a half starts (the last
+step, the pair count, the window of step N - 1, the acquisition lag) are
+formed from the decode slot's values in that cycle, so a change of slot
+costs no cycles. ``ftd_bm`` keeps the values that need time or that the copy
+slot must see in the cycle it switches, once per slot:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Bits at radix-2
+     - Bits at radix-4
+     - Formed
+   * - Derandomizer sequence for the first copy words
+     - 32
+     - 48
+     - Set-up after the slot's apply
+   * - Look-ahead recurrence taps
+     - 24
+     - 24
+     - Last step of the set-up
+   * - Regular part in copy words
+     - 13
+     - 12
+     - One cycle after the slot's profile changes
+   * - Regular part in channel words
+     - none
+     - 13
+     - One cycle after the slot's profile changes
+
+The derandomizer set-up of a slot starts with an apply of that slot
+(``ftd_csr_apply`` with ``ftd_csr_apply_slot``) and lasts 32 cycles at
+radix-2 and 48 at radix-4. Both slots share its sequence registers, so an
+apply of one slot during the other slot's set-up is held as pending and
+starts when that set-up ends. An apply of the slot whose set-up runs starts
+it again. ``ftd_bm_setup_busy`` has one bit per slot, set from the apply
+until the slot's set-up has ended, pending time included.
+
+While either bit is set the engine does not raise ``ftd_eng_free``. The
+slot of the next frame is not known before its assignment, and the copy-in
+cannot be held once it has started, so this is the interlock that keeps a
+copy-in or a decode of slot s from starting before a set-up of slot s has
+ended. It delays an assignment by at most the set-up time of the applies
+waiting at that moment. The engine checker asserts that no copy word and no
+termination init or half of a slot meets that slot's set-up.
+
 Permutation table (``ftd_pi``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1108,8 +1199,10 @@ last half has ended, because the last windows of that half still load their
 start vectors from the termination metrics. Its permutation stream restarts
 with the termination init, after the flush at the previous frame's end. The
 new frame takes the other decision bank, so ``ftd_out`` still releases
-frames in the order of their assignment. A frame whose last half is not
-known in advance (one that may end on its CRC in CRC and combined modes, or
+frames in the order of their assignment. The new frame can be of the other
+code slot, and its copy-in then runs with the copy slot while the last half
+runs with the decode slot (see Code slots in the engine). A frame whose last
+half is not known in advance (one that may end on its CRC in CRC and combined modes, or
 is abandoned for a table error) is offered only when it ends, as in
 radix-2. A frame offered early at its limit can still end with a CRC or
 combined stop reason if its CRC passes in that last half.

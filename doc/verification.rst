@@ -199,7 +199,13 @@ level.
      - ``ftd_engine``, ``tb_engine.cpp``
      - Whole frames through one engine in both builds: fixed, S2, CRC,
        combined and budget stops, S2 and CRC met at the first evaluation,
-       a table error, held decision banks, reset in the first frame
+       a table error, held decision banks, reset in the first frame. Every
+       frame is copied at the first cycle the engine is free, with no wait
+       after an apply. Two cases alternate frames of two code slots that
+       share one table and differ in everything else the slots keep apart.
+       Both slots are applied in consecutive cycles, and slot 1 is applied
+       again during a half of a slot-0 frame. Each record is checked for
+       its slot
    * - ``test-engine-r4``
      - ``ftd_engine`` at ``RADIX`` 4, ``tb_engine.cpp``
      - The cases of ``test-engine`` in both arithmetics with copy words of
@@ -208,6 +214,8 @@ level.
        ``pi(k) = 8(k mod M) + floor(k / M)``, M = N/8. Frames are also
        copied as soon as the engine is free, and the run fails unless the
        next frame overlaps every last half known in advance, and no other.
+       The two-slot cases fail unless a frame of one slot is copied in
+       during the last half of a frame of the other.
        Each case prints its hold and starve cycles.
        ``test-engine-r4-table`` runs the table error alone
    * - ``unit-in``
