@@ -541,9 +541,6 @@ module ftd_top #(
       .ftd_ctl_ctx_slot(ftd_ctl_ctx_slot)
   );
 
-  // Decode every frame in slot 0 until the engines report slots
-  assign ftd_eng_slot = {ENGINES{1'b0}};
-
   // Shared permutation table
   ftd_pi #(
       .ENGINES(ENGINES),
@@ -586,25 +583,26 @@ module ftd_top #(
           .clk(clk),
           .rst_n(core_rst_n),
           .ftd_csr_apply(ftd_csr_apply),
-          .ftd_csr_n(ftd_csr_n[0+:FTD_N_W]),
-          .ftd_csr_labels_a(ftd_csr_labels_a[0+:FTD_LABELS_W]),
-          .ftd_csr_labels_b(ftd_csr_labels_b[0+:FTD_LABELS_W]),
-          .ftd_csr_punct_masks(ftd_csr_punct_masks[0+:FTD_BM_MASKS_W]),
-          .ftd_csr_punct_period(ftd_csr_punct_period[0+:FTD_BM_PERIOD_W]),
-          .ftd_csr_tail_mask(ftd_csr_tail_mask[0+:FTD_OUTS_TAIL]),
-          .ftd_csr_reg_len(ftd_csr_reg_len[0+:FTD_CW_W]),
-          .ftd_csr_derand_en(ftd_csr_derand_en[0]),
-          .ftd_csr_derand_taps(ftd_csr_derand_taps[0+:FTD_LFSR_W]),
-          .ftd_csr_derand_seed(ftd_csr_derand_seed[0+:FTD_LFSR_W]),
-          .ftd_csr_derand_len(ftd_csr_derand_len[0+:FTD_LFSR_LEN_W]),
-          .ftd_csr_kappa(ftd_csr_kappa[0+:FTD_KAPPA_W]),
-          .ftd_csr_acq_len(ftd_csr_acq_len[0+:FTD_ACQ_W]),
-          .ftd_csr_stop_mode(ftd_csr_stop_mode[0+:FTD_DEC_STOP_W]),
-          .ftd_csr_theta(ftd_csr_theta[0+:FTD_THETA_W]),
-          .ftd_csr_crc_en(ftd_csr_crc_en[0]),
-          .ftd_csr_crc_wide(ftd_csr_crc_wide[0]),
-          .ftd_csr_crc_poly(ftd_csr_crc_poly[0+:FTD_CRC_W]),
-          .ftd_csr_crc_init(ftd_csr_crc_init[0+:FTD_CRC_W]),
+          .ftd_csr_apply_slot(ftd_csr_apply_slot),
+          .ftd_csr_n(ftd_csr_n),
+          .ftd_csr_labels_a(ftd_csr_labels_a),
+          .ftd_csr_labels_b(ftd_csr_labels_b),
+          .ftd_csr_punct_masks(ftd_csr_punct_masks),
+          .ftd_csr_punct_period(ftd_csr_punct_period),
+          .ftd_csr_tail_mask(ftd_csr_tail_mask),
+          .ftd_csr_reg_len(ftd_csr_reg_len),
+          .ftd_csr_derand_en(ftd_csr_derand_en),
+          .ftd_csr_derand_taps(ftd_csr_derand_taps),
+          .ftd_csr_derand_seed(ftd_csr_derand_seed),
+          .ftd_csr_derand_len(ftd_csr_derand_len),
+          .ftd_csr_kappa(ftd_csr_kappa),
+          .ftd_csr_acq_len(ftd_csr_acq_len),
+          .ftd_csr_stop_mode(ftd_csr_stop_mode),
+          .ftd_csr_theta(ftd_csr_theta),
+          .ftd_csr_crc_en(ftd_csr_crc_en),
+          .ftd_csr_crc_wide(ftd_csr_crc_wide),
+          .ftd_csr_crc_poly(ftd_csr_crc_poly),
+          .ftd_csr_crc_init(ftd_csr_crc_init),
           .ftd_csr_corr(ftd_csr_corr),
           .ftd_ring_copy_valid(ftd_ring_copy_valid),
           .ftd_ring_copy_data(ftd_ring_copy_data),
@@ -612,6 +610,7 @@ module ftd_top #(
           .ftd_ring_copy_last(ftd_ring_copy_last),
           .ftd_ring_copy_engine(ftd_ring_copy_engine[engine]),
           .ftd_ctl_bound(ftd_ctl_bound),
+          .ftd_ctl_slot(ftd_ctl_slot),
           .ftd_ctl_cap(ftd_ctl_cap),
           .ftd_pi_addr_valid(ftd_pi_addr_valid[engine]),
           .ftd_pi_addr_ready(ftd_pi_addr_ready[engine]),
@@ -626,6 +625,7 @@ module ftd_top #(
           .ftd_eng_done_reason(ftd_eng_done_reason[engine*FTD_REASON_W+:FTD_REASON_W]),
           .ftd_eng_done_crc(ftd_eng_done_crc[engine*FTD_CRCRES_W+:FTD_CRCRES_W]),
           .ftd_eng_done_errors(ftd_eng_done_errors[engine*FTD_ERRORS_W+:FTD_ERRORS_W]),
+          .ftd_eng_done_slot(ftd_eng_done_slot[engine]),
           .ftd_eng_next_bank(ftd_eng_next_bank[engine]),
           .ftd_out_release(ftd_out_release[engine]),
           .ftd_out_release_bank(ftd_out_release_bank[engine]),
@@ -633,13 +633,11 @@ module ftd_top #(
           .ftd_out_dec_bank(ftd_out_dec_bank[engine]),
           .ftd_eng_dec_data(ftd_eng_dec_data[engine*FTD_DEC_WORD_W+:FTD_DEC_WORD_W]),
           .ftd_eng_free(ftd_eng_free[engine]),
-          .ftd_eng_idle(ftd_eng_idle[engine])
+          .ftd_eng_idle(ftd_eng_idle[engine]),
+          .ftd_eng_slot(ftd_eng_slot[engine])
       );
     end
   endgenerate
-
-  // Report every result in slot 0 until the engines report the slot
-  assign ftd_eng_done_slot = {ENGINES{1'b0}};
 
   // In-order release and egress
   ftd_out #(
@@ -684,33 +682,10 @@ module ftd_top #(
       .ftd_out_idle(ftd_out_idle)
   );
 
-  // Slot 1 and the slot controls wait for the slot-aware units
   assign unused_top = ^{
     ftd_sync_desc_seq,
     ftd_ctl_cap_active,
-    ftd_ctl_ctx_slot,
-    ftd_ctl_slot,
-    ftd_csr_apply_slot,
-    ftd_csr_n[FTD_N_W+:FTD_N_W],
-    ftd_csr_labels_a[FTD_LABELS_W+:FTD_LABELS_W],
-    ftd_csr_labels_b[FTD_LABELS_W+:FTD_LABELS_W],
-    ftd_csr_punct_masks[FTD_BM_MASKS_W+:FTD_BM_MASKS_W],
-    ftd_csr_punct_period[FTD_BM_PERIOD_W+:FTD_BM_PERIOD_W],
-    ftd_csr_tail_mask[FTD_OUTS_TAIL+:FTD_OUTS_TAIL],
-    ftd_csr_reg_len[FTD_CW_W+:FTD_CW_W],
-    ftd_csr_derand_en[1],
-    ftd_csr_derand_taps[FTD_LFSR_W+:FTD_LFSR_W],
-    ftd_csr_derand_seed[FTD_LFSR_W+:FTD_LFSR_W],
-    ftd_csr_derand_len[FTD_LFSR_LEN_W+:FTD_LFSR_LEN_W],
-    ftd_csr_kappa[FTD_KAPPA_W+:FTD_KAPPA_W],
-    ftd_csr_acq_len[FTD_ACQ_W+:FTD_ACQ_W],
-    ftd_csr_stop_mode[FTD_DEC_STOP_W+:FTD_DEC_STOP_W],
-    ftd_csr_iter_max[FTD_ITER_W+:FTD_ITER_W],
-    ftd_csr_theta[FTD_THETA_W+:FTD_THETA_W],
-    ftd_csr_crc_en[1],
-    ftd_csr_crc_wide[1],
-    ftd_csr_crc_poly[FTD_CRC_W+:FTD_CRC_W],
-    ftd_csr_crc_init[FTD_CRC_W+:FTD_CRC_W]
+    ftd_ctl_ctx_slot
   };
 
 endmodule
