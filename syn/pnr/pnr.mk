@@ -23,10 +23,20 @@ PNR_UTILIZATION_ftd_engine_channel := 35
 PNR_UTILIZATION_ftd_engine_channel_reduced := 25
 
 # Floorplans set by the pin count
-# ftd_sync_boundary has about 3,800 ports and 720 um2 of cells, so its die is
-# sized for its pins. The reduced channel RAM has 15 macros in a die that the
-# macro placer could not tile at 35 percent.
+# ftd_sync_boundary has about 3,800 ports and 720 um2 of cells, and
+# ftd_siso_join_alpha about 4,100 ports, so their dies are sized for their
+# pins. The reduced channel RAM has 15 macros in a die that the macro placer
+# could not tile at 35 percent.
 PNR_UTILIZATION_ftd_sync_boundary := 8
+PNR_UTILIZATION_ftd_siso_join_alpha := 15
+
+# Smaller hold margin for ftd_sync_boundary
+# Almost every one of its 1,900 flops takes its D input straight from a port,
+# and hold repair at the 10 ps margin needed more buffers than the resizer
+# may add to a block of this size (1,537 added, worst slack +4.7 ps). The
+# margin is 4 ps for this block, and the uncertainty of the constraints
+# still holds in full.
+PNR_FLOW_ftd_sync_boundary := HOLD_SLACK_MARGIN=4
 
 # Sparser floorplan for ftd_sync
 # At the default density its detailed route ended its first pass with about
