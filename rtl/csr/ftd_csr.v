@@ -442,7 +442,7 @@ module ftd_csr #(
       .live(slot_live)
   );
 
-  assign ftd_csr_pi_base = shadow_base;
+  assign ftd_csr_pi_base = active_base;
 
   // Permutation table port
   ftd_csr_table u_table (
@@ -542,6 +542,7 @@ module ftd_csr #(
       .quiesced(slot_quiesced),
       .table_loaded(slot_loaded),
       .slot_valid(ftd_csr_slot_valid),
+      .slot_ready(slot_ready),
       .apply_done(apply_done),
       .apply_error(apply_error),
       .apply_success(apply_success),
@@ -636,9 +637,9 @@ module ftd_csr #(
   // Select the read data
   // Reads wait while an apply runs, so a read taken with the apply write
   // returns the result of the apply.
-  // A table read also waits for a table store taken before it.
-  assign read_stall = apply_busy || quiesce_pending ||
-      ((read_addr == FTD_REG_PI_DATA) && (table_busy || table_data_taken || table_commit_taken));
+  // A table read also waits for a table store taken before it, and a store
+  // taken in its decode cycle waits for the read instead.
+  assign read_stall = apply_busy || quiesce_pending || ((read_addr == FTD_REG_PI_DATA) && table_busy);
   assign table_read = (read_addr == FTD_REG_PI_DATA) && !read_refused;
 
   always @(*) begin

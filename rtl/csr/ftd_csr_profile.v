@@ -16,6 +16,7 @@ module ftd_csr_profile (
     quiesced,
     table_loaded,
     slot_valid,
+    slot_ready,
     apply_done,
     apply_error,
     apply_success,
@@ -102,6 +103,7 @@ module ftd_csr_profile (
   input wire [SLOTS-1:0] quiesced;
   input wire [SLOTS-1:0] table_loaded;
   input wire [SLOTS-1:0] slot_valid;
+  input wire [SLOTS-1:0] slot_ready;
   output wire apply_done;
   output wire [FTD_APPLY_ERR_W-1:0] apply_error;
   output wire [SLOTS-1:0] apply_success;
@@ -171,6 +173,7 @@ module ftd_csr_profile (
   wire slot_named;
   wire take_shared;
   wire quiesced_named;
+  wire table_shared;
   wire commit;
   wire commit_shared;
   wire [FTD_MARKER_LEN_W-1:0] marker_len_next;
@@ -349,6 +352,11 @@ module ftd_csr_profile (
   assign take_shared = ctrl_quiesce;
   assign quiesced_named = ctrl_quiesce ? quiesced_all : quiesced[apply_slot];
 
+  // Take the table of the other slot when the region is exactly its own
+  assign table_shared = slot_ready[!apply_slot] &&
+      (shadow_base[apply_slot*BASE_W+:BASE_W] == active_base[(!apply_slot)*BASE_W+:BASE_W]) &&
+      (shadow_n[apply_slot*FTD_N_W+:FTD_N_W] == ftd_csr_n[(!apply_slot)*FTD_N_W+:FTD_N_W]);
+
   // Hold the slot and kind of the running apply
   // The selection follows the write in the start cycle, because the checks
   // sample the shadows there, and stays on the held slot to the end.
@@ -392,7 +400,7 @@ module ftd_csr_profile (
       .shared(take_shared),
       .disabling(!code_enable[apply_slot]),
       .quiesced(quiesced_named),
-      .table_loaded(table_loaded[apply_slot]),
+      .table_loaded(table_loaded[apply_slot] || table_shared),
       .n(shadow_n[slot_named*FTD_N_W+:FTD_N_W]),
       .feedback_lsb_a(named_poly_a[0]),
       .feedback_lsb_b(named_poly_b[0]),

@@ -93,6 +93,7 @@ module ftd_csr_table (
   wire [WORD_W-1:0] addr_word;
   wire [WORD_W-1:0] store_word;
   wire [SLOTS-1:0] store_hit;
+  wire [SLOTS-1:0] entry_hit;
   wire [SLOTS-1:0] addr_hit;
   wire pi_past;
   wire write_pi_addr;
@@ -127,6 +128,7 @@ module ftd_csr_table (
       assign first = {1'b0, active_base[slot*BASE_W+:BASE_W]};
       assign after = active_end[slot*WORD_W+:WORD_W];
       assign store_hit[slot] = (store_word >= first) && (store_word < after);
+      assign entry_hit[slot] = (pi_word >= first) && (pi_word < after);
       assign addr_hit[slot] = (addr_word >= first) && (addr_word < after);
     end
   endgenerate
@@ -134,7 +136,8 @@ module ftd_csr_table (
   // Refuse accesses into a live region or past the RAM
   assign write_refused = (write_pi_addr && |(addr_hit & live)) ||
       ((write_pi_data || write_pi_commit) && |(store_hit & live)) || (write_pi_data && pi_past);
-  assign read_refused = |(store_hit & live) || pi_past;
+  // Judge a read by its own entry, whatever the write channel presents
+  assign read_refused = |(entry_hit & live) || pi_past;
 
   assign table_named = write_pi_addr ? write_data[FTD_PI_ADDR_SLOT] : pi_slot;
   assign table_addr_taken = write_en && write_pi_addr;
@@ -184,10 +187,10 @@ module ftd_csr_table (
   assign pi_inject_word = {{(FTD_CSR_DATA_W - FTD_PI_INJECT_W) {1'b0}}, pi_inject};
 
   // Hand one access at a time to the table port
-  // A write taken while a read waits for its word goes out after the read,
-  // because the read was taken first.
+  // A store taken while a read waits for its word, or in the cycle the read
+  // is requested, goes out after the read, because the read was taken first.
   assign take = table_data_taken || table_commit_taken;
-  assign handing = (take || (state == T_WAIT)) && !table_reading;
+  assign handing = (take || (state == T_WAIT)) && !table_reading && !table_start;
   assign commit_next = take ? table_commit_taken : commit_held;
 
   always @(posedge clk or negedge rst_n) begin
@@ -200,7 +203,7 @@ module ftd_csr_table (
     end else begin
       case (state)
         T_IDLE: begin
-          if (take) state <= table_reading ? T_WAIT : T_SENT;
+          if (take) state <= (table_reading || table_start) ? T_WAIT : T_SENT;
         end
 
         T_WAIT: begin
