@@ -257,7 +257,12 @@ first that fails is reported:
    and not ready, frees its region, takes no register and does not
    restart the synchronizer.
 2. Otherwise checks 2 to 13 run, with TABLE_LOADED s for check 2 and the
-   shadow code registers of slot s for the code checks.
+   shadow code registers of slot s for the code checks. Check 2 also
+   passes when the shadow region of slot s is exactly the active region of
+   the other slot (same BASE and same N) and the other slot is READY,
+   because that table is then already in the RAM. A slot can therefore
+   join the table of a running slot, as in a rate switch at one N, although
+   the running region cannot be loaded through the register port.
 3. Checks 6, 8, 9 and 12, which judge shared registers, run only when the
    apply takes the shared registers.
 
@@ -301,7 +306,9 @@ Requests that meet
    * - ``CTRL.APPLY`` with an invalid profile
      - Refused, SLVERR, ``APPLY_ERR`` gives the first failed check
    * - ``CTRL.APPLY`` of slot s with ``TABLE_LOADED`` s at 0
-     - Refused, SLVERR, ``APPLY_ERR`` = 2
+     - Refused, SLVERR, ``APPLY_ERR`` = 2, unless the shadow region of s is exactly the active region of the other slot while that slot is ``READY``
+   * - ``CTRL.APPLY`` of slot s with ``TABLE_LOADED`` s at 0 and its shadow region exactly the active region of the other slot, which is ``READY``
+     - Check 2 passes, and the apply is taken if every other check passes. ``TABLE_LOADED`` s stays 0, and the two slots share the table
    * - Register write during an apply
      - Cannot happen: the apply completes before its write response
    * - ``PI_DATA``, ``PI_COMMIT`` or ``PI_ADDR`` write, or ``PI_DATA`` read, whose word lies in the active region of a live slot
@@ -621,7 +628,7 @@ checks run in this order and the first that fails is reported.
 Code   Check that failed
 =====  ==============================================================
 1      Block not quiesced
-2      No committed permutation table
+2      No committed permutation table for the slot, and its region is not exactly the active region of the other slot while that slot is ready
 3      N outside 256 to 8,920
 4      Bit 0 of a feedback polynomial is 0
 5      Puncture period or masks: more than 6P symbols in a period, or the P masks in use all empty (masks of phases at or past P are ignored)
@@ -637,7 +644,8 @@ Code   Check that failed
 
 Code 1 means that the block (under ``CTRL.QUIESCE``) or the slot named by
 ``APPLY_SLOT`` (under its own request) is not quiesced. Code 2
-judges the table flag of that slot. The code checks (3 to 5, 7, 10, 11 and
+judges the table flag of that slot, and passes without it for a region
+shared with a ready slot, as the Code slots section states. The code checks (3 to 5, 7, 10, 11 and
 13) judge the shadow registers of that slot. The checks of shared registers
 (6, 8, 9 and 12) run only for an apply that takes the shared registers, and
 an apply with ``ENABLE`` 0 runs check 1 alone, as the Code slots section
