@@ -63,7 +63,7 @@ module ftd_front_sva (
   always_ff @(posedge clk) begin
     if (lane_valid[1]) begin
       slot_at[lane_offset[SLOT_INDEX_W-1:0]] <= lane_slot;
-      slot_at[SLOT_INDEX_W'(lane_offset - 32'd1)] <= lane_slot;
+      slot_at[SLOT_INDEX_W'(lane_offset-32'd1)] <= lane_slot;
     end
     if (frame_close) close_lead <= lead_offset;
   end
@@ -71,13 +71,17 @@ module ftd_front_sva (
   // A descriptor carries the slot sampled after its leading marker
   a_desc_slot_sampled :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ftd_sync_desc_valid |-> ftd_sync_desc_slot == slot_of(close_lead));
+      ftd_sync_desc_valid |-> ftd_sync_desc_slot == slot_of(
+      close_lead
+  ));
 
   // A window opens B - 16 after its marker, with B of the sampled slot
   a_window_follows_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(window_armed) |->
-      window_start == slot_marker + length_of(slot_of(slot_marker)) - WINDOW_BACK);
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      window_armed
+  ) |-> window_start == slot_marker + length_of(
+      slot_of(slot_marker)
+  ) - WINDOW_BACK);
 
   a_refused_not_issued :
   assert property (@(posedge clk) disable iff (!rst_n) !(ftd_sync_refused && ftd_sync_desc_valid));
