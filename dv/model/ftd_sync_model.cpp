@@ -13,6 +13,7 @@ namespace ftd {
 namespace {
 
 constexpr int kTrackHalf = 16;
+constexpr int kInvalidRestart = 64;
 constexpr int kCandidates = 8;
 constexpr int kLlrMax = 31;
 constexpr int kResetGain = 4096;
@@ -30,12 +31,14 @@ SlotLength slot_length(const Profile& profile) {
 
 void SyncParams::set_slot(int index, const SlotLength& length) {
   slot[index] = length;
-  cw_len = 0;
-  frame_len = 0;
+  cw_len = slot[0].cw_len;
+  frame_len = slot[0].frame_len;
+  bool any = false;
   for (const SlotLength& code : slot) {
-    if (code.valid && code.frame_len > frame_len) {
+    if (code.valid && (!any || code.frame_len > frame_len)) {
       cw_len = code.cw_len;
       frame_len = code.frame_len;
+      any = true;
     }
   }
 }
@@ -75,6 +78,9 @@ void SyncModel::reset() {
   gain_steps_.assign(1, GainStep{0, static_cast<uint16_t>(kResetGain)});
   acq_j0_ = 0;
   acq_first_ = 0;
+  acq_end_ = 0;
+  followed_ = -1;
+  force_predicted_ = false;
   candidates_.clear();
   predicted_ = 0;
   lead_pending_ = false;
@@ -222,7 +228,7 @@ uint64_t SyncModel::next_decision() const {
     return predicted_ + tail;
   }
   if (state_ == kSyncAcquiring && acq_first_ != 0)
-    return acq_j0_ + acq_first_ + static_cast<uint64_t>(params_.conf_count - 1) * shortest + tail;
+    return acq_j0_ + static_cast<uint64_t>(params_.conf_count) * acq_first_ + tail;
   return UINT64_MAX;
 }
 
@@ -230,7 +236,9 @@ void SyncModel::start_acquisition(uint64_t j0) {
   state_ = kSyncAcquiring;
   acq_j0_ = j0;
   acq_first_ = params_.frame_len;
+  acq_end_ = j0 + static_cast<uint64_t>(params_.conf_count) * acq_first_ - 1;
   lead_pending_ = false;
+  followed_ = -1;
   candidates_.clear();
 }
 
@@ -239,26 +247,38 @@ void SyncModel::process_offset(uint64_t offset) {
     if (acq_first_ == 0 || offset < acq_j0_) return;
     acquire_offset(offset);
 
-    // A chain of the other slot can hold the close past the winner's next
-    // window. Take such overdue decisions at once so that lock is not lost.
+    // Decide a followed window that ended before the lock at once
     while (state_ == kSyncLocked && !lead_pending_ && predicted_ + kTrackHalf <= offset) track_decide();
   } else if (state_ == kSyncLocked) {
     if (!lead_pending_ && offset == predicted_ + kTrackHalf) track_decide();
   }
 }
 
-void SyncModel::sample_chains() {
+void SyncModel::sample_chains(uint64_t offset) {
   const uint64_t delay = params_.marker_len + kTrackHalf;
-  for (Candidate& kept : candidates_) {
-    if (kept.dropped || kept.sampled || kept.summed >= params_.conf_count) continue;
-    if (kept.last + delay >= symbols()) continue;
-    const SlotLength& code = params_.slot[slot_[kept.last + delay]];
-    if (!code.valid) {
-      kept.dropped = true;
-      continue;
+  for (size_t i = 0; i < candidates_.size(); ++i) {
+    Candidate& kept = candidates_[i];
+    while (!kept.dropped) {
+      // Place the next marker once the slot after m has arrived
+      if (!kept.sampled) {
+        if (kept.last + delay >= symbols()) break;
+        const SlotLength& code = params_.slot[slot_[kept.last + delay]];
+        if (!code.valid) {
+          kept.dropped = true;
+          if (followed_ == static_cast<int>(i)) followed_ = -1;
+          break;
+        }
+        kept.next = kept.last + code.frame_len;
+        kept.sampled = true;
+      }
+
+      // Move a complete chain on once the slot after its next marker is known
+      if (kept.summed < params_.conf_count || offset < kept.next + kTrackHalf + 1) break;
+      kept.last = kept.next;
+      kept.moved = true;
+      kept.sampled = false;
+      if (followed_ == static_cast<int>(i)) followed_ = -1;
     }
-    kept.next = kept.last + code.frame_len;
-    kept.sampled = true;
   }
 }
 
@@ -292,7 +312,7 @@ void SyncModel::take_lead_slot(int slot) {
   frames_.push_back(frame);
   ++refused_;
   first_after_acq_ = false;
-  start_acquisition(frame.decided_at + 2 - f);
+  start_acquisition(last_marker_.offset + kInvalidRestart);
 }
 
 void SyncModel::acquire_offset(uint64_t offset) {
@@ -302,9 +322,9 @@ void SyncModel::acquire_offset(uint64_t offset) {
   uint32_t power = energy(offset);
 
   // Confirm each chain that reaches this offset
-  sample_chains();
+  sample_chains(offset);
   for (Candidate& kept : candidates_) {
-    if (kept.dropped || !kept.sampled || kept.next != offset) continue;
+    if (kept.dropped || !kept.sampled || kept.summed >= conf || kept.next != offset) continue;
     kept.acc += corr;
     kept.last_corr = corr;
     kept.energy = power;
@@ -313,7 +333,16 @@ void SyncModel::acquire_offset(uint64_t offset) {
     ++kept.summed;
   }
 
-  // Keep the eight strongest of the first interval
+  // Follow the window of the strongest complete chain whose next marker opens here
+  for (size_t i = 0; i < candidates_.size(); ++i) {
+    const Candidate& kept = candidates_[i];
+    if (kept.dropped || !kept.sampled || kept.summed < conf || kept.next != offset + kTrackHalf) continue;
+    const Candidate* followed = followed_ < 0 ? nullptr : &candidates_[followed_];
+    if (followed == nullptr || stronger(std::abs(kept.acc), kept.origin, std::abs(followed->acc), followed->origin))
+      followed_ = static_cast<int>(i);
+  }
+
+  // Keep the eight strongest of the first B_max offsets
   if (offset < first_end) {
     Candidate entry;
     entry.origin = offset;
@@ -325,20 +354,18 @@ void SyncModel::acquire_offset(uint64_t offset) {
       return stronger(std::abs(corr), offset, std::abs(kept.acc), kept.origin);
     });
     if (position != candidates_.end() || candidates_.size() < kCandidates) {
+      uint64_t followed_origin = followed_ < 0 ? 0 : candidates_[followed_].origin;
+      bool following = followed_ >= 0;
       candidates_.insert(position, entry);
       if (candidates_.size() > kCandidates) candidates_.pop_back();
-    }
-    if (offset + 1 < first_end) return;
-  }
 
-  // Close once every chain has ended its last interval. A chain's intervals
-  // keep the phase of the first one, so one slot closes at j0 + n_conf*B - 1.
-  uint64_t close = first_end - 1;
-  for (const Candidate& kept : candidates_) {
-    if (!kept.dropped && kept.summed < conf) return;
-    close = std::max(close, first_end - 1 + (kept.last - kept.origin));
+      // Find the followed chain again after the store moved
+      followed_ = -1;
+      for (size_t i = 0; following && i < candidates_.size(); ++i)
+        if (candidates_[i].origin == followed_origin) followed_ = static_cast<int>(i);
+    }
   }
-  if (offset < close) return;
+  if (offset != acq_end_) return;
 
   // Pick the winner of the attempt
   AcqAttempt attempt;
@@ -370,7 +397,7 @@ void SyncModel::acquire_offset(uint64_t offset) {
   attempt.acc = winner->acc;
   attempts_.push_back(attempt);
 
-  // Declare lock on the winner's last marker
+  // Declare lock on the winner's marker, predicted once the chain moved on
   MarkerEvent marker;
   marker.kind = kMarkerAcquired;
   marker.offset = winner->last;
@@ -380,8 +407,11 @@ void SyncModel::acquire_offset(uint64_t offset) {
   marker.energy = winner->energy;
   marker.strength = options_.winner_strength == kWinnerAcc ? std::abs(winner->acc)
                                                            : std::abs(winner->last_corr);
+  marker.moved_on = winner->moved;
+  if (marker.moved_on) marker.strength = 0;
   marker.inverted = winner->acc < 0;
   markers_.push_back(marker);
+  const bool window_followed = followed_ >= 0 && &candidates_[followed_] == winner;
 
   state_ = kSyncLocked;
   polarity_ = marker.inverted;
@@ -391,7 +421,15 @@ void SyncModel::acquire_offset(uint64_t offset) {
   average_.restart();
   ++locks_;
   candidates_.clear();
+  followed_ = -1;
   lead_decided(marker.decided_at);
+
+  // A next marker whose window opened unfollowed is taken as predicted
+  if (state_ == kSyncLocked && !lead_pending_ && predicted_ <= offset + kTrackHalf && !window_followed) {
+    force_predicted_ = true;
+    track_decide();
+    force_predicted_ = false;
+  }
 }
 
 void SyncModel::track_decide(uint64_t received) {
@@ -418,7 +456,8 @@ void SyncModel::track_decide(uint64_t received) {
 
   MarkerEvent marker;
   marker.decided_at = received == UINT64_MAX ? predicted_ + kTrackHalf + f - 1 : received - 1;
-  if (found && std::abs(peak_corr) >= params_.track_thresh) {
+  if (force_predicted_) marker.decided_at = last_marker_.decided_at;
+  if (found && !force_predicted_ && std::abs(peak_corr) >= params_.track_thresh) {
     marker.kind = kMarkerLocated;
     marker.offset = peak;
     marker.corr = peak_corr;
@@ -526,7 +565,7 @@ void SyncModel::close_frame(const MarkerEvent& trail) {
 
   uint8_t flags = 0;
   if (frame.inverted) flags |= kFlagInverted;
-  if (lead.kind == kMarkerPredicted) flags |= kFlagLeadPredicted;
+  if (lead.kind == kMarkerPredicted || lead.moved_on) flags |= kFlagLeadPredicted;
   if (trail.kind == kMarkerPredicted) flags |= kFlagTrailPredicted;
   if (!left) flags |= kFlagRightJustified;
   if (first_after_acq_) flags |= kFlagFirstAfterAcq;

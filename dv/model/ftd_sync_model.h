@@ -25,7 +25,7 @@ struct SyncParams {
   int marker_len = 96;           // F
   std::vector<uint8_t> marker;   // m_0 first, F bits
   int cw_len = 0;                // C of the longer frame of the valid slots
-  int frame_len = 0;             // B of the first search interval, the longer of the valid slots
+  int frame_len = 0;             // B_max, the longer B of the valid slots
   SlotLength slot[kSlots];
   int conf_count = 1;            // confirmation count, 1 to 4
   int miss_limit = 3;            // 1 to 15
@@ -36,7 +36,7 @@ struct SyncParams {
   int gain_default = 4096;
   int gain_avg = 4;              // A, averaging over 2^A markers
 
-  // Set one slot (a default SlotLength makes it invalid) and update the longer frame
+  // Set one slot and update B_max, which is slot 0's B when no slot is valid
   void set_slot(int index, const SlotLength& length);
   int frame_len_of(int index) const { return slot[index].frame_len; }
 };
@@ -80,15 +80,16 @@ struct MarkerEvent {
   uint16_t gain = 0;         // G after summing this marker (reported only)
   uint16_t snr = 0;          // E after summing this marker (reported only)
   bool restart = false;      // polarity change: this marker restarted the average
+  bool moved_on = false;     // acquired after the winner's chain moved on, so predicted
   uint64_t gain_from = 0;    // M + F, first index quantized with gain (reported only)
 };
 
-// One acquisition attempt. Each candidate follows its own chain of markers,
-// and the attempt closes when the last chain's final interval ends.
+// One acquisition attempt over offsets j0 to E = j0 + n_conf*B_max - 1. Each
+// candidate follows its own chain of markers.
 struct AcqAttempt {
   uint64_t j0 = 0;
-  int first_len = 0;         // span of the first search interval
-  uint64_t decided_at = 0;   // last symbol of the closing offset (j0 + n_conf*B - 1 for one slot)
+  int first_len = 0;         // B_max, the span of the first search interval
+  uint64_t decided_at = 0;   // index of the last symbol of offset E
   bool locked = false;
   uint64_t winner = 0;       // original offset l of the winner
   uint64_t winner_last = 0;  // offset of the winner's last confirmed marker
@@ -234,6 +235,7 @@ class SyncModel {
     uint64_t next = 0;       // offset of the next confirmation, once sampled
     bool sampled = false;
     bool dropped = false;    // sampled a slot that is not valid
+    bool moved = false;      // complete, and m moved on past the last confirmation
     int summed = 1;
   };
   struct GainStep {
@@ -243,7 +245,7 @@ class SyncModel {
 
   void process_offset(uint64_t offset);
   void acquire_offset(uint64_t offset);
-  void sample_chains();
+  void sample_chains(uint64_t offset);
   void lead_decided(uint64_t decided_at);
   void take_lead_slot(int slot);
   void track_decide(uint64_t received = UINT64_MAX);
@@ -267,7 +269,10 @@ class SyncModel {
 
   // Acquisition
   uint64_t acq_j0_ = 0;
-  int acq_first_ = 0;          // 0 while no slot is valid
+  int acq_first_ = 0;          // B_max at the start of the attempt
+  uint64_t acq_end_ = 0;       // E, the last offset of the attempt
+  int followed_ = -1;          // candidate whose next window is followed
+  bool force_predicted_ = false;
   std::vector<Candidate> candidates_;
 
   // Tracking

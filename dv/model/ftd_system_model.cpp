@@ -828,9 +828,11 @@ void SystemModel::apply_taken() {
   if (!apply.applied) return;
   const int slot = apply.apply_slot;
 
-  // Drop a disabled slot's length and keep the lock
+  // Mark a disabled slot invalid and keep the lock
   if (apply.apply_disabled) {
-    sync_.apply_slot(slot, SlotLength());
+    SlotLength length = slot_length(profile_[slot]);
+    length.valid = false;
+    sync_.apply_slot(slot, length);
     update_accept();
     return;
   }
@@ -845,9 +847,13 @@ void SystemModel::apply_taken() {
   // Retake the other slot under the new shared registers
   const int other = 1 - slot;
   if (registers_.profile_valid(other)) take_slot(other);
+  // Invalid slots keep their lengths, since B_0 serves when no slot is valid
   SyncParams params = sync_params(profile_[slot]);
-  for (int s = 0; s < kSlots; ++s)
-    params.set_slot(s, registers_.profile_valid(s) ? slot_length(profile_[s]) : SlotLength());
+  for (int s = 0; s < kSlots; ++s) {
+    SlotLength length = slot_length(profile_from_registers(registers_.active_profile(s)));
+    length.valid = registers_.profile_valid(s);
+    params.set_slot(s, length);
+  }
   sync_.apply(params);
   update_accept();
 }

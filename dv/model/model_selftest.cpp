@@ -1608,7 +1608,7 @@ SyncParams slot_sync_params(int conf_count, bool slot1_valid) {
     length.valid = slot == 0 || slot1_valid;
     length.cw_len = kTestCodeword[slot];
     length.frame_len = kTestMarker + kTestCodeword[slot];
-    params.set_slot(slot, length.valid ? length : SlotLength());
+    params.set_slot(slot, length);
   }
   return params;
 }
@@ -1616,6 +1616,21 @@ SyncParams slot_sync_params(int conf_count, bool slot1_valid) {
 void run_stream(SyncModel& model, const SlotStream& stream) {
   for (size_t i = 0; i < stream.symbols.size(); ++i)
     model.push_beat(&stream.symbols[i], 1, i, stream.slots[i]);
+}
+
+// Marker index of the lock on the chain from marker 0. A complete chain moves
+// on to its next marker X once offset X + 17 (the slot sample after X) is
+// correlated, up to the attempt's last offset E.
+size_t lock_index(const SlotStream& stream, int conf, uint64_t last_offset) {
+  size_t k = conf - 1;
+  while (k + 1 < stream.markers.size() && stream.markers[k + 1] + 17 <= last_offset) ++k;
+  return k;
+}
+
+const SyncFrame* frame_led_by(const SyncModel& model, uint64_t lead) {
+  for (const SyncFrame& frame : model.frames())
+    if (frame.lead == lead) return &frame;
+  return nullptr;
 }
 
 std::vector<const SyncFrame*> accepted_frames(const SyncModel& model) {
@@ -1652,7 +1667,9 @@ void test_slot_acquisition() {
           static_cast<unsigned long long>(attempt.winner), static_cast<unsigned long long>(attempt.decided_at));
   }
 
-  // Alternating slots lock on the true chain at every confirmation count
+  // Alternating slots lock on the true chain at every confirmation count. The
+  // attempt ends at E = n_conf*932 - 1, and a lock past the last confirmation
+  // leads with a predicted marker of strength 0, so right-justified.
   for (int first = 0; first < 2; ++first) {
     for (int conf = 1; conf <= 4; ++conf) {
       SyncModel model;
@@ -1660,21 +1677,27 @@ void test_slot_acquisition() {
       model.set_accept(true);
       SlotStream stream = slot_stream({first, 1 - first}, 14, 100);
       run_stream(model, stream);
+      const uint64_t last_offset = static_cast<uint64_t>(conf) * 932 - 1;
+      const size_t lock = lock_index(stream, conf, last_offset);
+      const bool moved = lock != static_cast<size_t>(conf - 1);
       std::vector<const SyncFrame*> frames = accepted_frames(model);
       check(model.locks() == 1 && model.misses() == 0 && model.refused() == 0,
             "first slot %d, count %d: %llu locks, %llu misses", first, conf,
             static_cast<unsigned long long>(model.locks()), static_cast<unsigned long long>(model.misses()));
-      check(!model.markers().empty() && model.markers().front().offset == stream.markers[conf - 1],
+      check(!model.attempts().empty() && model.attempts().front().decided_at == last_offset + kTestMarker - 1,
+            "first slot %d, count %d: attempt not closed at E", first, conf);
+      check(!model.markers().empty() && model.markers().front().offset == stream.markers[lock],
             "first slot %d, count %d: lock at %llu, expected %llu", first, conf,
             static_cast<unsigned long long>(model.markers().front().offset),
-            static_cast<unsigned long long>(stream.markers[conf - 1]));
-      int expected = 14 - (conf - 1);
+            static_cast<unsigned long long>(stream.markers[lock]));
+      int expected = 14 - static_cast<int>(lock);
       check(static_cast<int>(frames.size()) == expected, "first slot %d, count %d: %zu frames, expected %d", first,
             conf, frames.size(), expected);
       for (size_t j = 0; j < frames.size() && static_cast<int>(j) < expected; ++j) {
-        size_t k = conf - 1 + j;
+        size_t k = lock + j;
         const SyncFrame& frame = *frames[j];
-        uint8_t flags = j == 0 ? kFlagFirstAfterAcq : 0;
+        uint8_t flags = 0;
+        if (j == 0) flags = kFlagFirstAfterAcq | (moved ? kFlagLeadPredicted | kFlagRightJustified : 0);
         check(frame.seq == j && frame.lead == stream.markers[k] && frame.trail == stream.markers[k + 1] &&
                   frame.slot == stream.frame_slots[k] && frame.start == stream.markers[k] + kTestMarker &&
                   frame.slip == 0 && frame.flags == flags &&
@@ -1683,6 +1706,22 @@ void test_slot_acquisition() {
               static_cast<unsigned long long>(frame.lead), frame.slot, frame.slip, frame.flags);
       }
     }
+  }
+
+  // Slot 0 frames with B_max = 932 and E = 931. A first marker at 300 puts the
+  // next window (916 to 948) open at E, and one at 283 ends it exactly at E,
+  // so it is decided at the lock. Either way the trailing marker is located.
+  for (int prefix : {300, 283}) {
+    SyncModel model;
+    model.apply(slot_sync_params(1, true));
+    model.set_accept(true);
+    SlotStream stream = slot_stream({0}, 4, prefix);
+    run_stream(model, stream);
+    const SyncFrame* frame = frame_led_by(model, stream.markers[0]);
+    check(model.locks() == 1 && model.misses() == 0 && frame != nullptr && frame->accepted &&
+              frame->trail == stream.markers[1] && frame->flags == kFlagFirstAfterAcq,
+          "first marker at %d: %llu misses, window not followed", prefix,
+          static_cast<unsigned long long>(model.misses()));
   }
 
   // Find a marker at 700, past B0, since the first interval spans the longer frame
@@ -1707,15 +1746,16 @@ void test_slot_tracking() {
     model.set_accept(true);
     SlotStream stream = slot_stream({0, 1}, 8, 100, {0, 0, 0, 2}, 5);
     run_stream(model, stream);
-    std::vector<const SyncFrame*> frames = accepted_frames(model);
-    check(frames.size() == 8, "%zu frames, expected 8", frames.size());
-    if (frames.size() == 8) {
-      check(frames[3]->slot == 1 && frames[3]->slip == 2 && frames[3]->trail == stream.markers[4],
-            "frame 3: slot %d slip %d", frames[3]->slot, frames[3]->slip);
-      check(frames[2]->slip == 0 && frames[4]->slip == 0, "slip spread to a neighbour");
-      check(frames[5]->flags == kFlagRightJustified && frames[5]->start == stream.markers[6] - kTestCodeword[1],
-            "frame 5: flags 0x%02x start %llu", frames[5]->flags, static_cast<unsigned long long>(frames[5]->start));
-    }
+    const SyncFrame* slipped = frame_led_by(model, stream.markers[3]);
+    const SyncFrame* weak = frame_led_by(model, stream.markers[5]);
+    check(accepted_frames(model).size() == 7, "%zu frames, expected 7 after the lock at marker 1",
+          accepted_frames(model).size());
+    check(slipped != nullptr && slipped->slot == 1 && slipped->slip == 2 && slipped->trail == stream.markers[4],
+          "frame 3 not slipped by 2 against B1");
+    check(frame_led_by(model, stream.markers[2])->slip == 0 && frame_led_by(model, stream.markers[4])->slip == 0,
+          "slip spread to a neighbour");
+    check(weak != nullptr && weak->flags == kFlagRightJustified && weak->start == stream.markers[6] - kTestCodeword[1],
+          "frame 5 not right-justified");
     check(model.slips() == 1, "%llu slips counted", static_cast<unsigned long long>(model.slips()));
   }
 
@@ -1728,16 +1768,17 @@ void test_slot_tracking() {
     SlotStream stream = slot_stream({0, 1}, 10, 100);
     run_stream(model, stream);
     std::vector<const SyncFrame*> frames = accepted_frames(model);
-    check(model.refused() == 5 && frames.size() == 5 && model.locks() == 1 && model.misses() == 0,
+    // Lock at marker 1 (moved on), then frames 1 to 9 of which the odd ones are slot 1
+    check(model.refused() == 5 && frames.size() == 4 && model.locks() == 1 && model.misses() == 0,
           "refused %llu, accepted %zu, locks %llu", static_cast<unsigned long long>(model.refused()), frames.size(),
           static_cast<unsigned long long>(model.locks()));
     for (size_t j = 0; j < frames.size(); ++j)
-      check(frames[j]->seq == j && frames[j]->slot == 0 && frames[j]->lead == stream.markers[2 * j],
+      check(frames[j]->seq == j && frames[j]->slot == 0 && frames[j]->lead == stream.markers[2 * j + 2],
             "accepted frame %zu: lead %llu", j, static_cast<unsigned long long>(frames[j]->lead));
   }
 
   // With slot 1 invalid the frame after each slot-1 marker is refused and
-  // acquisition restarts 18 symbols past that marker
+  // acquisition restarts 64 symbols past that marker, with B_max = B0
   {
     SyncModel model;
     model.apply(slot_sync_params(1, false));
@@ -1749,9 +1790,9 @@ void test_slot_tracking() {
     check(attempts.size() >= 3, "%zu attempts", attempts.size());
     if (attempts.size() >= 3) {
       check(attempts[0].first_len == 632 && attempts[0].locked && attempts[0].winner == 100, "attempt 0");
-      check(attempts[1].j0 == m1 + 18 && !attempts[1].locked, "attempt 1 at %llu, expected %llu",
-            static_cast<unsigned long long>(attempts[1].j0), static_cast<unsigned long long>(m1 + 18));
-      check(attempts[2].j0 == m1 + 650 && attempts[2].locked && attempts[2].winner == stream.markers[2],
+      check(attempts[1].j0 == m1 + 64 && !attempts[1].locked, "attempt 1 at %llu, expected %llu",
+            static_cast<unsigned long long>(attempts[1].j0), static_cast<unsigned long long>(m1 + 64));
+      check(attempts[2].j0 == m1 + 64 + 632 && attempts[2].locked && attempts[2].winner == stream.markers[2],
             "attempt 2 at %llu winner %llu", static_cast<unsigned long long>(attempts[2].j0),
             static_cast<unsigned long long>(attempts[2].winner));
     }
@@ -1783,7 +1824,7 @@ void test_slot_tracking() {
               (last.flags & kFlagTrailPredicted) != 0,
           "flush %s the codeword: slot %d trail %llu cut %d accepted %d", cut ? "inside" : "after", last.slot,
           static_cast<unsigned long long>(last.trail), last.cut, last.accepted);
-    check(model.next_seq() == (cut ? 3u : 4u) && model.refused() == 0, "flush: %u accepted", model.next_seq());
+    check(model.next_seq() == (cut ? 2u : 3u) && model.refused() == 0, "flush: %u accepted", model.next_seq());
   }
   end("two slots: slips, refusals and stream end");
 }
