@@ -291,15 +291,28 @@ class Bench {
       top_->pi_load_data = pi[i];
       top_->pi_inject = (i / 8 == error_word) ? ((3u << 16) | (50u << 8) | 3u) : 0u;
       tick();
+      top_->pi_load_valid = 0;
+      wait_load_done("entry " + std::to_string(i));
     }
-    top_->pi_load_valid = 0;
     if (n % 8 != 0) {
       top_->pi_commit = 1;
       tick();
       top_->pi_commit = 0;
+      wait_load_done("commit");
     }
     top_->pi_inject = 0;
     for (int i = 0; i < 4; ++i) tick();
+  }
+
+  // Hand the table port one access at a time, as the register file does
+  void wait_load_done(const std::string& what) {
+    int waited = 0;
+    while (!top_->pi_load_done && waited < 64) {
+      tick();
+      ++waited;
+    }
+    score_.check(top_->pi_load_done, "table " + what + " taken within 64 cycles");
+    tick();
   }
 
   bool wait_free(long limit) {

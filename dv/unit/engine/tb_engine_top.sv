@@ -33,6 +33,7 @@ module tb_engine_top #(
     input logic [13:0] pi_load_data,
     input logic pi_commit,
     input logic [17:0] pi_inject,
+    output logic pi_load_done,
     output logic ecc_corr,
     output logic ecc_uncorr,
     input logic copy_valid,
@@ -79,22 +80,20 @@ module tb_engine_top #(
   logic addr_ready;
   logic [STEPS*14-1:0] addr_data;
   logic [STEPS-1:0] addr_err;
-  logic [13:0] pi_n;
-
-  // Both slots share one table here, so the stream runs to the decode slot's N
-  assign pi_n = n[eng_slot*14+:14];
-
   ftd_pi #(
       .ENGINES(1),
       .RADIX  (RADIX)
   ) u_pi (
       .clk(clk),
       .rst_n(rst_n),
-      .ftd_csr_n(pi_n),
+      .ftd_csr_n(n),
+      .ftd_csr_pi_base(22'd0),
+      .ftd_eng_slot(eng_slot),
       .ftd_csr_pi_load_valid(pi_load_valid),
       .ftd_csr_pi_load_index(pi_load_index),
       .ftd_csr_pi_load_data(pi_load_data),
       .ftd_csr_pi_commit(pi_commit),
+      .ftd_pi_load_done(pi_load_done),
       .ftd_csr_pi_inject(pi_inject),
       .ftd_csr_pi_rd_valid(1'b0),
       .ftd_csr_pi_rd_index(14'd0),
