@@ -1,7 +1,8 @@
 // Marker correlator and energy
 
 module ftd_sync_corr #(
-    parameter LANES = 2
+    parameter LANES = 2,
+    parameter MARKER_LIMIT = 0
 ) (
     clk,
     rst_n,
@@ -26,11 +27,19 @@ module ftd_sync_corr #(
   `include "ftd_defs.vh"
   `include "ftd_front_defs.vh"
 
+  // Largest marker, the specification's unless a smaller one is given
+  // A smaller one must be a multiple of 64 to keep whole blocks in the tree.
+  localparam integer MARKER_MAX = (MARKER_LIMIT != 0) ? MARKER_LIMIT : FTD_MARKER_MAX;
+  localparam integer LINE_SYMBOLS = MARKER_MAX;
+  localparam integer LINE_W = LINE_SYMBOLS * FTD_SYM_W;
+  localparam integer GROUPS = LINE_SYMBOLS / FTD_GROUP;
+  localparam integer BLOCKS = GROUPS / FTD_BLOCK;
+
   localparam integer BEAT_W = LANES * FTD_SYM_W;
-  localparam integer POSITIONS = FTD_LINE_LEN + LANES;
+  localparam integer POSITIONS = LINE_SYMBOLS + LANES;
   localparam integer SUM_W = FTD_CORR_VAL_W + 2;
   localparam integer SQ_SUM_W = FTD_SQ_W + 1;
-  localparam [FTD_MARKER_LEN_W-1:0] LINE_LEN = FTD_LINE_LEN[FTD_MARKER_LEN_W-1:0];
+  localparam [FTD_MARKER_LEN_W-1:0] LINE_LEN = LINE_SYMBOLS[FTD_MARKER_LEN_W-1:0];
   localparam [FTD_MARKER_LEN_W-1:0] LANE_COUNT = LANES;
   localparam [FTD_FILL_COUNT_W-1:0] FILL_STEP = LANES;
   localparam [FTD_FILL_COUNT_W-1:0] FILL_MAX = {FTD_FILL_COUNT_W{1'b1}};
@@ -42,8 +51,8 @@ module ftd_sync_corr #(
   input wire [BEAT_W-1:0] ftd_in_cap_data;
   input wire [FTD_TIME_W-1:0] ftd_in_cap_time;
   input wire ftd_in_cap_end;
-  input wire [FTD_LINE_W-1:0] ftd_in_line;
-  input wire [FTD_MARKER_MAX-1:0] ftd_csr_marker;
+  input wire [LINE_W-1:0] ftd_in_line;
+  input wire [MARKER_MAX-1:0] ftd_csr_marker;
   input wire [FTD_MARKER_LEN_W-1:0] ftd_csr_marker_len;
   output reg ftd_sync_corr_valid;
   output reg ftd_sync_corr_first;
@@ -55,14 +64,14 @@ module ftd_sync_corr #(
   output reg ftd_sync_corr_flush;
 
   // Taps aligned to the line, tap p weighting the symbol p places back
-  wire [FTD_MARKER_MAX-1:0] marker_reversed;
+  wire [MARKER_MAX-1:0] marker_reversed;
   wire [FTD_MARKER_LEN_W-1:0] tap_shift;
-  wire [FTD_LINE_LEN-1:0] tap_negate_next;
-  reg [FTD_LINE_LEN-1:0] tap_enable_next;
-  reg [FTD_LINE_LEN-1:0] tap_differ_next;
-  reg [FTD_LINE_LEN-1:0] tap_negate;
-  reg [FTD_LINE_LEN-1:0] tap_enable;
-  reg [FTD_LINE_LEN-1:0] tap_differ;
+  wire [LINE_SYMBOLS-1:0] tap_negate_next;
+  reg [LINE_SYMBOLS-1:0] tap_enable_next;
+  reg [LINE_SYMBOLS-1:0] tap_differ_next;
+  reg [LINE_SYMBOLS-1:0] tap_negate;
+  reg [LINE_SYMBOLS-1:0] tap_enable;
+  reg [LINE_SYMBOLS-1:0] tap_differ;
 
   // Negated taps of each window
   reg [FTD_MARKER_LEN_W-1:0] negated_all_next;
@@ -79,11 +88,11 @@ module ftd_sync_corr #(
   reg [FTD_MARKER_LEN_W-1:0] len_plus_one;
 
   // Stage 1 sums of eight
-  reg signed [FTD_GROUP_W-1:0] group_all[0:FTD_GROUPS-1];
-  reg signed [FTD_GROUP_W-1:0] group_differ[0:FTD_GROUPS-1];
+  reg signed [FTD_GROUP_W-1:0] group_all[0:GROUPS-1];
+  reg signed [FTD_GROUP_W-1:0] group_differ[0:GROUPS-1];
   reg signed [FTD_GROUP_W-1:0] group_sum;
-  reg signed [FTD_GROUP_W-1:0] part_all_s1[0:FTD_GROUPS-1];
-  reg signed [FTD_GROUP_W-1:0] part_differ_s1[0:FTD_GROUPS-1];
+  reg signed [FTD_GROUP_W-1:0] part_all_s1[0:GROUPS-1];
+  reg signed [FTD_GROUP_W-1:0] part_differ_s1[0:GROUPS-1];
   reg valid_s1;
   reg first_s1;
   reg flush_s1;
@@ -103,8 +112,8 @@ module ftd_sync_corr #(
   // Stage 2 sums of sixty-four and the running energy
   reg signed [FTD_BLOCK_W-1:0] block_sum;
   reg signed [FTD_BLOCK_W-1:0] block_term;
-  reg signed [FTD_BLOCK_W-1:0] part_all_s2[0:FTD_BLOCKS-1];
-  reg signed [FTD_BLOCK_W-1:0] part_differ_s2[0:FTD_BLOCKS-1];
+  reg signed [FTD_BLOCK_W-1:0] part_all_s2[0:BLOCKS-1];
+  reg signed [FTD_BLOCK_W-1:0] part_differ_s2[0:BLOCKS-1];
   reg valid_s2;
   reg first_s2;
   reg flush_s2;
@@ -126,8 +135,8 @@ module ftd_sync_corr #(
   reg [FTD_SQ_W-1:0] past_end_square;
 
   reg signed [FTD_GROUP_W-1:0] term;
-  reg signed [FTD_BLOCK_W-1:0] block_all[0:FTD_BLOCKS-1];
-  reg signed [FTD_BLOCK_W-1:0] block_differ[0:FTD_BLOCKS-1];
+  reg signed [FTD_BLOCK_W-1:0] block_all[0:BLOCKS-1];
+  reg signed [FTD_BLOCK_W-1:0] block_differ[0:BLOCKS-1];
   wire [SUM_W-FTD_CORR_VAL_W-1:0] unused_low_bits;
 
   function [FTD_SQ_W-1:0] square;
@@ -147,8 +156,8 @@ module ftd_sync_corr #(
   // Align the marker, m_(F-1) on the newest symbol
   genvar gb;
   generate
-    for (gb = 0; gb < FTD_MARKER_MAX; gb = gb + 1) begin : g_reverse
-      assign marker_reversed[gb] = ftd_csr_marker[FTD_MARKER_MAX-1-gb];
+    for (gb = 0; gb < MARKER_MAX; gb = gb + 1) begin : g_reverse
+      assign marker_reversed[gb] = ftd_csr_marker[MARKER_MAX-1-gb];
     end
   endgenerate
 
@@ -157,13 +166,12 @@ module ftd_sync_corr #(
 
   always @(*) begin : b_taps
     integer pos;
-    for (pos = 0; pos < FTD_LINE_LEN; pos = pos + 1) begin
+    for (pos = 0; pos < LINE_SYMBOLS; pos = pos + 1) begin
       tap_enable_next[pos] = pos < ftd_csr_marker_len;
     end
     tap_differ_next[0] = 1'b0;
-    for (pos = 1; pos < FTD_LINE_LEN; pos = pos + 1) begin
-      tap_differ_next[pos] = tap_enable_next[pos] &&
-          (tap_negate_next[pos] != tap_negate_next[pos-1]);
+    for (pos = 1; pos < LINE_SYMBOLS; pos = pos + 1) begin
+      tap_differ_next[pos] = tap_enable_next[pos] && (tap_negate_next[pos] != tap_negate_next[pos-1]);
     end
   end
 
@@ -172,7 +180,7 @@ module ftd_sync_corr #(
     integer pos;
     negated_all_next = {FTD_MARKER_LEN_W{1'b0}};
     negated_differ_next = {FTD_MARKER_LEN_W{1'b0}};
-    for (pos = 0; pos < FTD_LINE_LEN; pos = pos + 1) begin
+    for (pos = 0; pos < LINE_SYMBOLS; pos = pos + 1) begin
       negated_all_next = negated_all_next +
           {{(FTD_MARKER_LEN_W - 1) {1'b0}}, tap_enable_next[pos] && tap_negate_next[pos]};
       negated_differ_next = negated_differ_next +
@@ -210,7 +218,7 @@ module ftd_sync_corr #(
     integer pos;
     end_symbol = {FTD_SYM_W{1'b0}};
     past_end_symbol = {FTD_SYM_W{1'b0}};
-    for (pos = 0; pos < FTD_LINE_LEN; pos = pos + 1) begin
+    for (pos = 0; pos < LINE_SYMBOLS; pos = pos + 1) begin
       if (end_select == pos[FTD_MARKER_LEN_W-1:0]) begin
         end_symbol = ftd_in_line[pos*FTD_SYM_W+:FTD_SYM_W];
       end
@@ -225,7 +233,7 @@ module ftd_sync_corr #(
   always @(*) begin : b_groups
     integer group;
     integer pos;
-    for (group = 0; group < FTD_GROUPS; group = group + 1) begin
+    for (group = 0; group < GROUPS; group = group + 1) begin
       group_sum = {FTD_GROUP_W{1'b0}};
       for (pos = group * FTD_GROUP; pos < (group + 1) * FTD_GROUP; pos = pos + 1) begin
         term = $signed(
@@ -238,7 +246,7 @@ module ftd_sync_corr #(
       end
       group_all[group] = group_sum;
     end
-    for (group = 0; group < FTD_GROUPS; group = group + 1) begin
+    for (group = 0; group < GROUPS; group = group + 1) begin
       group_sum = {FTD_GROUP_W{1'b0}};
       for (pos = group * FTD_GROUP; pos < (group + 1) * FTD_GROUP; pos = pos + 1) begin
         term = $signed(
@@ -285,7 +293,7 @@ module ftd_sync_corr #(
   always @(posedge clk) begin : b_stage1
     integer group;
     if (ftd_in_cap_valid) begin
-      for (group = 0; group < FTD_GROUPS; group = group + 1) begin
+      for (group = 0; group < GROUPS; group = group + 1) begin
         part_all_s1[group] <= group_all[group];
         part_differ_s1[group] <= group_differ[group];
       end
@@ -335,7 +343,7 @@ module ftd_sync_corr #(
   always @(*) begin : b_blocks
     integer block;
     integer item;
-    for (block = 0; block < FTD_BLOCKS; block = block + 1) begin
+    for (block = 0; block < BLOCKS; block = block + 1) begin
       block_sum = {FTD_BLOCK_W{1'b0}};
       for (item = 0; item < FTD_BLOCK; item = item + 1) begin
         block_term = {
@@ -360,7 +368,7 @@ module ftd_sync_corr #(
   always @(posedge clk) begin : b_stage2
     integer block;
     if (valid_s1) begin
-      for (block = 0; block < FTD_BLOCKS; block = block + 1) begin
+      for (block = 0; block < BLOCKS; block = block + 1) begin
         part_all_s2[block] <= block_all[block];
         part_differ_s2[block] <= block_differ[block];
       end
@@ -380,7 +388,7 @@ module ftd_sync_corr #(
     integer block;
     total_all = {{(SUM_W - FTD_MARKER_LEN_W) {1'b0}}, negated_all};
     total_differ = {{(SUM_W - FTD_MARKER_LEN_W) {1'b0}}, negated_differ};
-    for (block = 0; block < FTD_BLOCKS; block = block + 1) begin
+    for (block = 0; block < BLOCKS; block = block + 1) begin
       total_all = total_all + widen(part_all_s2[block]);
       total_differ = total_differ + widen(part_differ_s2[block]);
     end
