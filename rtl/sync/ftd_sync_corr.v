@@ -171,7 +171,8 @@ module ftd_sync_corr #(
     end
     tap_differ_next[0] = 1'b0;
     for (pos = 1; pos < LINE_SYMBOLS; pos = pos + 1) begin
-      tap_differ_next[pos] = tap_enable_next[pos] && (tap_negate_next[pos] != tap_negate_next[pos-1]);
+      tap_differ_next[pos] = tap_enable_next[pos] &&
+          (tap_negate_next[pos] != tap_negate_next[pos-1]);
     end
   end
 
