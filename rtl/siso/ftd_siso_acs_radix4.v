@@ -27,9 +27,9 @@ module ftd_siso_acs_radix4 #(
   // First-level outcomes and carries into the high part
   localparam integer OUTCOMES = 4;
   localparam integer CARRIES = 3;
-  localparam [1:0] CARRY_DOWN = 2'd0;
-  localparam [1:0] CARRY_NONE = 2'd1;
-  localparam [1:0] CARRY_UP = 2'd2;
+  localparam integer CARRY_DOWN = 0;
+  localparam integer CARRY_NONE = 1;
+  localparam integer CARRY_UP = 2;
 
   input wire [FTD_SM_VEC_W-1:0] metrics;
   input wire [FTD_SISO_BRANCH_VEC_W-1:0] first_branch_0;
@@ -221,7 +221,8 @@ module ftd_siso_acs_radix4 #(
         wire [CARRIES-1:0] sign_opt;
         wire [CARRIES-1:0] near_opt;
         wire [SUM_W-1:0] low_sum;
-        wire [1:0] carry;
+        wire carry_down;
+        wire carry_up;
         wire sign;
         wire near;
         wire [FTD_SISO_CORR_IDX_W-1:0] index;
@@ -268,9 +269,14 @@ module ftd_siso_acs_radix4 #(
             {{(SUM_W - FTD_CORR_W) {1'b0}}, corr_0} - {{(SUM_W - FTD_CORR_W) {1'b0}}, corr_1};
 
         // Pick the flags by the carry into the high part
-        assign carry = low_sum[SUM_W-1] ? CARRY_DOWN : (low_sum[SUM_W-2] ? CARRY_UP : CARRY_NONE);
-        assign sign = sign_opt[carry];
-        assign near = near_opt[carry];
+        // The two top bits of the sum are decoded into a three-way select, so
+        // no value of them reads outside the three flags.
+        assign carry_down = low_sum[SUM_W-1];
+        assign carry_up = !low_sum[SUM_W-1] && low_sum[SUM_W-2];
+        assign sign = carry_down ? sign_opt[CARRY_DOWN] :
+            (carry_up ? sign_opt[CARRY_UP] : sign_opt[CARRY_NONE]);
+        assign near = carry_down ? near_opt[CARRY_DOWN] :
+            (carry_up ? near_opt[CARRY_UP] : near_opt[CARRY_NONE]);
 
         // Second lookup
         assign index = low_sum[FTD_SISO_CORR_LSB+:FTD_SISO_CORR_IDX_W] ^
