@@ -91,13 +91,16 @@ Sign-off corners            WC and BC, extracted parasitics
 Core utilization            50 % (40 % for ``ftd_in`` and ``ftd_sync``,
                             25 % for ``ftd_pi``, 35 % for ``ftd_ring``,
                             ``ftd_siso``, ``ftd_siso_seed``,
-                            ``ftd_siso_inbuf`` and ``ftd_engine_channel``)
-Macro halo                  2 um (4 um in x for ``ftd_ring``, ``ftd_pi``
-                            and ``ftd_engine_channel``)
+                            ``ftd_siso_inbuf``, ``ftd_siso_alpha``,
+                            ``ftd_engine_channel``, ``ftd_pi_xram`` and
+                            ``ftd_pi_xbank``)
+Macro halo                  2 um (4 um in x for ``ftd_ring``, ``ftd_pi``,
+                            ``ftd_engine_channel`` and ``ftd_pi_xram``)
 Timing repair               flow defaults, with a 10 ps hold margin (35 ps
                             for ``ftd_llr``, and a 50 ps setup margin and
                             the last pass for ``ftd_sync``,
-                            ``ftd_sync_corr`` and ``ftd_sync_decide``)
+                            ``ftd_sync_corr``, ``ftd_sync_corr_reduced``
+                            and ``ftd_sync_decide``)
 ==========================  ================================================
 
 The port delays are taken from the clock pin of one flop of the unit rather
@@ -141,16 +144,49 @@ The slack is the worst over both path groups, the data paths of ``clk`` and
 the recovery and removal checks of the asynchronous reset.
 
 The units larger than about 40,000 cells (``ftd_sync``, ``ftd_llr`` and
-``ftd_siso``) are split where the hierarchy allows. ``ftd_siso`` is laid out
-as its recursion units, input buffer, seed store and scheduler. The
-acquisition and backward units set ``FORWARD`` to 0, which changes the
-butterfly wiring, so they are laid out apart from the forward unit as
-``ftd_siso_unit_backward``, a wrapper in ``syn/pnr``. ``ftd_siso`` is also
-laid out whole and flat, so that its glue (branch metrics, alpha buffer and
-termination) is timed. The engine level is too large for one layout, so its
-channel RAM, the largest part outside the units, is laid out alone as
-``ftd_engine_channel``, another wrapper in ``syn/pnr`` that holds the same
-RAM wrapper instance as the engine.
+``ftd_siso``) are split where the hierarchy allows. Every cell of
+``ftd_siso`` now sits in one of the following blocks:
+
+- the recursion units ``ftd_siso_unit`` (forward) and
+  ``ftd_siso_unit_backward`` (acquisition and backward, a wrapper in
+  ``syn/pnr`` that sets ``FORWARD`` to 0, which changes the butterfly
+  wiring), each with its own branch metric pipeline (``ftd_siso_gamma``),
+- the input buffer ``ftd_siso_inbuf``, the seed store ``ftd_siso_seed`` and
+  the scheduler ``ftd_siso_sched``,
+- the termination unit ``ftd_siso_term``,
+- the alpha buffer ``ftd_siso_alpha``, a wrapper in ``syn/pnr`` that holds
+  the same RAM wrapper instance as ``ftd_siso``,
+- ``ftd_siso_join``, which holds the rest of the core's own level: the input
+  FIFO and entry packing, the label and start-vector selects between the
+  units, the alpha bypass and read select, and the output registers.
+
+``ftd_siso`` itself holds only these instances and their wiring. It is
+still laid out whole and flat as well, so that the paths between its blocks
+are timed once. The blocks are laid out at ``RADIX`` = 2. At radix-4 the
+recursion units are laid out with their capture flops (see below), and
+``ftd_siso_join`` takes their combinational outputs, so its radix-4 form
+is covered only by the flat layout.
+
+The engine level is too large for one layout, and it is split in the same
+way. At radix-2 its own level holds the sequencer, ``ftd_bm``, ``ftd_siso``,
+``ftd_llr``, the channel RAM, the extrinsic RAM and the step join. The
+channel RAM is laid out as ``ftd_engine_channel``, a wrapper in
+``syn/pnr`` that holds the same RAM wrapper instance as the engine, and the
+extrinsic RAM as ``ftd_pi_xram``. The step join (address pairing, a-priori
+read, the abandoned-frame flag and the join FIFO) is the module
+``ftd_engine_join``, laid out on its own. At radix-4 the banked extrinsic
+access ``ftd_pi_xbank`` takes the place of the join and the two RAMs, and
+it is laid out as a block of its own. What remains in ``ftd_engine`` is
+wiring and constant ties.
+
+``ftd_sync`` is laid out whole and as its sub-units (see below). Because
+the correlator ``ftd_sync_corr`` alone is past 40,000 cells, it is also laid
+out at a reduced size as ``ftd_sync_corr_reduced``, a wrapper in ``syn/pnr``
+that sets the largest marker to 128 symbols instead of the specification's
+192. The correlator adds its taps in groups of eight and its groups in
+blocks of 64 taps, so 128 keeps two of its three blocks and every stage of
+its pipeline. Its parameter defaults to the specification's value, so the
+netlist of both builds is unchanged.
 
 The ring floorplan
 ------------------

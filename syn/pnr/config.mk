@@ -58,6 +58,22 @@ ifeq ($(BLOCK),ftd_ring_reduced)
 export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_ring_reduced.v
 endif
 
+# Alpha buffer of the recursion core
+# The alpha buffer is laid out alone, as the RAM wrapper instance ftd_siso
+# holds, so that every cell of ftd_siso is in a block of its own beside the
+# units, the join (ftd_siso_join) and the termination unit (ftd_siso_term).
+ifeq ($(BLOCK),ftd_siso_alpha)
+export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_siso_alpha.v
+endif
+
+# Correlator at reduced size
+# ftd_sync_corr is past 40,000 cells, so it is also laid out with a largest
+# marker of 128 symbols, two of its three blocks of 64 taps, through this
+# wrapper.
+ifeq ($(BLOCK),ftd_sync_corr_reduced)
+export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_sync_corr_reduced.v
+endif
+
 # Radix-4 recursion unit with the flops its outputs feed
 # The unit's next-metric outputs are combinational two-step paths that end
 # at flops of ftd_siso one select away, so the 70 percent port budget of the

@@ -3,11 +3,16 @@
 PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
 
 # Units in layout order, smallest first
+# The last two lines split the own levels of ftd_siso and ftd_engine into
+# blocks and add the correlator at reduced size, because ftd_siso,
+# ftd_sync_corr and the engine level are past 40,000 cells.
 PNR_BLOCKS ?= ftd_ctl_sched ftd_ctl_seq ftd_out ftd_bm ftd_in ftd_pi ftd_csr \
   ftd_siso_sched ftd_siso_seed ftd_siso_inbuf ftd_siso_unit ftd_siso_unit_backward ftd_ring ftd_ring_reduced ftd_sync ftd_llr \
   ftd_engine_channel ftd_engine_channel_reduced ftd_siso ftd_sync_corr ftd_sync_prep ftd_sync_decide ftd_sync_frame \
   ftd_siso_unit_radix4_capture ftd_siso_unit_radix4_backward \
-  ftd_llr_radix4 ftd_pi_radix4
+  ftd_llr_radix4 ftd_pi_radix4 \
+  ftd_siso_term ftd_siso_alpha ftd_siso_join ftd_engine_join ftd_pi_xram ftd_pi_xbank \
+  ftd_sync_corr_reduced
 
 # Floorplan of the units with macros
 PNR_UTILIZATION_ftd_ring := 35
@@ -20,6 +25,9 @@ PNR_UTILIZATION_ftd_siso_inbuf := 35
 PNR_UTILIZATION_ftd_siso := 35
 PNR_UTILIZATION_ftd_engine_channel := 35
 PNR_UTILIZATION_ftd_engine_channel_reduced := 35
+PNR_UTILIZATION_ftd_siso_alpha := 35
+PNR_UTILIZATION_ftd_pi_xram := 35
+PNR_UTILIZATION_ftd_pi_xbank := 35
 
 # Sparser floorplan for ftd_sync
 # At the default density its detailed route ended its first pass with about
@@ -39,6 +47,7 @@ PNR_HALO_ftd_pi := 4 2
 PNR_HALO_ftd_pi_radix4 := 4 2
 PNR_HALO_ftd_engine_channel := 4 2
 PNR_HALO_ftd_engine_channel_reduced := 4 2
+PNR_HALO_ftd_pi_xram := 4 2
 
 # Harder timing repair for ftd_sync
 # Its correlator paths ended 15 ps short after global routing with the
@@ -50,6 +59,12 @@ PNR_FLOW_ftd_sync := SKIP_LAST_GASP=0 SETUP_SLACK_MARGIN=50
 # than this machine has, so its sub-units are also laid out one by one. Only
 # the profile registers of ftd_sync itself are in no layout of their own.
 PNR_FLOW_ftd_sync_corr := SKIP_LAST_GASP=0 SETUP_SLACK_MARGIN=50
+
+# ftd_sync_corr at reduced size
+# The full correlator is past 40,000 cells and was stopped for memory at the
+# start of its detailed route, so it is also laid out with a largest marker
+# of 128 symbols and repaired in the same way.
+PNR_FLOW_ftd_sync_corr_reduced := SKIP_LAST_GASP=0 SETUP_SLACK_MARGIN=50
 
 # Harder timing repair for the synchronizer's decision unit
 # Its first layout was 0.3 ps short of setup after global routing with the

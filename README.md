@@ -195,6 +195,8 @@ layouts still missing, with their best figures (see the sign-off chapter):
 | `ftd_siso_unit_radix4_backward` | not run | `make pnr-ftd_siso_unit_radix4_backward` |
 | `ftd_llr_radix4` (`ftd_llr` at `RADIX = 4`, 57,960 cells) | +584 ps setup after global routing, detailed route stopped for memory past 16 GB at the end of its first pass | `make pnr-ftd_llr_radix4` |
 | `ftd_pi_radix4` (`ftd_pi` at `RADIX = 4`) | +875 ps setup after global routing, detailed route stopped for memory in its first pass | `make pnr-ftd_pi_radix4` |
+| `ftd_siso_term`, `ftd_siso_alpha`, `ftd_siso_join`, `ftd_engine_join`, `ftd_pi_xram`, `ftd_pi_xbank` (own levels of `ftd_siso` and `ftd_engine`) | not run | `make pnr-ftd_siso_join` and the others |
+| `ftd_sync_corr_reduced` (`ftd_sync_corr` with a largest marker of 128 symbols) | not run | `make pnr-ftd_sync_corr_reduced` |
 
 ## Known issues
 
@@ -211,17 +213,11 @@ layouts still missing, with their best figures (see the sign-off chapter):
   wait for it, so the engine testbench waits 64 cycles after an apply. At
   the top level a frame cannot reach an engine that soon after an apply,
   because the ring must first receive its codeword.
-- `ftd_siso_acs_radix4` selects from three-entry vectors with a two-bit
-  carry. The carry never reaches 3, and the ACS proofs pass with that
-  entry left free, but a simulation that reached it would read X.
 - The proof of the second level of the radix-4 ACS runs only under
   `make formal-long`, outside CI, because it takes about 25 minutes of
   processor time. `make formal` proves the first level alone. No simulation
   assertion restates the equivalence; in simulation it rests on
   `unit-siso-radix4` against the model.
-- `ftd_ram_1r1w` holds a second copy of its macro tiling (about 55 lines) for
-  the registered write port of the ring, so that every other instance keeps
-  its netlist. A new macro shape must be added to both copies.
 - The data inputs of `ftd_sync` from `ftd_in` (the symbol line and the
   captured beat) still feed the correlator's first adder stage straight
   from the port, about 40 levels of logic. Only the profile inputs were
@@ -258,11 +254,14 @@ layouts still missing, with their best figures (see the sign-off chapter):
 - Timing before placement uses gain-based buffering in OpenSTA without
   placement or wires, so it is an estimate. The asynchronous reset is not
   timed there.
-- The engine's own level outside its channel RAM (the join and the control
-  registers) is in no layout. A layout of `ftd_siso` with its sub-units as
-  hard blocks was tried in an earlier round and did not land: the abstracts
-  block M7 over the sub-units' M6 supply pins, and the block inputs needed
-  230 to 270 ps of hold repair.
+- The own levels of `ftd_siso` and `ftd_engine` are split into layout
+  blocks (`ftd_siso_join`, `ftd_siso_term`, `ftd_siso_alpha`,
+  `ftd_engine_join`, `ftd_pi_xram` and, at radix-4, `ftd_pi_xbank`), which
+  have not been laid out yet. The blocks are laid out one by one, not as
+  hard blocks of one layout: a layout of `ftd_siso` with its sub-units as
+  hard blocks was tried in an earlier round and did not land, because the
+  abstracts block M7 over the sub-units' M6 supply pins and the block
+  inputs needed 230 to 270 ps of hold repair.
 - The flop area of 0.76 um2 per bit that decides between flops and a macro
   for small arrays was measured on one array (the input-buffer bank) and is
   compared with the macro footprint including its halo, not with die area
