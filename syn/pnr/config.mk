@@ -67,6 +67,14 @@ ifeq ($(BLOCK),ftd_ring_reduced)
 export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_ring_reduced.v
 endif
 
+# Correlator at reduced size
+# ftd_sync_corr is past 40,000 cells, so it is also laid out with a largest
+# marker of 128 symbols, two of its three blocks of 64 taps, through this
+# wrapper.
+ifeq ($(BLOCK),ftd_sync_corr_reduced)
+export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_sync_corr_reduced.v
+endif
+
 # Radix-4 recursion unit with the flops its outputs feed
 # The unit's next-metric outputs are combinational two-step paths that end
 # at flops of ftd_siso one select away, so the 70 percent port budget of the
