@@ -2,13 +2,28 @@
 
 PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
 
-# Units in layout order, smallest first
+# Release blocks of the shipped builds, in layout order
+# ftd_ring, ftd_sync, ftd_siso, the engine level and the engine channel RAM
+# are past 40,000 cells or did not fit this machine whole, so they are laid out
+# at reduced size (ftd_ring_reduced, ftd_engine_channel_reduced,
+# ftd_sync_corr_reduced) or unit by unit (the ftd_sync, ftd_siso and engine
+# sub-units and own levels).
 PNR_BLOCKS ?= ftd_ctl_sched ftd_ctl_seq ftd_out ftd_bm ftd_sync_boundary ftd_in ftd_pi ftd_csr \
   ftd_siso_sched ftd_siso_seed ftd_siso_inbuf ftd_siso_unit ftd_siso_unit_backward \
-  ftd_siso_term ftd_siso_join_alpha ftd_engine_join ftd_ring ftd_ring_reduced ftd_sync ftd_llr \
-  ftd_engine_channel ftd_engine_channel_reduced ftd_siso ftd_sync_corr ftd_sync_prep ftd_sync_decide ftd_sync_frame \
-  ftd_siso_unit_radix4_capture ftd_siso_unit_radix4_backward \
-  ftd_llr_radix4 ftd_pi_radix4 ftd_llr_lambda ftd_llr_ext ftd_llr_dec ftd_llr_reorder_radix4 ftd_llr_check_radix4
+  ftd_siso_term ftd_siso_join_alpha ftd_engine_join ftd_pi_xram ftd_ring_reduced ftd_llr \
+  ftd_engine_channel_reduced ftd_sync_corr_reduced ftd_sync_prep ftd_sync_decide ftd_sync_frame
+
+# Blocks of the radix-4 configurations
+# ftd_llr at RADIX = 4 is past 40,000 cells and is laid out unit by unit.
+PNR_RADIX4_BLOCKS ?= ftd_siso_unit_radix4_capture ftd_siso_unit_radix4_backward ftd_pi_radix4 ftd_pi_xbank \
+  ftd_llr_lambda ftd_llr_ext ftd_llr_dec ftd_llr_reorder_radix4 ftd_llr_check_radix4
+
+# Whole units at full size, outside make pnr
+# These are the full-size attempts that the reduced and unit-by-unit blocks
+# replace in the sign-off.
+PNR_WHOLE_BLOCKS ?= ftd_ring ftd_sync ftd_siso ftd_engine_channel ftd_sync_corr ftd_llr_radix4
+
+PNR_ALL_BLOCKS := $(PNR_BLOCKS) $(PNR_RADIX4_BLOCKS) $(PNR_WHOLE_BLOCKS)
 
 # Floorplan of the units with macros
 PNR_UTILIZATION_ftd_ring := 35
@@ -37,6 +52,8 @@ PNR_UTILIZATION_ftd_siso_join_alpha := 15
 # margin is 4 ps for this block, and the uncertainty of the constraints
 # still holds in full.
 PNR_FLOW_ftd_sync_boundary := HOLD_SLACK_MARGIN=4
+PNR_UTILIZATION_ftd_pi_xram := 35
+PNR_UTILIZATION_ftd_pi_xbank := 35
 
 # Sparser floorplan for ftd_sync
 # At the default density its detailed route ended its first pass with about
@@ -56,6 +73,7 @@ PNR_HALO_ftd_pi := 4 2
 PNR_HALO_ftd_pi_radix4 := 4 2
 PNR_HALO_ftd_engine_channel := 4 2
 PNR_HALO_ftd_engine_channel_reduced := 4 2
+PNR_HALO_ftd_pi_xram := 4 2
 
 # Harder timing repair for ftd_sync
 # Its correlator paths ended 15 ps short after global routing with the
@@ -69,6 +87,12 @@ PNR_FLOW_ftd_sync := SKIP_LAST_GASP=0 SETUP_SLACK_MARGIN=50
 # sub-unit layouts cover all of its logic.
 PNR_FLOW_ftd_sync_corr := SKIP_LAST_GASP=0 SETUP_SLACK_MARGIN=50
 
+# ftd_sync_corr at reduced size
+# The full correlator is past 40,000 cells and was stopped for memory at the
+# start of its detailed route, so it is also laid out with a largest marker
+# of 128 symbols and repaired in the same way.
+PNR_FLOW_ftd_sync_corr_reduced := SKIP_LAST_GASP=0 SETUP_SLACK_MARGIN=50
+
 # Harder timing repair for the synchronizer's decision unit
 # Its first layout was 0.3 ps short of setup after global routing with the
 # default repair, so it is repaired as ftd_sync is.
@@ -80,15 +104,18 @@ PNR_FLOW_ftd_sync_decide := SKIP_LAST_GASP=0 SETUP_SLACK_MARGIN=50
 PNR_FLOW_ftd_llr := HOLD_SLACK_MARGIN=35
 PNR_FLOW_ftd_llr_radix4 := HOLD_SLACK_MARGIN=35
 
-.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_BLOCKS))
+.PHONY: pnr pnr-radix4 pnr-report $(addprefix pnr-,$(PNR_ALL_BLOCKS))
 
 pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 	$(PYTHON) syn/pnr/check.py --work $(abspath $(BUILD))/pnr $(PNR_BLOCKS)
 
+pnr-radix4: $(addprefix pnr-,$(PNR_RADIX4_BLOCKS))
+	$(PYTHON) syn/pnr/check.py --work $(abspath $(BUILD))/pnr $(PNR_RADIX4_BLOCKS)
+
 pnr-report:
 	$(PYTHON) syn/pnr/check.py --work $(abspath $(BUILD))/pnr $(PNR_BLOCKS)
 
-$(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
+$(addprefix pnr-,$(PNR_ALL_BLOCKS)): pnr-%:
 	@if [ -z "$$FLOW_HOME" ]; then echo "ERROR: FLOW_HOME must point at the OpenROAD flow"; exit 1; fi
 	@mkdir -p $(BUILD)/pnr/$*
 	@echo "pnr $*: OpenROAD flow, log in $(BUILD)/pnr/$*/flow.log"
