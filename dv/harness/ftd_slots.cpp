@@ -342,7 +342,7 @@ void slot_regions(Bench& bench, const Profile& base_profile, uint64_t seed, Prof
   expect_apply(bench, 1, true, reg::kApplyErrRegion, "slot 1 at N 4000, base 0, over slot 0 at N 4460");
 
   // Disable slot 1 to free its region, then fill the RAM exactly: N 1,784 in words 0 to 222 and N 7,136 in 223 to 1,114
-  bench.write_slot_enable(1, 100, false);
+  bench.write_slot_enable(1, 0, false);
   expect_apply(bench, 1, true, 0, "disable of slot 1");
   const Profile small = profile_of(1784, 3);
   const Profile large = profile_of(7136, 4);
