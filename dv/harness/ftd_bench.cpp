@@ -1501,6 +1501,11 @@ void Bench::error(const std::string& text) {
   }
 }
 
+void Bench::abort(const std::string& text) {
+  error(text);
+  aborted_ = true;
+}
+
 void Bench::note(const std::string& text) {
   std::printf("[%10llu] %s\n", static_cast<unsigned long long>(cycle_), text.c_str());
   std::fflush(stdout);

@@ -202,6 +202,7 @@ class Bench {
 
   // Checks
   void error(const std::string& text);
+  void abort(const std::string& text);   // an error that ends the run
   void note(const std::string& text);
   int errors() const { return errors_; }
   bool aborted() const { return aborted_; }

@@ -108,7 +108,7 @@ bool configure_slots(Bench& bench, const SlotOptions& options, const Profile& sl
   slot_bases(options, slot0, slot1, base);
   const bool shared = base[0] == base[1] && slot0.n == slot1.n;
   if (!bench.has_slot_port()) {
-    bench.error("this build has no code slots (no s_axis_tuser), so no slot case can run");
+    bench.abort("this build has no code slots (no s_axis_tuser), so no slot case can run");
     return false;
   }
   bench.write(reg::kIrqEnable, kIrqAll);
