@@ -184,11 +184,12 @@ void CornerMonitor::record(const Record& seen, const SyncFrame* frame, const Sen
   }
 
   // Take both marker strengths where the markers were sent. The trailing
-  // marker sits one frame on, moved by the slip inserted into this codeword.
-  // A predicted marker and a winner confirmed over several markers have
-  // strengths that one correlation does not give, so they are left out.
+  // marker is the next one sent, one frame of this frame's slot on and moved
+  // by the slip inserted into this codeword. A predicted marker and a winner
+  // confirmed over several markers have strengths that one correlation does
+  // not give, so they are left out.
   const uint64_t lead = frame->lead;
-  const uint64_t trail = lead + static_cast<uint64_t>(static_cast<int64_t>(profile_.frame_len()) + sent->slip);
+  const uint64_t trail = lead + (bench_.sent_marker_position(sent->number + 1) - sent->marker_pos);
   const bool predicted = (seen.flags & (kFlagLeadPredicted | kFlagTrailPredicted)) != 0;
   const bool known = trail + static_cast<uint64_t>(profile_.marker_len) <= bench_.model().sync().symbols() &&
                      !predicted && !((seen.flags & kFlagFirstAfterAcq) && profile_.conf_count != 1);
