@@ -108,7 +108,7 @@ bool configure_slots(Bench& bench, const SlotOptions& options, const Profile& sl
   slot_bases(options, slot0, slot1, base);
   const bool shared = base[0] == base[1] && slot0.n == slot1.n;
   if (!bench.has_slot_port()) {
-    bench.error("this build has no code slots (no s_axis_tuser), so no slot case can run");
+    bench.abort("this build has no code slots (no s_axis_tuser), so no slot case can run");
     return false;
   }
   bench.write(reg::kIrqEnable, kIrqAll);
@@ -342,7 +342,7 @@ void slot_regions(Bench& bench, const Profile& base_profile, uint64_t seed, Prof
   expect_apply(bench, 1, true, reg::kApplyErrRegion, "slot 1 at N 4000, base 0, over slot 0 at N 4460");
 
   // Disable slot 1 to free its region, then fill the RAM exactly: N 1,784 in words 0 to 222 and N 7,136 in 223 to 1,114
-  bench.write_slot_enable(1, 100, false);
+  bench.write_slot_enable(1, 0, false);
   expect_apply(bench, 1, true, 0, "disable of slot 1");
   const Profile small = profile_of(1784, 3);
   const Profile large = profile_of(7136, 4);
