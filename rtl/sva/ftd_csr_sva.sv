@@ -33,6 +33,8 @@ module ftd_csr_sva #(
     input logic [23:0] active_end,
     input logic [13:0] in_flight_all,
     input logic table_store_taken,
+    input logic table_busy,
+    input logic write_table,
     input logic [1:0] table_store_hit,
     input logic [11:0] staged_word,
     input logic ftd_csr_apply,
@@ -188,6 +190,9 @@ module ftd_csr_sva #(
   a_store_outside_live :
   assert property (table_store_taken |-> (table_store_hit & slot_live) == 2'b00);
 
+  a_no_write_while_storing :
+  assert property (table_busy |-> write_table);
+
   a_handed_outside_used :
   assert property (handing |-> !(handed_hit[0] && (ftd_csr_accept[0] || in_flight_all[6:0] != '0)) &&
                    !(handed_hit[1] && (ftd_csr_accept[1] || in_flight_all[13:7] != '0)));
@@ -298,6 +303,8 @@ bind ftd_csr ftd_csr_sva #(
     .active_end(active_end),
     .in_flight_all(u_slots.in_flight_all),
     .table_store_taken(table_data_taken || table_commit_taken),
+    .table_busy(table_busy),
+    .write_table(u_write.write_state == 2'd2),
     .table_store_hit(table_store_hit),
     .staged_word(u_table.staged_word),
     .ftd_csr_apply(ftd_csr_apply),
