@@ -1335,3 +1335,91 @@ smaller arrays come to 10,578 bits in large-r4 and 4,229 bits in small-r4
 bits more than now). Registers that Yosys does not infer
 as arrays, such as the alpha bypass of the core (192 bits), are in neither
 figure.
+
+Two code slots
+--------------
+
+Register file
+~~~~~~~~~~~~~
+
+``ftd_csr`` keeps one ``ftd_csr_code`` instance per slot, which holds the
+shadow and active code registers of that slot and the values derived from
+them. The link registers exist once, in ``ftd_csr_profile``. A single
+``ftd_csr_apply`` serves both slots. It checks the shadows of the slot named
+by ``CTRL.APPLY_SLOT``, derives the branch labels and lengths once, and the
+commit writes them into that slot's instance only. Units therefore read every
+per-slot value from a packed vector (slot s in bits ``[s*W +: W]``) that
+changes only at an apply of that slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Value
+     - Kept in
+     - Written at
+   * - Shadow code registers, including ``PROF_SLOT``
+     - ``ftd_csr_code``, per slot
+     - A register write
+   * - Active code registers, branch labels, regular and codeword lengths,
+       active BASE and the first word past the region
+     - ``ftd_csr_code``, per slot
+     - A successful enabling apply of the slot
+   * - Frame length (codeword plus marker)
+     - ``ftd_csr_code``, per slot
+     - An enabling apply of the slot, and a shared apply of the other slot,
+       which may change the marker length
+   * - Shadow and active link registers
+     - ``ftd_csr_profile``
+     - A register write, and an apply made under ``CTRL.QUIESCE``
+   * - VALID, READY, TABLE_LOADED, the commit-since-apply flag and the
+       in-flight count
+     - ``ftd_csr_slots``, per slot
+     - Applies, table accesses and frame events
+   * - ``PI_ADDR`` index and slot, staged word, injection
+     - ``ftd_csr_table``
+     - Table writes
+
+The permutation RAM base given to ``ftd_pi`` (``ftd_csr_pi_base``) is the
+active BASE of each slot, so a shadow write never moves the table that
+running frames read.
+
+In-flight accounting
+^^^^^^^^^^^^^^^^^^^^
+
+Each slot has a 7-bit count of its frames in the block. It rises with
+``ftd_sync_desc_valid`` and falls with ``ftd_out_frame_left`` or
+``ftd_ring_drop_valid``, each qualified by the slot that comes with the
+event. The three events can meet in one cycle, and the count takes their
+sum. A descriptor follows the accept it was judged with by one cycle, so a
+slot is also counted busy while it accepts, or accepted in the previous
+cycle, and the synchronizer is not idle. ``SLOT_STATUS.QUIESCED`` s is set
+when a quiesce request is in force, no flush runs and the slot has been
+empty for two cycles. A quiesced slot accepts no frame, so its count cannot
+rise until the request is cleared. The global ``STATUS.QUIESCED`` keeps its
+own idle inputs from the units and also waits for drop records.
+
+Table access path
+^^^^^^^^^^^^^^^^^
+
+``PI_ADDR`` holds a slot-relative index and its slot. ``ftd_csr_table``
+adds the shadow BASE of that slot to form the RAM word and sends
+``ftd_pi`` the absolute entry index (8 x word + position), so ``ftd_pi``
+never sees a slot. Every refusal is decided in the cycle the access is
+taken, by comparing the word with the active region of each live slot and
+with the last RAM word. A ``PI_COMMIT`` is judged on the staged word.
+
+The register port gives ``ftd_pi`` one table access at a time:
+
+1. A taken ``PI_DATA`` write or ``PI_COMMIT`` is handed to ``ftd_pi`` in
+   the next cycle, unless a table read is outstanding or starts in that
+   cycle. It then waits for the read, because the read was taken first.
+2. The write response is held until ``ftd_pi_load_done``. The write channel
+   takes no other write meanwhile, so no region or slot state can change
+   between the check and the store.
+3. A ``PI_DATA`` read waits while a store is pending and otherwise starts
+   in the cycle after its address is taken. It is answered at
+   ``ftd_pi_rd_done``.
+
+``ftd_pi`` arbitrates these accesses against the engines' prefetches on its
+single port, as its own section states.
