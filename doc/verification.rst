@@ -234,10 +234,11 @@ level.
        slip and sequence checked against the stream's marker positions by
        the rules of the arithmetic chapter. A slip, a polarity flip and a
        late, attenuated marker at a switch, a slot that refuses frames, a
-       frame of an invalid slot, and acquisition on alternating slots at
-       confirmation counts 1 to 4 and on two slots of equal length. The
-       acquisitions at counts 3 and 4 on different lengths are expected
-       failures (see the README)
+       frame of an invalid slot, slot 1 valid alone, and acquisition on
+       alternating slots at confirmation counts 1 to 4, on two slots of
+       equal length and on frames of the shorter slot alone. The
+       acquisitions at counts 3 and 4 on alternating lengths and the one on
+       the shorter slot alone are expected failures (see the README)
    * - ``unit-sync-rate``
      - ``ftd_in`` and ``ftd_sync``, ``sync_rate.cpp``
      - 300 single-marker acquisition trials per build at 0 dB, every

@@ -450,6 +450,25 @@ std::vector<SlotCase> make_slot_cases() {
     cases.push_back(select_acquire);
   }
 
+  // Slot 1 alone valid, so the synchronizer runs on slot 1's lengths
+  SlotCase only_high;
+  only_high.name = "slots_only_slot1_valid";
+  only_high.slots = std::vector<int>(10, 1);
+  only_high.valid = 2;
+  only_high.accept = 2;
+  only_high.conf_count = 2;
+  only_high.seed = 42;
+  cases.push_back(only_high);
+
+  // Frames of the shorter slot only while both slots are valid
+  SlotCase short_only;
+  short_only.name = "slots_short_stream_both_valid_conf2";
+  short_only.slots = std::vector<int>(12, 0);
+  short_only.conf_count = 2;
+  short_only.seed = 43;
+  short_only.expect_fail = true;
+  cases.push_back(short_only);
+
   // Equal lengths in both slots, where the chains stay in step
   SlotCase equal;
   equal.name = "slots_acquire_equal_lengths_conf3";

@@ -225,11 +225,12 @@ layouts still missing, with their best figures (see the sign-off chapter):
 - Acquisition over two valid code slots of different codeword length does
   not yet follow each candidate's own chain of markers. It confirms every
   candidate at `l + n*B_max`, which finds the markers of a stream of one
-  slot and of two slots of equal length, but not of a stream that
-  alternates lengths at confirmation counts 3 and 4. There it can lock on
-  a wrong offset, and the frames it then accepts are not the stream's
-  frames. The four cases of `unit-sync-slots` that show it are reported as
-  expected failures. When the winner's next window has already passed at
+  valid slot and of two slots of equal length. It misses them on a stream
+  that alternates lengths at confirmation counts 3 and 4, and on a stream
+  of the shorter slot alone while both slots are valid at counts 2 to 4.
+  There it can lock on a wrong offset, and the frames it then accepts are
+  not the stream's frames. The five cases of `unit-sync-slots` that show
+  it are reported as expected failures. When the winner's next window has already passed at
   the lock, the synchronizer starts a new attempt instead of taking the
   marker as predicted.
 - `ftd_out.v` and `ftd_csr.v` are 623 and 616 lines long, of which 546 and
