@@ -1195,8 +1195,8 @@ between consecutive records.
 Each case below runs in both builds as ``harness-large-slotNAME`` and
 ``harness-small-slotNAME``. Those marked in the Radix-4 column also run as
 ``harness-r4-large-slotNAME`` and ``harness-r4-small-slotNAME``. Run them all
-with ``make harness-slots``. They join ``make test`` when you set
-``HARNESS_SLOTS=1``, which is the setting once the slot RTL is in the build.
+with ``make harness-slots``. They are part of ``make test`` unless you set
+``HARNESS_SLOTS=0``.
 The full-rate cases send at line rate with one iteration at rates 1/4 and
 1/6 (N = 512), which the single engine of the small build can decode as
 fast as it arrives, so a drop fails them.

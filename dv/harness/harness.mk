@@ -71,6 +71,11 @@ endef
 # is reported as XPASS so that the test can come off the list.
 HARNESS_XFAIL :=
 
+# Acquisition on a stream that alternates two codeword lengths can lock on a
+# wrong offset, as the README's known issues describe
+HARNESS_XFAIL += $(foreach build,large small,$(addprefix harness-$(build)-slot,alt acq3 acq4 acqstream2 \
+  acqstream3 acqstream4)) harness-r4-small-slotalt
+
 define harness_xfail_test
 .PHONY: $(1)
 $(1): $$(HARNESS_BIN_$(2))
@@ -217,8 +222,8 @@ harness-r4-full:
 	$(call run_tests,$(foreach build,$(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_R4_FULL), \
 	  $(call harness_r4_name,$(build),$(test)))),)
 
-# Code slots, both builds. HARNESS_SLOTS=1 adds them to TOP_TESTS once the
-# slot RTL is in the build, and harness-slots runs them either way. The full
+# Code slots, both builds. They are in TOP_TESTS unless HARNESS_SLOTS is 0,
+# and harness-slots runs them either way. The full
 # rate cases send at line rate with one iteration at rates 1/4 and 1/6, which
 # the small build's single engine keeps up with, so no frame may drop.
 HARNESS_SLOT_FULL := --n 512 --rate 1/4 --slot1-rate 1/6 --ingress line --iters 1 --ebn0 3
@@ -271,7 +276,7 @@ $(foreach build,$(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_SLOT_R4_CI), \
 HARNESS_SLOT_TESTS := $(foreach build,$(HARNESS_BUILDS),$(addprefix harness-$(build)-slot,$(HARNESS_SLOT_CI))) \
   $(foreach build,$(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_SLOT_R4_CI), \
     $(call harness_r4_name,$(build),slot$(test))))
-HARNESS_SLOTS ?= 0
+HARNESS_SLOTS ?= 1
 ifeq ($(HARNESS_SLOTS),1)
 TOP_TESTS += $(HARNESS_SLOT_TESTS)
 endif

@@ -229,6 +229,13 @@ layouts still missing, with their best figures (see the sign-off chapter):
   it are reported as expected failures. When the winner's next window has already passed at
   the lock, the synchronizer starts a new attempt instead of taking the
   marker as predicted.
+- At the top level the same acquisition gap fails the alternating slot
+  cases `slotacq3`, `slotacq4`, `slotacqstream2`, `slotacqstream3` and
+  `slotacqstream4` of both builds, and `slotalt` of both builds and of the
+  small radix-4 configuration. `slotalt` runs at a confirmation count of 1.
+  With its seed the synchronizer locks on a wrong offset in either slot
+  mode, and the same stream passes when both slots have one codeword
+  length. These tests are listed in `HARNESS_XFAIL`.
 - `ftd_out.v` and `ftd_csr.v` are 623 and 616 lines long, of which 546 and
   550 are logic.
 - Only the four perf runs with a limit have been repeated over long runs
