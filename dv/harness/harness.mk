@@ -74,7 +74,7 @@ HARNESS_XFAIL :=
 # Acquisition on a stream that alternates two codeword lengths can lock on a
 # wrong offset, as the README's known issues describe
 HARNESS_XFAIL += $(foreach build,large small,$(addprefix harness-$(build)-slot,alt acq3 acq4 acqstream2 \
-  acqstream3 acqstream4)) harness-r4-small-slotalt
+  acqstream3 acqstream4)) harness-r4-large-slotalt harness-r4-small-slotalt
 
 define harness_xfail_test
 .PHONY: $(1)

@@ -231,8 +231,8 @@ layouts still missing, with their best figures (see the sign-off chapter):
   marker as predicted.
 - At the top level the same acquisition gap fails the alternating slot
   cases `slotacq3`, `slotacq4`, `slotacqstream2`, `slotacqstream3` and
-  `slotacqstream4` of both builds, and `slotalt` of both builds and of the
-  small radix-4 configuration. `slotalt` runs at a confirmation count of 1.
+  `slotacqstream4` of both builds, and `slotalt` of both builds and both radix-4
+  configurations. `slotalt` runs at a confirmation count of 1.
   With its seed the synchronizer locks on a wrong offset in either slot
   mode, and the same stream passes when both slots have one codeword
   length. These tests are listed in `HARNESS_XFAIL`.
