@@ -477,6 +477,7 @@ void slot_perf(Bench& bench, const SlotOptions& options, const Profile& slot0, c
     bench.run(8);
     bench.release_reset();
     bench.run(4);
+    if (perf.restart) perf.restart();
     bench.set_slot_plan(runs[index].plan, false);
     bench.set_transmit_profile(slot0, pi0, true);
     bench.set_transmit_slot(1, slot1, pi1);

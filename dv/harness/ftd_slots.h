@@ -3,6 +3,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -97,6 +98,7 @@ void live_table_access(Bench& bench, const SlotOptions& options, const Profile& 
 struct SlotPerfOptions {
   int frames = 40;
   double limit_percent = 1.0;
+  std::function<void()> restart;  // called after each phase's reset
 };
 void slot_perf(Bench& bench, const SlotOptions& options, const Profile& slot0, const std::vector<uint16_t>& pi0,
                const Profile& slot1, const std::vector<uint16_t>& pi1, const SlotPerfOptions& perf);
