@@ -236,6 +236,11 @@ layouts still missing, with their best figures (see the sign-off chapter):
   With its seed the synchronizer locks on a wrong offset in either slot
   mode, and the same stream passes when both slots have one codeword
   length. These tests are listed in `HARNESS_XFAIL`.
+- The slot throughput target for two slots with their own tables
+  (N = 1,784 and 7,136 at rate 1/3) is not measured yet.
+  `harness-perf-slots-own-large` and `harness-perf-slots-own-small` fail
+  in their first phase, where slot 0 is sent alone while slot 1 is valid,
+  because the synchronizer does not lock on the shorter slot's stream.
 - `ftd_out.v` and `ftd_csr.v` are 623 and 616 lines long, of which 546 and
   550 are logic.
 - Only the four perf runs with a limit have been repeated over long runs
