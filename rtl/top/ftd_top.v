@@ -94,7 +94,6 @@ module ftd_top #(
   wire ftd_csr_apply_slot;
   wire ftd_csr_apply_shared;
   wire [FTD_SLOTS-1:0] ftd_csr_accept;
-  wire ftd_pi_load_done;
   wire ftd_csr_flush;
   wire [FTD_FLUSH_IDLE_W-1:0] ftd_csr_flush_idle;
   wire [FTD_SLOTS*FTD_N_W-1:0] ftd_csr_n;
@@ -145,6 +144,7 @@ module ftd_top #(
   wire [FTD_PI_FLAGS_W-1:0] ftd_pi_rd_flags;
   wire ftd_pi_ecc_corr;
   wire ftd_pi_ecc_uncorr;
+  wire ftd_pi_load_done;
 
   // Ingress
   wire ftd_in_cap_valid;
@@ -682,10 +682,6 @@ module ftd_top #(
       .ftd_out_idle(ftd_out_idle)
   );
 
-  assign unused_top = ^{
-    ftd_sync_desc_seq,
-    ftd_ctl_cap_active,
-    ftd_ctl_ctx_slot
-  };
+  assign unused_top = ^{ftd_sync_desc_seq, ftd_ctl_cap_active, ftd_ctl_ctx_slot};
 
 endmodule
