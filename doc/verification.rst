@@ -64,7 +64,9 @@ rates 1/3 and 1/2) in register and in stream mode, alternating at
 confirmation counts 1 to 4 and in random order. Every accepted frame must
 carry the slot it was sent in, decode as sent, and follow the frame before
 it with no sent frame skipped after the lock. With slot 1 never applied,
-its frames must all be refused and counted.
+its frames must all be refused and counted. A late marker, sent two
+symbols after a slip at a tenth of its amplitude, must be predicted and
+must still switch the slot, as in the harness's ``predicted`` case.
 ``make model_accuracy`` measures the frame error rates of the fixed-point
 and floating-point models. The frames of each point are sent as streams of
 250 consecutive frames, and each stream starts from a restart of the marker

@@ -430,7 +430,8 @@ void check_table_errors(const BuildConfig& build) {
 // Two slots sharing one table on one link, the frame slots drawn from a plan.
 // In stream mode the slot goes with every beat, in register mode SELECT is
 // written as each frame starts and the beats carry the other slot.
-void check_slots(const BuildConfig& build, bool stream, int conf, bool random, bool slot1_applied) {
+void check_slots(const BuildConfig& build, bool stream, int conf, bool random, bool slot1_applied,
+                 bool late_marker = false) {
   Profile slots[2];
   for (int slot = 0; slot < 2; ++slot) {
     Profile& profile = slots[slot];
@@ -443,6 +444,10 @@ void check_slots(const BuildConfig& build, bool stream, int conf, bool random, b
     profile.marker_len = 64;
     profile.marker = random_marker(64, 9);
     profile.conf_count = conf;
+    if (late_marker) {
+      profile.track_thresh = 600;
+      profile.miss_limit = 2;
+    }
     profile.perm = "random";
     profile.perm_seed = 3;
   }
@@ -453,6 +458,10 @@ void check_slots(const BuildConfig& build, bool stream, int conf, bool random, b
     options.random_slots = true;
   else
     options.slot_plan = slot1_applied ? std::vector<int>{0, 1} : std::vector<int>{0, 0, 1};
+  if (late_marker) {
+    options.slips = {{3, 2}};
+    options.attenuated = {{4, 10}};
+  }
   Transmitter transmitter(options, 40 + static_cast<uint64_t>(conf));
   transmitter.set_slot_profile(0, slots[0], pi);
   transmitter.set_slot_profile(1, slots[1], pi);
@@ -497,16 +506,22 @@ void check_slots(const BuildConfig& build, bool stream, int conf, bool random, b
 
   // Check each accepted frame's slot and decoding, and that none was skipped after the lock
   const std::string name = std::string("slots ") + build.name + (stream ? " stream" : " register") + " conf " +
-                           std::to_string(conf) + (random ? " random" : "") + (slot1_applied ? "" : " slot 1 unapplied");
+                           std::to_string(conf) + (random ? " random" : "") + (slot1_applied ? "" : " slot 1 unapplied") +
+                           (late_marker ? " late attenuated marker" : "");
   int counted[2] = {0, 0};
   int previous = -1;
+  int predicted_switches = 0;
+  int last_slot = -1;
   for (uint32_t seq = 0; seq < model.sync().next_seq(); ++seq) {
     const SyncFrame* frame = model.frame(seq);
     const SentFrame* sent = transmitter.frame_at(frame->lead + 64 + 16);
-    if (sent == nullptr || sent->marker_pos != frame->lead) {
+    const bool predicted = (frame->flags & kFlagLeadPredicted) != 0;
+    if (sent == nullptr || (sent->marker_pos != frame->lead && !predicted)) {
       fail(name + ": frame " + std::to_string(seq) + " leads at no sent marker");
       continue;
     }
+    if (predicted && last_slot >= 0 && sent->slot != last_slot) ++predicted_switches;
+    last_slot = sent->slot;
     if (frame->slot != sent->slot)
       fail(name + ": frame " + std::to_string(seq) + " in slot " + std::to_string(frame->slot) + ", sent in slot " +
            std::to_string(sent->slot));
@@ -517,15 +532,16 @@ void check_slots(const BuildConfig& build, bool stream, int conf, bool random, b
     ++counted[frame->slot & 1];
     Record record = model.expected_frame(seq, slots[frame->slot].iter_max, 0);
     if (record.slot != frame->slot) fail(name + ": record of frame " + std::to_string(seq) + " has the wrong slot");
-    if (record.payload != pack_decisions(sent->info))
+    if (!sent->damaged && !predicted && frame->slip == 0 && record.payload != pack_decisions(sent->info))
       fail(name + ": frame " + std::to_string(seq) + " not decoded as sent");
   }
+  if (late_marker && predicted_switches == 0) fail(name + ": no slot switch at a predicted leading marker");
   if (counted[0] == 0 || (slot1_applied && counted[1] == 0)) fail(name + ": frames of both slots expected");
   if (slot1_applied && model.sync().refused() != 0) fail(name + ": frames refused");
   if (!slot1_applied && model.sync().refused() == 0) fail(name + ": no frame of the unapplied slot 1 refused");
-  std::printf("%s: %d frames in slot 0, %d in slot 1, %llu refused, %llu locks\n", name.c_str(), counted[0],
-              counted[1], static_cast<unsigned long long>(model.sync().refused()),
-              static_cast<unsigned long long>(model.sync().locks()));
+  std::printf("%s: %d frames in slot 0, %d in slot 1, %llu refused, %llu locks, %d switches at a predicted marker\n",
+              name.c_str(), counted[0], counted[1], static_cast<unsigned long long>(model.sync().refused()),
+              static_cast<unsigned long long>(model.sync().locks()), predicted_switches);
 }
 
 }  // namespace
@@ -556,6 +572,7 @@ int main(int argc, char** argv) {
     check_slots(build_config(build), false, 1, true, true);
     check_slots(build_config(build), true, 2, true, true);
     check_slots(build_config(build), true, 1, false, false);
+    check_slots(build_config(build), false, 1, false, true, true);
   }
   std::printf("%s model-check: %d failures\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;
