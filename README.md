@@ -242,6 +242,12 @@ layouts still missing, with their best figures (see the sign-off chapter):
   `harness-perf-slots-own-large` and `harness-perf-slots-own-small` fail
   in their first phase, where slot 0 is sent alone while slot 1 is valid,
   because the synchronizer does not lock on the shorter slot's stream.
+  The long run `harness-long-large-slotfill` (and its small twin), which
+  mixes the same two slots, fails the same way.
+- `harness-long-small-slotreload` drops frames, which the case forbids.
+  At two iterations and line rate the single engine of the small build
+  cannot keep up with frames of N = 1,784 and 4,460, so the drops are
+  expected and the case needs the large build. The large build passes it.
 - `ftd_out.v` and `ftd_csr.v` are 623 and 616 lines long, of which 546 and
   550 are logic.
 - Only the four perf runs with a limit have been repeated over long runs
