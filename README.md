@@ -125,7 +125,7 @@ after `make harness-large`.
 | Throughput, large-r4, V = 80 | 2.15 cycles per bit or less | 2.113 (75,385 cycles per engine frame against a budget of 75,446, no hold, 24 starve cycles per frame) | `make perf` (`harness-perf-large-r4`) |
 | Throughput, small-r4, V = 80 | 8.5 cycles per bit or less | 8.454 (75,409 cycles per frame against a budget of 75,494) | `make perf` (`harness-perf-small-r4`) |
 | Throughput over at least 8 rounds of the engines after the first, V = 80 | 4.3 (large), 17.0 (small), 2.15 (large-r4) and 8.5 (small-r4) cycles per bit or less | 4.221 over 13 rounds (large), 16.888 over 38 (small), 2.113 over 17 (large-r4), 8.454 over 42 (small-r4), each equal to its short run, with every round at the mean | `make harness-perf-long` |
-| Slot switching with one shared table (N = 4,460 at rates 1/3 and 1/2, 8 fixed iterations) | within 1 % of each slot alone | large 4.3331 against 4.3321 (+0.023 %), small 17.3320 against 17.3320 (+0.000 %) | `harness-perf-slots-shared-large`, `harness-perf-slots-shared-small` |
+| Slot switching with one shared table (N = 4,460 at rates 1/3 and 1/2, 8 fixed iterations) | within 1 % of each slot alone | large 4.3331 against 4.3321 (+0.023 %), small 17.3320 against 17.3320 (+0.000 %), large-r4 2.1719 against 2.1739 (-0.092 %), small-r4 8.6982 against 8.6982 (+0.000 %) | `harness-perf-slots-shared-large`, `-small`, `-large-r4` and `-small-r4` (`make harness-perf`) |
 | Throughput at N = 8,920 with a random and with the stride table | reported | random 2.116 (large-r4) and 8.468 (small-r4), stride 3.132 and 12.533, with the stall counts in the verification chapter | `make harness-perf-table` |
 | Cells, area and slow-corner slack at 3.0 ns before placement, large-r4 | reported, slack 0 or more | 1,000,095 cells, 235,867 um2 (siso 601,809, llr 196,526, sync 46,520 cells), worst slack +290 ps (into `ftd_sync`, `ftd_siso` +718 ps, `ftd_llr` +1,640 ps), on the RTL of 51021e1 | `make synth-large-r4` |
 | Cells, area and slow-corner slack at 3.0 ns before placement, small-r4 | reported, slack 0 or more | 284,334 cells, 85,804 um2 (siso 121,022, llr 41,758, sync 33,187 cells), worst slack +521 ps (into `ftd_in`, `ftd_siso` +926 ps), on the RTL of 06fa018 before the radix-4 copies were merged | `make synth-small-r4` |
