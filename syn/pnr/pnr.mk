@@ -45,13 +45,15 @@ PNR_UTILIZATION_ftd_engine_channel_reduced := 25
 PNR_UTILIZATION_ftd_sync_boundary := 8
 PNR_UTILIZATION_ftd_siso_join_alpha := 15
 
-# Smaller hold margin for ftd_sync_boundary
+# Hold repair of ftd_sync_boundary in two steps
 # Almost every one of its 1,900 flops takes its D input straight from a port,
-# and hold repair at the 10 ps margin needed more buffers than the resizer
-# may add to a block of this size (1,537 added, worst slack +4.7 ps). The
-# margin is 4 ps for this block, and the uncertainty of the constraints
-# still holds in full.
-PNR_FLOW_ftd_sync_boundary := HOLD_SLACK_MARGIN=4
+# and hold repair after clock tree synthesis at the 10 ps margin needed more
+# buffers than the resizer adds in one pass to a block of this size (1,537
+# added, worst slack +4.7 ps). With a 4 ps margin in both repairs, the
+# detailed route took 4.8 ps and left -0.8 ps at BC. The flow is therefore
+# run to the clock tree with a 4 ps margin and continued from there with
+# the usual 10 ps, so the repair after global routing adds the rest.
+PNR_CTS_FLOW_ftd_sync_boundary := HOLD_SLACK_MARGIN=4
 PNR_UTILIZATION_ftd_pi_xram := 35
 PNR_UTILIZATION_ftd_pi_xbank := 35
 
@@ -119,6 +121,12 @@ $(addprefix pnr-,$(PNR_ALL_BLOCKS)): pnr-%:
 	@if [ -z "$$FLOW_HOME" ]; then echo "ERROR: FLOW_HOME must point at the OpenROAD flow"; exit 1; fi
 	@mkdir -p $(BUILD)/pnr/$*
 	@echo "pnr $*: OpenROAD flow, log in $(BUILD)/pnr/$*/flow.log"
+	$(if $(PNR_CTS_FLOW_$*),$(MAKE) -C $$FLOW_HOME DESIGN_CONFIG=$(PNR_CONFIG) BLOCK=$* \
+	  WORK_HOME=$(abspath $(BUILD))/pnr/$* \
+	  $(if $(PNR_UTILIZATION_$*),CORE_UTILIZATION=$(PNR_UTILIZATION_$*)) \
+	  $(if $(PNR_HALO_$*),'MACRO_PLACE_HALO=$(PNR_HALO_$*)') \
+	  $(PNR_CTS_FLOW_$*) cts \
+	  > $(BUILD)/pnr/$*/flow_cts.log 2>&1 || { tail -30 $(BUILD)/pnr/$*/flow_cts.log; exit 1; })
 	$(MAKE) -C $$FLOW_HOME DESIGN_CONFIG=$(PNR_CONFIG) BLOCK=$* \
 	  WORK_HOME=$(abspath $(BUILD))/pnr/$* \
 	  $(if $(PNR_UTILIZATION_$*),CORE_UTILIZATION=$(PNR_UTILIZATION_$*)) \
