@@ -55,6 +55,12 @@ PNR_UTILIZATION_ftd_siso_join_alpha := 15
 # the usual 10 ps, so the repair after global routing adds the rest.
 PNR_CTS_FLOW_ftd_sync_boundary := HOLD_SLACK_MARGIN=4
 PNR_UTILIZATION_ftd_pi_xram := 35
+
+# Macro blocks of ftd_llr laid out alone
+# The decision banks and the reorder buffer are mostly macro, and at the
+# default density their die is smaller than the macros.
+PNR_UTILIZATION_ftd_llr_dec := 20
+PNR_UTILIZATION_ftd_llr_reorder_radix4 := 15
 PNR_UTILIZATION_ftd_pi_xbank := 35
 
 # Sparser floorplan for ftd_sync
