@@ -68,9 +68,15 @@ have +1,692 ps.
 Unit layouts
 ------------
 
-``make pnr`` lays out every unit listed in ``PNR_BLOCKS`` and then prints the
-sign-off table. ``make pnr-UNIT`` (for example ``make pnr-ftd_bm``) lays out
-one, and ``make pnr-report`` prints the table of the layouts that exist.
+``make pnr`` lays out every block listed in ``PNR_BLOCKS`` and then prints the
+sign-off table. These are the blocks of the shipped builds, and together
+they hold every cell of both. ``make pnr-radix4`` does the same for the
+blocks of the radix-4 configurations (``PNR_RADIX4_BLOCKS``). ``make
+pnr-UNIT`` (for example ``make pnr-ftd_bm``) lays out one, and ``make
+pnr-report`` prints the table of the layouts that exist. The whole units
+that did not fit this machine (``PNR_WHOLE_BLOCKS``: ``ftd_ring``,
+``ftd_sync``, ``ftd_siso``, ``ftd_engine_channel``, ``ftd_sync_corr`` and
+``ftd_llr_radix4``) keep their targets but are not part of the sign-off.
 Each unit is elaborated alone from ``rtl/`` with its large-build parameters,
 synthesized by the flow with ``-D FTD_ASAP7_MACROS`` so that the RAM wrappers
 select the fake macros, and placed and routed in its own folder
@@ -89,18 +95,25 @@ Clock uncertainty           50 ps for setup, 20 ps for hold
 Synthesis and repair        WC (slow) corner
 Sign-off corners            WC and BC, extracted parasitics
 Core utilization            50 % (40 % for ``ftd_in`` and ``ftd_sync``,
-                            25 % for ``ftd_pi``, 35 % for ``ftd_ring``,
-                            ``ftd_siso``, ``ftd_siso_seed``,
-                            ``ftd_siso_inbuf``, ``ftd_siso_alpha``,
-                            ``ftd_engine_channel``, ``ftd_pi_xram`` and
-                            ``ftd_pi_xbank``)
+                            25 % for ``ftd_pi`` and
+                            ``ftd_engine_channel_reduced``, 35 % for
+                            ``ftd_ring``, ``ftd_siso``, ``ftd_siso_seed``,
+                            ``ftd_siso_inbuf``, ``ftd_engine_channel``,
+                            ``ftd_pi_xram`` and ``ftd_pi_xbank``, 20 % for
+                            ``ftd_llr_dec``, and 8 %, 15 % and 15 % for
+                            ``ftd_sync_boundary``,
+                            ``ftd_siso_join_alpha`` and
+                            ``ftd_llr_reorder_radix4``, whose dies are set
+                            by their pins or macros)
 Macro halo                  2 um (4 um in x for ``ftd_ring``, ``ftd_pi``,
                             ``ftd_engine_channel`` and ``ftd_pi_xram``)
 Timing repair               flow defaults, with a 10 ps hold margin (35 ps
                             for ``ftd_llr``, and a 50 ps setup margin and
                             the last pass for ``ftd_sync``,
                             ``ftd_sync_corr``, ``ftd_sync_corr_reduced``
-                            and ``ftd_sync_decide``)
+                            and ``ftd_sync_decide``). ``ftd_sync_boundary``
+                            is run to the clock tree with a 4 ps hold
+                            margin and on from there with 10 ps
 ==========================  ================================================
 
 The port delays are taken from the clock pin of one flop of the unit rather
@@ -154,24 +167,28 @@ The units larger than about 40,000 cells (``ftd_sync``, ``ftd_llr`` and
 - the input buffer ``ftd_siso_inbuf``, the seed store ``ftd_siso_seed`` and
   the scheduler ``ftd_siso_sched``,
 - the termination unit ``ftd_siso_term``,
-- the alpha buffer ``ftd_siso_alpha``, a wrapper in ``syn/pnr`` that holds
-  the same RAM wrapper instance as ``ftd_siso``,
-- ``ftd_siso_join``, which holds the rest of the core's own level: the input
+- ``ftd_siso_join_alpha``, a wrapper in ``syn/pnr`` that holds
+  ``ftd_siso_join`` and the alpha buffer (``ftd_siso_alpha``, the same RAM
+  wrapper instance as in ``ftd_siso``), connected as ``ftd_siso`` connects
+  them. ``ftd_siso_join`` holds the rest of the core's own level: the input
   FIFO and entry packing, the label and start-vector selects between the
-  units, the alpha bypass and read select, and the output registers.
+  units, the alpha bypass and read select, and the output registers. The
+  alpha buffer takes its write data from the join's flops. Laid out alone,
+  its 192 data pins needed more hold buffers than the resizer adds to so
+  small a block, so the two are laid out together.
 
-``ftd_siso`` itself holds only these instances and their wiring. It is
-still laid out whole and flat as well, so that the paths between its blocks
-are timed once. The blocks are laid out at ``RADIX`` = 2. At radix-4 the
-recursion units are laid out with their capture flops (see below), and
-``ftd_siso_join`` takes their combinational outputs, so its radix-4 form
-is covered only by the flat layout.
+``ftd_siso`` itself holds only these instances and their wiring. The
+blocks are laid out at ``RADIX`` = 2. At radix-4 the recursion units are
+laid out with their capture flops (see below), and ``ftd_siso_join`` takes
+their combinational outputs, so its radix-4 form is in no layout.
 
 The engine level is too large for one layout, and it is split in the same
 way. At radix-2 its own level holds the sequencer, ``ftd_bm``, ``ftd_siso``,
 ``ftd_llr``, the channel RAM, the extrinsic RAM and the step join. The
-channel RAM is laid out as ``ftd_engine_channel``, a wrapper in
-``syn/pnr`` that holds the same RAM wrapper instance as the engine, and the
+channel RAM is laid out as ``ftd_engine_channel_reduced``, a wrapper in
+``syn/pnr`` that holds the same RAM wrapper instance as the engine at 2,560
+of its 6,690 words (15 of its 42 ``fakeregfile_128x64``, in the same three
+columns), and the
 extrinsic RAM as ``ftd_pi_xram``. The step join (address pairing, a-priori
 read, the abandoned-frame flag and the join FIFO) is the module
 ``ftd_engine_join``, laid out on its own. At radix-4 the banked extrinsic
@@ -179,7 +196,7 @@ access ``ftd_pi_xbank`` takes the place of the join and the two RAMs, and
 it is laid out as a block of its own. What remains in ``ftd_engine`` is
 wiring and constant ties.
 
-``ftd_sync`` is laid out whole and as its sub-units (see below). Because
+``ftd_sync`` is signed off unit by unit (see below). Because
 the correlator ``ftd_sync_corr`` alone is past 40,000 cells, it is also laid
 out at a reduced size as ``ftd_sync_corr_reduced``, a wrapper in ``syn/pnr``
 that sets the largest marker to 128 symbols instead of the specification's
@@ -294,7 +311,13 @@ the netlist of every other wrapper instance byte for byte as it was, and
 several units have gained the ``RADIX`` parameter. At ``RADIX = 2`` their
 logic was proved unchanged by Yosys equivalence (``equiv_induct``) for
 ``ftd_bm``, ``ftd_llr``, ``ftd_ring``, ``ftd_pi`` (its stream),
-``ftd_siso_sched`` and ``ftd_siso_inbuf``. ``ftd_siso_sched`` has also
+``ftd_siso_sched`` and ``ftd_siso_inbuf``. The RAM wrapper has since been
+rewritten with one macro tiling whose rows register the write or pass it
+through, and for each of the 17 parameter sets that the four configurations
+and the layout wrappers elaborate its netlist was proved unchanged by Yosys
+equivalence, as were ``ftd_siso`` at ``RADIX`` = 2 and ``ftd_engine`` after
+their own levels moved into ``ftd_siso_join`` and ``ftd_engine_join``.
+``ftd_siso_sched`` has also
 gained unused ports. In ``ftd_csr`` the change is one bit of the ``BUILD``
 constant, which is 0 at radix-2. ``ftd_ctl_seq`` was not proved, but its
 radix-2 outputs in ``test-engine`` are the same cycle for cycle and its cell
@@ -320,7 +343,16 @@ Unit                               Cells  Die area  Cell area  Macros  WC setup 
 ``ftd_sync_prep``                  2,995       780        360       0    +1,303    +26.6    +1,695     +8.5  pass    51021e1
 ``ftd_sync_frame``                 4,981     1,289        612       0    +1,011    +18.7    +1,557     +7.8  pass    51021e1
 ``ftd_sync_decide``               11,180     2,775      1,320       0       +65    +19.3    +1,092    +13.2  pass    51021e1
+``ftd_siso_term``                  7,113     1,742        828       0      +614    +15.1    +1,362    +11.3  pass    9973596
+``ftd_siso_join_alpha``            8,893    10,348      1,731       3      +476    +40.7      +802     +5.2  pass    7de62cf
+``ftd_engine_join``                1,144       421        156       0      +870    +21.4    +1,012     +9.4  pass    4d10401
+``ftd_pi_xram``                    1,001     8,104      2,691       9    +1,493    +60.3    +1,663    +22.6  pass    33f5168
+``ftd_engine_channel_reduced``     1,867    18,424      4,528      15      +591    +89.2    +1,316    +22.2  pass    aa5eb9b
+@@SYNC_ROWS@@
 ``ftd_siso_unit_radix4_capture``  52,163    12,853      6,179       0      +7.1    +65.9    +1,083     +5.5  pass    51021e1
+``ftd_llr_check_radix4``           2,266       608        251       0    +1,173    +29.4    +1,631     +9.0  pass    33f5168
+``ftd_llr_ext``                    1,245       438        167       0    +1,534    +39.1    +1,807    +10.1  pass    33f5168
+``ftd_llr_reorder_radix4``           297     1,104        137       1    +1,691    +36.8    +1,765    +10.0  pass    8699986
 ================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 
 Every layout in the table has every net routed and no violation left by the
@@ -329,7 +361,10 @@ uncertainty on most units, which shows that hold repair works at the fast
 corner. The macros are six ``fakeregfile_64x64`` in ``ftd_siso_inbuf``,
 three ``fakeregfile_128x64`` in ``ftd_siso_seed``, 18
 ``fakeregfile_128x64`` in ``ftd_pi``, and four ``fakeregfile_128x64`` and
-one ``fakeregfile_32x46`` in ``ftd_llr``. The ``ftd_llr`` layout was made on
+one ``fakeregfile_32x46`` in ``ftd_llr``, nine ``fakeregfile_128x64`` in
+``ftd_pi_xram``, 15 in ``ftd_engine_channel_reduced``, three
+``fakeregfile_64x64`` in ``ftd_siso_join_alpha`` and one
+``fakeregfile_32x46`` in ``ftd_llr_reorder_radix4``. The ``ftd_llr`` layout was made on
 the RTL before its radix-4 check stage was merged into ``ftd_llr_check``,
 and its radix-2 logic is proved the same as the present one. The ``ftd_siso_unit`` row is the
 forward unit, and ``ftd_siso_unit_backward`` the acquisition and backward
@@ -339,11 +374,13 @@ large build at a third of its depth (36,864 symbols, set by the ring's
 ``fakeregfile_128x64`` in nine rows of the same three columns as the full
 ring.
 
-Unfinished layouts
-~~~~~~~~~~~~~~~~~~
+Full-size layouts
+~~~~~~~~~~~~~~~~~
 
-The other blocks of ``PNR_BLOCKS`` have no passing layout under the present
-constraints. Figures before detailed routing are taken at the slow corner
+The units of ``PNR_WHOLE_BLOCKS`` have no passing layout at full size, and
+the sign-off takes them at reduced size or unit by unit instead, as the
+requirements allow for a block past 40,000 cells. Their attempts are kept
+here. Figures before detailed routing are taken at the slow corner
 on estimated parasitics. Detailed routing of the larger units needs 8 to
 over 13 GB, so on this 23 GB machine only two of them fit at once, and one
 layout (``ftd_llr``, first run of this round) was ended by the kernel for
@@ -424,16 +461,20 @@ of its own because the engine level is too large for one layout. Its first
 layout was -1,058 ps short of setup after clock tree synthesis, repair after
 global routing reached +14.5 ps (5,536 cells), and it was stopped in the
 first pass of detailed routing, at 8.6 GB, to give ``ftd_ring`` memory. It
-has not been run again.
+is signed off at 2,560 of its 6,690 words instead
+(``ftd_engine_channel_reduced``), which needed a core utilization of 25 %,
+because the macro placer found no tiling of its 15 macros at 35 %.
 
-``ftd_siso`` is laid out whole and flat, macros included, so that its glue
-(branch metrics, alpha buffer, termination) is timed. Its first layout had
+``ftd_siso`` was laid out whole and flat, macros included, so that its glue
+(branch metrics, alpha buffer, termination) was timed. Its first layout had
 78,657 cells and +487 ps of setup after clock tree synthesis (807 hold
 buffers), and it was stopped in global routing because its detailed route
 (about 18 GB for 60,000 cells) could not share the machine with the other
 layouts. The earlier attempt with its sub-units as hard blocks did not
 land: their abstracts block M7 above their M6 supply pins, and the block
-inputs needed 230 to 270 ps of hold repair. It has not been run again.
+inputs needed 230 to 270 ps of hold repair. It is signed off unit by unit
+instead, with its own level in ``ftd_siso_term`` and
+``ftd_siso_join_alpha``.
 
 Radix-4 layouts
 ~~~~~~~~~~~~~~~
@@ -469,17 +510,33 @@ and the second was resumed from the global route.
 2,081 hold buffers from clock tree synthesis. It had +621 ps of setup
 after clock tree synthesis and +584 ps after global routing. Its detailed
 route grew past 16 GB in its first pass (9,676 violations at its end), and
-the layout was stopped for memory. It has not been run again.
+the layout was stopped for memory. Because it is past 40,000 cells, it is
+laid out unit by unit instead, as the blocks ``ftd_llr_lambda``,
+``ftd_llr_ext`` and ``ftd_llr_dec`` (the same modules and parameters at both
+radices, instanced twice for the lambda and extrinsic stages at radix-4),
+``ftd_llr_reorder_radix4`` (``STEPS`` = 2) and ``ftd_llr_check_radix4``
+(``RADIX`` = 4). The own level of ``ftd_llr`` (the merge of the two
+minimum magnitudes and the done flag, a few dozen flops) is in no block.
+``ftd_llr_ext``, ``ftd_llr_reorder_radix4`` and ``ftd_llr_check_radix4``
+pass. The detailed routes of ``ftd_llr_lambda`` (at 6.6 GB) and
+``ftd_llr_dec`` were stopped to keep memory for the release blocks, and
+they have not been run again.
 
 ``ftd_pi_radix4`` (RTL 51021e1) has 16,191 cells after synthesis, 18
 ``fakeregfile_128x64`` and 331 hold buffers from clock tree synthesis. It
 had +838 ps of setup after clock tree synthesis and +875 ps after global
 routing. Its detailed route was stopped for memory, beside the radix-4
-recursion unit, before its first pass ended, and it has not been run
-again.
+recursion unit, before its first pass ended. Two later runs (RTL aa5eb9b,
+the same +875 ps after global routing) were ended by the kernel for lack
+of memory in their first detailed-route pass, at 10.7 and 11.5 GB beside
+the other layouts of the round, at 60 % and 80 % of the pass with 2,195
+and 3,288 violations. It needs the machine nearly alone.
 
-``ftd_siso_unit_radix4_backward`` has not been run. It differs from the
+``ftd_siso_unit_radix4_backward`` has not been run, because its detailed
+route needs about 15 GB as the forward block's did. It differs from the
 forward block in the butterfly wiring only, as the radix-2 pair does.
+``ftd_pi_xbank``, the banked extrinsic access that takes the place of the
+engine's join and extrinsic RAM at radix-4, has not been laid out either.
 
 Gate level
 ----------
