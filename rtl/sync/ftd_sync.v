@@ -157,6 +157,7 @@ module ftd_sync #(
   wire best_neg;
   wire [FTD_TIME_W-1:0] best_time;
   wire best_slot;
+  wire best_moved;
   wire best_sampled;
   wire [FTD_MAG_W-1:0] peak_mag;
   wire peak_neg;
@@ -282,6 +283,8 @@ module ftd_sync #(
       .ftd_csr_miss_limit(miss_limit),
       .ftd_csr_acq_thresh(acq_thresh),
       .ftd_sync_acq_len(acq_len),
+      .ftd_sync_frame_len(frame_len),
+      .ftd_sync_slot_valid(slot_valid),
       .ftd_sync_restart_valid(restart_valid),
       .ftd_sync_lane_valid(lane_valid),
       .ftd_sync_lane_offset(lane_offset),
@@ -311,6 +314,7 @@ module ftd_sync #(
       .ftd_sync_best_time(best_time),
       .ftd_sync_best_slot(best_slot),
       .ftd_sync_best_sampled(best_sampled),
+      .ftd_sync_best_moved(best_moved),
       .ftd_sync_peak_mag(peak_mag),
       .ftd_sync_peak_neg(peak_neg),
       .ftd_sync_peak_energy(peak_energy),
@@ -349,6 +353,7 @@ module ftd_sync #(
       .ftd_sync_best_time(best_time),
       .ftd_sync_best_slot(best_slot),
       .ftd_sync_best_sampled(best_sampled),
+      .ftd_sync_best_moved(best_moved),
       .ftd_sync_peak_mag(peak_mag),
       .ftd_sync_peak_neg(peak_neg),
       .ftd_sync_peak_energy(peak_energy),

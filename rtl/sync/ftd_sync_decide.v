@@ -10,6 +10,8 @@ module ftd_sync_decide #(
     ftd_csr_miss_limit,
     ftd_csr_acq_thresh,
     ftd_sync_acq_len,
+    ftd_sync_frame_len,
+    ftd_sync_slot_valid,
     ftd_sync_restart_valid,
     ftd_sync_lane_valid,
     ftd_sync_lane_offset,
@@ -39,6 +41,7 @@ module ftd_sync_decide #(
     ftd_sync_best_time,
     ftd_sync_best_slot,
     ftd_sync_best_sampled,
+    ftd_sync_best_moved,
     ftd_sync_peak_mag,
     ftd_sync_peak_neg,
     ftd_sync_peak_energy,
@@ -55,10 +58,15 @@ module ftd_sync_decide #(
   localparam [FTD_MODE_W-1:0] MODE_TRACK = FTD_MODE_TRACK[FTD_MODE_W-1:0];
   localparam [FTD_WREL_W-1:0] WREL_CENTER = FTD_TRACK_HALF[FTD_WREL_W-1:0];
   localparam [FTD_WREL_W-1:0] WREL_END = FTD_WIN_SPAN[FTD_WREL_W-1:0];
-  localparam [FTD_REL_W-1:0] EARLY_MAX = FTD_EARLY_MAX[FTD_REL_W-1:0];
   localparam [FTD_SYMIDX_W-1:0] ONE = 1;
   localparam [FTD_SYMIDX_W-1:0] LANE_SPAN = LANES - 1;
   localparam [FTD_SYMIDX_W-1:0] SAMPLE_AHEAD = FTD_SLOT_SAMPLE_AHEAD;
+  localparam integer CODE_SLOTS = FTD_CODE_SLOTS;
+  localparam integer LEFT_W = FTD_CW_W + FTD_INTERVAL_W;
+  localparam integer EARLY_BEFORE_INT = FTD_EARLY_MAX + 1;
+  localparam integer EARLY_AFTER_INT = FTD_TRACK_HALF - 3;
+  localparam [LEFT_W-1:0] EARLY_BEFORE = EARLY_BEFORE_INT[LEFT_W-1:0];
+  localparam [LEFT_W-1:0] EARLY_AFTER = EARLY_AFTER_INT[LEFT_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -67,6 +75,8 @@ module ftd_sync_decide #(
   input wire [FTD_MISS_W-1:0] ftd_csr_miss_limit;
   input wire [FTD_ACC_W-1:0] ftd_csr_acq_thresh;
   input wire [FTD_CW_W-1:0] ftd_sync_acq_len;
+  input wire [CODE_SLOTS*FTD_CW_W-1:0] ftd_sync_frame_len;
+  input wire [CODE_SLOTS-1:0] ftd_sync_slot_valid;
   input wire ftd_sync_restart_valid;
   input wire [1:0] ftd_sync_lane_valid;
   input wire [FTD_SYMIDX_W-1:0] ftd_sync_lane_offset;
@@ -96,6 +106,7 @@ module ftd_sync_decide #(
   output reg [FTD_TIME_W-1:0] ftd_sync_best_time;
   output reg ftd_sync_best_slot;
   output reg ftd_sync_best_sampled;
+  output reg ftd_sync_best_moved;
   output reg [FTD_MAG_W-1:0] ftd_sync_peak_mag;
   output reg ftd_sync_peak_neg;
   output reg [FTD_ENERGY_W-1:0] ftd_sync_peak_energy;
@@ -127,6 +138,13 @@ module ftd_sync_decide #(
   reg [FTD_INTERVAL_W-1:0] last_interval;
   wire unused_conf_bit;
   reg [FTD_REL_W-1:0] last_rel;
+  reg [LEFT_W-1:0] attempt_span;
+  reg [FTD_CW_W-1:0] shortest_len;
+  reg [LEFT_W-1:0] early_least;
+  reg [LEFT_W-1:0] early_most;
+  reg [LEFT_W-1:0] acq_left;
+  reg [FTD_REL_W-1:0] best_rel;
+  wire [FTD_CW_W-1:0] slot_frame_len[0:CODE_SLOTS-1];
   wire [FTD_MISS_W:0] miss_after;
   wire miss_at_limit;
 
@@ -137,24 +155,32 @@ module ftd_sync_decide #(
   reg [1:0] lane_acq;
   reg [1:0] lane_fresh;
   reg [1:0] lane_insert;
-  reg [1:0] lane_confirm;
   reg [1:0] lane_last;
   reg [1:0] lane_end;
   reg [1:0] lane_decide;
   reg [2*FTD_REL_W-1:0] lane_rel;
+  reg [LEFT_W-1:0] left_walk;
+  reg [1:0] lane_early;
 
   // Candidate list
-  wire [1:0] list_hit;
   wire [2*FTD_ACC_MAG_W-1:0] list_sum_mag;
   wire [1:0] list_sum_neg;
+  wire [1:0] list_done;
+  wire [2*FTD_REL_W-1:0] list_done_rel;
+  wire [1:0] list_best_move;
   wire list_clear;
 
-  // Best of the last interval
+  // Best complete candidate
   reg [1:0] final_value;
   reg [FTD_ACC_MAG_W-1:0] value_mag[0:1];
   reg [1:0] value_neg;
   reg [1:0] value_ge;
   reg [1:0] value_early;
+  reg [FTD_REL_W-1:0] value_rel[0:1];
+  reg move_low;
+  reg move_high;
+  reg move_early;
+  reg [FTD_SYMIDX_W-1:0] move_offset;
   reg base_valid_low;
   reg base_valid_high;
   reg take_best_low;
@@ -208,6 +234,8 @@ module ftd_sync_decide #(
   assign lane_wrel[0] = ftd_sync_lane_wrel[FTD_WREL_W-1:0];
   assign lane_wrel[1] = ftd_sync_lane_wrel[2*FTD_WREL_W-1:FTD_WREL_W];
   assign conf_less_one = ftd_csr_conf_count - 1'b1;
+  assign slot_frame_len[0] = ftd_sync_frame_len[FTD_CW_W-1:0];
+  assign slot_frame_len[1] = ftd_sync_frame_len[2*FTD_CW_W-1:FTD_CW_W];
   assign unused_conf_bit = conf_less_one[FTD_CONF_W-1];
   assign miss_after = {1'b0, miss_count} + 1'b1;
   assign miss_at_limit = miss_after >= {1'b0, ftd_csr_miss_limit};
@@ -219,6 +247,29 @@ module ftd_sync_decide #(
     last_rel <= ftd_sync_acq_len - 1'b1;
   end
 
+  // Hold the attempt length and the early window band of the shortest B
+  // A completion or move is early when the offsets left in the attempt lie
+  // in this band, so that the next marker's window opens before the attempt
+  // ends and closes after it. With one B the band is the first EARLY_MAX
+  // offsets of the last interval.
+  always @(posedge clk) begin
+    case (conf_less_one[FTD_INTERVAL_W-1:0])
+      2'd0: attempt_span <= {2'b00, ftd_sync_acq_len} - 1'b1;
+      2'd1: attempt_span <= {1'b0, ftd_sync_acq_len, 1'b0} - 1'b1;
+      2'd2: attempt_span <= {1'b0, ftd_sync_acq_len, 1'b0} + {2'b00, ftd_sync_acq_len} - 1'b1;
+      default: attempt_span <= {ftd_sync_acq_len, 2'b00} - 1'b1;
+    endcase
+    if (ftd_sync_slot_valid == 2'b11 && slot_frame_len[1] < slot_frame_len[0]) begin
+      shortest_len <= slot_frame_len[1];
+    end else if (ftd_sync_slot_valid == 2'b11) begin
+      shortest_len <= slot_frame_len[0];
+    end else begin
+      shortest_len <= ftd_sync_acq_len;
+    end
+    early_least <= {2'b00, shortest_len} - EARLY_BEFORE;
+    early_most  <= {2'b00, shortest_len} + EARLY_AFTER;
+  end
+
   // Place each lane in the attempt. After a lane ends an attempt or decides
   // a marker, the next lane is taken as the start of a new attempt, and that
   // guess is dropped below if the lane turned out to lock or locate.
@@ -227,10 +278,11 @@ module ftd_sync_decide #(
     mode_walk = ftd_sync_mode;
     rel_walk = acq_rel;
     interval_walk = acq_interval;
+    left_walk = acq_left;
+    lane_early = 2'b00;
     lane_acq = 2'b00;
     lane_fresh = 2'b00;
     lane_insert = 2'b00;
-    lane_confirm = 2'b00;
     lane_last = 2'b00;
     lane_end = 2'b00;
     lane_decide = 2'b00;
@@ -241,15 +293,17 @@ module ftd_sync_decide #(
           mode_walk = MODE_ACQ;
           rel_walk = {FTD_REL_W{1'b0}};
           interval_walk = {FTD_INTERVAL_W{1'b0}};
+          left_walk = attempt_span;
           lane_fresh[lane] = 1'b1;
         end
         if (mode_walk == MODE_ACQ) begin
           lane_acq[lane] = 1'b1;
           lane_rel[lane*FTD_REL_W+:FTD_REL_W] = rel_walk;
           lane_insert[lane] = interval_walk == {FTD_INTERVAL_W{1'b0}};
-          lane_confirm[lane] = interval_walk != {FTD_INTERVAL_W{1'b0}};
           lane_last[lane] = interval_walk == last_interval;
           lane_end[lane] = lane_last[lane] && rel_walk == last_rel;
+          lane_early[lane] = left_walk >= early_least && left_walk <= early_most;
+          left_walk = left_walk - 1'b1;
           if (rel_walk == last_rel) begin
             rel_walk = {FTD_REL_W{1'b0}};
             interval_walk = interval_walk + 1'b1;
@@ -258,6 +312,7 @@ module ftd_sync_decide #(
           end
           if (lane_end[lane]) begin
             interval_walk = {FTD_INTERVAL_W{1'b0}};
+            left_walk = attempt_span;
             if (lane == 0) lane_fresh[1] = 1'b1;
           end
         end else if (mode_walk == MODE_TRACK && ftd_sync_lane_window[lane] &&
@@ -266,6 +321,7 @@ module ftd_sync_decide #(
           mode_walk = MODE_ACQ;
           rel_walk = {FTD_REL_W{1'b0}};
           interval_walk = {FTD_INTERVAL_W{1'b0}};
+          left_walk = attempt_span;
           if (lane == 0) lane_fresh[1] = 1'b1;
         end
       end
@@ -280,48 +336,72 @@ module ftd_sync_decide #(
       .rst_n(rst_n),
       .ftd_sync_list_clear(list_clear),
       .ftd_sync_list_insert(lane_acq & lane_insert),
-      .ftd_sync_list_confirm(lane_acq & lane_confirm),
+      .ftd_sync_list_confirm(lane_acq),
       .ftd_sync_list_fresh(lane_fresh),
       .ftd_sync_list_rel(lane_rel),
       .ftd_sync_list_corr(ftd_sync_lane_corr),
       .ftd_sync_list_mag(ftd_sync_lane_mag),
-      .ftd_sync_list_hit(list_hit),
+      .ftd_sync_list_offset(ftd_sync_lane_offset[LEFT_W-1:0]),
+      .ftd_sync_list_sample_valid(ftd_sync_lane_valid[1]),
+      .ftd_sync_list_slot(ftd_sync_lane_slot),
+      .ftd_sync_list_frame_len(ftd_sync_frame_len),
+      .ftd_sync_list_slot_valid(ftd_sync_slot_valid),
+      .ftd_sync_list_conf_last(conf_less_one[FTD_INTERVAL_W-1:0]),
+      .ftd_sync_list_best_valid(best_valid),
+      .ftd_sync_list_best_rel(best_rel),
+      .ftd_sync_list_done(list_done),
+      .ftd_sync_list_done_rel(list_done_rel),
+      .ftd_sync_list_best_move(list_best_move),
       .ftd_sync_list_sum_mag(list_sum_mag),
       .ftd_sync_list_sum_neg(list_sum_neg)
   );
 
-  // Keep the strongest value of the last interval. A later value must be
-  // strictly stronger, since it has the larger original offset. The best of
-  // the first EARLY_MAX offsets also arms its tracking window, because that
-  // window opens before the attempt ends and no correlation is kept.
+  // Keep the strongest complete candidate. An early one also arms its next
+  // marker's tracking window, because that window opens before the attempt
+  // ends and no correlation is kept.
   always @(*) begin : b_best
     integer lane;
     for (lane = 0; lane < 2; lane = lane + 1) begin
-      final_value[lane] = lane_acq[lane] && lane_last[lane] &&
-          (lane_insert[lane] || list_hit[lane]);
-      if (lane_insert[lane]) begin
+      final_value[lane] = lane_acq[lane] &&
+          ((lane_last[lane] && lane_insert[lane]) || list_done[lane]);
+      if (lane_last[lane] && lane_insert[lane]) begin
         value_mag[lane] = {{(FTD_ACC_MAG_W - FTD_MAG_W) {1'b0}}, lane_mag[lane]};
         value_neg[lane] = lane_corr[lane][FTD_CORR_VAL_W-1];
+        value_rel[lane] = lane_rel[lane*FTD_REL_W+:FTD_REL_W];
       end else begin
         value_mag[lane] = list_sum_mag[lane*FTD_ACC_MAG_W+:FTD_ACC_MAG_W];
         value_neg[lane] = list_sum_neg[lane];
+        value_rel[lane] = list_done_rel[lane*FTD_REL_W+:FTD_REL_W];
       end
       value_ge[lane] = {1'b0, value_mag[lane]} >= ftd_csr_acq_thresh;
-      value_early[lane] = lane_rel[lane*FTD_REL_W+:FTD_REL_W] <= EARLY_MAX;
+      value_early[lane] = lane_early[lane];
     end
 
+    // Chains complete out of offset order, so an equal value wins only with
+    // the smaller original offset
     base_valid_low = best_valid && !lane_fresh[0];
-    take_best_low = final_value[0] && (!base_valid_low || value_mag[0] > ftd_sync_best_mag);
+    take_best_low = final_value[0] && (!base_valid_low || value_mag[0] > ftd_sync_best_mag ||
+        (value_mag[0] == ftd_sync_best_mag && value_rel[0] < best_rel));
     after_low_valid = take_best_low || base_valid_low;
     after_low_ge = take_best_low ? value_ge[0] : best_ge;
     after_low_early = take_best_low ? value_early[0] : best_early;
 
     base_valid_high = !lane_fresh[1] && after_low_valid;
-    take_best_high = final_value[1] && (!base_valid_high ||
-        (take_best_low ? value_mag[1] > value_mag[0] : value_mag[1] > ftd_sync_best_mag));
+    take_best_high = final_value[1] && (!base_valid_high || (take_best_low ?
+        (value_mag[1] > value_mag[0] || (value_mag[1] == value_mag[0] && value_rel[1] < value_rel[0])) :
+        (value_mag[1] > ftd_sync_best_mag ||
+        (value_mag[1] == ftd_sync_best_mag && value_rel[1] < best_rel))));
     after_high_valid = take_best_high || base_valid_high;
     after_high_ge = take_best_high ? value_ge[1] : (lane_fresh[1] ? 1'b0 : after_low_ge);
     after_high_early = take_best_high ? value_early[1] : after_low_early;
+
+    // Move the best record's marker on when its complete chain passes a
+    // marker. A new best in the same cycle takes its place instead.
+    move_low = list_best_move[0] && base_valid_low && !take_best_low && !take_best_high;
+    move_high = list_best_move[1] && base_valid_high && !take_best_low && !take_best_high &&
+        !lane_end[0];
+    move_early = move_high ? lane_early[1] : lane_early[0];
+    move_offset = move_high ? lane_offset[1] : lane_offset[0];
 
     lock_low = lane_end[0] && after_low_valid && after_low_ge;
     fail_low = lane_end[0] && !lock_low;
@@ -405,6 +485,7 @@ module ftd_sync_decide #(
       ftd_sync_mode <= MODE_IDLE;
       acq_rel <= {FTD_REL_W{1'b0}};
       acq_interval <= {FTD_INTERVAL_W{1'b0}};
+      acq_left <= {LEFT_W{1'b0}};
       miss_count <= {FTD_MISS_W{1'b0}};
       best_valid <= 1'b0;
       peak_valid <= 1'b0;
@@ -421,6 +502,7 @@ module ftd_sync_decide #(
       ftd_sync_mode <= mode_next;
       acq_rel <= rel_walk;
       acq_interval <= interval_walk;
+      acq_left <= left_walk;
       best_valid <= best_valid_next;
       peak_valid <= peak_valid_next;
       if (ftd_csr_apply_shared || ftd_sync_restart_valid || window_drop) window_seen <= 1'b0;
@@ -452,7 +534,8 @@ module ftd_sync_decide #(
         ftd_sync_ev_rel <= located_high ? peak_high_rel : WREL_CENTER;
       end
       ftd_sync_ev_early <= !ftd_csr_apply_shared && ((take_best_low && value_early[0]) ||
-          (take_best_high && value_early[1] && high_real));
+          (take_best_high && value_early[1] && high_real) ||
+          ((move_low || move_high) && move_early));
       ftd_sync_ev_restart <= !ftd_csr_apply_shared && (fail_low || fail_high || loss_low || loss_high);
       ftd_sync_ev_flush <= !ftd_csr_apply_shared && ftd_sync_lane_flush;
     end
@@ -467,7 +550,7 @@ module ftd_sync_decide #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ftd_sync_best_sampled <= 1'b0;
-    end else if (take_best_low || (take_best_high && !lock_low)) begin
+    end else if (take_best_low || (take_best_high && !lock_low) || move_low || move_high) begin
       ftd_sync_best_sampled <= 1'b0;
     end else if (best_sample_hit) begin
       ftd_sync_best_sampled <= 1'b1;
@@ -479,6 +562,8 @@ module ftd_sync_decide #(
       best_sample_at <= lane_offset[1] + SAMPLE_AHEAD;
     end else if (take_best_low) begin
       best_sample_at <= lane_offset[0] + SAMPLE_AHEAD;
+    end else if (move_low || move_high) begin
+      best_sample_at <= move_offset + SAMPLE_AHEAD;
     end
     if (!ftd_sync_best_sampled && best_sample_hit) ftd_sync_best_slot <= ftd_sync_lane_slot;
   end
@@ -488,6 +573,8 @@ module ftd_sync_decide #(
     integer lane;
     if (take_best_high && value_early[1] && high_real) begin
       ftd_sync_ev_early_offset <= lane_offset[1];
+    end else if (!take_best_low && (move_low || move_high)) begin
+      ftd_sync_ev_early_offset <= move_offset;
     end else begin
       ftd_sync_ev_early_offset <= lane_offset[0];
     end
@@ -504,11 +591,19 @@ module ftd_sync_decide #(
       ftd_sync_best_mag <= value_mag[1];
       ftd_sync_best_neg <= value_neg[1];
       ftd_sync_best_time <= ftd_sync_lane_time;
+      ftd_sync_best_moved <= 1'b0;
+      best_rel <= value_rel[1];
     end else if (take_best_low) begin
       ftd_sync_best_offset <= lane_offset[0];
       ftd_sync_best_mag <= value_mag[0];
       ftd_sync_best_neg <= value_neg[0];
       ftd_sync_best_time <= ftd_sync_lane_time;
+      ftd_sync_best_moved <= 1'b0;
+      best_rel <= value_rel[0];
+    end else if (move_low || move_high) begin
+      ftd_sync_best_offset <= move_offset;
+      ftd_sync_best_time   <= ftd_sync_lane_time;
+      ftd_sync_best_moved  <= 1'b1;
     end
 
     peak_ge  <= peak_high_ge;

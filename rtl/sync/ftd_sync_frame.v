@@ -31,6 +31,7 @@ module ftd_sync_frame #(
     ftd_sync_best_time,
     ftd_sync_best_slot,
     ftd_sync_best_sampled,
+    ftd_sync_best_moved,
     ftd_sync_peak_mag,
     ftd_sync_peak_neg,
     ftd_sync_peak_energy,
@@ -107,6 +108,7 @@ module ftd_sync_frame #(
   input wire [FTD_TIME_W-1:0] ftd_sync_best_time;
   input wire ftd_sync_best_slot;
   input wire ftd_sync_best_sampled;
+  input wire ftd_sync_best_moved;
   input wire [FTD_MAG_W-1:0] ftd_sync_peak_mag;
   input wire ftd_sync_peak_neg;
   input wire [FTD_ENERGY_W-1:0] ftd_sync_peak_energy;
@@ -423,9 +425,9 @@ module ftd_sync_frame #(
 
     if (ftd_sync_ev_lock) begin
       lead_offset <= ftd_sync_best_offset;
-      lead_strength <= ftd_sync_best_mag;
+      lead_strength <= ftd_sync_best_moved ? {FTD_ACC_MAG_W{1'b0}} : ftd_sync_best_mag;
       lead_neg <= ftd_sync_best_neg;
-      lead_predicted <= 1'b0;
+      lead_predicted <= ftd_sync_best_moved;
       lead_time <= ftd_sync_best_time;
     end else if (frame_close) begin
       lead_offset <= trail_offset;

@@ -10,7 +10,17 @@ module ftd_sync_list (
     ftd_sync_list_rel,
     ftd_sync_list_corr,
     ftd_sync_list_mag,
-    ftd_sync_list_hit,
+    ftd_sync_list_offset,
+    ftd_sync_list_sample_valid,
+    ftd_sync_list_slot,
+    ftd_sync_list_frame_len,
+    ftd_sync_list_slot_valid,
+    ftd_sync_list_conf_last,
+    ftd_sync_list_best_valid,
+    ftd_sync_list_best_rel,
+    ftd_sync_list_done,
+    ftd_sync_list_done_rel,
+    ftd_sync_list_best_move,
     ftd_sync_list_sum_mag,
     ftd_sync_list_sum_neg
 );
@@ -20,6 +30,12 @@ module ftd_sync_list (
 
   localparam integer SLOTS = FTD_CANDIDATES;
   localparam integer COUNT_W = 4;
+  localparam integer CODE_SLOTS = FTD_CODE_SLOTS;
+  localparam integer CONF_DONE_W = FTD_INTERVAL_W;
+  localparam integer CHAIN_W = FTD_CW_W + FTD_INTERVAL_W;
+  localparam [CHAIN_W-1:0] ONE = 1;
+  localparam [CHAIN_W-1:0] SAMPLE_AHEAD = FTD_SLOT_SAMPLE_AHEAD[CHAIN_W-1:0];
+  localparam [CHAIN_W-1:0] LANE_SPAN = 1;
 
   input wire clk;
   input wire rst_n;
@@ -30,7 +46,17 @@ module ftd_sync_list (
   input wire [2*FTD_REL_W-1:0] ftd_sync_list_rel;
   input wire [2*FTD_CORR_VAL_W-1:0] ftd_sync_list_corr;
   input wire [2*FTD_MAG_W-1:0] ftd_sync_list_mag;
-  output reg [1:0] ftd_sync_list_hit;
+  input wire [CHAIN_W-1:0] ftd_sync_list_offset;
+  input wire ftd_sync_list_sample_valid;
+  input wire ftd_sync_list_slot;
+  input wire [CODE_SLOTS*FTD_CW_W-1:0] ftd_sync_list_frame_len;
+  input wire [CODE_SLOTS-1:0] ftd_sync_list_slot_valid;
+  input wire [CONF_DONE_W-1:0] ftd_sync_list_conf_last;
+  input wire ftd_sync_list_best_valid;
+  input wire [FTD_REL_W-1:0] ftd_sync_list_best_rel;
+  output reg [1:0] ftd_sync_list_done;
+  output reg [2*FTD_REL_W-1:0] ftd_sync_list_done_rel;
+  output reg [1:0] ftd_sync_list_best_move;
   output reg [2*FTD_ACC_MAG_W-1:0] ftd_sync_list_sum_mag;
   output reg [1:0] ftd_sync_list_sum_neg;
 
@@ -40,6 +66,16 @@ module ftd_sync_list (
   reg [FTD_REL_W-1:0] entry_rel[0:SLOTS-1];
   reg signed [FTD_ACC_W-1:0] entry_acc[0:SLOTS-1];
 
+  // Chain of each entry
+  // Offsets keep their low CHAIN_W bits, which covers a whole attempt of
+  // four B_max, so no compare can alias within one attempt.
+  reg [CHAIN_W-1:0] entry_marker[0:SLOTS-1];
+  reg [CHAIN_W-1:0] entry_next[0:SLOTS-1];
+  reg [CONF_DONE_W-1:0] entry_count[0:SLOTS-1];
+  reg [SLOTS-1:0] entry_sampled;
+  reg [SLOTS-1:0] entry_armed;
+  reg [SLOTS-1:0] entry_slot;
+
   // Confirmation
   reg [SLOTS-1:0] match[0:1];
   reg signed [FTD_ACC_W-1:0] picked;
@@ -47,6 +83,16 @@ module ftd_sync_list (
   reg signed [FTD_ACC_W-1:0] sum_negated;
   reg unused_sign;
   reg signed [FTD_ACC_W-1:0] updated_acc[0:SLOTS-1];
+  reg [SLOTS-1:0] move[0:1];
+  reg [SLOTS-1:0] complete;
+  reg [SLOTS-1:0] sample_hit;
+  reg [CHAIN_W-1:0] updated_marker[0:SLOTS-1];
+  reg [CHAIN_W-1:0] updated_next[0:SLOTS-1];
+  reg [CONF_DONE_W-1:0] updated_count[0:SLOTS-1];
+  reg [SLOTS-1:0] updated_sampled;
+  reg [SLOTS-1:0] updated_armed;
+  reg [SLOTS-1:0] updated_slot;
+  wire [CHAIN_W-1:0] sample_gap[0:SLOTS-1];
 
   // Insertion
   reg [SLOTS-1:0] kept;
@@ -64,17 +110,37 @@ module ftd_sync_list (
   reg [FTD_MAG_W-1:0] next_key[0:SLOTS-1];
   reg [FTD_REL_W-1:0] next_rel[0:SLOTS-1];
   reg signed [FTD_ACC_W-1:0] next_acc[0:SLOTS-1];
+  reg [CHAIN_W-1:0] next_marker[0:SLOTS-1];
+  reg [CHAIN_W-1:0] next_next[0:SLOTS-1];
+  reg [CONF_DONE_W-1:0] next_count[0:SLOTS-1];
+  reg [SLOTS-1:0] next_sampled;
+  reg [SLOTS-1:0] next_armed;
+  reg [SLOTS-1:0] next_slot;
 
   wire [FTD_MAG_W-1:0] lane_mag[0:1];
   wire [FTD_REL_W-1:0] lane_rel[0:1];
   wire signed [FTD_CORR_VAL_W-1:0] lane_corr[0:1];
+  wire [CHAIN_W-1:0] lane_offset[0:1];
+  wire [FTD_CW_W-1:0] slot_frame_len[0:CODE_SLOTS-1];
 
-  assign lane_mag[0]  = ftd_sync_list_mag[FTD_MAG_W-1:0];
-  assign lane_mag[1]  = ftd_sync_list_mag[2*FTD_MAG_W-1:FTD_MAG_W];
-  assign lane_rel[0]  = ftd_sync_list_rel[FTD_REL_W-1:0];
-  assign lane_rel[1]  = ftd_sync_list_rel[2*FTD_REL_W-1:FTD_REL_W];
+  assign lane_mag[0] = ftd_sync_list_mag[FTD_MAG_W-1:0];
+  assign lane_mag[1] = ftd_sync_list_mag[2*FTD_MAG_W-1:FTD_MAG_W];
+  assign lane_rel[0] = ftd_sync_list_rel[FTD_REL_W-1:0];
+  assign lane_rel[1] = ftd_sync_list_rel[2*FTD_REL_W-1:FTD_REL_W];
   assign lane_corr[0] = ftd_sync_list_corr[FTD_CORR_VAL_W-1:0];
   assign lane_corr[1] = ftd_sync_list_corr[2*FTD_CORR_VAL_W-1:FTD_CORR_VAL_W];
+  assign lane_offset[1] = ftd_sync_list_offset;
+  assign lane_offset[0] = ftd_sync_list_offset - ONE;
+  assign slot_frame_len[0] = ftd_sync_list_frame_len[FTD_CW_W-1:0];
+  assign slot_frame_len[1] = ftd_sync_list_frame_len[2*FTD_CW_W-1:FTD_CW_W];
+
+  // Sample each entry's slot at the newest symbol of its marker plus SAMPLE_AHEAD
+  genvar gslot;
+  generate
+    for (gslot = 0; gslot < SLOTS; gslot = gslot + 1) begin : g_gap
+      assign sample_gap[gslot] = lane_offset[1] - entry_marker[gslot] - SAMPLE_AHEAD;
+    end
+  endgenerate
 
   // Add each lane to the candidate it confirms
   always @(*) begin : b_confirm
@@ -83,9 +149,13 @@ module ftd_sync_list (
     for (lane = 0; lane < 2; lane = lane + 1) begin
       picked = {FTD_ACC_W{1'b0}};
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        complete[slot] = entry_count[slot] == ftd_sync_list_conf_last;
         match[lane][slot] = entry_valid[slot] && !ftd_sync_list_fresh[0] &&
             !(lane == 1 && ftd_sync_list_fresh[1]) && ftd_sync_list_confirm[lane] &&
-            entry_rel[slot] == lane_rel[lane];
+            entry_armed[slot] && entry_next[slot] == lane_offset[lane] && !complete[slot];
+        move[lane][slot] = entry_valid[slot] && !ftd_sync_list_fresh[0] &&
+            !(lane == 1 && ftd_sync_list_fresh[1]) && ftd_sync_list_confirm[lane] &&
+            entry_armed[slot] && entry_next[slot] == lane_offset[lane] && complete[slot];
         if (match[lane][slot]) picked = picked | entry_acc[slot];
       end
       sum[lane] = picked + {{(FTD_ACC_W - FTD_CORR_VAL_W) {lane_corr[lane][FTD_CORR_VAL_W-1]}},
@@ -99,6 +169,36 @@ module ftd_sync_list (
     end
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       updated_acc[slot] = match[0][slot] ? sum[0] : (match[1][slot] ? sum[1] : entry_acc[slot]);
+    end
+  end
+
+  // Step each chain to its next marker
+  // An entry whose slot is invalid is never armed, so it stays in the list
+  // without confirming and the sorted order needs no gap removal.
+  always @(*) begin : b_chain
+    integer slot;
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      sample_hit[slot] = ftd_sync_list_sample_valid && !entry_sampled[slot] &&
+          sample_gap[slot] <= LANE_SPAN;
+      updated_marker[slot] = entry_marker[slot];
+      updated_next[slot] = entry_marker[slot] +
+          {{(CHAIN_W - FTD_CW_W) {1'b0}}, slot_frame_len[entry_slot[slot]]};
+      updated_count[slot] = entry_count[slot];
+      updated_sampled[slot] = entry_sampled[slot] || sample_hit[slot];
+      updated_armed[slot] = entry_sampled[slot] && ftd_sync_list_slot_valid[entry_slot[slot]];
+      updated_slot[slot] = sample_hit[slot] ? ftd_sync_list_slot : entry_slot[slot];
+      if (match[0][slot] || move[0][slot]) begin
+        updated_marker[slot] = lane_offset[0];
+      end else if (match[1][slot] || move[1][slot]) begin
+        updated_marker[slot] = lane_offset[1];
+      end
+      if (match[0][slot] || match[1][slot]) begin
+        updated_count[slot] = entry_count[slot] + 1'b1;
+      end
+      if (match[0][slot] || move[0][slot] || match[1][slot] || move[1][slot]) begin
+        updated_sampled[slot] = 1'b0;
+        updated_armed[slot]   = 1'b0;
+      end
     end
   end
 
@@ -125,9 +225,15 @@ module ftd_sync_list (
 
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       next_valid[slot] = 1'b0;
-      next_key[slot]   = entry_key[slot];
-      next_rel[slot]   = entry_rel[slot];
-      next_acc[slot]   = updated_acc[slot];
+      next_key[slot] = entry_key[slot];
+      next_rel[slot] = entry_rel[slot];
+      next_acc[slot] = updated_acc[slot];
+      next_marker[slot] = updated_marker[slot];
+      next_next[slot] = updated_next[slot];
+      next_count[slot] = updated_count[slot];
+      next_sampled[slot] = updated_sampled[slot];
+      next_armed[slot] = updated_armed[slot];
+      next_slot[slot] = updated_slot[slot];
       if (insert_low && place_low == slot[COUNT_W-1:0]) begin
         next_valid[slot] = 1'b1;
         next_key[slot] = lane_mag[0];
@@ -135,6 +241,10 @@ module ftd_sync_list (
         next_acc[slot] = {
           {(FTD_ACC_W - FTD_CORR_VAL_W) {lane_corr[0][FTD_CORR_VAL_W-1]}}, lane_corr[0]
         };
+        next_marker[slot] = lane_offset[0];
+        next_count[slot] = {CONF_DONE_W{1'b0}};
+        next_sampled[slot] = 1'b0;
+        next_armed[slot] = 1'b0;
       end else if (insert_high && place_high == slot[COUNT_W-1:0]) begin
         next_valid[slot] = 1'b1;
         next_key[slot] = lane_mag[1];
@@ -142,33 +252,63 @@ module ftd_sync_list (
         next_acc[slot] = {
           {(FTD_ACC_W - FTD_CORR_VAL_W) {lane_corr[1][FTD_CORR_VAL_W-1]}}, lane_corr[1]
         };
+        next_marker[slot] = lane_offset[1];
+        next_count[slot] = {CONF_DONE_W{1'b0}};
+        next_sampled[slot] = 1'b0;
+        next_armed[slot] = 1'b0;
       end else if (kept[slot] && shift[slot] == 2'd0) begin
         next_valid[slot] = 1'b1;
       end else begin
         if (slot >= 1) begin
           if (kept[slot-1] && shift[slot-1] == 2'd1) begin
             next_valid[slot] = 1'b1;
-            next_key[slot]   = entry_key[slot-1];
-            next_rel[slot]   = entry_rel[slot-1];
-            next_acc[slot]   = updated_acc[slot-1];
+            next_key[slot] = entry_key[slot-1];
+            next_rel[slot] = entry_rel[slot-1];
+            next_acc[slot] = updated_acc[slot-1];
+            next_marker[slot] = updated_marker[slot-1];
+            next_next[slot] = updated_next[slot-1];
+            next_count[slot] = updated_count[slot-1];
+            next_sampled[slot] = updated_sampled[slot-1];
+            next_armed[slot] = updated_armed[slot-1];
+            next_slot[slot] = updated_slot[slot-1];
           end
         end
         if (slot >= 2) begin
           if (kept[slot-2] && shift[slot-2] == 2'd2) begin
             next_valid[slot] = 1'b1;
-            next_key[slot]   = entry_key[slot-2];
-            next_rel[slot]   = entry_rel[slot-2];
-            next_acc[slot]   = updated_acc[slot-2];
+            next_key[slot] = entry_key[slot-2];
+            next_rel[slot] = entry_rel[slot-2];
+            next_acc[slot] = updated_acc[slot-2];
+            next_marker[slot] = updated_marker[slot-2];
+            next_next[slot] = updated_next[slot-2];
+            next_count[slot] = updated_count[slot-2];
+            next_sampled[slot] = updated_sampled[slot-2];
+            next_armed[slot] = updated_armed[slot-2];
+            next_slot[slot] = updated_slot[slot-2];
           end
         end
       end
     end
 
-    // A candidate pushed out by this cycle's insert is no longer confirmed
-    ftd_sync_list_hit[0] = |match[0];
-    ftd_sync_list_hit[1] = 1'b0;
+    // Report completions and moves of the best record's entry
+    // A candidate pushed out by this cycle's insert is no longer confirmed.
+    ftd_sync_list_done = 2'b00;
+    ftd_sync_list_done_rel = {2 * FTD_REL_W{1'b0}};
+    ftd_sync_list_best_move = 2'b00;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      if (match[1][slot] && slot + {30'd0, shift[slot]} < SLOTS) ftd_sync_list_hit[1] = 1'b1;
+      if (match[0][slot] && entry_count[slot] + 1'b1 == ftd_sync_list_conf_last) begin
+        ftd_sync_list_done[0] = 1'b1;
+        ftd_sync_list_done_rel[FTD_REL_W-1:0] = entry_rel[slot];
+      end
+      if (match[1][slot] && slot + {30'd0, shift[slot]} < SLOTS &&
+          entry_count[slot] + 1'b1 == ftd_sync_list_conf_last) begin
+        ftd_sync_list_done[1] = 1'b1;
+        ftd_sync_list_done_rel[2*FTD_REL_W-1:FTD_REL_W] = entry_rel[slot];
+      end
+      if (ftd_sync_list_best_valid && entry_rel[slot] == ftd_sync_list_best_rel) begin
+        if (move[0][slot]) ftd_sync_list_best_move[0] = 1'b1;
+        if (move[1][slot]) ftd_sync_list_best_move[1] = 1'b1;
+      end
     end
   end
 
@@ -188,6 +328,12 @@ module ftd_sync_list (
       entry_key[slot] <= next_key[slot];
       entry_rel[slot] <= next_rel[slot];
       entry_acc[slot] <= next_acc[slot];
+      entry_marker[slot] <= next_marker[slot];
+      entry_next[slot] <= next_next[slot];
+      entry_count[slot] <= next_count[slot];
+      entry_sampled[slot] <= next_sampled[slot];
+      entry_armed[slot] <= next_armed[slot];
+      entry_slot[slot] <= next_slot[slot];
     end
   end
 

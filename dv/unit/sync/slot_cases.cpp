@@ -441,7 +441,6 @@ std::vector<SlotCase> make_slot_cases() {
     acquire.slots = alternate;
     acquire.conf_count = conf;
     acquire.seed = 20 + conf;
-    acquire.expect_fail = conf >= 3;
     cases.push_back(acquire);
     SlotCase select_acquire = acquire;
     select_acquire.name += "_register_mode";
@@ -466,7 +465,6 @@ std::vector<SlotCase> make_slot_cases() {
   short_only.slots = std::vector<int>(12, 0);
   short_only.conf_count = 2;
   short_only.seed = 43;
-  short_only.expect_fail = true;
   cases.push_back(short_only);
 
   // Equal lengths in both slots, where the chains stay in step
@@ -511,8 +509,7 @@ int run_slot_cases() {
     } else if (failures == 0) {
       std::printf("  PASS %s\n", spec.name.c_str());
     } else if (spec.expect_fail) {
-      std::printf("  XFAIL %s: acquisition does not follow each candidate's chain yet\n",
-                  spec.name.c_str());
+      std::printf("  XFAIL %s: listed as an expected failure\n", spec.name.c_str());
       ++expected_failures;
     } else {
       std::printf("  FAIL %s\n", spec.name.c_str());
