@@ -222,17 +222,21 @@ layouts still missing, with their best figures (see the sign-off chapter):
 - `ftd_ram_1r1w` holds a second copy of its macro tiling (about 55 lines) for
   the registered write port of the ring, so that every other instance keeps
   its netlist. A new macro shape must be added to both copies.
-- Acquisition over two valid code slots of different codeword length does
-  not yet follow each candidate's own chain of markers. It confirms every
-  candidate at `l + n*B_max`, which finds the markers of a stream of one
-  valid slot and of two slots of equal length. It misses them on a stream
-  that alternates lengths at confirmation counts 3 and 4, and on a stream
-  of the shorter slot alone while both slots are valid at counts 2 to 4.
-  There it can lock on a wrong offset, and the frames it then accepts are
-  not the stream's frames. The five cases of `unit-sync-slots` that show
-  it are reported as expected failures. When the winner's next window has already passed at
-  the lock, the synchronizer starts a new attempt instead of taking the
-  marker as predicted.
+- Acquisition follows each candidate's own chain of markers, but only the
+  window of the best complete candidate so far is followed during an
+  attempt, and only when it closes after the attempt ends. When the
+  winner's next window was not followed and has already opened at the
+  lock, the synchronizer starts a new attempt instead of taking that marker
+  as predicted. This can happen only with two valid slots of different
+  codeword length, and it costs one attempt.
+- A candidate whose chain meets a frame of an invalid slot keeps its place
+  in the candidate list without confirming again, so a weaker offset does
+  not take its place. If it was already the strongest complete candidate it
+  can still win, and its first frame is then refused and acquisition starts
+  again. A candidate that completes within the first search interval (a
+  count of 1 or 2 with a shorter slot) and is later pushed out by eight
+  stronger offsets can also still win. Both need two valid slots of
+  different codeword length.
 - `ftd_out.v` and `ftd_csr.v` are 623 and 616 lines long, of which 546 and
   550 are logic.
 - Only the four perf runs with a limit have been repeated over long runs
