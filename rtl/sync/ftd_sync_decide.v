@@ -139,9 +139,9 @@ module ftd_sync_decide #(
   wire unused_conf_bit;
   reg [FTD_REL_W-1:0] last_rel;
   reg [LEFT_W-1:0] attempt_span;
-  reg [FTD_CW_W-1:0] shortest_len;
-  reg [LEFT_W-1:0] early_least;
-  reg [LEFT_W-1:0] early_most;
+  reg [FTD_CW_W-1:0] band_len[0:CODE_SLOTS-1];
+  reg [LEFT_W-1:0] early_least[0:CODE_SLOTS-1];
+  reg [LEFT_W-1:0] early_most[0:CODE_SLOTS-1];
   reg [LEFT_W-1:0] acq_left;
   reg [FTD_REL_W-1:0] best_rel;
   wire [FTD_CW_W-1:0] slot_frame_len[0:CODE_SLOTS-1];
@@ -247,27 +247,25 @@ module ftd_sync_decide #(
     last_rel <= ftd_sync_acq_len - 1'b1;
   end
 
-  // Hold the attempt length and the early window band of the shortest B
+  // Hold the attempt length and an early window band for each valid B
   // A completion or move is early when the offsets left in the attempt lie
-  // in this band, so that the next marker's window opens before the attempt
-  // ends and closes after it. With one B the band is the first EARLY_MAX
-  // offsets of the last interval.
-  always @(posedge clk) begin
+  // in a band, so that the next marker's window can open before the attempt
+  // ends and close after it. The slot after the marker is not known yet, so
+  // both bands are used. With one B the band is the first EARLY_MAX offsets
+  // of the last interval.
+  always @(posedge clk) begin : b_bands
+    integer slot;
     case (conf_less_one[FTD_INTERVAL_W-1:0])
       2'd0: attempt_span <= {2'b00, ftd_sync_acq_len} - 1'b1;
       2'd1: attempt_span <= {1'b0, ftd_sync_acq_len, 1'b0} - 1'b1;
       2'd2: attempt_span <= {1'b0, ftd_sync_acq_len, 1'b0} + {2'b00, ftd_sync_acq_len} - 1'b1;
       default: attempt_span <= {ftd_sync_acq_len, 2'b00} - 1'b1;
     endcase
-    if (ftd_sync_slot_valid == 2'b11 && slot_frame_len[1] < slot_frame_len[0]) begin
-      shortest_len <= slot_frame_len[1];
-    end else if (ftd_sync_slot_valid == 2'b11) begin
-      shortest_len <= slot_frame_len[0];
-    end else begin
-      shortest_len <= ftd_sync_acq_len;
+    for (slot = 0; slot < CODE_SLOTS; slot = slot + 1) begin
+      band_len[slot] <= ftd_sync_slot_valid[slot] ? slot_frame_len[slot] : ftd_sync_acq_len;
+      early_least[slot] <= {2'b00, band_len[slot]} - EARLY_BEFORE;
+      early_most[slot] <= {2'b00, band_len[slot]} + EARLY_AFTER;
     end
-    early_least <= {2'b00, shortest_len} - EARLY_BEFORE;
-    early_most  <= {2'b00, shortest_len} + EARLY_AFTER;
   end
 
   // Place each lane in the attempt. After a lane ends an attempt or decides
@@ -302,7 +300,8 @@ module ftd_sync_decide #(
           lane_insert[lane] = interval_walk == {FTD_INTERVAL_W{1'b0}};
           lane_last[lane] = interval_walk == last_interval;
           lane_end[lane] = lane_last[lane] && rel_walk == last_rel;
-          lane_early[lane] = left_walk >= early_least && left_walk <= early_most;
+          lane_early[lane] = (left_walk >= early_least[0] && left_walk <= early_most[0]) ||
+              (left_walk >= early_least[1] && left_walk <= early_most[1]);
           left_walk = left_walk - 1'b1;
           if (rel_walk == last_rel) begin
             rel_walk = {FTD_REL_W{1'b0}};

@@ -44,9 +44,10 @@ struct SlotCase {
   int flip_frame = -1;                      // stream inverted from the middle of this codeword
   int late_frame = -1;                      // marker of this frame 2 late and attenuated
   int prefix = 37;                          // noise ahead of the first marker
+  int max_locks = 0;                        // locks allowed, 0 for any number
   uint32_t seed = 1;
 
-  // Expected to fail until the acquisition follows each candidate's chain
+  // Listed as an expected failure, reported but not failing the run
   bool expect_fail = false;
 };
 
@@ -347,6 +348,11 @@ long check(const SlotCase& spec, const SlotStream& stream, const Result& result,
     std::snprintf(text, sizeof(text), "first descriptor at frame %d, later than frame %d", first, bound);
     fail(text);
   }
+  if (spec.max_locks > 0 && result.locks > spec.max_locks) {
+    char text[120];
+    std::snprintf(text, sizeof(text), "%d locks, expected at most %d", result.locks, spec.max_locks);
+    fail(text);
+  }
   if (result.refused < refused_expected) {
     char text[120];
     std::snprintf(text, sizeof(text), "%d frames refused, expected at least %d", result.refused,
@@ -448,6 +454,17 @@ std::vector<SlotCase> make_slot_cases() {
     select_acquire.seed = 30 + conf;
     cases.push_back(select_acquire);
   }
+
+  // Winner's next marker 6 past the attempt's end, after a frame of the
+  // longer slot, so its window opens before the lock
+  SlotCase window_at_end;
+  window_at_end.name = "slots_acquire_window_at_end_conf2";
+  window_at_end.slots = alternate;
+  window_at_end.conf_count = 2;
+  window_at_end.prefix = 405;
+  window_at_end.max_locks = 1;
+  window_at_end.seed = 44;
+  cases.push_back(window_at_end);
 
   // Slot 1 alone valid, so the synchronizer runs on slot 1's lengths
   SlotCase only_high;
