@@ -3,53 +3,74 @@
 module ftd_sync_list_sva #(
     parameter int SLOTS   = 8,
     parameter int CHAIN_W = 18,
+    parameter int REL_W   = 16,
     parameter int COUNT_W = 2
 ) (
     input logic clk,
     input logic rst_n,
-    input logic [CHAIN_W-1:0] lane_offset,
+    input logic [CHAIN_W-1:0] low_offset,
+    input logic [CHAIN_W-1:0] high_offset,
     input logic lane_valid,
     input logic lane_slot,
     input logic [31:0] frame_len,
-    input logic [1:0] slot_valid,
     input logic [COUNT_W-1:0] conf_last,
+    input logic insert_low,
+    input logic insert_high,
+    input logic [2*REL_W-1:0] lane_rel,
     input logic [SLOTS-1:0] entry_valid,
     input logic [SLOTS-1:0] entry_sampled,
     input logic [SLOTS-1:0] entry_armed,
     input logic [SLOTS-1:0] entry_slot,
-    input logic [CHAIN_W-1:0] entry_marker[SLOTS],
+    input logic [REL_W-1:0] entry_rel[SLOTS],
     input logic [CHAIN_W-1:0] entry_next[SLOTS],
     input logic [COUNT_W-1:0] entry_count[SLOTS],
+    input logic [SLOTS-1:0] match_low,
+    input logic [SLOTS-1:0] match_high,
     input logic [SLOTS-1:0] move_low,
     input logic [SLOTS-1:0] move_high
 );
 
   localparam logic [CHAIN_W-1:0] SAMPLE_AHEAD = 17;
 
-  // Record the slot bit of both offsets of every lane cycle
+  // Slot bit of every lane offset, and each candidate's last marker by its
+  // original offset, which is unique within an attempt
   bit slot_at[1 << CHAIN_W];
-  logic [1:0] slot_valid_seen;
+  logic [CHAIN_W-1:0] marker_of[1 << REL_W];
   int unsigned moves;
-
-  always_ff @(posedge clk) begin
-    if (lane_valid) begin
-      slot_at[lane_offset] <= lane_slot;
-      slot_at[lane_offset-CHAIN_W'(1)] <= lane_slot;
-    end
-    slot_valid_seen <= slot_valid;
-  end
 
   function automatic logic [CHAIN_W-1:0] length_of(input bit slot);
     return slot ? CHAIN_W'(frame_len[31:16]) : CHAIN_W'(frame_len[15:0]);
   endfunction
 
+  // Record slots, insertions and every step of a chain
+  always_ff @(posedge clk) begin
+    if (lane_valid) begin
+      slot_at[high_offset] <= lane_slot;
+      slot_at[low_offset]  <= lane_slot;
+    end
+    if (insert_low) marker_of[lane_rel[REL_W-1:0]] <= low_offset;
+    if (insert_high) marker_of[lane_rel[2*REL_W-1:REL_W]] <= high_offset;
+    for (int entry = 0; entry < SLOTS; entry++) begin
+      if (match_low[entry] || move_low[entry]) marker_of[entry_rel[entry]] <= low_offset;
+      else if (match_high[entry] || move_high[entry]) marker_of[entry_rel[entry]] <= high_offset;
+    end
+  end
+
   // Check every entry of the list
   for (genvar entry = 0; entry < SLOTS; entry++) begin : g_entry
+    logic [CHAIN_W-1:0] marker;
+    assign marker = marker_of[entry_rel[entry]];
+
+    // Before its slot is known the entry waits for the sample offset
+    a_waits_for_sample :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entry_valid[entry] && !entry_sampled[entry] |-> entry_next[entry] == marker + SAMPLE_AHEAD);
+
     // Next marker is one codeword of the sampled slot past the last one
     a_next_follows_slot :
     assert property (@(posedge clk) disable iff (!rst_n)
         entry_valid[entry] && entry_armed[entry] |->
-        entry_next[entry] == entry_marker[entry] + length_of(
+        entry_next[entry] == marker + length_of(
         entry_slot[entry]
     ));
 
@@ -57,13 +78,7 @@ module ftd_sync_list_sva #(
     a_slot_from_stream :
     assert property (@(posedge clk) disable iff (!rst_n)
         entry_valid[entry] && entry_sampled[entry] |->
-        entry_slot[entry] == slot_at[entry_marker[entry]+SAMPLE_AHEAD]);
-
-    // Only a sampled, valid slot places a next marker
-    a_armed_valid_slot :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        entry_valid[entry] && entry_armed[entry] |->
-        entry_sampled[entry] && slot_valid_seen[entry_slot[entry]]);
+        entry_slot[entry] == slot_at[marker+SAMPLE_AHEAD]);
 
     // Confirmations stop at the confirmation count
     a_count_bound :
@@ -89,23 +104,29 @@ endmodule
 bind ftd_sync_list ftd_sync_list_sva #(
     .SLOTS  (SLOTS),
     .CHAIN_W(CHAIN_W),
+    .REL_W  (FTD_REL_W),
     .COUNT_W(CONF_DONE_W)
 ) u_sync_list_sva (
     .clk(clk),
     .rst_n(rst_n),
-    .lane_offset(lane_offset[1]),
+    .low_offset(lane_offset[0]),
+    .high_offset(lane_offset[1]),
     .lane_valid(ftd_sync_list_sample_valid),
     .lane_slot(ftd_sync_list_slot),
     .frame_len(ftd_sync_list_frame_len),
-    .slot_valid(ftd_sync_list_slot_valid),
     .conf_last(ftd_sync_list_conf_last),
+    .insert_low(insert_low),
+    .insert_high(insert_high),
+    .lane_rel(ftd_sync_list_rel),
     .entry_valid(entry_valid),
     .entry_sampled(entry_sampled),
     .entry_armed(entry_armed),
     .entry_slot(entry_slot),
-    .entry_marker(entry_marker),
+    .entry_rel(entry_rel),
     .entry_next(entry_next),
     .entry_count(entry_count),
+    .match_low(match[0]),
+    .match_high(match[1]),
     .move_low(move[0]),
     .move_high(move[1])
 );

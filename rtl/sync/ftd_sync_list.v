@@ -35,7 +35,6 @@ module ftd_sync_list (
   localparam integer CHAIN_W = FTD_CW_W + FTD_INTERVAL_W;
   localparam [CHAIN_W-1:0] ONE = 1;
   localparam [CHAIN_W-1:0] SAMPLE_AHEAD = FTD_SLOT_SAMPLE_AHEAD[CHAIN_W-1:0];
-  localparam [CHAIN_W-1:0] LANE_SPAN = 1;
 
   input wire clk;
   input wire rst_n;
@@ -68,8 +67,9 @@ module ftd_sync_list (
 
   // Chain of each entry
   // Offsets keep their low CHAIN_W bits, which covers a whole attempt of
-  // four B_max, so no compare can alias within one attempt.
-  reg [CHAIN_W-1:0] entry_marker[0:SLOTS-1];
+  // four B_max, so no compare can alias within one attempt. Until the slot
+  // is sampled, entry_next holds the sample offset, SAMPLE_AHEAD past the
+  // marker, so one compare serves both steps and no marker is stored.
   reg [CHAIN_W-1:0] entry_next[0:SLOTS-1];
   reg [CONF_DONE_W-1:0] entry_count[0:SLOTS-1];
   reg [SLOTS-1:0] entry_sampled;
@@ -86,13 +86,15 @@ module ftd_sync_list (
   reg [SLOTS-1:0] move[0:1];
   reg [SLOTS-1:0] complete;
   reg [SLOTS-1:0] sample_hit;
-  reg [CHAIN_W-1:0] updated_marker[0:SLOTS-1];
   reg [CHAIN_W-1:0] updated_next[0:SLOTS-1];
   reg [CONF_DONE_W-1:0] updated_count[0:SLOTS-1];
   reg [SLOTS-1:0] updated_sampled;
   reg [SLOTS-1:0] updated_armed;
   reg [SLOTS-1:0] updated_slot;
-  wire [CHAIN_W-1:0] sample_gap[0:SLOTS-1];
+  reg [CHAIN_W-1:0] chain_step[0:CODE_SLOTS-1];
+  wire [CHAIN_W-1:0] lane_sample[0:1];
+  reg [SLOTS-1:0] at_low;
+  reg [SLOTS-1:0] at_high;
 
   // Insertion
   reg [SLOTS-1:0] kept;
@@ -110,7 +112,6 @@ module ftd_sync_list (
   reg [FTD_MAG_W-1:0] next_key[0:SLOTS-1];
   reg [FTD_REL_W-1:0] next_rel[0:SLOTS-1];
   reg signed [FTD_ACC_W-1:0] next_acc[0:SLOTS-1];
-  reg [CHAIN_W-1:0] next_marker[0:SLOTS-1];
   reg [CHAIN_W-1:0] next_next[0:SLOTS-1];
   reg [CONF_DONE_W-1:0] next_count[0:SLOTS-1];
   reg [SLOTS-1:0] next_sampled;
@@ -134,13 +135,26 @@ module ftd_sync_list (
   assign slot_frame_len[0] = ftd_sync_list_frame_len[FTD_CW_W-1:0];
   assign slot_frame_len[1] = ftd_sync_list_frame_len[2*FTD_CW_W-1:FTD_CW_W];
 
-  // Sample each entry's slot at the newest symbol of its marker plus SAMPLE_AHEAD
-  genvar gslot;
-  generate
-    for (gslot = 0; gslot < SLOTS; gslot = gslot + 1) begin : g_gap
-      assign sample_gap[gslot] = lane_offset[1] - entry_marker[gslot] - SAMPLE_AHEAD;
+  assign lane_sample[0] = lane_offset[0] + SAMPLE_AHEAD;
+  assign lane_sample[1] = lane_offset[1] + SAMPLE_AHEAD;
+
+  // Hold the step from the sample offset to the next marker of each slot.
+  // It follows the profile every cycle, so it needs no reset.
+  always @(posedge clk) begin : b_steps
+    integer slot;
+    for (slot = 0; slot < CODE_SLOTS; slot = slot + 1) begin
+      chain_step[slot] <= {{(CHAIN_W - FTD_CW_W) {1'b0}}, slot_frame_len[slot]} - SAMPLE_AHEAD;
     end
-  endgenerate
+  end
+
+  // Compare every entry's next offset with both lanes
+  always @(*) begin : b_compare
+    integer slot;
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      at_low[slot]  = entry_next[slot] == lane_offset[0];
+      at_high[slot] = entry_next[slot] == lane_offset[1];
+    end
+  end
 
   // Add each lane to the candidate it confirms
   always @(*) begin : b_confirm
@@ -152,10 +166,10 @@ module ftd_sync_list (
         complete[slot] = entry_count[slot] == ftd_sync_list_conf_last;
         match[lane][slot] = entry_valid[slot] && !ftd_sync_list_fresh[0] &&
             !(lane == 1 && ftd_sync_list_fresh[1]) && ftd_sync_list_confirm[lane] &&
-            entry_armed[slot] && entry_next[slot] == lane_offset[lane] && !complete[slot];
+            entry_armed[slot] && (lane == 0 ? at_low[slot] : at_high[slot]) && !complete[slot];
         move[lane][slot] = entry_valid[slot] && !ftd_sync_list_fresh[0] &&
             !(lane == 1 && ftd_sync_list_fresh[1]) && ftd_sync_list_confirm[lane] &&
-            entry_armed[slot] && entry_next[slot] == lane_offset[lane] && complete[slot];
+            entry_armed[slot] && (lane == 0 ? at_low[slot] : at_high[slot]) && complete[slot];
         if (match[lane][slot]) picked = picked | entry_acc[slot];
       end
       sum[lane] = picked + {{(FTD_ACC_W - FTD_CORR_VAL_W) {lane_corr[lane][FTD_CORR_VAL_W-1]}},
@@ -179,18 +193,21 @@ module ftd_sync_list (
     integer slot;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       sample_hit[slot] = ftd_sync_list_sample_valid && !entry_sampled[slot] &&
-          sample_gap[slot] <= LANE_SPAN;
-      updated_marker[slot] = entry_marker[slot];
-      updated_next[slot] = entry_marker[slot] +
-          {{(CHAIN_W - FTD_CW_W) {1'b0}}, slot_frame_len[entry_slot[slot]]};
+          (at_low[slot] || at_high[slot]);
+      updated_next[slot] = entry_next[slot];
       updated_count[slot] = entry_count[slot];
       updated_sampled[slot] = entry_sampled[slot] || sample_hit[slot];
-      updated_armed[slot] = entry_sampled[slot] && ftd_sync_list_slot_valid[entry_slot[slot]];
+      updated_armed[slot] = entry_armed[slot];
       updated_slot[slot] = sample_hit[slot] ? ftd_sync_list_slot : entry_slot[slot];
+      if (entry_sampled[slot] && !entry_armed[slot] &&
+          ftd_sync_list_slot_valid[entry_slot[slot]]) begin
+        updated_next[slot]  = entry_next[slot] + chain_step[entry_slot[slot]];
+        updated_armed[slot] = 1'b1;
+      end
       if (match[0][slot] || move[0][slot]) begin
-        updated_marker[slot] = lane_offset[0];
+        updated_next[slot] = lane_sample[0];
       end else if (match[1][slot] || move[1][slot]) begin
-        updated_marker[slot] = lane_offset[1];
+        updated_next[slot] = lane_sample[1];
       end
       if (match[0][slot] || match[1][slot]) begin
         updated_count[slot] = entry_count[slot] + 1'b1;
@@ -228,7 +245,6 @@ module ftd_sync_list (
       next_key[slot] = entry_key[slot];
       next_rel[slot] = entry_rel[slot];
       next_acc[slot] = updated_acc[slot];
-      next_marker[slot] = updated_marker[slot];
       next_next[slot] = updated_next[slot];
       next_count[slot] = updated_count[slot];
       next_sampled[slot] = updated_sampled[slot];
@@ -241,7 +257,7 @@ module ftd_sync_list (
         next_acc[slot] = {
           {(FTD_ACC_W - FTD_CORR_VAL_W) {lane_corr[0][FTD_CORR_VAL_W-1]}}, lane_corr[0]
         };
-        next_marker[slot] = lane_offset[0];
+        next_next[slot] = lane_sample[0];
         next_count[slot] = {CONF_DONE_W{1'b0}};
         next_sampled[slot] = 1'b0;
         next_armed[slot] = 1'b0;
@@ -252,7 +268,7 @@ module ftd_sync_list (
         next_acc[slot] = {
           {(FTD_ACC_W - FTD_CORR_VAL_W) {lane_corr[1][FTD_CORR_VAL_W-1]}}, lane_corr[1]
         };
-        next_marker[slot] = lane_offset[1];
+        next_next[slot] = lane_sample[1];
         next_count[slot] = {CONF_DONE_W{1'b0}};
         next_sampled[slot] = 1'b0;
         next_armed[slot] = 1'b0;
@@ -265,7 +281,6 @@ module ftd_sync_list (
             next_key[slot] = entry_key[slot-1];
             next_rel[slot] = entry_rel[slot-1];
             next_acc[slot] = updated_acc[slot-1];
-            next_marker[slot] = updated_marker[slot-1];
             next_next[slot] = updated_next[slot-1];
             next_count[slot] = updated_count[slot-1];
             next_sampled[slot] = updated_sampled[slot-1];
@@ -279,7 +294,6 @@ module ftd_sync_list (
             next_key[slot] = entry_key[slot-2];
             next_rel[slot] = entry_rel[slot-2];
             next_acc[slot] = updated_acc[slot-2];
-            next_marker[slot] = updated_marker[slot-2];
             next_next[slot] = updated_next[slot-2];
             next_count[slot] = updated_count[slot-2];
             next_sampled[slot] = updated_sampled[slot-2];
@@ -328,7 +342,6 @@ module ftd_sync_list (
       entry_key[slot] <= next_key[slot];
       entry_rel[slot] <= next_rel[slot];
       entry_acc[slot] <= next_acc[slot];
-      entry_marker[slot] <= next_marker[slot];
       entry_next[slot] <= next_next[slot];
       entry_count[slot] <= next_count[slot];
       entry_sampled[slot] <= next_sampled[slot];
