@@ -455,6 +455,22 @@ std::vector<SlotCase> make_slot_cases() {
     cases.push_back(select_acquire);
   }
 
+  // Random slots and a random start at every confirmation count
+  ftd::Rng pick(45);
+  for (int conf = 1; conf <= 4; ++conf) {
+    for (int round = 0; round < 2; ++round) {
+      SlotCase random;
+      random.name = "slots_acquire_random_conf" + std::to_string(conf) + "_" + std::to_string(round);
+      for (int k = 0; k < 12; ++k) random.slots.push_back(pick.bit());
+      random.conf_count = conf;
+      random.prefix = static_cast<int>(pick.next() % 1200);
+      random.stream_mode = round == 0;
+      random.max_locks = 1;
+      random.seed = 50 + 2 * conf + static_cast<uint32_t>(round);
+      cases.push_back(random);
+    }
+  }
+
   // Winner's next marker 6 past the attempt's end, after a frame of the
   // longer slot, so its window opens before the lock
   SlotCase window_at_end;
