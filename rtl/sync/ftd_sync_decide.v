@@ -65,8 +65,9 @@ module ftd_sync_decide #(
   localparam integer LEFT_W = FTD_CW_W + FTD_INTERVAL_W;
   localparam integer EARLY_BEFORE_INT = FTD_EARLY_MAX + 1;
   localparam integer EARLY_AFTER_INT = FTD_TRACK_HALF - 3;
-  localparam [LEFT_W-1:0] EARLY_BEFORE = EARLY_BEFORE_INT[LEFT_W-1:0];
-  localparam [LEFT_W-1:0] EARLY_AFTER = EARLY_AFTER_INT[LEFT_W-1:0];
+  localparam [FTD_CW_W-1:0] EARLY_BEFORE = EARLY_BEFORE_INT[FTD_CW_W-1:0];
+  localparam integer EARLY_SPAN_INT = EARLY_BEFORE_INT + EARLY_AFTER_INT;
+  localparam [LEFT_W-1:0] EARLY_SPAN = EARLY_SPAN_INT[LEFT_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -139,9 +140,8 @@ module ftd_sync_decide #(
   wire unused_conf_bit;
   reg [FTD_REL_W-1:0] last_rel;
   reg [LEFT_W-1:0] attempt_span;
-  reg [FTD_CW_W-1:0] band_len[0:CODE_SLOTS-1];
-  reg [LEFT_W-1:0] early_least[0:CODE_SLOTS-1];
-  reg [LEFT_W-1:0] early_most[0:CODE_SLOTS-1];
+  reg [FTD_CW_W-1:0] early_least[0:CODE_SLOTS-1];
+  reg [LEFT_W-1:0] band_gap[0:CODE_SLOTS-1];
   reg [LEFT_W-1:0] acq_left;
   reg [FTD_REL_W-1:0] best_rel;
   wire [FTD_CW_W-1:0] slot_frame_len[0:CODE_SLOTS-1];
@@ -262,9 +262,8 @@ module ftd_sync_decide #(
       default: attempt_span <= {ftd_sync_acq_len, 2'b00} - 1'b1;
     endcase
     for (slot = 0; slot < CODE_SLOTS; slot = slot + 1) begin
-      band_len[slot] <= ftd_sync_slot_valid[slot] ? slot_frame_len[slot] : ftd_sync_acq_len;
-      early_least[slot] <= {2'b00, band_len[slot]} - EARLY_BEFORE;
-      early_most[slot] <= {2'b00, band_len[slot]} + EARLY_AFTER;
+      early_least[slot] <= (ftd_sync_slot_valid[slot] ? slot_frame_len[slot] : ftd_sync_acq_len) -
+          EARLY_BEFORE;
     end
   end
 
@@ -278,6 +277,8 @@ module ftd_sync_decide #(
     interval_walk = acq_interval;
     left_walk = acq_left;
     lane_early = 2'b00;
+    band_gap[0] = {LEFT_W{1'b0}};
+    band_gap[1] = {LEFT_W{1'b0}};
     lane_acq = 2'b00;
     lane_fresh = 2'b00;
     lane_insert = 2'b00;
@@ -300,8 +301,9 @@ module ftd_sync_decide #(
           lane_insert[lane] = interval_walk == {FTD_INTERVAL_W{1'b0}};
           lane_last[lane] = interval_walk == last_interval;
           lane_end[lane] = lane_last[lane] && rel_walk == last_rel;
-          lane_early[lane] = (left_walk >= early_least[0] && left_walk <= early_most[0]) ||
-              (left_walk >= early_least[1] && left_walk <= early_most[1]);
+          band_gap[0] = left_walk - {2'b00, early_least[0]};
+          band_gap[1] = left_walk - {2'b00, early_least[1]};
+          lane_early[lane] = band_gap[0] <= EARLY_SPAN || band_gap[1] <= EARLY_SPAN;
           left_walk = left_walk - 1'b1;
           if (rel_walk == last_rel) begin
             rel_walk = {FTD_REL_W{1'b0}};
