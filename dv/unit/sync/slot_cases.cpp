@@ -44,9 +44,10 @@ struct SlotCase {
   int flip_frame = -1;                      // stream inverted from the middle of this codeword
   int late_frame = -1;                      // marker of this frame 2 late and attenuated
   int prefix = 37;                          // noise ahead of the first marker
+  int max_locks = 0;                        // locks allowed, 0 for any number
   uint32_t seed = 1;
 
-  // Expected to fail until the acquisition follows each candidate's chain
+  // Listed as an expected failure, reported but not failing the run
   bool expect_fail = false;
 };
 
@@ -347,6 +348,11 @@ long check(const SlotCase& spec, const SlotStream& stream, const Result& result,
     std::snprintf(text, sizeof(text), "first descriptor at frame %d, later than frame %d", first, bound);
     fail(text);
   }
+  if (spec.max_locks > 0 && result.locks > spec.max_locks) {
+    char text[120];
+    std::snprintf(text, sizeof(text), "%d locks, expected at most %d", result.locks, spec.max_locks);
+    fail(text);
+  }
   if (result.refused < refused_expected) {
     char text[120];
     std::snprintf(text, sizeof(text), "%d frames refused, expected at least %d", result.refused,
@@ -441,7 +447,6 @@ std::vector<SlotCase> make_slot_cases() {
     acquire.slots = alternate;
     acquire.conf_count = conf;
     acquire.seed = 20 + conf;
-    acquire.expect_fail = conf >= 3;
     cases.push_back(acquire);
     SlotCase select_acquire = acquire;
     select_acquire.name += "_register_mode";
@@ -449,6 +454,33 @@ std::vector<SlotCase> make_slot_cases() {
     select_acquire.seed = 30 + conf;
     cases.push_back(select_acquire);
   }
+
+  // Random slots and a random start at every confirmation count
+  ftd::Rng pick(45);
+  for (int conf = 1; conf <= 4; ++conf) {
+    for (int round = 0; round < 2; ++round) {
+      SlotCase random;
+      random.name = "slots_acquire_random_conf" + std::to_string(conf) + "_" + std::to_string(round);
+      for (int k = 0; k < 12; ++k) random.slots.push_back(pick.bit());
+      random.conf_count = conf;
+      random.prefix = static_cast<int>(pick.next() % 1200);
+      random.stream_mode = round == 0;
+      random.max_locks = 1;
+      random.seed = 50 + 2 * conf + static_cast<uint32_t>(round);
+      cases.push_back(random);
+    }
+  }
+
+  // Winner's next marker 6 past the attempt's end, after a frame of the
+  // longer slot, so its window opens before the lock
+  SlotCase window_at_end;
+  window_at_end.name = "slots_acquire_window_at_end_conf2";
+  window_at_end.slots = alternate;
+  window_at_end.conf_count = 2;
+  window_at_end.prefix = 405;
+  window_at_end.max_locks = 1;
+  window_at_end.seed = 44;
+  cases.push_back(window_at_end);
 
   // Slot 1 alone valid, so the synchronizer runs on slot 1's lengths
   SlotCase only_high;
@@ -466,7 +498,6 @@ std::vector<SlotCase> make_slot_cases() {
   short_only.slots = std::vector<int>(12, 0);
   short_only.conf_count = 2;
   short_only.seed = 43;
-  short_only.expect_fail = true;
   cases.push_back(short_only);
 
   // Equal lengths in both slots, where the chains stay in step
@@ -511,8 +542,7 @@ int run_slot_cases() {
     } else if (failures == 0) {
       std::printf("  PASS %s\n", spec.name.c_str());
     } else if (spec.expect_fail) {
-      std::printf("  XFAIL %s: acquisition does not follow each candidate's chain yet\n",
-                  spec.name.c_str());
+      std::printf("  XFAIL %s: listed as an expected failure\n", spec.name.c_str());
       ++expected_failures;
     } else {
       std::printf("  FAIL %s\n", spec.name.c_str());
