@@ -903,7 +903,7 @@ NAME               Reduced  Stimulus
 ``oddn``           yes      N = 1,001 and V = 79 with a random table, so the last
                             pair of every half holds one step
 ``v0``             yes      V = 0 with the stride table at N = 1,000
-``v128``           yes      V = 128 with the stride table at N = 2,000
+``v128``                    V = 128 with the stride table at N = 2,000
 ``ringwrap``       yes      Twelve frames of N = 4,000 with the stride table, which
                             pass the end of the ring. Fails unless a codeword lies
                             across it (``--check ringwrap``)
@@ -913,7 +913,7 @@ NAME               Reduced  Stimulus
                             ``slips`` and ``flip`` checks
 ``saturated``      yes      As in the radix-2 builds
 ``stops``          yes      As in the radix-2 builds
-``resets``         yes      As in the radix-2 builds
+``resets``                  As in the radix-2 builds
 ``r16``                     As in the radix-2 builds
 ``random``                  Random table at N = 1,784
 ``oddv``                    V = 127 at N = 1,784

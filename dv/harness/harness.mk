@@ -199,8 +199,8 @@ HARNESS_R4_ARGS_reset := $(HARNESS_CI_ARGS_reset)
 HARNESS_R4_ARGS_backpressure := $(HARNESS_CI_ARGS_backpressure)
 HARNESS_R4_ARGS_eccchange := --n 256 --rate 1/2 --iters 2 --frames 2 --ebn0 3 --inject 3:2 --change-n 256 \
   --change-rate 1/3 --change-frames 2 --seed 214
-HARNESS_R4_CI := oddn v0 v128 ringwrap ecctable slipflip saturated stops resets
-HARNESS_R4_FULL := $(HARNESS_R4_CI) r16 random oddv v1 eccfix ecclast firstcrc firstcombined combined \
+HARNESS_R4_CI := oddn v0 ringwrap ecctable slipflip saturated stops
+HARNESS_R4_FULL := $(HARNESS_R4_CI) v128 resets r16 random oddv v1 eccfix ecclast firstcrc firstcombined combined \
   heldmax budget flush flushresume wrap reset backpressure eccchange
 
 harness_r4_name = harness-r4-$(patsubst %-r4,%,$(1))-$(2)
@@ -265,16 +265,22 @@ HARNESS_SLOT_ARGS_end := $(HARNESS_SLOT_PAIR) --slots alternate --slot-mode stre
   --flush control --expect-clean --seed 322
 HARNESS_SLOT_CI := alt altstream random randomstream acq1 acq2 acq3 acq4 acqstream1 acqstream2 acqstream3 \
   acqstream4 slips flip predicted located reload refused regions liveaccess ecc overlap resets end
-HARNESS_SLOT_R4_CI := alt altstream predicted reload overlap resets
+# Only part of the radix-4 slot set runs in CI, to keep CI on two cores
+# inside its time, and harness-slots runs all of it.
+HARNESS_SLOT_R4_ALL := alt altstream predicted reload overlap resets
+HARNESS_SLOT_R4_CI := altstream reload overlap
 
 $(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_SLOT_CI), \
   $(eval $(call $(call harness_kind,harness-$(build)-slot$(test)),harness-$(build)-slot$(test),$(build), \
     $(HARNESS_SLOT_ARGS_$(test))))))
-$(foreach build,$(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_SLOT_R4_CI), \
+$(foreach build,$(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_SLOT_R4_ALL), \
   $(eval $(call $(call harness_kind,$(call harness_r4_name,$(build),slot$(test))),$(call harness_r4_name,$(build),slot$(test)),$(build), \
     $(HARNESS_SLOT_ARGS_$(test))))))
 HARNESS_SLOT_TESTS := $(foreach build,$(HARNESS_BUILDS),$(addprefix harness-$(build)-slot,$(HARNESS_SLOT_CI))) \
   $(foreach build,$(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_SLOT_R4_CI), \
+    $(call harness_r4_name,$(build),slot$(test))))
+HARNESS_SLOT_ALL_TESTS := $(foreach build,$(HARNESS_BUILDS),$(addprefix harness-$(build)-slot,$(HARNESS_SLOT_CI))) \
+  $(foreach build,$(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_SLOT_R4_ALL), \
     $(call harness_r4_name,$(build),slot$(test))))
 HARNESS_SLOTS ?= 1
 ifeq ($(HARNESS_SLOTS),1)
@@ -283,7 +289,7 @@ endif
 
 .PHONY: harness-slots
 harness-slots:
-	$(call run_tests,$(HARNESS_SLOT_TESTS),)
+	$(call run_tests,$(HARNESS_SLOT_ALL_TESTS),)
 
 # Longer slot runs, outside CI
 HARNESS_SLOT_LONG_ARGS_random := --n 1784 --rate 1/3 --slot1-rate 1/2 --slots random --frames 60 --ebn0 1.5 \
