@@ -201,3 +201,78 @@ Every test named below exists and passes.
        used only through the first-level decisions
      - Radix-4 ACS unit test against two radix-2 steps of the model, with
        saturated inputs, kappa 63 and correction entries of 15
+
+Two code slots
+--------------
+
+The two code slots were reviewed in the same way before their RTL, and the
+interface and architecture chapters (Code slots, Two code slots) were
+changed as stated. The top-level cases that still fail are listed in the
+README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run that covers it
+   * - Acquisition with a confirmation count of 3 on a stream that
+       alternates slot 0 (codeword B0) and slot 1 (B1). A candidate
+       confirmed with its own slot looks at m + 2 B0, about B0 - B1 away
+       from the true marker at m + B0 + B1, so no candidate collects three
+       markers and the block never locks, or locks on a wrong offset at a
+       low threshold
+     - serious
+     - Each candidate follows its own chain. At each confirmation it
+       samples the slot of the frame that follows, and it looks for its
+       next marker one codeword of that slot further on. The first search
+       interval spans the longer codeword of the valid slots
+     - ``unit-sync-slots`` and ``harness-*-slotacq1`` to ``slotacq4``
+       and ``slotacqstream1`` to ``slotacqstream4`` in both slot modes,
+       every frame accepted after lock
+   * - Two slots at N = 4,460 need 558 + 558 words against the 1,115 of
+       the permutation RAM, so the plan's own alternating example could
+       never be applied
+     - serious
+     - Two slots may name exactly the same region (same base and N) and
+       share one table, the usual case of a rate switch at one N. The
+       disjoint example is N = 1,784 with 7,136, which fills the RAM
+       exactly
+     - ``test-csr-*`` and ``harness-*-slotregions`` (shared region
+       accepted, 558 + 558 disjoint refused, exact fill accepted), and the
+       slot throughput runs ``harness-perf-slots-shared-*``
+   * - Loading the table of slot 1 while slot 0 runs. The one table-loaded
+       flag falls at the first table write, acceptance stops for the whole
+       block, and slot-0 frames go unaccepted for tens of thousands of
+       cycles
+     - serious
+     - The table-loaded flag, the apply's table check and acceptance are
+       per slot, and a load touches only the flag of the slot it names
+     - ``harness-*-slotreload``: slot 1 quiesced, loaded and applied
+       while slot 0 runs at full rate, with every slot-0 frame accepted and
+       released within its bound
+   * - After slot 0 at N = 1,784 and slot 1 at N = 7,136, slot 0 can never
+       return to N = 8,920, because slot 1 stays valid until reset and any
+       full-size region overlaps it
+     - minor
+     - Each slot has an enable, and an apply with the enable at 0 makes
+       the slot invalid and frees its region
+     - ``test-csr-*`` and ``harness-*-slotregions`` (disable slot 1,
+       then apply slot 0 at N = 8,920)
+   * - Slot sampled at the end of a leading marker that is predicted 2
+       symbols early after an insertion. The sample falls inside the
+       marker, where the stream still shows the previous frame's slot, so
+       the frame is decoded with the wrong code and lock is lost
+     - minor
+     - The slot is sampled 16 symbols past the end of the located or
+       predicted marker, inside the codeword for any marker in the
+       tracking window, and the slot input must be steady over a frame
+     - ``harness-*-slotpredicted`` (a switch at a late, attenuated
+       leading marker that is predicted) and ``harness-*-slotlocated``
+
+Two statements of the plan also disagreed with the specification and were
+corrected. The termination init keeps its place after the last half, and
+the CRC check and re-encoding run where the specification puts them, each
+with its frame's own slot.

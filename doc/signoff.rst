@@ -348,7 +348,7 @@ Unit                               Cells  Die area  Cell area  Macros  WC setup 
 ``ftd_engine_join``                1,144       421        156       0      +870    +21.4    +1,012     +9.4  pass    4d10401
 ``ftd_pi_xram``                    1,001     8,104      2,691       9    +1,493    +60.3    +1,663    +22.6  pass    33f5168
 ``ftd_engine_channel_reduced``     1,867    18,424      4,528      15      +591    +89.2    +1,316    +22.2  pass    aa5eb9b
-@@SYNC_ROWS@@
+``ftd_sync_boundary``              8,417     9,588      1,212       0    +1,041    +11.1    +1,099     +0.5  pass    6f163de
 ``ftd_siso_unit_radix4_capture``  52,163    12,853      6,179       0      +7.1    +65.9    +1,083     +5.5  pass    51021e1
 ``ftd_llr_check_radix4``           2,266       608        251       0    +1,173    +29.4    +1,631     +9.0  pass    33f5168
 ``ftd_llr_ext``                    1,245       438        167       0    +1,534    +39.1    +1,807    +10.1  pass    33f5168
@@ -425,8 +425,13 @@ Because ``ftd_sync`` is past 40,000 cells, its sub-units are also in
 every register at the level of ``ftd_sync`` itself, which since the data
 inputs were registered too (the line, the captured beat and its flags) is
 only instances and wires, so the sub-unit layouts together cover all of
-``ftd_sync``. ``ftd_sync_boundary`` has not been laid out yet. ``ftd_sync_prep`` and ``ftd_sync_frame`` pass (see
-the table), and so does ``ftd_sync_decide``. The correlator alone has 46,186 cells, and its first layout was
+``ftd_sync``. ``ftd_sync_prep``, ``ftd_sync_frame``, ``ftd_sync_decide`` and
+``ftd_sync_boundary`` pass (see the table). The first layout of
+``ftd_sync_boundary`` (RTL 2c36b89) repaired hold with a 4 ps margin in
+both repair steps, because at 10 ps the repair after clock tree synthesis
+stopped at the resizer's buffer limit, and it failed by 0.8 ps of hold at
+BC after the detailed route. The second runs to the clock tree with the 4 ps
+margin and on with the usual 10 ps, and passes with +0.5 ps of hold at BC. The correlator alone has 46,186 cells, and its first layout was
 stopped at the start of detailed routing to keep memory for the ring. It
 has not been run again. The first layout of ``ftd_sync_decide`` (RTL
 51021e1, 9,740 cells after synthesis) was 1.7 ps short of setup after
