@@ -1554,7 +1554,11 @@ How a slot travels with a frame
    ``ftd_sync`` beside the symbols.
 2. ``ftd_sync`` takes the bit of symbol P + F + 16 as the frame's slot, places
    the next marker with that slot's codeword length and puts the slot in the
-   descriptor (``ftd_sync_desc_slot``).
+   descriptor (``ftd_sync_desc_slot``). In acquisition each of the eight
+   candidates keeps its own next offset, the slot it sampled and its
+   confirmation count. Until its slot is sampled, the next offset holds the
+   sampling point (the marker plus 17), so one compare serves both, and no
+   marker offset or correlation history is stored.
 3. ``ftd_ring`` stores the slot in the descriptor queue entry beside the start
    and the context, which makes the entry 110 bits wide. The slot of the head
    selects the codeword length that the readiness check compares and the
@@ -1840,37 +1844,32 @@ single port, as its own section states.
 Added flops
 ~~~~~~~~~~~
 
-``make synth`` reports the cells of every unit. The table lists what each
-unit adds for the second slot. The flop counts are filled in from its report.
+The table lists the state that each unit adds for the second slot. No
+SRAM bit is added. ``make synth`` reports the cells and flops of every unit,
+and it has not yet been run on the RTL with the code slots, so the flop
+counts are not given here.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Added state
-     - Flops
    * - ``ftd_csr``
      - Second code profile, shadow and active, its derived values, slot state
        and per-slot frame counts
-     -
    * - ``ftd_in``, ``ftd_sync``
      - Slot bit along the capture path, slot of each candidate and of the
        frame in tracking, constants derived from the second codeword length
-     -
    * - ``ftd_ring``
      - Slot bit in each of the 32 queue entries (32 bits), the slot in the
        descriptor stage, the sampled head and the drop report
-     -
    * - ``ftd_ctl_sched``
      - Slot of the job and of the output context
-     -
    * - Engine (each)
      - Copy and decode slots, per-slot constants derived at an apply
-     -
    * - ``ftd_pi``
      - Table base of each slot and decode slot of each engine
-     -
    * - ``ftd_out``
      - Slot of each decision bank, low bits of the record's N, slot in the
        record summary queue, frame record event slot
-     -
+
