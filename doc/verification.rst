@@ -259,9 +259,9 @@ level.
        late, attenuated marker at a switch, a slot that refuses frames, a
        frame of an invalid slot, slot 1 valid alone, and acquisition on
        alternating slots at confirmation counts 1 to 4, on two slots of
-       equal length and on frames of the shorter slot alone. The
-       acquisitions at counts 3 and 4 on alternating lengths and the one on
-       the shorter slot alone are expected failures (see the README)
+       equal length and on frames of the shorter slot alone, each candidate
+       following its own chain of markers, and random slot sequences at
+       every count with exactly one lock
    * - ``unit-sync-rate``
      - ``ftd_in`` and ``ftd_sync``, ``sync_rate.cpp``
      - 300 single-marker acquisition trials per build at 0 dB, every
@@ -867,6 +867,25 @@ Target                     Runs  Resets  Frame records  Failures  Time
 ``harness-large-resets``   1     6       9              0         52 s
 ``harness-small-resets``   1     6       9              0         57 s
 =========================  ====  ======  =============  ========  ===========
+
+CI on two cores
+---------------
+
+``.ci/run`` was timed once held to two cores (``taskset -c 6,7``) from a
+clean clone with an empty HOME, on the tests before the code slots joined.
+It passed in 8,118 s (2 hours 15 minutes): lint 60 s, elab 34 s, test
+6,268 s, coverage 57 s, formal 497 s, mutants 1,170 s and mutants-equiv
+27 s. The other six cores were busy with layouts and builds throughout, so
+the run is slower than it would be on an idle two-core machine, but it is
+past the 90 minutes allowed for it. The radix-4 cases ``v128`` and
+``resets`` therefore left the reduced radix-4 set in CI (each case class
+still runs in CI in the radix-2 builds), and of the radix-4 slot cases only
+``slotaltstream``, ``slotreload`` and ``slotoverlap`` run in CI, the others
+in ``make harness-slots``. The longest radix-4 case left in CI,
+``ringwrap``, stays there because it is the only top-level case that wraps
+the ring at 16 symbols per word. The code slot cases of the shipped builds
+joined CI at the same time, so the present set has not been timed on two
+cores.
 
 Radix-4 configurations
 ~~~~~~~~~~~~~~~~~~~~~~
