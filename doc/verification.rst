@@ -882,7 +882,7 @@ past the 90 minutes allowed for it. The radix-4 cases ``v128`` and
 still runs in CI in the radix-2 builds), and of the radix-4 slot cases only
 ``slotaltstream``, ``slotreload`` and ``slotoverlap`` run in CI, the others
 in ``make harness-slots``. The longest radix-4 case left in CI,
-``ringwrap``, stays there because it is the only top-level case that wraps
+``ringwrap``, stays there because it takes a codeword across the end of
 the ring at 16 symbols per word. The code slot cases of the shipped builds
 joined CI at the same time, so the present set has not been timed on two
 cores.
