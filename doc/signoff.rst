@@ -433,7 +433,11 @@ stopped at the resizer's buffer limit, and it failed by 0.8 ps of hold at
 BC after the detailed route. The second runs to the clock tree with the 4 ps
 margin and on with the usual 10 ps, and passes with +0.5 ps of hold at BC. The correlator alone has 46,186 cells, and its first layout was
 stopped at the start of detailed routing to keep memory for the ring. It
-has not been run again. The first layout of ``ftd_sync_decide`` (RTL
+has not been run again at full size. At reduced size
+(``ftd_sync_corr_reduced``, RTL 33f5168) it had +55 ps of setup after global
+routing, and its detailed route took the violations from 7,493 after the
+first pass to 11 in the stubborn-tile passes, where the kernel ended it for
+lack of memory at 10.8 GB beside a CI run. It has not been run again. The first layout of ``ftd_sync_decide`` (RTL
 51021e1, 9,740 cells after synthesis) was 1.7 ps short of setup after
 clock tree synthesis and 0.3 ps short after global routing, and its
 detailed route was stopped twice for memory beside the radix-4 layouts.

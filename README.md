@@ -44,6 +44,7 @@ as the radix-2 builds do.
 - End-of-stream flush by command or after a programmable idle time, so the last frames of a pass are decoded with the input stopped
 - Windowed BCJR with W = 64 and acquisition length 0 to 128 seeded from the previous iteration, 12-bit modulo state metrics
 - Radix-4 recursion (`RADIX = 4`): two steps per cycle in every recursion unit, a 16-symbol copy-in, banked extrinsic RAM with read and write queues, and the next frame's copy-in started during a last half that is known in advance
+- Two code slots, each a complete code with its own active profile and its own region of the permutation RAM (or one region shared by both), chosen frame by frame by `s_axis_tuser` or a register bit, with frames of both slots in the block at once and each slot quiesced, loaded and applied while the other runs
 - Fixed, S2, CRC and combined stopping, iteration budget from ring fill
 - Permutation RAM with SECDED shared by all engines
 - CRC-16 or CRC-32 with programmable polynomial, channel-error count, in-order release
@@ -52,9 +53,9 @@ as the radix-2 builds do.
 
 | Document | Contents |
 |---|---|
-| `doc/interface.rst` | Ports, registers, records, ordering, reset |
+| `doc/interface.rst` | Ports, registers, code slots, records, ordering, reset |
 | `doc/algorithm.rst` | The arithmetic, bit exact, and the radix-4 step |
-| `doc/architecture.rst` | Units, schedule, memories, unit interfaces, and the radix-4 configurations |
+| `doc/architecture.rst` | Units, schedule, memories, unit interfaces, the radix-4 configurations and the code slots |
 | `doc/design_review.rst` | Faults found in the plan and the tests that cover them |
 | `doc/verification.rst` | Test plan and cover points |
 | `doc/signoff.rst` | Timing before placement, unit layouts, gate-level tests |
@@ -79,6 +80,8 @@ make formal-long # the radix-4 ACS second-level proofs, several minutes each, ou
 make perf        # throughput at N = 8,920, rate 1/3, 8 fixed iterations, V = 80 and V = 128,
                  # with the cycles of every radix-4 half and frame beside the budget
 make harness-r4-full # every radix-4 top-level case, both radix-4 configurations (long)
+make harness-slots # every code slot case, with the radix-4 ones that CI leaves out
+make harness-slots-long # longer code slot runs of both builds (long)
 make harness-perf-table # radix-4 stall counts with a random and the stride table at N = 8,920
 make harness-perf-long # the perf runs with a limit, over at least 8 rounds of the engines (long)
 make sync-target # wrong acquisition in single-marker mode against the union bound (long)
@@ -86,7 +89,8 @@ make synth       # ASAP7 synthesis of both builds and both radix-4 configuration
                  # memory report and slow-corner timing (synth-BUILD for one)
 make synth-acs   # synthesis and slow-corner timing of one recursion unit and its ACS loop
                  # (ACS_TOP=ftd_siso_unit_radix4 for the radix-4 unit, ACS_LOGMAP=0 for max-log)
-make pnr         # unit layouts with the OpenROAD flow, timed at both corners (pnr-UNIT for one)
+make pnr         # layouts of the shipped builds' blocks with the OpenROAD flow, timed at both corners
+                 # (pnr-UNIT for one, pnr-radix4 for the radix-4 blocks)
 make gates       # gate-level tests of the small-build netlist: reset from X, one harness case
 make harness-sweep-large # seeded random harness runs, SWEEP_FIRST and SWEEP_RUNS (long)
 make harness-resets-large # seeded runs with resets at random points of the traffic (long)
@@ -135,10 +139,11 @@ after `make harness-large`.
 | Storage arrays of 512 bits or more, large build | 2.6 Mbit or less | 2,583,976 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
 | Storage arrays of 512 bits or more, small build | 1.25 Mbit or less | 1,241,520 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
 | Worst slack at 3.0 ns before placement, slow corner, large build | 0 or more | +326 ps (into `ftd_sync`), on the RTL before the `ftd_sync` boundary registers and the ring's write stage | `make sta-large` |
-| Same, small build | 0 or more | +521 ps (into `ftd_in`, `ftd_sync` +678 ps, `ftd_siso` +926 ps) | `make sta-small` |
+| Same, small build | 0 or more | +521 ps (into `ftd_in`, `ftd_sync` +740 ps, `ftd_siso` +926 ps), on the RTL of 33f5168 | `make sta-small` |
 | Cells and area (cells plus macros), large build | reported | 492,937 cells, 167,243 um2 (siso 250,568, llr 86,996, sync 48,457 cells), on the RTL before the `ftd_sync` boundary registers and the ring's write stage | `make synth` |
-| Cells and area (cells plus macros), small build | reported | 184,766 cells, 71,586 um2 (siso 57,279, sync 33,222, ring 24,841 cells) | `make synth-small` |
-| Unit layouts at 3.0 ns with 50 ps setup and 20 ps hold uncertainty, routed and timed at the WC and BC corners | every block of `PNR_BLOCKS` passes | 18 of 26 pass: `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_csr`, `ftd_in`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed`, `ftd_siso_unit`, `ftd_siso_unit_backward`, `ftd_pi`, `ftd_llr` (35 ps hold margin), `ftd_ring_reduced`, `ftd_sync_prep`, `ftd_sync_decide`, `ftd_sync_frame` and the radix-4 recursion unit with its capture flops `ftd_siso_unit_radix4_capture` (dies of 269 to 33,589 um2, worst slack +7.1 ps setup and +4.3 ps hold). The others are in the release status below | `make pnr` |
+| Cells and area (cells plus macros), small build | reported | 187,279 cells, 72,253 um2 (siso 57,781, sync 35,149, ring 24,896 cells), on the RTL of 33f5168 | `make synth-small` |
+| Layouts of the shipped builds' blocks at 3.0 ns with 50 ps setup and 20 ps hold uncertainty, routed and timed at the WC and BC corners | every block of `PNR_BLOCKS` passes | 23 of 24 pass: `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_csr`, `ftd_in`, `ftd_pi`, `ftd_sync_boundary`, `ftd_sync_prep`, `ftd_sync_decide`, `ftd_sync_frame`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed`, `ftd_siso_unit`, `ftd_siso_unit_backward`, `ftd_siso_term`, `ftd_siso_join_alpha`, `ftd_engine_join`, `ftd_pi_xram`, `ftd_llr` (35 ps hold margin), `ftd_ring_reduced` and `ftd_engine_channel_reduced` (dies of 269 to 33,589 um2, worst slack +65 ps setup and +0.5 ps hold). `ftd_sync_corr_reduced` is in the release status below | `make pnr` |
+| Layouts of the radix-4 blocks, the same way | reported | 4 of 9 pass: `ftd_siso_unit_radix4_capture` (+7.1 ps setup), `ftd_llr_ext`, `ftd_llr_reorder_radix4` and `ftd_llr_check_radix4`. `ftd_pi_radix4` (+875 ps setup after global routing) was ended by the kernel for lack of memory in detailed routing twice, `ftd_llr_lambda` and `ftd_llr_dec` were stopped for memory, and `ftd_siso_unit_radix4_backward` and `ftd_pi_xbank` have not been run | `make pnr-radix4` |
 | Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass, on the netlist of the RTL of 51021e1 | `make gates-reset` |
 | Small-build netlist in the top-level harness (rate 1/3, N = 256, 3 frames) | matches the model | 3 frame records, all match the model and decode as sent, no gap inside a record, 8 register reads at their lag bound, on the netlist of the RTL of 51021e1 | `make gates-harness` |
 | Wrong acquisition, single marker, N = 1,784, F = 96, B = 5,460, at Eb/N0 = -0.634 dB where the union bound is 1e-2 | bound plus two standard errors | 7.50e-3 small (limit 1.158e-2), 8.25e-3 large (limit 1.165e-2), 12,000 trials each, RTL and model agree in every trial | `make sync-target` |
@@ -151,7 +156,7 @@ after `make harness-large`.
 | Radix-4 ACS second level (`next_metrics`) against two radix-2 steps, all four parameter sets | pass | pass: four facts proofs of 204 to 353 s (abc pdr) and the second-level proof of 442 s (bitwuzla, depth 1, full because the wrapper has no state), 17 minutes at `-j2` | `make formal-long` |
 | Mutants | killed, or proved equivalent, at most two waived | 40 run (10 of them drawn on the radix-4 RTL), 37 killed, 3 proved equivalent, none waived | `make mutants`, `make mutants-equiv` |
 | `.ci/run` on this 8-core machine | about 30 minutes | 27.5 minutes held to four cores (`taskset -c 0-3`) beside a 14 GB layout: lint 41 s, elab 19 s, test 1,086 s with 130 targets, coverage 33 s, formal 114 s, mutants 346 s, mutants-equiv 10 s | `.ci/run` |
-| `.ci/run` held to two cores | well inside 2 hours | 61 minutes on an earlier commit, before the parallel stages and the new tests (lint 36 s, elab 22 s, test 2,030 s, coverage 42 s, formal 261 s, mutants 1,274 s) | `.ci/run` under `taskset -c 6,7` |
+| `.ci/run` held to two cores | well inside 2 hours | 2 hours 15 minutes (8,118 s) on the tests before the code slots, with the other six cores loaded throughout (lint 60 s, elab 34 s, test 6,268 s, coverage 57 s, formal 497 s, mutants 1,170 s, mutants-equiv 27 s); not run again since some radix-4 cases left CI and the slot cases joined | `.ci/run` under `taskset -c 6,7` |
 | Release sweep: seeded random harness runs | no mismatch, loss or hang | 131 runs (86 small, 45 large), 2,580 frame records and 24 drop records, no failure | `make harness-sweep-large`, `make harness-sweep-small` |
 | Drop run split over records, small build | records split as the interface chapter states, every frame covered once | 65,766 dropped frames in one held run, left as two drop records of 65,535 and 231 frames with the time of the first, 34 frame records matching the model, 19.5 million cycles in 5.5 minutes | `make harness-droprun-small` |
 | Drop run split over records, large build | records split as the interface chapter states, every frame covered once | 65,760 dropped frames in one held run from sequence 8, left as two drop records of 65,535 and 225 frames with the time of the first, 40 frame records matching the model, 9.7 million cycles in 15 minutes | `make harness-droprun-large` |
@@ -161,7 +166,7 @@ after `make harness-large`.
 | Sweep at N = 8,920, large build | no mismatch, loss or hang | 18 runs, 171 frame records (5 to 14 per run), no failure | `make harness-sweep-large SWEEP_N=8920 SWEEP_SCALE=3 SWEEP_MAX_FRAMES=12 SWEEP_FIRST=1001` |
 
 The small-build synthesis figures come from `make synth-small` on the RTL
-of 51021e1, with the `RADIX` parameter at 2, and the large-build ones from `make synth` on the RTL before
+of 33f5168, with the `RADIX` parameter at 2, and the large-build ones from `make synth` on the RTL before
 the `ftd_sync` boundary registers and the ring's registered write port,
 with the RAM mapping of the sign-off chapter. `make synth` counts arrays that Yosys
 infers as memories, so the ingress line, which is built as a shift register,
@@ -179,25 +184,35 @@ two-hour bound on two cores is not shown for the present tests.
 
 ## Release status
 
-Release 1.0 is withheld until every block of `PNR_BLOCKS` passes `make pnr`
-at both corners under the present unit constraints, which add 50 ps of
-setup and 20 ps of hold uncertainty. The gate-level tests pass on the
-small-build netlist of the present RTL, and no data corruption or hang is
-known. The
-layouts still missing, with their best figures (see the sign-off chapter):
+Release 1.0 covers the two shipped radix-2 builds on the RTL of 33f5168,
+the last commit before the code slots. It is signed off when every block of
+`PNR_BLOCKS` passes `make pnr` at both corners under the unit constraints
+(50 ps of setup and 20 ps of hold uncertainty), the gate-level tests pass on
+the small-build netlist of that RTL, and no data corruption or hang is
+known. Units past 40,000 cells, or whose detailed route did not fit this
+24 GB machine, are laid out at reduced size or unit by unit from the one
+config and SDC, as the requirements allow:
+
+| Unit | Laid out as |
+|---|---|
+| `ftd_ring` | `ftd_ring_reduced`, a third of its depth (36,864 symbols, 27 of its 81 macros in the same three columns) |
+| `ftd_sync` | unit by unit: `ftd_sync_boundary`, `ftd_sync_prep`, `ftd_sync_decide`, `ftd_sync_frame`, and the correlator at reduced size (`ftd_sync_corr_reduced`, a largest marker of 128 symbols instead of 192) |
+| `ftd_siso` | unit by unit: `ftd_siso_sched`, `ftd_siso_seed`, `ftd_siso_inbuf`, `ftd_siso_unit`, `ftd_siso_unit_backward`, `ftd_siso_term` and `ftd_siso_join_alpha` |
+| Engine level | `ftd_engine_join`, `ftd_pi_xram` and the channel RAM at reduced depth (`ftd_engine_channel_reduced`, 2,560 of 6,690 words, 15 of its 42 macros in the same three columns), beside `ftd_bm`, `ftd_ctl_seq`, `ftd_llr` and the `ftd_siso` blocks |
+
+Release 1.0 is withheld. Of the 24 blocks, 23 pass, and the one missing
+is listed below with its best figure (see the sign-off chapter).
+`make gates` has been run on the netlist of `make synth-small` on the RTL of
+33f5168, @@GATES@@ No data corruption or hang is known in the shipped
+builds.
 
 | Block | Best figure | Make target |
 |---|---|---|
-| `ftd_sync` | +50 ps setup after global routing, detailed route stopped in its second pass (12,211 violations); a run at 40 % utilization was ended by the kernel in its first pass at 14.6 GB | `make pnr-ftd_sync` |
-| `ftd_sync_corr` (sub-unit of `ftd_sync`, whose `ftd_sync_prep`, `ftd_sync_decide` and `ftd_sync_frame` pass) | 46,186 cells, stopped at the start of detailed routing for memory, not run again | `make pnr-ftd_sync_corr` |
-| `ftd_ring` at full depth | +638 ps setup after clock tree synthesis, global routing stopped in its overflow iterations; at a third of its depth (`ftd_ring_reduced`) the layout passes | `make pnr-ftd_ring` |
-| `ftd_engine_channel` | +14.5 ps setup after global routing, detailed route stopped in its first pass | `make pnr-ftd_engine_channel` |
-| `ftd_siso` (flat) | +487 ps setup after clock tree synthesis, stopped in global routing | `make pnr-ftd_siso` |
-| `ftd_siso_unit_radix4_backward` | not run | `make pnr-ftd_siso_unit_radix4_backward` |
-| `ftd_llr_radix4` (`ftd_llr` at `RADIX = 4`, 57,960 cells) | +584 ps setup after global routing, detailed route stopped for memory past 16 GB at the end of its first pass | `make pnr-ftd_llr_radix4` |
-| `ftd_pi_radix4` (`ftd_pi` at `RADIX = 4`) | +875 ps setup after global routing, detailed route stopped for memory in its first pass | `make pnr-ftd_pi_radix4` |
-| `ftd_siso_term`, `ftd_siso_alpha`, `ftd_siso_join`, `ftd_engine_join`, `ftd_pi_xram`, `ftd_pi_xbank` (own levels of `ftd_siso` and `ftd_engine`) | not run | `make pnr-ftd_siso_join` and the others |
-| `ftd_sync_corr_reduced` (`ftd_sync_corr` with a largest marker of 128 symbols) | not run | `make pnr-ftd_sync_corr_reduced` |
+| `ftd_sync_corr_reduced` (the correlator with a largest marker of 128 symbols) | +55 ps setup after global routing; the detailed route was down to 11 violations in its stubborn-tile passes when the kernel ended it for lack of memory at 10.8 GB, beside the CI run (not counted as an attempt) | `make pnr-ftd_sync_corr_reduced` |
+
+The RTL since 33f5168 adds the two code slots to every unit. It passes the
+tests of `make test`, but it has not been synthesized or laid out, and its
+known issues are listed below.
 
 ## Known issues
 
@@ -209,36 +224,44 @@ layouts still missing, with their best figures (see the sign-off chapter):
   that each of its combinational next-metric outputs feeds in `ftd_siso`
   (`ftd_siso_unit_radix4_capture` and `_backward`), because those outputs
   are two-step paths that do not fit the port budget of a unit alone.
-- After an apply with the derandomizer on, `ftd_bm` at radix-4 needs 48
-  cycles to set up its derandomizer (32 at radix-2). The engine does not
-  wait for it, so the engine testbench waits 64 cycles after an apply. At
-  the top level a frame cannot reach an engine that soon after an apply,
-  because the ring must first receive its codeword.
+- An apply of either code slot holds every engine busy while `ftd_bm`
+  sets up that slot's derandomizer, for 32 cycles at radix-2 and 48 at
+  radix-4, and up to twice that when the set-ups of both slots queue. A
+  frame of the other slot then waits that long for an engine. None is lost
+  or passes its bound, but the apply of one slot is not free of cost for
+  the other.
 - The proof of the second level of the radix-4 ACS runs only under
   `make formal-long`, outside CI, because it takes about 25 minutes of
   processor time. `make formal` proves the first level alone. No simulation
   assertion restates the equivalence; in simulation it rests on
-  `unit-siso-radix4` against the model.
-- Acquisition over two valid code slots of different codeword length does
-  not yet follow each candidate's own chain of markers. It confirms every
-  candidate at `l + n*B_max`, which finds the markers of a stream of one
-  valid slot and of two slots of equal length. It misses them on a stream
-  that alternates lengths at confirmation counts 3 and 4, and on a stream
-  of the shorter slot alone while both slots are valid at counts 2 to 4.
-  There it can lock on a wrong offset, and the frames it then accepts are
-  not the stream's frames. The five cases of `unit-sync-slots` that show
-  it are reported as expected failures. When the winner's next window has already passed at
-  the lock, the synchronizer starts a new attempt instead of taking the
-  marker as predicted.
-- At the top level the same acquisition gap fails the alternating slot
-  cases `slotacq3`, `slotacq4`, `slotacqstream2`, `slotacqstream3` and
-  `slotacqstream4` of both builds, and `slotalt` of both builds and both radix-4
-  configurations. `slotalt` runs at a confirmation count of 1.
-  With its seed the synchronizer locks on a wrong offset in either slot
-  mode, and the same stream passes when both slots have one codeword
-  length. These tests are listed in `HARNESS_XFAIL`.
+  `unit-siso-radix4` against the model. Since the carry select of
+  `ftd_siso_acs_radix4` was made total, the first level and one of the four
+  facts proofs of `make formal-long` (`facts_bwd_maxlog`) have passed again.
+  The other three facts proofs and the second-level proof were stopped to
+  free memory for the layouts and have not been run again.
+- Acquisition follows each candidate's own chain of markers, but during an
+  attempt only the window of the best complete candidate so far is
+  followed. When the winner's next window was not followed and has already
+  opened at the lock, the synchronizer starts a new attempt instead of
+  taking that marker as predicted. A candidate whose chain meets a frame of
+  an invalid slot keeps its place in the list without confirming again, and
+  one that completed in the first search interval and was later pushed out
+  by eight stronger offsets can still win. Each needs two valid slots of
+  different codeword length.
+- The acquisition chains fixed the alternating acquisition cases
+  (`slotalt`, `slotacq3`, `slotacq4` and `slotacqstream2` to
+  `slotacqstream4` of the large build and all but `slotacq3` of the small
+  build), but three cases that passed before them now fail on assertions of
+  the chain checker, which have not been analysed: `harness-small-slotacq2`
+  and `harness-small-slotacq3` (`a_slot_from_stream`, a candidate's sampled
+  slot differs from the stream's slot bit 17 symbols after its marker) and
+  `harness-large-slotrefused` and `harness-small-slotrefused`
+  (`a_next_follows_slot`, once a frame of a never-applied slot has been
+  seen). They are listed in `HARNESS_XFAIL`, with `slotalt` of both radix-4
+  configurations, which failed before the chains and has not been run since.
 - The slot throughput target for two slots with their own tables
-  (N = 1,784 and 7,136 at rate 1/3) is not measured yet.
+  (N = 1,784 and 7,136 at rate 1/3) is not measured yet. Before the chains
+  were merged, and not run since:
   `harness-perf-slots-own-large` and `harness-perf-slots-own-small` fail
   in their first phase, where slot 0 is sent alone while slot 1 is valid,
   because the synchronizer does not lock on the shorter slot's stream.
@@ -248,8 +271,26 @@ layouts still missing, with their best figures (see the sign-off chapter):
   At two iterations and line rate the single engine of the small build
   cannot keep up with frames of N = 1,784 and 4,460, so the drops are
   expected and the case needs the large build. The large build passes it.
-- `ftd_out.v` and `ftd_csr.v` are 623 and 616 lines long, of which 546 and
-  550 are logic.
+- `ftd_csr.v`, `ftd_out.v` and `ftd_sync_decide.v` are 712, 642 and 631
+  lines long. About half of `ftd_csr.v` is ports and declarations.
+- `make synth` has not been run on the RTL with the code slots, so its
+  cells per unit, its slow-corner slack and its memory count (no SRAM bit
+  was added, the permutation RAM keeps its 1,115 words) are not measured,
+  and no unit whose RTL the code slots changed has been laid out again. The
+  layouts of the sign-off chapter are of the RTL before the code slots. The
+  acquisition chains made the candidate list larger, by about half of
+  `ftd_sync_decide` in a quick synthesis that is no make target.
+- No mutant rows have been drawn on the code slot RTL, and the cover point
+  list has no code slot points yet (the engine checker covers a cross-slot
+  copy-in overlap and a set-up during a half, which are not in the list).
+  Mutant rows whose lines moved were moved with them, and M003 left the
+  table because its line is gone.
+- The bench checks `SLOT_STATUS.QUIESCED0` and `QUIESCED1` only in runs
+  that cannot drop frames, because a slot counts as quiesced once the ring
+  drops its frame, which the ports show only when the drop record leaves.
+- The equivalence of `ftd_siso` before and after its own level moved into
+  `ftd_siso_join` was proved at `RADIX` = 2 only. At radix-4 it rests on
+  `unit-siso-r4` and the radix-4 top-level tests.
 - Only the four perf runs with a limit have been repeated over long runs
   (`make harness-perf-long`, 13 to 42 rounds of the engines), each with
   the harness's own table and one seed. The V = 128 runs of `make perf`
@@ -260,30 +301,29 @@ layouts still missing, with their best figures (see the sign-off chapter):
   for `ftd_sync` and for the ring at a third of its depth, and 8 to 9 GB
   for `ftd_llr`, `ftd_pi` and `ftd_engine_channel`, so on this 23 GB
   machine only one or two of them fit at once, and none beside a full set
-  of test builds. Of the
-  layouts in the release table, several were stopped to give another
-  layout memory or for time, and two were ended by the kernel. Runs stopped
-  for memory are not counted as attempts.
+  of test builds. `ftd_pi` at `RADIX = 4` was ended by the kernel twice in
+  its first pass, at 10.7 and 11.5 GB. Several layouts were stopped to give
+  another layout memory or for time. Runs stopped for memory are not
+  counted as attempts.
 - `ftd_llr` passes only with a hold margin of 35 ps of its own
   (`PNR_FLOW_ftd_llr`), because its decision-bank macros take their clock
   about 27 ps after the flops that drive their write enables. With the
   shared 10 ps margin it failed hold at BC by 2.4 ps.
-- The full ring has no passing layout. Its two layouts under the former
-  constraints failed, and the third, with the registered write port,
-  needed 7,561 hold buffers against the new hold uncertainty and was still
-  removing global routing overflow after an hour. The ring passes at a
-  third of its depth (`ftd_ring_reduced`), with the same macro shapes and
-  columns.
+- The full ring, `ftd_sync`, the correlator, the flat `ftd_siso` and the full
+  channel RAM have no passing layout at full size. They are signed off at
+  reduced size or unit by unit as the release status states, and their
+  full-size attempts are in the sign-off chapter.
 - The clock uncertainty (50 ps setup, 20 ps hold) is the budget for skew
   between units on the subsystem's tree. That tree has not been built, so
   the budget is assumed, not measured.
 - Timing before placement uses gain-based buffering in OpenSTA without
   placement or wires, so it is an estimate. The asynchronous reset is not
   timed there.
-- The own levels of `ftd_siso` and `ftd_engine` are split into layout
-  blocks (`ftd_siso_join`, `ftd_siso_term`, `ftd_siso_alpha`,
-  `ftd_engine_join`, `ftd_pi_xram` and, at radix-4, `ftd_pi_xbank`), which
-  have not been laid out yet. The blocks are laid out one by one, not as
+- The own levels of `ftd_siso` and `ftd_engine` are laid out as the blocks
+  `ftd_siso_term`, `ftd_siso_join_alpha`, `ftd_engine_join` and
+  `ftd_pi_xram`, which pass. At radix-4, `ftd_pi_xbank` has not been laid
+  out, and `ftd_siso_join` takes the units' combinational outputs, so it is
+  in no radix-4 layout. The blocks are laid out one by one, not as
   hard blocks of one layout: a layout of `ftd_siso` with its sub-units as
   hard blocks was tried in an earlier round and did not land, because the
   abstracts block M7 over the sub-units' M6 supply pins and the block
@@ -316,9 +356,10 @@ layouts still missing, with their best figures (see the sign-off chapter):
 - `make lint` reads the RAM wrappers without `FTD_ASAP7_MACROS`, so their
   macro path is compiled only by `test-common-ram-macros` at its own sizes and
   by the syntheses.
-- `.ci/run` has not been timed on an idle machine or on two cores since the
-  radix-4 tests joined. Its last run was held to four cores beside a
-  layout.
+- `.ci/run` held to two cores took 2 hours 15 minutes on a loaded machine,
+  before the code slot cases joined and some radix-4 cases left CI (see the
+  verification chapter). The present set has not been timed on two cores,
+  so CI inside two hours on two cores is not shown.
 - The full output proof (`dv/formal/ftd_out_full_formal.sv`) repeats about
   70 lines of the bounded proof's wrapper (the unit's instance and its
   input rules), and the two must be kept in step by hand.
