@@ -170,8 +170,9 @@ of 33f5168, with the `RADIX` parameter at 2, and the large-build ones from `make
 the `ftd_sync` boundary registers and the ring's registered write port,
 with the RAM mapping of the sign-off chapter. `make synth` counts arrays that Yosys
 infers as memories, so the ingress line, which is built as a shift register,
-is added by hand above. The throughput figures were taken again on the
-present RTL and are unchanged. The accuracy figures come from the fixed-point model, which matches the RTL bit for bit
+is added by hand above. The one-slot throughput figures were taken again
+on the RTL with the code slots, before the acquisition chains were merged,
+and are unchanged. The accuracy figures come from the fixed-point model, which matches the RTL bit for bit
 in every top-level test. They were taken with the gain averaged over 16
 markers (the reset value of `PROF_GAIN`), on three points per curve (1.1,
 1.3 and 1.5 dB at rate 1/2, and -0.2, 0.1 and 0.4 dB at rate 1/6) with 2,000
