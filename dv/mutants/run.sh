@@ -97,7 +97,9 @@ for targets in $(cut -f9 <<< "$selected" | sort -u); do
     start=$(date +%s)
     if run_targets "$WORK/clean-$name" 7200 "$WORK/clean-$name.log" "$targets"; then
       seconds=$(($(date +%s) - start))
-      limit=${MUTANT_TIMEOUT:-$((seconds * 5 > 600 ? seconds * 5 : 600))}
+      # Allow at least 30 minutes, because a mutant's build misses the object
+      # cache and the register file testbench takes minutes to compile
+      limit=${MUTANT_TIMEOUT:-$((seconds * 5 > 1800 ? seconds * 5 : 1800))}
       echo "mutants: clean run of $targets passed in ${seconds}s, mutant limit ${limit}s"
     else
       limit=0
