@@ -155,7 +155,7 @@ after `make harness-large`.
 | Formal proofs | pass, full where possible | 11 full: `ftd_fifo`, `ftd_ctl` and `ftd_csr` handshakes, `ftd_ctl_radix4` and the first level of `ftd_siso_acs_radix4` against a radix-2 step (abc pdr), `ftd_ring` and `ftd_ring_r4` (induction, bitwuzla), `ftd_pi_llr` at N = 20 (induction, yices), `ftd_out_full` with runs of up to 31 drops, `ftd_pi_xbank` and `ftd_pi_xbank_progress` at N = 12 to 20 (induction, bitwuzla). 1 bounded: `ftd_out` to 18 cycles. 5 cover runs reach their targets | `make formal` |
 | Radix-4 ACS second level (`next_metrics`) against two radix-2 steps, all four parameter sets | pass | pass: four facts proofs of 204 to 353 s (abc pdr) and the second-level proof of 442 s (bitwuzla, depth 1, full because the wrapper has no state), 17 minutes at `-j2` | `make formal-long` |
 | Mutants | killed, or proved equivalent, at most two waived | 40 run (10 of them drawn on the radix-4 RTL), 37 killed, 3 proved equivalent, none waived | `make mutants`, `make mutants-equiv` |
-| `.ci/run` on this 8-core machine | about 30 minutes | 27.5 minutes held to four cores (`taskset -c 0-3`) beside a 14 GB layout: lint 41 s, elab 19 s, test 1,086 s with 130 targets, coverage 33 s, formal 114 s, mutants 346 s, mutants-equiv 10 s | `.ci/run` |
+| `.ci/run` on this 8-core machine | about 30 minutes | 35.8 minutes (2,147 s) on aab3523, beside a layout and the gate-level build: lint 34 s, elab 22 s, test 990 s with 181 targets, coverage 215 s (697 of 697 lines, 1,374 of 1,374 branches, 60 of 60 cover points), formal 89 s, mutants 784 s, mutants-equiv 13 s. It failed in test, mutants and mutants-equiv, on the causes that the later commits address (see the known issues), and the present commit has not been run in full | `.ci/run` |
 | `.ci/run` held to two cores | well inside 2 hours | 2 hours 15 minutes (8,118 s) on the tests before the code slots, with the other six cores loaded throughout (lint 60 s, elab 34 s, test 6,268 s, coverage 57 s, formal 497 s, mutants 1,170 s, mutants-equiv 27 s); not run again since some radix-4 cases left CI and the slot cases joined | `.ci/run` under `taskset -c 6,7` |
 | Release sweep: seeded random harness runs | no mismatch, loss or hang | 131 runs (86 small, 45 large), 2,580 frame records and 24 drop records, no failure | `make harness-sweep-large`, `make harness-sweep-small` |
 | Drop run split over records, small build | records split as the interface chapter states, every frame covered once | 65,766 dropped frames in one held run, left as two drop records of 65,535 and 231 frames with the time of the first, 34 frame records matching the model, 19.5 million cycles in 5.5 minutes | `make harness-droprun-small` |
@@ -178,10 +178,8 @@ markers (the reset value of `PROF_GAIN`), on three points per curve (1.1,
 1.3 and 1.5 dB at rate 1/2, and -0.2, 0.1 and 0.4 dB at rate 1/6) with 2,000
 frames each. The points just below FER 1e-2 hold only a few frame errors, so
 the gaps are good to a few hundredths of a dB. The CI times were taken from
-clean clones with an empty HOME while layouts ran on the other cores. The
-27.5-minute run is of the present tests, proofs and RTL, held to four of
-the 8 cores, and has not been repeated on an idle machine. The two-core run is older and has not been repeated, so the
-two-hour bound on two cores is not shown for the present tests.
+clean clones with an empty HOME while layouts ran on the machine, and
+neither has been repeated on an idle machine.
 
 ## Release status
 
