@@ -562,11 +562,9 @@ in ``syn/models``.
 - ``gates-harness`` builds the top-level harness on the netlist with
   Verilator and runs a rate 1/3 case of 3 frames against the model.
 
-``gates-reset`` passes on the small-build netlist of ``make synth-small``
-on the RTL of 33f5168, the last before the code slots (187,279 cells,
-``RADIX`` at 2). ``gates-harness`` has not been run on that netlist yet.
-Both tests passed on the netlist of the RTL of 51021e1 (184,766 cells), with
-the harness of the tests of that time. The harness case runs with the update-lag and
+Both tests pass on the small-build netlist of ``make synth-small`` on the
+RTL of 33f5168, the last before the code slots (187,279 cells, ``RADIX`` at
+2), with the harness of that RTL. The harness case runs with the update-lag and
 record-gap checks and ends with 3 frame records that match the model and
 decode as sent, in 72,902 cycles, with no gap inside a record and every
 register read at its lag bound matching. No netlist of a radix-4

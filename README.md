@@ -145,7 +145,7 @@ after `make harness-large`.
 | Layouts of the shipped builds' blocks at 3.0 ns with 50 ps setup and 20 ps hold uncertainty, routed and timed at the WC and BC corners | every block of `PNR_BLOCKS` passes | 23 of 24 pass: `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_csr`, `ftd_in`, `ftd_pi`, `ftd_sync_boundary`, `ftd_sync_prep`, `ftd_sync_decide`, `ftd_sync_frame`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed`, `ftd_siso_unit`, `ftd_siso_unit_backward`, `ftd_siso_term`, `ftd_siso_join_alpha`, `ftd_engine_join`, `ftd_pi_xram`, `ftd_llr` (35 ps hold margin), `ftd_ring_reduced` and `ftd_engine_channel_reduced` (dies of 269 to 33,589 um2, worst slack +65 ps setup and +0.5 ps hold). `ftd_sync_corr_reduced` is in the release status below | `make pnr` |
 | Layouts of the radix-4 blocks, the same way | reported | 4 of 9 pass: `ftd_siso_unit_radix4_capture` (+7.1 ps setup), `ftd_llr_ext`, `ftd_llr_reorder_radix4` and `ftd_llr_check_radix4`. `ftd_pi_radix4` (+875 ps setup after global routing) was ended by the kernel for lack of memory in detailed routing twice, `ftd_llr_lambda` and `ftd_llr_dec` were stopped for memory, and `ftd_siso_unit_radix4_backward` and `ftd_pi_xbank` have not been run | `make pnr-radix4` |
 | Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass, on the netlist of the RTL of 33f5168 | `make gates-reset` |
-| Small-build netlist in the top-level harness (rate 1/3, N = 256, 3 frames) | matches the model | 3 frame records, all match the model and decode as sent, no gap inside a record, 8 register reads at their lag bound, on the netlist of the RTL of 51021e1; not run yet on that of 33f5168 | `make gates-harness` |
+| Small-build netlist in the top-level harness (rate 1/3, N = 256, 3 frames) | matches the model | 3 frame records, all match the model and decode as sent, no gap inside a record, 8 register reads at their lag bound, on the netlist of the RTL of 33f5168 | `make gates-harness` |
 | Wrong acquisition, single marker, N = 1,784, F = 96, B = 5,460, at Eb/N0 = -0.634 dB where the union bound is 1e-2 | bound plus two standard errors | 7.50e-3 small (limit 1.158e-2), 8.25e-3 large (limit 1.165e-2), 12,000 trials each, RTL and model agree in every trial | `make sync-target` |
 | Gap to the floating-point decoder at FER 1e-2, N = 1,784, rate 1/2 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.16 dB small (2,000 frames per point) | `make model_accuracy` |
 | Same at rate 1/6 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.25 dB small (2,000 frames per point) | `make model_accuracy` |
@@ -202,9 +202,7 @@ config and SDC, as the requirements allow:
 Release 1.0 is withheld. Of the 24 blocks, 23 pass, and the one missing
 is listed below with its best figure (see the sign-off chapter).
 `make gates` has been run on the netlist of `make synth-small` on the RTL of
-33f5168, and `gates-reset` passes there. The gate-level harness case
-(`gates-harness`) had not finished its netlist build on that RTL when this
-was written, so it is not shown. No data corruption or hang is known in the shipped
+33f5168, and both of its tests pass there. No data corruption or hang is known in the shipped
 builds.
 
 | Block | Best figure | Make target |
