@@ -87,7 +87,7 @@ $(1): $$(HARNESS_BIN_$(2))
 endef
 harness_kind = $(if $(filter $(1),$(HARNESS_XFAIL)),harness_xfail_test,harness_test)
 
-# CI set, both builds
+# One-slot cases, both builds
 HARNESS_CI_ARGS_r12 := --n 1000 --rate 1/2 --frames 5 --ebn0 3 --expect-clean --seed 12
 HARNESS_CI_ARGS_r13 := --n 256 --rate 1/3 --frames 10 --ebn0 2 --expect-clean --seed 13
 HARNESS_CI_ARGS_r14 := --n 1784 --rate 1/4 --marker-len 128 --frames 3 --ebn0 2 --expect-clean --seed 14
@@ -153,14 +153,21 @@ HARNESS_CI_ARGS_clearquiesce := --n 256 --rate 1/3 --frames 3 --ebn0 3 --refused
   --seed 93
 HARNESS_CI_ARGS_clearprofile := --n 256 --rate 1/3 --frames 3 --ebn0 3 --refused-clear profile --expect-clean \
   --seed 94
-HARNESS_CI := r12 r13 r14 r16 invert slips flip misses backpressure gaps drops reset early registers change \
+HARNESS_FULL := r12 r13 r14 r16 invert slips flip misses backpressure gaps drops reset early registers change \
   saturated stops eccfix ecctable eccchange eccfixchange budget acquire v128 heldmax firstcrc flush idleflush \
   flushmiss flushresume flushquiesced wrap longstall lagsync lagout nogap resets clearrunning clearquiesce \
   clearprofile
+# CI runs HARNESS_CI in both builds and HARNESS_CI_LARGE in the large build
+# alone, to keep CI on two cores inside its time. harness-full runs every case.
+HARNESS_CI := r13 slips flip gaps drops reset early registers saturated stops ecctable eccchange budget heldmax \
+  firstcrc flush flushmiss flushquiesced wrap lagout clearrunning clearquiesce clearprofile
+HARNESS_CI_LARGE := r12 r14 r16 invert misses backpressure change eccfix eccfixchange acquire v128 idleflush \
+  flushresume longstall lagsync nogap resets
 
-$(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_CI), \
+$(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_FULL), \
   $(eval $(call $(call harness_kind,harness-$(build)-$(test)),harness-$(build)-$(test),$(build),$(HARNESS_CI_ARGS_$(test))))))
-TOP_TESTS += $(foreach build,$(HARNESS_BUILDS),$(addprefix harness-$(build)-,$(HARNESS_CI)))
+HARNESS_CI_TESTS := $(addprefix harness-large-,$(HARNESS_CI) $(HARNESS_CI_LARGE)) $(addprefix harness-small-,$(HARNESS_CI))
+TOP_TESTS += $(HARNESS_CI_TESTS)
 
 # Radix-4 configurations against the same model
 # The reduced set is in TOP_TESTS unless HARNESS_RADIX4 is 0, and harness-r4-full
@@ -200,16 +207,19 @@ HARNESS_R4_ARGS_reset := $(HARNESS_CI_ARGS_reset)
 HARNESS_R4_ARGS_backpressure := $(HARNESS_CI_ARGS_backpressure)
 HARNESS_R4_ARGS_eccchange := --n 256 --rate 1/2 --iters 2 --frames 2 --ebn0 3 --inject 3:2 --change-n 256 \
   --change-rate 1/3 --change-frames 2 --seed 214
-HARNESS_R4_CI := oddn v0 ringwrap ecctable slipflip saturated stops
-HARNESS_R4_FULL := $(HARNESS_R4_CI) v128 resets r16 random oddv v1 eccfix ecclast firstcrc firstcombined combined \
-  heldmax budget flush flushresume wrap reset backpressure eccchange
+# CI runs HARNESS_R4_CI in both configurations and HARNESS_R4_CI_LARGE in
+# large-r4 alone
+HARNESS_R4_CI := oddn v0 ecctable slipflip saturated stops
+HARNESS_R4_CI_LARGE := ringwrap
+HARNESS_R4_FULL := $(HARNESS_R4_CI) $(HARNESS_R4_CI_LARGE) v128 resets r16 random oddv v1 eccfix ecclast firstcrc \
+  firstcombined combined heldmax budget flush flushresume wrap reset backpressure eccchange
 
 harness_r4_name = harness-r4-$(patsubst %-r4,%,$(1))-$(2)
 harness_r4_test = $(call $(call harness_kind,$(1)),$(1),$(2),$(3))
 $(foreach build,$(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_R4_FULL), \
   $(eval $(call harness_r4_test,$(call harness_r4_name,$(build),$(test)),$(build),$(HARNESS_R4_ARGS_$(test))))))
 HARNESS_R4_CI_TESTS := $(foreach build,$(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_R4_CI), \
-  $(call harness_r4_name,$(build),$(test))))
+  $(call harness_r4_name,$(build),$(test)))) $(addprefix harness-r4-large-,$(HARNESS_R4_CI_LARGE))
 HARNESS_RADIX4 ?= 1
 ifeq ($(HARNESS_RADIX4),1)
 TOP_TESTS += $(HARNESS_R4_CI_TESTS)
@@ -223,8 +233,8 @@ harness-r4-full:
 	$(call run_tests,$(foreach build,$(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_R4_FULL), \
 	  $(call harness_r4_name,$(build),$(test)))),)
 
-# Code slots, both builds. They are in TOP_TESTS unless HARNESS_SLOTS is 0,
-# and harness-slots runs them either way. The full
+# Code slots, both builds. The CI lists are in TOP_TESTS unless HARNESS_SLOTS
+# is 0, and harness-slots runs every case either way. The full
 # rate cases send at line rate with one iteration at rates 1/4 and 1/6, which
 # the small build's single engine keeps up with, so no frame may drop.
 HARNESS_SLOT_FULL := --n 512 --rate 1/4 --slot1-rate 1/6 --ingress line --iters 1 --ebn0 3
@@ -264,23 +274,30 @@ HARNESS_SLOT_ARGS_resets := $(HARNESS_SLOT_PAIR) --slots alternate --frames 3 --
   --seed 321
 HARNESS_SLOT_ARGS_end := $(HARNESS_SLOT_PAIR) --slots alternate --slot-mode stream --frames 4 --ebn0 3 --end marker \
   --flush control --expect-clean --seed 322
-HARNESS_SLOT_CI := alt altstream random randomstream acq1 acq2 acq3 acq4 acqstream1 acqstream2 acqstream3 \
+HARNESS_SLOT_ALL := alt altstream random randomstream acq1 acq2 acq3 acq4 acqstream1 acqstream2 acqstream3 \
   acqstream4 slips flip predicted located reload refused regions liveaccess ecc overlap resets end
+# CI runs HARNESS_SLOT_CI in both builds and the other two lists in one
+# build each
+HARNESS_SLOT_CI := alt altstream random randomstream acq1 acq2 acq3 acqstream1 flip predicted reload refused \
+  overlap end
+HARNESS_SLOT_CI_LARGE := acq4 acqstream2 acqstream3 acqstream4 slips located liveaccess ecc resets
+HARNESS_SLOT_CI_SMALL := regions
 # Only part of the radix-4 slot set runs in CI, to keep CI on two cores
 # inside its time, and harness-slots runs all of it.
 HARNESS_SLOT_R4_ALL := alt altstream predicted reload overlap resets
 HARNESS_SLOT_R4_CI := altstream reload overlap
 
-$(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_SLOT_CI), \
+$(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_SLOT_ALL), \
   $(eval $(call $(call harness_kind,harness-$(build)-slot$(test)),harness-$(build)-slot$(test),$(build), \
     $(HARNESS_SLOT_ARGS_$(test))))))
 $(foreach build,$(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_SLOT_R4_ALL), \
   $(eval $(call $(call harness_kind,$(call harness_r4_name,$(build),slot$(test))),$(call harness_r4_name,$(build),slot$(test)),$(build), \
     $(HARNESS_SLOT_ARGS_$(test))))))
-HARNESS_SLOT_TESTS := $(foreach build,$(HARNESS_BUILDS),$(addprefix harness-$(build)-slot,$(HARNESS_SLOT_CI))) \
+HARNESS_SLOT_TESTS := $(addprefix harness-large-slot,$(HARNESS_SLOT_CI) $(HARNESS_SLOT_CI_LARGE)) \
+  $(addprefix harness-small-slot,$(HARNESS_SLOT_CI) $(HARNESS_SLOT_CI_SMALL)) \
   $(foreach build,$(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_SLOT_R4_CI), \
     $(call harness_r4_name,$(build),slot$(test))))
-HARNESS_SLOT_ALL_TESTS := $(foreach build,$(HARNESS_BUILDS),$(addprefix harness-$(build)-slot,$(HARNESS_SLOT_CI))) \
+HARNESS_SLOT_ALL_TESTS := $(foreach build,$(HARNESS_BUILDS),$(addprefix harness-$(build)-slot,$(HARNESS_SLOT_ALL))) \
   $(foreach build,$(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_SLOT_R4_ALL), \
     $(call harness_r4_name,$(build),slot$(test))))
 HARNESS_SLOTS ?= 1
@@ -288,9 +305,16 @@ ifeq ($(HARNESS_SLOTS),1)
 TOP_TESTS += $(HARNESS_SLOT_TESTS)
 endif
 
-.PHONY: harness-slots
+.PHONY: harness-slots harness-full
 harness-slots:
 	$(call run_tests,$(HARNESS_SLOT_ALL_TESTS),)
+
+# Every case of the three sets above in every build, outside CI
+harness-full:
+	$(call run_tests,$(foreach build,$(HARNESS_BUILDS),$(addprefix harness-$(build)-,$(HARNESS_FULL))) \
+	  $(foreach build,$(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_R4_FULL), \
+	    $(call harness_r4_name,$(build),$(test)))) \
+	  $(HARNESS_SLOT_ALL_TESTS),)
 
 # Longer slot runs, outside CI
 HARNESS_SLOT_LONG_ARGS_random := --n 1784 --rate 1/3 --slot1-rate 1/2 --slots random --frames 60 --ebn0 1.5 \
