@@ -383,7 +383,8 @@ The top-level harness (``dv/harness``) drives ``ftd_large`` or ``ftd_small``
 through its ports with its own encoder and AWGN channel. It compares every
 released record with the system model, word for word, and fails on a
 missing, extra or reordered record. Each test below runs in both builds as
-``harness-large-NAME`` and ``harness-small-NAME``.
+``harness-large-NAME`` and ``harness-small-NAME``. ``make harness-full`` runs
+every one of them, and "CI on two cores" gives the part that runs in CI.
 
 The harness drives ``rst_n`` high from time 0 and runs two clock cycles, so
 that the reset synchronizer holds 1, before it asserts the first reset. Every
@@ -857,7 +858,8 @@ pattern, sparse input in three runs of ten, counter polls in half of the
 runs, and 6 to 16 resets. The log is ``$(BUILD)/resets_BUILD.log``.
 
 The figures below were measured on a loaded machine. The sweeps ran from
-seed 1, and the CI tests run in both builds as part of ``make test``.
+seed 1. ``harness-large-resets`` runs in CI, and ``harness-small-resets``
+runs in ``make harness-full``.
 
 =========================  ====  ======  =============  ========  ===========
 Target                     Runs  Resets  Frame records  Failures  Time
@@ -871,21 +873,105 @@ Target                     Runs  Resets  Frame records  Failures  Time
 CI on two cores
 ---------------
 
-``.ci/run`` was timed once held to two cores (``taskset -c 6,7``) from a
-clean clone with an empty HOME, on the tests before the code slots joined.
-It passed in 8,118 s (2 hours 15 minutes): lint 60 s, elab 34 s, test
-6,268 s, coverage 57 s, formal 497 s, mutants 1,170 s and mutants-equiv
-27 s. The other six cores were busy with layouts and builds throughout, so
-the run is slower than it would be on an idle two-core machine, but it is
-past the 90 minutes allowed for it. The radix-4 cases ``v128`` and
-``resets`` therefore left the reduced radix-4 set in CI (each case class
-still runs in CI in the radix-2 builds), and of the radix-4 slot cases only
-``slotaltstream``, ``slotreload`` and ``slotoverlap`` run in CI, the others
-in ``make harness-slots``. The longest radix-4 case left in CI,
-``ringwrap``, stays there because it takes a codeword across the end of
-the ring at 16 symbols per word. The code slot cases of the shipped builds
-joined CI at the same time, so the present set has not been timed on two
-cores.
+``.ci/run`` must finish in about 90 minutes on two cores. It was timed once
+held to two cores (``taskset -c 6,7``) from a clean clone with an empty HOME,
+on the tests before the code slots joined. It passed in 8,118 s (2 hours
+15 minutes): lint 60 s, elab 34 s, test 6,268 s, coverage 57 s, formal
+497 s, mutants 1,170 s and mutants-equiv 27 s. The other six cores were busy
+with layouts and builds throughout.
+
+The test stage therefore runs part of the top-level set. The large build
+keeps every one-slot case, and the small build, the code slot set and the
+radix-4 configurations keep at least one case of every class. Every corner
+case of the requirements stays in CI in both shipped builds, and every
+one-slot and code slot case runs in CI in at least one of them. The cases
+left out keep their arguments and run in the targets of the last column.
+``make harness-full`` runs every case of the three sets in every build and
+configuration. Every unit test runs in CI, as does ``harness-model-check``,
+and the longer runs of ``make harness-long``, ``harness-slots-long``,
+``perf`` and the sweeps stay outside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 28 26
+
+   * - Set
+     - In CI in both
+     - In CI in one alone
+     - Outside CI only
+   * - One-slot cases (``harness-BUILD-NAME``)
+     - ``r13``, ``slips``, ``flip``, ``gaps``, ``drops``, ``reset``,
+       ``early``, ``registers``, ``saturated``, ``stops``, ``ecctable``,
+       ``eccchange``, ``budget``, ``heldmax``, ``firstcrc``, ``flush``,
+       ``flushmiss``, ``flushquiesced``, ``wrap``, ``lagout``,
+       ``clearrunning``, ``clearquiesce``, ``clearprofile``
+     - Large build: ``r12``, ``r14``, ``r16``, ``invert``, ``misses``,
+       ``backpressure``, ``change``, ``eccfix``, ``eccfixchange``,
+       ``acquire``, ``v128``, ``idleflush``, ``flushresume``,
+       ``longstall``, ``lagsync``, ``nogap``, ``resets``
+     - The small build's runs of the large-build cases, in
+       ``make harness-full``
+   * - Code slot cases (``harness-BUILD-slotNAME``)
+     - ``alt``, ``altstream``, ``random``, ``randomstream``, ``acq1``,
+       ``acq2``, ``acq3``, ``acqstream1``, ``flip``, ``predicted``,
+       ``reload``, ``refused``, ``overlap``, ``end``
+     - Large build: ``acq4``, ``acqstream2``, ``acqstream3``,
+       ``acqstream4``, ``slips``, ``located``, ``liveaccess``, ``ecc``,
+       ``resets``. Small build: ``regions``
+     - The other build's runs of those cases, in ``make harness-slots``
+       and ``make harness-full``
+   * - Radix-4 cases (``harness-r4-CONFIG-NAME``)
+     - ``oddn``, ``v0``, ``ecctable``, ``slipflip``, ``saturated``,
+       ``stops``
+     - large-r4: ``ringwrap``
+     - ``ringwrap`` in small-r4 and the other 19 cases in both, in
+       ``make harness-r4-full`` and ``make harness-full``
+   * - Radix-4 slot cases (``harness-r4-CONFIG-slotNAME``)
+     - ``altstream``, ``reload``, ``overlap``
+     - None
+     - ``alt``, ``predicted`` and ``resets``, in ``make harness-slots`` and
+       ``make harness-full``
+
+Time estimate
+~~~~~~~~~~~~~
+
+The present set has not been timed on two cores. Its time is estimated from
+the processor time (user plus system) of every target of ``make test``,
+measured with ``/usr/bin/time`` around ``make TARGET``, at most four targets
+at once, on the shared eight-core machine. The four harness builds were
+measured from clean and without an object cache, because CI starts with an
+empty one, and every unit test target includes its own builds. On two cores
+the test stage takes about half the processor time of its targets, plus
+about 100 s for the start and the end of the stage, where one job runs alone.
+The other stages do the same work as in the timed run, so their 1,845 s are
+taken from it. The table gives the processor time of the targets of
+``make test`` before the set was reduced and of those in CI now.
+
+========================  ==============  ==============  =============  =============
+Group                     Targets before  Seconds before  Targets in CI  Seconds in CI
+========================  ==============  ==============  =============  =============
+Harness builds            4               1,368           4              1,368
+Unit tests                32              2,332           32             2,332
+``harness-model-check``   1               16              1              16
+One-slot cases, large     40              385             40             385
+One-slot cases, small     40              591             23             254
+Code slot cases, large    24              222             23             180
+Code slot cases, small    24              296             15             130
+Radix-4 cases             14              537             13             365
+Radix-4 slot cases        6               47              6              47
+Total                     185             5,794           157            5,077
+========================  ==============  ==============  =============  =============
+
+This gives a test stage of about 2,640 s and a run of about 4,480 s
+(75 minutes) on two cores, against about 81 minutes for the set before.
+A mutant row adds about 39 s to the mutants stage (1,170 s over 30 rows), so
+12 more rows would bring the run to about 83 minutes.
+
+The estimate holds for two cores that nothing else uses. The same method
+gives about 2,790 s for the test stage of the set that was timed, which took
+6,268 s because its two cores were shared with the rest of the machine's
+load. A run on cores shared in the same way will take longer than the
+estimate by a similar factor.
 
 Radix-4 configurations
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -913,7 +999,8 @@ override of a parameter that does not exist.
 The tests below run in both configurations as ``harness-r4-large-NAME``
 and ``harness-r4-small-NAME``. ``make harness-r4`` runs the reduced set,
 ``make harness-r4-full`` runs all of them, and the reduced set is part of
-the top-level tests of ``make test`` (``HARNESS_RADIX4=0`` leaves it out). A NAME shared with the radix-2
+the top-level tests of ``make test`` (``HARNESS_RADIX4=0`` leaves it out).
+``ringwrap`` is reduced in large-r4 alone. A NAME shared with the radix-2
 table above has the same arguments as there.
 
 =================  =======  ========================================================
@@ -1216,8 +1303,8 @@ between consecutive records.
 Each case below runs in both builds as ``harness-large-slotNAME`` and
 ``harness-small-slotNAME``. Those marked in the Radix-4 column also run as
 ``harness-r4-large-slotNAME`` and ``harness-r4-small-slotNAME``. Run them all
-with ``make harness-slots``. They are part of ``make test`` unless you set
-``HARNESS_SLOTS=0``.
+with ``make harness-slots``. The part given under "CI on two cores" is in
+``make test`` unless you set ``HARNESS_SLOTS=0``.
 The full-rate cases send at line rate with one iteration at rates 1/4 and
 1/6 (N = 512), which the single engine of the small build can decode as
 fast as it arrives, so a drop fails them.
