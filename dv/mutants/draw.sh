@@ -186,8 +186,8 @@ test_for() {
     rtl/bm/*) echo test-bm ;;
     rtl/engine/* | rtl/ctl/ftd_ctl_seq.v) echo test-engine ;;
     rtl/ring/* | rtl/ctl/ftd_ctl_sched.v) echo test-ring-large,test-ring-small ;;
-    rtl/in/*) echo unit-in,unit-sync ;;
-    rtl/sync/*) echo unit-sync ;;
+    rtl/in/*) echo unit-in,unit-sync,unit-sync-slots ;;
+    rtl/sync/*) echo unit-sync,unit-sync-slots ;;
     rtl/out/*) echo test-out-large,test-out-small ;;
     rtl/csr/*) echo test-csr-large,test-csr-small ;;
     *) die "no unit test is known for $1" ;;
@@ -215,8 +215,8 @@ draw() {
 
   # Take lines of the class whose text is not in the table yet
   rows | cut -f3,5 > "$work/taken"
-  awk -F'\t' -v class="$class" 'FILENAME == ARGV[1] { taken[$0] = 1; next }
-    $3 == class && !(($1 "\t" $5) in taken) { print $1 "\t" $2 }' "$work/taken" "$work/faults" |
+  awk -F'\t' -v class="$class" -v text="${TEXT:-}" 'FILENAME == ARGV[1] { taken[$0] = 1; next }
+    $3 == class && !(($1 "\t" $5) in taken) && (text == "" || $5 ~ text) { print $1 "\t" $2 }' "$work/taken" "$work/faults" |
     LC_ALL=C sort -u -t$'\t' -k1,1 -k2,2n > "$work/lines"
   [ "$(wc -l < "$work/lines")" -ge "$count" ] || die "$unit has too few $class lines"
   shuf -n "$count" --random-source=<(stream "$unit:$class:$round") "$work/lines" |
@@ -264,9 +264,11 @@ case "$#" in
     done
     ;;
 
-  # Later draw: rows for one unit, or for its files that match a name pattern
-  3 | 4)
+  # Later draw: rows for one unit, or for its files that match a name pattern,
+  # or for the lines of those files whose text matches a pattern
+  3 | 4 | 5)
     FILES=${4:-}
+    TEXT=${5:-}
     [ -d "rtl/$1" ] || die "no unit $1 under rtl/"
     case "$2" in control | data) ;; *) die "the class is control or data" ;; esac
     round=$(rows | awk -F'\t' -v u="$1" '$2 == u { print $11 }' | sort -n | tail -1)
@@ -275,6 +277,6 @@ case "$#" in
     ;;
 
   *)
-    die "usage: draw.sh [UNIT control|data COUNT [FILE_PATTERN]]"
+    die "usage: draw.sh [UNIT control|data COUNT [FILE_PATTERN [TEXT_PATTERN]]]"
     ;;
 esac
