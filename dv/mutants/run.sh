@@ -116,7 +116,7 @@ done
 # gone, so the fault is applied there and the new line number is reported.
 run_row() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 targets=$6
-  local dir="$WORK/$id" limit places where="" status detail
+  local dir="$WORK/$id" limit places where="" status detail start
 
   # Wait for the clean run of the same targets, which sets the time limit
   while [ ! -f "$WORK/clean-${targets//,/-}.limit" ]; do
@@ -148,8 +148,10 @@ run_row() {
   fi
 
   # A build error or a time-out is no kill
+  start=$(date +%s)
   run_targets "$dir/tree" "$limit" "$dir/run.log" "$targets"
   status=$?
+  echo $(($(date +%s) - start)) > "$dir/seconds"
   if [ $status -eq 0 ]; then
     printf 'survived\t%s passed' "$targets"
   elif [ $status -eq 124 ] || [ $status -eq 137 ]; then
@@ -171,7 +173,8 @@ while IFS=$'\t' read -r id unit file line old new class operator targets status 
   (
     run_row "$id" "$file" "$line" "$old" "$new" "$targets"
     IFS=$'\t' read -r result detail < "$WORK/$id/result"
-    printf 'mutants: %s %-6s %-10s %-9s %s\n' "$id" "$unit" "$status" "$result" "$detail"
+    seconds=$(cat "$WORK/$id/seconds" 2> /dev/null || echo 0)
+    printf 'mutants: %s %-6s %-10s %-9s %5ss %s\n' "$id" "$unit" "$status" "$result" "$seconds" "$detail"
   ) &
 done <<< "$selected"
 wait
@@ -181,7 +184,8 @@ killed=0 survived=0 errors=0 gone=0 excused=0
 : > "$WORK/results.tsv"
 while IFS=$'\t' read -r id unit file line old new class operator targets status draw note; do
   IFS=$'\t' read -r result detail < "$WORK/$id/result"
-  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$status" "$result" "$detail" >> "$WORK/results.tsv"
+  seconds=$(cat "$WORK/$id/seconds" 2> /dev/null || echo 0)
+  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$status" "$result" "$seconds" "$detail" >> "$WORK/results.tsv"
   case "$result" in
     killed) killed=$((killed + 1)) ;;
     survived)
