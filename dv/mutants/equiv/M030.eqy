@@ -1,22 +1,23 @@
 # Mutant M030 against the acquisition decision
 
-# The candidate list is read as a black box in both designs, because the
-# mutant leaves it unchanged. Its inputs are still proved equal.
+# The candidate list is flattened into the decision, so that no port of the
+# list cuts the lane walk off from the readers that mask the faulty bit.
 
 [gold]
-read_verilog -Irtl/include -lib rtl/sync/ftd_sync_list.v
+read_verilog -Irtl/include rtl/sync/ftd_sync_list.v
 read_verilog -Irtl/include gold.v
-prep -top ftd_sync_decide
+prep -flatten -top ftd_sync_decide
 
 [gate]
-read_verilog -Irtl/include -lib rtl/sync/ftd_sync_list.v
+read_verilog -Irtl/include rtl/sync/ftd_sync_list.v
 read_verilog -Irtl/include gate.v
-prep -top ftd_sync_decide
+prep -flatten -top ftd_sync_decide
 
-# Leave the lane walk and the best value unmatched
+# Leave the lane walk, the best value and the list inputs unmatched
 # Bit 0 of lane_insert and of the values it selects differs while lane 0 is
-# not in acquisition, and every reader masks it with lane_acq then. Both come
-# from the same walk, so the walk and its readers must share a partition.
+# not in acquisition, and every reader masks it with lane_acq or lane_last
+# then. Both come from the same walk, so the walk and its readers must share
+# a partition.
 [match ftd_sync_decide]
 gold-nomatch lane_*
 gold-nomatch *_walk
@@ -27,6 +28,7 @@ gold-nomatch take_best_*
 gold-nomatch after_*
 gold-nomatch lock_*
 gold-nomatch fail_*
+gold-nomatch u_list.ftd_sync_list_*
 
 [strategy sat]
 use sat
