@@ -1422,8 +1422,12 @@ both builds and both radix-4 configurations, in the last run of ``.ci/run``.
      - 630 of 630 (100 %)
      - 1,260 of 1,260 (100 %)
 
-The list holds 60 cover points, and every one was hit in that run,
-including the start lanes 8 to 15 at ``RADIX`` = 4.
+The list held 60 cover points in that run, and every one was hit,
+including the start lanes 8 to 15 at ``RADIX`` = 4. The 26 code slot points
+were added after it. Each of them was hit by the unit tests named for it
+in the cover point table, in a coverage run of those tests alone
+(``make coverage-run COVERAGE_RUN="..."``), and a full ``make coverage``
+with them has not been run yet.
 
 The counters make a test build slower, because the generated model is 14 %
 (``ftd_csr``) to 55 % (``ftd_fifo``) larger. Built and run back to back on
@@ -1550,6 +1554,55 @@ the hits of every property.
      - Register or stream transfer in the cycle reset ends
      - ``test-csr-*``, ``test-pi``, ``test-ring-*``, ``test-out-*``,
        ``harness-*-early``
+   * - Apply error codes 12 and 13
+     - ``STATUS.APPLY_ERR`` after each apply
+     - ``test-csr-*``
+   * - Slot apply refused with codes 1 to 5, 7, 10, 11 and 13
+     - ``APPLY_ERR`` of an apply made without ``CTRL.QUIESCE``, which takes
+       one slot's code registers only
+     - ``test-csr-*`` (code 13 in ``test-csr-small`` only)
+   * - Table write or read into a live region refused
+     - ``PI_ADDR``, ``PI_DATA`` or ``PI_COMMIT`` write, or ``PI_DATA`` read
+       answered, whose word lies in the active region of a live slot
+     - ``test-csr-*``, ``harness-*-slotliveaccess``
+   * - Slot quiesced while the other slot has frames in the block
+     - ``SLOT_STATUS.QUIESCED`` of one slot with a frame of the other in flight
+     - ``test-csr-*``, ``harness-*-slotreload``
+   * - Slot-1 frame accepted
+     - ``ftd_sync`` descriptor with slot 1
+     - ``unit-sync-slots``, ``harness-*-slotalt``
+   * - Slot switch at a located and at a predicted marker
+     - ``ftd_sync`` descriptor whose slot differs from the frame before it in
+       the same lock, with ``LEAD_PREDICTED`` 0 or 1
+     - ``unit-sync-slots`` slots_track_alternate and
+       slots_late_predicted_at_switch, ``harness-*-slotlocated`` and
+       ``harness-*-slotpredicted``
+   * - Slot switch at a slipped marker, and a polarity flip at a switch
+     - The same descriptor with a slip, or with the other polarity
+     - ``unit-sync-slots`` slots_slip_at_switch and slots_flip_at_switch,
+       ``harness-*-slotslips`` and ``harness-*-slotflip``
+   * - Frame refused for a quiesced slot
+     - ``ftd_sync`` frame closed for a valid slot that is not accepting
+     - ``unit-sync`` and ``unit-sync-slots`` slots_refused_slot
+   * - Frame refused for an invalid slot
+     - ``ftd_sync`` slot sampled for an invalid slot
+     - ``unit-sync-slots`` slots_invalid_slot
+   * - Slot-1 frame decoded
+     - ``ftd_eng_done`` with ``ftd_eng_done_slot`` 1
+     - ``test-engine``, ``test-engine-r4``
+   * - Two slots in one engine during the copy-in overlap
+     - ``ftd_engine`` copy-in of a frame of the other slot during the last half
+       (radix-4 only)
+     - ``test-engine-r4``, ``harness-r4-*-slotoverlap``
+   * - Slot set-up during a half
+     - ``ftd_bm_setup_busy`` while a half runs
+     - ``test-engine``, ``test-engine-r4``, ``harness-*-slotreload``
+   * - Slot-1 frame record released
+     - ``ftd_out_frame_left`` with ``ftd_out_frame_slot`` 1
+     - ``test-out-*``
+   * - Results of both slots held in the egress
+     - ``ftd_out`` banks holding finished frames of slot 0 and of slot 1
+     - ``test-out-*``
 
 Formal proofs
 -------------
@@ -2308,8 +2361,9 @@ line gone     The old text is no longer on exactly one line of the file
 
 The target fails on any survivor that is not waived or equivalent, on any
 error and on any line gone. A build error or a wall-clock time-out is not
-a kill. The per-mutant limit is five times the clean run and at least 600 s,
-or ``MUTANT_TIMEOUT`` seconds.
+a kill. The per-mutant limit is five times the clean run and at least
+1,800 s, or ``MUTANT_TIMEOUT`` seconds. Each row's line of the output gives
+its run time, from the copy of the snapshot to the end of its targets.
 
 The table only grows. The status and note columns are edited by hand, and
 the line of a row is moved when edits above its old text move it. When a
@@ -2319,6 +2373,12 @@ line is gone. You then replace the row with a line ``# removed ID (build)``
 or ``# removed ID (gone)`` and draw a replacement of the same class::
 
    dv/mutants/draw.sh UNIT control|data 1
+
+A later draw can be kept to the files of a unit whose names match a pattern,
+and further to the lines whose old text matches an extended regular
+expression::
+
+   dv/mutants/draw.sh UNIT control|data COUNT FILE_PATTERN [TEXT_PATTERN]
 
 A survivor gets a new test, or it is proved equivalent with eqy or mcy and
 its status set to ``equivalent`` with the proof in its note. At most two
@@ -2340,6 +2400,61 @@ and four on data lines. All ten are killed. Six of them now point at
 lines of ``ftd_siso_sched.v``, ``ftd_bm_derand.v`` and ``ftd_llr_check.v``,
 because the radix-4 files they were drawn in were merged into these
 modules with their text unchanged.
+
+Twelve rows (M046 to M057) were drawn on the code slot RTL, one draw per
+row, in the order below, which gives the arguments of ``draw.sh``. Where a
+file holds more than its code slot logic, the text pattern keeps the draw to
+the lines that name a code slot. Ten rows are on control lines and two on
+data lines. The synchronizer rows run ``unit-sync-slots`` as well as
+``unit-sync``, because the streams of two slots are sent by
+``unit-sync-slots``.
+
+=====  ======================================================  ==========  ========
+Row    Draw                                                    Result      Run time
+=====  ======================================================  ==========  ========
+M046   ``csr control 1 ftd_csr_slots.v``                       killed      262 s
+M047   ``csr data 1 ftd_csr_slots.v``                          killed      371 s
+M048   ``csr control 1 ftd_csr_table.v '\[slot'``              killed      224 s
+M049   ``csr control 1 ftd_csr_profile.v slot``                killed      227 s
+M050   ``sync control 1 ftd_sync_list.v``                      equivalent  150 s
+M051   ``sync control 1 ftd_sync_frame.v slot``                killed      103 s
+M052   ``sync data 1 ftd_sync_frame.v slot``                   killed      150 s
+M053   ``ctl control 1 ftd_ctl_seq.v slot``                    survived    34 s
+M054   ``engine control 1 ftd_engine.v slot``                  killed      127 s
+M055   ``bm control 1 ftd_bm_derand.v slot``                   killed      11 s
+M056   ``pi control 1 ftd_pi.v '\[slot'``                      killed      40 s
+M057   ``out control 1 ftd_out.v code_slot``                   survived    58 s
+=====  ======================================================  ==========  ========
+
+The twelve rows and the six clean runs of their targets took 1,424 s of
+wall time under ``make -j2 mutants MUTANT_JOBS=2`` with ccache, on a machine
+shared with other builds. The run times of the rows add up to 1,757 s, so
+on two cores they add about 15 minutes to the CI stage, and the four
+register file rows take half of it. The clean runs took 19 s (``test-bm``) to 495 s (both
+``test-csr`` targets).
+
+M050 changes the step of a count in the candidate list from 0 or 1 to 14
+or 15. The count sums over the eight entries, so the fault adds 112, which
+is 0 modulo the 16 of its 4-bit width, and the row is proved equivalent.
+
+M053 sets the reset value of the decode slot to 1. The sequencer writes the
+decode slot in the cycle it takes a job, and by inspection every reader of
+the slot in the engine, the permutation stream and the output stage uses it
+only while a job runs, so the fault is not seen at any port. It survives
+``test-engine``. The sequencer's own miter cannot prove it, because the
+decode slot is one of its outputs, and a miter of the whole engine is far
+too large for PDR, so the row stays a survivor.
+
+M057 fills the drop count field of a frame record's summary with ones. The
+summary's low bits reach only ``ftd_out_drop_count``, which the architecture
+chapter pairs with ``ftd_out_drop_left``, and that pulse is low after a frame
+record. The register file reads the count only with the pulse, so
+``STAT_DROPPED`` is unchanged and the fault is not seen outside
+``ftd_out``. A miter of ``ftd_out`` at ``ENGINES`` = 1, comparing the count
+only with its pulse and the data outputs only while valid, did not decide
+under ``abc pdr`` in 25 minutes, so the row stays a survivor. No test can
+kill it without a rule for the count between pulses, and the specification
+gives none.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -2365,16 +2480,26 @@ Row    Script                    Tool and mode                        Result
 M009   ``M009.sby``              sby, miter, ``abc pdr``, prove       Outputs equal from reset for every input sequence
 M010   ``M010_large.eqy``,       eqy, sat strategy, depth 1, with     Equal for ENGINES 4 and 1, every partition
        ``M010_small.eqy``        sby at depth 2 as the fallback       proved by the sat strategy
-M030   ``M030.eqy``              eqy, sat strategy, depth 1, with     All 191 partitions equal, registers matched
+M030   ``M030.eqy``              eqy, sat strategy, depth 1, with     Every partition equal, registers matched,
+                                 sby at depth 2 as the fallback       candidate list flattened
+M050   ``M050.eqy``              eqy, sat strategy, depth 1, with     Every partition equal, registers matched
                                  sby at depth 2 as the fallback
 =====  ========================  ===================================  ==========================================
 
-The four runs took 98 s of wall time on one core of a loaded machine
+The first four runs took 98 s of wall time on one core of a loaded machine
 (``taskset -c 7 make mutants-equiv``), 57 s of it processor time.
 The target was also run on a copy of the table in which the three rows held
 faults that are not equivalent (a reset value of 1 for ``ftd_eng_done``, a
 default of all ones for ``taken`` in the scheduler and
 ``lane_insert[lane] = 1'b1`` in the walk), and all four proofs failed.
+With M030 and M050 in their present form, the five proofs took 248 s under
+``make mutants-equiv`` on the shared machine (M030 137 s and M050 84 s).
+
+M050 adds 14 in place of 0 to each step of the count of entries ahead of
+the second lane's offset in the candidate list. Both designs are read whole
+and every register is matched, so each partition is a combinational check.
+Counting with the step negated in place of the fault fails the partition of
+the count.
 
 M009 changes the reset value of ``s2_met`` in the sequencer. The register
 is read only in the decision after a constituent-1 half and in the hand-over
@@ -2395,11 +2520,13 @@ lane walk assigns both in the same branch, so the default never reaches a
 register or an output. The lane walk and the nets of the best value must be
 left unmatched (``gold-nomatch`` in the script). Otherwise eqy compares
 ``lane_insert`` itself, or cuts ``lane_acq`` off from it, and reports a
-difference. The candidate list is read as a black box, since the fault
-leaves it unchanged, and its inputs are compared in the decision. Equality
-for every register state implies equality from reset, since gold and gate
-have the same registers with the same reset values. Every other default on
-the line is equivalent for the same reason, so the failing checks change
-nearby lines instead. ``lane_insert[lane] = 1'b1`` in the walk fails 17
-partitions, and an OR in place of the AND on the list's insert input fails
-the partition of that input.
+difference. The candidate list is flattened into the decision and its
+input ports are left unmatched as well. A port of the list, or of a list
+read as a black box, is a cut point at which eqy compares ``lane_acq &
+lane_insert`` with ``lane_acq`` taken as a free input, and the fault then
+shows there. Equality for every register state implies equality from reset,
+since gold and gate have the same registers with the same reset values.
+Every other default on the line is equivalent for the same reason, so the
+failing checks change nearby lines instead. ``lane_insert[lane] = 1'b1`` in
+the walk fails 24 partitions, and an OR in place of the AND on the list's
+insert input fails the two partitions of the list's insert decisions.
