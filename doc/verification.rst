@@ -2443,7 +2443,7 @@ the slot in the engine, the permutation stream and the output stage uses it
 only while a job runs, so the fault is not seen at any port. It survives
 ``test-engine``. The sequencer's own miter cannot prove it, because the
 decode slot is one of its outputs, and a miter of the whole engine is far
-too large for PDR, so the row stays a survivor.
+too large for PDR, so the row is waived.
 
 M057 fills the drop count field of a frame record's summary with ones. The
 summary's low bits reach only ``ftd_out_drop_count``, which the architecture
@@ -2452,9 +2452,9 @@ record. The register file reads the count only with the pulse, so
 ``STAT_DROPPED`` is unchanged and the fault is not seen outside
 ``ftd_out``. A miter of ``ftd_out`` at ``ENGINES`` = 1, comparing the count
 only with its pulse and the data outputs only while valid, did not decide
-under ``abc pdr`` in 25 minutes, so the row stays a survivor. No test can
-kill it without a rule for the count between pulses, and the specification
-gives none.
+under ``abc pdr`` in 25 minutes. No test can kill it without a rule for the
+count between pulses, and the specification gives none, so the row is
+waived. M053 and M057 are the two waived rows that the campaign allows.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
