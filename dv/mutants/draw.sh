@@ -215,8 +215,10 @@ draw() {
 
   # Take lines of the class whose text is not in the table yet
   rows | cut -f3,5 > "$work/taken"
-  awk -F'\t' -v class="$class" -v text="${TEXT:-}" 'FILENAME == ARGV[1] { taken[$0] = 1; next }
-    $3 == class && !(($1 "\t" $5) in taken) && (text == "" || $5 ~ text) { print $1 "\t" $2 }' "$work/taken" "$work/faults" |
+  # The text pattern is read from the environment, where awk keeps its backslashes
+  TEXT=${TEXT:-} awk -F'\t' -v class="$class" 'FILENAME == ARGV[1] { taken[$0] = 1; next }
+    $3 == class && !(($1 "\t" $5) in taken) && (ENVIRON["TEXT"] == "" || $5 ~ ENVIRON["TEXT"]) { print $1 "\t" $2 }' \
+    "$work/taken" "$work/faults" |
     LC_ALL=C sort -u -t$'\t' -k1,1 -k2,2n > "$work/lines"
   [ "$(wc -l < "$work/lines")" -ge "$count" ] || die "$unit has too few $class lines"
   shuf -n "$count" --random-source=<(stream "$unit:$class:$round") "$work/lines" |
