@@ -2450,9 +2450,9 @@ summary's low bits reach only ``ftd_out_drop_count``, which the architecture
 chapter pairs with ``ftd_out_drop_left``, and that pulse is low after a frame
 record. The register file reads the count only with the pulse, so
 ``STAT_DROPPED`` is unchanged and the fault is not seen outside
-``ftd_out``. A miter of ``ftd_out`` at ``ENGINES`` = 1, comparing the count
-only with its pulse and the data outputs only while valid, did not decide
-under ``abc pdr`` in 25 minutes. No test can kill it without a rule for the
+``ftd_out``. A miter of ``ftd_out`` at ``ENGINES`` = 1 that compares only the
+pulse and, with it, the count did not decide under ``abc pdr`` in 15
+minutes. No test can kill it without a rule for the
 count between pulses, and the specification gives none, so the row is
 waived. M053 and M057 are the two waived rows that the campaign allows.
 
