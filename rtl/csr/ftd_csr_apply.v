@@ -110,6 +110,7 @@ module ftd_csr_apply (
   output reg [FTD_CW_W-1:0] cw_len;
 
   reg [STATE_W-1:0] state;
+  reg quiesce_failed;
   reg [CHECKS:1] failed;
   reg [FTD_APPLY_ERR_W-1:0] first_failed;
   reg [CHECKS:1] checked;
@@ -183,33 +184,39 @@ module ftd_csr_apply (
       ({3'b000, tail_mask[4]} + {3'b000, tail_mask[5]}) +
       ({3'b000, tail_mask[6]} + {3'b000, tail_mask[7]});
 
-  // Evaluate every check at once
+  // Judge the quiesce state when the apply is taken
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      failed <= {CHECKS{1'b0}};
-      period_sum_q <= {PERIOD_SUM_W{1'b0}};
+      quiesce_failed <= 1'b0;
     end else if (start) begin
-      failed[FTD_APPLY_NOT_QUIESCED] <= !quiesced;
-      failed[FTD_APPLY_NO_TABLE] <= !table_loaded;
-      failed[FTD_APPLY_BAD_N] <= (n < N_LOW) || (n > N_HIGH);
-      failed[FTD_APPLY_BAD_POLY] <= !feedback_lsb_a || !feedback_lsb_b;
-      failed[FTD_APPLY_BAD_PUNCT] <= (period_sum > period_limit) || (period_sum == {PERIOD_SUM_W{1'b0}});
-      failed[FTD_APPLY_BAD_MARKER] <= (marker_len < MARKER_LOW) || (marker_len > MARKER_HIGH);
-      failed[FTD_APPLY_BAD_DECODER] <= (kappa == {FTD_KAPPA_W{1'b0}}) || (acq_len > ACQ_HIGH) ||
-          (iter_max == {FTD_ITER_W{1'b0}}) || (iter_max > ITER_HIGH);
-      failed[FTD_APPLY_BAD_CORR] <= |corr_oversize;
-      failed[FTD_APPLY_BAD_SYNC] <= (conf_count == {FTD_CONF_W{1'b0}}) || (conf_count > CONF_HIGH) ||
-          (miss_limit == {FTD_MISS_W{1'b0}});
-      failed[FTD_APPLY_BAD_DERAND] <= derand_en &&
-          ((derand_len == {FTD_LFSR_LEN_W{1'b0}}) || (derand_len > DERAND_HIGH));
-      failed[FTD_APPLY_BAD_CRC] <= !crc_wide &&
-          ((crc_poly_high != {CRC_HIGH_W{1'b0}}) || (crc_init_high != {CRC_HIGH_W{1'b0}}));
-      failed[FTD_APPLY_BAD_GAIN] <= gain_avg > AVG_HIGH;
-      failed[FTD_APPLY_BAD_REGION] <= region_past || (other_valid && region_overlap && !region_same);
-      period_sum_q <= period_sum;
+      quiesce_failed <= !quiesced;
     end
   end
 
+  // Evaluate the other checks in the encode cycle
+  // The profile inputs come from the held slot and no register write is
+  // taken during an apply, so they hold the values of the start cycle. Only
+  // the quiesce state can move, and it was sampled at the start.
+  always @(*) begin
+    failed = {CHECKS{1'b0}};
+    failed[FTD_APPLY_NOT_QUIESCED] = quiesce_failed;
+    failed[FTD_APPLY_NO_TABLE] = !table_loaded;
+    failed[FTD_APPLY_BAD_N] = (n < N_LOW) || (n > N_HIGH);
+    failed[FTD_APPLY_BAD_POLY] = !feedback_lsb_a || !feedback_lsb_b;
+    failed[FTD_APPLY_BAD_PUNCT] = (period_sum > period_limit) || (period_sum == {PERIOD_SUM_W{1'b0}});
+    failed[FTD_APPLY_BAD_MARKER] = (marker_len < MARKER_LOW) || (marker_len > MARKER_HIGH);
+    failed[FTD_APPLY_BAD_DECODER] = (kappa == {FTD_KAPPA_W{1'b0}}) || (acq_len > ACQ_HIGH) ||
+        (iter_max == {FTD_ITER_W{1'b0}}) || (iter_max > ITER_HIGH);
+    failed[FTD_APPLY_BAD_CORR] = |corr_oversize;
+    failed[FTD_APPLY_BAD_SYNC] = (conf_count == {FTD_CONF_W{1'b0}}) || (conf_count > CONF_HIGH) ||
+        (miss_limit == {FTD_MISS_W{1'b0}});
+    failed[FTD_APPLY_BAD_DERAND] = derand_en &&
+        ((derand_len == {FTD_LFSR_LEN_W{1'b0}}) || (derand_len > DERAND_HIGH));
+    failed[FTD_APPLY_BAD_CRC] = !crc_wide &&
+        ((crc_poly_high != {CRC_HIGH_W{1'b0}}) || (crc_init_high != {CRC_HIGH_W{1'b0}}));
+    failed[FTD_APPLY_BAD_GAIN] = gain_avg > AVG_HIGH;
+    failed[FTD_APPLY_BAD_REGION] = region_past || (other_valid && region_overlap && !region_same);
+  end
 
   // Select the checks this apply runs
   // A disabling apply runs the quiesce check alone, and the shared
@@ -222,9 +229,9 @@ module ftd_csr_apply (
       checked[FTD_APPLY_NOT_QUIESCED] <= 1'b1;
       if (!shared) begin
         checked[FTD_APPLY_BAD_MARKER] <= 1'b0;
-        checked[FTD_APPLY_BAD_CORR] <= 1'b0;
-        checked[FTD_APPLY_BAD_SYNC] <= 1'b0;
-        checked[FTD_APPLY_BAD_GAIN] <= 1'b0;
+        checked[FTD_APPLY_BAD_CORR]   <= 1'b0;
+        checked[FTD_APPLY_BAD_SYNC]   <= 1'b0;
+        checked[FTD_APPLY_BAD_GAIN]   <= 1'b0;
       end
     end
   end
@@ -251,6 +258,7 @@ module ftd_csr_apply (
       bit_index <= {BIT_INDEX_W{1'b0}};
       remainder <= {FTD_PUNCT_PERIOD_W{1'b0}};
       product <= {FTD_CW_W{1'b0}};
+      period_sum_q <= {PERIOD_SUM_W{1'b0}};
       reg_len <= {FTD_CW_W{1'b0}};
       cw_len <= {FTD_CW_W{1'b0}};
     end else begin
@@ -261,6 +269,7 @@ module ftd_csr_apply (
 
         S_ENCODE: begin
           error <= first_failed;
+          period_sum_q <= period_sum;
           bit_index <= TOP_BIT;
           remainder <= {FTD_PUNCT_PERIOD_W{1'b0}};
           product <= {FTD_CW_W{1'b0}};

@@ -352,15 +352,9 @@ module ftd_csr_profile (
   assign take_shared = ctrl_quiesce;
   assign quiesced_named = ctrl_quiesce ? quiesced_all : quiesced[apply_slot];
 
-  // Take the table of the other slot when the region is exactly its own
-  assign table_shared = slot_ready[!apply_slot] &&
-      (shadow_base[apply_slot*BASE_W+:BASE_W] == active_base[(!apply_slot)*BASE_W+:BASE_W]) &&
-      (shadow_n[apply_slot*FTD_N_W+:FTD_N_W] == ftd_csr_n[(!apply_slot)*FTD_N_W+:FTD_N_W]);
-
   // Hold the slot and kind of the running apply
-  // The selection follows the write in the start cycle, because the checks
-  // sample the shadows there, and stays on the held slot to the end.
-
+  // The checks read the shadows of the held slot from the cycle after the
+  // start, so no path runs from the write decode into their arithmetic.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_held <= 1'b0;
@@ -373,7 +367,12 @@ module ftd_csr_profile (
     end
   end
 
-  assign slot_named = apply_start ? apply_slot : slot_held;
+  assign slot_named = slot_held;
+
+  // Take the table of the other slot when the region is exactly its own
+  assign table_shared = slot_ready[!slot_named] &&
+      (shadow_base[slot_named*BASE_W+:BASE_W] == active_base[(!slot_named)*BASE_W+:BASE_W]) &&
+      (shadow_n[slot_named*FTD_N_W+:FTD_N_W] == ftd_csr_n[(!slot_named)*FTD_N_W+:FTD_N_W]);
 
   // Select the shadows of the named slot
   assign named_poly_a = code_poly_a[slot_named*POLY_SET_W+:POLY_SET_W];
@@ -400,7 +399,7 @@ module ftd_csr_profile (
       .shared(take_shared),
       .disabling(!code_enable[apply_slot]),
       .quiesced(quiesced_named),
-      .table_loaded(table_loaded[apply_slot] || table_shared),
+      .table_loaded(table_loaded[slot_named] || table_shared),
       .n(shadow_n[slot_named*FTD_N_W+:FTD_N_W]),
       .feedback_lsb_a(named_poly_a[0]),
       .feedback_lsb_b(named_poly_b[0]),

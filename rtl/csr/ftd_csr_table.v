@@ -91,10 +91,12 @@ module ftd_csr_table (
   reg commit_held;
   wire [WORD_W-1:0] pi_word;
   wire [WORD_W-1:0] addr_word;
-  wire [WORD_W-1:0] store_word;
-  wire [SLOTS-1:0] store_hit;
   wire [SLOTS-1:0] entry_hit;
+  wire [SLOTS-1:0] staged_hit;
   wire [SLOTS-1:0] addr_hit;
+  wire entry_refused;
+  wire staged_refused;
+  wire addr_refused;
   wire pi_past;
   wire write_pi_addr;
   wire write_pi_data;
@@ -114,7 +116,6 @@ module ftd_csr_table (
       {{(WORD_W - WORD_INDEX_W) {1'b0}}, pi_index[INDEX_W-1:FTD_PI_SLOT_W]};
   assign addr_word = {1'b0, shadow_base[write_data[FTD_PI_ADDR_SLOT]*BASE_W+:BASE_W]} +
       {{(WORD_W - WORD_INDEX_W) {1'b0}}, write_data[FTD_PI_SLOT_W+:WORD_INDEX_W]};
-  assign store_word = write_pi_commit ? staged_word : pi_word;
   assign pi_past = pi_word > LAST_WORD;
   assign entry_index = {pi_word[FTD_N_W-FTD_PI_SLOT_W-1:0], pi_index[FTD_PI_SLOT_W-1:0]};
 
@@ -127,23 +128,28 @@ module ftd_csr_table (
 
       assign first = {1'b0, active_base[slot*BASE_W+:BASE_W]};
       assign after = active_end[slot*WORD_W+:WORD_W];
-      assign store_hit[slot] = (store_word >= first) && (store_word < after);
       assign entry_hit[slot] = (pi_word >= first) && (pi_word < after);
+      assign staged_hit[slot] = (staged_word >= first) && (staged_word < after);
       assign addr_hit[slot] = (addr_word >= first) && (addr_word < after);
     end
   endgenerate
 
   // Refuse accesses into a live region or past the RAM
-  assign write_refused = (write_pi_addr && |(addr_hit & live)) ||
-      ((write_pi_data || write_pi_commit) && |(store_hit & live)) || (write_pi_data && pi_past);
+  // The data and commit refusals come from registers alone and the write
+  // address only selects one, so their region compares stay off the port path.
+  assign entry_refused = |(entry_hit & live) || pi_past;
+  assign staged_refused = |(staged_hit & live);
+  assign addr_refused = |(addr_hit & live);
+  assign write_refused = (write_pi_addr && addr_refused) || (write_pi_data && entry_refused) ||
+      (write_pi_commit && staged_refused);
   // Judge a read by its own entry, whatever the write channel presents
-  assign read_refused = |(entry_hit & live) || pi_past;
+  assign read_refused = entry_refused;
 
   assign table_named = write_pi_addr ? write_data[FTD_PI_ADDR_SLOT] : pi_slot;
   assign table_addr_taken = write_en && write_pi_addr;
   assign table_data_taken = write_en && write_pi_data;
   assign table_commit_taken = write_en && write_pi_commit;
-  assign table_store_hit = store_hit;
+  assign table_store_hit = write_pi_commit ? staged_hit : entry_hit;
 
   // Entry index, staged word and injection
   assign word_written = table_commit_taken ||
