@@ -31,6 +31,12 @@ module ftd_csr_sva #(
     input logic [1:0] slot_valid,
     input logic [21:0] active_base,
     input logic [23:0] active_end,
+    input logic [21:0] shadow_base,
+    input logic [27:0] shadow_n,
+    input logic [1:0] slot_ready,
+    input logic [1:0] slot_loaded,
+    input logic apply_start,
+    input logic write_en,
     input logic [13:0] in_flight_all,
     input logic table_store_taken,
     input logic table_busy,
@@ -167,6 +173,12 @@ module ftd_csr_sva #(
   a_apply_shared_quiesced :
   assert property (ftd_csr_apply_shared |-> ftd_csr_apply && (&slot_quiesced));
 
+  // The apply judges its checks a cycle after its start, so what they read must hold
+  a_apply_inputs_held :
+  assert property (apply_start |=> !write_en && $stable(
+      {shadow_base, shadow_n, active_base, active_end, slot_valid, slot_ready, slot_loaded}
+  ));
+
   a_apply_answered :
   assert property (ftd_csr_apply |-> s_axil_bvalid && s_axil_bresp == RESP_OKAY && $rose(
       s_axil_bvalid
@@ -301,6 +313,12 @@ bind ftd_csr ftd_csr_sva #(
     .slot_valid(ftd_csr_slot_valid),
     .active_base(active_base),
     .active_end(active_end),
+    .shadow_base(shadow_base),
+    .shadow_n(shadow_n),
+    .slot_ready(slot_ready),
+    .slot_loaded(slot_loaded),
+    .apply_start(apply_start),
+    .write_en(write_en),
     .in_flight_all(u_slots.in_flight_all),
     .table_store_taken(table_data_taken || table_commit_taken),
     .table_busy(table_busy),
