@@ -2502,7 +2502,7 @@ Row    Draw                                                    Result      Run t
 M046   ``csr control 1 ftd_csr_slots.v``                       killed      262 s
 M047   ``csr data 1 ftd_csr_slots.v``                          killed      371 s
 M048   ``csr control 1 ftd_csr_table.v '\[slot'``              killed      224 s
-M049   ``csr control 1 ftd_csr_profile.v slot``                killed      227 s
+M049   ``csr control 1 ftd_csr_profile.v slot``                gone        227 s
 M050   ``sync control 1 ftd_sync_list.v``                      equivalent  150 s
 M051   ``sync control 1 ftd_sync_frame.v slot``                killed      103 s
 M052   ``sync data 1 ftd_sync_frame.v slot``                   killed      150 s
@@ -2511,6 +2511,7 @@ M054   ``engine control 1 ftd_engine.v slot``                  killed      127 s
 M055   ``bm control 1 ftd_bm_derand.v slot``                   killed      11 s
 M056   ``pi control 1 ftd_pi.v '\[slot'``                      killed      40 s
 M057   ``out control 1 ftd_out.v code_slot``                   survived    58 s
+M058   ``csr control 1 ftd_csr_profile.v slot``                pending     
 =====  ======================================================  ==========  ========
 
 The twelve rows and the six clean runs of their targets took 1,424 s of
