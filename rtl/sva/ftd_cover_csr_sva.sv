@@ -137,7 +137,7 @@ bind ftd_csr ftd_cover_csr_sva #(
     .write_pi_data(u_table.write_pi_data),
     .write_pi_commit(u_table.write_pi_commit),
     .addr_hit(u_table.addr_hit),
-    .store_hit(u_table.store_hit),
+    .store_hit(u_table.table_store_hit),
     .entry_hit(u_table.entry_hit),
     .live(slot_live),
     .read_answer(s_axil_rvalid && s_axil_rready),
