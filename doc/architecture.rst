@@ -559,6 +559,9 @@ Copy bus (ring to engines) and scheduler
    * - ftd_eng_free
      - ENGINES
      - Engine e may take a frame
+   * - ftd_eng_setup_busy
+     - 2 x ENGINES
+     - Engine e sets up the derandomizer of slot s, bit 2e + s
    * - ftd_eng_idle
      - ENGINES
      - Engine e holds no frame at all
@@ -804,13 +807,19 @@ starts when that set-up ends. An apply of the slot whose set-up runs starts
 it again. ``ftd_bm_setup_busy`` has one bit per slot, set from the apply
 until the slot's set-up has ended, pending time included.
 
-While either bit is set the engine does not raise ``ftd_eng_free``. The
-slot of the next frame is not known before its assignment, and the copy-in
-cannot be held once it has started, so this is the interlock that keeps a
-copy-in or a decode of slot s from starting before a set-up of slot s has
-ended. It delays an assignment by at most the set-up time of the applies
-waiting at that moment. The engine checker asserts that no copy word and no
-termination init or half of a slot meets that slot's set-up.
+The engine passes these bits to the scheduler as ``ftd_eng_setup_busy``,
+and the scheduler gives the head frame only to an engine whose bit for
+the frame's slot is clear. The copy-in cannot be held once it has started,
+so this is the interlock that keeps a copy-in or a decode of slot s from
+starting before a set-up of slot s has ended. A set-up of the other slot
+holds no frame, because a set-up writes only its own slot's sequence and
+taps, while the copy-in reads those of its copy slot. A frame of slot s
+waits at the head for at most the set-up time of the applies waiting at
+that moment, and the frames behind it wait with it. No frame of slot s can
+be in the block when its set-up starts, since the apply needs slot s
+quiesced. The scheduler checker asserts that no frame is assigned to an
+engine that sets up the frame's slot, and the engine checker that no copy
+word and no termination init or half of a slot meets that slot's set-up.
 
 Permutation table (``ftd_pi``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -21,7 +21,7 @@ module ftd_ctl_formal #(
     input logic [5:0] bound,
     input logic slot,
     input logic [5:0] cap,
-    input logic [1:0] setup_busy,
+    input logic [3:0] setup_busy,
     input logic load_done,
     input logic term_done,
     input logic half_done,
@@ -66,6 +66,7 @@ module ftd_ctl_formal #(
       .ftd_ring_head_flags(8'd0),
       .ftd_ring_head_slot(head_slot),
       .ftd_eng_free(eng_free),
+      .ftd_eng_setup_busy(setup_busy),
       .ftd_eng_next_bank(eng_next_bank),
       .ftd_ctl_assign(assign_valid),
       .ftd_ctl_assign_engine(assign_engine),
@@ -121,7 +122,6 @@ module ftd_ctl_formal #(
       .ftd_ctl_bound(bound),
       .ftd_ctl_slot(slot),
       .ftd_ctl_cap(cap),
-      .ftd_bm_setup_busy(setup_busy),
       .ftd_bm_load_done(load_done),
       .ftd_seq_term_start(term_start),
       .ftd_siso_term_done(term_done),
@@ -291,6 +291,7 @@ module ftd_ctl_formal #(
   always @(*) begin
     if (rst_n) begin
       assert ((assign_engine & ~(eng_free & ~claimed)) == 2'b00);
+      assert ((assign_engine & {setup_busy[2+int'(head_slot)], setup_busy[int'(head_slot)]}) == 2'b00);
       assert (assign_engine != 2'b11);
       assert (assign_valid == (assign_engine != 2'b00));
       if (ctx_valid) begin
@@ -319,7 +320,6 @@ module ftd_ctl_formal #(
       if (frame_open) begin
         assert (copy_slot == last_slot);
       end
-      assert (!(free && (setup_busy != 2'b00)));
 
       // A second frame only at radix-4, during a last half whose channel
       // words are read, and never behind an abandoned frame. A frame known to

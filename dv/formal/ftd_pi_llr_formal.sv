@@ -161,6 +161,7 @@ module ftd_pi_llr_formal #(
   logic next_bank;
   logic [FTD_DEC_WORD_W-1:0] dec_data;
   logic engine_free;
+  logic [1:0] engine_setup_busy;
   logic engine_idle;
   logic done_slot;
   logic engine_slot;
@@ -221,6 +222,7 @@ module ftd_pi_llr_formal #(
       .ftd_out_dec_bank(dec_bank),
       .ftd_eng_dec_data(dec_data),
       .ftd_eng_free(engine_free),
+      .ftd_eng_setup_busy(engine_setup_busy),
       .ftd_eng_idle(engine_idle),
       .ftd_eng_slot(engine_slot)
   );

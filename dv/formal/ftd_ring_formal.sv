@@ -133,6 +133,7 @@ module ftd_ring_formal #(
       .ftd_ring_head_flags(head_flags),
       .ftd_ring_head_slot(head_slot),
       .ftd_eng_free(eng_free),
+      .ftd_eng_setup_busy('0),
       .ftd_eng_next_bank(eng_next_bank),
       .ftd_ctl_assign(assign_pulse),
       .ftd_ctl_assign_engine(assign_engine),

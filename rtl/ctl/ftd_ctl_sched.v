@@ -15,6 +15,7 @@ module ftd_ctl_sched #(
     ftd_ring_head_flags,
     ftd_ring_head_slot,
     ftd_eng_free,
+    ftd_eng_setup_busy,
     ftd_eng_next_bank,
     ftd_ctl_assign,
     ftd_ctl_assign_engine,
@@ -51,6 +52,7 @@ module ftd_ctl_sched #(
   input wire [FTD_FLAGS_W-1:0] ftd_ring_head_flags;
   input wire ftd_ring_head_slot;
   input wire [ENGINES-1:0] ftd_eng_free;
+  input wire [ENGINES*CODE_SLOTS-1:0] ftd_eng_setup_busy;
   input wire [ENGINES-1:0] ftd_eng_next_bank;
   output wire ftd_ctl_assign;
   output wire [ENGINES-1:0] ftd_ctl_assign_engine;
@@ -69,6 +71,7 @@ module ftd_ctl_sched #(
 
   // Engine choice
   reg [ENGINES-1:0] claimed;
+  wire [ENGINES-1:0] head_setup;
   wire [ENGINES-1:0] eligible;
   reg [ENGINES-1:0] choice;
   reg [ENGINES-1:0] taken;
@@ -81,11 +84,22 @@ module ftd_ctl_sched #(
 
   integer entry;
   integer engine;
+  genvar engine_index;
+
+  // Find the engines that set up the head frame's slot
+  // The copy-in cannot be held once it has started, so a frame is never
+  // given to an engine while that engine sets up the frame's slot. A set-up
+  // of the other slot does not hold it.
+  generate
+    for (engine_index = 0; engine_index < ENGINES; engine_index = engine_index + 1) begin : g_setup
+      assign head_setup[engine_index] = ftd_eng_setup_busy[engine_index*CODE_SLOTS+ftd_ring_head_slot];
+    end
+  endgenerate
 
   // Pick the lowest free engine
   // An engine stays claimed from its assignment until it lowers its free
   // flag, so it cannot be picked twice before the copy reaches it.
-  assign eligible = ftd_eng_free & ~claimed;
+  assign eligible = ftd_eng_free & ~claimed & ~head_setup;
 
   always @(*) begin
     choice = {ENGINES{1'b0}};

@@ -14,7 +14,6 @@ module ftd_ctl_seq #(
     ftd_ctl_bound,
     ftd_ctl_slot,
     ftd_ctl_cap,
-    ftd_bm_setup_busy,
     ftd_bm_load_done,
     ftd_seq_term_start,
     ftd_siso_term_done,
@@ -79,7 +78,6 @@ module ftd_ctl_seq #(
   input wire [FTD_ITER_W-1:0] ftd_ctl_bound;
   input wire ftd_ctl_slot;
   input wire [FTD_ITER_W-1:0] ftd_ctl_cap;
-  input wire [FTD_ENG_SLOTS-1:0] ftd_bm_setup_busy;
   input wire ftd_bm_load_done;
   output reg ftd_seq_term_start;
   input wire ftd_siso_term_done;
@@ -436,11 +434,9 @@ module ftd_ctl_seq #(
     end
   end
 
-  // Offer no frame while a derandomizer set-up runs
-  // The slot of the next frame is not known before it is assigned, so a
-  // set-up of either slot holds the offer until it ends.
+  // Offer the engine for its next frame
   assign ftd_eng_free = out_of_reset && ((state == FTD_SEQ_IDLE) || early_offer) && !queued &&
-      !bank_busy[ftd_eng_next_bank] && (ftd_bm_setup_busy == {FTD_ENG_SLOTS{1'b0}});
+      !bank_busy[ftd_eng_next_bank];
   assign ftd_eng_idle = (state == FTD_SEQ_IDLE) && (bank_busy == {FTD_SEQ_BANKS{1'b0}});
 
 endmodule

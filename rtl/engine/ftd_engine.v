@@ -57,6 +57,7 @@ module ftd_engine #(
     ftd_out_dec_bank,
     ftd_eng_dec_data,
     ftd_eng_free,
+    ftd_eng_setup_busy,
     ftd_eng_idle,
     ftd_eng_slot
 );
@@ -122,6 +123,7 @@ module ftd_engine #(
   input wire ftd_out_dec_bank;
   output wire [FTD_DEC_WORD_W-1:0] ftd_eng_dec_data;
   output wire ftd_eng_free;
+  output wire [SLOTS-1:0] ftd_eng_setup_busy;
   output wire ftd_eng_idle;
   output wire ftd_eng_slot;
 
@@ -277,7 +279,6 @@ module ftd_engine #(
       .ftd_ctl_bound(ftd_ctl_bound),
       .ftd_ctl_slot(ftd_ctl_slot),
       .ftd_ctl_cap(ftd_ctl_cap),
-      .ftd_bm_setup_busy(ftd_bm_setup_busy),
       .ftd_bm_load_done(ftd_bm_load_done),
       .ftd_seq_term_start(ftd_seq_term_start),
       .ftd_siso_term_done(ftd_siso_term_done),
@@ -596,6 +597,9 @@ module ftd_engine #(
       .ftd_out_dec_bank(ftd_out_dec_bank),
       .ftd_eng_dec_data(ftd_eng_dec_data)
   );
+
+  // Report each slot's set-up to the scheduler
+  assign ftd_eng_setup_busy = ftd_bm_setup_busy;
 
   // Status the shell itself does not use
   assign unused_engine = ^{ftd_bm_step_last, ftd_bm_busy, ftd_siso_half_done, ftd_eng_join_in_ready,

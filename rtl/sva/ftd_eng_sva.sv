@@ -251,10 +251,6 @@ module ftd_eng_sva #(
       term_running || half_running || ftd_seq_term_start || ftd_seq_half_start |->
       !ftd_bm_setup_busy[ftd_seq_decode_slot]);
 
-  a_no_offer_during_setup :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ftd_bm_setup_busy != '0 |-> !ftd_eng_free);
-
   // Frames are only given to a free engine
   a_assign_when_free :
   assert property (@(posedge clk) disable iff (!rst_n) assign_frame |-> ftd_eng_free);

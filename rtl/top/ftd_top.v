@@ -235,6 +235,7 @@ module ftd_top #(
   wire [ENGINES-1:0] ftd_eng_slot;
   wire [ENGINES-1:0] ftd_eng_next_bank;
   wire [ENGINES-1:0] ftd_eng_free;
+  wire [ENGINES*FTD_SLOTS-1:0] ftd_eng_setup_busy;
   wire [ENGINES-1:0] ftd_eng_idle;
   wire [ENGINES*FTD_DEC_WORD_W-1:0] ftd_eng_dec_data;
 
@@ -524,6 +525,7 @@ module ftd_top #(
       .ftd_ring_head_flags(ftd_ring_head_flags),
       .ftd_ring_head_slot(ftd_ring_head_slot),
       .ftd_eng_free(ftd_eng_free),
+      .ftd_eng_setup_busy(ftd_eng_setup_busy),
       .ftd_eng_next_bank(ftd_eng_next_bank),
       .ftd_ctl_assign(ftd_ctl_assign),
       .ftd_ctl_assign_engine(ftd_ctl_assign_engine),
@@ -633,6 +635,7 @@ module ftd_top #(
           .ftd_out_dec_bank(ftd_out_dec_bank[engine]),
           .ftd_eng_dec_data(ftd_eng_dec_data[engine*FTD_DEC_WORD_W+:FTD_DEC_WORD_W]),
           .ftd_eng_free(ftd_eng_free[engine]),
+          .ftd_eng_setup_busy(ftd_eng_setup_busy[engine*FTD_SLOTS+:FTD_SLOTS]),
           .ftd_eng_idle(ftd_eng_idle[engine]),
           .ftd_eng_slot(ftd_eng_slot[engine])
       );

@@ -180,10 +180,6 @@ class Bench {
     if (top_->join_starve) ++join_starve_cycles_;
     if (top_->setup_busy) ++setup_cycles_;
     if (top_->setup_busy && top_->in_half) ++setup_in_half_cycles_;
-    if (top_->setup_busy && top_->free) {
-      score_.check(false, "engine offered during a derandomizer set-up at cycle " +
-                              std::to_string(cycle_));
-    }
     if (top_->done) {
       Done done;
       done.bank = top_->done_bank;
@@ -268,8 +264,8 @@ class Bench {
     t->corr = corr;
   }
 
-  // Apply one slot and go on at once: the engine holds its offer while the
-  // set-up runs, so a frame can be copied at the first free cycle
+  // Apply one slot and go on at once. The bench then gives a frame of a slot
+  // only while that slot's set-up is over, as the scheduler does.
   void apply(int slot = 0) {
     top_->apply = 1;
     top_->apply_slot = slot;
@@ -279,7 +275,6 @@ class Bench {
     top_->eval();
     score_.check((top_->setup_busy >> slot) & 1, "no set-up after the apply of slot " +
                                                      std::to_string(slot));
-    score_.check(!top_->free, "engine free in the cycle after an apply");
   }
 
   // Load the table entry by entry, with a double error in one word when asked
@@ -315,10 +310,15 @@ class Bench {
     tick();
   }
 
-  bool wait_free(long limit) {
+  // Free for a frame of the slot, with that slot's set-up over
+  bool can_take(int slot) {
+    top_->eval();
+    return top_->free && !((top_->setup_busy >> slot) & 1);
+  }
+
+  bool wait_free(long limit, int slot = 0) {
     for (long i = 0; i < limit; ++i) {
-      top_->eval();
-      if (top_->free) return true;
+      if (can_take(slot)) return true;
       tick();
     }
     return false;
@@ -327,6 +327,10 @@ class Bench {
   // Copy one frame, one word per cycle, the bound and slot with the first word
   void copy(const std::vector<int>& llr, int bound, int cap, int slot = 0) {
     int words = static_cast<int>((llr.size() + kLanes - 1) / kLanes);
+    top_->eval();
+    score_.check(!((top_->setup_busy >> slot) & 1), "copy-in of slot " + std::to_string(slot) +
+                                                        " during its own set-up");
+    if ((top_->setup_busy >> (slot ^ 1)) & 1) ++copies_beside_setup_;
     top_->bound = bound;
     top_->cap = cap;
     top_->slot = slot;
@@ -384,6 +388,7 @@ class Bench {
   long starve_cycles() const { return starve_cycles_; }
   long join_starve_cycles() const { return join_starve_cycles_; }
   long setup_cycles() const { return setup_cycles_; }
+  long copies_beside_setup() const { return copies_beside_setup_; }
   long setup_in_half_cycles() const { return setup_in_half_cycles_; }
 
  private:
@@ -394,6 +399,7 @@ class Bench {
   long starve_cycles_ = 0;
   long join_starve_cycles_ = 0;
   long setup_cycles_ = 0;
+  long copies_beside_setup_ = 0;
   long setup_in_half_cycles_ = 0;
   std::deque<Done> dones_;
 };
@@ -522,7 +528,7 @@ bool run_back_to_back(const CaseSpec& spec, const ftd::Profile& profile, Bench& 
     }
 
     // Copy the next frame once the engine is free
-    if (next < count && t->free) {
+    if (next < count && bench.can_take(0)) {
       if (!in_flight.empty()) {
         size_t old = in_flight.back();
         ++overlaps;
@@ -699,7 +705,7 @@ bool run_two_slots(const TwoSlotSpec& spec, const std::string& folder, Verilated
   long applied = bench.cycle();
   bench.apply(0);
   bench.apply(1);
-  bool free = bench.wait_free(1000);
+  bool free = bench.wait_free(1000, expects[0].slot);
   score.check(free, "engine never free after the two applies");
   std::printf("  [%ld] both slots applied, engine free %ld cycles after the first apply\n",
               bench.cycle(), bench.cycle() - applied);
@@ -755,7 +761,8 @@ bool run_two_slots(const TwoSlotSpec& spec, const std::string& folder, Verilated
     }
 
     // Copy the next frame once the engine is free
-    if (next < count && t->free && (reapplied || static_cast<int>(next) != spec.reapply_before)) {
+    if (next < count && bench.can_take(expects[next].slot) &&
+        (reapplied || static_cast<int>(next) != spec.reapply_before)) {
       if (!in_flight.empty()) {
         ++overlaps;
         if (expects[in_flight.back()].slot != expects[next].slot) ++mixed_overlaps;
@@ -777,6 +784,7 @@ bool run_two_slots(const TwoSlotSpec& spec, const std::string& folder, Verilated
   score.check(reapplied, "slot 1 was never applied again");
   score.check(reapplied_under_slot0, "slot 1 was applied again with no slot-0 frame decoding");
   score.check(bench.setup_in_half_cycles() > 0, "no set-up ran during a half");
+  score.check(bench.copies_beside_setup() > 0, "no copy-in ran during the other slot's set-up");
   if (FTD_RADIX == 4) {
     score.check(mixed_overlaps > 0, "no copy-in overlapped a frame of the other slot");
   } else {
@@ -786,9 +794,9 @@ bool run_two_slots(const TwoSlotSpec& spec, const std::string& folder, Verilated
   score.check(bench.top()->idle, "engine not idle after every bank was released");
   score.check(bench.dones().empty(), "unexpected extra record");
   std::printf("  %zu frames in %ld cycles, %d overlaps, %d of them across slots, %ld set-up cycles,"
-              " %ld of them in a half\n",
+              " %ld of them in a half, %ld copy-ins beside a set-up\n",
               count, bench.cycle() - start, overlaps, mixed_overlaps, bench.setup_cycles(),
-              bench.setup_in_half_cycles());
+              bench.setup_in_half_cycles(), bench.copies_beside_setup());
   bench.top()->final();
   std::printf("  %ld checks, %ld failures, %ld cycles\n", score.checks, score.failures,
               bench.cycle());

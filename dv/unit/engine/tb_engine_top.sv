@@ -167,6 +167,7 @@ module tb_engine_top #(
       .ftd_out_dec_bank(dec_bank),
       .ftd_eng_dec_data(dec_data),
       .ftd_eng_free(free),
+      .ftd_eng_setup_busy(setup_busy),
       .ftd_eng_idle(idle),
       .ftd_eng_slot(eng_slot)
   );
@@ -176,7 +177,6 @@ module tb_engine_top #(
   assign starve = u_engine.ftd_eng_starve;
   assign join_starve = u_engine.ftd_pi_starve;
   assign copy_slot = u_engine.ftd_seq_copy_slot;
-  assign setup_busy = u_engine.ftd_bm_setup_busy;
   assign in_half = u_engine.u_seq.state == 3'd3;
 
   // Register reads are not used here

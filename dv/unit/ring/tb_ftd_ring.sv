@@ -144,6 +144,7 @@ module tb_ftd_ring;
       .ftd_ring_head_flags(head_flags),
       .ftd_ring_head_slot(head_slot),
       .ftd_eng_free(eng_free),
+      .ftd_eng_setup_busy('0),
       .ftd_eng_next_bank(eng_next_bank),
       .ftd_ctl_assign(assign_pulse),
       .ftd_ctl_assign_engine(assign_engine),

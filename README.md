@@ -223,12 +223,6 @@ known issues are listed below.
   that each of its combinational next-metric outputs feeds in `ftd_siso`
   (`ftd_siso_unit_radix4_capture` and `_backward`), because those outputs
   are two-step paths that do not fit the port budget of a unit alone.
-- An apply of either code slot holds every engine busy while `ftd_bm`
-  sets up that slot's derandomizer, for 32 cycles at radix-2 and 48 at
-  radix-4, and up to twice that when the set-ups of both slots queue. A
-  frame of the other slot then waits that long for an engine. None is lost
-  or passes its bound, but the apply of one slot is not free of cost for
-  the other.
 - The proof of the second level of the radix-4 ACS runs only under
   `make formal-long`, outside CI, because it takes about 25 minutes of
   processor time. `make formal` proves the first level alone. No simulation
