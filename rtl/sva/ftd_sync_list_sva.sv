@@ -10,7 +10,7 @@ module ftd_sync_list_sva #(
     input logic rst_n,
     input logic [CHAIN_W-1:0] low_offset,
     input logic [CHAIN_W-1:0] high_offset,
-    input logic lane_valid,
+    input logic [1:0] lane_valid,
     input logic lane_slot,
     input logic [31:0] frame_len,
     input logic [COUNT_W-1:0] conf_last,
@@ -43,11 +43,11 @@ module ftd_sync_list_sva #(
   endfunction
 
   // Record slots, insertions and every step of a chain
+  // The low lane is recorded only when it is valid. In a one-lane build its
+  // offset is the high offset of the cycle before, whose slot bit is older.
   always_ff @(posedge clk) begin
-    if (lane_valid) begin
-      slot_at[high_offset] <= lane_slot;
-      slot_at[low_offset]  <= lane_slot;
-    end
+    if (lane_valid[1]) slot_at[high_offset] <= lane_slot;
+    if (lane_valid[0]) slot_at[low_offset] <= lane_slot;
     if (insert_low) marker_of[lane_rel[REL_W-1:0]] <= low_offset;
     if (insert_high) marker_of[lane_rel[2*REL_W-1:REL_W]] <= high_offset;
     for (int entry = 0; entry < SLOTS; entry++) begin

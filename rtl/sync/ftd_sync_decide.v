@@ -343,7 +343,7 @@ module ftd_sync_decide #(
       .ftd_sync_list_corr(ftd_sync_lane_corr),
       .ftd_sync_list_mag(ftd_sync_lane_mag),
       .ftd_sync_list_offset(ftd_sync_lane_offset[LEFT_W-1:0]),
-      .ftd_sync_list_sample_valid(ftd_sync_lane_valid[1]),
+      .ftd_sync_list_sample_valid(ftd_sync_lane_valid),
       .ftd_sync_list_slot(ftd_sync_lane_slot),
       .ftd_sync_list_frame_len(ftd_sync_frame_len),
       .ftd_sync_list_slot_valid(ftd_sync_slot_valid),

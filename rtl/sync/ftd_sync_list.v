@@ -46,7 +46,7 @@ module ftd_sync_list (
   input wire [2*FTD_CORR_VAL_W-1:0] ftd_sync_list_corr;
   input wire [2*FTD_MAG_W-1:0] ftd_sync_list_mag;
   input wire [CHAIN_W-1:0] ftd_sync_list_offset;
-  input wire ftd_sync_list_sample_valid;
+  input wire [1:0] ftd_sync_list_sample_valid;
   input wire ftd_sync_list_slot;
   input wire [CODE_SLOTS*FTD_CW_W-1:0] ftd_sync_list_frame_len;
   input wire [CODE_SLOTS-1:0] ftd_sync_list_slot_valid;
@@ -74,6 +74,7 @@ module ftd_sync_list (
   reg [CONF_DONE_W-1:0] entry_count[0:SLOTS-1];
   reg [SLOTS-1:0] entry_sampled;
   reg [SLOTS-1:0] entry_armed;
+  reg [SLOTS-1:0] entry_dropped;
   reg [SLOTS-1:0] entry_slot;
 
   // Confirmation
@@ -90,8 +91,10 @@ module ftd_sync_list (
   reg [CONF_DONE_W-1:0] updated_count[0:SLOTS-1];
   reg [SLOTS-1:0] updated_sampled;
   reg [SLOTS-1:0] updated_armed;
+  reg [SLOTS-1:0] updated_dropped;
   reg [SLOTS-1:0] updated_slot;
   reg [CHAIN_W-1:0] chain_step[0:CODE_SLOTS-1];
+  reg [CODE_SLOTS-1:0] step_valid;
   wire [CHAIN_W-1:0] lane_sample[0:1];
   reg [SLOTS-1:0] at_low;
   reg [SLOTS-1:0] at_high;
@@ -116,6 +119,7 @@ module ftd_sync_list (
   reg [CONF_DONE_W-1:0] next_count[0:SLOTS-1];
   reg [SLOTS-1:0] next_sampled;
   reg [SLOTS-1:0] next_armed;
+  reg [SLOTS-1:0] next_dropped;
   reg [SLOTS-1:0] next_slot;
 
   wire [FTD_MAG_W-1:0] lane_mag[0:1];
@@ -144,6 +148,16 @@ module ftd_sync_list (
     integer slot;
     for (slot = 0; slot < CODE_SLOTS; slot = slot + 1) begin
       chain_step[slot] <= {{(CHAIN_W - FTD_CW_W) {1'b0}}, slot_frame_len[slot]} - SAMPLE_AHEAD;
+    end
+  end
+
+  // Hold the valid bits beside the steps, so that an apply of one slot arms
+  // no entry with the step of the slot's old profile
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_valid <= {CODE_SLOTS{1'b0}};
+    end else begin
+      step_valid <= ftd_sync_list_slot_valid;
     end
   end
 
@@ -187,22 +201,28 @@ module ftd_sync_list (
   end
 
   // Step each chain to its next marker
-  // An entry whose slot is invalid is never armed, so it stays in the list
-  // without confirming and the sorted order needs no gap removal.
+  // A candidate that meets a slot that is not valid is dropped. It keeps its
+  // place in the list, so the sorted order needs no gap removal, but it
+  // never confirms or moves again, even if the slot is applied later.
   always @(*) begin : b_chain
     integer slot;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      sample_hit[slot] = ftd_sync_list_sample_valid && !entry_sampled[slot] &&
-          (at_low[slot] || at_high[slot]);
+      sample_hit[slot] = !entry_sampled[slot] &&
+          ((ftd_sync_list_sample_valid[0] && at_low[slot]) ||
+           (ftd_sync_list_sample_valid[1] && at_high[slot]));
       updated_next[slot] = entry_next[slot];
       updated_count[slot] = entry_count[slot];
       updated_sampled[slot] = entry_sampled[slot] || sample_hit[slot];
       updated_armed[slot] = entry_armed[slot];
+      updated_dropped[slot] = entry_dropped[slot];
       updated_slot[slot] = sample_hit[slot] ? ftd_sync_list_slot : entry_slot[slot];
-      if (entry_sampled[slot] && !entry_armed[slot] &&
-          ftd_sync_list_slot_valid[entry_slot[slot]]) begin
-        updated_next[slot]  = entry_next[slot] + chain_step[entry_slot[slot]];
-        updated_armed[slot] = 1'b1;
+      if (entry_sampled[slot] && !entry_armed[slot] && !entry_dropped[slot]) begin
+        if (step_valid[entry_slot[slot]]) begin
+          updated_next[slot]  = entry_next[slot] + chain_step[entry_slot[slot]];
+          updated_armed[slot] = 1'b1;
+        end else begin
+          updated_dropped[slot] = 1'b1;
+        end
       end
       if (match[0][slot] || move[0][slot]) begin
         updated_next[slot] = lane_sample[0];
@@ -249,6 +269,7 @@ module ftd_sync_list (
       next_count[slot] = updated_count[slot];
       next_sampled[slot] = updated_sampled[slot];
       next_armed[slot] = updated_armed[slot];
+      next_dropped[slot] = updated_dropped[slot];
       next_slot[slot] = updated_slot[slot];
       if (insert_low && place_low == slot[COUNT_W-1:0]) begin
         next_valid[slot] = 1'b1;
@@ -261,6 +282,7 @@ module ftd_sync_list (
         next_count[slot] = {CONF_DONE_W{1'b0}};
         next_sampled[slot] = 1'b0;
         next_armed[slot] = 1'b0;
+        next_dropped[slot] = 1'b0;
       end else if (insert_high && place_high == slot[COUNT_W-1:0]) begin
         next_valid[slot] = 1'b1;
         next_key[slot] = lane_mag[1];
@@ -272,6 +294,7 @@ module ftd_sync_list (
         next_count[slot] = {CONF_DONE_W{1'b0}};
         next_sampled[slot] = 1'b0;
         next_armed[slot] = 1'b0;
+        next_dropped[slot] = 1'b0;
       end else if (kept[slot] && shift[slot] == 2'd0) begin
         next_valid[slot] = 1'b1;
       end else begin
@@ -285,6 +308,7 @@ module ftd_sync_list (
             next_count[slot] = updated_count[slot-1];
             next_sampled[slot] = updated_sampled[slot-1];
             next_armed[slot] = updated_armed[slot-1];
+            next_dropped[slot] = updated_dropped[slot-1];
             next_slot[slot] = updated_slot[slot-1];
           end
         end
@@ -298,6 +322,7 @@ module ftd_sync_list (
             next_count[slot] = updated_count[slot-2];
             next_sampled[slot] = updated_sampled[slot-2];
             next_armed[slot] = updated_armed[slot-2];
+            next_dropped[slot] = updated_dropped[slot-2];
             next_slot[slot] = updated_slot[slot-2];
           end
         end
@@ -346,6 +371,7 @@ module ftd_sync_list (
       entry_count[slot] <= next_count[slot];
       entry_sampled[slot] <= next_sampled[slot];
       entry_armed[slot] <= next_armed[slot];
+      entry_dropped[slot] <= next_dropped[slot];
       entry_slot[slot] <= next_slot[slot];
     end
   end

@@ -43,8 +43,11 @@ struct SlotCase {
   std::vector<std::pair<int, int>> slips;   // frame, symbols inserted (> 0) or deleted (< 0)
   int flip_frame = -1;                      // stream inverted from the middle of this codeword
   int late_frame = -1;                      // marker of this frame 2 late and attenuated
+  int decoy_frame = -1;                     // weak marker copy inside this frame's codeword
+  int decoy_sample = -1;                    // decoy's slot sample, relative to the next marker
   int prefix = 37;                          // noise ahead of the first marker
   int max_locks = 0;                        // locks allowed, 0 for any number
+  int apply_frame = -1;                     // slot 1, never applied before, applied in this frame
   uint32_t seed = 1;
 
   // Listed as an expected failure, reported but not failing the run
@@ -101,6 +104,15 @@ SlotStream build(const SlotCase& spec, ftd::Rng& rng) {
     for (int i = 0; i < length; ++i) push((rng.bit() ? kAmplitude : -kAmplitude) + noise(), slot);
   }
   for (int i = 0; i < 3 * kMarkerLen; ++i) push(noise(), spec.slots.back());
+
+  // Place a weak copy of the marker so that its slot sample falls beside the
+  // switch at the next marker
+  if (spec.decoy_frame >= 0) {
+    int64_t decoy = out.markers[spec.decoy_frame + 1] + spec.decoy_sample - kMarkerLen - kHalf;
+    for (int i = 0; i < kMarkerLen; ++i) {
+      out.symbols[decoy + i] = clip((out.marker_bits[i] ? -kAmplitude : kAmplitude) / 2 + noise());
+    }
+  }
 
   // The late marker moves every later marker by the two symbols before it
   if (spec.flip_frame >= 0) {
@@ -178,11 +190,14 @@ Result simulate(const SlotCase& spec, const SlotStream& stream, int track_thresh
     if (stream.marker_bits[i]) top.ftd_csr_marker[i / 32] |= 1u << (i % 32);
   }
   top.ftd_csr_marker_len = kMarkerLen;
-  top.ftd_csr_cw_len = static_cast<uint32_t>(spec.cw_len[0]) |
-                       (static_cast<uint32_t>(spec.cw_len[1]) << 16);
-  top.ftd_csr_frame_len = static_cast<uint32_t>(spec.cw_len[0] + kMarkerLen) |
-                          (static_cast<uint32_t>(spec.cw_len[1] + kMarkerLen) << 16);
-  top.ftd_csr_slot_valid = spec.valid;
+  const uint32_t both_cw = static_cast<uint32_t>(spec.cw_len[0]) |
+                           (static_cast<uint32_t>(spec.cw_len[1]) << 16);
+  const uint32_t both_frame = static_cast<uint32_t>(spec.cw_len[0] + kMarkerLen) |
+                              (static_cast<uint32_t>(spec.cw_len[1] + kMarkerLen) << 16);
+  const bool apply_later = spec.apply_frame >= 0;
+  top.ftd_csr_cw_len = apply_later ? both_cw & 0xffffu : both_cw;
+  top.ftd_csr_frame_len = apply_later ? both_frame & 0xffffu : both_frame;
+  top.ftd_csr_slot_valid = apply_later ? spec.valid & 1 : spec.valid;
   top.ftd_csr_slot_source = spec.stream_mode;
   top.ftd_csr_conf_count = spec.conf_count;
   top.ftd_csr_miss_limit = 3;
@@ -212,8 +227,19 @@ Result simulate(const SlotCase& spec, const SlotStream& stream, int track_thresh
     if (bench.assertion_failed()) result.assertion = true;
   };
 
+  // Apply slot 1 alone at the middle of a frame's codeword, as the register
+  // file does, with no restart
+  const int64_t apply_at = apply_later ? stream.markers[spec.apply_frame] + kMarkerLen +
+                                             spec.cw_len[spec.slots[spec.apply_frame]] / 2
+                                       : -1;
+
   // Line rate, the slot bit beside every beat
   for (size_t next = 0; next + kLanes <= stream.symbols.size(); next += kLanes) {
+    if (static_cast<int64_t>(next) == (apply_at & ~static_cast<int64_t>(kLanes - 1))) {
+      top.ftd_csr_cw_len = both_cw;
+      top.ftd_csr_frame_len = both_frame;
+      top.ftd_csr_slot_valid = spec.valid;
+    }
     uint32_t data = 0;
     for (int lane = 0; lane < kLanes; ++lane) {
       data |= static_cast<uint32_t>(static_cast<uint8_t>(stream.symbols[next + lane])) << (8 * lane);
@@ -481,6 +507,37 @@ std::vector<SlotCase> make_slot_cases() {
   window_at_end.max_locks = 1;
   window_at_end.seed = 44;
   cases.push_back(window_at_end);
+
+  // A false candidate whose slot sample is the last symbol before a switch,
+  // and one whose sample is the first symbol after it
+  for (int side = 0; side < 2; ++side) {
+    for (int conf = 1; conf <= 3; conf += 2) {
+      SlotCase decoy;
+      decoy.name = std::string("slots_decoy_sample_") + (side == 0 ? "before" : "after") + "_switch_conf" +
+                   std::to_string(conf);
+      decoy.slots = alternate;
+      decoy.conf_count = conf;
+      decoy.decoy_frame = 0;
+      decoy.decoy_sample = side - 1;
+      decoy.seed = 60 + 2 * conf + static_cast<uint32_t>(side);
+      cases.push_back(decoy);
+    }
+  }
+
+  // Slot 1 applied alone during an attempt whose candidates met its frames
+  // while it was never applied. Those candidates stay dropped.
+  for (int conf = 2; conf <= 3; ++conf) {
+    SlotCase applied;
+    applied.name = "slots_applied_during_acquisition_conf" + std::to_string(conf);
+    applied.slots = {1, 0, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+    applied.cw_len[0] = 1100;
+    applied.cw_len[1] = 700;
+    applied.accept = 1;
+    applied.conf_count = conf;
+    applied.apply_frame = 0;
+    applied.seed = 70 + conf;
+    cases.push_back(applied);
+  }
 
   // Slot 1 alone valid, so the synchronizer runs on slot 1's lengths
   SlotCase only_high;
