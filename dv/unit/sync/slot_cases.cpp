@@ -365,8 +365,14 @@ long check(const SlotCase& spec, const SlotStream& stream, const Result& result,
     ++at;
   }
 
-  // Lock within the attempt's span of n_conf intervals of the longer B
+  // Lock within the attempt's span of n_conf intervals of the longer B, at
+  // the latest on the last marker inside it, since a chain moves on to it
   int bound = spec.conf_count + 2;
+  int longest = std::max(spec.valid & 1 ? spec.cw_len[0] : 0, spec.valid & 2 ? spec.cw_len[1] : 0);
+  int64_t attempt_end = static_cast<int64_t>(spec.conf_count) * (longest + kMarkerLen) - 1;
+  for (size_t k = 0; k < frames; ++k) {
+    if (stream.markers[k] <= attempt_end) bound = std::max(bound, static_cast<int>(k));
+  }
   if (first < 0) {
     fail("no descriptor");
   } else if (first > bound) {
@@ -556,6 +562,20 @@ std::vector<SlotCase> make_slot_cases() {
   short_only.conf_count = 2;
   short_only.seed = 43;
   cases.push_back(short_only);
+
+  // Frames of the shorter slot only, with codewords of N = 1,784 and 7,136
+  // at rate 1/3, so that the first interval holds four of its markers
+  for (int conf = 1; conf <= 2; ++conf) {
+    SlotCase own;
+    own.name = "slots_short_stream_own_tables_conf" + std::to_string(conf);
+    own.slots = std::vector<int>(14, 0);
+    own.cw_len[0] = 5364;
+    own.cw_len[1] = 21420;
+    own.conf_count = conf;
+    own.max_locks = 1;
+    own.seed = 46 + conf;
+    cases.push_back(own);
+  }
 
   // Equal lengths in both slots, where the chains stay in step
   SlotCase equal;
