@@ -243,29 +243,23 @@ known issues are listed below.
   followed. When the winner's next window was not followed and has already
   opened at the lock, the synchronizer starts a new attempt instead of
   taking that marker as predicted. A candidate whose chain meets a frame of
-  an invalid slot keeps its place in the list without confirming again, and
-  one that completed in the first search interval and was later pushed out
-  by eight stronger offsets can still win. Each needs two valid slots of
-  different codeword length.
-- The acquisition chains fixed the alternating acquisition cases
-  (`slotalt`, `slotacq3`, `slotacq4` and `slotacqstream2` to
-  `slotacqstream4` of the large build and all but `slotacq3` of the small
-  build), but three cases that passed before them now fail on assertions of
-  the chain checker, which have not been analysed: `harness-small-slotacq2`
-  and `harness-small-slotacq3` (`a_slot_from_stream`, a candidate's sampled
-  slot differs from the stream's slot bit 17 symbols after its marker) and
-  `harness-large-slotrefused` and `harness-small-slotrefused`
-  (`a_next_follows_slot`, once a frame of a never-applied slot has been
-  seen). They are listed in `HARNESS_XFAIL`, with `slotalt` of both radix-4
-  configurations, which failed before the chains and has not been run since.
+  an invalid slot is dropped and never confirms again, but if it was
+  already the strongest complete candidate it can still win, and its lock
+  then refuses the next frame and acquires again. A candidate that
+  completed in the first search interval and was later pushed out by eight
+  stronger offsets can also still win. The first and last need two valid
+  slots of different codeword length.
+- `harness-r4-large-slotalt` and `harness-r4-small-slotalt` failed before
+  the acquisition chains and have not been run since. They are listed in
+  `HARNESS_XFAIL`.
 - The slot throughput target for two slots with their own tables
-  (N = 1,784 and 7,136 at rate 1/3) is not measured yet. Before the chains
-  were merged, and not run since:
-  `harness-perf-slots-own-large` and `harness-perf-slots-own-small` fail
-  in their first phase, where slot 0 is sent alone while slot 1 is valid,
-  because the synchronizer does not lock on the shorter slot's stream.
-  The long run `harness-long-large-slotfill` (and its small twin), which
-  mixes the same two slots, fails the same way.
+  (N = 1,784 and 7,136 at rate 1/3) is measured in the small build only.
+  `harness-perf-slots-own-small` gives 17.8991 cycles per bit alternating
+  against 17.8991 for each slot alone (+0.000 %, limit 1 %).
+  `harness-perf-slots-own-large` and the long run
+  `harness-long-large-slotfill` (and its small twin), which did not lock on
+  the shorter slot's stream before the acquisition chains, have not been run
+  again.
 - `harness-long-small-slotreload` drops frames, which the case forbids.
   At two iterations and line rate the single engine of the small build
   cannot keep up with frames of N = 1,784 and 4,460, so the drops are
