@@ -83,6 +83,10 @@ module ftd_sync_list (
   reg signed [FTD_ACC_W-1:0] sum[0:1];
   reg signed [FTD_ACC_W-1:0] sum_negated;
   reg unused_sign;
+  reg [SLOTS-1:0] done_hit[0:1];
+  reg [SLOTS-1:0] done_first[0:1];
+  reg done_seen;
+  reg signed [FTD_ACC_W-1:0] entry_corr;
   reg signed [FTD_ACC_W-1:0] updated_acc[0:SLOTS-1];
   reg [SLOTS-1:0] move[0:1];
   reg [SLOTS-1:0] complete;
@@ -170,12 +174,16 @@ module ftd_sync_list (
     end
   end
 
-  // Add each lane to the candidate it confirms
+  // Add each lane to the candidates it confirms
+  // Chains of different start offsets meet at the same marker once the
+  // slots differ in B, so every entry adds to its own sum. The lane's sum
+  // reports the completing entry that is first in the list.
   always @(*) begin : b_confirm
     integer lane;
     integer slot;
     for (lane = 0; lane < 2; lane = lane + 1) begin
       picked = {FTD_ACC_W{1'b0}};
+      done_seen = 1'b0;
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         complete[slot] = entry_count[slot] == ftd_sync_list_conf_last;
         match[lane][slot] = entry_valid[slot] && !ftd_sync_list_fresh[0] &&
@@ -184,7 +192,11 @@ module ftd_sync_list (
         move[lane][slot] = entry_valid[slot] && !ftd_sync_list_fresh[0] &&
             !(lane == 1 && ftd_sync_list_fresh[1]) && ftd_sync_list_confirm[lane] &&
             entry_armed[slot] && (lane == 0 ? at_low[slot] : at_high[slot]) && complete[slot];
-        if (match[lane][slot]) picked = picked | entry_acc[slot];
+        done_hit[lane][slot] = match[lane][slot] &&
+            entry_count[slot] + 1'b1 == ftd_sync_list_conf_last;
+        done_first[lane][slot] = done_hit[lane][slot] && !done_seen;
+        done_seen = done_seen || done_hit[lane][slot];
+        if (done_first[lane][slot]) picked = picked | entry_acc[slot];
       end
       sum[lane] = picked + {{(FTD_ACC_W - FTD_CORR_VAL_W) {lane_corr[lane][FTD_CORR_VAL_W-1]}},
                             lane_corr[lane]};
@@ -196,7 +208,11 @@ module ftd_sync_list (
           sum_negated[FTD_ACC_MAG_W-1:0] : sum[lane][FTD_ACC_MAG_W-1:0];
     end
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      updated_acc[slot] = match[0][slot] ? sum[0] : (match[1][slot] ? sum[1] : entry_acc[slot]);
+      entry_corr = match[0][slot] ?
+          {{(FTD_ACC_W - FTD_CORR_VAL_W) {lane_corr[0][FTD_CORR_VAL_W-1]}}, lane_corr[0]} :
+          {{(FTD_ACC_W - FTD_CORR_VAL_W) {lane_corr[1][FTD_CORR_VAL_W-1]}}, lane_corr[1]};
+      updated_acc[slot] = match[0][slot] || match[1][slot] ? entry_acc[slot] + entry_corr :
+          entry_acc[slot];
     end
   end
 
@@ -331,16 +347,17 @@ module ftd_sync_list (
 
     // Report completions and moves of the best record's entry
     // A candidate pushed out by this cycle's insert is no longer confirmed.
+    // Entries are pushed out from the end of the list, so the first
+    // completing entry is pushed out only when every other one is.
     ftd_sync_list_done = 2'b00;
     ftd_sync_list_done_rel = {2 * FTD_REL_W{1'b0}};
     ftd_sync_list_best_move = 2'b00;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      if (match[0][slot] && entry_count[slot] + 1'b1 == ftd_sync_list_conf_last) begin
+      if (done_first[0][slot]) begin
         ftd_sync_list_done[0] = 1'b1;
         ftd_sync_list_done_rel[FTD_REL_W-1:0] = entry_rel[slot];
       end
-      if (match[1][slot] && slot + {30'd0, shift[slot]} < SLOTS &&
-          entry_count[slot] + 1'b1 == ftd_sync_list_conf_last) begin
+      if (done_first[1][slot] && slot + {30'd0, shift[slot]} < SLOTS) begin
         ftd_sync_list_done[1] = 1'b1;
         ftd_sync_list_done_rel[2*FTD_REL_W-1:FTD_REL_W] = entry_rel[slot];
       end
