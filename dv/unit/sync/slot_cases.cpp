@@ -13,6 +13,7 @@
 #include "Vtb_front_top.h"
 #include "ftd_channel.h"
 #include "ftd_coverage.h"
+#include "ftd_sync_model.h"
 #include "slot_cases.h"
 
 #ifndef FTD_LANES
@@ -50,6 +51,9 @@ struct SlotCase {
   int apply_frame = -1;                     // slot 1, never applied before, applied in this frame
   uint32_t seed = 1;
 
+  // Compared descriptor by descriptor with the synchronizer model
+  bool against_model = true;
+
   // Listed as an expected failure, reported but not failing the run
   bool expect_fail = false;
 };
@@ -68,6 +72,7 @@ struct Descriptor {
   int slot;
   int slip;
   int flags;
+  uint64_t time;
 };
 
 int8_t clip(int value) { return static_cast<int8_t>(std::max(-128, std::min(127, value))); }
@@ -220,6 +225,7 @@ Result simulate(const SlotCase& spec, const SlotStream& stream, int track_thresh
       desc.slot = top.ftd_sync_desc_slot;
       desc.slip = static_cast<int8_t>(top.ftd_sync_desc_slip);
       desc.flags = top.ftd_sync_desc_flags;
+      desc.time = top.ftd_sync_desc_time;
       result.descriptors.push_back(desc);
     }
     if (top.ftd_sync_refused) ++result.refused;
@@ -247,6 +253,7 @@ Result simulate(const SlotCase& spec, const SlotStream& stream, int track_thresh
     int slot = stream.slot_of_symbol[next];
     top.s_axis_tvalid = 1;
     top.s_axis_tdata = data;
+    top.time_in = next / kLanes;
     top.s_axis_tuser = spec.stream_mode ? slot : 0;
     top.ftd_csr_slot_select = spec.stream_mode ? 0 : slot;
     bench.tick();
@@ -258,6 +265,109 @@ Result simulate(const SlotCase& spec, const SlotStream& stream, int track_thresh
     sample();
   }
   return result;
+}
+
+// Run the synchronizer model on the same beats and profile changes
+Result run_model(const SlotCase& spec, const SlotStream& stream, int track_thresh) {
+  ftd::SyncParams params;
+  params.marker_len = kMarkerLen;
+  params.marker = stream.marker_bits;
+  params.conf_count = spec.conf_count;
+  params.miss_limit = 3;
+  params.acq_thresh = 0;
+  params.track_thresh = track_thresh;
+  params.gain_scale = 64;
+  params.gain_fixed = true;
+  params.gain_default = 4096;
+  params.gain_avg = 0;
+  auto length_of = [&](int slot, bool valid) {
+    ftd::SlotLength length;
+    length.valid = valid;
+    length.cw_len = valid ? spec.cw_len[slot] : 0;
+    length.frame_len = valid ? spec.cw_len[slot] + kMarkerLen : 0;
+    return length;
+  };
+  const bool apply_later = spec.apply_frame >= 0;
+  for (int slot = 0; slot < 2; ++slot) {
+    bool valid = (spec.valid >> slot) & 1;
+    if (apply_later && slot == 1) valid = false;
+    ftd::SlotLength length = length_of(slot, valid);
+    if (!valid && !(apply_later && slot == 1)) {
+      length.cw_len = spec.cw_len[slot];
+      length.frame_len = spec.cw_len[slot] + kMarkerLen;
+    }
+    params.set_slot(slot, length);
+  }
+
+  ftd::SyncModel model;
+  model.reset();
+  model.apply(params);
+  model.set_accept(0, spec.accept & 1);
+  model.set_accept(1, (spec.accept >> 1) & 1);
+  const int64_t apply_at = apply_later ? stream.markers[spec.apply_frame] + kMarkerLen +
+                                             spec.cw_len[spec.slots[spec.apply_frame]] / 2
+                                       : -1;
+  for (size_t next = 0; next + kLanes <= stream.symbols.size(); next += kLanes) {
+    if (static_cast<int64_t>(next) == (apply_at & ~static_cast<int64_t>(kLanes - 1))) {
+      model.apply_slot(1, length_of(1, true));
+    }
+    model.push_beat(&stream.symbols[next], kLanes, next / kLanes, stream.slot_of_symbol[next]);
+  }
+
+  Result result;
+  for (const ftd::SyncFrame& frame : model.frames()) {
+    if (!frame.accepted) continue;
+    Descriptor desc;
+    desc.start = model.symbol_index(frame.start);
+    desc.seq = frame.seq;
+    desc.slot = frame.slot;
+    desc.slip = frame.slip;
+    desc.flags = frame.flags;
+    desc.time = frame.time;
+    result.descriptors.push_back(desc);
+  }
+  result.refused = static_cast<int>(model.refused());
+  result.locks = static_cast<int>(model.locks());
+  return result;
+}
+
+// Every descriptor, the refused frames and the locks as the model has them.
+// The RTL runs a few hundred cycles past the last beat, which decides no
+// frame the model has not decided.
+long compare_model(const Result& result, const Result& model) {
+  long failures = 0;
+  int reports = 0;
+  auto fail = [&](const std::string& text) {
+    ++failures;
+    if (reports++ < kMaxReports) std::printf("  FAIL: %s\n", text.c_str());
+  };
+  size_t count = std::min(result.descriptors.size(), model.descriptors.size());
+  for (size_t k = 0; k < count; ++k) {
+    const Descriptor& got = result.descriptors[k];
+    const Descriptor& want = model.descriptors[k];
+    if (got.start != want.start || got.seq != want.seq || got.slot != want.slot || got.slip != want.slip ||
+        got.flags != want.flags || got.time != want.time) {
+      char text[240];
+      std::snprintf(text, sizeof(text),
+                    "descriptor %zu: seq %u start %u slot %d slip %d flags 0x%02x time %llu, model seq %u "
+                    "start %u slot %d slip %d flags 0x%02x time %llu",
+                    k, got.seq, got.start, got.slot, got.slip, got.flags,
+                    static_cast<unsigned long long>(got.time), want.seq, want.start, want.slot, want.slip,
+                    want.flags, static_cast<unsigned long long>(want.time));
+      fail(text);
+    }
+  }
+  if (result.descriptors.size() != model.descriptors.size()) {
+    fail(std::to_string(result.descriptors.size()) + " descriptors, model " +
+         std::to_string(model.descriptors.size()));
+  }
+  if (result.refused != model.refused) {
+    fail(std::to_string(result.refused) + " refused, model " + std::to_string(model.refused));
+  }
+  if (result.locks != model.locks) {
+    fail(std::to_string(result.locks) + " locks, model " + std::to_string(model.locks));
+  }
+  return failures;
 }
 
 // Expected frames from the stream as built and the rules of the specification
@@ -545,6 +655,20 @@ std::vector<SlotCase> make_slot_cases() {
     cases.push_back(applied);
   }
 
+  // The winner's next marker 5 offsets before the attempt's end. The model
+  // moves the chain on only once that marker's window has ended, locks on
+  // the marker before it and locates this one in its window. The RTL moves
+  // on at the marker itself and locks on it as predicted, one frame later.
+  SlotCase late_move;
+  late_move.name = "slots_chain_moves_inside_last_window_conf2";
+  late_move.slots = {0, 0, 0, 1, 1, 1, 0, 1, 0, 1, 0, 0};
+  late_move.conf_count = 2;
+  late_move.prefix = 30;
+  late_move.max_locks = 1;
+  late_move.expect_fail = true;
+  late_move.seed = 48;
+  cases.push_back(late_move);
+
   // Slot 1 alone valid, so the synchronizer runs on slot 1's lengths
   SlotCase only_high;
   only_high.name = "slots_only_slot1_valid";
@@ -602,17 +726,29 @@ int run_slot_cases() {
   invalid.slots = {0, 0, 0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0};
   invalid.valid = 1;
   invalid.accept = 1;
+  invalid.against_model = false;
   invalid.seed = 17;
 
+  // The same stream against the model, which drops every candidate of the
+  // attempt after the invalid frame. The RTL locks on the strongest one,
+  // complete at its insertion, then refuses its frame and acquires again.
+  SlotCase invalid_model = invalid;
+  invalid_model.name = "slots_invalid_slot_against_model";
+  invalid_model.against_model = true;
+  invalid_model.expect_fail = true;
+
   int track_thresh = kMarkerLen * kAmplitude / 2;
-  for (size_t number = 0; number <= cases.size(); ++number) {
-    const SlotCase& spec = number < cases.size() ? cases[number] : invalid;
+  for (size_t number = 0; number < cases.size() + 2; ++number) {
+    const SlotCase& spec = number < cases.size() ? cases[number]
+                           : number == cases.size() ? invalid
+                                                    : invalid_model;
     std::printf("case %s (LANES=%d)\n", spec.name.c_str(), kLanes);
     ftd::Rng rng(spec.seed);
     SlotStream stream = build(spec, rng);
     Result result = simulate(spec, stream, track_thresh);
     long failures = number < cases.size() ? check(spec, stream, result, track_thresh)
                                           : check_invalid(spec, stream, result);
+    if (spec.against_model) failures += compare_model(result, run_model(spec, stream, track_thresh));
     ++run;
     if (failures == 0 && spec.expect_fail) {
       std::printf("  XPASS %s: passes, take it off the expected failures\n", spec.name.c_str());
