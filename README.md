@@ -242,13 +242,19 @@ known issues are listed below.
   attempt only the window of the best complete candidate so far is
   followed. When the winner's next window was not followed and has already
   opened at the lock, the synchronizer starts a new attempt instead of
-  taking that marker as predicted. A candidate whose chain meets a frame of
-  an invalid slot is dropped and never confirms again, but if it was
-  already the strongest complete candidate it can still win, and its lock
-  then refuses the next frame and acquires again. A candidate that
-  completed in the first search interval and was later pushed out by eight
-  stronger offsets can also still win. The first and last need two valid
-  slots of different codeword length.
+  taking that marker as predicted. A complete chain moves on at its next
+  marker, while the synchronizer model moves it on only once that marker's
+  window has ended. When that marker lies in the last 17 offsets of an
+  attempt, the RTL therefore locks on it as predicted, one frame after the
+  model (`slots_chain_moves_inside_last_window_conf2` in `unit-sync-slots`,
+  an expected failure). The algorithm chapter does not say when the move
+  happens. A candidate whose chain meets a frame of an invalid slot is
+  dropped and never confirms again, but if it was already the strongest
+  complete candidate it can still win, and its lock then refuses the next
+  frame and acquires again (`slots_invalid_slot_against_model`, an expected
+  failure). A candidate that completed in the first search interval and was
+  later pushed out by eight stronger offsets can also still win. All but the
+  invalid slot case need two valid slots of different codeword length.
 - `harness-r4-large-slotalt` and `harness-r4-small-slotalt` failed before
   the acquisition chains and have not been run since. They are listed in
   `HARNESS_XFAIL`.
