@@ -329,8 +329,10 @@ module ftd_sync_decide #(
     end
   end
 
+  // Clear the high lane's insert too when the low lane locked or kept the
+  // lock, since the attempt that it guessed never starts
   assign list_clear = ftd_csr_apply_shared || ftd_sync_lane_flush || ftd_sync_restart_valid ||
-      lane_end[1] || lane_decide[1];
+      lane_end[1] || lane_decide[1] || !high_real;
 
   ftd_sync_list u_list (
       .clk(clk),
