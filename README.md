@@ -262,10 +262,12 @@ known issues are listed below.
   (N = 1,784 and 7,136 at rate 1/3) is measured in the small build only.
   `harness-perf-slots-own-small` gives 17.8991 cycles per bit alternating
   against 17.8991 for each slot alone (+0.000 %, limit 1 %).
-  `harness-perf-slots-own-large` and the long run
-  `harness-long-large-slotfill` (and its small twin), which did not lock on
-  the shorter slot's stream before the acquisition chains, have not been run
-  again.
+  `harness-perf-slots-own-large` has not been run since the acquisition
+  chains. `harness-long-large-slotfill` now locks, and its 12 frame records
+  match the model, but it fails its clean decoding check because the first
+  record, the slot 1 frame after the lock, keeps residual errors. The model
+  decodes it the same way, and the cause has not been analysed. Its small
+  twin has not been run.
 - `harness-long-small-slotreload` drops frames, which the case forbids.
   At two iterations and line rate the single engine of the small build
   cannot keep up with frames of N = 1,784 and 4,460, so the drops are
