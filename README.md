@@ -259,11 +259,13 @@ known issues are listed below.
   the acquisition chains and have not been run since. They are listed in
   `HARNESS_XFAIL`.
 - The slot throughput target for two slots with their own tables
-  (N = 1,784 and 7,136 at rate 1/3) is measured in the small build only.
-  `harness-perf-slots-own-small` gives 17.8991 cycles per bit alternating
-  against 17.8991 for each slot alone (+0.000 %, limit 1 %).
-  `harness-perf-slots-own-large` has not been run since the acquisition
-  chains. `harness-long-large-slotfill` now locks, and its 12 frame records
+  (N = 1,784 and 7,136 at rate 1/3) is met in the small build and missed
+  in the large build. `harness-perf-slots-own-small` gives 17.8991 cycles
+  per bit alternating against 17.8991 for each slot alone (+0.000 %, limit
+  1 %). `harness-perf-slots-own-large` gives 5.1475 against 4.3937
+  (+17.156 %), with one lock and no loss in each phase and every record
+  matching the model, and the cause has not been analysed.
+  `harness-long-large-slotfill` now locks, and its 12 frame records
   match the model, but it fails its clean decoding check because the first
   record, the slot 1 frame after the lock, keeps residual errors. The model
   decodes it the same way, and the cause has not been analysed. Its small
