@@ -71,9 +71,6 @@ endef
 # is reported as XPASS so that the test can come off the list.
 HARNESS_XFAIL :=
 
-# Cases that fail on assertions of the acquisition chain checker, as the
-# README's known issues describe
-HARNESS_XFAIL += harness-small-slotacq2 harness-small-slotacq3 harness-large-slotrefused harness-small-slotrefused
 
 define harness_xfail_test
 .PHONY: $(1)

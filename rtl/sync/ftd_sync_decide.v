@@ -329,8 +329,10 @@ module ftd_sync_decide #(
     end
   end
 
+  // Clear the high lane's insert too when the low lane locked or kept the
+  // lock, since the attempt that it guessed never starts
   assign list_clear = ftd_csr_apply_shared || ftd_sync_lane_flush || ftd_sync_restart_valid ||
-      lane_end[1] || lane_decide[1];
+      lane_end[1] || lane_decide[1] || !high_real;
 
   ftd_sync_list u_list (
       .clk(clk),
@@ -343,7 +345,7 @@ module ftd_sync_decide #(
       .ftd_sync_list_corr(ftd_sync_lane_corr),
       .ftd_sync_list_mag(ftd_sync_lane_mag),
       .ftd_sync_list_offset(ftd_sync_lane_offset[LEFT_W-1:0]),
-      .ftd_sync_list_sample_valid(ftd_sync_lane_valid[1]),
+      .ftd_sync_list_sample_valid(ftd_sync_lane_valid),
       .ftd_sync_list_slot(ftd_sync_lane_slot),
       .ftd_sync_list_frame_len(ftd_sync_frame_len),
       .ftd_sync_list_slot_valid(ftd_sync_slot_valid),

@@ -46,7 +46,7 @@ module ftd_sync_list (
   input wire [2*FTD_CORR_VAL_W-1:0] ftd_sync_list_corr;
   input wire [2*FTD_MAG_W-1:0] ftd_sync_list_mag;
   input wire [CHAIN_W-1:0] ftd_sync_list_offset;
-  input wire ftd_sync_list_sample_valid;
+  input wire [1:0] ftd_sync_list_sample_valid;
   input wire ftd_sync_list_slot;
   input wire [CODE_SLOTS*FTD_CW_W-1:0] ftd_sync_list_frame_len;
   input wire [CODE_SLOTS-1:0] ftd_sync_list_slot_valid;
@@ -74,6 +74,7 @@ module ftd_sync_list (
   reg [CONF_DONE_W-1:0] entry_count[0:SLOTS-1];
   reg [SLOTS-1:0] entry_sampled;
   reg [SLOTS-1:0] entry_armed;
+  reg [SLOTS-1:0] entry_dropped;
   reg [SLOTS-1:0] entry_slot;
 
   // Confirmation
@@ -82,6 +83,10 @@ module ftd_sync_list (
   reg signed [FTD_ACC_W-1:0] sum[0:1];
   reg signed [FTD_ACC_W-1:0] sum_negated;
   reg unused_sign;
+  reg [SLOTS-1:0] done_hit[0:1];
+  reg [SLOTS-1:0] done_first[0:1];
+  reg done_seen;
+  reg signed [FTD_ACC_W-1:0] entry_corr;
   reg signed [FTD_ACC_W-1:0] updated_acc[0:SLOTS-1];
   reg [SLOTS-1:0] move[0:1];
   reg [SLOTS-1:0] complete;
@@ -90,8 +95,10 @@ module ftd_sync_list (
   reg [CONF_DONE_W-1:0] updated_count[0:SLOTS-1];
   reg [SLOTS-1:0] updated_sampled;
   reg [SLOTS-1:0] updated_armed;
+  reg [SLOTS-1:0] updated_dropped;
   reg [SLOTS-1:0] updated_slot;
   reg [CHAIN_W-1:0] chain_step[0:CODE_SLOTS-1];
+  reg [CODE_SLOTS-1:0] step_valid;
   wire [CHAIN_W-1:0] lane_sample[0:1];
   reg [SLOTS-1:0] at_low;
   reg [SLOTS-1:0] at_high;
@@ -116,6 +123,7 @@ module ftd_sync_list (
   reg [CONF_DONE_W-1:0] next_count[0:SLOTS-1];
   reg [SLOTS-1:0] next_sampled;
   reg [SLOTS-1:0] next_armed;
+  reg [SLOTS-1:0] next_dropped;
   reg [SLOTS-1:0] next_slot;
 
   wire [FTD_MAG_W-1:0] lane_mag[0:1];
@@ -147,6 +155,16 @@ module ftd_sync_list (
     end
   end
 
+  // Hold the valid bits beside the steps, so that an apply of one slot arms
+  // no entry with the step of the slot's old profile
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_valid <= {CODE_SLOTS{1'b0}};
+    end else begin
+      step_valid <= ftd_sync_list_slot_valid;
+    end
+  end
+
   // Compare every entry's next offset with both lanes
   always @(*) begin : b_compare
     integer slot;
@@ -156,12 +174,16 @@ module ftd_sync_list (
     end
   end
 
-  // Add each lane to the candidate it confirms
+  // Add each lane to the candidates it confirms
+  // Chains of different start offsets meet at the same marker once the
+  // slots differ in B, so every entry adds to its own sum. The lane's sum
+  // reports the completing entry that is first in the list.
   always @(*) begin : b_confirm
     integer lane;
     integer slot;
     for (lane = 0; lane < 2; lane = lane + 1) begin
       picked = {FTD_ACC_W{1'b0}};
+      done_seen = 1'b0;
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         complete[slot] = entry_count[slot] == ftd_sync_list_conf_last;
         match[lane][slot] = entry_valid[slot] && !ftd_sync_list_fresh[0] &&
@@ -170,7 +192,11 @@ module ftd_sync_list (
         move[lane][slot] = entry_valid[slot] && !ftd_sync_list_fresh[0] &&
             !(lane == 1 && ftd_sync_list_fresh[1]) && ftd_sync_list_confirm[lane] &&
             entry_armed[slot] && (lane == 0 ? at_low[slot] : at_high[slot]) && complete[slot];
-        if (match[lane][slot]) picked = picked | entry_acc[slot];
+        done_hit[lane][slot] = match[lane][slot] &&
+            entry_count[slot] + 1'b1 == ftd_sync_list_conf_last;
+        done_first[lane][slot] = done_hit[lane][slot] && !done_seen;
+        done_seen = done_seen || done_hit[lane][slot];
+        if (done_first[lane][slot]) picked = picked | entry_acc[slot];
       end
       sum[lane] = picked + {{(FTD_ACC_W - FTD_CORR_VAL_W) {lane_corr[lane][FTD_CORR_VAL_W-1]}},
                             lane_corr[lane]};
@@ -182,27 +208,37 @@ module ftd_sync_list (
           sum_negated[FTD_ACC_MAG_W-1:0] : sum[lane][FTD_ACC_MAG_W-1:0];
     end
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      updated_acc[slot] = match[0][slot] ? sum[0] : (match[1][slot] ? sum[1] : entry_acc[slot]);
+      entry_corr = match[0][slot] ?
+          {{(FTD_ACC_W - FTD_CORR_VAL_W) {lane_corr[0][FTD_CORR_VAL_W-1]}}, lane_corr[0]} :
+          {{(FTD_ACC_W - FTD_CORR_VAL_W) {lane_corr[1][FTD_CORR_VAL_W-1]}}, lane_corr[1]};
+      updated_acc[slot] = match[0][slot] || match[1][slot] ? entry_acc[slot] + entry_corr :
+          entry_acc[slot];
     end
   end
 
   // Step each chain to its next marker
-  // An entry whose slot is invalid is never armed, so it stays in the list
-  // without confirming and the sorted order needs no gap removal.
+  // A candidate that meets a slot that is not valid is dropped. It keeps its
+  // place in the list, so the sorted order needs no gap removal, but it
+  // never confirms or moves again, even if the slot is applied later.
   always @(*) begin : b_chain
     integer slot;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      sample_hit[slot] = ftd_sync_list_sample_valid && !entry_sampled[slot] &&
-          (at_low[slot] || at_high[slot]);
+      sample_hit[slot] = !entry_sampled[slot] &&
+          ((ftd_sync_list_sample_valid[0] && at_low[slot]) ||
+           (ftd_sync_list_sample_valid[1] && at_high[slot]));
       updated_next[slot] = entry_next[slot];
       updated_count[slot] = entry_count[slot];
       updated_sampled[slot] = entry_sampled[slot] || sample_hit[slot];
       updated_armed[slot] = entry_armed[slot];
+      updated_dropped[slot] = entry_dropped[slot];
       updated_slot[slot] = sample_hit[slot] ? ftd_sync_list_slot : entry_slot[slot];
-      if (entry_sampled[slot] && !entry_armed[slot] &&
-          ftd_sync_list_slot_valid[entry_slot[slot]]) begin
-        updated_next[slot]  = entry_next[slot] + chain_step[entry_slot[slot]];
-        updated_armed[slot] = 1'b1;
+      if (entry_sampled[slot] && !entry_armed[slot] && !entry_dropped[slot]) begin
+        if (step_valid[entry_slot[slot]]) begin
+          updated_next[slot]  = entry_next[slot] + chain_step[entry_slot[slot]];
+          updated_armed[slot] = 1'b1;
+        end else begin
+          updated_dropped[slot] = 1'b1;
+        end
       end
       if (match[0][slot] || move[0][slot]) begin
         updated_next[slot] = lane_sample[0];
@@ -249,6 +285,7 @@ module ftd_sync_list (
       next_count[slot] = updated_count[slot];
       next_sampled[slot] = updated_sampled[slot];
       next_armed[slot] = updated_armed[slot];
+      next_dropped[slot] = updated_dropped[slot];
       next_slot[slot] = updated_slot[slot];
       if (insert_low && place_low == slot[COUNT_W-1:0]) begin
         next_valid[slot] = 1'b1;
@@ -261,6 +298,7 @@ module ftd_sync_list (
         next_count[slot] = {CONF_DONE_W{1'b0}};
         next_sampled[slot] = 1'b0;
         next_armed[slot] = 1'b0;
+        next_dropped[slot] = 1'b0;
       end else if (insert_high && place_high == slot[COUNT_W-1:0]) begin
         next_valid[slot] = 1'b1;
         next_key[slot] = lane_mag[1];
@@ -272,6 +310,7 @@ module ftd_sync_list (
         next_count[slot] = {CONF_DONE_W{1'b0}};
         next_sampled[slot] = 1'b0;
         next_armed[slot] = 1'b0;
+        next_dropped[slot] = 1'b0;
       end else if (kept[slot] && shift[slot] == 2'd0) begin
         next_valid[slot] = 1'b1;
       end else begin
@@ -285,6 +324,7 @@ module ftd_sync_list (
             next_count[slot] = updated_count[slot-1];
             next_sampled[slot] = updated_sampled[slot-1];
             next_armed[slot] = updated_armed[slot-1];
+            next_dropped[slot] = updated_dropped[slot-1];
             next_slot[slot] = updated_slot[slot-1];
           end
         end
@@ -298,6 +338,7 @@ module ftd_sync_list (
             next_count[slot] = updated_count[slot-2];
             next_sampled[slot] = updated_sampled[slot-2];
             next_armed[slot] = updated_armed[slot-2];
+            next_dropped[slot] = updated_dropped[slot-2];
             next_slot[slot] = updated_slot[slot-2];
           end
         end
@@ -306,16 +347,17 @@ module ftd_sync_list (
 
     // Report completions and moves of the best record's entry
     // A candidate pushed out by this cycle's insert is no longer confirmed.
+    // Entries are pushed out from the end of the list, so the first
+    // completing entry is pushed out only when every other one is.
     ftd_sync_list_done = 2'b00;
     ftd_sync_list_done_rel = {2 * FTD_REL_W{1'b0}};
     ftd_sync_list_best_move = 2'b00;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      if (match[0][slot] && entry_count[slot] + 1'b1 == ftd_sync_list_conf_last) begin
+      if (done_first[0][slot]) begin
         ftd_sync_list_done[0] = 1'b1;
         ftd_sync_list_done_rel[FTD_REL_W-1:0] = entry_rel[slot];
       end
-      if (match[1][slot] && slot + {30'd0, shift[slot]} < SLOTS &&
-          entry_count[slot] + 1'b1 == ftd_sync_list_conf_last) begin
+      if (done_first[1][slot] && slot + {30'd0, shift[slot]} < SLOTS) begin
         ftd_sync_list_done[1] = 1'b1;
         ftd_sync_list_done_rel[2*FTD_REL_W-1:FTD_REL_W] = entry_rel[slot];
       end
@@ -346,6 +388,7 @@ module ftd_sync_list (
       entry_count[slot] <= next_count[slot];
       entry_sampled[slot] <= next_sampled[slot];
       entry_armed[slot] <= next_armed[slot];
+      entry_dropped[slot] <= next_dropped[slot];
       entry_slot[slot] <= next_slot[slot];
     end
   end

@@ -236,30 +236,31 @@ known issues are listed below.
   attempt only the window of the best complete candidate so far is
   followed. When the winner's next window was not followed and has already
   opened at the lock, the synchronizer starts a new attempt instead of
-  taking that marker as predicted. A candidate whose chain meets a frame of
-  an invalid slot keeps its place in the list without confirming again, and
-  one that completed in the first search interval and was later pushed out
-  by eight stronger offsets can still win. Each needs two valid slots of
-  different codeword length.
-- The acquisition chains fixed the alternating acquisition cases
-  (`slotalt`, `slotacq3`, `slotacq4` and `slotacqstream2` to
-  `slotacqstream4` of the large build and all but `slotacq3` of the small
-  build), but three cases that passed before them now fail on assertions of
-  the chain checker, which have not been analysed: `harness-small-slotacq2`
-  and `harness-small-slotacq3` (`a_slot_from_stream`, a candidate's sampled
-  slot differs from the stream's slot bit 17 symbols after its marker) and
-  `harness-large-slotrefused` and `harness-small-slotrefused`
-  (`a_next_follows_slot`, once a frame of a never-applied slot has been
-  seen). They are listed in `HARNESS_XFAIL`, with `slotalt` of both radix-4
-  configurations, which failed before the chains and has not been run since.
+  taking that marker as predicted. A complete chain moves on at its next
+  marker, while the synchronizer model moves it on only once that marker's
+  window has ended. When that marker lies in the last 17 offsets of an
+  attempt, the RTL therefore locks on it as predicted, one frame after the
+  model (`slots_chain_moves_inside_last_window_conf2` in `unit-sync-slots`,
+  an expected failure). The algorithm chapter does not say when the move
+  happens. A candidate whose chain meets a frame of an invalid slot is
+  dropped and never confirms again, but if it was already the strongest
+  complete candidate it can still win, and its lock then refuses the next
+  frame and acquires again (`slots_invalid_slot_against_model`, an expected
+  failure). A candidate that completed in the first search interval and was
+  later pushed out by eight stronger offsets can also still win. All but the
+  invalid slot case need two valid slots of different codeword length.
 - The slot throughput target for two slots with their own tables
-  (N = 1,784 and 7,136 at rate 1/3) is not measured yet. Before the chains
-  were merged, and not run since:
-  `harness-perf-slots-own-large` and `harness-perf-slots-own-small` fail
-  in their first phase, where slot 0 is sent alone while slot 1 is valid,
-  because the synchronizer does not lock on the shorter slot's stream.
-  The long run `harness-long-large-slotfill` (and its small twin), which
-  mixes the same two slots, fails the same way.
+  (N = 1,784 and 7,136 at rate 1/3) is met in the small build and missed
+  in the large build. `harness-perf-slots-own-small` gives 17.8991 cycles
+  per bit alternating against 17.8991 for each slot alone (+0.000 %, limit
+  1 %). `harness-perf-slots-own-large` gives 5.1475 against 4.3937
+  (+17.156 %), with one lock and no loss in each phase and every record
+  matching the model, and the cause has not been analysed.
+  `harness-long-large-slotfill` now locks, and its 12 frame records
+  match the model, but it fails its clean decoding check because the first
+  record, the slot 1 frame after the lock, keeps residual errors. The model
+  decodes it the same way, and the cause has not been analysed. Its small
+  twin has not been run.
 - `harness-long-small-slotreload` drops frames, which the case forbids.
   At two iterations and line rate the single engine of the small build
   cannot keep up with frames of N = 1,784 and 4,460, so the drops are
