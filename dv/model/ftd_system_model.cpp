@@ -397,8 +397,10 @@ void RegisterModel::apply(int slot, bool global, const Quiesced& quiesced, Acces
     result.applied = true;
     result.apply_disabled = true;
   } else {
+    // Check 2 also passes for exactly the active region of the ready other slot, whose table is in the RAM
     Region other = active_region(1 - slot);
-    error = apply_check(shadow, true, table_loaded_[slot], shared, valid_[1 - slot] ? &other : nullptr);
+    const bool joins = ready_[1 - slot] && shadow_region(slot).same(other);
+    error = apply_check(shadow, true, table_loaded_[slot] || joins, shared, valid_[1 - slot] ? &other : nullptr);
   }
   apply_error_ = error;
   result.apply_error = error;

@@ -1317,6 +1317,13 @@ void test_slot_apply_errors() {
   write_field(registers, reg::kProfN, 1785);
   check(!registers.table_loaded(0), "N changed after the apply keeps TABLE_LOADED0");
   write_field(registers, reg::kProfN, 1784);
+
+  // Check 2 passes without slot 1's flag for exactly the active region of the ready slot 0
+  write_slot(registers, code, 1, 0, true);
+  check(!registers.table_loaded(1), "slot 1 written after the commit has TABLE_LOADED1");
+  result = apply_slot(registers, 1, kAllQuiesced);
+  check(result.applied && result.apply_error == 0 && registers.ready(1) && !registers.table_loaded(1),
+        "slot 1 joining the active region of the ready slot 0: error %d", result.apply_error);
   end("two slots: apply errors in order");
 }
 
