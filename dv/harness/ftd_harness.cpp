@@ -598,6 +598,8 @@ void end_stream(Bench& bench, const Options& options, uint32_t target, Rng& rng)
   }
   check_flush(bench);
   if (bench.aborted()) return;
+  if (options.slots.in_flight && !both_slots_in_flight(bench, "at the end of the flush"))
+    bench.error("the stream ended without frames of both slots in flight");
 
   // Check that the synchronizer acquires and every decision is made
   uint32_t status = bench.read(reg::kStatus);
@@ -709,6 +711,7 @@ void random_resets(Bench& bench, CornerMonitor& corners, const Profile& profile,
   const uint64_t period = static_cast<uint64_t>(profile.frame_len());
   const int egress = options.bench.egress;
   uint64_t done[kResetPoints] = {};
+  int both_in_flight = 0;
   int order[kResetPoints];
   for (int point = 0; point < kResetPoints; ++point) order[point] = point;
 
@@ -775,6 +778,7 @@ void random_resets(Bench& bench, CornerMonitor& corners, const Profile& profile,
         break;
     }
     ++done[point];
+    if (options.slots.in_flight && both_slots_in_flight(bench, "before the reset")) ++both_in_flight;
     bench.note("reset " + std::to_string(reset + 1) + " of " + std::to_string(options.resets) + " during " +
                kResetPointNames[point] + ", " + std::to_string(bench.outstanding()) + " frames in flight, " +
                std::to_string(bench.partial_words()) + " words of a record sent");
@@ -799,6 +803,8 @@ void random_resets(Bench& bench, CornerMonitor& corners, const Profile& profile,
     text += std::string(" ") + kResetPointNames[point] + " " + std::to_string(done[point]) + ",";
   text.back() = ' ';
   bench.note(text + "in " + std::to_string(options.resets) + " resets");
+  if (options.slots.in_flight && both_in_flight == 0)
+    bench.error("no reset fell with frames of both slots in flight");
 }
 
 void expect_resp(Bench& bench, int resp, int want, const std::string& what) {
@@ -1129,6 +1135,12 @@ int main(int argc, char** argv) {
   reset_block(bench, options.early_access, rng);
   HalfMonitor halves(bench);
   if (options.halves && halves.attach()) bench.set_cycle_hook([&](uint64_t cycle) { halves.sample(cycle); });
+  if (options.slots.copy_overlap) {
+    if (options.halves)
+      bench.abort("copyoverlap and --halves both follow the halves, so only one of them can run");
+    else if (slots.attach_halves())
+      bench.set_cycle_hook([&](uint64_t cycle) { slots.sample(cycle); });
+  }
   if (options.axi_rules) axi_rules(bench, profile, pi);
   else {
     check_reset_values(bench);
@@ -1202,6 +1214,8 @@ int main(int argc, char** argv) {
     refused_slots(bench, target);
   } else if (options.slots.scenario == kSlotLiveAccess && !bench.aborted()) {
     live_table_access(bench, options.slots, profile, options.slot1_profile, options.slot1_pi);
+  } else if (options.slots.scenario == kSlotDisabled && !bench.aborted()) {
+    disabled_slot(bench, options.slots, profile, options.slot1_profile, target);
   }
 
   // Watch the ring fill, and the polarity on both sides of a flip

@@ -11,7 +11,7 @@ namespace ftd {
 namespace {
 
 constexpr uint32_t kIrqAll = (1u << reg::kIrqBits) - 1;
-const char* const kCaseNames[kSlotCases] = {"traffic", "reload", "refused", "regions", "liveaccess"};
+const char* const kCaseNames[kSlotCases] = {"traffic", "reload", "refused", "regions", "liveaccess", "disabled"};
 
 void expect(Bench& bench, bool good, const std::string& what) {
   if (!good) bench.error(what);
@@ -61,6 +61,94 @@ void pass_slot_frames(Bench& bench, int slot) {
                   "the stream to pass sent frame " + std::to_string(last) + " of slot " + std::to_string(slot));
 }
 
+// Run to a point with no synchronizer decision within its lag, so that the
+// decision counters and SYNC_STATE read exactly what the model decided
+void run_to_settled(Bench& bench) {
+  const uint64_t lanes = static_cast<uint64_t>(build_config(bench.options().build).lanes);
+  const SyncModel& sync = bench.model().sync();
+  bench.run_until(
+      [&] {
+        const uint64_t next = sync.next_decision();
+        return bench.cycle() > bench.last_decision_cycle() + kLagSyncDecision + 8 &&
+               (next == UINT64_MAX || next > sync.symbols() + 64 * lanes);
+      },
+      400ull * sync.params().frame_len + 4000000, "a point away from every synchronizer decision");
+}
+
+// Compare STAT_REFUSED and SYNC_STATE with the model, with no STATS_CLEAR since reset
+void expect_sync_registers(Bench& bench, const std::string& when) {
+  run_to_settled(bench);
+  const SyncModel& sync = bench.model().sync();
+  const uint32_t refused = bench.read(reg::kStatRefused);
+  const int state = static_cast<int>((bench.read(reg::kStatus) >> reg::kStatusSyncShift) & 3);
+  if (refused != static_cast<uint32_t>(sync.refused()))
+    bench.error("STAT_REFUSED " + std::to_string(refused) + " " + when + ", expected " +
+                std::to_string(sync.refused()));
+  if (state != sync.state())
+    bench.error("STATUS.SYNC_STATE " + std::to_string(state) + " " + when + ", expected " +
+                std::to_string(sync.state()));
+}
+
+// Refused frames of a slot in the model, counted apart for a valid and an invalid slot
+void count_refused(Bench& bench, int slot, uint64_t& valid, uint64_t& invalid) {
+  valid = invalid = 0;
+  for (const SyncFrame& frame : bench.model().sync().frames()) {
+    if (!frame.refused || frame.slot != slot) continue;
+    if (frame.invalid_slot)
+      ++invalid;
+    else
+      ++valid;
+  }
+}
+
+// Check that every sent frame of a slot from first to last has been accepted
+void expect_sent_accepted(Bench& bench, int slot, int first, int last, const std::string& when) {
+  std::vector<uint64_t> leads;
+  for (const SyncFrame& frame : bench.model().sync().frames())
+    if (frame.accepted) leads.push_back(bench.stream_position(frame.lead));
+  int checked = 0;
+  for (int number = first; number <= last; ++number) {
+    if (bench.sent_slot(number) != slot) continue;
+    ++checked;
+    const uint64_t marker = bench.sent_marker_position(number);
+    if (std::find(leads.begin(), leads.end(), marker) == leads.end())
+      bench.error("sent frame " + std::to_string(number) + " of slot " + std::to_string(slot) + " " + when +
+                  " was not accepted");
+  }
+  if (checked == 0) bench.error("no frame of slot " + std::to_string(slot) + " was sent " + when);
+  bench.note(std::to_string(checked) + " sent frames of slot " + std::to_string(slot) + " checked for acceptance " +
+             when);
+}
+
+// Check that the synchronizer acquires again right after the next frame of
+// the invalid slot 1, and that the counters follow
+void expect_acquiring_after_invalid(Bench& bench, const std::string& kind) {
+  uint64_t valid = 0;
+  uint64_t invalid = 0;
+  count_refused(bench, 1, valid, invalid);
+  const uint64_t invalid_before = invalid;
+  bench.run_until(
+      [&] {
+        count_refused(bench, 1, valid, invalid);
+        return invalid > invalid_before;
+      },
+      400ull * bench.model().sync().params().frame_len * 6 + 4000000, "a frame of the " + kind + " slot 1");
+  bench.run(kLagSyncDecision + 8);
+  const int state = static_cast<int>((bench.read(reg::kStatus) >> reg::kStatusSyncShift) & 3);
+  if (bench.model().sync().state() != kSyncAcquiring)
+    bench.error("the model is not acquiring after a frame of the " + kind + " slot 1");
+  if (state != kSyncAcquiring)
+    bench.error("STATUS.SYNC_STATE " + std::to_string(state) + " after a frame of the " + kind + " slot 1, " +
+                "expected 1 (acquiring)");
+  expect_sync_registers(bench, "after the frames of the " + kind + " slot 1");
+}
+
+// Acquisition attempts decided, and the one still running
+uint64_t attempts_begun(Bench& bench) {
+  const SyncModel& sync = bench.model().sync();
+  return sync.attempts().size() + (sync.state() == kSyncAcquiring ? 1 : 0);
+}
+
 void run_accepted(Bench& bench, uint32_t target) {
   const uint64_t limit = 400ull * bench.model().sync().params().frame_len * (target + 4) + 4000000;
   bench.run_until([&] { return bench.model().sync().next_seq() >= target; }, limit,
@@ -84,13 +172,22 @@ bool parse_slot_check(const std::string& name, SlotOptions& options) {
   if (name == "slotchain") options.chain = true;
   else if (name == "predictedswitch") options.predicted_switch = true;
   else if (name == "slipswitch") options.slip_switch = true;
+  else if (name == "slotsinflight") options.in_flight = true;
+  else if (name == "copyoverlap") options.copy_overlap = true;
   else return false;
   return true;
 }
 
-const char* slot_case_names() { return "traffic, reload, refused, regions, liveaccess"; }
+const char* slot_case_names() { return "traffic, reload, refused, regions, liveaccess, disabled"; }
 
-const char* slot_check_names() { return "slotchain, predictedswitch, slipswitch"; }
+const char* slot_check_names() { return "slotchain, predictedswitch, slipswitch, slotsinflight, copyoverlap"; }
+
+bool both_slots_in_flight(Bench& bench, const std::string& when) {
+  const uint32_t count[2] = {bench.outstanding_in_slot(0), bench.outstanding_in_slot(1)};
+  bench.note(when + ": " + std::to_string(count[0]) + " frames of slot 0 and " + std::to_string(count[1]) +
+             " of slot 1 in flight");
+  return count[0] > 0 && count[1] > 0;
+}
 
 void slot_bases(const SlotOptions& options, const Profile& slot0, const Profile& slot1, uint32_t base[2]) {
   base[0] = options.base[0] >= 0 ? static_cast<uint32_t>(options.base[0]) : 0;
@@ -221,8 +318,66 @@ void SlotMonitor::finish() {
     bench_.error("no slot switch at a located marker after a slip");
   if (options_.table_error && table_stops_[options_.inject_slot] == 0)
     bench_.error("no frame of slot " + std::to_string(options_.inject_slot) + " abandoned for its table error");
+  // The next frame's termination init waits for its whole copy-in, so a first
+  // half that starts sooner than one copy-in after the last half of the frame
+  // before it ended had its copy-in overlap that half
+  if (options_.copy_overlap) {
+    const BuildConfig build = build_config(bench_.options().build);
+    const int lanes = build.radix == 4 ? 16 : 8;
+    const std::vector<int>& slots = counts.release_slots;
+    const size_t frames = std::min(frame_starts_.size(), slots.size());
+    uint64_t overlaps = 0;
+    uint64_t cross = 0;
+    for (size_t k = 1; k < frames; ++k) {
+      const uint64_t copy = static_cast<uint64_t>((bench_.model().active_profile(slots[k]).cw_len() + lanes - 1) / lanes);
+      const uint64_t end = frame_ends_[k - 1];
+      if (end == 0 || frame_starts_[k] >= end + copy) continue;
+      ++overlaps;
+      if (slots[k] != slots[k - 1]) ++cross;
+    }
+    bench_.note("copy-in overlap: " + std::to_string(frame_starts_.size()) + " frames in the engine, " +
+                std::to_string(overlaps) + " copy-ins during the last half of the frame before, " +
+                std::to_string(cross) + " of them of the other slot");
+    if (frame_starts_.size() != slots.size())
+      bench_.error("copyoverlap: " + std::to_string(frame_starts_.size()) + " frames started in the engine, but " +
+                   std::to_string(slots.size()) + " frame records left");
+    if (cross == 0) bench_.error("no copy-in of one slot overlapped the last half of a frame of the other slot");
+  }
   if (options_.source == kSlotRegister && bench_.counts().select_writes == 0 && switches_ > 0)
     bench_.error("slots switched in register mode without a SELECT write");
+}
+
+// Copy-in overlap of one engine
+
+bool SlotMonitor::attach_halves() {
+  const BuildConfig build = build_config(bench_.options().build);
+  if (build.engines != 1) {
+    bench_.abort("copyoverlap pairs the halves of the engine with the records in order, so it needs one engine");
+    return false;
+  }
+  const char* names[4] = {"ftd_seq_half_start", "ftd_seq_half_first", "ftd_seq_half_c2",
+                          build.radix == 4 ? "ftd_pi_xw_done" : "ftd_llr_half_done"};
+  const uint8_t** values[4] = {&half_start_, &half_first_, &half_c2_, &half_end_};
+  for (int k = 0; k < 4; ++k) {
+    const std::vector<Bench::PublicBit> found = bench_.public_bits(names[k]);
+    if (found.size() != 1) {
+      bench_.abort(std::string("copyoverlap: ") + std::to_string(found.size()) + " public signals " + names[k] +
+                   ", expected one");
+      return false;
+    }
+    *values[k] = found[0].value;
+  }
+  return true;
+}
+
+// A frame starts with the first half of constituent 1, and each half end moves its frame's end
+void SlotMonitor::sample(uint64_t cycle) {
+  if (half_start_ == nullptr) return;
+  if (*half_end_ && !frame_ends_.empty()) frame_ends_.back() = cycle;
+  if (*half_start_ && *half_first_ && !*half_c2_) {
+    frame_starts_.push_back(cycle);
+    frame_ends_.push_back(0);
+  }
 }
 
 // Reload of slot 1 under traffic
@@ -257,6 +412,7 @@ void reload_slot(Bench& bench, const SlotOptions& options, const Profile& slot0,
                      slotreg::table_loaded(0) | slotreg::table_loaded(1) | slotreg::ready(0),
                      "after slot 1's table was loaded");
   expect_apply(bench, 1, false, 0, "reload with slot 0 running");
+  const int apply_frame = bench.frames_sent();
   bench.set_transmit_slot(1, reloaded, reloaded_pi);
   bench.set_slot_quiesce(1, false);
   bench.set_slot_plan({0, 1}, false);
@@ -271,34 +427,119 @@ void reload_slot(Bench& bench, const SlotOptions& options, const Profile& slot0,
     if (bench.sent_slot(frame) == 0) ++slot0_sent;
   bench.note("reload: " + std::to_string(bench.model().sync().next_seq() - accepted) + " frames accepted after the "
              "quiesce of slot 1, " + std::to_string(slot0_sent) + " frames of slot 0 sent");
+
+  // Check that every slot-0 frame sent while slot 1 was quiesced, loaded and applied was accepted
+  expect_sent_accepted(bench, 0, first_frame, apply_frame - 1, "while slot 1 was quiesced, loaded and applied");
+  if (bench.model().sync().refused() != 0)
+    bench.error(std::to_string(bench.model().sync().refused()) + " frames refused during the reload of slot 1");
 }
 
 // Refused frames
 
 void refused_slots(Bench& bench, uint32_t target) {
+  uint64_t valid = 0;
+  uint64_t invalid = 0;
 
   // Frames of slot 1 while it was never applied send the synchronizer back to acquisition
   bench.note("frames of the never-applied slot 1 with slot 0");
+  const uint64_t attempts = attempts_begun(bench);
   bench.run_until([&] { return bench.frames_sent() >= static_cast<int>(2 * target); },
                   400ull * bench.model().sync().params().frame_len * (2 * target + 4) + 4000000,
                   std::to_string(2 * target) + " frames sent");
   expect_slot_status(bench, slotreg::valid(0) | slotreg::valid(1), slotreg::valid(0), "with slot 1 never applied");
+  count_refused(bench, 1, valid, invalid);
+  if (invalid == 0) bench.error("no frame of the never-applied slot 1 was refused");
+  if (attempts_begun(bench) < attempts + invalid)
+    bench.error("the synchronizer did not acquire again after each frame of the never-applied slot 1");
+  bench.note(std::to_string(invalid) + " frames of the never-applied slot 1 refused, " +
+             std::to_string(attempts_begun(bench) - attempts) + " acquisition attempts");
+
+  expect_acquiring_after_invalid(bench, "never-applied");
 
   // Apply slot 1 under its own quiesce, so its frames are refused while tracking goes on
   bench.set_slot_quiesce(1, true);
   wait_slot_quiesced(bench, 1, 400000);
   expect_apply(bench, 1, false, 0, "apply of the quiesced slot 1 with slot 0 running");
+
+  // Start from lock, since the last frame of the invalid slot may have restarted acquisition
+  bench.run_until([&] { return bench.model().sync().state() == kSyncLocked; },
+                  400ull * bench.model().sync().params().frame_len * 6 + 4000000, "lock on slot 0");
   const uint64_t losses = bench.model().sync().losses();
+  const uint64_t locks = bench.model().sync().locks();
   const uint32_t accepted = bench.model().sync().next_seq();
+  uint64_t refused_valid = 0;
+  count_refused(bench, 1, refused_valid, invalid);
+  const uint64_t invalid_after = invalid;
   bench.note("frames of the quiesced slot 1 with slot 0");
   bench.run_until([&] { return bench.model().sync().next_seq() >= accepted + target; },
                   400ull * bench.model().sync().params().frame_len * (2 * target + 4) + 4000000,
                   "slot 0 frames beside the quiesced slot 1");
   if (bench.model().sync().losses() != losses) bench.error("lock lost on frames of a quiesced slot");
+  count_refused(bench, 1, valid, invalid);
+  if (valid <= refused_valid) bench.error("no frame of the quiesced slot 1 was refused");
+  if (invalid != invalid_after) bench.error("a frame of slot 1 counted as of an invalid slot after its apply");
+  if (bench.model().sync().locks() != locks)
+    bench.error("the synchronizer acquired again on frames of the quiesced slot 1 instead of tracking them");
+  expect_sync_registers(bench, "with slot 1 quiesced");
+  if (bench.model().sync().state() != kSyncLocked) bench.error("the synchronizer left lock beside the quiesced slot 1");
 
-  // Release slot 1 and run both
+  // Release slot 1 and run both, so that its frames are accepted again
   bench.set_slot_quiesce(1, false);
+  const uint32_t released_from = bench.model().sync().next_seq();
   run_accepted(bench, bench.model().sync().next_seq() + target);
+  int slot1_accepted = 0;
+  for (uint32_t seq = released_from; seq != bench.model().sync().next_seq(); ++seq) {
+    const SyncFrame* frame = bench.model().frame(seq);
+    if (frame != nullptr && frame->slot == 1) ++slot1_accepted;
+  }
+  if (slot1_accepted == 0) bench.error("no frame of slot 1 accepted after its quiesce was cleared");
+}
+
+// Frames of a disabled slot
+
+void disabled_slot(Bench& bench, const SlotOptions& options, const Profile& slot0, const Profile& slot1,
+                   uint32_t target) {
+  uint32_t base[2];
+  slot_bases(options, slot0, slot1, base);
+  run_accepted(bench, target);
+  if (bench.aborted()) return;
+
+  // Disable slot 1 under its own quiesce while slot 0 runs
+  bench.set_slot_quiesce(1, true);
+  wait_slot_quiesced(bench, 1, 4000000);
+  bench.write_slot_enable(1, base[1], false);
+  expect_apply(bench, 1, false, 0, "disable of slot 1 with slot 0 running");
+  expect_slot_status(bench, slotreg::valid(1) | slotreg::ready(1) | slotreg::table_loaded(1), slotreg::table_loaded(1),
+                     "after slot 1 was disabled");
+  bench.set_slot_quiesce(1, false);
+
+  // Check that frames of the disabled slot are refused and restart acquisition
+  bench.note("frames of the disabled slot 1 with slot 0");
+  uint64_t valid = 0;
+  uint64_t invalid = 0;
+  count_refused(bench, 1, valid, invalid);
+  const uint64_t attempts = attempts_begun(bench);
+  const uint64_t invalid_before = invalid;
+  expect_acquiring_after_invalid(bench, "disabled");
+  run_accepted(bench, bench.model().sync().next_seq() + target);
+  count_refused(bench, 1, valid, invalid);
+  if (attempts_begun(bench) < attempts + (invalid - invalid_before))
+    bench.error("the synchronizer did not acquire again after each frame of the disabled slot 1");
+
+  // Enable slot 1 again on the table it kept, and run both
+  bench.set_slot_quiesce(1, true);
+  wait_slot_quiesced(bench, 1, 4000000);
+  bench.write_slot_enable(1, base[1], true);
+  expect_apply(bench, 1, false, 0, "enable of slot 1 on its kept table with slot 0 running");
+  bench.set_slot_quiesce(1, false);
+  const uint32_t enabled_from = bench.model().sync().next_seq();
+  run_accepted(bench, bench.model().sync().next_seq() + target);
+  int slot1_accepted = 0;
+  for (uint32_t seq = enabled_from; seq != bench.model().sync().next_seq(); ++seq) {
+    const SyncFrame* frame = bench.model().frame(seq);
+    if (frame != nullptr && frame->slot == 1) ++slot1_accepted;
+  }
+  if (slot1_accepted == 0) bench.error("no frame of slot 1 accepted after it was enabled again");
 }
 
 // Regions
@@ -327,6 +568,18 @@ void slot_regions(Bench& bench, const Profile& base_profile, uint64_t seed, Prof
   expect_apply(bench, 0, true, 0, "slot 0 at N 4460, base 0");
   expect_apply(bench, 1, true, 0, "slot 1 sharing slot 0's region");
   expect_slot_status(bench, both_valid, both_valid, "with a shared region");
+
+  // Join the ready slot 0's table without a table flag of slot 1: disable slot
+  // 1, clear both flags with a PI_ADDR write that names it, and apply it again
+  bench.write_slot_enable(1, 0, false);
+  expect_apply(bench, 1, true, 0, "disable of slot 1 in the shared region");
+  bench.write_slot_enable(1, 0, true);
+  expect(bench, bench.write(reg::kPiAddr, reg::kPiAddrSlot) == reg::kRespOkay, "PI_ADDR write naming slot 1 refused");
+  expect_slot_status(bench, slotreg::table_loaded(0) | slotreg::table_loaded(1) | slotreg::ready(0), slotreg::ready(0),
+                     "after a PI_ADDR write naming slot 1 in the shared region");
+  expect_apply(bench, 1, true, 0, "slot 1 joining the active region of the ready slot 0 with no table flag");
+  expect_slot_status(bench, both_valid | slotreg::ready(1) | slotreg::table_loaded(1), both_valid | slotreg::ready(1),
+                     "after slot 1 joined slot 0's table");
 
   // Disjoint halves of 558 words each run past word 1,114
   load(1, half, 558);
@@ -405,6 +658,22 @@ void live_table_access(Bench& bench, const SlotOptions& options, const Profile& 
   data = bench.read(reg::kPiData, &resp);
   expect(bench, resp == reg::kRespOkay, "PI_DATA read outside every region refused");
   expect(bench, bench.write(reg::kPiData, 5) == reg::kRespOkay, "PI_DATA write outside every region refused");
+
+  // Point PI_ADDR into slot 1's region while it is quiesced, then make the region live again
+  bench.set_slot_quiesce(1, true);
+  wait_slot_quiesced(bench, 1, 4000000);
+  const uint32_t inside = reg::kPiAddrSlot | 8u;
+  expect(bench, bench.write(reg::kPiAddr, inside) == reg::kRespOkay,
+         "PI_ADDR write into the quiesced region of slot 1 refused");
+  bench.set_slot_quiesce(1, false);
+
+  // Check that PI_DATA reads and writes in the live region are refused and leave PI_ADDR and READY alone
+  data = bench.read(reg::kPiData, &resp);
+  expect(bench, resp == reg::kRespSlverr && data == 0, "PI_DATA read in the live region of slot 1 not refused with 0");
+  expect(bench, bench.write(reg::kPiData, 3) == reg::kRespSlverr, "PI_DATA write in the live region of slot 1 taken");
+  expect(bench, bench.read(reg::kPiAddr) == inside, "PI_ADDR moved by a refused PI_DATA access");
+  expect_slot_status(bench, slotreg::valid(1) | slotreg::ready(1), slotreg::valid(1) | slotreg::ready(1),
+                     "after the refused accesses in slot 1's live region");
 
   // Quiesce slot 1 and reload its own region while slot 0 runs
   bench.set_slot_quiesce(1, true);

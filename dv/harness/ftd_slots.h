@@ -17,6 +17,7 @@ enum SlotCase {
   kSlotRefused,
   kSlotRegions,
   kSlotLiveAccess,
+  kSlotDisabled,
   kSlotCases
 };
 
@@ -33,6 +34,8 @@ struct SlotOptions {
   bool chain = false;            // slotchain: every frame sent after the first accepted one is accepted
   bool predicted_switch = false; // predictedswitch: a slot switch at a predicted leading marker
   bool slip_switch = false;      // slipswitch: a slot switch at a located marker after a slip
+  bool in_flight = false;        // slotsinflight: frames of both slots in the block at a reset or stream end
+  bool copy_overlap = false;     // copyoverlap: a copy-in of one slot during the last half of the other, one engine
   bool both_slots = true;        // frame records of both slots must leave
 };
 
@@ -63,6 +66,10 @@ class SlotMonitor {
   // Read SLOT_STATUS and STAT_REFUSED, print the counts and fail on a case that did not occur
   void finish();
 
+  // Find the half signals of the one engine for copyoverlap, and sample them once per cycle
+  bool attach_halves();
+  void sample(uint64_t cycle);
+
  private:
   Bench& bench_;
   SlotOptions options_;
@@ -76,7 +83,19 @@ class SlotMonitor {
   uint64_t chain_gaps_ = 0;
   uint64_t table_stops_[2] = {0, 0};
   int last_slot_ = -1;
+
+  // Half pulses of the one engine, and per frame the start of its first half
+  // and the end of its last half
+  const uint8_t* half_start_ = nullptr;
+  const uint8_t* half_first_ = nullptr;
+  const uint8_t* half_c2_ = nullptr;
+  const uint8_t* half_end_ = nullptr;
+  std::vector<uint64_t> frame_starts_;
+  std::vector<uint64_t> frame_ends_;
 };
+
+// Frames of each slot accepted and not yet released, noted with the point of the run
+bool both_slots_in_flight(Bench& bench, const std::string& when);
 
 // Slot 1 reloaded with a new code and applied while slot 0 runs at full rate
 void reload_slot(Bench& bench, const SlotOptions& options, const Profile& slot0, const Profile& reloaded,
@@ -84,6 +103,10 @@ void reload_slot(Bench& bench, const SlotOptions& options, const Profile& slot0,
 
 // Frames of a never-applied slot, then of a quiesced one, then accepted
 void refused_slots(Bench& bench, uint32_t target);
+
+// Frames of slot 1 after it is disabled under traffic, then enabled again
+void disabled_slot(Bench& bench, const SlotOptions& options, const Profile& slot0, const Profile& slot1,
+                   uint32_t target);
 
 // Region checks of the apply: shared, overlapping, past the RAM, exact fill and disable
 // and leave slot 0 applied at N 8,920 with that profile and table

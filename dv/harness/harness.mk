@@ -257,15 +257,29 @@ HARNESS_SLOT_ARGS_regions := --slot-case regions --n 1784 --rate 1/3 --iters 1 -
 HARNESS_SLOT_ARGS_liveaccess := --slot-case liveaccess --n 512 --rate 1/3 --slot1-n 1000 --slot1-rate 1/2 \
   --slots alternate --frames 4 --ebn0 3 --seed 318
 HARNESS_SLOT_ARGS_ecc := --n 512 --rate 1/3 --slot1-n 1000 --slot1-rate 1/2 --slots alternate --frames 6 --ebn0 3 \
-  --inject 9:2 --inject-slot 1 --seed 319
+  --inject 9:2 --inject-slot 1 --check slotchain --seed 319
 HARNESS_SLOT_ARGS_overlap := --n 1000 --rate 1/4 --slot1-rate 1/6 --slots 0,0,1 --ingress line --iters 2 \
   --frames 12 --ebn0 3 --allow-drops --seed 320
 HARNESS_SLOT_ARGS_resets := $(HARNESS_SLOT_PAIR) --slots alternate --frames 3 --ebn0 4 --resets 4 --egress random \
-  --seed 321
+  --check slotsinflight --seed 321
 HARNESS_SLOT_ARGS_end := $(HARNESS_SLOT_PAIR) --slots alternate --slot-mode stream --frames 4 --ebn0 3 --end marker \
   --flush control --expect-clean --seed 322
+HARNESS_SLOT_ARGS_randomown := --n 512 --rate 1/4 --slot1-n 1000 --slot1-rate 1/6 --ingress line --iters 1 --ebn0 3 \
+  --slots random --slot-mode stream --frames 10 --check slotchain --seed 323
+HARNESS_SLOT_ARGS_endregister := $(HARNESS_SLOT_PAIR) --slots alternate --slot-mode register --ingress line --frames 4 \
+  --ebn0 3 --end marker --flush control --expect-clean --check slotsinflight --seed 324
+HARNESS_SLOT_ARGS_endinflight := $(HARNESS_SLOT_PAIR) --slots alternate --slot-mode stream --ingress line --frames 4 \
+  --ebn0 3 --end marker --flush control --expect-clean --check slotsinflight --seed 330
+HARNESS_SLOT_ARGS_predictedstream := --n 512 --rate 1/3 --slot1-rate 1/2 --slots alternate --slot-mode stream \
+  --frames 7 --ebn0 4 --slip 3:2 --attenuate 4:10 --track-thresh 600 --miss-limit 2 --check predictedswitch --seed 325
+HARNESS_SLOT_ARGS_acqrandom := $(HARNESS_SLOT_PAIR) --slots random --slot-mode register --conf 3 --frames 6 --ebn0 4 \
+  --expect-clean --check slotchain --seed 326
+HARNESS_SLOT_ARGS_acqrandomstream := $(HARNESS_SLOT_PAIR) --slots random --slot-mode stream --conf 4 --frames 6 \
+  --ebn0 4 --expect-clean --check slotchain --seed 327
+HARNESS_SLOT_ARGS_disabled := --slot-case disabled $(HARNESS_SLOT_PAIR) --slots 0,0,1 --frames 4 --ebn0 4 --seed 329
 HARNESS_SLOT_CI := alt altstream random randomstream acq1 acq2 acq3 acq4 acqstream1 acqstream2 acqstream3 \
-  acqstream4 slips flip predicted located reload refused regions liveaccess ecc overlap resets end
+  acqstream4 slips flip predicted located reload refused regions liveaccess ecc overlap resets end randomown \
+  endregister endinflight predictedstream acqrandom acqrandomstream disabled
 # Only part of the radix-4 slot set runs in CI, to keep CI on two cores
 # inside its time, and harness-slots runs all of it.
 HARNESS_SLOT_R4_ALL := alt altstream predicted reload overlap resets
@@ -277,12 +291,22 @@ $(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_SLOT_CI), \
 $(foreach build,$(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_SLOT_R4_ALL), \
   $(eval $(call $(call harness_kind,$(call harness_r4_name,$(build),slot$(test))),$(call harness_r4_name,$(build),slot$(test)),$(build), \
     $(HARNESS_SLOT_ARGS_$(test))))))
+
+# Only the radix-4 engine copies the next frame in during the last half, and
+# the check pairs the halves of the engine with the records in order, so the
+# case runs on the one engine of small-r4
+HARNESS_SLOT_ARGS_copyoverlap := --n 1000 --rate 1/4 --slot1-rate 1/6 --slots 0,0,1 --ingress line --iters 6 \
+  --frames 12 --ebn0 3 --allow-drops --check copyoverlap --seed 328
+HARNESS_SLOT_R4_SMALL := copyoverlap
+$(foreach test,$(HARNESS_SLOT_R4_SMALL), \
+  $(eval $(call $(call harness_kind,harness-r4-small-slot$(test)),harness-r4-small-slot$(test),small-r4, \
+    $(HARNESS_SLOT_ARGS_$(test)))))
 HARNESS_SLOT_TESTS := $(foreach build,$(HARNESS_BUILDS),$(addprefix harness-$(build)-slot,$(HARNESS_SLOT_CI))) \
   $(foreach build,$(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_SLOT_R4_CI), \
-    $(call harness_r4_name,$(build),slot$(test))))
+    $(call harness_r4_name,$(build),slot$(test)))) $(addprefix harness-r4-small-slot,$(HARNESS_SLOT_R4_SMALL))
 HARNESS_SLOT_ALL_TESTS := $(foreach build,$(HARNESS_BUILDS),$(addprefix harness-$(build)-slot,$(HARNESS_SLOT_CI))) \
   $(foreach build,$(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_SLOT_R4_ALL), \
-    $(call harness_r4_name,$(build),slot$(test))))
+    $(call harness_r4_name,$(build),slot$(test)))) $(addprefix harness-r4-small-slot,$(HARNESS_SLOT_R4_SMALL))
 HARNESS_SLOTS ?= 1
 ifeq ($(HARNESS_SLOTS),1)
 TOP_TESTS += $(HARNESS_SLOT_TESTS)
