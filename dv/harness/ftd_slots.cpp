@@ -109,8 +109,11 @@ void expect_sent_accepted(Bench& bench, int slot, int first, int last, const std
   int checked = 0;
   for (int number = first; number <= last; ++number) {
     if (bench.sent_slot(number) != slot) continue;
-    ++checked;
+    // Leave out a frame whose trailing marker may not have been decided yet
     const uint64_t marker = bench.sent_marker_position(number);
+    if (marker + 2ull * static_cast<uint64_t>(bench.model().sync().params().frame_len) > bench.transmit_position())
+      break;
+    ++checked;
     if (std::find(leads.begin(), leads.end(), marker) == leads.end())
       bench.error("sent frame " + std::to_string(number) + " of slot " + std::to_string(slot) + " " + when +
                   " was not accepted");
@@ -467,6 +470,7 @@ void refused_slots(Bench& bench, uint32_t target) {
   const uint64_t losses = bench.model().sync().losses();
   const uint64_t locks = bench.model().sync().locks();
   const uint32_t accepted = bench.model().sync().next_seq();
+  const int first_frame = bench.frames_sent();
   uint64_t refused_valid = 0;
   count_refused(bench, 1, refused_valid, invalid);
   const uint64_t invalid_after = invalid;
@@ -481,6 +485,7 @@ void refused_slots(Bench& bench, uint32_t target) {
   if (bench.model().sync().locks() != locks)
     bench.error("the synchronizer acquired again on frames of the quiesced slot 1 instead of tracking them");
   expect_sync_registers(bench, "with slot 1 quiesced");
+  expect_sent_accepted(bench, 0, first_frame, bench.frames_sent() - 3, "beside the quiesced slot 1");
   if (bench.model().sync().state() != kSyncLocked) bench.error("the synchronizer left lock beside the quiesced slot 1");
 
   // Release slot 1 and run both, so that its frames are accepted again
