@@ -331,16 +331,23 @@ void SlotMonitor::finish() {
     const size_t frames = std::min(frame_starts_.size(), slots.size());
     uint64_t overlaps = 0;
     uint64_t cross = 0;
+    long long gap_min = 0;
+    long long gap_max = 0;
     for (size_t k = 1; k < frames; ++k) {
       const uint64_t copy = static_cast<uint64_t>((bench_.model().active_profile(slots[k]).cw_len() + lanes - 1) / lanes);
       const uint64_t end = frame_ends_[k - 1];
-      if (end == 0 || frame_starts_[k] >= end + copy) continue;
+      if (end == 0) continue;
+      const long long gap = static_cast<long long>(frame_starts_[k]) - static_cast<long long>(end + copy);
+      if (k == 1 || gap < gap_min) gap_min = gap;
+      if (k == 1 || gap > gap_max) gap_max = gap;
+      if (gap >= 0) continue;
       ++overlaps;
       if (slots[k] != slots[k - 1]) ++cross;
     }
     bench_.note("copy-in overlap: " + std::to_string(frame_starts_.size()) + " frames in the engine, " +
                 std::to_string(overlaps) + " copy-ins during the last half of the frame before, " +
-                std::to_string(cross) + " of them of the other slot");
+                std::to_string(cross) + " of them of the other slot; first halves start " + std::to_string(gap_min) +
+                " to " + std::to_string(gap_max) + " cycles after one copy-in past the last half before them");
     if (frame_starts_.size() != slots.size())
       bench_.error("copyoverlap: " + std::to_string(frame_starts_.size()) + " frames started in the engine, but " +
                    std::to_string(slots.size()) + " frame records left");
@@ -373,13 +380,20 @@ bool SlotMonitor::attach_halves() {
   return true;
 }
 
-// A frame starts with the first half of constituent 1, and each half end moves its frame's end
+// A frame starts at a first half of a constituent that the frame has had
+// already, as the half monitor counts them, and each half end moves its
+// frame's end
 void SlotMonitor::sample(uint64_t cycle) {
   if (half_start_ == nullptr) return;
   if (*half_end_ && !frame_ends_.empty()) frame_ends_.back() = cycle;
-  if (*half_start_ && *half_first_ && !*half_c2_) {
-    frame_starts_.push_back(cycle);
-    frame_ends_.push_back(0);
+  if (*half_start_) {
+    const int constituent = *half_c2_ ? 2 : 1;
+    if (frame_starts_.empty() || (*half_first_ && (firsts_ & constituent))) {
+      frame_starts_.push_back(cycle);
+      frame_ends_.push_back(0);
+      firsts_ = 0;
+    }
+    if (*half_first_) firsts_ |= constituent;
   }
 }
 

@@ -92,6 +92,7 @@ class SlotMonitor {
   const uint8_t* half_end_ = nullptr;
   std::vector<uint64_t> frame_starts_;
   std::vector<uint64_t> frame_ends_;
+  int firsts_ = 0;   // constituents whose first half the open frame has had
 };
 
 // Frames of each slot accepted and not yet released, noted with the point of the run
