@@ -1211,7 +1211,9 @@ int main(int argc, char** argv) {
       reload_slot(bench, options.slots, profile, reloaded, make_perm(reloaded), target);
     }
   } else if (options.slots.scenario == kSlotRefused && !bench.aborted()) {
-    refused_slots(bench, target);
+    refused_slots(bench, target, false);
+  } else if (options.slots.scenario == kSlotUnapplied && !bench.aborted()) {
+    refused_slots(bench, target, true);
   } else if (options.slots.scenario == kSlotLiveAccess && !bench.aborted()) {
     live_table_access(bench, options.slots, profile, options.slot1_profile, options.slot1_pi);
   } else if (options.slots.scenario == kSlotDisabled && !bench.aborted()) {

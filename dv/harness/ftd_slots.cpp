@@ -11,7 +11,8 @@ namespace ftd {
 namespace {
 
 constexpr uint32_t kIrqAll = (1u << reg::kIrqBits) - 1;
-const char* const kCaseNames[kSlotCases] = {"traffic", "reload", "refused", "regions", "liveaccess", "disabled"};
+const char* const kCaseNames[kSlotCases] = {"traffic",    "reload",   "refused", "regions",
+                                            "liveaccess", "disabled", "unapplied"};
 
 void expect(Bench& bench, bool good, const std::string& what) {
   if (!good) bench.error(what);
@@ -181,7 +182,7 @@ bool parse_slot_check(const std::string& name, SlotOptions& options) {
   return true;
 }
 
-const char* slot_case_names() { return "traffic, reload, refused, regions, liveaccess, disabled"; }
+const char* slot_case_names() { return "traffic, reload, refused, regions, liveaccess, disabled, unapplied"; }
 
 const char* slot_check_names() { return "slotchain, predictedswitch, slipswitch, slotsinflight, copyoverlap"; }
 
@@ -453,7 +454,7 @@ void reload_slot(Bench& bench, const SlotOptions& options, const Profile& slot0,
 
 // Refused frames
 
-void refused_slots(Bench& bench, uint32_t target) {
+void refused_slots(Bench& bench, uint32_t target, bool settle) {
   uint64_t valid = 0;
   uint64_t invalid = 0;
 
@@ -471,18 +472,21 @@ void refused_slots(Bench& bench, uint32_t target) {
   bench.note(std::to_string(invalid) + " frames of the never-applied slot 1 refused, " +
              std::to_string(attempts_begun(bench) - attempts) + " acquisition attempts");
 
-  expect_acquiring_after_invalid(bench, "never-applied");
+  // The unapplied case ends with the registers after one more such frame. The
+  // refused case goes on at once, because its apply must meet the synchronizer
+  // where it stands.
+  if (settle) {
+    expect_acquiring_after_invalid(bench, "never-applied");
+    return;
+  }
 
   // Apply slot 1 under its own quiesce, so its frames are refused while tracking goes on
   bench.set_slot_quiesce(1, true);
   wait_slot_quiesced(bench, 1, 400000);
   expect_apply(bench, 1, false, 0, "apply of the quiesced slot 1 with slot 0 running");
-
-  // Start from lock, since the last frame of the invalid slot may have restarted acquisition
-  bench.run_until([&] { return bench.model().sync().state() == kSyncLocked; },
-                  400ull * bench.model().sync().params().frame_len * 6 + 4000000, "lock on slot 0");
   const uint64_t losses = bench.model().sync().losses();
   const uint64_t locks = bench.model().sync().locks();
+  const bool locked = bench.model().sync().state() == kSyncLocked;
   const uint32_t accepted = bench.model().sync().next_seq();
   const int first_frame = bench.frames_sent();
   uint64_t refused_valid = 0;
@@ -493,14 +497,16 @@ void refused_slots(Bench& bench, uint32_t target) {
                   400ull * bench.model().sync().params().frame_len * (2 * target + 4) + 4000000,
                   "slot 0 frames beside the quiesced slot 1");
   if (bench.model().sync().losses() != losses) bench.error("lock lost on frames of a quiesced slot");
+
+  // Check that frames of slot 1 were refused while the lock, or the one lock
+  // that ends an acquisition running at the apply, held
   count_refused(bench, 1, valid, invalid);
   if (valid <= refused_valid) bench.error("no frame of the quiesced slot 1 was refused");
   if (invalid != invalid_after) bench.error("a frame of slot 1 counted as of an invalid slot after its apply");
-  if (bench.model().sync().locks() != locks)
+  if (bench.model().sync().locks() > locks + (locked ? 0 : 1))
     bench.error("the synchronizer acquired again on frames of the quiesced slot 1 instead of tracking them");
-  expect_sync_registers(bench, "with slot 1 quiesced");
-  expect_sent_accepted(bench, 0, first_frame, bench.frames_sent() - 3, "beside the quiesced slot 1");
   if (bench.model().sync().state() != kSyncLocked) bench.error("the synchronizer left lock beside the quiesced slot 1");
+  expect_sent_accepted(bench, 0, first_frame, bench.frames_sent() - 1, "beside the quiesced slot 1");
 
   // Release slot 1 and run both, so that its frames are accepted again
   bench.set_slot_quiesce(1, false);

@@ -18,6 +18,7 @@ enum SlotCase {
   kSlotRegions,
   kSlotLiveAccess,
   kSlotDisabled,
+  kSlotUnapplied,
   kSlotCases
 };
 
@@ -102,8 +103,9 @@ bool both_slots_in_flight(Bench& bench, const std::string& when);
 void reload_slot(Bench& bench, const SlotOptions& options, const Profile& slot0, const Profile& reloaded,
                  const std::vector<uint16_t>& reloaded_pi, uint32_t target);
 
-// Frames of a never-applied slot, then of a quiesced one, then accepted
-void refused_slots(Bench& bench, uint32_t target);
+// Frames of a never-applied slot, then of a quiesced one, then accepted. With
+// settle the run stops after the never-applied slot with the registers checked.
+void refused_slots(Bench& bench, uint32_t target, bool settle);
 
 // Frames of slot 1 after it is disabled under traffic, then enabled again
 void disabled_slot(Bench& bench, const SlotOptions& options, const Profile& slot0, const Profile& slot1,
