@@ -166,7 +166,7 @@ bool parse_slot_case(const std::string& name, SlotOptions& options) {
     if (name == kCaseNames[index]) {
       options.scenario = index;
       options.enabled = true;
-      if (index == kSlotRegions) options.both_slots = false;
+      if (index == kSlotRegions || index == kSlotUnapplied) options.both_slots = false;
       return true;
     }
   return false;
