@@ -72,10 +72,10 @@ endef
 HARNESS_XFAIL :=
 
 # Cases that fail on assertions of the acquisition chain checker, and the
-# radix-4 alternating case, which failed before the chains and has not been
+# large-r4 alternating case, which failed before the chains and has not been
 # run since, as the README's known issues describe
 HARNESS_XFAIL += harness-small-slotacq2 harness-small-slotacq3 harness-large-slotrefused harness-small-slotrefused \
-  harness-r4-large-slotalt harness-r4-small-slotalt
+  harness-r4-large-slotalt
 
 define harness_xfail_test
 .PHONY: $(1)
@@ -261,7 +261,8 @@ HARNESS_SLOT_ARGS_ecc := --n 512 --rate 1/3 --slot1-n 1000 --slot1-rate 1/2 --sl
 HARNESS_SLOT_ARGS_overlap := --n 1000 --rate 1/4 --slot1-rate 1/6 --slots 0,0,1 --ingress line --iters 2 \
   --frames 12 --ebn0 3 --allow-drops --seed 320
 HARNESS_SLOT_ARGS_resets := $(HARNESS_SLOT_PAIR) --slots alternate --frames 3 --ebn0 4 --resets 4 --egress random \
-  --check slotsinflight --seed 321
+  --seed 321
+HARNESS_SLOT_ARGS_resetsinflight := $(HARNESS_SLOT_ARGS_resets) --check slotsinflight
 HARNESS_SLOT_ARGS_end := $(HARNESS_SLOT_PAIR) --slots alternate --slot-mode stream --frames 4 --ebn0 3 --end marker \
   --flush control --expect-clean --seed 322
 HARNESS_SLOT_ARGS_randomown := --n 512 --rate 1/4 --slot1-n 1000 --slot1-rate 1/6 --ingress line --iters 1 --ebn0 3 \
@@ -282,7 +283,7 @@ HARNESS_SLOT_ARGS_unapplied := --slot-case unapplied --slot1-unapplied $(HARNESS
 HARNESS_SLOT_CI := alt altstream random randomstream acq1 acq2 acq3 acq4 acqstream1 acqstream2 acqstream3 \
   acqstream4 slips flip predicted located reload refused regions liveaccess ecc overlap resets end randomown \
   endregister endinflight predictedstream acqrandom acqrandomstream disabled \
-  unapplied
+  unapplied resetsinflight
 # Only part of the radix-4 slot set runs in CI, to keep CI on two cores
 # inside its time, and harness-slots runs all of it.
 HARNESS_SLOT_R4_ALL := alt altstream predicted reload overlap resets
