@@ -1214,6 +1214,9 @@ int main(int argc, char** argv) {
     refused_slots(bench, target, false);
   } else if (options.slots.scenario == kSlotUnapplied && !bench.aborted()) {
     refused_slots(bench, target, true);
+  } else if (options.slots.scenario == kSlotQuiesced && !bench.aborted()) {
+    run_frames(bench, target);
+    quiesced_frames(bench, target, true);
   } else if (options.slots.scenario == kSlotLiveAccess && !bench.aborted()) {
     live_table_access(bench, options.slots, profile, options.slot1_profile, options.slot1_pi);
   } else if (options.slots.scenario == kSlotDisabled && !bench.aborted()) {

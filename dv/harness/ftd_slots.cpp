@@ -12,7 +12,7 @@ namespace {
 
 constexpr uint32_t kIrqAll = (1u << reg::kIrqBits) - 1;
 const char* const kCaseNames[kSlotCases] = {"traffic",    "reload",   "refused", "regions",
-                                            "liveaccess", "disabled", "unapplied"};
+                                            "liveaccess", "disabled", "unapplied", "quiesced"};
 
 void expect(Bench& bench, bool good, const std::string& what) {
   if (!good) bench.error(what);
@@ -182,7 +182,7 @@ bool parse_slot_check(const std::string& name, SlotOptions& options) {
   return true;
 }
 
-const char* slot_case_names() { return "traffic, reload, refused, regions, liveaccess, disabled, unapplied"; }
+const char* slot_case_names() { return "traffic, reload, refused, regions, liveaccess, disabled, unapplied, quiesced"; }
 
 const char* slot_check_names() { return "slotchain, predictedswitch, slipswitch, slotsinflight, copyoverlap"; }
 
@@ -484,6 +484,21 @@ void refused_slots(Bench& bench, uint32_t target, bool settle) {
   bench.set_slot_quiesce(1, true);
   wait_slot_quiesced(bench, 1, 400000);
   expect_apply(bench, 1, false, 0, "apply of the quiesced slot 1 with slot 0 running");
+  quiesced_frames(bench, target, false);
+}
+
+// Frames of the quiesced slot 1 beside slot 0, then slot 1 released. With
+// settle the quiesce is set here and the counters and SYNC_STATE are read
+// while slot 1 is still quiesced.
+void quiesced_frames(Bench& bench, uint32_t target, bool settle) {
+  uint64_t valid = 0;
+  uint64_t invalid = 0;
+
+  // Set the quiesce away from every decision, since a decision in the same cycle may go either way
+  if (settle) {
+    run_to_settled(bench);
+    bench.set_slot_quiesce(1, true);
+  }
   const uint64_t losses = bench.model().sync().losses();
   const uint64_t locks = bench.model().sync().locks();
   const bool locked = bench.model().sync().state() == kSyncLocked;
@@ -507,6 +522,7 @@ void refused_slots(Bench& bench, uint32_t target, bool settle) {
     bench.error("the synchronizer acquired again on frames of the quiesced slot 1 instead of tracking them");
   if (bench.model().sync().state() != kSyncLocked) bench.error("the synchronizer left lock beside the quiesced slot 1");
   expect_sent_accepted(bench, 0, first_frame, bench.frames_sent() - 1, "beside the quiesced slot 1");
+  if (settle) expect_sync_registers(bench, "with slot 1 quiesced");
 
   // Release slot 1 and run both, so that its frames are accepted again
   bench.set_slot_quiesce(1, false);

@@ -19,6 +19,7 @@ enum SlotCase {
   kSlotLiveAccess,
   kSlotDisabled,
   kSlotUnapplied,
+  kSlotQuiesced,
   kSlotCases
 };
 
@@ -106,6 +107,9 @@ void reload_slot(Bench& bench, const SlotOptions& options, const Profile& slot0,
 // Frames of a never-applied slot, then of a quiesced one, then accepted. With
 // settle the run stops after the never-applied slot with the registers checked.
 void refused_slots(Bench& bench, uint32_t target, bool settle);
+
+// Frames of slot 1 under its own quiesce beside slot 0, then released
+void quiesced_frames(Bench& bench, uint32_t target, bool settle);
 
 // Frames of slot 1 after it is disabled under traffic, then enabled again
 void disabled_slot(Bench& bench, const SlotOptions& options, const Profile& slot0, const Profile& slot1,

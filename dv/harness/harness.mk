@@ -280,10 +280,11 @@ HARNESS_SLOT_ARGS_acqrandomstream := $(HARNESS_SLOT_PAIR) --slots random --slot-
 HARNESS_SLOT_ARGS_disabled := --slot-case disabled $(HARNESS_SLOT_PAIR) --slots 0,0,1 --frames 4 --ebn0 4 --seed 329
 HARNESS_SLOT_ARGS_unapplied := --slot-case unapplied --slot1-unapplied $(HARNESS_SLOT_PAIR) --slots 0,0,1 --frames 4 \
   --ebn0 4 --seed 316
+HARNESS_SLOT_ARGS_quiesced := --slot-case quiesced $(HARNESS_SLOT_PAIR) --slots 0,0,1 --frames 4 --ebn0 4 --seed 331
 HARNESS_SLOT_CI := alt altstream random randomstream acq1 acq2 acq3 acq4 acqstream1 acqstream2 acqstream3 \
   acqstream4 slips flip predicted located reload refused regions liveaccess ecc overlap resets end randomown \
   endregister endinflight predictedstream acqrandom acqrandomstream disabled \
-  unapplied resetsinflight
+  unapplied resetsinflight quiesced
 # Only part of the radix-4 slot set runs in CI, to keep CI on two cores
 # inside its time, and harness-slots runs all of it.
 HARNESS_SLOT_R4_ALL := alt altstream predicted reload overlap resets
