@@ -71,11 +71,9 @@ endef
 # is reported as XPASS so that the test can come off the list.
 HARNESS_XFAIL :=
 
-# Cases that fail on assertions of the acquisition chain checker, and the
-# large-r4 alternating case, which failed before the chains and has not been
-# run since, as the README's known issues describe
-HARNESS_XFAIL += harness-small-slotacq2 harness-small-slotacq3 harness-large-slotrefused harness-small-slotrefused \
-  harness-r4-large-slotalt
+# Cases that fail on assertions of the acquisition chain checker, as the
+# README's known issues describe
+HARNESS_XFAIL += harness-small-slotacq2 harness-small-slotacq3 harness-large-slotrefused harness-small-slotrefused
 
 define harness_xfail_test
 .PHONY: $(1)
