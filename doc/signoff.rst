@@ -349,6 +349,7 @@ Unit                               Cells  Die area  Cell area  Macros  WC setup 
 ``ftd_pi_xram``                    1,001     8,104      2,691       9    +1,493    +60.3    +1,663    +22.6  pass    33f5168
 ``ftd_engine_channel_reduced``     1,867    18,424      4,528      15      +591    +89.2    +1,316    +22.2  pass    aa5eb9b
 ``ftd_sync_boundary``              8,417     9,588      1,212       0    +1,041    +11.1    +1,099     +0.5  pass    6f163de
+``ftd_sync_corr_reduced``         37,250     9,279      4,427       0     +82.8    +25.0    +1,113     +6.3  pass    a48cde0
 ``ftd_siso_unit_radix4_capture``  52,163    12,853      6,179       0      +7.1    +65.9    +1,083     +5.5  pass    51021e1
 ``ftd_llr_check_radix4``           2,266       608        251       0    +1,173    +29.4    +1,631     +9.0  pass    33f5168
 ``ftd_llr_ext``                    1,245       438        167       0    +1,534    +39.1    +1,807    +10.1  pass    33f5168
@@ -437,7 +438,11 @@ has not been run again at full size. At reduced size
 (``ftd_sync_corr_reduced``, RTL 33f5168) it had +55 ps of setup after global
 routing, and its detailed route took the violations from 7,493 after the
 first pass to 11 in the stubborn-tile passes, where the kernel ended it for
-lack of memory at 10.8 GB beside a CI run. It has not been run again. The first layout of ``ftd_sync_decide`` (RTL
+lack of memory at 10.8 GB beside a CI run. The second run (a48cde0, whose
+correlator RTL is that of 33f5168) passes (see the table). Its detailed
+route took 2 hours 18 minutes on a loaded machine, from 9,871 violations
+after the first pass to 11 in the stubborn-tile passes and then none, and
+needed up to 20 GB in those last passes. The first layout of ``ftd_sync_decide`` (RTL
 51021e1, 9,740 cells after synthesis) was 1.7 ps short of setup after
 clock tree synthesis and 0.3 ps short after global routing, and its
 detailed route was stopped twice for memory beside the radix-4 layouts.

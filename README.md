@@ -142,7 +142,7 @@ after `make harness-large`.
 | Same, small build | 0 or more | +521 ps (into `ftd_in`, `ftd_sync` +740 ps, `ftd_siso` +926 ps), on the RTL of 33f5168 | `make sta-small` |
 | Cells and area (cells plus macros), large build | reported | 492,937 cells, 167,243 um2 (siso 250,568, llr 86,996, sync 48,457 cells), on the RTL before the `ftd_sync` boundary registers and the ring's write stage | `make synth` |
 | Cells and area (cells plus macros), small build | reported | 187,279 cells, 72,253 um2 (siso 57,781, sync 35,149, ring 24,896 cells), on the RTL of 33f5168 | `make synth-small` |
-| Layouts of the shipped builds' blocks at 3.0 ns with 50 ps setup and 20 ps hold uncertainty, routed and timed at the WC and BC corners | every block of `PNR_BLOCKS` passes | 23 of 24 pass: `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_csr`, `ftd_in`, `ftd_pi`, `ftd_sync_boundary`, `ftd_sync_prep`, `ftd_sync_decide`, `ftd_sync_frame`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed`, `ftd_siso_unit`, `ftd_siso_unit_backward`, `ftd_siso_term`, `ftd_siso_join_alpha`, `ftd_engine_join`, `ftd_pi_xram`, `ftd_llr` (35 ps hold margin), `ftd_ring_reduced` and `ftd_engine_channel_reduced` (dies of 269 to 33,589 um2, worst slack +65 ps setup and +0.5 ps hold). `ftd_sync_corr_reduced` is in the release status below | `make pnr` |
+| Layouts of the shipped builds' blocks at 3.0 ns with 50 ps setup and 20 ps hold uncertainty, routed and timed at the WC and BC corners | every block of `PNR_BLOCKS` passes | 24 of 24 pass, on the RTL before the code slots: `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_csr`, `ftd_in`, `ftd_pi`, `ftd_sync_boundary`, `ftd_sync_prep`, `ftd_sync_decide`, `ftd_sync_frame`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed`, `ftd_siso_unit`, `ftd_siso_unit_backward`, `ftd_siso_term`, `ftd_siso_join_alpha`, `ftd_engine_join`, `ftd_pi_xram`, `ftd_llr` (35 ps hold margin), `ftd_ring_reduced`, `ftd_engine_channel_reduced` and `ftd_sync_corr_reduced` (dies of 269 to 33,589 um2, worst slack +65 ps setup and +0.5 ps hold). The blocks whose RTL the code slots changed are in the code slot results below | `make pnr` |
 | Layouts of the radix-4 blocks, the same way | reported | 4 of 9 pass: `ftd_siso_unit_radix4_capture` (+7.1 ps setup), `ftd_llr_ext`, `ftd_llr_reorder_radix4` and `ftd_llr_check_radix4`. `ftd_pi_radix4` (+875 ps setup after global routing) was ended by the kernel for lack of memory in detailed routing twice, `ftd_llr_lambda` and `ftd_llr_dec` were stopped for memory, and `ftd_siso_unit_radix4_backward` and `ftd_pi_xbank` have not been run | `make pnr-radix4` |
 | Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass, on the netlist of the RTL of 33f5168 | `make gates-reset` |
 | Small-build netlist in the top-level harness (rate 1/3, N = 256, 3 frames) | matches the model | 3 frame records, all match the model and decode as sent, no gap inside a record, 8 register reads at their lag bound, on the netlist of the RTL of 33f5168 | `make gates-harness` |
@@ -153,7 +153,7 @@ after `make harness-large`.
 | Branch coverage of the RTL, both builds and both radix-4 configurations | 90 % or more | 100.0 % (1,260 of 1,260 branch points) | `make coverage` |
 | Cover points of the test plan hit | all 60 | 60 of 60 | `make coverage` |
 | Formal proofs | pass, full where possible | 11 full: `ftd_fifo`, `ftd_ctl` and `ftd_csr` handshakes, `ftd_ctl_radix4` and the first level of `ftd_siso_acs_radix4` against a radix-2 step (abc pdr), `ftd_ring` and `ftd_ring_r4` (induction, bitwuzla), `ftd_pi_llr` at N = 20 (induction, yices), `ftd_out_full` with runs of up to 31 drops, `ftd_pi_xbank` and `ftd_pi_xbank_progress` at N = 12 to 20 (induction, bitwuzla). 1 bounded: `ftd_out` to 18 cycles. 5 cover runs reach their targets | `make formal` |
-| Radix-4 ACS second level (`next_metrics`) against two radix-2 steps, all four parameter sets | pass | pass: four facts proofs of 204 to 353 s (abc pdr) and the second-level proof of 442 s (bitwuzla, depth 1, full because the wrapper has no state), 17 minutes at `-j2` | `make formal-long` |
+| Radix-4 ACS second level (`next_metrics`) against two radix-2 steps, all four parameter sets | pass | pass on the RTL with the total carry select (a48cde0): four facts proofs of 269 to 643 s (abc pdr) and the second-level proof of 1,300 s (bitwuzla, depth 1, full because the wrapper has no state), 36 minutes at `-j2` on a loaded machine | `make formal-long` |
 | Mutants | killed, or proved equivalent, at most two waived | 40 run (10 of them drawn on the radix-4 RTL), 37 killed, 3 proved equivalent, none waived | `make mutants`, `make mutants-equiv` |
 | `.ci/run` on this 8-core machine | about 30 minutes | 35.8 minutes (2,147 s) on aab3523, beside a layout and the gate-level build: lint 34 s, elab 22 s, test 990 s with 181 targets, coverage 215 s (697 of 697 lines, 1,374 of 1,374 branches, 60 of 60 cover points), formal 89 s, mutants 784 s, mutants-equiv 13 s. It failed in test, mutants and mutants-equiv, on the causes that the later commits address (see the known issues), and the present commit has not been run in full | `.ci/run` |
 | `.ci/run` held to two cores | well inside 2 hours | 2 hours 15 minutes (8,118 s) on the tests before the code slots, with the other six cores loaded throughout (lint 60 s, elab 34 s, test 6,268 s, coverage 57 s, formal 497 s, mutants 1,170 s, mutants-equiv 27 s); not run again since some radix-4 cases left CI and the slot cases joined | `.ci/run` under `taskset -c 6,7` |
@@ -199,15 +199,14 @@ config and SDC, as the requirements allow:
 | `ftd_siso` | unit by unit: `ftd_siso_sched`, `ftd_siso_seed`, `ftd_siso_inbuf`, `ftd_siso_unit`, `ftd_siso_unit_backward`, `ftd_siso_term` and `ftd_siso_join_alpha` |
 | Engine level | `ftd_engine_join`, `ftd_pi_xram` and the channel RAM at reduced depth (`ftd_engine_channel_reduced`, 2,560 of 6,690 words, 15 of its 42 macros in the same three columns), beside `ftd_bm`, `ftd_ctl_seq`, `ftd_llr` and the `ftd_siso` blocks |
 
-Release 1.0 is withheld. Of the 24 blocks, 23 pass, and the one missing
-is listed below with its best figure (see the sign-off chapter).
-`make gates` has been run on the netlist of `make synth-small` on the RTL of
-33f5168, and both of its tests pass there. No data corruption or hang is known in the shipped
-builds.
-
-| Block | Best figure | Make target |
-|---|---|---|
-| `ftd_sync_corr_reduced` (the correlator with a largest marker of 128 symbols) | +55 ps setup after global routing; the detailed route was down to 11 violations in its stubborn-tile passes when the kernel ended it for lack of memory at 10.8 GB, beside the CI run (not counted as an attempt) | `make pnr-ftd_sync_corr_reduced` |
+Release 1.0 is signed off on the RTL of 33f5168. All 24 blocks pass at
+both corners (the sign-off chapter gives each block's figures and the
+commit it was laid out on), `make gates` passes on the netlist of
+`make synth-small` on that RTL, and no data corruption or hang is known in
+the shipped builds. The last block, `ftd_sync_corr_reduced`, passes with
++82.8 ps of setup and +25.0 ps of hold at WC and +1,113 ps and +6.3 ps at
+BC (`make pnr-ftd_sync_corr_reduced`, laid out from a later commit whose
+correlator RTL is the same as that of 33f5168).
 
 The RTL since 33f5168 adds the two code slots to every unit. It passes the
 tests of `make test`, but it has not been synthesized or laid out, and its
@@ -227,11 +226,7 @@ known issues are listed below.
   `make formal-long`, outside CI, because it takes about 25 minutes of
   processor time. `make formal` proves the first level alone. No simulation
   assertion restates the equivalence; in simulation it rests on
-  `unit-siso-radix4` against the model. Since the carry select of
-  `ftd_siso_acs_radix4` was made total, the first level and one of the four
-  facts proofs of `make formal-long` (`facts_bwd_maxlog`) have passed again.
-  The other three facts proofs and the second-level proof were stopped to
-  free memory for the layouts and have not been run again.
+  `unit-siso-radix4` against the model.
 - Acquisition follows each candidate's own chain of markers, but during an
   attempt only the window of the best complete candidate so far is
   followed. When the winner's next window was not followed and has already
