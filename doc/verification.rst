@@ -912,12 +912,15 @@ and the longer runs of ``make harness-long``, ``harness-slots-long``,
      - The small build's runs of the large-build cases, in
        ``make harness-full``
    * - Code slot cases (``harness-BUILD-slotNAME``)
-     - ``alt``, ``altstream``, ``random``, ``randomstream``, ``acq1``,
-       ``acq2``, ``acq3``, ``acqstream1``, ``flip``, ``predicted``,
-       ``reload``, ``refused``, ``overlap``, ``end``
+     - ``alt``, ``altstream``, ``random``, ``randomstream``, ``randomown``,
+       ``acq1``, ``acq2``, ``acq3``, ``acqstream1``, ``flip``,
+       ``predicted``, ``reload``, ``refused``, ``unapplied``, ``quiesced``,
+       ``disabled``, ``overlap``, ``end``, ``endinflight``
      - Large build: ``acq4``, ``acqstream2``, ``acqstream3``,
-       ``acqstream4``, ``slips``, ``located``, ``liveaccess``, ``ecc``,
-       ``resets``. Small build: ``regions``
+       ``acqstream4``, ``acqrandomstream``, ``slips``, ``predictedstream``,
+       ``located``, ``liveaccess``, ``ecc``, ``resets``,
+       ``resetsinflight``, ``endregister``. Small build: ``regions``,
+       ``acqrandom``
      - The other build's runs of those cases, in ``make harness-slots``
        and ``make harness-full``
    * - Radix-4 cases (``harness-r4-CONFIG-NAME``)
@@ -928,15 +931,16 @@ and the longer runs of ``make harness-long``, ``harness-slots-long``,
        ``make harness-r4-full`` and ``make harness-full``
    * - Radix-4 slot cases (``harness-r4-CONFIG-slotNAME``)
      - ``altstream``, ``reload``, ``overlap``
-     - None
+     - small-r4: ``copyoverlap``
      - ``alt``, ``predicted`` and ``resets``, in ``make harness-slots`` and
        ``make harness-full``
 
 Time estimate
 ~~~~~~~~~~~~~
 
-The present set has not been timed on two cores. Its time is estimated from
-the processor time (user plus system) of every target of ``make test``,
+No set with the code slot cases has been timed on two cores. The time of
+the set that CI ran before the latest code slot cases joined was estimated
+from the processor time (user plus system) of every target of ``make test``,
 measured with ``/usr/bin/time`` around ``make TARGET``, at most four targets
 at once, on the shared eight-core machine. The four harness builds were
 measured from clean and without an object cache, because CI starts with an
@@ -945,7 +949,7 @@ the test stage takes about half the processor time of its targets, plus
 about 100 s for the start and the end of the stage, where one job runs alone.
 The other stages do the same work as in the timed run, so their 1,845 s are
 taken from it. The table gives the processor time of the targets of
-``make test`` before the set was reduced and of those in CI now.
+``make test`` before the set was reduced and of those in CI after it.
 
 ========================  ==============  ==============  =============  =============
 Group                     Targets before  Seconds before  Targets in CI  Seconds in CI
@@ -963,9 +967,14 @@ Total                     185             5,794           157            5,077
 ========================  ==============  ==============  =============  =============
 
 This gives a test stage of about 2,640 s and a run of about 4,480 s
-(75 minutes) on two cores, against about 81 minutes for the set before.
+(75 minutes) on two cores, against about 81 minutes for the set before it
+was reduced.
 A mutant row adds about 39 s to the mutants stage (1,170 s over 30 rows), so
 12 more rows would bring the run to about 83 minutes.
+
+Since then CI has grown to 32 code slot targets in the large build, 21 in
+the small build and 7 radix-4 slot targets. The processor time of the added
+cases has not been measured, so no estimate is given for the present set.
 
 The estimate holds for two cores that nothing else uses. The same method
 gives about 2,790 s for the test stage of the set that was timed, which took
@@ -1296,98 +1305,220 @@ other slot, because the block must ignore it there. Every frame record's
 the model, with the slot sent at symbol P + F + 16 of the frame, where P is
 the leading marker the model decided. A drop record must carry ``SLOT`` 0.
 At the end of every slot case the harness reads ``SLOT_STATUS`` and
-``STAT_REFUSED`` against the model. Every case but ``regions`` also fails
-unless frame records of both slots have left, with at least one switch
-between consecutive records.
+``STAT_REFUSED`` against the model. Every case but ``regions`` and
+``unapplied`` also fails unless frame records of both slots have left, with
+at least one switch between consecutive records.
 
-Each case below runs in both builds as ``harness-large-slotNAME`` and
-``harness-small-slotNAME``. Those marked in the Radix-4 column also run as
-``harness-r4-large-slotNAME`` and ``harness-r4-small-slotNAME``. Run them all
-with ``make harness-slots``. The part given under "CI on two cores" is in
-``make test`` unless you set ``HARNESS_SLOTS=0``.
+Every case below but ``copyoverlap`` runs in both builds as
+``harness-large-slotNAME`` and ``harness-small-slotNAME``, and
+``make harness-slots`` runs every one of them. The CI column gives the
+builds whose run is part of ``make test`` (unless you set
+``HARNESS_SLOTS=0``). The run in the other build is made only by
+``make harness-slots`` and ``make harness-full``. A case with an entry in
+the Radix-4 column also runs as ``harness-r4-large-slotNAME`` and
+``harness-r4-small-slotNAME``, in CI where the entry says so.
+``copyoverlap`` runs in small-r4 alone, as
+``harness-r4-small-slotcopyoverlap``.
+
 The full-rate cases send at line rate with one iteration at rates 1/4 and
 1/6 (N = 512), which the single engine of the small build can decode as
-fast as it arrives, so a drop fails them.
+fast as it arrives, so a drop fails them. The acquisition, refusal, reset
+and end cases use N = 256 at rates 1/3 and 1/2 with one shared table, so
+the two B differ. A frame is in flight from its acceptance until its record
+has left.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 10 72
+   :widths: 16 8 12 64
 
    * - NAME
+     - CI
      - Radix-4
      - Stimulus and what must hold
-   * - ``alt``, ``altstream``
-     - yes
-     - Alternating slots at full rate in register and in stream mode. With
+   * - ``alt``
+     - Both
+     - Outside CI
+     - Alternating slots at full rate in register mode. With
        ``--check slotchain`` every frame sent after the first accepted one
        must lead exactly one frame record, in order.
-   * - ``random``, ``randomstream``
+   * - ``altstream``
+     - Both
+     - In CI
+     - As ``alt`` in stream mode.
+   * - ``random``
+     - Both
      -
-     - Random slot per frame at full rate, in both modes, with
+     - A random slot per frame at full rate in register mode, with
        ``slotchain``.
-   * - ``acq1`` to ``acq4``, ``acqstream1`` to ``acqstream4``
+   * - ``randomstream``
+     - Both
      -
-     - Acquisition on alternating slots (N = 256 at rates 1/3 and 1/2, so
-       the two B differ) at confirmation counts 1 to 4 in both modes. Every
-       frame after the lock must be accepted and decoded as sent.
+     - As ``random`` in stream mode.
+   * - ``randomown``
+     - Both
+     -
+     - Random slots in stream mode on a line-rate input with one iteration,
+       slot 0 at N = 512 and rate 1/4, and slot 1 at N = 1,000 and rate 1/6
+       in its own region, with ``slotchain``.
+   * - ``acq1``
+     - Both
+     -
+     - Acquisition on alternating slots in register mode at confirmation
+       count 1, with ``slotchain``. Every frame after the lock must be
+       accepted and decoded as sent.
+   * - ``acq2``
+     - Both
+     -
+     - As ``acq1`` at confirmation count 2.
+   * - ``acq3``
+     - Both
+     -
+     - As ``acq1`` at confirmation count 3.
+   * - ``acq4``
+     - Large
+     -
+     - As ``acq1`` at confirmation count 4.
+   * - ``acqstream1``
+     - Both
+     -
+     - As ``acq1`` in stream mode.
+   * - ``acqstream2``
+     - Large
+     -
+     - As ``acqstream1`` at confirmation count 2.
+   * - ``acqstream3``
+     - Large
+     -
+     - As ``acqstream1`` at confirmation count 3.
+   * - ``acqstream4``
+     - Large
+     -
+     - As ``acqstream1`` at confirmation count 4.
+   * - ``acqrandom``
+     - Small
+     -
+     - As ``acq3`` with a random slot per frame.
+   * - ``acqrandomstream``
+     - Large
+     -
+     - As ``acqstream4`` with a random slot per frame.
    * - ``slips``
+     - Large
      -
-     - Slips of -3 to +3 symbols on alternating slots, so every slip falls at
-       a switch. Each slip must be seen with its size, as in the one-slot
-       ``slips`` case, and with ``--check slipswitch`` a switch must follow
-       a slipped frame at a located marker.
+     - Slips of -3 to +3 symbols on alternating slots (N = 640 at rates 1/2
+       and 1/3), so every slip falls at a switch. Each slip must be seen
+       with its size, as in the one-slot ``slips`` case, and with
+       ``--check slipswitch`` a switch must follow a slipped frame at a
+       located marker.
    * - ``flip``
+     - Both
      -
-     - A polarity flip in the codeword of the fourth frame sent, a slot-1
-       frame, so the first inverted marker leads a switch to slot 0.
+     - In stream mode with the ``flip`` check, a polarity flip in the
+       codeword of the fourth frame sent, a slot-1 frame, so the first
+       inverted marker leads a switch to slot 0.
    * - ``predicted``
-     - yes
+     - Both
+     - Outside CI
      - Two symbols inserted late in the fourth frame sent and the next
        marker sent at 10 % of its amplitude with a tracking threshold of
        600, so the marker after the switch is late, missed and predicted.
        The case fails unless a switch happens at a predicted leading marker.
+   * - ``predictedstream``
+     - Large
+     -
+     - As ``predicted`` in stream mode.
    * - ``located``
+     - Large
      -
      - The same late marker at full amplitude in stream mode. It is
        located, the frame before it carries a slip of 2, and
        ``slipswitch`` must count the switch there.
    * - ``reload``
-     - yes
+     - Both
+     - In CI
      - Slot 0 (N = 512) and slot 1 (N = 1,000 in its own region) at full
-       rate. The stream then sends slot 0 alone, slot 1 is quiesced with
-       ``SLOT_CTRL.QUIESCE1``, its profile is changed to N = 1,500, its table
-       is loaded and it is applied with ``CTRL.QUIESCE`` at 0. The
-       synchronizer must keep its lock, no slot-0 frame may be lost or go
-       past its bound, and the alternating stream must then decode with the
-       new code.
+       rate, with ``slotchain``. The stream then sends slot 0 alone, slot 1
+       is quiesced with ``SLOT_CTRL.QUIESCE1``, its profile is changed to
+       N = 1,500, its table is loaded and it is applied with
+       ``CTRL.QUIESCE`` at 0, and ``SLOT_STATUS`` is checked after each
+       step. The synchronizer must keep its lock, every slot-0 frame sent
+       from the quiesce to the apply must be accepted, no frame may be
+       refused, and the alternating stream must then decode with the new
+       code.
    * - ``refused``
+     - Both
      -
-     - Slots ``0,0,1`` with slot 1 never applied, so every slot-1 frame is
-       refused and sends the synchronizer back to acquisition. Slot 1 is
-       then applied under its own quiesce, so its frames are refused while
-       tracking goes on, and finally released.
+     - Slots ``0,0,1`` with slot 1 never applied. ``SLOT_STATUS`` must show
+       ``VALID0`` alone, and slot-1 frames must be refused, each of them
+       starting a new acquisition. Slot 1 is then quiesced and applied with
+       slot 0 running, so its frames must be refused as frames of a valid
+       slot while the synchronizer tracks them, with no loss of lock, and
+       every slot-0 frame sent meanwhile must be accepted. Once its quiesce
+       is cleared, frames of slot 1 must be accepted.
+   * - ``unapplied``
+     - Both
+     -
+     - The first part of ``refused`` alone, so only slot-0 frame records
+       leave. After one more slot-1 frame, ``STATUS.SYNC_STATE`` must read
+       acquiring, and ``STAT_REFUSED`` and ``SYNC_STATE`` must match the
+       model at a point where no synchronizer decision is within its lag.
+   * - ``quiesced``
+     - Both
+     -
+     - Slots ``0,0,1``, both applied. After the first frames, slot 1 is
+       quiesced with ``SLOT_CTRL.QUIESCE1``, at a point where no
+       synchronizer decision is within its lag, because a decision in the
+       same cycle may go either way. Its frames must be refused as frames
+       of a valid slot with no loss of lock, every slot-0 frame sent must
+       be accepted, and ``STAT_REFUSED`` and ``STATUS.SYNC_STATE`` must
+       match the model while slot 1 is still quiesced. Once the quiesce is
+       cleared, frames of slot 1 must be accepted.
+   * - ``disabled``
+     - Both
+     -
+     - Slots ``0,0,1``. With slot 0 running, slot 1 is quiesced and applied
+       with ``PROF_SLOT.ENABLE`` at 0, which must be taken and leave
+       ``TABLE_LOADED1`` set with ``VALID1`` and ``READY1`` clear. Each
+       frame of the disabled slot must then be refused and start a new
+       acquisition, and ``STAT_REFUSED`` and ``STATUS.SYNC_STATE`` must
+       match the model. Slot 1 is then enabled again on the table it kept,
+       and its frames must be accepted.
    * - ``regions``
+     - Small
      -
-     - Apply checks with no traffic: a shared region of N = 4,460 taken, two
-       disjoint halves of 558 words refused with ``APPLY_ERR`` 13 because
-       the second runs past word 1,114, an overlap with the valid slot 0
-       refused, the same base with another N refused, slot 1 disabled, the
-       exact fill of N = 1,784 and 7,136 taken, N = 8,920 in slot 0 refused
-       beside the valid slot 1 and taken once slot 1 is disabled. Two
-       frames at N = 8,920 then run in slot 0.
+     - Apply checks with no traffic. A shared region of N = 4,460 is taken.
+       Slot 1 is disabled, its ``ENABLE`` is set again, and a ``PI_ADDR``
+       write naming slot 1 must clear both table flags and keep ``READY0``.
+       The apply of slot 1 must then be taken with ``TABLE_LOADED1`` still 0,
+       because its region is exactly the active region of the ready slot 0
+       (check 2 under "Apply of a slot" in the interface chapter). Two
+       disjoint halves of 558 words are refused with ``APPLY_ERR`` 13
+       because the second runs past word 1,114, and so are an overlap with
+       the valid slot 0 and the same base with another N. With slot 1
+       disabled, the exact fill of N = 1,784 and 7,136 is taken, and
+       N = 8,920 in slot 0 is refused beside the valid slot 1 and taken once
+       slot 1 is disabled. Two frames at N = 8,920 then run in slot 0.
    * - ``liveaccess``
+     - Large
      -
-     - With both slots running in their own regions, ``PI_ADDR`` into either
-       live region and ``PI_COMMIT`` of a staged word there are refused,
-       ``PI_DATA`` past word 1,114 is refused, and a word outside both
-       regions is read and written. Slot 1 is then quiesced, reloaded and
-       applied while slot 0 runs.
+     - With both slots running in their own regions, ``PI_ADDR`` into
+       either live region and ``PI_COMMIT`` of a staged word there are
+       refused, and ``PI_ADDR`` keeps its value. ``PI_DATA`` past word 1,114
+       is refused and a read there returns 0, and a word outside both
+       regions is read and written. ``PI_ADDR`` is then pointed into slot
+       1's region while slot 1 is quiesced. Once slot 1 runs again, a
+       ``PI_DATA`` read and a write there must be refused with SLVERR, the
+       read must return 0, and ``PI_ADDR`` and ``READY1`` must be kept.
+       Slot 1 is finally quiesced, reloaded and applied while slot 0 runs.
    * - ``ecc``
+     - Large
      -
-     - A double error in word 9 of slot 1's table. Slot-1 frames must be
-       abandoned with reason table and no slot-0 frame may be.
+     - A double error in word 9 of slot 1's table (N = 1,000 in its own
+       region beside slot 0 at N = 512), with ``slotchain``. Slot-1 frames
+       must be abandoned with reason table and no slot-0 frame may be.
    * - ``overlap``
-     - yes
+     - Both
+     - In CI
      - Slots ``0,0,1`` at N = 1,000 on a line-rate input with two
        iterations, drops allowed. The period of three frames is prime to
        the four engines of the large build, so consecutive jobs of one
@@ -1395,17 +1526,47 @@ fast as it arrives, so a drop fails them.
        last half starts, which is where the next copy-in overlaps it. The
        harness does not see which engine took a frame, so it checks the
        records against the model but does not count the overlaps.
+   * - ``copyoverlap``
+     - --
+     - small-r4 alone, in CI
+     - The ``overlap`` stream with six iterations on the one engine of
+       small-r4. With ``--check copyoverlap`` the harness follows the
+       halves of the engine through the half signals that ``--halves``
+       reads and pairs its frames with the frame records in order. The next
+       frame's termination init waits for its whole copy-in, so a frame
+       whose first half starts less than one copy-in (C/16 cycles, rounded
+       up) after the last half of the frame before it was copied in during
+       that half. The case fails unless such a copy-in is seen for a frame
+       of the other slot, and unless the engine started as many frames as
+       frame records left.
    * - ``resets``
-     - yes
-     - Four resets at random points of alternating traffic. After each the
-       registers must hold their reset values (both slots invalid) and both
-       slots are configured again.
+     - Large
+     - Outside CI
+     - Four resets at random points of alternating traffic under a random
+       egress. After each the registers must hold their reset values (both
+       slots invalid) and both slots are configured again.
+   * - ``resetsinflight``
+     - Large
+     -
+     - As ``resets`` with ``--check slotsinflight``, which fails unless at
+       least one reset falls with frames of both slots in flight.
    * - ``end``
+     - Both
      -
      - The input stopped after the last trailing marker of alternating
        traffic in stream mode, ``CTRL.FLUSH``, and the drain, as in the
        one-slot ``flush`` case. The stop position is taken from the frames as
        sent, because the two slots differ in B.
+   * - ``endinflight``
+     - Both
+     -
+     - As ``end`` on a line-rate input with ``slotsinflight``, which fails
+       unless frames of both slots are still in flight when the flush is
+       over.
+   * - ``endregister``
+     - Large
+     -
+     - As ``endinflight`` in register mode.
 
 Longer slot runs are outside CI and run with ``make harness-slots-long``:
 random slots at N = 1,784 in both modes over 60 frames with a random and a
