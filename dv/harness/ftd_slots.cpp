@@ -3,6 +3,7 @@
 #include "ftd_slots.h"
 
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <string>
 
@@ -501,9 +502,11 @@ void slot_perf(Bench& bench, const SlotOptions& options, const Profile& slot0, c
               "(limit %.1f %%)\n",
               build.name.c_str(), phases[2].cycles_per_bit, alone, difference, perf.limit_percent);
   std::fflush(stdout);
-  if (difference > perf.limit_percent)
-    bench.error("slot switching costs " + std::to_string(difference) + " % of the cycles per bit, limit " +
-                std::to_string(perf.limit_percent) + " %");
+
+  // Hold the difference within the limit either way
+  if (std::fabs(difference) > perf.limit_percent)
+    bench.error("alternating slots differ by " + std::to_string(difference) +
+                " % in cycles per bit from each slot alone, limit " + std::to_string(perf.limit_percent) + " %");
 }
 
 }  // namespace ftd
