@@ -1337,11 +1337,90 @@ frames alone, and the two slots alternating. A phase is measured as the
 perf runs are, over whole rounds of the engines after the first. The
 reference for the alternating phase is the two single-slot figures, each
 weighted by the bits of that slot's records measured in the alternating
-phase, because frames dropped at line rate can change the mix. The run prints all three figures and the
-difference in percent, and fails when the alternating phase is more than
-1 % slower than its reference. The shared case is N = 4,460 at rates 1/3 and
-1/2 with one table, and the own-table case N = 1,784 and 7,136 at rate 1/3,
-which fills the RAM.
+phase, because frames dropped at line rate can change the mix. The run
+prints all three figures and the difference in percent, and fails when the
+alternating figure differs from its reference by more than 1 % either way.
+The shared case is N = 4,460 at rates 1/3 and 1/2 with one table, and the
+own-table case N = 1,784 and 7,136 at rate 1/3, which fills the RAM.
+
+The figures below are in cycles per decoded bit, each from its own make
+target on the RTL with the acquisition chains. On the same RTL the one-slot
+perf runs gave 4.221 (``harness-perf-large``), 16.888
+(``harness-perf-small``), 2.113 (``harness-perf-large-r4``) and
+8.454 (``harness-perf-small-r4``), as before the code slots.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Slot 0 alone
+     - Slot 1 alone
+     - Alternating
+     - Reference
+     - Difference
+   * - ``harness-perf-slots-shared-large``
+     - 4.3487
+     - 4.3174
+     - 4.3331
+     - 4.3321
+     - +0.023 %
+   * - ``harness-perf-slots-shared-small``
+     - 17.4002
+     - 17.2751
+     - 17.3320
+     - 17.3320
+     - +0.000 %
+   * - ``harness-perf-slots-shared-large-r4``
+     - 2.1819
+     - 2.1660
+     - 2.1719
+     - 2.1739
+     - -0.092 %
+   * - ``harness-perf-slots-shared-small-r4``
+     - 8.7330
+     - 8.6693
+     - 8.6982
+     - 8.6982
+     - +0.000 %
+   * - ``harness-perf-slots-own-large``
+     - 4.7312
+     - 4.2531
+     - 5.1475
+     - 4.3937
+     - +17.156 %, fails
+   * - ``harness-perf-slots-own-small``
+     - 18.9383
+     - 17.0158
+     - 17.8991
+     - 17.8991
+     - +0.000 %
+   * - ``harness-perf-slots-own-large-r4``
+     - 2.3765
+     - 2.1293
+     - 2.4400
+     - 2.1894
+     - +11.447 %, fails
+   * - ``harness-perf-slots-own-small-r4``
+     - 9.5196
+     - 8.5205
+     - 8.6679
+     - 8.6679
+     - +0.000 %
+
+The own-table case misses its target in the large build and in large-r4,
+and the make targets of those two runs fail. In the large build an engine
+takes exactly as long for a frame in the alternating phase as in the phase
+of its slot alone (33,762 cycles from the first half of an N = 1,784 frame
+to the first half of the next, and 121,401 for N = 7,136), so a switch
+costs no cycles in the engine. These counts come from the half monitor,
+with the run repeated with ``--halves``. The engines are idle for about
+16 % of the alternating phase instead. Frames leave in sequence order, and
+an engine is free only while one of its two decision banks is empty. An
+engine that has finished two short frames behind an older long frame on
+another engine waits until that frame's record has left, while the ring
+drops the frames that arrive. Its periods alternate between 33,762 and
+87,639 cycles, which add up to one long frame. The small builds have one
+engine and no such wait, and the shared case has the same N in both slots.
 
 Coverage
 --------
