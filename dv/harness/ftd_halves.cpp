@@ -151,8 +151,9 @@ void HalfMonitor::sample(uint64_t cycle) {
       }
       const bool c2 = *engine.half_c2 != 0;
       const int constituent = c2 ? 2 : 1;
-      if (engine.frames.empty() || (*engine.half_first && (engine.frames.back().firsts & constituent)))
+      if (engine.fresh || (*engine.half_first && (engine.frames.back().firsts & constituent)))
         engine.frames.push_back({cycle, 0, {}});
+      engine.fresh = false;
       if (*engine.half_first) engine.frames.back().firsts |= constituent;
       Half opened;
       opened.c2 = c2;
@@ -160,6 +161,18 @@ void HalfMonitor::sample(uint64_t cycle) {
       engine.frames.back().halves.push_back(opened);
       engine.open = true;
     }
+  }
+}
+
+void HalfMonitor::restart() {
+  for (Engine& engine : engines_) {
+    if (engine.open) {
+      engine.frames.back().halves.pop_back();
+      engine.open = false;
+    }
+    if (!engine.frames.empty() && engine.frames.back().halves.empty()) engine.frames.pop_back();
+    if (!engine.frames.empty()) engine.frames.back().cut = true;
+    engine.fresh = true;
   }
 }
 
@@ -202,8 +215,8 @@ void HalfMonitor::report(const Profile& profile) {
         line += std::string(half.c2 ? " c2 " : " c1 ") + (last && half.end == 0 ? "open" : std::to_string(cycles)) +
                 (last ? "*" : "");
       }
-      std::string period = "last frame";
-      if (f + 1 < engine.frames.size()) {
+      std::string period = frame.cut ? "cut by a reset" : "last frame";
+      if (f + 1 < engine.frames.size() && !frame.cut) {
         const uint64_t cycles = engine.frames[f + 1].start - frame.start;
         frames.add(cycles);
         period = std::to_string(cycles) + " cycles (budget " + std::to_string(budget.frame) + ")";

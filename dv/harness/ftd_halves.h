@@ -29,6 +29,9 @@ class HalfMonitor {
   // Call once per cycle out of reset
   void sample(uint64_t cycle);
 
+  // End the records of every engine at a reset, without the half it cut
+  void restart();
+
   // Print every half and frame with the budget and the stall counts, and
   // fail on a half that never ended or on no half at all
   void report(const Profile& profile);
@@ -45,6 +48,7 @@ class HalfMonitor {
     uint64_t start = 0;
     int firsts = 0;  // constituents whose first half has started, bit 0 for 1 and bit 1 for 2
     std::vector<Half> halves;
+    bool cut = false;  // ended by a reset
   };
   struct Engine {
     std::string sequencer;
@@ -56,6 +60,7 @@ class HalfMonitor {
     const uint8_t* hold = nullptr;
     const uint8_t* starve = nullptr;
     bool open = false;
+    bool fresh = true;  // the next half starts a frame
     std::vector<Frame> frames;
     uint64_t hold_cycles = 0;
     uint64_t starve_cycles = 0;

@@ -1137,7 +1137,10 @@ int main(int argc, char** argv) {
       SlotPerfOptions perf;
       perf.frames = options.frames;
       perf.limit_percent = options.slot_perf_limit;
-      perf.restart = [&corners] { corners.restart(); };
+      perf.restart = [&corners, &halves] {
+        corners.restart();
+        halves.restart();
+      };
       slot_perf(bench, options.slots, profile, pi, options.slot1_profile, options.slot1_pi, perf);
       options.frames = 0;
     } else if (options.slots.scenario == kSlotRegions) {
