@@ -130,6 +130,7 @@ after `make harness-large`.
 | Throughput, small-r4, V = 80 | 8.5 cycles per bit or less | 8.454 (75,409 cycles per frame against a budget of 75,494) | `make perf` (`harness-perf-small-r4`) |
 | Throughput over at least 8 rounds of the engines after the first, V = 80 | 4.3 (large), 17.0 (small), 2.15 (large-r4) and 8.5 (small-r4) cycles per bit or less | 4.221 over 13 rounds (large), 16.888 over 38 (small), 2.113 over 17 (large-r4), 8.454 over 42 (small-r4), each equal to its short run, with every round at the mean | `make harness-perf-long` |
 | Slot switching with one shared table (N = 4,460 at rates 1/3 and 1/2, 8 fixed iterations) | within 1 % of each slot alone | large 4.3331 against 4.3321 (+0.023 %), small 17.3320 against 17.3320 (+0.000 %), large-r4 2.1719 against 2.1739 (-0.092 %), small-r4 8.6982 against 8.6982 (+0.000 %) | `harness-perf-slots-shared-large`, `-small`, `-large-r4` and `-small-r4` (`make harness-perf`) |
+| Slot switching with own tables (N = 1,784 and 7,136 at rate 1/3, 8 fixed iterations) | within 1 % of each slot's frames alone | small 17.8991 against 17.8991 (+0.000 %), small-r4 8.6679 against 8.6679 (+0.000 %); missed in the four-engine builds: large 5.1475 against 4.3937 (+17.156 %), large-r4 2.4400 against 2.1894 (+11.447 %), see the known issues | `harness-perf-slots-own-large`, `-small`, `-large-r4` and `-small-r4` (`make harness-perf`) |
 | Throughput at N = 8,920 with a random and with the stride table | reported | random 2.116 (large-r4) and 8.468 (small-r4), stride 3.132 and 12.533, with the stall counts in the verification chapter | `make harness-perf-table` |
 | Cells, area and slow-corner slack at 3.0 ns before placement, large-r4 | reported, slack 0 or more | 1,000,095 cells, 235,867 um2 (siso 601,809, llr 196,526, sync 46,520 cells), worst slack +290 ps (into `ftd_sync`, `ftd_siso` +718 ps, `ftd_llr` +1,640 ps), on the RTL of 51021e1 | `make synth-large-r4` |
 | Cells, area and slow-corner slack at 3.0 ns before placement, small-r4 | reported, slack 0 or more | 284,334 cells, 85,804 um2 (siso 121,022, llr 41,758, sync 33,187 cells), worst slack +521 ps (into `ftd_in`, `ftd_siso` +926 ps), on the RTL of 06fa018 before the radix-4 copies were merged | `make synth-small-r4` |
@@ -170,9 +171,7 @@ of 33f5168, with the `RADIX` parameter at 2, and the large-build ones from `make
 the `ftd_sync` boundary registers and the ring's registered write port,
 with the RAM mapping of the sign-off chapter. `make synth` counts arrays that Yosys
 infers as memories, so the ingress line, which is built as a shift register,
-is added by hand above. The one-slot throughput figures were taken again
-on the RTL with the code slots, before the acquisition chains were merged,
-and are unchanged. The accuracy figures come from the fixed-point model, which matches the RTL bit for bit
+is added by hand above. The one-slot and slot throughput figures were taken on the RTL of a48cde0, with the acquisition chains, and the one-slot and shared-table figures are the same as before the code slots. The accuracy figures come from the fixed-point model, which matches the RTL bit for bit
 in every top-level test. They were taken with the gain averaged over 16
 markers (the reset value of `PROF_GAIN`), on three points per curve (1.1,
 1.3 and 1.5 dB at rate 1/2, and -0.2, 0.1 and 0.4 dB at rate 1/6) with 2,000
@@ -245,17 +244,25 @@ known issues are listed below.
   later pushed out by eight stronger offsets can also still win. All but the
   invalid slot case need two valid slots of different codeword length.
 - The slot throughput target for two slots with their own tables
-  (N = 1,784 and 7,136 at rate 1/3) is met in the small build and missed
-  in the large build. `harness-perf-slots-own-small` gives 17.8991 cycles
-  per bit alternating against 17.8991 for each slot alone (+0.000 %, limit
-  1 %). `harness-perf-slots-own-large` gives 5.1475 against 4.3937
-  (+17.156 %), with one lock and no loss in each phase and every record
-  matching the model, and the cause has not been analysed.
-  `harness-long-large-slotfill` now locks, and its 12 frame records
-  match the model, but it fails its clean decoding check because the first
-  record, the slot 1 frame after the lock, keeps residual errors. The model
-  decodes it the same way, and the cause has not been analysed. Its small
-  twin has not been run.
+  (N = 1,784 and 7,136 at rate 1/3, within 1 % of each slot alone) is
+  missed in the four-engine builds: `harness-perf-slots-own-large` gives
+  5.1475 cycles per bit alternating against 4.3937 (+17.156 %), and
+  `harness-perf-slots-own-large-r4` 2.4400 against 2.1894 (+11.447 %). The
+  one-engine builds meet it. A switch costs no engine cycles (every frame
+  takes as long as in its slot alone), but the engines are idle for about
+  16 % of the alternating phase. Frames leave in sequence order, and an
+  engine takes a frame only while one of its two decision banks is free,
+  so an engine that has finished two short frames waits behind an older
+  long frame on another engine, and the ring drops frames meanwhile. More
+  decision banks would take memory that the limit does not leave (one more
+  bank per engine is 35,712 bits against a margin of 15,992), so the fix
+  needs a scheduling rule that keeps long and short frames from sharing
+  the engines this way. No fix has been tried.
+  `harness-long-large-slotfill` locks, and its 12 frame records match the
+  model, but it fails its clean decoding check because the first record,
+  the slot 1 frame after the lock, keeps residual errors. The model decodes
+  it the same way, so the check, not the RTL, is the likely fault. Its
+  small twin has not been run.
 - `harness-long-small-slotreload` drops frames, which the case forbids.
   At two iterations and line rate the single engine of the small build
   cannot keep up with frames of N = 1,784 and 4,460, so the drops are
