@@ -129,6 +129,7 @@ module ftd_sync #(
   // Lanes to decisions
   wire [1:0] lane_valid;
   wire [FTD_SYMIDX_W-1:0] lane_offset;
+  wire [FTD_SYMIDX_W-1:0] lane_offset_low;
   wire [2*FTD_CORR_VAL_W-1:0] lane_corr;
   wire [2*FTD_MAG_W-1:0] lane_mag;
   wire [1:0] lane_strong;
@@ -260,6 +261,7 @@ module ftd_sync #(
       .ftd_sync_window_key(window_key),
       .ftd_sync_lane_valid(lane_valid),
       .ftd_sync_lane_offset(lane_offset),
+      .ftd_sync_lane_offset_low(lane_offset_low),
       .ftd_sync_lane_corr(lane_corr),
       .ftd_sync_lane_mag(lane_mag),
       .ftd_sync_lane_strong(lane_strong),
@@ -288,6 +290,7 @@ module ftd_sync #(
       .ftd_sync_restart_valid(restart_valid),
       .ftd_sync_lane_valid(lane_valid),
       .ftd_sync_lane_offset(lane_offset),
+      .ftd_sync_lane_offset_low(lane_offset_low),
       .ftd_sync_lane_corr(lane_corr),
       .ftd_sync_lane_mag(lane_mag),
       .ftd_sync_lane_strong(lane_strong),

@@ -15,6 +15,7 @@ module ftd_sync_decide #(
     ftd_sync_restart_valid,
     ftd_sync_lane_valid,
     ftd_sync_lane_offset,
+    ftd_sync_lane_offset_low,
     ftd_sync_lane_corr,
     ftd_sync_lane_mag,
     ftd_sync_lane_strong,
@@ -58,7 +59,7 @@ module ftd_sync_decide #(
   localparam [FTD_MODE_W-1:0] MODE_TRACK = FTD_MODE_TRACK[FTD_MODE_W-1:0];
   localparam [FTD_WREL_W-1:0] WREL_CENTER = FTD_TRACK_HALF[FTD_WREL_W-1:0];
   localparam [FTD_WREL_W-1:0] WREL_END = FTD_WIN_SPAN[FTD_WREL_W-1:0];
-  localparam [FTD_SYMIDX_W-1:0] ONE = 1;
+  localparam [1:0] LANE_USED = {1'b1, LANES > 1};
   localparam [FTD_SYMIDX_W-1:0] LANE_SPAN = LANES - 1;
   localparam [FTD_SYMIDX_W-1:0] SAMPLE_AHEAD = FTD_SLOT_SAMPLE_AHEAD;
   localparam integer CODE_SLOTS = FTD_CODE_SLOTS;
@@ -81,6 +82,7 @@ module ftd_sync_decide #(
   input wire ftd_sync_restart_valid;
   input wire [1:0] ftd_sync_lane_valid;
   input wire [FTD_SYMIDX_W-1:0] ftd_sync_lane_offset;
+  input wire [FTD_SYMIDX_W-1:0] ftd_sync_lane_offset_low;
   input wire [2*FTD_CORR_VAL_W-1:0] ftd_sync_lane_corr;
   input wire [2*FTD_MAG_W-1:0] ftd_sync_lane_mag;
   input wire [1:0] ftd_sync_lane_strong;
@@ -125,11 +127,13 @@ module ftd_sync_decide #(
   reg peak_ge;
   reg [FTD_WREL_W-1:0] peak_rel;
   reg window_seen;
-  reg [FTD_SYMIDX_W-1:0] best_sample_at;
+  wire [FTD_SYMIDX_W-1:0] sample_marker;
   wire [FTD_SYMIDX_W-1:0] best_sample_gap;
   wire best_sample_hit;
 
   // Lane views
+  wire [1:0] lane_valid;
+  wire [1:0] lane_window;
   wire [FTD_SYMIDX_W-1:0] lane_offset[0:1];
   wire signed [FTD_CORR_VAL_W-1:0] lane_corr[0:1];
   wire [FTD_MAG_W-1:0] lane_mag[0:1];
@@ -223,8 +227,12 @@ module ftd_sync_decide #(
   reg peak_valid_next;
   reg winner_early;
 
+  // Drop the low lane of a one-lane build, which is never valid
+  assign lane_valid = ftd_sync_lane_valid & LANE_USED;
+  assign lane_window = ftd_sync_lane_window & LANE_USED;
+
   assign lane_offset[1] = ftd_sync_lane_offset;
-  assign lane_offset[0] = ftd_sync_lane_offset - ONE;
+  assign lane_offset[0] = ftd_sync_lane_offset_low;
   assign lane_corr[0] = ftd_sync_lane_corr[FTD_CORR_VAL_W-1:0];
   assign lane_corr[1] = ftd_sync_lane_corr[2*FTD_CORR_VAL_W-1:FTD_CORR_VAL_W];
   assign lane_mag[0] = ftd_sync_lane_mag[FTD_MAG_W-1:0];
@@ -287,7 +295,7 @@ module ftd_sync_decide #(
     lane_decide = 2'b00;
     lane_rel = {2 * FTD_REL_W{1'b0}};
     for (lane = 0; lane < 2; lane = lane + 1) begin
-      if (ftd_sync_lane_valid[lane]) begin
+      if (lane_valid[lane]) begin
         if (mode_walk == MODE_WAIT && ftd_sync_lane_start[lane]) begin
           mode_walk = MODE_ACQ;
           rel_walk = {FTD_REL_W{1'b0}};
@@ -316,7 +324,7 @@ module ftd_sync_decide #(
             left_walk = attempt_span;
             if (lane == 0) lane_fresh[1] = 1'b1;
           end
-        end else if (mode_walk == MODE_TRACK && ftd_sync_lane_window[lane] &&
+        end else if (mode_walk == MODE_TRACK && lane_window[lane] &&
                      lane_wrel[lane] == WREL_END) begin
           lane_decide[lane] = 1'b1;
           mode_walk = MODE_ACQ;
@@ -332,7 +340,9 @@ module ftd_sync_decide #(
   assign list_clear = ftd_csr_apply_shared || ftd_sync_lane_flush || ftd_sync_restart_valid ||
       lane_end[1] || lane_decide[1];
 
-  ftd_sync_list u_list (
+  ftd_sync_list #(
+      .LANES(LANES)
+  ) u_list (
       .clk(clk),
       .rst_n(rst_n),
       .ftd_sync_list_clear(list_clear),
@@ -343,7 +353,8 @@ module ftd_sync_decide #(
       .ftd_sync_list_corr(ftd_sync_lane_corr),
       .ftd_sync_list_mag(ftd_sync_lane_mag),
       .ftd_sync_list_offset(ftd_sync_lane_offset[LEFT_W-1:0]),
-      .ftd_sync_list_sample_valid(ftd_sync_lane_valid),
+      .ftd_sync_list_offset_low(ftd_sync_lane_offset_low[LEFT_W-1:0]),
+      .ftd_sync_list_sample_valid(lane_valid),
       .ftd_sync_list_slot(ftd_sync_lane_slot),
       .ftd_sync_list_frame_len(ftd_sync_frame_len),
       .ftd_sync_list_slot_valid(ftd_sync_slot_valid),
@@ -412,12 +423,12 @@ module ftd_sync_decide #(
 
   // Track the window peak, a later offset again needing a larger magnitude
   always @(*) begin
-    take_peak_low = ftd_sync_lane_window[0] && (lane_wrel[0] == {FTD_WREL_W{1'b0}} ||
+    take_peak_low = lane_window[0] && (lane_wrel[0] == {FTD_WREL_W{1'b0}} ||
         !peak_valid || lane_mag[0] > ftd_sync_peak_mag);
     peak_low_valid = take_peak_low || peak_valid;
     peak_low_ge = take_peak_low ? ftd_sync_lane_strong[0] : peak_ge;
     peak_low_rel = take_peak_low ? lane_wrel[0] : peak_rel;
-    take_peak_high = ftd_sync_lane_window[1] && (lane_wrel[1] == {FTD_WREL_W{1'b0}} ||
+    take_peak_high = lane_window[1] && (lane_wrel[1] == {FTD_WREL_W{1'b0}} ||
         (take_peak_low ? lane_mag[1] > lane_mag[0] : (!peak_valid ||
         lane_mag[1] > ftd_sync_peak_mag)));
     peak_high_valid = take_peak_high || peak_low_valid;
@@ -440,7 +451,7 @@ module ftd_sync_decide #(
   assign located_cut = window_seen && peak_high_ge;
 
   // Note whether the current window has offered an offset yet
-  assign window_now = |(ftd_sync_lane_valid & ftd_sync_lane_window);
+  assign window_now = |(lane_valid & lane_window);
   assign window_drop = ftd_sync_lane_flush || lane_decide[0] || lane_decide[1] ||
       ((lock_low || lock_high) && !winner_early) || fail_low || fail_high;
 
@@ -545,8 +556,11 @@ module ftd_sync_decide #(
   // Sample the slot of the best record's frame, the slot bit of the newest
   // symbol of the offset SAMPLE_AHEAD past it. The sampler goes on after the
   // attempt, because a winner near the end of it is sampled after the lock.
-  assign best_sample_gap = lane_offset[1] - best_sample_at;
-  assign best_sample_hit = ftd_sync_lane_valid[1] && best_sample_gap <= LANE_SPAN;
+  // The gap is taken from the stored best offset, so that no adder follows
+  // the choice of a new best.
+  assign sample_marker   = lane_offset[1] - SAMPLE_AHEAD;
+  assign best_sample_gap = sample_marker - ftd_sync_best_offset;
+  assign best_sample_hit = lane_valid[1] && best_sample_gap <= LANE_SPAN;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -559,13 +573,6 @@ module ftd_sync_decide #(
   end
 
   always @(posedge clk) begin
-    if (take_best_high && !lock_low) begin
-      best_sample_at <= lane_offset[1] + SAMPLE_AHEAD;
-    end else if (take_best_low) begin
-      best_sample_at <= lane_offset[0] + SAMPLE_AHEAD;
-    end else if (move_low || move_high) begin
-      best_sample_at <= move_offset + SAMPLE_AHEAD;
-    end
     if (!ftd_sync_best_sampled && best_sample_hit) ftd_sync_best_slot <= ftd_sync_lane_slot;
   end
 
@@ -622,7 +629,7 @@ module ftd_sync_decide #(
     end
 
     for (lane = 0; lane < 2; lane = lane + 1) begin
-      if (ftd_sync_lane_window[lane] && lane_wrel[lane] == WREL_CENTER) begin
+      if (lane_window[lane] && lane_wrel[lane] == WREL_CENTER) begin
         ftd_sync_center_time <= ftd_sync_lane_time;
       end
     end

@@ -1,6 +1,8 @@
 // Acquisition candidate list
 
-module ftd_sync_list (
+module ftd_sync_list #(
+    parameter LANES = 2
+) (
     clk,
     rst_n,
     ftd_sync_list_clear,
@@ -11,6 +13,7 @@ module ftd_sync_list (
     ftd_sync_list_corr,
     ftd_sync_list_mag,
     ftd_sync_list_offset,
+    ftd_sync_list_offset_low,
     ftd_sync_list_sample_valid,
     ftd_sync_list_slot,
     ftd_sync_list_frame_len,
@@ -33,7 +36,7 @@ module ftd_sync_list (
   localparam integer CODE_SLOTS = FTD_CODE_SLOTS;
   localparam integer CONF_DONE_W = FTD_INTERVAL_W;
   localparam integer CHAIN_W = FTD_CW_W + FTD_INTERVAL_W;
-  localparam [CHAIN_W-1:0] ONE = 1;
+  localparam [1:0] LANE_USED = {1'b1, LANES > 1};
   localparam [CHAIN_W-1:0] SAMPLE_AHEAD = FTD_SLOT_SAMPLE_AHEAD[CHAIN_W-1:0];
 
   input wire clk;
@@ -46,6 +49,7 @@ module ftd_sync_list (
   input wire [2*FTD_CORR_VAL_W-1:0] ftd_sync_list_corr;
   input wire [2*FTD_MAG_W-1:0] ftd_sync_list_mag;
   input wire [CHAIN_W-1:0] ftd_sync_list_offset;
+  input wire [CHAIN_W-1:0] ftd_sync_list_offset_low;
   input wire [1:0] ftd_sync_list_sample_valid;
   input wire ftd_sync_list_slot;
   input wire [CODE_SLOTS*FTD_CW_W-1:0] ftd_sync_list_frame_len;
@@ -78,6 +82,8 @@ module ftd_sync_list (
   reg [SLOTS-1:0] entry_slot;
 
   // Confirmation
+  reg [1:0] lane_open;
+  reg [SLOTS-1:0] reached[0:1];
   reg [SLOTS-1:0] match[0:1];
   reg signed [FTD_ACC_W-1:0] picked;
   reg signed [FTD_ACC_W-1:0] sum[0:1];
@@ -135,7 +141,7 @@ module ftd_sync_list (
   assign lane_corr[0] = ftd_sync_list_corr[FTD_CORR_VAL_W-1:0];
   assign lane_corr[1] = ftd_sync_list_corr[2*FTD_CORR_VAL_W-1:FTD_CORR_VAL_W];
   assign lane_offset[1] = ftd_sync_list_offset;
-  assign lane_offset[0] = ftd_sync_list_offset - ONE;
+  assign lane_offset[0] = ftd_sync_list_offset_low;
   assign slot_frame_len[0] = ftd_sync_list_frame_len[FTD_CW_W-1:0];
   assign slot_frame_len[1] = ftd_sync_list_frame_len[2*FTD_CW_W-1:FTD_CW_W];
 
@@ -171,20 +177,23 @@ module ftd_sync_list (
   end
 
   // Add each lane to the candidate it confirms
+  // The sum is picked on the stored chains alone and the lane's own terms
+  // gate only the match, because those terms come late from the attempt
+  // walk. A sum without a match is never used.
   always @(*) begin : b_confirm
     integer lane;
     integer slot;
     for (lane = 0; lane < 2; lane = lane + 1) begin
+      lane_open[lane] = !ftd_sync_list_fresh[0] && !(lane == 1 && ftd_sync_list_fresh[1]) &&
+          ftd_sync_list_confirm[lane];
       picked = {FTD_ACC_W{1'b0}};
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         complete[slot] = entry_count[slot] == ftd_sync_list_conf_last;
-        match[lane][slot] = entry_valid[slot] && !ftd_sync_list_fresh[0] &&
-            !(lane == 1 && ftd_sync_list_fresh[1]) && ftd_sync_list_confirm[lane] &&
-            entry_armed[slot] && (lane == 0 ? at_low[slot] : at_high[slot]) && !complete[slot];
-        move[lane][slot] = entry_valid[slot] && !ftd_sync_list_fresh[0] &&
-            !(lane == 1 && ftd_sync_list_fresh[1]) && ftd_sync_list_confirm[lane] &&
-            entry_armed[slot] && (lane == 0 ? at_low[slot] : at_high[slot]) && complete[slot];
-        if (match[lane][slot]) picked = picked | entry_acc[slot];
+        reached[lane][slot] = LANE_USED[lane] && entry_valid[slot] && entry_armed[slot] &&
+            (lane == 0 ? at_low[slot] : at_high[slot]);
+        match[lane][slot] = lane_open[lane] && reached[lane][slot] && !complete[slot];
+        move[lane][slot] = lane_open[lane] && reached[lane][slot] && complete[slot];
+        if (reached[lane][slot] && !complete[slot]) picked = picked | entry_acc[slot];
       end
       sum[lane] = picked + {{(FTD_ACC_W - FTD_CORR_VAL_W) {lane_corr[lane][FTD_CORR_VAL_W-1]}},
                             lane_corr[lane]};

@@ -23,6 +23,7 @@ module ftd_sync_prep #(
     ftd_sync_window_key,
     ftd_sync_lane_valid,
     ftd_sync_lane_offset,
+    ftd_sync_lane_offset_low,
     ftd_sync_lane_corr,
     ftd_sync_lane_mag,
     ftd_sync_lane_strong,
@@ -65,6 +66,7 @@ module ftd_sync_prep #(
   input wire [FTD_SYMIDX_W-1:0] ftd_sync_window_key;
   output reg [1:0] ftd_sync_lane_valid;
   output reg [FTD_SYMIDX_W-1:0] ftd_sync_lane_offset;
+  output wire [FTD_SYMIDX_W-1:0] ftd_sync_lane_offset_low;
   output reg [2*FTD_CORR_VAL_W-1:0] ftd_sync_lane_corr;
   output reg [2*FTD_MAG_W-1:0] ftd_sync_lane_mag;
   output reg [1:0] ftd_sync_lane_strong;
@@ -158,5 +160,21 @@ module ftd_sync_prep #(
       ftd_sync_lane_slot <= ftd_sync_corr_slot;
     end
   end
+
+  // Stage the low lane's offset as well, so that no compare or choice of an
+  // offset waits on a decrement. A one-lane build never uses its low lane.
+  generate
+    if (LANES > 1) begin : g_low
+      reg [FTD_SYMIDX_W-1:0] offset_low;
+
+      always @(posedge clk) begin
+        if (ftd_sync_corr_valid) offset_low <= count + ~len_less_lanes;
+      end
+
+      assign ftd_sync_lane_offset_low = offset_low;
+    end else begin : g_one_lane
+      assign ftd_sync_lane_offset_low = ftd_sync_lane_offset - ONE;
+    end
+  endgenerate
 
 endmodule
