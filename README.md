@@ -155,7 +155,7 @@ after `make harness-large`.
 | Cover points of the test plan hit | all 60 | 60 of 60 | `make coverage` |
 | Formal proofs | pass, full where possible | 11 full: `ftd_fifo`, `ftd_ctl` and `ftd_csr` handshakes, `ftd_ctl_radix4` and the first level of `ftd_siso_acs_radix4` against a radix-2 step (abc pdr), `ftd_ring` and `ftd_ring_r4` (induction, bitwuzla), `ftd_pi_llr` at N = 20 (induction, yices), `ftd_out_full` with runs of up to 31 drops, `ftd_pi_xbank` and `ftd_pi_xbank_progress` at N = 12 to 20 (induction, bitwuzla). 1 bounded: `ftd_out` to 18 cycles. 5 cover runs reach their targets | `make formal` |
 | Radix-4 ACS second level (`next_metrics`) against two radix-2 steps, all four parameter sets | pass | pass on the RTL with the total carry select (a48cde0): four facts proofs of 269 to 643 s (abc pdr) and the second-level proof of 1,300 s (bitwuzla, depth 1, full because the wrapper has no state), 36 minutes at `-j2` on a loaded machine | `make formal-long` |
-| Mutants | killed, or proved equivalent, at most two waived | 40 run (10 of them drawn on the radix-4 RTL), 37 killed, 3 proved equivalent, none waived | `make mutants`, `make mutants-equiv` |
+| Mutants | killed, or proved equivalent, at most two waived | 51 rows (10 drawn on the radix-4 RTL and 12 on the code slot RTL, of which one was redrawn): 45 killed, 4 proved equivalent, 2 waived. The code slot rows were run by `make mutants` row by row, and the whole table runs in `.ci/run` | `make mutants`, `make mutants-equiv` |
 | `.ci/run` on this 8-core machine | about 30 minutes | 35.8 minutes (2,147 s) on aab3523, beside a layout and the gate-level build: lint 34 s, elab 22 s, test 990 s with 181 targets, coverage 215 s (697 of 697 lines, 1,374 of 1,374 branches, 60 of 60 cover points), formal 89 s, mutants 784 s, mutants-equiv 13 s. It failed in test, mutants and mutants-equiv, on the causes that the later commits address (see the known issues), and the present commit has not been run in full | `.ci/run` |
 | `.ci/run` held to two cores | well inside 2 hours | 2 hours 15 minutes (8,118 s) on the tests before the code slots, with the other six cores loaded throughout (lint 60 s, elab 34 s, test 6,268 s, coverage 57 s, formal 497 s, mutants 1,170 s, mutants-equiv 27 s); not run again since some radix-4 cases left CI and the slot cases joined | `.ci/run` under `taskset -c 6,7` |
 | Release sweep: seeded random harness runs | no mismatch, loss or hang | 131 runs (86 small, 45 large), 2,580 frame records and 24 drop records, no failure | `make harness-sweep-large`, `make harness-sweep-small` |
@@ -267,8 +267,11 @@ known issues are listed below.
   At two iterations and line rate the single engine of the small build
   cannot keep up with frames of N = 1,784 and 4,460, so the drops are
   expected and the case needs the large build. The large build passes it.
-- `ftd_csr.v`, `ftd_out.v` and `ftd_sync_decide.v` are 712, 642 and 631
-  lines long. About half of `ftd_csr.v` is ports and declarations.
+- `ftd_csr.v`, `ftd_out.v`, `ftd_sync_decide.v`, `ftd_siso_sched.v` and
+  `ftd_engine.v` are 712, 642, 640, 687 and 610 lines long, past the
+  600 lines of logic at which a module is split. About half of `ftd_csr.v`
+  is ports and declarations, and `ftd_top.v` (690 lines) is instances and
+  wires.
 - `make synth` has not been run on the RTL with the code slots, so its
   cells per unit, its slow-corner slack and its memory count (no SRAM bit
   was added, the permutation RAM keeps its 1,115 words) are not measured,
@@ -276,17 +279,16 @@ known issues are listed below.
   layouts of the sign-off chapter are of the RTL before the code slots. The
   acquisition chains made the candidate list larger, by about half of
   `ftd_sync_decide` in a quick synthesis that is no make target.
-- M030 is waived: the acquisition chains rewrote `ftd_sync_decide`, eqy no
-  longer proves it equal (one partition fails), and `unit-sync` does not
-  catch it. In the last CI run the five register-file mutants (M004 to
-  M008) hit the 10-minute wall-clock limit, because a mutant's build misses
-  the object cache and the two-slot testbench takes minutes to compile on a
-  loaded machine. The limit is now 30 minutes.
-- No mutant rows have been drawn on the code slot RTL, and the cover point
-  list has no code slot points yet (the engine checker covers a cross-slot
-  copy-in overlap and a set-up during a half, which are not in the list).
-  Mutant rows whose lines moved were moved with them, and M003 left the
-  table because its line is gone.
+- Two mutant rows drawn on the code slot RTL are waived, which is the
+  most the project allows: M053 (the reset value of an engine's decode
+  slot, which the sequencer writes before any reader uses it) and M057
+  (the drop count field of a frame record, which no port shows between
+  drop pulses), each with its reason in the table. M030 and M050 are
+  proved equivalent with eqy. M049 was killed and then removed as gone when
+  the apply checks moved to the held slot, and it was redrawn as M058,
+  which is killed. The 26 code slot cover points were each hit by their
+  unit tests in a coverage run of those tests alone, and `make coverage`
+  with them runs in `.ci/run`.
 - The bench checks `SLOT_STATUS.QUIESCED0` and `QUIESCED1` only in runs
   that cannot drop frames, because a slot counts as quiesced once the ring
   drops its frame, which the ports show only when the drop record leaves.
