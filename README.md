@@ -71,7 +71,7 @@ stops with an error when one of the EDA tools is not on `PATH`.
 ```
 make lint        # Verilator -Wall and slang on both builds and both radix-4 configurations, with and without the checkers
 make elab        # Yosys elaboration of the same four: no latch, loop, undriven or multiply driven net
-make test        # unit tests, then the top-level harness tests of both builds and a reduced radix-4 set
+make test        # unit tests, then the CI part of the top-level cases of both builds and the radix-4 configurations
 make coverage    # line, branch and cover point coverage merged from the test runs
 make mutants     # deliberate one-line bugs applied to copies of the RTL, each run against its test
 make mutants-equiv # proofs of the mutants marked equivalent, failing on any not proved
@@ -79,6 +79,7 @@ make formal      # SymbiYosys proofs in dv/formal, each printed with its result 
 make formal-long # the radix-4 ACS second-level proofs, several minutes each, outside CI
 make perf        # throughput at N = 8,920, rate 1/3, 8 fixed iterations, V = 80 and V = 128,
                  # with the cycles of every radix-4 half and frame beside the budget
+make harness-full # every top-level case of both builds, the radix-4 cases and the code slot cases (long)
 make harness-r4-full # every radix-4 top-level case, both radix-4 configurations (long)
 make harness-slots # every code slot case, with the radix-4 ones that CI leaves out
 make harness-slots-long # longer code slot runs of both builds (long)
