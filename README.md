@@ -256,9 +256,11 @@ known issues are listed below.
   so an engine that has finished two short frames waits behind an older
   long frame on another engine, and the ring drops frames meanwhile. More
   decision banks would take memory that the limit does not leave (one more
-  bank per engine is 35,712 bits against a margin of 15,992), so the fix
-  needs a scheduling rule that keeps long and short frames from sharing
-  the engines this way. No fix has been tried.
+  bank per engine is 35,712 bits against a margin of 15,992). A bank of
+  279 words holds the decisions of one frame of up to 8,920 bits, so it
+  could hold several short frames, which would give the short slot a deeper
+  reorder without more memory, or a scheduling rule could keep long and
+  short frames from sharing the engines this way. No fix has been tried.
   `harness-long-large-slotfill` locks, and its 12 frame records match the
   model, but it fails its clean decoding check because the first record,
   the slot 1 frame after the lock, keeps residual errors. The model decodes
