@@ -375,6 +375,40 @@ large build at a third of its depth (36,864 symbols, set by the ring's
 ``fakeregfile_128x64`` in nine rows of the same three columns as the full
 ring.
 
+Layouts of the code slot RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The code slots changed the RTL of ``ftd_csr``, ``ftd_sync``, ``ftd_ring``,
+``ftd_ctl``, ``ftd_engine``, ``ftd_bm``, ``ftd_pi``, ``ftd_out`` and
+``ftd_in``, so those blocks of ``PNR_BLOCKS`` were laid out again on that
+RTL, under the same config and constraints. The table gives the runs that
+finished. The commits differ because the blocks were started as their RTL
+settled. ``ftd_in``, ``ftd_out`` and ``ftd_sync_frame`` have the same RTL at
+a48cde0 and at the last commit, and ``ftd_csr``, ``ftd_ctl_sched``,
+``ftd_ctl_seq`` and ``ftd_engine_join`` at aacce0c.
+
+================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
+Unit                               Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result  RTL
+================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
+``ftd_ctl_sched``                  1,430       363        160       0      +650    +45.3      +912     +9.8  pass    aacce0c
+``ftd_ctl_seq``                      826       269         97       0    +1,657    +26.6    +1,865     +9.1  pass    aacce0c
+``ftd_csr``                       24,212     5,439      3,006       0      +180    +29.2      +495     +1.8  pass    aacce0c
+``ftd_engine_join``                1,144       421        156       0      +870    +21.4    +1,013     +9.4  pass    aacce0c
+``ftd_in``                        24,350     7,761      3,122       0      +446    +16.3    +1,279     +2.9  pass    a48cde0
+``ftd_out``                       16,855     5,035      2,395       0    +1,242    +29.1    +1,673     +8.1  pass    a48cde0
+``ftd_sync_frame``                 6,642     1,774        836       0      +331    +31.9    +1,232     +5.9  pass    a48cde0
+================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
+
+``ftd_sync_boundary`` did not pass. The code slots add the slot and stream
+bits to the registers at the boundary, and in clock tree synthesis the hold
+repair of the flops that take their D input straight from a port (1,563
+endpoints) stopped at the resizer's buffer limit after 1,624 buffers, with
+-30.7 ps of hold left. The first run used the two-step repair of the
+release layout (4 ps margin up to the clock tree), and the second a margin
+of -10 ps in that step, which left the same figure because each endpoint
+needs a buffer of its own. Registering fewer of the boundary's inputs
+straight from the ports, or a hold delay cell on them, is the likely fix.
+
 Full-size layouts
 ~~~~~~~~~~~~~~~~~
 

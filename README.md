@@ -139,11 +139,11 @@ after `make harness-large`.
 | Storage arrays, small-r4 | 1.25 Mbit or less | 1,241,520 bits in arrays of 512 bits or more (as the small build), plus the ingress line and 4,229 bits in smaller arrays: 1,247,285 in all, measured with the former six-entry write queues | `make synth-small-r4` |
 | Radix-4 frames against the model | every frame bit for bit | 18 CI runs and the 52 runs of the full set pass (the two `eccchange` runs again after the model's fix for table errors across a profile change, the other 50 before it); 273 random and reset sweep runs (4,536 frame records, 867 resets) match in every record, and the three that failed the end-of-run counter check through that model fault pass when run again | `make test`, `make harness-r4-full`, `make harness-sweep-large-r4` and the other radix-4 sweeps |
 | Storage arrays of 512 bits or more, large build | 2.6 Mbit or less | 2,583,976 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
-| Storage arrays of 512 bits or more, small build | 1.25 Mbit or less | 1,241,520 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
+| Storage arrays of 512 bits or more, small build | 1.25 Mbit or less | 1,241,552 bits in arrays, plus the 1,536-bit ingress line, on the RTL of 53d0529 with the code slots (1,241,520 before them; the 32 bits are the slot bit of the ring's 32 descriptors, and no RAM bit was added) | `make synth-small` |
 | Worst slack at 3.0 ns before placement, slow corner, large build | 0 or more | +326 ps (into `ftd_sync`), on the RTL before the `ftd_sync` boundary registers and the ring's write stage | `make sta-large` |
-| Same, small build | 0 or more | +521 ps (into `ftd_in`, `ftd_sync` +740 ps, `ftd_siso` +926 ps), on the RTL of 33f5168 | `make sta-small` |
+| Same, small build | 0 or more | +521 ps (into `ftd_in`, `ftd_csr` +720 ps, `ftd_sync` +821 ps, `ftd_siso` +880 ps), on the RTL of 53d0529 with the code slots (+521 ps on 33f5168) | `make sta-small` |
 | Cells and area (cells plus macros), large build | reported | 492,937 cells, 167,243 um2 (siso 250,568, llr 86,996, sync 48,457 cells), on the RTL before the `ftd_sync` boundary registers and the ring's write stage | `make synth` |
-| Cells and area (cells plus macros), small build | reported | 187,279 cells, 72,253 um2 (siso 57,781, sync 35,149, ring 24,896 cells), on the RTL of 33f5168 | `make synth-small` |
+| Cells and area (cells plus macros), small build | reported | 199,501 cells and 28,212 flops, 73,869 um2 (siso 58,133, sync 39,758, ring 25,019, csr 16,142 cells), on the RTL of 53d0529 with the code slots; 187,279 cells, 26,616 flops and 72,253 um2 on 33f5168 | `make synth-small` |
 | Layouts of the shipped builds' blocks at 3.0 ns with 50 ps setup and 20 ps hold uncertainty, routed and timed at the WC and BC corners | every block of `PNR_BLOCKS` passes | 24 of 24 pass, on the RTL before the code slots: `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_csr`, `ftd_in`, `ftd_pi`, `ftd_sync_boundary`, `ftd_sync_prep`, `ftd_sync_decide`, `ftd_sync_frame`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed`, `ftd_siso_unit`, `ftd_siso_unit_backward`, `ftd_siso_term`, `ftd_siso_join_alpha`, `ftd_engine_join`, `ftd_pi_xram`, `ftd_llr` (35 ps hold margin), `ftd_ring_reduced`, `ftd_engine_channel_reduced` and `ftd_sync_corr_reduced` (dies of 269 to 33,589 um2, worst slack +65 ps setup and +0.5 ps hold). The blocks whose RTL the code slots changed are in the code slot results below | `make pnr` |
 | Layouts of the radix-4 blocks, the same way | reported | 4 of 9 pass: `ftd_siso_unit_radix4_capture` (+7.1 ps setup), `ftd_llr_ext`, `ftd_llr_reorder_radix4` and `ftd_llr_check_radix4`. `ftd_pi_radix4` (+875 ps setup after global routing) was ended by the kernel for lack of memory in detailed routing twice, `ftd_llr_lambda` and `ftd_llr_dec` were stopped for memory, and `ftd_siso_unit_radix4_backward` and `ftd_pi_xbank` have not been run | `make pnr-radix4` |
 | Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass, on the netlist of the RTL of 33f5168 | `make gates-reset` |
@@ -208,9 +208,23 @@ the shipped builds. The last block, `ftd_sync_corr_reduced`, passes with
 BC (`make pnr-ftd_sync_corr_reduced`, laid out from a later commit whose
 correlator RTL is the same as that of 33f5168).
 
-The RTL since 33f5168 adds the two code slots to every unit. It passes the
-tests of `make test`, but it has not been synthesized or laid out, and its
-known issues are listed below.
+### Code slot RTL
+
+The RTL since 33f5168 adds the two code slots to every unit. It is not
+part of release 1.0. It passes the tests of `make test`, and
+`make synth-small` on the RTL of 53d0529 meets 3.0 ns at the slow corner
+(see the results above). The code slots add 1,596 flops to the small
+build: 883 in `ftd_csr` (the second set of code registers and the slot
+accounting), 572 in `ftd_sync` (the per-candidate chains and the slot
+lengths), 72 in `ftd_bm` (the second slot's derandomizer set-up), 36 in
+`ftd_ring`, 17 in `ftd_pi`, 11 in `ftd_out`, 4 in `ftd_ctl` and 1 in
+`ftd_in`. The blocks of `PNR_BLOCKS` whose RTL the code slots changed were
+laid out again, as the sign-off chapter gives per block:
+
+| Block | Result | Make target |
+|---|---|---|
+| `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_csr`, `ftd_engine_join`, `ftd_in`, `ftd_out`, `ftd_sync_frame` | pass at both corners (worst +180 ps setup in `ftd_csr`, +1.8 ps hold at BC in `ftd_csr`) | `make pnr-BLOCK` |
+| `ftd_sync_boundary` | fails in clock tree synthesis in both attempts: hold repair on the 1,563 flops fed straight from its input ports stops at the resizer's buffer limit (1,624 buffers) with -30.7 ps of hold left, with a hold margin of 4 ps and of -10 ps in that step | `make pnr-ftd_sync_boundary` |
 
 ## Known issues
 
