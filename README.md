@@ -138,11 +138,11 @@ after `make harness-large`.
 | Storage arrays, large-r4 | 2.6 Mbit or less | 2,583,976 bits in arrays of 512 bits or more (as the large build), plus the 1,536-bit ingress line and 10,578 bits in smaller arrays: 2,596,090 in all, on the RTL of 51021e1 | `make synth-large-r4` |
 | Storage arrays, small-r4 | 1.25 Mbit or less | 1,241,520 bits in arrays of 512 bits or more (as the small build), plus the ingress line and 4,229 bits in smaller arrays: 1,247,285 in all, measured with the former six-entry write queues | `make synth-small-r4` |
 | Radix-4 frames against the model | every frame bit for bit | 18 CI runs and the 52 runs of the full set pass (the two `eccchange` runs again after the model's fix for table errors across a profile change, the other 50 before it); 273 random and reset sweep runs (4,536 frame records, 867 resets) match in every record, and the three that failed the end-of-run counter check through that model fault pass when run again | `make test`, `make harness-r4-full`, `make harness-sweep-large-r4` and the other radix-4 sweeps |
-| Storage arrays of 512 bits or more, large build | 2.6 Mbit or less | 2,583,976 bits in RAM arrays, plus the 1,536-bit ingress line | `make synth` |
+| Storage arrays of 512 bits or more, large build | 2.6 Mbit or less | 2,584,008 bits in arrays, plus the 1,536-bit ingress line, on the RTL of 53d0529 with the code slots (2,583,976 before them; the 32 bits are the slot bit of the ring's descriptors) | `make synth-large` |
 | Storage arrays of 512 bits or more, small build | 1.25 Mbit or less | 1,241,552 bits in arrays, plus the 1,536-bit ingress line, on the RTL of 53d0529 with the code slots (1,241,520 before them; the 32 bits are the slot bit of the ring's 32 descriptors, and no RAM bit was added) | `make synth-small` |
-| Worst slack at 3.0 ns before placement, slow corner, large build | 0 or more | +326 ps (into `ftd_sync`), on the RTL before the `ftd_sync` boundary registers and the ring's write stage | `make sta-large` |
+| Worst slack at 3.0 ns before placement, slow corner, large build | 0 or more | +521 ps (into `ftd_in`, `ftd_sync` +655 ps, `ftd_csr` +720 ps), on the RTL of 53d0529 with the code slots | `make sta-large` |
 | Same, small build | 0 or more | +521 ps (into `ftd_in`, `ftd_csr` +720 ps, `ftd_sync` +821 ps, `ftd_siso` +880 ps), on the RTL of 53d0529 with the code slots (+521 ps on 33f5168) | `make sta-small` |
-| Cells and area (cells plus macros), large build | reported | 492,937 cells, 167,243 um2 (siso 250,568, llr 86,996, sync 48,457 cells), on the RTL before the `ftd_sync` boundary registers and the ring's write stage | `make synth` |
+| Cells and area (cells plus macros), large build | reported | 531,970 cells and 58,640 flops, 172,312 um2 (siso 252,858, llr 100,960, sync 55,402 cells), on the RTL of 53d0529 with the code slots | `make synth-large` |
 | Cells and area (cells plus macros), small build | reported | 199,501 cells and 28,212 flops, 73,869 um2 (siso 58,133, sync 39,758, ring 25,019, csr 16,142 cells), on the RTL of 53d0529 with the code slots; 187,279 cells, 26,616 flops and 72,253 um2 on 33f5168 | `make synth-small` |
 | Layouts of the shipped builds' blocks at 3.0 ns with 50 ps setup and 20 ps hold uncertainty, routed and timed at the WC and BC corners | every block of `PNR_BLOCKS` passes | 24 of 24 pass, on the RTL before the code slots: `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_csr`, `ftd_in`, `ftd_pi`, `ftd_sync_boundary`, `ftd_sync_prep`, `ftd_sync_decide`, `ftd_sync_frame`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed`, `ftd_siso_unit`, `ftd_siso_unit_backward`, `ftd_siso_term`, `ftd_siso_join_alpha`, `ftd_engine_join`, `ftd_pi_xram`, `ftd_llr` (35 ps hold margin), `ftd_ring_reduced`, `ftd_engine_channel_reduced` and `ftd_sync_corr_reduced` (dies of 269 to 33,589 um2, worst slack +65 ps setup and +0.5 ps hold). The blocks whose RTL the code slots changed are in the code slot results below | `make pnr` |
 | Layouts of the radix-4 blocks, the same way | reported | 4 of 9 pass: `ftd_siso_unit_radix4_capture` (+7.1 ps setup), `ftd_llr_ext`, `ftd_llr_reorder_radix4` and `ftd_llr_check_radix4`. `ftd_pi_radix4` (+875 ps setup after global routing) was ended by the kernel for lack of memory in detailed routing twice, `ftd_llr_lambda` and `ftd_llr_dec` were stopped for memory, and `ftd_siso_unit_radix4_backward` and `ftd_pi_xbank` have not been run | `make pnr-radix4` |
@@ -158,7 +158,7 @@ after `make harness-large`.
 | Radix-4 ACS second level (`next_metrics`) against two radix-2 steps, all four parameter sets | pass | pass on the RTL with the total carry select (a48cde0): four facts proofs of 269 to 643 s (abc pdr) and the second-level proof of 1,300 s (bitwuzla, depth 1, full because the wrapper has no state), 36 minutes at `-j2` on a loaded machine | `make formal-long` |
 | Mutants | killed, or proved equivalent, at most two waived | 51 rows (10 drawn on the radix-4 RTL and 12 on the code slot RTL, of which one was redrawn): 45 killed, 4 proved equivalent, 2 waived. The code slot rows were run by `make mutants` row by row, and the whole table runs in `.ci/run` | `make mutants`, `make mutants-equiv` |
 | `.ci/run` on this 8-core machine | about 30 minutes | 35.8 minutes (2,147 s) on aab3523, beside a layout and the gate-level build: lint 34 s, elab 22 s, test 990 s with 181 targets, coverage 215 s (697 of 697 lines, 1,374 of 1,374 branches, 60 of 60 cover points), formal 89 s, mutants 784 s, mutants-equiv 13 s. It failed in test, mutants and mutants-equiv, on the causes that the later commits address (see the known issues), and the present commit has not been run in full | `.ci/run` |
-| `.ci/run` held to two cores | well inside 2 hours | 2 hours 15 minutes (8,118 s) on the tests before the code slots, with the other six cores loaded throughout (lint 60 s, elab 34 s, test 6,268 s, coverage 57 s, formal 497 s, mutants 1,170 s, mutants-equiv 27 s); not run again since some radix-4 cases left CI and the slot cases joined | `.ci/run` under `taskset -c 6,7` |
+| `.ci/run` held to two cores | well inside 2 hours | 1 hour 50 minutes (6,612 s) on fc66ce2, passed, with every other process held to the other six cores, which were loaded throughout (lint 85 s, elab 41 s, test 4,033 s, coverage 202 s, formal 203 s, mutants 1,975 s, mutants-equiv 73 s); 2 hours 15 minutes before the top-level set was cut. Inside 2 hours, but not well inside, see the known issues | `.ci/run` under `taskset -c 6,7` |
 | Release sweep: seeded random harness runs | no mismatch, loss or hang | 131 runs (86 small, 45 large), 2,580 frame records and 24 drop records, no failure | `make harness-sweep-large`, `make harness-sweep-small` |
 | Drop run split over records, small build | records split as the interface chapter states, every frame covered once | 65,766 dropped frames in one held run, left as two drop records of 65,535 and 231 frames with the time of the first, 34 frame records matching the model, 19.5 million cycles in 5.5 minutes | `make harness-droprun-small` |
 | Drop run split over records, large build | records split as the interface chapter states, every frame covered once | 65,760 dropped frames in one held run from sequence 8, left as two drop records of 65,535 and 225 frames with the time of the first, 40 frame records matching the model, 9.7 million cycles in 15 minutes | `make harness-droprun-large` |
@@ -167,10 +167,7 @@ after `make harness-large`.
 | Resets at random points of the traffic | no mismatch, loss or hang, reset values after every reset | 33 runs with 337 resets and 455 frame records in the large build, 30 runs with 338 resets and 454 frame records in the small build, no failure | `make harness-resets-large`, `make harness-resets-small` |
 | Sweep at N = 8,920, large build | no mismatch, loss or hang | 18 runs, 171 frame records (5 to 14 per run), no failure | `make harness-sweep-large SWEEP_N=8920 SWEEP_SCALE=3 SWEEP_MAX_FRAMES=12 SWEEP_FIRST=1001` |
 
-The small-build synthesis figures come from `make synth-small` on the RTL
-of 33f5168, with the `RADIX` parameter at 2, and the large-build ones from `make synth` on the RTL before
-the `ftd_sync` boundary registers and the ring's registered write port,
-with the RAM mapping of the sign-off chapter. `make synth` counts arrays that Yosys
+The synthesis figures of both shipped builds come from `make synth-small` and `make synth-large` on the RTL of 53d0529, with the `RADIX` parameter at 2 and the RAM mapping of the sign-off chapter. `make synth` counts arrays that Yosys
 infers as memories, so the ingress line, which is built as a shift register,
 is added by hand above. The one-slot and slot throughput figures were taken on the RTL of a48cde0, with the acquisition chains, and the one-slot and shared-table figures are the same as before the code slots. The accuracy figures come from the fixed-point model, which matches the RTL bit for bit
 in every top-level test. They were taken with the gain averaged over 16
@@ -377,10 +374,13 @@ laid out again, as the sign-off chapter gives per block:
 - `make lint` reads the RAM wrappers without `FTD_ASAP7_MACROS`, so their
   macro path is compiled only by `test-common-ram-macros` at its own sizes and
   by the syntheses.
-- `.ci/run` held to two cores took 2 hours 15 minutes on a loaded machine,
-  before the code slot cases joined and some radix-4 cases left CI (see the
-  verification chapter). The present set has not been timed on two cores,
-  so CI inside two hours on two cores is not shown.
+- `.ci/run` held to two cores took 1 hour 50 minutes on fc66ce2, inside
+  the two hours but not well inside them. The six other cores were loaded
+  with layouts and syntheses, which share memory bandwidth with the two,
+  so an idle two-core machine should be faster, but that has not been
+  measured. The mutant stage (1,975 s) is the next to cut. Eleven code slot
+  cases joined CI after that run, and the 12 code slot mutant rows were
+  already in it.
 - The full output proof (`dv/formal/ftd_out_full_formal.sv`) repeats about
   70 lines of the bounded proof's wrapper (the unit's instance and its
   input rules), and the two must be kept in step by hand.
