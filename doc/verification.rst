@@ -938,8 +938,14 @@ and the longer runs of ``make harness-long``, ``harness-slots-long``,
 Time estimate
 ~~~~~~~~~~~~~
 
-No set with the code slot cases has been timed on two cores. The time of
-the set that CI ran before the latest code slot cases joined was estimated
+The reduced set, with the 12 code slot mutant rows but before the latest
+code slot cases joined, was timed once on two cores (fc66ce2, ``taskset -c
+6,7``, from a clean clone with an empty HOME, every other process held to
+the other six cores, which were busy with layouts and syntheses). It passed
+in 6,612 s (1 hour 50 minutes): lint 85 s, elab 41 s, test 4,033 s,
+coverage 202 s, formal 203 s, mutants 1,975 s and mutants-equiv 73 s. That
+is inside the two hours but not well inside them, and the test stage took
+about 1.5 times the estimate below. The time of that set was estimated
 from the processor time (user plus system) of every target of ``make test``,
 measured with ``/usr/bin/time`` around ``make TARGET``, at most four targets
 at once, on the shared eight-core machine. The four harness builds were
