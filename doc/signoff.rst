@@ -30,32 +30,38 @@ no buffer without placement and leaves nets with a fanout near 2,000 on the
 worst paths. There are no wires yet, so the figures are an estimate.
 
 The table gives the worst slack into each unit at the slow corner, in ps,
-from the netlists of ``make synth``. The small build was synthesized on the
-RTL of 51021e1 and the large build on the RTL before the ``ftd_sync``
-boundary registers and the ring's registered write port. The engine units are the worst of
-all engines, and ``top`` holds the engine registers outside its units.
+from the netlists of ``make synth``, both on the RTL of 53d0529 with the
+code slots. The engine units are the worst of all engines, and ``top``
+holds the engine registers outside its units.
 
 ==========  ========  ========
 Unit           Large     Small
 ==========  ========  ========
 ``in``          +521      +521
-``sync``        +326      +678
-``ring``      +1,830    +1,799
-``ctl``       +1,664    +1,720
-``bm``        +2,064    +1,939
-``siso``      +1,014      +926
-``llr``       +1,673    +1,601
-``pi``        +1,838    +1,747
-``out``       +1,009    +1,083
-``csr``       +1,376    +1,419
-``top``       +2,387    +2,373
+``sync``        +655      +821
+``ring``      +1,789    +1,805
+``ctl``       +1,787    +1,690
+``bm``        +1,841    +1,858
+``siso``      +1,047      +880
+``llr``       +1,608    +1,747
+``pi``        +1,800    +1,743
+``out``         +969    +1,083
+``csr``         +720      +720
+``top``       +2,393    +2,364
 outputs       +1,796    +1,796
-worst           +326      +521
+worst           +521      +521
 ==========  ========  ========
 
-The worst path of the small build ends in the gain divider of ``ftd_in``,
-and that of the large build in ``ftd_sync`` (``u_decide``). No path fails,
-so the RTL was not changed for timing.
+The worst path of both builds ends in the gain divider of ``ftd_in``. On
+the first code slot RTL (a48cde0) two units failed here: ``ftd_csr`` by
+262 ps (small) and 274 ps (large), on a path from the write address through
+the table region check and the write accept into the apply's region
+arithmetic, and ``ftd_sync`` by 152 and 370 ps, through the candidate list
+and back into the decision. Both were fixed in the RTL without a new
+pipeline stage or a changed lag: the apply checks are judged from the held
+slot in the apply's encode cycle and the table refusals are formed from
+registers, and the decision takes the slot sample gap from the best offset
+and a registered low-lane offset.
 
 The radix-4 configurations are timed the same way by ``make synth-large-r4``
 and ``make synth-small-r4``. On the RTL of 51021e1 the large-r4 netlist
