@@ -225,10 +225,12 @@ laid out again, as the sign-off chapter gives per block:
 
 ## Known issues
 
-- The small-r4 synthesis ran on the RTL before the radix-4 copies were
-  merged back into the radix-2 modules, and its figures have not been taken
-  again on the present RTL. The radix-4 units of the present RTL are timed
-  in the large-r4 synthesis, which took 1 hour 42 minutes and 5.4 GB.
+- The radix-4 configurations have not been synthesized on the code slot
+  RTL. The small-r4 synthesis was started on a48cde0 and ended by the
+  kernel for lack of memory beside the layouts, and the large-r4 one on
+  b48924b was stopped to give the layouts and CI memory. The small-r4
+  figures above are of the RTL before the radix-4 copies were merged back
+  into the radix-2 modules, and the large-r4 ones of 51021e1.
 - The radix-4 recursion unit is laid out only with the select and flop
   that each of its combinational next-metric outputs feeds in `ftd_siso`
   (`ftd_siso_unit_radix4_capture` and `_backward`), because those outputs
@@ -286,13 +288,11 @@ laid out again, as the sign-off chapter gives per block:
   600 lines of logic at which a module is split. About half of `ftd_csr.v`
   is ports and declarations, and `ftd_top.v` (690 lines) is instances and
   wires.
-- `make synth` has not been run on the RTL with the code slots, so its
-  cells per unit, its slow-corner slack and its memory count (no SRAM bit
-  was added, the permutation RAM keeps its 1,115 words) are not measured,
-  and no unit whose RTL the code slots changed has been laid out again. The
-  layouts of the sign-off chapter are of the RTL before the code slots. The
-  acquisition chains made the candidate list larger, by about half of
-  `ftd_sync_decide` in a quick synthesis that is no make target.
+- Of the blocks whose RTL the code slots changed, `ftd_sync_boundary`
+  fails its layout (see the code slot RTL section), and `ftd_bm`,
+  `ftd_pi`, `ftd_sync_prep` and `ftd_ring_reduced` have not been laid out
+  again: `ftd_pi` was stopped in its detailed route for time, and the
+  ring's detailed route needs about 15 GB alone.
 - Two mutant rows drawn on the code slot RTL are waived, which is the
   most the project allows: M053 (the reset value of an engine's decode
   slot, which the sequencer writes before any reader uses it) and M057
