@@ -390,8 +390,9 @@ The code slots changed the RTL of ``ftd_csr``, ``ftd_sync``, ``ftd_ring``,
 RTL, under the same config and constraints. The table gives the runs that
 finished. The commits differ because the blocks were started as their RTL
 settled. ``ftd_in``, ``ftd_out`` and ``ftd_sync_frame`` have the same RTL at
-a48cde0 and at the last commit, and ``ftd_csr``, ``ftd_ctl_sched``,
-``ftd_ctl_seq`` and ``ftd_engine_join`` at aacce0c.
+a48cde0 and at the last commit, ``ftd_csr``, ``ftd_ctl_sched``,
+``ftd_ctl_seq`` and ``ftd_engine_join`` at aacce0c, and ``ftd_sync_decide``
+is of the last RTL of the synchronizer (53d0529).
 
 ================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 Unit                               Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result  RTL
@@ -403,6 +404,7 @@ Unit                               Cells  Die area  Cell area  Macros  WC setup 
 ``ftd_in``                        24,350     7,761      3,122       0      +446    +16.3    +1,279     +2.9  pass    a48cde0
 ``ftd_out``                       16,855     5,035      2,395       0    +1,242    +29.1    +1,673     +8.1  pass    a48cde0
 ``ftd_sync_frame``                 6,642     1,774        836       0      +331    +31.9    +1,232     +5.9  pass    a48cde0
+``ftd_sync_decide``               16,455     4,170      1,981       0     +85.1    +25.7    +1,087     +8.4  pass    53d0529
 ================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 
 ``ftd_sync_boundary`` did not pass. The code slots add the slot and stream

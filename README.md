@@ -220,7 +220,7 @@ laid out again, as the sign-off chapter gives per block:
 
 | Block | Result | Make target |
 |---|---|---|
-| `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_csr`, `ftd_engine_join`, `ftd_in`, `ftd_out`, `ftd_sync_frame` | pass at both corners (worst +180 ps setup in `ftd_csr`, +1.8 ps hold at BC in `ftd_csr`) | `make pnr-BLOCK` |
+| `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_csr`, `ftd_engine_join`, `ftd_in`, `ftd_out`, `ftd_sync_frame`, `ftd_sync_decide` | pass at both corners (worst +85 ps setup in `ftd_sync_decide`, +1.8 ps hold at BC in `ftd_csr`) | `make pnr-BLOCK` |
 | `ftd_sync_boundary` | fails in clock tree synthesis in both attempts: hold repair on the 1,563 flops fed straight from its input ports stops at the resizer's buffer limit (1,624 buffers) with -30.7 ps of hold left, with a hold margin of 4 ps and of -10 ps in that step | `make pnr-ftd_sync_boundary` |
 | `ftd_bm`, `ftd_pi`, `ftd_sync_prep`, `ftd_ring_reduced` | not laid out again (`ftd_pi` stopped in its detailed route for time, the ring needs about 15 GB alone); their release layouts are of the RTL before the code slots | `make pnr-BLOCK` |
 
