@@ -151,9 +151,9 @@ after `make harness-large`.
 | Wrong acquisition, single marker, N = 1,784, F = 96, B = 5,460, at Eb/N0 = -0.634 dB where the union bound is 1e-2 | bound plus two standard errors | 7.50e-3 small (limit 1.158e-2), 8.25e-3 large (limit 1.165e-2), 12,000 trials each, RTL and model agree in every trial | `make sync-target` |
 | Gap to the floating-point decoder at FER 1e-2, N = 1,784, rate 1/2 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.16 dB small (2,000 frames per point) | `make model_accuracy` |
 | Same at rate 1/6 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.25 dB small (2,000 frames per point) | `make model_accuracy` |
-| Line coverage of the RTL, both builds and both radix-4 configurations | 90 % or more | 100.0 % (630 of 630 line points) | `make coverage` |
-| Branch coverage of the RTL, both builds and both radix-4 configurations | 90 % or more | 100.0 % (1,260 of 1,260 branch points) | `make coverage` |
-| Cover points of the test plan hit | all 60 | 60 of 60 | `make coverage` |
+| Line coverage of the RTL, both builds and both radix-4 configurations | 90 % or more | 100.0 % (698 of 698 line points), on 8b8c8b3 | `make coverage` |
+| Branch coverage of the RTL, both builds and both radix-4 configurations | 90 % or more | 100.0 % (1,376 of 1,376 branch points), on 8b8c8b3 | `make coverage` |
+| Cover points of the test plan hit | all 86 | 86 of 86 (26 of them code slot points), on 8b8c8b3 | `make coverage` |
 | Formal proofs | pass, full where possible | 11 full: `ftd_fifo`, `ftd_ctl` and `ftd_csr` handshakes, `ftd_ctl_radix4` and the first level of `ftd_siso_acs_radix4` against a radix-2 step (abc pdr), `ftd_ring` and `ftd_ring_r4` (induction, bitwuzla), `ftd_pi_llr` at N = 20 (induction, yices), `ftd_out_full` with runs of up to 31 drops, `ftd_pi_xbank` and `ftd_pi_xbank_progress` at N = 12 to 20 (induction, bitwuzla). 1 bounded: `ftd_out` to 18 cycles. 5 cover runs reach their targets | `make formal` |
 | Radix-4 ACS second level (`next_metrics`) against two radix-2 steps, all four parameter sets | pass | pass on the RTL with the total carry select (a48cde0): four facts proofs of 269 to 643 s (abc pdr) and the second-level proof of 1,300 s (bitwuzla, depth 1, full because the wrapper has no state), 36 minutes at `-j2` on a loaded machine | `make formal-long` |
 | Mutants | killed, or proved equivalent, at most two waived | 51 rows (10 drawn on the radix-4 RTL and 12 on the code slot RTL, of which one was redrawn): 45 killed, 4 proved equivalent, 2 waived. The code slot rows were run by `make mutants` row by row, and the whole table runs in `.ci/run` | `make mutants`, `make mutants-equiv` |
