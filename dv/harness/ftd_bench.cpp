@@ -201,6 +201,7 @@ void Bench::assert_reset() {
   top_->rst_n = 0;
   top_->eval();
   active_ = false;
+  ++resets_;
   edges_since_release_ = 0;
 
   // Everything in flight is discarded, the partial record included
@@ -209,6 +210,7 @@ void Bench::assert_reset() {
     note("reset discards a record after " + std::to_string(record_words_.size()) + " words");
   }
   record_words_.clear();
+  record_offered_ = false;
   previous_stalled_ = false;
   previous_b_held_ = false;
   previous_r_held_ = false;
@@ -493,6 +495,12 @@ void Bench::process(const Sample& now) {
     ready_gap_ = 0;
   }
 
+  // Note when each record is first offered
+  if (now.tvalid && !record_offered_) {
+    record_offered_ = true;
+    record_offered_cycle_ = cycle_;
+  }
+
   // Egress word
   if (now.tvalid && now.tready) {
     if (record_words_.empty()) record_start_cycle_ = cycle_;
@@ -753,6 +761,7 @@ void Bench::clear_flushed() {
 void Bench::handle_record() {
   std::vector<uint32_t> words;
   words.swap(record_words_);
+  record_offered_ = false;
   progress_cycle_ = cycle_;
   Record record;
   std::string problem;

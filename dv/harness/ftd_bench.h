@@ -99,6 +99,7 @@ class Bench {
   void assert_reset();
   void release_reset();
   bool active() const { return active_; }
+  uint64_t resets() const { return resets_; }
   uint64_t first_active_cycle() const { return first_active_cycle_; }
 
   // Symbol index preload, after reset and before the first beat. It writes
@@ -218,6 +219,8 @@ class Bench {
   const BenchOptions& options() const { return options_; }
   uint32_t expected_seq() const { return expected_seq_; }
   size_t partial_words() const { return record_words_.size(); }
+  // First cycle in which the last record taken, or the one now offered, had m_axis_tvalid high
+  uint64_t record_offered_cycle() const { return record_offered_cycle_; }
   uint64_t discarded_records() const { return discarded_records_; }
   uint64_t symbols_presented() const { return symbols_presented_; }
 
@@ -325,6 +328,7 @@ class Bench {
   bool rst_n_ = false;
   int edges_since_release_ = 0;
   bool active_ = false;
+  uint64_t resets_ = 0;
   uint64_t first_active_cycle_ = 0;
   int assertion_count_ = 0;
 
@@ -360,6 +364,8 @@ class Bench {
   uint32_t previous_rdata_ = 0;
   std::vector<uint32_t> record_words_;
   uint64_t record_start_cycle_ = 0;
+  uint64_t record_offered_cycle_ = 0;
+  bool record_offered_ = false;
   uint32_t expected_seq_ = 0;
   uint64_t discarded_records_ = 0;
   uint64_t ready_gap_ = 0;

@@ -10,6 +10,7 @@
 #include "ftd_bench.h"
 #include "ftd_corners.h"
 #include "ftd_halves.h"
+#include "ftd_held.h"
 #include "ftd_slots.h"
 
 using namespace ftd;
@@ -50,6 +51,7 @@ struct Options {
   int change_frames = -1;
   int reset_at = -1;
   bool reset_mid_record = false;
+  uint64_t reset_held = 0;
   int resets = 0;
   bool early_access = false;
   bool axi_rules = false;
@@ -63,6 +65,7 @@ struct Options {
   int inject_word = -1;
   int inject_kind = 0;
   CornerOptions corners;
+  HeldOptions held;
   int stream_end = kEndDrain;
   int flush_trigger = kFlushByControl;
   uint32_t flush_idle = 0;
@@ -74,6 +77,7 @@ struct Options {
   std::string slot1_path;
   int slot1_n = 0;
   std::string slot1_rate;
+  std::vector<std::string> slot1_settings;
   std::string reload_rate;
   int reload_n = 0;
   bool slot_perf = false;
@@ -95,7 +99,8 @@ void usage() {
       "            --inject W:1|2|3 (table word W with a data bit, data and check bit, or check bit inverted)\n"
       "  traffic   --frames K, --ingress auto|line|gaps, --duty D, --egress ready|random|bursty|stall|long,\n"
       "            --stall-max C (longest stall of --egress long), --poll C (counter reads every C cycles)\n"
-      "  scenarios --reset-at K [--reset-mid-record], --resets R (R resets at random points of the traffic),\n"
+      "  scenarios --reset-at K [--reset-mid-record] [--reset-held C (egress held C cycles before it)],\n"
+      "            --resets R (R resets at random points of the traffic),\n"
       "            --early-access, --axi-rules,\n"
       "            --change-profile FILE | --change-n N --change-rate R [--change-frames K], --perf,\n"
       "            --perf-limit CYCLES_PER_BIT, --perf-rounds R (fewest whole rounds of the engines measured,\n"
@@ -112,13 +117,16 @@ void usage() {
 
       "  slots     --slots alternate|random|LIST (slot of each frame, LIST such as 0,0,1 repeated),\n"
       "            --slot-mode register|stream, --slot1-profile FILE | --slot1-n N --slot1-rate R,\n"
-      "            --slot-base S:W (region of slot S at word W), --slot1-unapplied, --inject-slot S,\n"
+      "            --slot1-set KEY=VALUE (slot 1 alone), --slot-base S:W (region of slot S at word W),\n"
+      "            --slot1-unapplied, --inject-slot S,\n"
       "            --slot-case %s, --reload-n N --reload-rate R (reload case),\n"
       "            --attenuate K:P (marker of sent frame K at P %% of its amplitude),\n"
       "            --slot-perf (each slot alone, then alternating), --slot-perf-limit PERCENT\n"
       "  checks    --allow-drops, --min-drops K, --expect-clean, --watchdog C, --max-cycles C, --max-errors E,\n"
+      "            --held-behind K (K shorter frame records held right behind a longer one),\n"
       "            --verbose, --no-rand-reset\n"
-      "  corners   --check NAME, NAME one of %s or %s, --drop-run K (droprun: the held run is exactly K frames)\n",
+      "  corners   --check NAME, NAME one of %s or %s or helddrops, --drop-run K (droprun: the held run is\n"
+      "            exactly K frames)\n",
       slot_case_names(), corner_check_names(), slot_check_names());
 }
 
@@ -271,6 +279,10 @@ bool parse(int argc, char** argv, Options& options) {
       options.bench.poll = std::strtoull(value().c_str(), nullptr, 0);
     } else if (arg == "--reset-at") options.reset_at = std::atoi(value().c_str());
     else if (arg == "--reset-mid-record") options.reset_mid_record = true;
+    else if (arg == "--reset-held") {
+      options.reset_held = std::strtoull(value().c_str(), nullptr, 0);
+      if (options.reset_held == 0) return false;
+    }
     else if (arg == "--resets") options.resets = std::atoi(value().c_str());
     else if (arg == "--early-access") options.early_access = true;
     else if (arg == "--axi-rules") options.axi_rules = true;
@@ -310,6 +322,7 @@ bool parse(int argc, char** argv, Options& options) {
     else if (arg == "--halves") options.halves = true;
     else if (arg == "--allow-drops") options.bench.allow_drops = true;
     else if (arg == "--min-drops") options.min_drops = std::atoi(value().c_str());
+    else if (arg == "--held-behind") options.held.behind_min = std::atoi(value().c_str());
     else if (arg == "--expect-clean") options.expect_clean = true;
     else if (arg == "--watchdog") options.bench.watchdog = std::strtoull(value().c_str(), nullptr, 0);
     else if (arg == "--max-cycles") options.bench.max_cycles = std::strtoull(value().c_str(), nullptr, 0);
@@ -318,7 +331,8 @@ bool parse(int argc, char** argv, Options& options) {
     else if (arg == "--no-rand-reset") options.bench.rand_reset = false;
     else if (arg == "--check") {
       std::string name = value();
-      if (!parse_slot_check(name, options.slots) && !parse_corner_check(name, options.corners)) return false;
+      if (name == "helddrops") options.held.drops = true;
+      else if (!parse_slot_check(name, options.slots) && !parse_corner_check(name, options.corners)) return false;
     } else if (arg == "--slots") {
       std::string plan = value();
       options.slots.enabled = true;
@@ -340,6 +354,7 @@ bool parse(int argc, char** argv, Options& options) {
     } else if (arg == "--slot1-profile") options.slot1_path = value();
     else if (arg == "--slot1-n") options.slot1_n = std::atoi(value().c_str());
     else if (arg == "--slot1-rate") options.slot1_rate = value();
+    else if (arg == "--slot1-set") options.slot1_settings.push_back(value());
     else if (arg == "--slot-base") {
       std::string text = value();
       size_t colon = text.find(':');
@@ -1047,6 +1062,10 @@ int main(int argc, char** argv) {
   }
 #endif
   BuildConfig build = build_config(options.bench.build);
+  if (options.reset_held > 0 && (options.reset_at < 0 || options.reset_mid_record)) {
+    std::printf("FAIL ftd_harness: --reset-held needs --reset-at and takes no --reset-mid-record\n");
+    return 2;
+  }
   if (options.corners.first_beat && options.reset_at < 0) {
     std::printf("FAIL ftd_harness: --check resetbeat needs --reset-at\n");
     return 2;
@@ -1102,6 +1121,17 @@ int main(int argc, char** argv) {
       return 2;
     }
     share_link(profile, second);
+    std::string error;
+    for (const std::string& setting : options.slot1_settings)
+      if (!parse_profile_line(setting, second, error)) {
+        std::printf("FAIL ftd_harness: --slot1-set %s: %s\n", setting.c_str(), error.c_str());
+        return 2;
+      }
+    error = check_profile(second);
+    if (!error.empty()) {
+      std::printf("FAIL ftd_harness: slot 1 profile %s: %s\n", second.name.c_str(), error.c_str());
+      return 2;
+    }
     uint32_t base[2];
     slot_bases(options.slots, profile, second, base);
     options.slot1_profile = second;
@@ -1130,6 +1160,7 @@ int main(int argc, char** argv) {
   CornerMonitor corners(bench, options.corners, options.stream, profile);
   if (options.slots.enabled) bench.set_transmit_slot(1, options.slot1_profile, options.slot1_pi);
   SlotMonitor slots(bench, options.slots);
+  HeldMonitor held(bench, options.held);
 
   // Bring the block up
   reset_block(bench, options.early_access, rng);
@@ -1188,6 +1219,15 @@ int main(int argc, char** argv) {
                     400ull * profile.frame_len() * (options.reset_at + 4), "frames in flight before the reset");
     if (options.reset_mid_record)
       bench.run_until([&] { return bench.partial_words() > 0; }, 4000000, "a record leaving the egress");
+
+    // Hold the egress so that the engines finish their frames and keep them
+    if (options.reset_held > 0) {
+      bench.set_egress(kEgressStall);
+      bench.run(options.reset_held);
+      bench.note("egress held for " + std::to_string(options.reset_held) + " cycles before the reset");
+    }
+    if (options.slots.in_flight && !both_slots_in_flight(bench, "before the reset"))
+      bench.error("the reset fell without frames of both slots in flight");
     bench.note("reset with " + std::to_string(bench.outstanding()) + " frames in flight and " +
                std::to_string(bench.partial_words()) + " words of a record sent");
     if (options.corners.first_beat)
@@ -1195,6 +1235,8 @@ int main(int argc, char** argv) {
     else
       reset_block(bench, true, rng);
     corners.restart();
+    slots.restart();
+    bench.set_egress(options.bench.egress);
     check_reset_values(bench);
     configure(bench, profile, pi, options);
   }
@@ -1278,6 +1320,7 @@ int main(int argc, char** argv) {
   if (!bench.aborted()) bench.final_checks(true);
   corners.finish();
   if (options.slots.enabled && !bench.aborted()) slots.finish();
+  if (!bench.aborted()) held.finish();
 
   // Scenario expectations
   const BenchCounts& counts = bench.counts();
