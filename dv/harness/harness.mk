@@ -14,7 +14,7 @@ HARNESS_CXXFLAGS := -O2 $(HARNESS_CFLAGS)
 HARNESS_MODEL_SOURCES := $(addprefix $(HARNESS_MODEL_DIR)/,ftd_code.cpp ftd_channel.cpp \
   ftd_engine_model.cpp ftd_sync_model.cpp ftd_system_model.cpp)
 HARNESS_SOURCES := $(addprefix $(HARNESS_DIR)/,ftd_harness.cpp ftd_bench.cpp ftd_stream.cpp ftd_corners.cpp \
-  ftd_halves.cpp ftd_slots.cpp) $(HARNESS_MODEL_SOURCES)
+  ftd_halves.cpp ftd_slots.cpp ftd_held.cpp) $(HARNESS_MODEL_SOURCES)
 HARNESS_PRELOAD := $(HARNESS_DIR)/index_preload.vlt $(HARNESS_DIR)/half_probe.vlt
 HARNESS_DEPS := $(HARNESS_SOURCES) $(wildcard $(HARNESS_DIR)/*.h $(HARNESS_MODEL_DIR)/*.h) \
   $(wildcard rtl/*.f rtl/*/*.v rtl/*/*.sv rtl/include/*.vh) $(HARNESS_DIR)/harness.mk $(HARNESS_PRELOAD)
@@ -357,6 +357,107 @@ $(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_SLOT_LONG), \
 .PHONY: harness-slots-long
 harness-slots-long:
 	$(call run_tests,$(foreach build,$(HARNESS_BUILDS),$(addprefix harness-long-$(build)-slot,$(HARNESS_SLOT_LONG))),)
+
+# Mixed frame lengths at the egress. Two slots with own tables of very
+# different N, so that younger short frames finish and wait in the decision
+# banks while an older long frame decodes. HARNESS_MIX_HELD adds the
+# held-record checks in the four-engine configurations and
+# HARNESS_MIX_HELD_SMALL in the small build, whose one engine finishes its
+# frames in order and holds two at most.
+HARNESS_MIX_QUICK := --n 256 --rate 1/3 --slot1-n 2048 --slot1-rate 1/3 --ebn0 3
+HARNESS_MIX_PAIR := --n 1784 --rate 1/3 --slot1-n 7136 --slot1-rate 1/3 --ebn0 2
+# Slot 0 stops on its CRC at the first evaluation, slot 1 runs its fixed iterations
+HARNESS_MIX_CRC := --set crc=16 --set crc_poly=0x8005 --stop crc --slot1-set stop_mode=fixed --ebn0 4
+HARNESS_MIX_ARGS_quickruns := $(HARNESS_MIX_QUICK) --iters 2 --ingress line --slots 1,0,0,0,0,0,0 --slot-mode stream \
+  --frames 10 --check slotchain --seed 401
+HARNESS_MIX_HELD_quickruns := --held-behind 5
+HARNESS_MIX_ARGS_quickcrc := $(HARNESS_MIX_QUICK) $(HARNESS_MIX_CRC) --iters 4 --ingress line --slots 1,0,0,0 \
+  --frames 10 --check slotchain --seed 402
+HARNESS_MIX_HELD_quickcrc := --held-behind 3
+# One long frame with six iterations, then 44 short ones with one, on a
+# line-rate input, so that the queue overflows while the long frame decodes
+HARNESS_MIX_ARGS_quickdrops := $(HARNESS_MIX_QUICK) --iters 1 --slot1-set iter_max=6 --ingress line \
+  --slots 100000000000000000000000000000000000000000000 --frames 46 --min-drops 1 --seed 403
+HARNESS_MIX_HELD_quickdrops := --held-behind 5 --check helddrops
+HARNESS_MIX_ARGS_quickreset := $(HARNESS_MIX_QUICK) --iters 2 --ingress line --slots 1,0,0,0 --frames 4 --reset-at 0 \
+  --reset-held 20000 --check slotsinflight --seed 404
+HARNESS_MIX_ARGS_quickend := $(HARNESS_MIX_QUICK) --iters 4 --slots 1,0,0 --slot-mode stream --ingress line \
+  --frames 6 --end marker --flush control --check slotsinflight --seed 405
+HARNESS_MIX_ARGS_quickstall := $(HARNESS_MIX_QUICK) --iters 2 --ingress line --slots 1,0,0,0 --frames 12 \
+  --egress long --stall-max 20000 --poll 50 --allow-drops --seed 406
+HARNESS_MIX_HELD_quickstall := --held-behind 3
+HARNESS_MIX_HELD_SMALL_quickstall := --held-behind 1
+HARNESS_MIX_ARGS_alt := $(HARNESS_MIX_PAIR) --slots alternate --frames 16 --check slotchain --seed 411
+HARNESS_MIX_HELD_alt := --held-behind 1
+HARNESS_MIX_ARGS_random := $(HARNESS_MIX_PAIR) --slots random --slot-mode stream --frames 24 --check slotchain \
+  --seed 412
+HARNESS_MIX_HELD_random := --held-behind 1
+HARNESS_MIX_ARGS_shortruns := $(HARNESS_MIX_PAIR) --slots 1,0,0,0,0,0,0 --frames 16 --check slotchain --seed 413
+HARNESS_MIX_HELD_shortruns := --held-behind 4
+HARNESS_MIX_ARGS_longruns := $(HARNESS_MIX_PAIR) --slots 0,0,0,0,1,1 --slot-mode stream --frames 18 \
+  --check slotchain --seed 414
+HARNESS_MIX_HELD_longruns := --held-behind 2
+HARNESS_MIX_ARGS_randomegress := $(HARNESS_MIX_PAIR) --slots random --egress random --frames 20 --seed 415
+HARNESS_MIX_HELD_randomegress := --held-behind 1
+HARNESS_MIX_ARGS_bursty := $(HARNESS_MIX_PAIR) --slots alternate --slot-mode stream --egress bursty --frames 16 \
+  --seed 416
+HARNESS_MIX_HELD_bursty := --held-behind 1
+HARNESS_MIX_ARGS_longstall := $(HARNESS_MIX_PAIR) --slots 1,0,0,0 --egress long --stall-max 100000 --poll 50 \
+  --frames 12 --seed 417
+HARNESS_MIX_HELD_longstall := --held-behind 3
+HARNESS_MIX_HELD_SMALL_longstall := --held-behind 1
+HARNESS_MIX_ARGS_end := $(HARNESS_MIX_PAIR) --slots 1,0,0 --slot-mode stream --ingress line --frames 6 --end marker \
+  --flush control --check slotsinflight --seed 418
+HARNESS_MIX_ARGS_heldreset := $(HARNESS_MIX_PAIR) --ingress line --slots 1,0,0,0 --frames 6 --reset-at 0 \
+  --reset-held 150000 --check slotsinflight --seed 419
+HARNESS_MIX_ARGS_resets := $(HARNESS_MIX_PAIR) --slots alternate --frames 4 --resets 4 --egress random \
+  --check slotsinflight --seed 420
+HARNESS_MIX_ARGS_crc := $(HARNESS_MIX_PAIR) $(HARNESS_MIX_CRC) --slots 1,0,0,0 --frames 16 --check slotchain \
+  --seed 421
+HARNESS_MIX_HELD_crc := --held-behind 3
+HARNESS_MIX_ARGS_s2 := $(HARNESS_MIX_PAIR) --stop s2 --set theta=0 --slot1-set stop_mode=fixed --slots random \
+  --frames 20 --check slotchain --seed 422
+HARNESS_MIX_HELD_s2 := --held-behind 1
+# Here the long slot stops early on its CRC at a lower Eb/N0 and the short slot runs fixed iterations
+HARNESS_MIX_ARGS_longcrc := $(HARNESS_MIX_PAIR) --slot1-set crc=16 --slot1-set crc_poly=0x8005 \
+  --slot1-set stop_mode=crc --ebn0 1.2 --slots random --frames 20 --check slotchain --seed 423
+HARNESS_MIX_ARGS_drops := $(HARNESS_MIX_PAIR) --slots 1,0,0,0,0,0,0 --ingress line --frames 60 --min-drops 1 \
+  --seed 424
+HARNESS_MIX_HELD_drops := --held-behind 3 --check helddrops
+# N = 256 and 8,664 fill the RAM (32 and 1,083 words)
+HARNESS_MIX_ARGS_wide := --n 256 --rate 1/3 --slot1-n 8664 --slot1-rate 1/2 --iters 4 --ebn0 3 \
+  --slots 1,0,0,0,0,0,0 --frames 16 --check slotchain --seed 425
+HARNESS_MIX_HELD_wide := --held-behind 4
+
+# CI runs HARNESS_MIX_CI in large, HARNESS_MIX_CI_R4 in large-r4 and
+# HARNESS_MIX_CI_SMALL in small. make harness-mix runs the quick cases and
+# the N = 1,784 and 7,136 cases in every configuration listed below.
+HARNESS_MIX_CI := quickruns quickcrc quickdrops quickreset
+HARNESS_MIX_CI_R4 := quickruns
+HARNESS_MIX_CI_SMALL := quickend
+HARNESS_MIX_QUICK_ALL := quickruns quickcrc quickdrops quickreset quickend quickstall
+HARNESS_MIX_LONG := alt random shortruns longruns randomegress bursty longstall end heldreset resets crc s2 longcrc \
+  drops wide
+HARNESS_MIX_SMALL_LONG := alt longstall end heldreset crc
+harness_mix_args = $(HARNESS_MIX_ARGS_$(2)) $(if $(filter small%,$(1)),$(HARNESS_MIX_HELD_SMALL_$(2)),$(HARNESS_MIX_HELD_$(2)))
+harness_mix_name = $(if $(filter %-r4,$(1)),harness-r4-$(patsubst %-r4,%,$(1))-mix$(2),harness-$(1)-mix$(2))
+$(foreach build,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_MIX_QUICK_ALL) $(HARNESS_MIX_LONG), \
+  $(eval $(call $(call harness_kind,$(call harness_mix_name,$(build),$(test))),$(call harness_mix_name,$(build),$(test)),$(build), \
+    $(call harness_mix_args,$(build),$(test))))))
+HARNESS_MIX_TESTS := $(foreach test,$(HARNESS_MIX_CI),$(call harness_mix_name,large,$(test))) \
+  $(foreach test,$(HARNESS_MIX_CI_R4),$(call harness_mix_name,large-r4,$(test))) \
+  $(foreach test,$(HARNESS_MIX_CI_SMALL),$(call harness_mix_name,small,$(test)))
+HARNESS_MIX_ALL_TESTS := $(foreach build,large large-r4,$(foreach test,$(HARNESS_MIX_QUICK_ALL) $(HARNESS_MIX_LONG), \
+    $(call harness_mix_name,$(build),$(test)))) \
+  $(foreach test,$(HARNESS_MIX_QUICK_ALL) $(HARNESS_MIX_SMALL_LONG),$(call harness_mix_name,small,$(test)))
+HARNESS_MIX ?= 1
+ifeq ($(HARNESS_MIX),1)
+TOP_TESTS += $(HARNESS_MIX_TESTS)
+endif
+
+.PHONY: harness-mix
+harness-mix:
+	$(call run_tests,$(HARNESS_MIX_ALL_TESTS),)
 
 # Longer runs, outside CI
 HARNESS_LONG_ARGS_typical := --n 1784 --rate 1/6 --marker-len 192 --iters 10 --ebn0 0.4 --frames 40 --seed 11
