@@ -934,6 +934,11 @@ and the longer runs of ``make harness-long``, ``harness-slots-long``,
      - small-r4: ``copyoverlap``
      - ``alt``, ``predicted`` and ``resets``, in ``make harness-slots`` and
        ``make harness-full``
+   * - Mixed frame length cases (``harness-BUILD-mixNAME``)
+     - None
+     - Large build: ``quickruns``, ``quickcrc``, ``quickdrops``,
+       ``quickreset``. large-r4: ``quickruns``. Small build: ``quickend``
+     - The other runs, in ``make harness-mix``
 
 Time estimate
 ~~~~~~~~~~~~~
@@ -1579,6 +1584,139 @@ random slots at N = 1,784 in both modes over 60 frames with a random and a
 bursty egress (``slotrandom``, ``slotrandomstream``), the exact fill of
 N = 1,784 and 7,136 under traffic (``slotfill``), and a reload of slot 1 from
 N = 1,784 to N = 4,460 over 20 frames (``slotreload``).
+
+Mixed frame lengths
+~~~~~~~~~~~~~~~~~~~
+
+These cases give the two slots own tables of very different N. A short
+frame then finishes on one engine while an older long frame still decodes
+on another, and its record must wait in the decision banks until the long
+frame's record has left. Each case runs as ``harness-BUILD-mixNAME`` and
+``harness-r4-large-mixNAME``, and ``make harness-mix`` runs every one of
+them. Every record is compared with the model as in the other slot cases,
+in sequence, content, flags and slot, and the register reads that the
+bench times from each record are taken at their lag bound.
+
+The quick cases use N = 256 and 2,048 at rate 1/3 (regions of 32 and 256
+words), and the others N = 1,784 and 7,136 at rate 1/3, which fill the RAM
+exactly. N = 40 cannot be applied (check 3 requires at least 256), and
+N = 8,920 takes all 1,115 words, so no second table fits beside it
+(check 13). The ``wide`` case therefore uses N = 256 and 8,664, which also
+fill the RAM.
+
+A record counts as held when ``m_axis_tvalid`` rises for it within 64
+cycles of the last word of the record before it, so its frame was decoded,
+or its drop run closed, before the record ahead of it had left. With
+``--held-behind K`` the case fails unless some frame record is followed at
+once by K held frame records of a smaller N. With ``--check helddrops`` it
+fails unless a drop record is held right after at least one such record.
+The thresholds apply in the four-engine configurations. In the small build
+the one engine finishes its frames in order and holds two at most, so only
+the stall cases ask for one held record there. ``--reset-held C`` holds the
+egress for C cycles before the reset of ``--reset-at``, so that the engines
+finish their frames and keep them, and ``slotsinflight`` then requires
+frames of both slots in the block at the reset. ``--slot1-set`` gives slot 1
+a profile line of its own, such as its stop mode or iteration maximum.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - NAME
+     - CI
+     - Stimulus and what must hold
+   * - ``quickruns``
+     - large, large-r4
+     - One long frame and six short ones, repeated, in stream mode on a
+       line-rate input with two iterations, with ``slotchain``.
+   * - ``quickcrc``
+     - large
+     - Pattern ``1,0,0,0``. The short slot stops on its CRC-16 at the first
+       evaluation (4 dB) and the long slot runs four fixed iterations, so
+       younger frames finish long before the older one.
+   * - ``quickdrops``
+     - large
+     - One long frame with six iterations, then 44 short ones with one, on
+       a line-rate input. The queue overflows while the long frame decodes,
+       so at least one frame must drop, and a drop record must be held
+       after the short records held behind the long one.
+   * - ``quickreset``
+     - large
+     - Pattern ``1,0,0,0`` on a line-rate input. The egress is held for
+       20,000 cycles after the first frame is accepted, and the block is
+       reset with frames of both slots in flight. The registers must hold
+       their reset values, and the traffic after the new configuration
+       must match the model.
+   * - ``quickend``
+     - small
+     - Pattern ``1,0,0`` in stream mode on a line-rate input, the input
+       stopped after the last trailing marker and ``CTRL.FLUSH``, as in
+       ``endinflight``. Frames of both slots must still be in flight when
+       the flush is over.
+   * - ``quickstall``
+     -
+     - Pattern ``1,0,0,0`` with egress stalls of up to 20,000 cycles and the
+       counters polled every 50 cycles.
+   * - ``alt``, ``random``
+     -
+     - Alternating and random slots, random in stream mode, with
+       ``slotchain``.
+   * - ``shortruns``
+     -
+     - Pattern ``1,0,0,0,0,0,0``, six short frames after each long one,
+       with ``slotchain``.
+   * - ``longruns``
+     -
+     - Pattern ``0,0,0,0,1,1`` in stream mode, two long frames after four
+       short ones, with ``slotchain``.
+   * - ``randomegress``, ``bursty``
+     -
+     - Random slots under a random egress, and alternating slots in stream
+       mode under a bursty egress.
+   * - ``longstall``
+     -
+     - Pattern ``1,0,0,0`` with egress stalls of up to 100,000 cycles and the
+       counters polled every 50 cycles.
+   * - ``end``
+     -
+     - As ``quickend`` at N = 1,784 and 7,136.
+   * - ``heldreset``
+     -
+     - As ``quickreset`` with the egress held for 150,000 cycles, longer than
+       a long frame's decoding.
+   * - ``resets``
+     -
+     - Four resets at random points of alternating traffic under a random
+       egress, at least one of them with frames of both slots in flight.
+   * - ``crc``
+     -
+     - As ``quickcrc`` at N = 1,784 and 7,136 with eight iterations.
+   * - ``s2``
+     -
+     - Random slots. The short slot stops on S2 with theta 0, so after its
+       first iteration, and the long slot runs eight fixed iterations.
+   * - ``longcrc``
+     -
+     - Random slots. The long slot stops on its CRC-16 at 1.2 dB, so its
+       frames end after different iterations, and the short slot runs
+       eight fixed iterations.
+   * - ``drops``
+     -
+     - Pattern ``1,0,0,0,0,0,0`` on a line-rate input with eight iterations,
+       so that the ring drops runs while long frames decode. At least one
+       frame must drop, and a drop record must be held among the short
+       records held behind a long one.
+   * - ``wide``
+     -
+     - N = 256 at rate 1/3 and N = 8,664 at rate 1/2 with four iterations,
+       pattern ``1,0,0,0,0,0,0``.
+
+The held-record thresholds of the cases that set them in the four-engine
+configurations are 5 (``quickruns``, ``quickdrops``), 4 (``shortruns``,
+``wide``), 3 (``quickcrc``, ``crc``, ``drops``, ``quickstall``,
+``longstall``), 2 (``longruns``) and 1 (``alt``, ``random``,
+``randomegress``, ``bursty``, ``s2``). The small build runs the six quick
+cases and ``alt``, ``longstall``, ``end``, ``heldreset`` and ``crc``.
 
 Slot throughput
 ~~~~~~~~~~~~~~~

@@ -379,6 +379,8 @@ HARNESS_MIX_HELD_quickcrc := --held-behind 3
 HARNESS_MIX_ARGS_quickdrops := $(HARNESS_MIX_QUICK) --iters 1 --slot1-set iter_max=6 --ingress line \
   --slots 100000000000000000000000000000000000000000000 --frames 46 --min-drops 1 --seed 403
 HARNESS_MIX_HELD_quickdrops := --held-behind 5 --check helddrops
+# The radix-4 engine decodes the long frame in about half the time, so it runs twelve iterations there
+HARNESS_MIX_R4_quickdrops := --slot1-set iter_max=12
 HARNESS_MIX_ARGS_quickreset := $(HARNESS_MIX_QUICK) --iters 2 --ingress line --slots 1,0,0,0 --frames 4 --reset-at 0 \
   --reset-held 20000 --check slotsinflight --seed 404
 HARNESS_MIX_ARGS_quickend := $(HARNESS_MIX_QUICK) --iters 4 --slots 1,0,0 --slot-mode stream --ingress line \
@@ -439,7 +441,8 @@ HARNESS_MIX_QUICK_ALL := quickruns quickcrc quickdrops quickreset quickend quick
 HARNESS_MIX_LONG := alt random shortruns longruns randomegress bursty longstall end heldreset resets crc s2 longcrc \
   drops wide
 HARNESS_MIX_SMALL_LONG := alt longstall end heldreset crc
-harness_mix_args = $(HARNESS_MIX_ARGS_$(2)) $(if $(filter small%,$(1)),$(HARNESS_MIX_HELD_SMALL_$(2)),$(HARNESS_MIX_HELD_$(2)))
+harness_mix_args = $(HARNESS_MIX_ARGS_$(2)) $(if $(filter small%,$(1)),$(HARNESS_MIX_HELD_SMALL_$(2)),$(HARNESS_MIX_HELD_$(2))) \
+  $(if $(filter %-r4,$(1)),$(HARNESS_MIX_R4_$(2)))
 harness_mix_name = $(if $(filter %-r4,$(1)),harness-r4-$(patsubst %-r4,%,$(1))-mix$(2),harness-$(1)-mix$(2))
 $(foreach build,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_MIX_QUICK_ALL) $(HARNESS_MIX_LONG), \
   $(eval $(call $(call harness_kind,$(call harness_mix_name,$(build),$(test))),$(call harness_mix_name,$(build),$(test)),$(build), \
