@@ -1657,6 +1657,12 @@ a profile line of its own, such as its stop mode or iteration maximum.
      -
      - Pattern ``1,0,0,0`` with egress stalls of up to 20,000 cycles and the
        counters polled every 50 cycles.
+   * - ``quickreload``
+     -
+     - Pattern ``1,0,0,0`` with ``slotchain``. Slot 1 is quiesced while its
+       long frame decodes beside held short frames of slot 0, reloaded at
+       N = 1,000 and rate 1/2 and applied with slot 0 running, as in the
+       slot case ``reload``.
    * - ``alt``, ``random``
      -
      - Alternating and random slots, random in stream mode, with
@@ -1714,9 +1720,9 @@ a profile line of its own, such as its stop mode or iteration maximum.
 The held-record thresholds of the cases that set them in the four-engine
 configurations are 5 (``quickruns``, ``quickdrops``), 4 (``shortruns``,
 ``wide``), 3 (``quickcrc``, ``crc``, ``drops``, ``quickstall``,
-``longstall``), 2 (``longruns``) and 1 (``alt``, ``random``,
-``randomegress``, ``bursty``, ``s2``). The small build runs the six quick
-cases and ``alt``, ``longstall``, ``end``, ``heldreset`` and ``crc``.
+``longstall``, ``quickreload``), 2 (``longruns``) and 1 (``alt``, ``random``,
+``randomegress``, ``bursty``, ``s2``). The small build runs the seven
+quick cases and ``alt``, ``longstall``, ``end``, ``heldreset`` and ``crc``.
 
 Slot throughput
 ~~~~~~~~~~~~~~~

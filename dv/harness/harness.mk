@@ -389,6 +389,9 @@ HARNESS_MIX_ARGS_quickstall := $(HARNESS_MIX_QUICK) --iters 2 --ingress line --s
   --egress long --stall-max 20000 --poll 50 --allow-drops --seed 406
 HARNESS_MIX_HELD_quickstall := --held-behind 3
 HARNESS_MIX_HELD_SMALL_quickstall := --held-behind 1
+HARNESS_MIX_ARGS_quickreload := $(HARNESS_MIX_QUICK) --slot-case reload --iters 2 --slots 1,0,0,0 --reload-n 1000 \
+  --reload-rate 1/2 --frames 8 --check slotchain --seed 407
+HARNESS_MIX_HELD_quickreload := --held-behind 3
 HARNESS_MIX_ARGS_alt := $(HARNESS_MIX_PAIR) --slots alternate --frames 16 --check slotchain --seed 411
 HARNESS_MIX_HELD_alt := --held-behind 1
 HARNESS_MIX_ARGS_random := $(HARNESS_MIX_PAIR) --slots random --slot-mode stream --frames 24 --check slotchain \
@@ -437,7 +440,7 @@ HARNESS_MIX_HELD_wide := --held-behind 4
 HARNESS_MIX_CI := quickruns quickcrc quickdrops quickreset
 HARNESS_MIX_CI_R4 := quickruns
 HARNESS_MIX_CI_SMALL := quickend
-HARNESS_MIX_QUICK_ALL := quickruns quickcrc quickdrops quickreset quickend quickstall
+HARNESS_MIX_QUICK_ALL := quickruns quickcrc quickdrops quickreset quickend quickstall quickreload
 HARNESS_MIX_LONG := alt random shortruns longruns randomegress bursty longstall end heldreset resets crc s2 longcrc \
   drops wide
 HARNESS_MIX_SMALL_LONG := alt longstall end heldreset crc
