@@ -117,8 +117,8 @@ void usage() {
 
       "  slots     --slots alternate|random|LIST (slot of each frame, LIST such as 0,0,1 repeated),\n"
       "            --slot-mode register|stream, --slot1-profile FILE | --slot1-n N --slot1-rate R,\n"
-      "            --slot1-set KEY=VALUE (slot 1 alone), --slot-base S:W (region of slot S at word W),\n"
-      "            --slot1-unapplied, --inject-slot S,\n"
+      "            --slot1-set KEY=VALUE (a code line of slot 1 alone), --slot-base S:W (region of slot S at\n"
+      "            word W), --slot1-unapplied, --inject-slot S,\n"
       "            --slot-case %s, --reload-n N --reload-rate R (reload case),\n"
       "            --attenuate K:P (marker of sent frame K at P %% of its amplitude),\n"
       "            --slot-perf (each slot alone, then alternating), --slot-perf-limit PERCENT\n"
