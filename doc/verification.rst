@@ -1723,6 +1723,12 @@ configurations are 5 (``quickruns``, ``quickdrops``), 4 (``shortruns``,
 ``longstall``, ``quickreload``), 2 (``longruns``) and 1 (``alt``, ``random``,
 ``randomegress``, ``bursty``, ``s2``). The small build runs the seven
 quick cases and ``alt``, ``longstall``, ``end``, ``heldreset`` and ``crc``.
+The harness paces its input from the decoding time of a radix-2 engine.
+The radix-4 runs of the paced cases therefore set twice the paced duty
+(``--duty 0.31``, and 0.52 in ``quickreload``), so that the engines are as
+busy as in the large build and short frames still pile up behind a long
+one. The radix-4 run of ``quickdrops`` gives the long frame twelve
+iterations, for the same reason.
 
 Slot throughput
 ~~~~~~~~~~~~~~~

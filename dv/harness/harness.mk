@@ -434,6 +434,13 @@ HARNESS_MIX_ARGS_wide := --n 256 --rate 1/3 --slot1-n 8664 --slot1-rate 1/2 --it
   --slots 1,0,0,0,0,0,0 --frames 16 --check slotchain --seed 425
 HARNESS_MIX_HELD_wide := --held-behind 4
 
+# The paced duty follows the radix-2 decoding time, so the radix-4 runs of
+# the paced cases take twice that duty, to load the engines as much as in
+# the large build
+$(foreach test,alt random shortruns longruns randomegress bursty longstall resets crc s2 longcrc wide, \
+  $(eval HARNESS_MIX_R4_$(test) := --duty 0.31))
+HARNESS_MIX_R4_quickreload := --duty 0.52
+
 # CI runs HARNESS_MIX_CI in large, HARNESS_MIX_CI_R4 in large-r4 and
 # HARNESS_MIX_CI_SMALL in small. make harness-mix runs the quick cases and
 # the N = 1,784 and 7,136 cases in every configuration listed below.
