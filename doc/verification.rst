@@ -1703,9 +1703,9 @@ a profile line of its own, such as its stop mode or iteration maximum.
        first iteration, and the long slot runs eight fixed iterations.
    * - ``longcrc``
      -
-     - Random slots. The long slot stops on its CRC-16 at 1.2 dB, so its
+     - Random slots. The long slot stops on its CRC-16 at 1.6 dB, so its
        frames end after different iterations, and the short slot runs
-       eight fixed iterations.
+       eight fixed iterations. Acquisition confirms on two markers.
    * - ``drops``
      -
      - Pattern ``1,0,0,0,0,0,0`` on a line-rate input with eight iterations,

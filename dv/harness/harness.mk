@@ -423,9 +423,11 @@ HARNESS_MIX_HELD_crc := --held-behind 3
 HARNESS_MIX_ARGS_s2 := $(HARNESS_MIX_PAIR) --stop s2 --set theta=0 --slot1-set stop_mode=fixed --slots random \
   --frames 20 --check slotchain --seed 422
 HARNESS_MIX_HELD_s2 := --held-behind 1
-# Here the long slot stops early on its CRC at a lower Eb/N0 and the short slot runs fixed iterations
+# Here the long slot stops early on its CRC at a lower Eb/N0 and the short
+# slot runs fixed iterations. Two confirmations keep the acquisition off
+# noise, which at 1.2 dB locked falsely with one.
 HARNESS_MIX_ARGS_longcrc := $(HARNESS_MIX_PAIR) --slot1-set crc=16 --slot1-set crc_poly=0x8005 \
-  --slot1-set stop_mode=crc --ebn0 1.2 --slots random --frames 20 --check slotchain --seed 423
+  --slot1-set stop_mode=crc --ebn0 1.6 --conf 2 --slots random --frames 20 --check slotchain --seed 423
 HARNESS_MIX_ARGS_drops := $(HARNESS_MIX_PAIR) --slots 1,0,0,0,0,0,0 --ingress line --frames 60 --min-drops 1 \
   --seed 424
 HARNESS_MIX_HELD_drops := --held-behind 3 --check helddrops
