@@ -1689,7 +1689,8 @@ a profile line of its own, such as its stop mode or iteration maximum.
    * - ``heldreset``
      -
      - As ``quickreset`` with the egress held for 150,000 cycles, longer than
-       a long frame's decoding.
+       a long frame's decoding. Drops are allowed, because the one engine
+       of the small build falls behind the line-rate input.
    * - ``resets``
      -
      - Four resets at random points of alternating traffic under a random

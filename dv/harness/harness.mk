@@ -414,7 +414,7 @@ HARNESS_MIX_HELD_SMALL_longstall := --held-behind 1
 HARNESS_MIX_ARGS_end := $(HARNESS_MIX_PAIR) --slots 1,0,0 --slot-mode stream --ingress line --frames 6 --end marker \
   --flush control --check slotsinflight --seed 418
 HARNESS_MIX_ARGS_heldreset := $(HARNESS_MIX_PAIR) --ingress line --slots 1,0,0,0 --frames 6 --reset-at 0 \
-  --reset-held 150000 --check slotsinflight --seed 419
+  --reset-held 150000 --allow-drops --check slotsinflight --seed 419
 HARNESS_MIX_ARGS_resets := $(HARNESS_MIX_PAIR) --slots alternate --frames 4 --resets 4 --egress random \
   --check slotsinflight --seed 420
 HARNESS_MIX_ARGS_crc := $(HARNESS_MIX_PAIR) $(HARNESS_MIX_CRC) --slots 1,0,0,0 --frames 16 --check slotchain \
