@@ -26,9 +26,9 @@ build products go to ``$(BUILD)``, which is ``build`` unless you set it.
 
 Without ``-j`` every target runs in turn. With ``make -j N`` up to N jobs run
 at once, and a job is a test run, one compile of a Verilator build, a lint or
-elaboration build, a formal proof, or the build and run of a mutant. The
-Verilator builds join make's jobserver, so N bounds the compiles of every
-build together. The harness builds start first, because they are the
+elaboration build or a formal proof. The Verilator builds join make's
+jobserver, so N bounds the compiles of every build together. The mutant
+copies run with job slots of their own (see Mutation campaign). The harness builds start first, because they are the
 longest. ``TEST_JOBS`` sets the number of slots for the tests alone.
 ``BUILD_JOBS`` (2 unless set) is the number of compile jobs of a Verilator
 build that runs without a jobserver. Each model's C++ is merged into four
@@ -2670,32 +2670,54 @@ CI. To run them, type::
 ``run.sh`` takes one snapshot of the tree and runs each test target on a
 copy of it unchanged. Then for each row it copies the snapshot to
 ``$(BUILD)/mutants/ID``, finds the old text, replaces that one line with the
-new text and runs the target with a build folder inside the copy. The clean
-runs and the rows run ``MUTANT_JOBS`` at a time, and a row starts as soon as
-the clean run of its target is done. Under ``make -j`` a copy takes its
-compiles and runs from make's job slots, and the targets of one row run side
-by side. Every copy has the layout and build flags of the tree, so with
-ccache (``OBJCACHE=ccache``) the clean runs reuse the objects of
-``make test`` and a mutant recompiles only the files that its fault changes. The
-old text must be at the row's line, or on exactly one line of the file when
-edits above have moved it (the result then gives the new line number). When
-a row names several targets, it is killed if any of them fails. The result
-is one of the following.
+new text and runs the target with a build folder inside the copy. Every copy
+has the layout and build flags of the tree, so with ccache
+(``OBJCACHE=ccache``) the clean runs reuse the objects of ``make test`` and a
+mutant recompiles only the files that its fault changes. The old text must
+be at the row's line, or on exactly one line of the file when edits above
+have moved it (the result then gives the new line number). When a row names
+several targets, it is killed if any of them fails.
+
+Each copy runs its own make with ``BUILD_JOBS`` job slots (2 unless set),
+which the targets of the row and their Verilator builds share. A copy never
+takes job slots from the calling make. A copy stopped at its time limit
+takes the slots it holds with it, and with shared slots the rest of the
+stage would run with fewer. Up to ``MUTANT_JOBS`` copies run at once (1
+unless set), within a memory budget. ``MUTANT_MEMORY_NEEDS`` in
+``dv/mutants/mutants.mk`` gives the peak memory of each test target, built
+from scratch with two job slots, and a copy reserves the sum over its
+targets. A target that is not listed reserves as much as the largest one
+listed. The budget is 85% of the memory available when the stage starts, or
+``MUTANT_MEMORY`` megabytes. A copy starts only when its reservation fits in
+the budget beside the copies under way and the machine still has that much
+memory available. A copy that needs more than the whole budget runs alone.
+The clean runs start first, heaviest first, and then the rows, heaviest
+first, each as soon as the clean run of its targets is done.
+
+The result is one of the following.
 
 ============  =============================================================
 Result        Meaning
 ============  =============================================================
-killed        The test failed (a mismatch, an assertion or the cycle watchdog)
-survived      The test passed
-error         The mutant did not build, timed out or its clean run failed
+killed        A test failed (a mismatch, an assertion, a crash of the test
+              or the cycle watchdog)
+survived      Every test passed
+error         The mutant did not build, a recipe was stopped from outside
+              its test, the row timed out, or its clean run failed
 line gone     The old text is no longer on exactly one line of the file
 ============  =============================================================
 
 The target fails on any survivor that is not waived or equivalent, on any
-error and on any line gone. A build error or a wall-clock time-out is not
-a kill. The per-mutant limit is five times the clean run and at least
-1,800 s, or ``MUTANT_TIMEOUT`` seconds. Each row's line of the output gives
-its run time, from the copy of the snapshot to the end of its targets.
+error and on any line gone. A row has not built when its log shows a
+Verilator error, a compiler error, a compiler that reported a fatal error,
+died (``Killed signal terminated program cc1plus``) or ran out of memory, a
+failed link or a missing rule. A recipe that ends on a hang-up, an
+interrupt, SIGKILL or SIGTERM was stopped from outside its test, for example
+by the kernel when memory ran out. The per-mutant limit is five times the
+clean run and at least 1,800 s, or ``MUTANT_TIMEOUT`` seconds. Each row's
+line of the output gives its run time, from the copy of the snapshot to the
+end of its targets. At the end the output lists every row that is not
+killed, in table order, with its result and reason.
 
 The table only grows. The status and note columns are edited by hand, and
 the line of a row is moved when edits above its old text move it. When a

@@ -14,6 +14,17 @@ esac
 WORK="$BUILD/mutants"
 MAKE=${MAKE:-make}
 JOBS=${MUTANT_JOBS:-1}
+ROW_JOBS=${BUILD_JOBS:-2}
+
+# Signs of a build that failed
+# Any compiler that reports a fatal error, dies or runs out of memory, a
+# Verilator error and a failed link or rule all count.
+BUILD_ERRORS='%Error: Exiting due to|%Error: .make |%Error: Command Failed|^[^ :]+\.(cpp|h|c):[0-9]+:[0-9]+: error:'
+BUILD_ERRORS+='|fatal error|internal compiler error|Killed signal terminated program|virtual memory exhausted'
+BUILD_ERRORS+='|out of memory allocating|Cannot allocate memory|std::bad_alloc|collect2: error|ccache: error'
+BUILD_ERRORS+='|No rule to make target'
+# Signs of a recipe stopped by a hang-up, an interrupt, SIGKILL or SIGTERM
+STOPPED='\*\*\* \[[^]]*\] (Terminated|Killed|Interrupt|Hangup)$|\*\*\* \[[^]]*\] Error (129|130|137|143)$'
 
 die() {
   echo "mutants: ERROR: $*"
@@ -57,59 +68,72 @@ done | grep -v "^${BUILD#"$ROOT"/}/" > "$WORK/files"
 tar -cf - -T "$WORK/files" | tar -C "$WORK/source" -xf - || die "cannot copy the tree"
 echo "mutants: source snapshot of $(wc -l < "$WORK/files") files"
 
-# Share the job slots of the calling make
-# Only its -j and jobserver are passed on, so that the variables given to
-# the calling make never reach a copy. Without a jobserver each Verilator
-# build compiles with BUILD_JOBS jobs.
-slots=$(grep -oE -- '(-j[0-9]+|--jobserver-auth=[^ ]+)' <<< "${MAKEFLAGS:-}" | tr '\n' ' ')
-case "$slots" in
-  *--jobserver-auth=*) echo "mutants: builds and runs share the job slots of make (${slots%% *})" ;;
-  *) slots="" ;;
-esac
+# Read the memory each target needs
+# MUTANT_MEMORY_NEEDS holds TARGET=MEGABYTES pairs. A row reserves the sum
+# over its targets, because they build side by side, and a target not listed
+# reserves as much as the largest one listed.
+declare -A weight=()
+largest=0
+for pair in ${MUTANT_MEMORY_NEEDS:-}; do
+  [[ "$pair" =~ ^([a-z0-9-]+)=([0-9]+)$ ]] || die "MUTANT_MEMORY_NEEDS holds $pair, not TARGET=MEGABYTES"
+  weight[${BASH_REMATCH[1]}]=${BASH_REMATCH[2]}
+  [ "${BASH_REMATCH[2]}" -gt "$largest" ] && largest=${BASH_REMATCH[2]}
+done
+[ "$largest" -gt 0 ] || die "MUTANT_MEMORY_NEEDS gives the memory of no target"
+need() {
+  local total=0 target
+  for target in ${1//,/ }; do
+    total=$((total + ${weight[$target]:-$largest}))
+  done
+  echo "$total"
+}
+
+# Set the memory budget
+available() {
+  awk '$1 == "MemAvailable:" { print int($2 / 1024) }' /proc/meminfo
+}
+if [ -n "${MUTANT_MEMORY:-}" ]; then
+  budget=$MUTANT_MEMORY
+  [[ "$budget" =~ ^[0-9]+$ ]] || die "MUTANT_MEMORY must be a number of megabytes"
+else
+  budget=$(($(available) * 85 / 100))
+fi
+echo "mutants: memory budget ${budget} MB, ${ROW_JOBS} job slots per copy"
 
 # Run targets in a copy of the snapshot, with the build folder inside it
 # Every copy has the layout of the tree and the flags of make test, so the
 # compiler cache finds the objects of the test builds for the clean runs and
-# for every file that a fault leaves unchanged.
+# for every file that a fault leaves unchanged. Each copy runs its own make
+# with its own job slots, and none of the calling make, because a time-out
+# kills the copy's make with the slots it holds and they would never return.
 run_targets() {
   local tree=$1 limit=$2 log=$3 targets=$4
   (
     cd "$tree" &&
-      env -u MFLAGS -u MAKELEVEL MAKEFLAGS="$slots" timeout --kill-after=30 "$limit" \
-        "$MAKE" --no-print-directory BUILD=build BUILD_JOBS="${BUILD_JOBS:-2}" ${targets//,/ }
+      env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL timeout --kill-after=30 "$limit" \
+        "$MAKE" --no-print-directory -j "$ROW_JOBS" BUILD=build BUILD_JOBS="$ROW_JOBS" ${targets//,/ }
   ) > "$log" 2>&1
 }
 
-# Wait until fewer than JOBS runs are under way
-throttle() {
-  while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do
-    wait -n
-  done
-}
-
 # Run every selected test on a clean copy
-for targets in $(cut -f9 <<< "$selected" | sort -u); do
-  throttle
-  echo "mutants: clean run of $targets"
-  (
-    name=${targets//,/-}
-    cp -a "$WORK/source" "$WORK/clean-$name"
-    start=$(date +%s)
-    if run_targets "$WORK/clean-$name" 7200 "$WORK/clean-$name.log" "$targets"; then
-      seconds=$(($(date +%s) - start))
-      # Allow at least 30 minutes, because a mutant's build misses the object
-      # cache and the register file testbench takes minutes to compile
-      limit=${MUTANT_TIMEOUT:-$((seconds * 5 > 1800 ? seconds * 5 : 1800))}
-      echo "mutants: clean run of $targets passed in ${seconds}s, mutant limit ${limit}s"
-    else
-      limit=0
-      echo "mutants: clean run of $targets FAILED, see $WORK/clean-$name.log"
-    fi
-    echo "$limit" > "$WORK/clean-$name.limit.tmp"
-    mv "$WORK/clean-$name.limit.tmp" "$WORK/clean-$name.limit"
-    rm -rf "$WORK/clean-$name"
-  ) &
-done
+clean_run() {
+  local targets=$1 name=${1//,/-} start seconds limit
+  cp -a "$WORK/source" "$WORK/clean-$name"
+  start=$(date +%s)
+  if run_targets "$WORK/clean-$name" 7200 "$WORK/clean-$name.log" "$targets"; then
+    seconds=$(($(date +%s) - start))
+    # Allow at least 30 minutes, because a mutant's build misses the object
+    # cache and the register file testbench takes minutes to compile
+    limit=${MUTANT_TIMEOUT:-$((seconds * 5 > 1800 ? seconds * 5 : 1800))}
+    echo "mutants: clean run of $targets passed in ${seconds}s, mutant limit ${limit}s"
+  else
+    limit=0
+    echo "mutants: clean run of $targets FAILED, see $WORK/clean-$name.log"
+  fi
+  echo "$limit" > "$WORK/clean-$name.limit.tmp"
+  mv "$WORK/clean-$name.limit.tmp" "$WORK/clean-$name.limit"
+  rm -rf "$WORK/clean-$name"
+}
 
 # Copy, find the line, apply, run and classify one row
 # A line whose old text now appears once elsewhere in the file has moved, not
@@ -118,10 +142,7 @@ run_row() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 targets=$6
   local dir="$WORK/$id" limit places where="" status detail start
 
-  # Wait for the clean run of the same targets, which sets the time limit
-  while [ ! -f "$WORK/clean-${targets//,/-}.limit" ]; do
-    sleep 2
-  done
+  # Take the time limit from the clean run of the same targets
   limit=$(cat "$WORK/clean-${targets//,/-}.limit")
   mkdir -p "$dir"
   if [ "$limit" -eq 0 ]; then
@@ -147,7 +168,9 @@ run_row() {
     return
   fi
 
-  # A build error or a time-out is no kill
+  # Count a kill only when a test failed
+  # A build error, a time-out or a process stopped by a signal from outside
+  # the test is no kill.
   start=$(date +%s)
   run_targets "$dir/tree" "$limit" "$dir/run.log" "$targets"
   status=$?
@@ -156,8 +179,10 @@ run_row() {
     printf 'survived\t%s passed' "$targets"
   elif [ $status -eq 124 ] || [ $status -eq 137 ]; then
     printf 'error\twall-clock time-out after %ss' "$limit"
-  elif grep -qE '%Error: Exiting due to [0-9]+ (error|warning)|^[^ :]+\.(cpp|h|c):[0-9]+:[0-9]+: error:|No rule to make target' "$dir/run.log"; then
-    printf 'error\tdoes not build: %s' "$(grep -m1 -E '%Error|%Warning|error:|No rule' "$dir/run.log" | cut -c1-120)"
+  elif broken=$(grep -m1 -E "$BUILD_ERRORS" "$dir/run.log"); then
+    printf 'error\tdoes not build: %s' "$(cut -c1-120 <<< "$broken")"
+  elif stopped=$(grep -m1 -E "$STOPPED" "$dir/run.log"); then
+    printf 'error\tstopped by a signal: %s' "$(cut -c1-120 <<< "$stopped")"
   else
     detail=$(grep -m1 -E 'FAIL|watchdog|Assertion|%Error|%Fatal|mismatch|Segmentation|Aborted' "$dir/run.log" | cut -c1-120)
     printf 'killed\t%s' "${detail:-$targets exited with status $status}"
@@ -166,18 +191,69 @@ run_row() {
   rm -rf "$dir/tree"
 }
 
-# Run the rows, JOBS at a time, each one as soon as its clean run is done
-while IFS=$'\t' read -r id unit file line old new class operator targets status draw note; do
-  throttle
-  echo "mutants: $id start ($unit, $class, $operator, $file:$line, $targets)"
+# Queue the clean runs and then the rows, heaviest first
+# A task starts when fewer than JOBS run and its memory fits in the budget
+# beside the tasks under way, and a row only after the clean run of its
+# targets. A task that alone exceeds the budget still runs when nothing else
+# does.
+mapfile -t lines <<< "$selected"
+queue=()
+while read -r targets; do
+  queue+=("$(need "$targets") clean $targets")
+done < <(cut -f9 <<< "$selected" | sort -u)
+for index in "${!lines[@]}"; do
+  targets=$(cut -f9 <<< "${lines[$index]}")
+  queue+=("$(need "$targets") row $index")
+done
+mapfile -t queue < <(printf '%s\n' "${queue[@]}" | sort -s -k2,2 -k1,1nr)
+
+start_task() {
+  local kind=$1 item=$2 id unit file line old new class operator targets status draw note
+  if [ "$kind" = clean ]; then
+    echo "mutants: clean run of $item ($megabytes MB)"
+    clean_run "$item" &
+    return
+  fi
+  IFS=$'\t' read -r id unit file line old new class operator targets status draw note <<< "${lines[$item]}"
+  echo "mutants: $id start ($unit, $class, $operator, $file:$line, $targets, $megabytes MB)"
   (
     run_row "$id" "$file" "$line" "$old" "$new" "$targets"
     IFS=$'\t' read -r result detail < "$WORK/$id/result"
     seconds=$(cat "$WORK/$id/seconds" 2> /dev/null || echo 0)
     printf 'mutants: %s %-6s %-10s %-9s %5ss %s\n' "$id" "$unit" "$status" "$result" "$seconds" "$detail"
   ) &
-done <<< "$selected"
-wait
+}
+
+declare -A running=()
+reserved=0
+while [ ${#queue[@]} -gt 0 ] || [ ${#running[@]} -gt 0 ]; do
+  # Start every task that fits
+  for slot in "${!queue[@]}"; do
+    [ ${#running[@]} -lt "$JOBS" ] || break
+    read -r megabytes kind item <<< "${queue[$slot]}"
+    if [ "$kind" = row ]; then
+      targets=$(cut -f9 <<< "${lines[$item]}")
+      [ -f "$WORK/clean-${targets//,/-}.limit" ] || continue
+    fi
+    if [ ${#running[@]} -gt 0 ]; then
+      [ $((reserved + megabytes)) -le "$budget" ] || continue
+      [ "$(available)" -ge "$megabytes" ] || continue
+    fi
+    start_task "$kind" "$item"
+    running[$!]=$megabytes
+    reserved=$((reserved + megabytes))
+    unset "queue[$slot]"
+  done
+  queue=("${queue[@]}")
+
+  # Wait for one task to end
+  [ ${#running[@]} -gt 0 ] || die "no task can start"
+  finished=""
+  wait -n -p finished "${!running[@]}"
+  [ -n "$finished" ] || die "lost track of the running tasks"
+  reserved=$((reserved - running[$finished]))
+  unset "running[$finished]"
+done
 
 # Tally in table order
 killed=0 survived=0 errors=0 gone=0 excused=0
@@ -199,6 +275,9 @@ done <<< "$selected"
 
 echo "mutants: $count run, $killed killed, $survived survived ($excused waived or equivalent), $errors errors, $gone lines gone"
 echo "mutants: results in $WORK/results.tsv"
+
+# List every row not killed, in table order
+awk -F'\t' '$4 != "killed" { printf "mutants: not killed: %s %s, %s, %s: %s\n", $1, $2, $3, $4, $6 }' "$WORK/results.tsv"
 if [ $((survived - excused + errors + gone)) -ne 0 ]; then
   echo "mutants: FAIL"
   exit 1
