@@ -92,6 +92,13 @@ need() {
 available() {
   awk '$1 == "MemAvailable:" { print int($2 / 1024) }' /proc/meminfo
 }
+# Sum the memory of the processes that work in the copies
+resident() {
+  local total
+  total=$(find /proc/[0-9]*/cwd -maxdepth 0 -lname "$WORK/*" 2> /dev/null | sed 's|cwd$|status|' |
+    xargs -r awk '$1 == "VmRSS:" { total += $2 } END { print int(total / 1024) }' 2> /dev/null)
+  echo "${total:-0}"
+}
 if [ -n "${MUTANT_MEMORY:-}" ]; then
   budget=$MUTANT_MEMORY
   [[ "$budget" =~ ^[0-9]+$ ]] || die "MUTANT_MEMORY must be a number of megabytes"
@@ -192,9 +199,10 @@ run_row() {
 }
 
 # Queue the clean runs and then the rows, heaviest first
-# A task starts when fewer than JOBS run and its memory fits in the budget
-# beside the tasks under way, and a row only after the clean run of its
-# targets. A task that alone exceeds the budget still runs when nothing else
+# A task starts when fewer than JOBS run, its memory fits in the budget beside
+# the tasks under way, and the machine has that much memory available once the
+# tasks under way reach their reservations. A row waits for the clean run of
+# its targets. A task that alone exceeds the budget runs when nothing else
 # does.
 mapfile -t lines <<< "$selected"
 queue=()
@@ -228,6 +236,7 @@ declare -A running=()
 reserved=0
 while [ ${#queue[@]} -gt 0 ] || [ ${#running[@]} -gt 0 ]; do
   # Start every task that fits
+  headroom=""
   for slot in "${!queue[@]}"; do
     [ ${#running[@]} -lt "$JOBS" ] || break
     read -r megabytes kind item <<< "${queue[$slot]}"
@@ -237,11 +246,16 @@ while [ ${#queue[@]} -gt 0 ] || [ ${#running[@]} -gt 0 ]; do
     fi
     if [ ${#running[@]} -gt 0 ]; then
       [ $((reserved + megabytes)) -le "$budget" ] || continue
-      [ "$(available)" -ge "$megabytes" ] || continue
+      if [ -z "$headroom" ]; then
+        unrealized=$((reserved - $(resident)))
+        headroom=$(($(available) - (unrealized > 0 ? unrealized : 0)))
+      fi
+      [ "$headroom" -ge "$megabytes" ] || continue
     fi
     start_task "$kind" "$item"
     running[$!]=$megabytes
     reserved=$((reserved + megabytes))
+    [ -z "$headroom" ] || headroom=$((headroom - megabytes))
     unset "queue[$slot]"
   done
   queue=("${queue[@]}")
