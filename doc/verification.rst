@@ -2720,7 +2720,9 @@ end of its targets. At the end the output lists every row that is not
 killed, in table order, with its result and reason.
 
 The table only grows. The status and note columns are edited by hand, and
-the line of a row is moved when edits above its old text move it. When a
+the line of a row is moved when edits above its old text move it. A row's
+test can be cut to the targets whose tests kill it, with the reason in its
+note, but never to one that lets it survive. When a
 unit's tests pass, set the status of its rows to ``active`` in
 the same change. A row leaves the table only when it does not build or its
 line is gone. You then replace the row with a line ``# removed ID (build)``
