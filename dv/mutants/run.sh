@@ -99,13 +99,13 @@ resident() {
     xargs -r awk '$1 == "VmRSS:" { total += $2 } END { print int(total / 1024) }' 2> /dev/null)
   echo "${total:-0}"
 }
-if [ -n "${MUTANT_MEMORY:-}" ]; then
-  budget=$MUTANT_MEMORY
-  [[ "$budget" =~ ^[0-9]+$ ]] || die "MUTANT_MEMORY must be a number of megabytes"
-else
-  budget=$(($(available) * 85 / 100))
-fi
-echo "mutants: memory budget ${budget} MB, ${ROW_JOBS} job slots per copy"
+# Leave a share of the memory to the rest of the machine, 15% unless set
+total=$(awk '$1 == "MemTotal:" { print int($2 / 1024) }' /proc/meminfo)
+spare=${MUTANT_MEMORY_SPARE:-$((total * 15 / 100))}
+budget=${MUTANT_MEMORY:-$(($(available) - spare))}
+[[ "$spare" =~ ^[0-9]+$ ]] || die "MUTANT_MEMORY_SPARE must be a number of megabytes"
+[[ "$budget" =~ ^-?[0-9]+$ ]] || die "MUTANT_MEMORY must be a number of megabytes"
+echo "mutants: memory budget ${budget} MB, ${spare} MB left spare, ${ROW_JOBS} job slots per copy"
 
 # Run targets in a copy of the snapshot, with the build folder inside it
 # Every copy has the layout of the tree and the flags of make test, so the
@@ -200,10 +200,10 @@ run_row() {
 
 # Queue the clean runs and then the rows, heaviest first
 # A task starts when fewer than JOBS run, its memory fits in the budget beside
-# the tasks under way, and the machine has that much memory available once the
-# tasks under way reach their reservations. A row waits for the clean run of
-# its targets. A task that alone exceeds the budget runs when nothing else
-# does.
+# the tasks under way, and the machine has that much memory available beyond
+# the spare once the tasks under way reach their reservations. A row waits for
+# the clean run of its targets. A task that alone exceeds the budget runs when
+# nothing else does.
 mapfile -t lines <<< "$selected"
 queue=()
 while read -r targets; do
@@ -248,7 +248,7 @@ while [ ${#queue[@]} -gt 0 ] || [ ${#running[@]} -gt 0 ]; do
       [ $((reserved + megabytes)) -le "$budget" ] || continue
       if [ -z "$headroom" ]; then
         unrealized=$((reserved - $(resident)))
-        headroom=$(($(available) - (unrealized > 0 ? unrealized : 0)))
+        headroom=$(($(available) - spare - (unrealized > 0 ? unrealized : 0)))
       fi
       [ "$headroom" -ge "$megabytes" ] || continue
     fi
