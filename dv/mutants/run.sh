@@ -15,6 +15,7 @@ WORK="$BUILD/mutants"
 MAKE=${MAKE:-make}
 JOBS=${MUTANT_JOBS:-1}
 ROW_JOBS=${BUILD_JOBS:-2}
+PATIENCE=${MUTANT_MEMORY_WAIT:-600}
 
 # Signs of a build that failed
 # Any compiler that reports a fatal error, dies or runs out of memory, a
@@ -203,7 +204,7 @@ run_row() {
 # the tasks under way, and the machine has that much memory available beyond
 # the spare once the tasks under way reach their reservations. A row waits for
 # the clean run of its targets. A task that alone exceeds the budget runs when
-# nothing else does.
+# nothing else does, once the machine has its memory beyond the spare.
 mapfile -t lines <<< "$selected"
 queue=()
 while read -r targets; do
@@ -234,6 +235,7 @@ start_task() {
 
 declare -A running=()
 reserved=0
+waited=0
 while [ ${#queue[@]} -gt 0 ] || [ ${#running[@]} -gt 0 ]; do
   # Start every task that fits
   headroom=""
@@ -244,8 +246,8 @@ while [ ${#queue[@]} -gt 0 ] || [ ${#running[@]} -gt 0 ]; do
       targets=$(cut -f9 <<< "${lines[$item]}")
       [ -f "$WORK/clean-${targets//,/-}.limit" ] || continue
     fi
-    if [ ${#running[@]} -gt 0 ]; then
-      [ $((reserved + megabytes)) -le "$budget" ] || continue
+    if [ ${#running[@]} -gt 0 ] || [ "$waited" -lt "$PATIENCE" ]; then
+      [ ${#running[@]} -eq 0 ] || [ $((reserved + megabytes)) -le "$budget" ] || continue
       if [ -z "$headroom" ]; then
         unrealized=$((reserved - $(resident)))
         headroom=$(($(available) - spare - (unrealized > 0 ? unrealized : 0)))
@@ -256,12 +258,24 @@ while [ ${#queue[@]} -gt 0 ] || [ ${#running[@]} -gt 0 ]; do
     running[$!]=$megabytes
     reserved=$((reserved + megabytes))
     [ -z "$headroom" ] || headroom=$((headroom - megabytes))
+    waited=0
     unset "queue[$slot]"
   done
   queue=("${queue[@]}")
 
+  # Wait for memory when nothing runs
+  # Other work on the machine can hold the memory that the next task needs.
+  # The task then starts after PATIENCE seconds, and if memory runs out its
+  # row is an error, never a kill.
+  if [ ${#running[@]} -eq 0 ]; then
+    [ ${#queue[@]} -gt 0 ] || break
+    [ $((waited % 60)) -ne 0 ] || echo "mutants: waiting for memory, $(available) MB available and $spare MB kept spare"
+    sleep 10
+    waited=$((waited + 10))
+    continue
+  fi
+
   # Wait for one task to end
-  [ ${#running[@]} -gt 0 ] || die "no task can start"
   finished=""
   wait -n -p finished "${!running[@]}"
   [ -n "$finished" ] || die "lost track of the running tasks"
