@@ -2687,12 +2687,16 @@ unless set), within a memory budget. ``MUTANT_MEMORY_NEEDS`` in
 ``dv/mutants/mutants.mk`` gives the peak memory of each test target, built
 from scratch with two job slots, and a copy reserves the sum over its
 targets. A target that is not listed reserves as much as the largest one
-listed. The budget is 85% of the memory available when the stage starts, or
-``MUTANT_MEMORY`` megabytes. A copy starts only when its reservation fits in
-the budget beside the copies under way and the machine still has that much
-memory available. A copy that needs more than the whole budget runs alone.
-The clean runs start first, heaviest first, and then the rows, heaviest
-first, each as soon as the clean run of its targets is done.
+listed. A spare of 15% of the machine's memory (or ``MUTANT_MEMORY_SPARE``
+megabytes) is left to other work, and the budget is the memory available
+when the stage starts less the spare (or ``MUTANT_MEMORY`` megabytes). A
+copy starts only when its reservation fits in the budget beside the copies
+under way, and the machine has that much memory available beyond the spare
+once the copies under way reach their reservations. When nothing runs, the
+next copy waits for its memory for at most ``MUTANT_MEMORY_WAIT`` seconds
+(600 unless set) and then starts, so a copy that needs more than the whole
+budget runs alone. The clean runs start first, heaviest first, and then the
+rows, heaviest first, each as soon as the clean run of its targets is done.
 
 The result is one of the following.
 
@@ -2812,6 +2816,24 @@ pulse and, with it, the count did not decide under ``abc pdr`` in 15
 minutes. No test can kill it without a rule for the
 count between pulses, and the specification gives none, so the row is
 waived. M053 and M057 are the two waived rows that the campaign allows.
+
+Register file rows
+~~~~~~~~~~~~~~~~~~
+
+The nine register file rows (M004 to M008, M046 to M048 and M058) run
+``test-csr-large`` alone, and each row's note says so. Built from scratch
+with two job slots, each register file testbench takes about 6 minutes and
+4.3 GB (``make test-csr-large``, ``make test-csr-small``), because its
+Verilator process stays at about 1.25 GB while two C++ compiles of about
+1.3 GB each run. ``test-csr-small`` builds the same testbench at the small
+build's parameters, so running both targets doubled the time and memory of
+these rows and of their clean run.
+
+The needs in ``MUTANT_MEMORY_NEEDS`` are the peak resident memory of each
+target's processes, sampled every 2 s while ``make -j2 TARGET`` built and ran
+it from scratch in a copy of the tree without an object cache, with a tenth
+added. The two register file targets need 4.3 GB each before that margin,
+and every other target between 0.5 and 0.9 GB.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
