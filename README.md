@@ -109,8 +109,9 @@ The test command used by CI is
 with N the number of processors, run one target at a time so that each
 stage is timed, with ccache shared by the test and mutant builds
 (`OBJCACHE=ccache`). The test runs, Verilator compiles and proofs share
-make's N job slots, and `MUTANT_JOBS` sets how many mutant copies run at
-once (1 unless set). `TEST_JOBS` can cap the test targets run at once, and
+make's N job slots. `MUTANT_JOBS` sets how many mutant copies run at once
+(1 unless set), each with `BUILD_JOBS` slots of its own and within a memory
+budget. `TEST_JOBS` can cap the test targets run at once, and
 `BUILD_JOBS` sets the compile jobs of a Verilator build run without `-j`.
 Every test binary carries coverage counters, so `make coverage` only merges the data that `make test` leaves in `build/coverage`. The harness
 can also be run alone, for example
