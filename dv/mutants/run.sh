@@ -93,6 +93,7 @@ need() {
 available() {
   awk '$1 == "MemAvailable:" { print int($2 / 1024) }' /proc/meminfo
 }
+
 # Sum the memory of the processes that work in the copies
 resident() {
   local total
@@ -100,6 +101,7 @@ resident() {
     xargs -r awk '$1 == "VmRSS:" { total += $2 } END { print int(total / 1024) }' 2> /dev/null)
   echo "${total:-0}"
 }
+
 # Leave a share of the memory to the rest of the machine, 15% unless set
 total=$(awk '$1 == "MemTotal:" { print int($2 / 1024) }' /proc/meminfo)
 spare=${MUTANT_MEMORY_SPARE:-$((total * 15 / 100))}
