@@ -450,6 +450,15 @@ NAME               Stimulus
                    the apply is refused with ``APPLY_ERR`` = 3
 =================  ==================================================================
 
+A case with clean decoding expected (option ``--expect-clean``) fails unless
+every undamaged frame record, with no slip and no table error, carries the
+block as sent. The first frame after an acquisition (flag 4) is counted
+apart and not held to it, because the interface chapter quantizes that frame
+with the gain in force before the acquisition, which after an apply is
+``PROF_GAIN_DEFAULT`` and need not suit the channel. The harness prints how
+many of those frames decoded as sent, and the check fails when no other
+undamaged frame record has left.
+
 The interface chapter clears the statistics on a ``CTRL`` write whose
 apply is refused, so the model clears them in the three ``clear`` cases. These cases stop the input
 and drain the block before the write, because a clear is exact only when no

@@ -855,13 +855,21 @@ void Bench::check_frame_record(const Record& seen, int slot) {
     error(text);
   }
 
-  // Compare with the block as sent when the frame is undamaged
+  // Compare with the block as sent when the frame is undamaged. Count the
+  // first frame after an acquisition apart, because it is quantized with the
+  // gain in force before the acquisition (the default gain after an apply),
+  // not with a marker estimate.
   const SentFrame* sent = index_base_set_ ? transmitter_.frame_at_marker(stream_position(frame->lead)) : nullptr;
   bool as_sent = false;
   if (sent != nullptr && !sent->damaged && frame->slip == 0 && seen.reason != kReasonTable) {
-    ++counts_.sent_known;
     as_sent = pack_decisions(sent->info) == seen.payload;
-    if (as_sent) ++counts_.decoded_as_sent;
+    if (frame->flags & kFlagFirstAfterAcq) {
+      ++counts_.first_known;
+      if (as_sent) ++counts_.first_as_sent;
+    } else {
+      ++counts_.sent_known;
+      if (as_sent) ++counts_.decoded_as_sent;
+    }
   }
 
   ++counts_.frame_records;

@@ -67,6 +67,8 @@ struct BenchCounts {
   uint64_t matched = 0;           // frame records equal to the model
   uint64_t decoded_as_sent = 0;   // and equal to the transmitted block
   uint64_t sent_known = 0;        // frame records whose transmitted block is known
+  uint64_t first_known = 0;       // such records of first frames after acquisition, counted apart
+  uint64_t first_as_sent = 0;     // and of them decoded as sent
   uint64_t first_release = 0;     // cycle of the first frame record header
   uint64_t last_release = 0;
   uint64_t released_bits = 0;     // N of every frame record after the first

@@ -1287,6 +1287,8 @@ int main(int argc, char** argv) {
   if (options.expect_clean && counts.decoded_as_sent != counts.sent_known)
     bench.error(std::to_string(counts.sent_known - counts.decoded_as_sent) +
                 " undamaged frames not decoded as sent");
+  if (options.expect_clean && counts.sent_known == 0)
+    bench.error("clean decoding expected, but no undamaged frame quantized with a marker estimate left");
   if (options.reset_mid_record && bench.discarded_records() == 0) bench.error("the reset did not cut a record");
 
   // Measure over whole rounds of the engines after the first round, because
@@ -1338,6 +1340,10 @@ int main(int argc, char** argv) {
   bool pass = bench.errors() == 0 && counts.frame_records + counts.dropped_frames > 0;
   if (counts.frame_records + counts.dropped_frames == 0 && bench.errors() == 0)
     std::printf("ERROR no record was released\n");
+  if (counts.first_known > 0)
+    std::printf("first frames after acquisition, not held to clean decoding: %llu of %llu decoded as sent\n",
+                static_cast<unsigned long long>(counts.first_as_sent),
+                static_cast<unsigned long long>(counts.first_known));
   std::printf("%s ftd_harness build %s seed %llu: %llu frame records (%llu match the model, %llu of %llu decoded as "
               "sent), %llu drop records (%llu frames), %d errors, %llu cycles\n",
               pass ? "PASS" : "FAIL", build.name.c_str(), static_cast<unsigned long long>(options.bench.seed),
