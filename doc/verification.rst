@@ -1587,7 +1587,14 @@ Longer slot runs are outside CI and run with ``make harness-slots-long``:
 random slots at N = 1,784 in both modes over 60 frames with a random and a
 bursty egress (``slotrandom``, ``slotrandomstream``), the exact fill of
 N = 1,784 and 7,136 under traffic (``slotfill``), and a reload of slot 1 from
-N = 1,784 to N = 4,460 over 20 frames (``slotreload``).
+N = 1,784 to N = 4,460 over 20 frames (``slotreload``). The reload runs at
+line rate with two iterations, which the one engine of the small build cannot
+keep up with, so it runs as ``harness-long-large-slotreload`` alone. The first
+record of ``slotfill`` is the slot-1 frame after the lock (N = 7,136 at
+1.5 dB). It is quantized with the default gain of 4,096, about 2.7 times
+the gain that the marker estimate gives on that channel, and keeps residual
+errors in the model as in the RTL, so it is one of the frames that the clean
+decoding check counts apart.
 
 Slot throughput
 ~~~~~~~~~~~~~~~

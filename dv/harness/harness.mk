@@ -350,13 +350,20 @@ HARNESS_SLOT_LONG_ARGS_fill := --n 1784 --rate 1/3 --slot1-n 7136 --slot1-rate 1
 HARNESS_SLOT_LONG_ARGS_reload := --slot-case reload --n 1784 --rate 1/3 --slot1-n 1784 --slot1-rate 1/2 --slot-base 1:223 \
   --reload-n 4460 --reload-rate 1/2 --slots alternate --ingress line --iters 2 --ebn0 2 --frames 20 --check slotchain \
   --seed 334
-HARNESS_SLOT_LONG := random randomstream fill reload
+HARNESS_SLOT_LONG := random randomstream fill
 $(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_SLOT_LONG), \
   $(eval $(call harness_test,harness-long-$(build)-slot$(test),$(build),$(HARNESS_SLOT_LONG_ARGS_$(test))))))
 
+# The reload runs at line rate with two iterations, which the one engine of
+# the small build cannot keep up with, so it runs in the large build alone
+HARNESS_SLOT_LONG_LARGE := reload
+$(foreach test,$(HARNESS_SLOT_LONG_LARGE), \
+  $(eval $(call harness_test,harness-long-large-slot$(test),large,$(HARNESS_SLOT_LONG_ARGS_$(test)))))
+
 .PHONY: harness-slots-long
 harness-slots-long:
-	$(call run_tests,$(foreach build,$(HARNESS_BUILDS),$(addprefix harness-long-$(build)-slot,$(HARNESS_SLOT_LONG))),)
+	$(call run_tests,$(foreach build,$(HARNESS_BUILDS),$(addprefix harness-long-$(build)-slot,$(HARNESS_SLOT_LONG))) \
+	  $(addprefix harness-long-large-slot,$(HARNESS_SLOT_LONG_LARGE)),)
 
 # Longer runs, outside CI
 HARNESS_LONG_ARGS_typical := --n 1784 --rate 1/6 --marker-len 192 --iters 10 --ebn0 0.4 --frames 40 --seed 11
