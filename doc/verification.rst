@@ -1488,6 +1488,25 @@ has left.
        be accepted, and ``STAT_REFUSED`` and ``STATUS.SYNC_STATE`` must
        match the model while slot 1 is still quiesced. Once the quiesce is
        cleared, frames of slot 1 must be accepted.
+   * - ``setup``
+     - Both
+     - In CI
+     - Alternating slots in stream mode at full rate with a 128-symbol
+       marker, N = 512 in one shared table. Slot 1 is quiesced beside the
+       running slot 0, given a new derandomizer seed and applied. It is then
+       applied again, which starts its set-up again, so that the write that
+       clears its quiesce request is taken just ahead of the beat that
+       decides a frame. The first time the frame is a slot-0 frame, which is
+       assigned while slot 1 sets up. The second time it is a slot-1 frame,
+       which must wait at the queue head for its own set-up. Both slots are
+       then reloaded together, slot 1's set-up pending behind slot 0's,
+       ahead of a slot-0 frame. Every frame of the new codes is checked
+       against the model, the timed frames must be accepted, every slot-0
+       frame sent while slot 1 alone is reloaded must be accepted, and the
+       lock must hold. The harness times the applies from the first apply of
+       each reload, and the case fails when a quiesce clear is taken less
+       than 2 cycles ahead of its decision, where the decision could go
+       either way.
    * - ``disabled``
      - Both
      -

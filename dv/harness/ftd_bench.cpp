@@ -1417,6 +1417,13 @@ void Bench::set_slot_quiesce(int slot, bool quiesce) {
   write(reg::kSlotCtrl, slot_ctrl_);
 }
 
+void Bench::post_slot_quiesce(int mask, bool quiesce) {
+  for (int slot = 0; slot < 2; ++slot)
+    if ((mask >> slot) & 1)
+      slot_ctrl_ = (slot_ctrl_ & ~slotreg::quiesce(slot)) | (quiesce ? slotreg::quiesce(slot) : 0);
+  post_write(reg::kSlotCtrl, slot_ctrl_, 0xf, kOrderTogether);
+}
+
 void Bench::set_transmit_slot(int slot, const Profile& profile, const std::vector<uint16_t>& pi) {
   transmitter_.set_slot_profile(slot, profile, pi);
 }

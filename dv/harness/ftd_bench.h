@@ -142,6 +142,8 @@ class Bench {
   int apply_slot(int slot, bool quiesce);
   void set_slot_source(int source);
   void set_slot_quiesce(int slot, bool quiesce);
+  // Set or clear the quiesce requests of the slots in mask with one SLOT_CTRL write, posted without waiting
+  void post_slot_quiesce(int mask, bool quiesce);
   uint32_t slot_ctrl() const { return slot_ctrl_; }
   void set_transmit_slot(int slot, const Profile& profile, const std::vector<uint16_t>& pi);
   void set_slot_plan(const std::vector<int>& plan, bool random) { transmitter_.set_slot_plan(plan, random); }

@@ -1224,6 +1224,8 @@ int main(int argc, char** argv) {
     live_table_access(bench, options.slots, profile, options.slot1_profile, options.slot1_pi);
   } else if (options.slots.scenario == kSlotDisabled && !bench.aborted()) {
     disabled_slot(bench, options.slots, profile, options.slot1_profile, target);
+  } else if (options.slots.scenario == kSlotSetup && !bench.aborted()) {
+    setup_interlock(bench, options.slots, profile, pi, options.slot1_profile, options.slot1_pi, target);
   }
 
   // Watch the ring fill, and the polarity on both sides of a flip

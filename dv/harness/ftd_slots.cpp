@@ -12,8 +12,8 @@ namespace ftd {
 namespace {
 
 constexpr uint32_t kIrqAll = (1u << reg::kIrqBits) - 1;
-const char* const kCaseNames[kSlotCases] = {"traffic",    "reload",   "refused", "regions",
-                                            "liveaccess", "disabled", "unapplied", "quiesced"};
+const char* const kCaseNames[kSlotCases] = {"traffic",  "reload",    "refused",  "regions", "liveaccess",
+                                            "disabled", "unapplied", "quiesced", "setup"};
 
 void expect(Bench& bench, bool good, const std::string& what) {
   if (!good) bench.error(what);
@@ -183,7 +183,9 @@ bool parse_slot_check(const std::string& name, SlotOptions& options) {
   return true;
 }
 
-const char* slot_case_names() { return "traffic, reload, refused, regions, liveaccess, disabled, unapplied, quiesced"; }
+const char* slot_case_names() {
+  return "traffic, reload, refused, regions, liveaccess, disabled, unapplied, quiesced, setup";
+}
 
 const char* slot_check_names() { return "slotchain, predictedswitch, slipswitch, slotsinflight, copyoverlap"; }
 
@@ -451,6 +453,159 @@ void reload_slot(Bench& bench, const SlotOptions& options, const Profile& slot0,
   expect_sent_accepted(bench, 0, first_frame, apply_frame - 1, "while slot 1 was quiesced, loaded and applied");
   if (bench.model().sync().refused() != 0)
     bench.error(std::to_string(bench.model().sync().refused()) + " frames refused during the reload of slot 1");
+}
+
+// Set-up interlock under traffic
+
+namespace {
+
+// One timed reload: the slots applied, in order, and the slot of the frame
+// whose decision follows the applies
+struct TimedReload {
+  int slots[2];
+  int count;
+  int frame_slot;
+  const char* what;
+};
+
+// Apply one slot with CTRL.QUIESCE at 0, address and data together so that
+// the write is taken as soon as it can be
+void apply_now(Bench& bench, int slot, const char* what) {
+  bench.post_write(reg::kCtrl, reg::kCtrlApply | (slot ? reg::kCtrlApplySlot : 0), 0xf, kOrderTogether);
+  if (bench.wait_axi() && bench.last_write_resp() != reg::kRespOkay)
+    bench.error(std::string(what) + ": apply of slot " + std::to_string(slot) + " refused");
+}
+
+// Sent frame whose marker or codeword the stream is in
+int frame_on_air(Bench& bench) {
+  int frame = bench.frames_sent() - 1;
+  while (frame > 0 && bench.sent_marker_position(frame) > bench.transmit_position()) --frame;
+  return std::max(frame, 0);
+}
+
+// Accepted or refused frame of the model that leads at a stream position
+const SyncFrame* model_frame_at(Bench& bench, uint64_t marker) {
+  for (const SyncFrame& frame : bench.model().sync().frames())
+    if (bench.stream_position(frame.lead) == marker) return &frame;
+  return nullptr;
+}
+
+}  // namespace
+
+void setup_interlock(Bench& bench, const SlotOptions& options, const Profile& slot0, const std::vector<uint16_t>& pi0,
+                     const Profile& slot1, const std::vector<uint16_t>& pi1, uint32_t target) {
+  uint32_t base[2];
+  slot_bases(options, slot0, slot1, base);
+  const uint64_t lanes = static_cast<uint64_t>(build_config(bench.options().build).lanes);
+  const uint64_t marker_len = static_cast<uint64_t>(bench.model().sync().params().marker_len);
+  Profile active[2] = {slot0, slot1};
+  const std::vector<uint16_t>* tables[2] = {&pi0, &pi1};
+  run_accepted(bench, target);
+  if (bench.aborted()) return;
+  const uint64_t locks = bench.model().sync().locks();
+  const uint64_t losses = bench.model().sync().losses();
+
+  // The quiesce clear must be taken at least this many cycles ahead of the
+  // beat that decides the frame, so that the decision cannot go either way
+  const uint64_t margin = 2;
+  const TimedReload reloads[] = {
+      {{1, 0}, 1, 0, "slot 1 applied ahead of the decision on a slot 0 frame"},
+      {{1, 0}, 1, 1, "slot 1 applied ahead of the decision on its own frame"},
+      {{0, 1}, 2, 0, "slot 0, then slot 1 behind its set-up, applied ahead of the decision on a slot 0 frame"},
+  };
+  int seeds = 0;
+  for (const TimedReload& reload : reloads) {
+    if (bench.aborted()) return;
+    int mask = 0;
+    for (int k = 0; k < reload.count; ++k) mask |= 1 << reload.slots[k];
+
+    // Quiesce the slots away from every synchronizer decision
+    run_to_settled(bench);
+    const int first_frame = frame_on_air(bench);
+    uint64_t start = bench.cycle();
+    bench.post_slot_quiesce(mask, true);
+    bench.wait_axi();
+    const uint64_t quiesce_cycles = bench.cycle() - start;
+    for (int k = 0; k < reload.count; ++k) wait_slot_quiesced(bench, reload.slots[k], 4000000);
+
+    // Give each slot a new derandomizer seed. N, rate and region stay, so the
+    // table and the marker period are kept.
+    for (int k = 0; k < reload.count; ++k) {
+      const int slot = reload.slots[k];
+      Profile& profile = active[slot];
+      profile.derand_en = true;
+      profile.derand_len = 8;
+      profile.derand_taps = 0xa9;
+      profile.derand_seed = static_cast<uint32_t>(1 + (0x5b + 71 * seeds++) % 255);
+      bench.write_slot_profile(slot, profile, base[slot], true, false);
+      bench.set_transmit_slot(slot, profile, *tables[slot]);
+    }
+
+    // Apply each slot once now, which also times the applies made again below
+    start = bench.cycle();
+    for (int k = 0; k < reload.count; ++k) apply_now(bench, reload.slots[k], reload.what);
+    const uint64_t lead = bench.cycle() - start + quiesce_cycles + 2 * margin;
+
+    // Pick the first frame of the chosen slot that is not generated yet, so
+    // that it is sent in the new code, and find the beat that decides it
+    int frame = bench.frames_sent();
+    while (bench.sent_slot(frame) != reload.frame_slot) ++frame;
+    const uint64_t marker = bench.sent_marker_position(frame);
+    const uint64_t decision = bench.sent_marker_position(frame + 1) + marker_len + 15;
+    bench.run_until([&] { return bench.transmit_position() + lead * lanes >= decision; }, 4000000,
+                    "the stream to come within " + std::to_string(lead) + " cycles of the decision on sent frame " +
+                        std::to_string(frame));
+
+    // Apply again, which starts each set-up again, then clear the quiesce requests
+    const uint64_t first_apply = bench.cycle();
+    for (int k = 0; k < reload.count; ++k) apply_now(bench, reload.slots[k], reload.what);
+    const uint64_t applied = bench.write_taken_cycle();
+    bench.post_slot_quiesce(mask, false);
+    bench.run_until([&] { return bench.write_taken_cycle() > applied; }, 2000, "the quiesce clear to be taken");
+    const uint64_t position = bench.transmit_position();
+    const uint64_t cleared = bench.write_taken_cycle();
+    bench.wait_axi();
+    const long long ahead = (static_cast<long long>(decision) - static_cast<long long>(position)) /
+                            static_cast<long long>(lanes);
+    char text[300];
+    std::snprintf(text, sizeof(text),
+                  "%s: first apply taken in cycle %llu, quiesce cleared %llu cycles later and %lld cycles ahead of "
+                  "the beat that decides sent frame %d",
+                  reload.what, static_cast<unsigned long long>(first_apply),
+                  static_cast<unsigned long long>(cleared - first_apply), ahead, frame);
+    bench.note(text);
+    if (ahead < static_cast<long long>(margin))
+      bench.error(std::string(reload.what) + ": the quiesce clear was taken " + std::to_string(ahead) +
+                  " cycles ahead of the decision, under the " + std::to_string(margin) + " the case needs");
+
+    // Check that the frame was accepted, and that the slots are ready again
+    bench.run_until([&] { return bench.transmit_position() > decision + 64 * lanes; }, 4000000,
+                    "the stream to pass the decision on sent frame " + std::to_string(frame));
+    const SyncFrame* decided = model_frame_at(bench, marker);
+    if (decided != nullptr && bench.stream_position(decided->decided_at) != decision)
+      bench.note("the model decided sent frame " + std::to_string(frame) + " at stream position " +
+                 std::to_string(bench.stream_position(decided->decided_at)) + ", not " + std::to_string(decision));
+    if (decided == nullptr || !decided->accepted)
+      bench.error(std::string(reload.what) + ": sent frame " + std::to_string(frame) + " was not accepted");
+    const uint32_t ready = slotreg::ready(0) | slotreg::ready(1);
+    expect_slot_status(bench, ready | slotreg::quiesced(0) | slotreg::quiesced(1), ready,
+                       std::string("after ") + reload.what);
+
+    // Check that slot 0 lost no frame while slot 1 alone was reloaded
+    if (reload.count == 1) {
+      for (int number = first_frame; number <= frame; ++number) {
+        if (bench.sent_slot(number) != 0) continue;
+        const SyncFrame* sent = model_frame_at(bench, bench.sent_marker_position(number));
+        if (sent == nullptr || !sent->accepted)
+          bench.error("sent frame " + std::to_string(number) + " of slot 0 was not accepted while " + reload.what);
+      }
+    }
+  }
+  if (bench.model().sync().locks() != locks || bench.model().sync().losses() != losses)
+    bench.error("the synchronizer lost or regained lock during the timed applies");
+
+  // Run both slots on in their new codes
+  run_accepted(bench, bench.model().sync().next_seq() + target);
 }
 
 // Refused frames

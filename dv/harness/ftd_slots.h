@@ -20,6 +20,7 @@ enum SlotCase {
   kSlotDisabled,
   kSlotUnapplied,
   kSlotQuiesced,
+  kSlotSetup,
   kSlotCases
 };
 
@@ -103,6 +104,13 @@ bool both_slots_in_flight(Bench& bench, const std::string& when);
 // Slot 1 reloaded with a new code and applied while slot 0 runs at full rate
 void reload_slot(Bench& bench, const SlotOptions& options, const Profile& slot0, const Profile& reloaded,
                  const std::vector<uint16_t>& reloaded_pi, uint32_t target);
+
+// Slot 1, and once both slots, given a new derandomizer seed and applied under
+// traffic, with the applies and the quiesce clear timed just ahead of the
+// decision on a frame, so that the frame reaches the queue head while a set-up
+// runs
+void setup_interlock(Bench& bench, const SlotOptions& options, const Profile& slot0, const std::vector<uint16_t>& pi0,
+                     const Profile& slot1, const std::vector<uint16_t>& pi1, uint32_t target);
 
 // Frames of a never-applied slot, then of a quiesced one, then accepted. With
 // settle the run stops after the never-applied slot with the registers checked.

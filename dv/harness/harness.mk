@@ -286,20 +286,22 @@ HARNESS_SLOT_ARGS_disabled := --slot-case disabled $(HARNESS_SLOT_PAIR) --slots 
 HARNESS_SLOT_ARGS_unapplied := --slot-case unapplied --slot1-unapplied $(HARNESS_SLOT_PAIR) --slots 0,0,1 --frames 4 \
   --ebn0 4 --seed 316
 HARNESS_SLOT_ARGS_quiesced := --slot-case quiesced $(HARNESS_SLOT_PAIR) --slots 0,0,1 --frames 4 --ebn0 4 --seed 331
+HARNESS_SLOT_ARGS_setup := --slot-case setup $(HARNESS_SLOT_FULL) --slots alternate --slot-mode stream --marker-len 128 \
+  --frames 4 --seed 335
 HARNESS_SLOT_ALL := alt altstream random randomstream acq1 acq2 acq3 acq4 acqstream1 acqstream2 acqstream3 \
   acqstream4 slips flip predicted located reload refused regions liveaccess ecc overlap resets end randomown \
-  endregister endinflight predictedstream acqrandom acqrandomstream disabled unapplied resetsinflight quiesced
+  endregister endinflight predictedstream acqrandom acqrandomstream disabled unapplied resetsinflight quiesced setup
 # CI runs HARNESS_SLOT_CI in both builds and the other two lists in one
 # build each
 HARNESS_SLOT_CI := alt altstream random randomstream acq1 acq2 acq3 acqstream1 flip predicted reload refused \
-  overlap end randomown endinflight disabled unapplied quiesced
+  overlap end randomown endinflight disabled unapplied quiesced setup
 HARNESS_SLOT_CI_LARGE := acq4 acqstream2 acqstream3 acqstream4 slips located liveaccess ecc resets endregister \
   predictedstream acqrandomstream resetsinflight
 HARNESS_SLOT_CI_SMALL := regions acqrandom
 # Only part of the radix-4 slot set runs in CI, to keep CI on two cores
 # inside its time, and harness-slots runs all of it.
-HARNESS_SLOT_R4_ALL := alt altstream predicted reload overlap resets
-HARNESS_SLOT_R4_CI := altstream reload overlap
+HARNESS_SLOT_R4_ALL := alt altstream predicted reload overlap resets setup
+HARNESS_SLOT_R4_CI := altstream reload overlap setup
 
 $(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_SLOT_ALL), \
   $(eval $(call $(call harness_kind,harness-$(build)-slot$(test)),harness-$(build)-slot$(test),$(build), \
