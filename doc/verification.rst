@@ -1794,7 +1794,8 @@ The list held 60 cover points in that run, and every one was hit,
 including the start lanes 8 to 15 at ``RADIX`` = 4. The 26 code slot points
 were added after it. In the CI run of 8b8c8b3, ``make coverage`` counted
 698 of 698 line points and 1,376 of 1,376 branch points, and every one of
-the 86 cover points was hit.
+the 86 cover points was hit. The two points of the set-up interlock in the scheduler
+checker were added to the list after that run.
 
 The counters make a test build slower, because the generated model is 14 %
 (``ftd_csr``) to 55 % (``ftd_fifo``) larger. Built and run back to back on
@@ -1964,6 +1965,14 @@ the hits of every property.
    * - Slot set-up during a half
      - ``ftd_bm_setup_busy`` while a half runs
      - ``test-engine``, ``test-engine-r4``, ``harness-*-slotreload``
+   * - Frame of the other slot assigned during a set-up
+     - ``ftd_ctl_assign`` to an engine that sets up the other slot than the
+       head frame's (scheduler checker)
+     - ``harness-*-slotsetup``, ``harness-r4-*-slotsetup``
+   * - Head frame held by its slot's set-up
+     - ``ftd_ring_head_ready`` with a free engine that sets up the head
+       frame's slot (scheduler checker)
+     - ``harness-*-slotsetup``, ``harness-r4-*-slotsetup``
    * - Slot-1 frame record released
      - ``ftd_out_frame_left`` with ``ftd_out_frame_slot`` 1
      - ``test-out-*``

@@ -45,7 +45,8 @@ def read_points(path):
             kind = fields.get("t", "")
             name = fields.get("o", "")
             if kind == "user":
-                name = re.sub(r"^.*?\bu_cover_", "u_cover_", fields.get("h", "")) or name
+                # Name a point by its checker instance, whatever the build's hierarchy above it
+                name = re.sub(r"^.*\.(?=u_\w+_sva\.)", "", fields.get("h", "")) or name
                 # Verilator joins a generate block to its cover point with __DOT__
                 name = name.replace("__DOT__", ".")
             key = (fields.get("f", ""), int(fields.get("l", 0)), fields.get("n", ""), kind, name)
