@@ -987,8 +987,8 @@ was reduced.
 A mutant row adds about 39 s to the mutants stage (1,170 s over 30 rows), so
 12 more rows would bring the run to about 83 minutes.
 
-Since then CI has grown to 32 code slot targets in the large build, 21 in
-the small build and 7 radix-4 slot targets. The processor time of the added
+Since then CI has grown to 33 code slot targets in the large build, 22 in
+the small build and 9 radix-4 slot targets. The processor time of the added
 cases has not been measured, so no estimate is given for the present set.
 
 The estimate holds for two cores that nothing else uses. The same method
