@@ -450,6 +450,15 @@ NAME               Stimulus
                    the apply is refused with ``APPLY_ERR`` = 3
 =================  ==================================================================
 
+A case with clean decoding expected (option ``--expect-clean``) fails unless
+every undamaged frame record, with no slip and no table error, carries the
+block as sent. The first frame after an acquisition (flag 4) is counted
+apart and not held to it, because the interface chapter quantizes that frame
+with the gain in force before the acquisition, which after an apply is
+``PROF_GAIN_DEFAULT`` and need not suit the channel. The harness prints how
+many of those frames decoded as sent, and the check fails when no other
+undamaged frame record has left.
+
 The interface chapter clears the statistics on a ``CTRL`` write whose
 apply is refused, so the model clears them in the three ``clear`` cases. These cases stop the input
 and drain the block before the write, because a clear is exact only when no
@@ -983,8 +992,8 @@ was reduced.
 A mutant row adds about 39 s to the mutants stage (1,170 s over 30 rows), so
 12 more rows would bring the run to about 83 minutes.
 
-Since then CI has grown to 32 code slot targets in the large build, 21 in
-the small build and 7 radix-4 slot targets. The processor time of the added
+Since then CI has grown to 33 code slot targets in the large build, 22 in
+the small build and 9 radix-4 slot targets. The processor time of the added
 cases has not been measured, so no estimate is given for the present set.
 
 The estimate holds for two cores that nothing else uses. The same method
@@ -1484,6 +1493,25 @@ has left.
        be accepted, and ``STAT_REFUSED`` and ``STATUS.SYNC_STATE`` must
        match the model while slot 1 is still quiesced. Once the quiesce is
        cleared, frames of slot 1 must be accepted.
+   * - ``setup``
+     - Both
+     - In CI
+     - Alternating slots in stream mode at full rate with a 128-symbol
+       marker, N = 512 in one shared table. Slot 1 is quiesced beside the
+       running slot 0, given a new derandomizer seed and applied. It is then
+       applied again, which starts its set-up again, so that the write that
+       clears its quiesce request is taken just ahead of the beat that
+       decides a frame. The first time the frame is a slot-0 frame, which is
+       assigned while slot 1 sets up. The second time it is a slot-1 frame,
+       which must wait at the queue head for its own set-up. Both slots are
+       then reloaded together, slot 1's set-up pending behind slot 0's,
+       ahead of a slot-0 frame. Every frame of the new codes is checked
+       against the model, the timed frames must be accepted, every slot-0
+       frame sent while slot 1 alone is reloaded must be accepted, and the
+       lock must hold. The harness times the applies from the first apply of
+       each reload, and the case fails when a quiesce clear is taken less
+       than 2 cycles ahead of its decision, where the decision could go
+       either way.
    * - ``disabled``
      - Both
      -
@@ -1583,7 +1611,14 @@ Longer slot runs are outside CI and run with ``make harness-slots-long``:
 random slots at N = 1,784 in both modes over 60 frames with a random and a
 bursty egress (``slotrandom``, ``slotrandomstream``), the exact fill of
 N = 1,784 and 7,136 under traffic (``slotfill``), and a reload of slot 1 from
-N = 1,784 to N = 4,460 over 20 frames (``slotreload``).
+N = 1,784 to N = 4,460 over 20 frames (``slotreload``). The reload runs at
+line rate with two iterations, which the one engine of the small build cannot
+keep up with, so it runs as ``harness-long-large-slotreload`` alone. The first
+record of ``slotfill`` is the slot-1 frame after the lock (N = 7,136 at
+1.5 dB). It is quantized with the default gain of 4,096, about 2.7 times
+the gain that the marker estimate gives on that channel, and keeps residual
+errors in the model as in the RTL, so it is one of the frames that the clean
+decoding check counts apart.
 
 Mixed frame lengths
 ~~~~~~~~~~~~~~~~~~~
@@ -1910,7 +1945,8 @@ The list held 60 cover points in that run, and every one was hit,
 including the start lanes 8 to 15 at ``RADIX`` = 4. The 26 code slot points
 were added after it. In the CI run of 8b8c8b3, ``make coverage`` counted
 698 of 698 line points and 1,376 of 1,376 branch points, and every one of
-the 86 cover points was hit.
+the 86 cover points was hit. The two points of the set-up interlock in the scheduler
+checker were added to the list after that run.
 
 The counters make a test build slower, because the generated model is 14 %
 (``ftd_csr``) to 55 % (``ftd_fifo``) larger. Built and run back to back on
@@ -2080,6 +2116,14 @@ the hits of every property.
    * - Slot set-up during a half
      - ``ftd_bm_setup_busy`` while a half runs
      - ``test-engine``, ``test-engine-r4``, ``harness-*-slotreload``
+   * - Frame of the other slot assigned during a set-up
+     - ``ftd_ctl_assign`` to an engine that sets up the other slot than the
+       head frame's (scheduler checker)
+     - ``harness-*-slotsetup``, ``harness-r4-*-slotsetup``
+   * - Head frame held by its slot's set-up
+     - ``ftd_ring_head_ready`` with a free engine that sets up the head
+       frame's slot (scheduler checker)
+     - ``harness-*-slotsetup``, ``harness-r4-*-slotsetup``
    * - Slot-1 frame record released
      - ``ftd_out_frame_left`` with ``ftd_out_frame_slot`` 1
      - ``test-out-*``

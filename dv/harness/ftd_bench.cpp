@@ -864,13 +864,21 @@ void Bench::check_frame_record(const Record& seen, int slot) {
     error(text);
   }
 
-  // Compare with the block as sent when the frame is undamaged
+  // Compare with the block as sent when the frame is undamaged. Count the
+  // first frame after an acquisition apart, because it is quantized with the
+  // gain in force before the acquisition (the default gain after an apply),
+  // not with a marker estimate.
   const SentFrame* sent = index_base_set_ ? transmitter_.frame_at_marker(stream_position(frame->lead)) : nullptr;
   bool as_sent = false;
   if (sent != nullptr && !sent->damaged && frame->slip == 0 && seen.reason != kReasonTable) {
-    ++counts_.sent_known;
     as_sent = pack_decisions(sent->info) == seen.payload;
-    if (as_sent) ++counts_.decoded_as_sent;
+    if (frame->flags & kFlagFirstAfterAcq) {
+      ++counts_.first_known;
+      if (as_sent) ++counts_.first_as_sent;
+    } else {
+      ++counts_.sent_known;
+      if (as_sent) ++counts_.decoded_as_sent;
+    }
   }
 
   ++counts_.frame_records;
@@ -1416,6 +1424,13 @@ void Bench::set_slot_source(int source) {
 void Bench::set_slot_quiesce(int slot, bool quiesce) {
   slot_ctrl_ = (slot_ctrl_ & ~slotreg::quiesce(slot)) | (quiesce ? slotreg::quiesce(slot) : 0);
   write(reg::kSlotCtrl, slot_ctrl_);
+}
+
+void Bench::post_slot_quiesce(int mask, bool quiesce) {
+  for (int slot = 0; slot < 2; ++slot)
+    if ((mask >> slot) & 1)
+      slot_ctrl_ = (slot_ctrl_ & ~slotreg::quiesce(slot)) | (quiesce ? slotreg::quiesce(slot) : 0);
+  post_write(reg::kSlotCtrl, slot_ctrl_, 0xf, kOrderTogether);
 }
 
 void Bench::set_transmit_slot(int slot, const Profile& profile, const std::vector<uint16_t>& pi) {

@@ -67,6 +67,8 @@ struct BenchCounts {
   uint64_t matched = 0;           // frame records equal to the model
   uint64_t decoded_as_sent = 0;   // and equal to the transmitted block
   uint64_t sent_known = 0;        // frame records whose transmitted block is known
+  uint64_t first_known = 0;       // such records of first frames after acquisition, counted apart
+  uint64_t first_as_sent = 0;     // and of them decoded as sent
   uint64_t first_release = 0;     // cycle of the first frame record header
   uint64_t last_release = 0;
   uint64_t released_bits = 0;     // N of every frame record after the first
@@ -141,6 +143,8 @@ class Bench {
   int apply_slot(int slot, bool quiesce);
   void set_slot_source(int source);
   void set_slot_quiesce(int slot, bool quiesce);
+  // Set or clear the quiesce requests of the slots in mask with one SLOT_CTRL write, posted without waiting
+  void post_slot_quiesce(int mask, bool quiesce);
   uint32_t slot_ctrl() const { return slot_ctrl_; }
   void set_transmit_slot(int slot, const Profile& profile, const std::vector<uint16_t>& pi);
   void set_slot_plan(const std::vector<int>& plan, bool random) { transmitter_.set_slot_plan(plan, random); }

@@ -286,20 +286,22 @@ HARNESS_SLOT_ARGS_disabled := --slot-case disabled $(HARNESS_SLOT_PAIR) --slots 
 HARNESS_SLOT_ARGS_unapplied := --slot-case unapplied --slot1-unapplied $(HARNESS_SLOT_PAIR) --slots 0,0,1 --frames 4 \
   --ebn0 4 --seed 316
 HARNESS_SLOT_ARGS_quiesced := --slot-case quiesced $(HARNESS_SLOT_PAIR) --slots 0,0,1 --frames 4 --ebn0 4 --seed 331
+HARNESS_SLOT_ARGS_setup := --slot-case setup $(HARNESS_SLOT_FULL) --slots alternate --slot-mode stream --marker-len 128 \
+  --frames 4 --seed 335
 HARNESS_SLOT_ALL := alt altstream random randomstream acq1 acq2 acq3 acq4 acqstream1 acqstream2 acqstream3 \
   acqstream4 slips flip predicted located reload refused regions liveaccess ecc overlap resets end randomown \
-  endregister endinflight predictedstream acqrandom acqrandomstream disabled unapplied resetsinflight quiesced
+  endregister endinflight predictedstream acqrandom acqrandomstream disabled unapplied resetsinflight quiesced setup
 # CI runs HARNESS_SLOT_CI in both builds and the other two lists in one
 # build each
 HARNESS_SLOT_CI := alt altstream random randomstream acq1 acq2 acq3 acqstream1 flip predicted reload refused \
-  overlap end randomown endinflight disabled unapplied quiesced
+  overlap end randomown endinflight disabled unapplied quiesced setup
 HARNESS_SLOT_CI_LARGE := acq4 acqstream2 acqstream3 acqstream4 slips located liveaccess ecc resets endregister \
   predictedstream acqrandomstream resetsinflight
 HARNESS_SLOT_CI_SMALL := regions acqrandom
 # Only part of the radix-4 slot set runs in CI, to keep CI on two cores
 # inside its time, and harness-slots runs all of it.
-HARNESS_SLOT_R4_ALL := alt altstream predicted reload overlap resets
-HARNESS_SLOT_R4_CI := altstream reload overlap
+HARNESS_SLOT_R4_ALL := alt altstream predicted reload overlap resets setup
+HARNESS_SLOT_R4_CI := altstream reload overlap setup
 
 $(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_SLOT_ALL), \
   $(eval $(call $(call harness_kind,harness-$(build)-slot$(test)),harness-$(build)-slot$(test),$(build), \
@@ -350,13 +352,20 @@ HARNESS_SLOT_LONG_ARGS_fill := --n 1784 --rate 1/3 --slot1-n 7136 --slot1-rate 1
 HARNESS_SLOT_LONG_ARGS_reload := --slot-case reload --n 1784 --rate 1/3 --slot1-n 1784 --slot1-rate 1/2 --slot-base 1:223 \
   --reload-n 4460 --reload-rate 1/2 --slots alternate --ingress line --iters 2 --ebn0 2 --frames 20 --check slotchain \
   --seed 334
-HARNESS_SLOT_LONG := random randomstream fill reload
+HARNESS_SLOT_LONG := random randomstream fill
 $(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_SLOT_LONG), \
   $(eval $(call harness_test,harness-long-$(build)-slot$(test),$(build),$(HARNESS_SLOT_LONG_ARGS_$(test))))))
 
+# The reload runs at line rate with two iterations, which the one engine of
+# the small build cannot keep up with, so it runs in the large build alone
+HARNESS_SLOT_LONG_LARGE := reload
+$(foreach test,$(HARNESS_SLOT_LONG_LARGE), \
+  $(eval $(call harness_test,harness-long-large-slot$(test),large,$(HARNESS_SLOT_LONG_ARGS_$(test)))))
+
 .PHONY: harness-slots-long
 harness-slots-long:
-	$(call run_tests,$(foreach build,$(HARNESS_BUILDS),$(addprefix harness-long-$(build)-slot,$(HARNESS_SLOT_LONG))),)
+	$(call run_tests,$(foreach build,$(HARNESS_BUILDS),$(addprefix harness-long-$(build)-slot,$(HARNESS_SLOT_LONG))) \
+	  $(addprefix harness-long-large-slot,$(HARNESS_SLOT_LONG_LARGE)),)
 
 # Mixed frame lengths at the egress. Two slots with own tables of very
 # different N, so that younger short frames finish and wait in the decision
