@@ -45,15 +45,13 @@ PNR_UTILIZATION_ftd_engine_channel_reduced := 25
 PNR_UTILIZATION_ftd_sync_boundary := 8
 PNR_UTILIZATION_ftd_siso_join_alpha := 15
 
-# Hold repair of ftd_sync_boundary in two steps
-# Almost every one of its 1,900 flops takes its D input straight from a port,
-# and hold repair after clock tree synthesis at the 10 ps margin needed more
-# buffers than the resizer adds in one pass to a block of this size (1,537
-# added, worst slack +4.7 ps). With a 4 ps margin in both repairs, the
-# detailed route took 4.8 ps and left -0.8 ps at BC. The flow is therefore
-# run to the clock tree with a 4 ps margin and continued from there with
-# the usual 10 ps, so the repair after global routing adds the rest.
-PNR_CTS_FLOW_ftd_sync_boundary := HOLD_SLACK_MARGIN=4
+# Hold repair of ftd_sync_boundary with more buffers
+# Almost every one of its 2,000 or so flops takes its D input straight from a port
+# and needs two to three hold buffers, past the resizer's default limit of
+# 20 % of the instances (1,624 added, -30.7 ps left). The hook raises the
+# limit in the repairs after clock tree synthesis and global routing.
+PNR_HOLD_HOOK := PRE_CTS_TCL=$(abspath syn/pnr/hold_buffers.tcl) PRE_GLOBAL_ROUTE_TCL=$(abspath syn/pnr/hold_buffers.tcl)
+PNR_FLOW_ftd_sync_boundary := $(PNR_HOLD_HOOK)
 PNR_UTILIZATION_ftd_pi_xram := 35
 
 # Macro blocks of ftd_llr laid out alone
