@@ -215,26 +215,43 @@ confirmation count (1 to 4).
 * In the first ``B_max`` offsets (``j0 .. j0 + B_max - 1``), the eight
   strongest offsets by ``|c_j|`` are kept as candidates, each with ``acc =
   c_j`` (signed), the time of its last symbol ``j + F - 1`` and its marker
-  at ``m = j``.
+  at ``m = j``. The eight are ranked by ``|c_j|`` of their own offset
+  whatever their ``acc`` becomes, so a later offset can push out a
+  candidate that has already been confirmed.
 * Each candidate follows its own chain of markers. Its next marker is
   ``m + B``, with B of the slot of the frame after m. If that slot is not
-  valid, the candidate is dropped. While the candidate has made fewer than
-  n_conf - 1 confirmations, its next marker is a confirmation: the
-  candidate adds ``c`` of that offset to its ``acc``, takes the time of that
-  offset, and m moves there. After n_conf - 1 confirmations the candidate is
-  complete, and m moves on to each next marker without adding to ``acc``.
-* Once offset E has been correlated, the winner is the candidate with the
-  largest ``|acc|``, ties to the smaller original offset. If ``|acc|`` is
-  below the acquisition threshold, acquisition starts again at ``E + 1``.
-  Otherwise lock is declared with the marker at the winner's m and polarity
+  valid, the candidate is dropped when offset ``m + 17`` (the sample) is
+  correlated. While the candidate has made fewer than n_conf - 1
+  confirmations, its next marker is a confirmation: the candidate adds ``c``
+  of that offset to its ``acc``, takes the time of that offset, and m moves
+  there. After n_conf - 1 confirmations the candidate is complete, and m
+  moves on to each next marker as soon as that offset is correlated,
+  without adding to ``acc``. A candidate that is dropped or pushed out does
+  not confirm or move again. At each offset the confirmations are made
+  before the offset itself is ranked, so a candidate confirmed there is
+  complete even when that offset pushes it out.
+* The winner is the strongest complete candidate of the attempt (largest
+  ``|acc|``, ties to the smaller original offset), whether or not it is
+  still kept. Once offset E has been correlated, acquisition starts again at
+  ``E + 1`` if no candidate is complete, if the winner has been dropped or
+  pushed out by then, or if its ``|acc|`` is below the acquisition
+  threshold. The next strongest candidate does not take the place of a
+  winner that was dropped or pushed out, since the synchronizer keeps the
+  marker and time of the winner only. Otherwise lock is declared with the marker at the winner's m and polarity
   inverted when ``acc < 0``. The strength of that marker is ``|acc|`` when m
   is the winner's last confirmation. When m has moved on, its strength is 0
   and the marker counts as predicted (flag 1 of the frame it leads).
 
 When every valid slot has the same B, the chains move in steps of B. The
 candidate at offset l then confirms at ``l + n*B`` (n = 1 .. n_conf - 1),
-lock is declared at ``M = l + (n_conf - 1)*B``, and no marker moves on
-before E.
+lock is declared at ``M = l + (n_conf - 1)*B``, no marker moves on before E,
+and no candidate is pushed out after it was confirmed.
+
+With two lengths, a chain whose next marker X lies at E or before has moved
+on to X at the lock, even when X is among the last 17 offsets of the
+attempt and its slot sample comes after E. The lock is then declared at X
+as predicted, and the slot of the frame after X is taken from symbol
+``X + F + 16`` after the lock.
 
 The tracking window of a complete candidate's next marker X (see Tracking)
 can open before E. At most one such window is followed during the attempt.
@@ -244,9 +261,9 @@ stronger than the one whose window is followed (larger ``|acc|``, ties to the
 smaller original offset). A followed window is dropped when another takes
 its place, when its candidate's marker moves on, or when its candidate is
 dropped. At lock, the winner's next marker X is searched as in tracking if
-``X - 16 > E`` or if its window is followed. A followed window that has
-already ended is decided at once on its offsets. Otherwise X is taken as a
-predicted marker.
+``X - 16 > E`` or if its window is followed. Otherwise X is taken as a
+predicted marker. Since a marker moves on at X itself, a followed window
+is dropped before it ends.
 
 Nothing else is stored, so a slip during acquisition only costs a retry.
 

@@ -82,6 +82,8 @@ void SyncModel::reset() {
   followed_ = -1;
   force_predicted_ = false;
   candidates_.clear();
+  best_valid_ = false;
+  best_lost_ = false;
   predicted_ = 0;
   lead_pending_ = false;
   lead_decided_ = 0;
@@ -240,15 +242,14 @@ void SyncModel::start_acquisition(uint64_t j0) {
   lead_pending_ = false;
   followed_ = -1;
   candidates_.clear();
+  best_valid_ = false;
+  best_lost_ = false;
 }
 
 void SyncModel::process_offset(uint64_t offset) {
   if (state_ == kSyncAcquiring) {
     if (acq_first_ == 0 || offset < acq_j0_) return;
     acquire_offset(offset);
-
-    // Decide a followed window that ended before the lock at once
-    while (state_ == kSyncLocked && !lead_pending_ && predicted_ + kTrackHalf <= offset) track_decide();
   } else if (state_ == kSyncLocked) {
     if (!lead_pending_ && offset == predicted_ + kTrackHalf) track_decide();
   }
@@ -265,6 +266,7 @@ void SyncModel::sample_chains(uint64_t offset) {
         const SlotLength& code = params_.slot[slot_[kept.last + delay]];
         if (!code.valid) {
           kept.dropped = true;
+          candidate_removed(kept);
           if (followed_ == static_cast<int>(i)) followed_ = -1;
           break;
         }
@@ -272,14 +274,26 @@ void SyncModel::sample_chains(uint64_t offset) {
         kept.sampled = true;
       }
 
-      // Move a complete chain on once the slot after its next marker is known
-      if (kept.summed < params_.conf_count || offset < kept.next + kTrackHalf + 1) break;
+      // Move a complete chain on at its next marker
+      if (kept.summed < params_.conf_count || offset < kept.next) break;
       kept.last = kept.next;
       kept.moved = true;
       kept.sampled = false;
       if (followed_ == static_cast<int>(i)) followed_ = -1;
     }
   }
+}
+
+void SyncModel::candidate_complete(const Candidate& kept) {
+  if (!best_valid_ || stronger(std::abs(kept.acc), kept.origin, std::abs(best_.acc), best_.origin)) {
+    best_valid_ = true;
+    best_lost_ = false;
+    best_ = kept;
+  }
+}
+
+void SyncModel::candidate_removed(const Candidate& kept) {
+  if (best_valid_ && kept.origin == best_.origin) best_lost_ = true;
 }
 
 void SyncModel::lead_decided(uint64_t decided_at) {
@@ -331,6 +345,7 @@ void SyncModel::acquire_offset(uint64_t offset) {
     kept.last = offset;
     kept.sampled = false;
     ++kept.summed;
+    if (kept.summed == conf) candidate_complete(kept);
   }
 
   // Follow the window of the strongest complete chain whose next marker opens here
@@ -346,18 +361,23 @@ void SyncModel::acquire_offset(uint64_t offset) {
   if (offset < first_end) {
     Candidate entry;
     entry.origin = offset;
+    entry.key = std::abs(corr);
     entry.acc = corr;
     entry.last_corr = corr;
     entry.energy = power;
     entry.last = offset;
     auto position = std::find_if(candidates_.begin(), candidates_.end(), [&](const Candidate& kept) {
-      return stronger(std::abs(corr), offset, std::abs(kept.acc), kept.origin);
+      return stronger(std::abs(corr), offset, kept.key, kept.origin);
     });
     if (position != candidates_.end() || candidates_.size() < kCandidates) {
       uint64_t followed_origin = followed_ < 0 ? 0 : candidates_[followed_].origin;
       bool following = followed_ >= 0;
       candidates_.insert(position, entry);
-      if (candidates_.size() > kCandidates) candidates_.pop_back();
+      if (conf == 1) candidate_complete(entry);
+      if (candidates_.size() > kCandidates) {
+        candidate_removed(candidates_.back());
+        candidates_.pop_back();
+      }
 
       // Find the followed chain again after the store moved
       followed_ = -1;
@@ -374,18 +394,16 @@ void SyncModel::acquire_offset(uint64_t offset) {
   attempt.decided_at = offset + params_.marker_len - 1;
   attempt.kept = static_cast<int>(candidates_.size());
   for (size_t i = 0; i < candidates_.size(); ++i) attempt.candidates[i] = candidates_[i].origin;
+
+  // The strongest complete candidate wins only while it is still kept
   const Candidate* winner = nullptr;
-  for (const Candidate& kept : candidates_) {
-    if (kept.dropped) continue;
-    if (winner == nullptr ||
-        stronger(std::abs(kept.acc), kept.origin, std::abs(winner->acc), winner->origin))
-      winner = &kept;
-  }
+  for (const Candidate& kept : candidates_)
+    if (best_valid_ && !best_lost_ && kept.origin == best_.origin) winner = &kept;
   if (winner == nullptr || std::abs(winner->acc) < params_.acq_thresh) {
-    if (winner != nullptr) {
-      attempt.winner = winner->origin;
-      attempt.winner_last = winner->last;
-      attempt.acc = winner->acc;
+    if (best_valid_) {
+      attempt.winner = best_.origin;
+      attempt.winner_last = best_.last;
+      attempt.acc = best_.acc;
     }
     attempts_.push_back(attempt);
     start_acquisition(offset + 1);

@@ -228,6 +228,7 @@ class SyncModel {
  private:
   struct Candidate {
     uint64_t origin = 0;
+    int32_t key = 0;         // |c| at the original offset, which orders the store
     int32_t acc = 0;
     int32_t last_corr = 0;
     uint32_t energy = 0;
@@ -246,6 +247,8 @@ class SyncModel {
   void process_offset(uint64_t offset);
   void acquire_offset(uint64_t offset);
   void sample_chains(uint64_t offset);
+  void candidate_complete(const Candidate& kept);
+  void candidate_removed(const Candidate& kept);
   void lead_decided(uint64_t decided_at);
   void take_lead_slot(int slot);
   void track_decide(uint64_t received = UINT64_MAX);
@@ -274,6 +277,9 @@ class SyncModel {
   int followed_ = -1;          // candidate whose next window is followed
   bool force_predicted_ = false;
   std::vector<Candidate> candidates_;
+  bool best_valid_ = false;    // a candidate has completed in this attempt
+  bool best_lost_ = false;     // the strongest of them was dropped or pushed out
+  Candidate best_;             // the strongest complete candidate, as it completed
 
   // Tracking
   uint64_t predicted_ = 0;     // P

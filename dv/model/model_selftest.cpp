@@ -1626,11 +1626,11 @@ void run_stream(SyncModel& model, const SlotStream& stream) {
 }
 
 // Marker index of the lock on the chain from marker 0. A complete chain moves
-// on to its next marker X once offset X + 17 (the slot sample after X) is
-// correlated, up to the attempt's last offset E.
+// on to its next marker X once offset X is correlated, up to the attempt's
+// last offset E.
 size_t lock_index(const SlotStream& stream, int conf, uint64_t last_offset) {
   size_t k = conf - 1;
-  while (k + 1 < stream.markers.size() && stream.markers[k + 1] + 17 <= last_offset) ++k;
+  while (k + 1 < stream.markers.size() && stream.markers[k + 1] <= last_offset) ++k;
   return k;
 }
 
@@ -1716,18 +1716,23 @@ void test_slot_acquisition() {
   }
 
   // Slot 0 frames with B_max = 932 and E = 931. A first marker at 300 puts the
-  // next window (916 to 948) open at E, and one at 283 ends it exactly at E,
-  // so it is decided at the lock. Either way the trailing marker is located.
+  // next window (916 to 948) open at E, so it is followed and the trailing
+  // marker is located. One at 283 puts the next marker at 915, inside the
+  // attempt, so the chain has moved on to it and the lock is declared there
+  // as predicted, with the frame after it right-justified.
   for (int prefix : {300, 283}) {
     SyncModel model;
     model.apply(slot_sync_params(1, true));
     model.set_accept(true);
     SlotStream stream = slot_stream({0}, 4, prefix);
     run_stream(model, stream);
-    const SyncFrame* frame = frame_led_by(model, stream.markers[0]);
+    const bool moved = prefix == 283;
+    const SyncFrame* frame = frame_led_by(model, stream.markers[moved ? 1 : 0]);
+    const uint8_t flags = moved ? kFlagFirstAfterAcq | kFlagLeadPredicted | kFlagRightJustified : kFlagFirstAfterAcq;
     check(model.locks() == 1 && model.misses() == 0 && frame != nullptr && frame->accepted &&
-              frame->trail == stream.markers[1] && frame->flags == kFlagFirstAfterAcq,
-          "first marker at %d: %llu misses, window not followed", prefix,
+              frame->trail == stream.markers[moved ? 2 : 1] && frame->flags == flags &&
+              (!moved || frame_led_by(model, stream.markers[0]) == nullptr),
+          "first marker at %d: %llu misses, lock not where the chain stands", prefix,
           static_cast<unsigned long long>(model.misses()));
   }
 

@@ -123,6 +123,7 @@ module ftd_sync_decide #(
   reg best_valid;
   reg best_ge;
   reg best_early;
+  reg best_lost;
   reg peak_valid;
   reg peak_ge;
   reg [FTD_WREL_W-1:0] peak_rel;
@@ -172,6 +173,8 @@ module ftd_sync_decide #(
   wire [1:0] list_done;
   wire [2*FTD_REL_W-1:0] list_done_rel;
   wire [1:0] list_best_move;
+  wire [1:0] list_best_lost;
+  wire [1:0] list_done_lost;
   wire list_clear;
 
   // Best complete candidate
@@ -180,6 +183,7 @@ module ftd_sync_decide #(
   reg [1:0] value_neg;
   reg [1:0] value_ge;
   reg [1:0] value_early;
+  reg [1:0] value_lost;
   reg [FTD_REL_W-1:0] value_rel[0:1];
   reg move_low;
   reg move_high;
@@ -192,9 +196,11 @@ module ftd_sync_decide #(
   reg after_low_valid;
   reg after_low_ge;
   reg after_low_early;
+  reg after_low_lost;
   reg after_high_valid;
   reg after_high_ge;
   reg after_high_early;
+  reg after_high_lost;
   reg lock_low;
   reg lock_high;
   reg fail_low;
@@ -366,6 +372,8 @@ module ftd_sync_decide #(
       .ftd_sync_list_done(list_done),
       .ftd_sync_list_done_rel(list_done_rel),
       .ftd_sync_list_best_move(list_best_move),
+      .ftd_sync_list_best_lost(list_best_lost),
+      .ftd_sync_list_done_lost(list_done_lost),
       .ftd_sync_list_sum_mag(list_sum_mag),
       .ftd_sync_list_sum_neg(list_sum_neg)
   );
@@ -373,6 +381,10 @@ module ftd_sync_decide #(
   // Keep the strongest complete candidate. An early one also arms its next
   // marker's tracking window, because that window opens before the attempt
   // ends and no correlation is kept.
+  // The record stays when its candidate is dropped or pushed out, marked as
+  // lost, so that the attempt ends with no lock unless a stronger candidate
+  // completes. The next strongest cannot take its place, since only the
+  // record holds a marker position and time.
   always @(*) begin : b_best
     integer lane;
     for (lane = 0; lane < 2; lane = lane + 1) begin
@@ -389,6 +401,7 @@ module ftd_sync_decide #(
       end
       value_ge[lane] = {1'b0, value_mag[lane]} >= ftd_csr_acq_thresh;
       value_early[lane] = lane_early[lane];
+      value_lost[lane] = !(lane_last[lane] && lane_insert[lane]) && list_done_lost[lane];
     end
 
     // Chains complete out of offset order, so an equal value wins only with
@@ -399,6 +412,8 @@ module ftd_sync_decide #(
     after_low_valid = take_best_low || base_valid_low;
     after_low_ge = take_best_low ? value_ge[0] : best_ge;
     after_low_early = take_best_low ? value_early[0] : best_early;
+    after_low_lost = take_best_low ? value_lost[0] :
+        base_valid_low && (best_lost || list_best_lost[0]);
 
     base_valid_high = !lane_fresh[1] && after_low_valid;
     take_best_high = final_value[1] && (!base_valid_high || (take_best_low ?
@@ -408,6 +423,8 @@ module ftd_sync_decide #(
     after_high_valid = take_best_high || base_valid_high;
     after_high_ge = take_best_high ? value_ge[1] : (lane_fresh[1] ? 1'b0 : after_low_ge);
     after_high_early = take_best_high ? value_early[1] : after_low_early;
+    after_high_lost = take_best_high ? value_lost[1] : (!lane_fresh[1] &&
+        (after_low_lost || (!take_best_low && base_valid_low && list_best_lost[1])));
 
     // Move the best record's marker on when its complete chain passes a
     // marker. A new best in the same cycle takes its place instead.
@@ -417,9 +434,9 @@ module ftd_sync_decide #(
     move_early = move_high ? lane_early[1] : lane_early[0];
     move_offset = move_high ? lane_offset[1] : lane_offset[0];
 
-    lock_low = lane_end[0] && after_low_valid && after_low_ge;
+    lock_low = lane_end[0] && after_low_valid && after_low_ge && !after_low_lost;
     fail_low = lane_end[0] && !lock_low;
-    lock_high = lane_end[1] && after_high_valid && after_high_ge;
+    lock_high = lane_end[1] && after_high_valid && after_high_ge && !after_high_lost;
     fail_high = lane_end[1] && !lock_high;
   end
 
@@ -592,9 +609,11 @@ module ftd_sync_decide #(
     if (lock_low) begin
       best_ge <= after_low_ge;
       best_early <= after_low_early;
+      best_lost <= after_low_lost;
     end else begin
       best_ge <= after_high_ge;
       best_early <= after_high_early;
+      best_lost <= after_high_lost;
     end
     if (take_best_high && !lock_low) begin
       ftd_sync_best_offset <= lane_offset[1];

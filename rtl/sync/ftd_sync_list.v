@@ -24,6 +24,8 @@ module ftd_sync_list #(
     ftd_sync_list_done,
     ftd_sync_list_done_rel,
     ftd_sync_list_best_move,
+    ftd_sync_list_best_lost,
+    ftd_sync_list_done_lost,
     ftd_sync_list_sum_mag,
     ftd_sync_list_sum_neg
 );
@@ -60,6 +62,8 @@ module ftd_sync_list #(
   output reg [1:0] ftd_sync_list_done;
   output reg [2*FTD_REL_W-1:0] ftd_sync_list_done_rel;
   output reg [1:0] ftd_sync_list_best_move;
+  output reg [1:0] ftd_sync_list_best_lost;
+  output reg [1:0] ftd_sync_list_done_lost;
   output reg [2*FTD_ACC_MAG_W-1:0] ftd_sync_list_sum_mag;
   output reg [1:0] ftd_sync_list_sum_neg;
 
@@ -97,6 +101,10 @@ module ftd_sync_list #(
   reg [SLOTS-1:0] move[0:1];
   reg [SLOTS-1:0] complete;
   reg [SLOTS-1:0] sample_hit;
+  reg [SLOTS-1:0] sample_low;
+  reg [SLOTS-1:0] sample_high;
+  reg [SLOTS-1:0] drop_low;
+  reg [SLOTS-1:0] drop_high;
   reg [CHAIN_W-1:0] updated_next[0:SLOTS-1];
   reg [CONF_DONE_W-1:0] updated_count[0:SLOTS-1];
   reg [SLOTS-1:0] updated_sampled;
@@ -104,13 +112,15 @@ module ftd_sync_list #(
   reg [SLOTS-1:0] updated_dropped;
   reg [SLOTS-1:0] updated_slot;
   reg [CHAIN_W-1:0] chain_step[0:CODE_SLOTS-1];
-  reg [CODE_SLOTS-1:0] step_valid;
+  wire slot_invalid;
   wire [CHAIN_W-1:0] lane_sample[0:1];
   reg [SLOTS-1:0] at_low;
   reg [SLOTS-1:0] at_high;
 
   // Insertion
   reg [SLOTS-1:0] kept;
+  reg [SLOTS-1:0] pushed_low;
+  reg [SLOTS-1:0] pushed_high;
   reg [SLOTS-1:0] ahead_low;
   reg [SLOTS-1:0] ahead_high;
   reg [COUNT_W-1:0] count_low;
@@ -161,15 +171,11 @@ module ftd_sync_list #(
     end
   end
 
-  // Hold the valid bits beside the steps, so that an apply of one slot arms
-  // no entry with the step of the slot's old profile
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      step_valid <= {CODE_SLOTS{1'b0}};
-    end else begin
-      step_valid <= ftd_sync_list_slot_valid;
-    end
-  end
+  // Judge the sampled slot in the cycle of its sample
+  // The step is armed a cycle later from the registered lengths, which
+  // follow the same apply, so a slot applied alone never arms an entry with
+  // the step of its old profile.
+  assign slot_invalid = !ftd_sync_list_slot_valid[ftd_sync_list_slot];
 
   // Compare every entry's next offset with both lanes
   always @(*) begin : b_compare
@@ -226,28 +232,27 @@ module ftd_sync_list #(
   end
 
   // Step each chain to its next marker
-  // A candidate that meets a slot that is not valid is dropped. It keeps its
-  // place in the list, so the sorted order needs no gap removal, but it
-  // never confirms or moves again, even if the slot is applied later.
+  // A candidate that meets a slot that is not valid is dropped at the
+  // sample. It keeps its place in the list, so the sorted order needs no gap
+  // removal, but it never confirms or moves again, even if the slot is
+  // applied later.
   always @(*) begin : b_chain
     integer slot;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      sample_hit[slot] = !entry_sampled[slot] &&
-          ((ftd_sync_list_sample_valid[0] && at_low[slot]) ||
-           (ftd_sync_list_sample_valid[1] && at_high[slot]));
+      sample_low[slot] = !entry_sampled[slot] && ftd_sync_list_sample_valid[0] && at_low[slot];
+      sample_high[slot] = !entry_sampled[slot] && ftd_sync_list_sample_valid[1] && at_high[slot];
+      sample_hit[slot] = sample_low[slot] || sample_high[slot];
+      drop_low[slot] = sample_low[slot] && slot_invalid;
+      drop_high[slot] = sample_high[slot] && slot_invalid;
       updated_next[slot] = entry_next[slot];
       updated_count[slot] = entry_count[slot];
       updated_sampled[slot] = entry_sampled[slot] || sample_hit[slot];
       updated_armed[slot] = entry_armed[slot];
-      updated_dropped[slot] = entry_dropped[slot];
+      updated_dropped[slot] = entry_dropped[slot] || (sample_hit[slot] && slot_invalid);
       updated_slot[slot] = sample_hit[slot] ? ftd_sync_list_slot : entry_slot[slot];
       if (entry_sampled[slot] && !entry_armed[slot] && !entry_dropped[slot]) begin
-        if (step_valid[entry_slot[slot]]) begin
-          updated_next[slot]  = entry_next[slot] + chain_step[entry_slot[slot]];
-          updated_armed[slot] = 1'b1;
-        end else begin
-          updated_dropped[slot] = 1'b1;
-        end
+        updated_next[slot]  = entry_next[slot] + chain_step[entry_slot[slot]];
+        updated_armed[slot] = 1'b1;
       end
       if (match[0][slot] || move[0][slot]) begin
         updated_next[slot] = lane_sample[0];
@@ -281,6 +286,13 @@ module ftd_sync_list #(
       count_high = count_high + {{(COUNT_W - 1) {1'b0}}, ahead_high[slot]};
       shift[slot] = {1'b0, insert_low && !ahead_low[slot]} +
           {1'b0, insert_high && !ahead_high[slot]};
+    end
+
+    // Find the entries pushed out of the list, by the low offset's insert,
+    // which comes first, or by the high one's
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      pushed_low[slot] = slot == SLOTS - 1 && kept[slot] && insert_low && !ahead_low[slot];
+      pushed_high[slot] = kept[slot] && slot + {30'd0, shift[slot]} >= SLOTS && !pushed_low[slot];
     end
     place_low  = count_low + {{(COUNT_W - 1) {1'b0}}, insert_high && !low_first};
     place_high = count_high + {{(COUNT_W - 1) {1'b0}}, insert_low && low_first};
@@ -354,25 +366,33 @@ module ftd_sync_list #(
       end
     end
 
-    // Report completions and moves of the best record's entry
-    // A candidate pushed out by this cycle's insert is no longer confirmed.
-    // Entries are pushed out from the end of the list, so the first
-    // completing entry is pushed out only when every other one is.
+    // Report completions, moves and losses of the best record's entry
+    // A candidate pushed out by the low offset's insert is no longer
+    // confirmed by the high offset. One that completes and is then pushed
+    // out in the same cycle is reported as lost. Entries are pushed out from
+    // the end of the list, so the first completing entry is pushed out only
+    // when every other one is.
     ftd_sync_list_done = 2'b00;
     ftd_sync_list_done_rel = {2 * FTD_REL_W{1'b0}};
+    ftd_sync_list_done_lost = 2'b00;
     ftd_sync_list_best_move = 2'b00;
+    ftd_sync_list_best_lost = 2'b00;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       if (lane_open[0] && done_first[0][slot]) begin
         ftd_sync_list_done[0] = 1'b1;
         ftd_sync_list_done_rel[FTD_REL_W-1:0] = entry_rel[slot];
+        ftd_sync_list_done_lost[0] = pushed_low[slot] || pushed_high[slot];
       end
-      if (lane_open[1] && done_first[1][slot] && slot + {30'd0, shift[slot]} < SLOTS) begin
+      if (lane_open[1] && done_first[1][slot] && !pushed_low[slot]) begin
         ftd_sync_list_done[1] = 1'b1;
         ftd_sync_list_done_rel[2*FTD_REL_W-1:FTD_REL_W] = entry_rel[slot];
+        ftd_sync_list_done_lost[1] = pushed_high[slot];
       end
-      if (ftd_sync_list_best_valid && entry_rel[slot] == ftd_sync_list_best_rel) begin
+      if (ftd_sync_list_best_valid && entry_valid[slot] && entry_rel[slot] == ftd_sync_list_best_rel) begin
         if (move[0][slot]) ftd_sync_list_best_move[0] = 1'b1;
         if (move[1][slot]) ftd_sync_list_best_move[1] = 1'b1;
+        if (drop_low[slot] || pushed_low[slot]) ftd_sync_list_best_lost[0] = 1'b1;
+        if (drop_high[slot] || pushed_high[slot]) ftd_sync_list_best_lost[1] = 1'b1;
       end
     end
   end

@@ -46,8 +46,14 @@ struct SlotCase {
   int late_frame = -1;                      // marker of this frame 2 late and attenuated
   int decoy_frame = -1;                     // weak marker copy inside this frame's codeword
   int decoy_sample = -1;                    // decoy's slot sample, relative to the next marker
+  std::vector<std::pair<int, int>> marker_scale;  // frame, amplitude of its leading marker
+  int copy_frame = -1;                      // full marker copies inside this frame's codeword
+  int copy_count = 0;
+  int copy_first = 0;                       // first copy, relative to the codeword start
+  int copy_step = 0;
   int prefix = 37;                          // noise ahead of the first marker
   int max_locks = 0;                        // locks allowed, 0 for any number
+  int attempts = 1;                         // acquisition attempts the lock may take
   int apply_frame = -1;                     // slot 1, never applied before, applied in this frame
   uint32_t seed = 1;
 
@@ -98,6 +104,9 @@ SlotStream build(const SlotCase& spec, ftd::Rng& rng) {
     }
     out.markers.push_back(static_cast<int64_t>(out.symbols.size()));
     int scale = static_cast<int>(frame) == spec.late_frame ? 1 : kAmplitude;
+    for (const auto& marker : spec.marker_scale) {
+      if (marker.first == static_cast<int>(frame)) scale = marker.second;
+    }
     for (int i = 0; i < kMarkerLen; ++i) {
       push((out.marker_bits[i] ? -scale : scale) + noise(), slot);
     }
@@ -116,6 +125,14 @@ SlotStream build(const SlotCase& spec, ftd::Rng& rng) {
     int64_t decoy = out.markers[spec.decoy_frame + 1] + spec.decoy_sample - kMarkerLen - kHalf;
     for (int i = 0; i < kMarkerLen; ++i) {
       out.symbols[decoy + i] = clip((out.marker_bits[i] ? -kAmplitude : kAmplitude) / 2 + noise());
+    }
+  }
+
+  // Place strong copies of the marker inside one codeword
+  for (int copy = 0; copy < spec.copy_count; ++copy) {
+    int64_t at = out.markers[spec.copy_frame] + kMarkerLen + spec.copy_first + copy * spec.copy_step;
+    for (int i = 0; i < kMarkerLen; ++i) {
+      out.symbols[at + i] = clip((out.marker_bits[i] ? -kAmplitude : kAmplitude) + noise());
     }
   }
 
@@ -479,7 +496,7 @@ long check(const SlotCase& spec, const SlotStream& stream, const Result& result,
   // the latest on the last marker inside it, since a chain moves on to it
   int bound = spec.conf_count + 2;
   int longest = std::max(spec.valid & 1 ? spec.cw_len[0] : 0, spec.valid & 2 ? spec.cw_len[1] : 0);
-  int64_t attempt_end = static_cast<int64_t>(spec.conf_count) * (longest + kMarkerLen) - 1;
+  int64_t attempt_end = static_cast<int64_t>(spec.attempts) * spec.conf_count * (longest + kMarkerLen) - 1;
   for (size_t k = 0; k < frames; ++k) {
     if (stream.markers[k] <= attempt_end) bound = std::max(bound, static_cast<int>(k));
   }
@@ -655,19 +672,38 @@ std::vector<SlotCase> make_slot_cases() {
     cases.push_back(applied);
   }
 
-  // The winner's next marker 5 offsets before the attempt's end. The model
-  // moves the chain on only once that marker's window has ended, locks on
-  // the marker before it and locates this one in its window. The RTL moves
-  // on at the marker itself and locks on it as predicted, one frame later.
+  // The winner's next marker 5 offsets before the attempt's end. The chain
+  // moves on at that marker, inside its window, so the lock is declared on
+  // it as predicted.
   SlotCase late_move;
   late_move.name = "slots_chain_moves_inside_last_window_conf2";
   late_move.slots = {0, 0, 0, 1, 1, 1, 0, 1, 0, 1, 0, 0};
   late_move.conf_count = 2;
   late_move.prefix = 30;
   late_move.max_locks = 1;
-  late_move.expect_fail = true;
   late_move.seed = 48;
   cases.push_back(late_move);
+
+  // The strongest complete candidate, a weak first marker confirmed on the
+  // full one a short codeword later, is pushed out of the eight by seven
+  // strong marker copies later in the first interval. The marker after the
+  // full one is weak, so no other chain passes it. The attempt ends with no
+  // lock, and the next one locks.
+  SlotCase pushed_out;
+  pushed_out.name = "slots_pushed_out_winner_conf2";
+  pushed_out.slots = {0, 1, 1, 0, 1, 0, 0, 1, 0, 1, 0, 0, 1, 1};
+  pushed_out.cw_len[1] = 2000;
+  pushed_out.conf_count = 2;
+  pushed_out.prefix = 30;
+  pushed_out.marker_scale = {{0, 15}, {2, 5}};
+  pushed_out.copy_frame = 1;
+  pushed_out.copy_count = 7;
+  pushed_out.copy_first = 42;
+  pushed_out.copy_step = 140;
+  pushed_out.max_locks = 1;
+  pushed_out.attempts = 2;
+  pushed_out.seed = 49;
+  cases.push_back(pushed_out);
 
   // Slot 1 alone valid, so the synchronizer runs on slot 1's lengths
   SlotCase only_high;
@@ -729,13 +765,13 @@ int run_slot_cases() {
   invalid.against_model = false;
   invalid.seed = 17;
 
-  // The same stream against the model, which drops every candidate of the
-  // attempt after the invalid frame. The RTL locks on the strongest one,
-  // complete at its insertion, then refuses its frame and acquires again.
+  // The same stream against the model. The attempt after the invalid frame
+  // lies inside that frame's codeword, so every candidate, the strongest
+  // one included, is dropped at its slot sample and the attempt ends with
+  // no lock.
   SlotCase invalid_model = invalid;
   invalid_model.name = "slots_invalid_slot_against_model";
   invalid_model.against_model = true;
-  invalid_model.expect_fail = true;
 
   int track_thresh = kMarkerLen * kAmplitude / 2;
   for (size_t number = 0; number < cases.size() + 2; ++number) {
