@@ -20,6 +20,7 @@ module ftd_sync_list_sva #(
     input logic [SLOTS-1:0] entry_valid,
     input logic [SLOTS-1:0] entry_sampled,
     input logic [SLOTS-1:0] entry_armed,
+    input logic [SLOTS-1:0] entry_dropped,
     input logic [SLOTS-1:0] entry_slot,
     input logic [REL_W-1:0] entry_rel[SLOTS],
     input logic [CHAIN_W-1:0] entry_next[SLOTS],
@@ -80,6 +81,12 @@ module ftd_sync_list_sva #(
         entry_valid[entry] && entry_sampled[entry] |->
         entry_slot[entry] == slot_at[marker+SAMPLE_AHEAD]);
 
+    // A dropped candidate never confirms or moves again
+    a_dropped_stays :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entry_valid[entry] && entry_dropped[entry] |->
+        !(match_low[entry] || match_high[entry] || move_low[entry] || move_high[entry]));
+
     // Confirmations stop at the confirmation count
     a_count_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -121,6 +128,7 @@ bind ftd_sync_list ftd_sync_list_sva #(
     .entry_valid(entry_valid),
     .entry_sampled(entry_sampled),
     .entry_armed(entry_armed),
+    .entry_dropped(entry_dropped),
     .entry_slot(entry_slot),
     .entry_rel(entry_rel),
     .entry_next(entry_next),

@@ -291,7 +291,7 @@ module ftd_sync_list #(
     // Find the entries pushed out of the list, by the low offset's insert,
     // which comes first, or by the high one's
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      pushed_low[slot] = slot == SLOTS - 1 && kept[slot] && insert_low && !ahead_low[slot];
+      pushed_low[slot]  = slot == SLOTS - 1 && kept[slot] && insert_low && !ahead_low[slot];
       pushed_high[slot] = kept[slot] && slot + {30'd0, shift[slot]} >= SLOTS && !pushed_low[slot];
     end
     place_low  = count_low + {{(COUNT_W - 1) {1'b0}}, insert_high && !low_first};
