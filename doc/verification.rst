@@ -260,8 +260,10 @@ level.
        frame of an invalid slot, slot 1 valid alone, and acquisition on
        alternating slots at confirmation counts 1 to 4, on two slots of
        equal length and on frames of the shorter slot alone, each candidate
-       following its own chain of markers, and random slot sequences at
-       every count with exactly one lock
+       following its own chain of markers, a chain that moves on inside the
+       attempt's last window, a strongest complete candidate pushed out of
+       the eight, and random slot sequences at every count with exactly one
+       lock
    * - ``unit-sync-rate``
      - ``ftd_in`` and ``ftd_sync``, ``sync_rate.cpp``
      - 300 single-marker acquisition trials per build at 0 dB, every

@@ -245,19 +245,14 @@ laid out again, as the sign-off chapter gives per block:
   attempt only the window of the best complete candidate so far is
   followed. When the winner's next window was not followed and has already
   opened at the lock, the synchronizer starts a new attempt instead of
-  taking that marker as predicted. A complete chain moves on at its next
-  marker, while the synchronizer model moves it on only once that marker's
-  window has ended. When that marker lies in the last 17 offsets of an
-  attempt, the RTL therefore locks on it as predicted, one frame after the
-  model (`slots_chain_moves_inside_last_window_conf2` in `unit-sync-slots`,
-  an expected failure). The algorithm chapter does not say when the move
-  happens. A candidate whose chain meets a frame of an invalid slot is
-  dropped and never confirms again, but if it was already the strongest
-  complete candidate it can still win, and its lock then refuses the next
-  frame and acquires again (`slots_invalid_slot_against_model`, an expected
-  failure). A candidate that completed in the first search interval and was
-  later pushed out by eight stronger offsets can also still win. All but the
-  invalid slot case need two valid slots of different codeword length.
+  taking that marker as predicted. This needs two valid slots of different
+  codeword length.
+- When the strongest complete candidate of an attempt is dropped at a frame
+  of an invalid slot or pushed out of the eight, the attempt ends with no
+  lock, even if a weaker complete candidate is still kept. The synchronizer
+  keeps the marker and time of the strongest candidate only. Falling back
+  to the next one would need a 64-bit time and a 32-bit marker offset for
+  each of the eight, 768 more flops.
 - The slot throughput target for two slots with their own tables
   (N = 1,784 and 7,136 at rate 1/3, within 1 % of each slot alone) is
   missed in the four-engine builds: `harness-perf-slots-own-large` gives
