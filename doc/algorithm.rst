@@ -237,10 +237,11 @@ confirmation count (1 to 4).
   pushed out by then, or if its ``|acc|`` is below the acquisition
   threshold. The next strongest candidate does not take the place of a
   winner that was dropped or pushed out, since the synchronizer keeps the
-  marker and time of the winner only. Otherwise lock is declared with the marker at the winner's m and polarity
-  inverted when ``acc < 0``. The strength of that marker is ``|acc|`` when m
-  is the winner's last confirmation. When m has moved on, its strength is 0
-  and the marker counts as predicted (flag 1 of the frame it leads).
+  marker and time of the winner only. Otherwise lock is declared with the
+  marker at the winner's m and polarity inverted when ``acc < 0``. The
+  strength of that marker is ``|acc|`` when m is the winner's last
+  confirmation. When m has moved on, its strength is 0 and the marker
+  counts as predicted (flag 1 of the frame it leads).
 
 When every valid slot has the same B, the chains move in steps of B. The
 candidate at offset l then confirms at ``l + n*B`` (n = 1 .. n_conf - 1),
