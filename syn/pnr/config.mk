@@ -115,6 +115,37 @@ export DESIGN_NAME = ftd_llr_check
 export VERILOG_TOP_PARAMS = RADIX 4
 endif
 
+# Blocks of the small build
+# The small build's parameters change the netlist of these units, so each is
+# also laid out at those parameters under its own block name, with the
+# large-build block's floorplan and repair settings.
+FTD_SMALL_PARAMS_ftd_in = LANES 1
+FTD_SMALL_PARAMS_ftd_ctl_sched = ENGINES 1
+FTD_SMALL_PARAMS_ftd_out = ENGINES 1
+FTD_SMALL_PARAMS_ftd_pi = ENGINES 1 RADIX 2
+FTD_SMALL_PARAMS_ftd_csr = ENGINES 1 LANES 1 LOGMAP 0 RADIX 2
+FTD_SMALL_PARAMS_ftd_llr = LOGMAP 0 RADIX 2
+FTD_SMALL_PARAMS_ftd_siso_unit = FORWARD 1 LOGMAP 0
+FTD_SMALL_PARAMS_ftd_siso_unit_backward = LOGMAP 0
+FTD_SMALL_PARAMS_ftd_sync_boundary = LANES 1
+FTD_SMALL_PARAMS_ftd_sync_prep = LANES 1
+FTD_SMALL_PARAMS_ftd_sync_decide = LANES 1
+FTD_SMALL_PARAMS_ftd_sync_frame = LANES 1
+FTD_SMALL_PARAMS_ftd_sync_corr_reduced = LANES 1
+FTD_SMALL_BASE := $(patsubst %_small,%,$(BLOCK))
+ifneq ($(FTD_SMALL_PARAMS_$(FTD_SMALL_BASE)),)
+ifneq ($(FTD_SMALL_BASE),$(BLOCK))
+export DESIGN_NAME = $(FTD_SMALL_BASE)
+export VERILOG_TOP_PARAMS = $(FTD_SMALL_PARAMS_$(FTD_SMALL_BASE))
+ifeq ($(FTD_SMALL_BASE),ftd_siso_unit_backward)
+export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_siso_unit_backward.v
+endif
+ifeq ($(FTD_SMALL_BASE),ftd_sync_corr_reduced)
+export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_sync_corr_reduced.v
+endif
+endif
+endif
+
 # Slow corner for synthesis and repair, both corners for sign-off
 export CORNER = WC
 export CORNERS = WC BC

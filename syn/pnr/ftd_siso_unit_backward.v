@@ -1,6 +1,8 @@
 // Backward recursion unit for layout
 
-module ftd_siso_unit_backward (
+module ftd_siso_unit_backward #(
+    parameter LOGMAP = 1
+) (
     clk,
     enable,
     c2,
@@ -31,7 +33,7 @@ module ftd_siso_unit_backward (
 
   ftd_siso_unit #(
       .FORWARD(0),
-      .LOGMAP (1)
+      .LOGMAP (LOGMAP)
   ) u_unit (
       .clk(clk),
       .enable(enable),

@@ -1,6 +1,8 @@
 // Marker correlator at reduced size for layout
 
-module ftd_sync_corr_reduced (
+module ftd_sync_corr_reduced #(
+    parameter LANES = 2
+) (
     clk,
     rst_n,
     ftd_in_cap_valid,
@@ -28,7 +30,6 @@ module ftd_sync_corr_reduced (
   // The full correlator did not finish its detailed route on this machine, so
   // it is also laid out with a largest marker of 128 symbols. Its groups,
   // blocks and pipeline are those of the large build.
-  localparam integer LANES = 2;
   localparam integer MARKER_LIMIT = 128;
 
   input wire clk;

@@ -23,7 +23,18 @@ PNR_RADIX4_BLOCKS ?= ftd_siso_unit_radix4_capture ftd_siso_unit_radix4_backward 
 # replace in the sign-off.
 PNR_WHOLE_BLOCKS ?= ftd_ring ftd_sync ftd_siso ftd_engine_channel ftd_sync_corr ftd_llr_radix4
 
-PNR_ALL_BLOCKS := $(PNR_BLOCKS) $(PNR_RADIX4_BLOCKS) $(PNR_WHOLE_BLOCKS)
+# Blocks of the small build
+# These are the units whose netlist the small build's parameters change,
+# laid out at those parameters (see the config). A small block takes the
+# floorplan, halo and repair settings of its large-build block.
+PNR_SMALL_BLOCKS ?= ftd_ctl_sched_small ftd_in_small ftd_csr_small ftd_out_small ftd_siso_unit_small \
+  ftd_siso_unit_backward_small ftd_pi_small ftd_llr_small ftd_sync_prep_small ftd_sync_frame_small \
+  ftd_sync_decide_small ftd_sync_boundary_small ftd_sync_corr_reduced_small
+
+PNR_ALL_BLOCKS := $(PNR_BLOCKS) $(PNR_RADIX4_BLOCKS) $(PNR_WHOLE_BLOCKS) $(PNR_SMALL_BLOCKS)
+
+# Setting of a block, or of its large-build block
+pnr_setting = $(or $(PNR_$(1)_$(2)),$(PNR_$(1)_$(patsubst %_small,%,$(2))))
 
 # Floorplan of the units with macros
 PNR_UTILIZATION_ftd_ring := 35
@@ -110,13 +121,16 @@ PNR_FLOW_ftd_sync_decide := SKIP_LAST_GASP=0 SETUP_SLACK_MARGIN=50
 PNR_FLOW_ftd_llr := HOLD_SLACK_MARGIN=35
 PNR_FLOW_ftd_llr_radix4 := HOLD_SLACK_MARGIN=35
 
-.PHONY: pnr pnr-radix4 pnr-report $(addprefix pnr-,$(PNR_ALL_BLOCKS))
+.PHONY: pnr pnr-radix4 pnr-small pnr-report $(addprefix pnr-,$(PNR_ALL_BLOCKS))
 
 pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 	$(PYTHON) syn/pnr/check.py --work $(abspath $(BUILD))/pnr $(PNR_BLOCKS)
 
 pnr-radix4: $(addprefix pnr-,$(PNR_RADIX4_BLOCKS))
 	$(PYTHON) syn/pnr/check.py --work $(abspath $(BUILD))/pnr $(PNR_RADIX4_BLOCKS)
+
+pnr-small: $(addprefix pnr-,$(PNR_SMALL_BLOCKS))
+	$(PYTHON) syn/pnr/check.py --work $(abspath $(BUILD))/pnr $(PNR_SMALL_BLOCKS)
 
 pnr-report:
 	$(PYTHON) syn/pnr/check.py --work $(abspath $(BUILD))/pnr $(PNR_BLOCKS)
@@ -125,17 +139,17 @@ $(addprefix pnr-,$(PNR_ALL_BLOCKS)): pnr-%:
 	@if [ -z "$$FLOW_HOME" ]; then echo "ERROR: FLOW_HOME must point at the OpenROAD flow"; exit 1; fi
 	@mkdir -p $(BUILD)/pnr/$*
 	@echo "pnr $*: OpenROAD flow, log in $(BUILD)/pnr/$*/flow.log"
-	$(if $(PNR_CTS_FLOW_$*),$(MAKE) -C $$FLOW_HOME DESIGN_CONFIG=$(PNR_CONFIG) BLOCK=$* \
+	$(if $(call pnr_setting,CTS_FLOW,$*),$(MAKE) -C $$FLOW_HOME DESIGN_CONFIG=$(PNR_CONFIG) BLOCK=$* \
 	  WORK_HOME=$(abspath $(BUILD))/pnr/$* \
-	  $(if $(PNR_UTILIZATION_$*),CORE_UTILIZATION=$(PNR_UTILIZATION_$*)) \
-	  $(if $(PNR_HALO_$*),'MACRO_PLACE_HALO=$(PNR_HALO_$*)') \
-	  $(PNR_CTS_FLOW_$*) cts \
+	  $(if $(call pnr_setting,UTILIZATION,$*),CORE_UTILIZATION=$(call pnr_setting,UTILIZATION,$*)) \
+	  $(if $(call pnr_setting,HALO,$*),'MACRO_PLACE_HALO=$(call pnr_setting,HALO,$*)') \
+	  $(call pnr_setting,CTS_FLOW,$*) cts \
 	  > $(BUILD)/pnr/$*/flow_cts.log 2>&1 || { tail -30 $(BUILD)/pnr/$*/flow_cts.log; exit 1; })
 	$(MAKE) -C $$FLOW_HOME DESIGN_CONFIG=$(PNR_CONFIG) BLOCK=$* \
 	  WORK_HOME=$(abspath $(BUILD))/pnr/$* \
-	  $(if $(PNR_UTILIZATION_$*),CORE_UTILIZATION=$(PNR_UTILIZATION_$*)) \
-	  $(if $(PNR_HALO_$*),'MACRO_PLACE_HALO=$(PNR_HALO_$*)') \
-	  $(PNR_FLOW_$*) \
+	  $(if $(call pnr_setting,UTILIZATION,$*),CORE_UTILIZATION=$(call pnr_setting,UTILIZATION,$*)) \
+	  $(if $(call pnr_setting,HALO,$*),'MACRO_PLACE_HALO=$(call pnr_setting,HALO,$*)') \
+	  $(call pnr_setting,FLOW,$*) \
 	  > $(BUILD)/pnr/$*/flow.log 2>&1 || { tail -30 $(BUILD)/pnr/$*/flow.log; exit 1; }
 	@echo "pnr $*: sign-off timing at both corners"
 	$(MAKE) -C $$FLOW_HOME DESIGN_CONFIG=$(PNR_CONFIG) BLOCK=$* \
