@@ -138,8 +138,9 @@ C and SD to D, so the gain is that of the marker alone. SC stays below
 ``L * (128F + 1)`` and SD below ``L * (16384F^2 + 1)``, so the widths above
 hold for F up to 192.
 
-A restart sets n, SC and SD to 0. It happens at reset, at every apply, when
-lock is declared and when lock is lost. A located marker whose polarity
+A restart sets n, SC and SD to 0. It happens at reset, at every apply that
+takes the shared registers, when lock is declared and when lock is lost. An
+apply of one slot alone keeps the sums, the gain and the estimate in force. A located marker whose polarity
 differs from the polarity in force before it also restarts the estimator,
 and that marker is then the first one summed. Predicted markers and the
 acquisition winner add nothing. A restart changes neither the gain nor the
@@ -147,8 +148,8 @@ estimate in force.
 
 The gain of a marker located at offset M takes effect at symbol ``M + F`` (the
 symbol after the marker) and stays in force until the next located marker's
-gain takes effect. After reset and after every apply, the programmed default
-gain is in force. Acquisition never changes the gain, so the first frame after
+gain takes effect. After reset and after every apply that takes the shared
+registers, the programmed default gain is in force. Acquisition never changes the gain, so the first frame after
 an acquisition is quantized with the gain in force before it, and its header
 says so. When the profile selects fixed gain, G is always the programmed
 default gain, and the sums are still kept for the SNR estimate.
@@ -163,8 +164,9 @@ fixed point. The header of a frame reports the estimate formed together with
 the gain of its leading marker, when that marker was located in tracking.
 Otherwise (the first frame after acquisition, or a predicted leading marker)
 it reports the estimate in force before its trailing marker was found, which
-is 0 after reset and after every apply. A loss of lock keeps the gain and the
-estimate in force. Only reset and apply restore the default gain.
+is 0 after reset and after every apply that takes the shared registers. A
+loss of lock keeps the gain and the estimate in force. Only reset and an apply
+that takes the shared registers restore the default gain.
 
 Synchronization
 ---------------
@@ -311,7 +313,9 @@ Only the offsets j of the window with ``j + F <= L``, whose whole marker was
 received, are candidates, and the rules above apply to them: the peak, the
 tracking threshold, the polarity, and a miss taken at P with the previous
 polarity and strength 0. If no offset of the window qualifies, the marker is
-taken at P in the same way. A marker taken at P counts as a miss in
+taken at P in the same way. When the slot sample of the pending frame (symbol
+``M0 + F + 16``) was not received, P is unknown, so the pending marker counts
+as a miss and no frame is closed. A marker taken at P counts as a miss in
 ``STAT_MISSES``, but the miss limit does not apply, so this decision never
 loses lock on its own. A located marker gives its gain and SNR estimate as
 any located marker does, from ``M + F`` on, even when that symbol is among
@@ -471,8 +475,10 @@ position ``e = min(64(w + 1) + V, N)``:
 
 From the start vector the backward recursion runs down to position 64w,
 through the acquisition steps ``e - 1 .. 64(w + 1)`` and then the window's
-own steps. Only the window's own betas are used for the output. V is the
-acquisition length, 0 to 128.
+own steps. Only the window's own betas are used for the output. The output
+of step ``64w + 63`` uses the vector that this backward run reaches at
+``64(w + 1)``, which is the vector after its acquisition steps, or the start
+vector when ``e = 64(w + 1)``. V is the acquisition length, 0 to 128.
 
 Seeds
 ~~~~~

@@ -287,8 +287,9 @@ To change one slot while the other runs:
    at 0.
 5. Clear ``SLOT_CTRL.QUIESCE`` s.
 
-To return a single slot to the full RAM (N = 8,920), quiesce the other slot,
-apply it with ``ENABLE`` 0, and then load and apply the first slot.
+To return a single slot to the full RAM (N = 8,920), quiesce the other slot
+and apply it with ``ENABLE`` 0. Then change the first slot by the steps
+above: quiesce it, load its table, apply it and clear its quiesce.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -370,7 +371,7 @@ Requests that meet
    * - Apply of slot s whose shadow region is exactly the active region of the valid other slot
      - Taken if every other check passes; the two slots share one table
    * - Apply of slot s while the synchronizer tracks a frame of slot s
-     - The frame is refused, since slot s is quiesced. Its trailing marker is looked for with the codeword length of either profile (order free), so lock can be lost if the stream still carries slot s in the old code
+     - The frame is refused, even when ``QUIESCE`` s is cleared before its trailing marker is decided. Its trailing marker is looked for with the codeword length of either profile (order free), so lock can be lost if the stream still carries slot s in the old code
    * - Apply (with the shared registers) while a synchronizer decision is in flight
      - The decision is discarded (a lock, loss or miss about 20 cycles old may go uncounted); no frame from before the apply is accepted
    * - ``CTRL`` write with ``APPLY`` and ``STATS_CLEAR``, the apply refused
@@ -390,7 +391,7 @@ Requests that meet
    * - ``CTRL.FLUSH`` or ``FLUSH_IDLE`` expiry with no beat taken since the last flush, reset or apply
      - Ignored; ``FLUSHED`` is not set
    * - ``CTRL.FLUSH`` taken in the cycle in which ``FLUSH_IDLE`` expires
-     - One flush
+     - One flush, timed as the idle trigger (``FLUSHING`` from cycle b + ``FLUSH_IDLE`` + 1)
    * - ``FLUSH_IDLE`` written while the input is idle
      - The new value is compared with the idle cycles already counted; if they reach it, ``FLUSHING`` is 1 from the second cycle after the write is taken
    * - ``CTRL.APPLY`` while ``FLUSHING`` is 1
@@ -541,8 +542,9 @@ While ``FLUSHING`` is 1:
   under "Stream end". A frame it closes is accepted only if its whole
   codeword was received.
 
-``FLUSHING`` stays 1 for exactly 87 cycles in the large build and 143 cycles
-in the small build, whatever the state of the stream, so these are also the
+``FLUSHING`` stays 1 for exactly 87 cycles with two symbols per beat
+(``LANES`` 2) and 143 cycles with one, in either radix, whatever the state of
+the stream, so these are also the
 worst cases. In the cycle in which ``FLUSHING`` reads 0 again,
 ``IRQ_STATUS.FLUSHED`` reads 1. The synchronizer is then acquiring
 (``SYNC_STATE`` 1), or idle if no profile has been applied since reset. The
@@ -591,7 +593,7 @@ Offset  Register        Type  Reset        Fields
 0x024   SYMBOLS         RO    0            Symbols received, bits 31:0
 0x028   FLUSH_IDLE      RW    0            [23:0] idle cycles before an automatic flush, 0 for none
 0x02C   SLOT_CTRL       RW    0            [0] SOURCE (0 register mode, 1 stream mode), [1] SELECT (slot of the beats in register mode), [8] QUIESCE0, [9] QUIESCE1
-0x030   SLOT_STATUS     RO    0            [0] QUIESCED0, [1] QUIESCED1, [4] VALID0, [5] VALID1, [8] TABLE_LOADED0, [9] TABLE_LOADED1, [12] READY0, [13] READY1
+0x030   SLOT_STATUS     RO    0x00000003   [0] QUIESCED0, [1] QUIESCED1, [4] VALID0, [5] VALID1, [8] TABLE_LOADED0, [9] TABLE_LOADED1, [12] READY0, [13] READY1
 ======  ==============  ====  ===========  ============================================
 
 ``STATUS.QUIESCED`` is 1 when ``CTRL.QUIESCE`` is 1, ``STATUS.FLUSHING`` is
@@ -707,7 +709,7 @@ Offset  Register    Type  Reset   Fields
 0x100   PI_ADDR     RW    0       [13:0] entry index within the slot's table, [16] SLOT, the slot whose BASE places the entry
 0x104   PI_DATA     RW    --      Write: [13:0] pi(PI_ADDR), then PI_ADDR increments. Read: [13:0] pi(PI_ADDR) corrected, [30] corrected, [31] uncorrectable; a read does not advance PI_ADDR
 0x108   PI_COMMIT   WO    --      Any write stores the partly filled word and sets TABLE_LOADED
-0x10C   PI_INJECT   RW    0       [6:0] bit a, [14:8] bit b, [16] enable a, [17] enable b; inverts those bits of the next 120-bit word written; cleared by that write and by every ``PI_COMMIT``
+0x10C   PI_INJECT   RW    0       [6:0] bit a, [14:8] bit b, [16] enable a, [17] enable b; inverts those bits of the next 120-bit word written, a ``PI_COMMIT``'s word included; cleared by that write and by every ``PI_COMMIT``
 ======  ==========  ====  ======  ==========================================================
 
 Entries are stored eight to a word with SECDED. A word is written when its
@@ -739,7 +741,8 @@ Statistics
 ~~~~~~~~~~
 
 All are 32-bit read-only counters that wrap, cleared by reset and by
-``CTRL.STATS_CLEAR``.
+``CTRL.STATS_CLEAR``. ``STATS_CLEAR`` clears these counters and no other
+register (not ``SYMBOLS``, ``NEXT_SEQ`` or ``OUT_SEQ``).
 
 ======  ================  ==========================================
 Offset  Register          Counts
@@ -751,7 +754,7 @@ Offset  Register          Counts
 0x150   STAT_ECC_UNCORR   Uncorrectable permutation words
 0x154   STAT_LOCKS        Lock declarations
 0x158   STAT_LOSSES       Losses of lock
-0x15C   STAT_MISSES       Predicted markers (misses in tracking)
+0x15C   STAT_MISSES       Predicted markers (misses in tracking, the one that loses lock included)
 0x160   STAT_SLIPS        Accepted frames with a nonzero slip
 0x164   STAT_ITERATIONS   Sum of the iterations of released frame records
 0x168   STAT_REFUSED      Frames that the synchronizer would have accepted but whose slot was not accepting
@@ -780,6 +783,9 @@ later includes the event.
        ``STAT_ITERATIONS``, ``OUT_SEQ``, and the ``FRAME``, ``DROP`` and
        ``CRC_FAIL`` bits of ``IRQ_STATUS``
      - A record, from the cycle in which its last word is taken
+     - 8
+   * - ``STATUS.QUIESCED`` rising
+     - The last word taken of the last record in the block (drop records included), or the write of ``CTRL.QUIESCE``, whichever is later, with ``FLUSHING`` at 0
      - 8
    * - ``SLOT_STATUS.QUIESCED`` s rising
      - The last word taken of the last frame record of slot s in the block, or the write of a quiesce request, whichever is later, with ``FLUSHING`` at 0
