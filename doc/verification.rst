@@ -295,7 +295,10 @@ level.
        random backpressure, reset in mid-traffic with a frame in the first
        cycle after it, frames of both code slots with their own N, where the
        header, payload length, tail mask, slot in word 5 and frame record
-       event follow each record's own slot
+       event follow each record's own slot, and an egress held for 3,000
+       cycles while a frame record and then a drop record of five frames
+       wait. In every cycle ``ftd_out_seq`` must lie between the counts of
+       the records whose last word was taken 8 and 1 cycles before
    * - ``model_selftest``
      - Reference model
      - Model against the encoder and the profile cases
@@ -2216,7 +2219,8 @@ step in which the operation ends is given in the table.
    * - ``ftd_out_full``
      - As ``ftd_out``, with drop runs of at most 31 frames
      - The properties of ``ftd_out``, a frame record carries the time of
-       its own frame, and the invariants listed below
+       its own frame, ``ftd_out_seq`` counts exactly the records whose last
+       word has been taken, and the invariants listed below
      - Full (smtbmc bitwuzla, induction of depth 1)
    * - ``ftd_csr``
      - ``ftd_csr`` with one engine, one lane, max-log
@@ -2323,7 +2327,8 @@ the frames handed over:
   the record sequencer continues the last word, and the number after the
   last record started equals the stage's next sequence number.
 - The summary count equals the records started whose last word has not
-  left, and the egress queue with the word stage never holds more than
+  left, each summary entry gives the kind and span of its record, and the
+  egress queue with the word stage never holds more than
   four words.
 - The held token and the tokens in the queue cover the numbers from the
   next sequence number to the last frame handed over, in order and without

@@ -326,7 +326,7 @@ module ftd_out_full_formal (
   // Next sequence number the stage will give
   logic [SEQ_CHECK_W-1:0] next_seq;
 
-  assign next_seq = SEQ_CHECK_W'(u_out.ftd_out_seq) + (u_out.seq_step ? SEQ_CHECK_W'(pending.span) : '0);
+  assign next_seq = SEQ_CHECK_W'(u_out.start_seq);
 
   function automatic logic is_last(word_info_t info);
     return info.index == info.length - 10'd1;
@@ -369,6 +369,11 @@ module ftd_out_full_formal (
     return ((mark - start) >= count) || (handed_flag && !seen_flag && (drop_flag == drop));
   endfunction
 
+  // Each record's summary entry gives its kind and span
+  function automatic logic summary_matches(logic [24:0] summary, word_info_t info);
+    return (summary[24] == !info.drop) && (!info.drop || (summary[15:0] == info.span));
+  endfunction
+
   // Walk the output words in order: egress queue, word stage, sequencer
   logic [2:0] egress_count;
   logic [1:0] egress_read;
@@ -380,6 +385,7 @@ module ftd_out_full_formal (
   logic words_tail_ok;
   logic words_watch_ok;
   logic [2:0] records_open;
+  logic summary_ok;
 
   assign egress_count = u_out.u_egress.count_q;
   assign egress_read  = u_out.u_egress.read_ptr;
@@ -389,6 +395,7 @@ module ftd_out_full_formal (
     logic have_before;
     logic [32:0] entry;
     logic [1:0] slot;
+    logic summary_place;
 
     for (int position = 0; position < WORDS_MAX; position++) begin
       word_valid[position] = 1'b0;
@@ -423,7 +430,9 @@ module ftd_out_full_formal (
     words_chain_ok = 1'b1;
     words_head_ok = 1'b1;
     words_watch_ok = 1'b1;
+    summary_ok = 1'b1;
     records_open = 3'(sequencer_busy);
+    summary_place = u_out.u_summary.read_ptr;
     have_before = 1'b0;
     earlier = '0;
     for (int position = 0; position < WORDS_MAX; position++) begin
@@ -450,6 +459,8 @@ module ftd_out_full_formal (
         end
         if ((position < WORDS_MAX - 1) && is_last(word_list[position])) begin
           records_open = records_open + 3'd1;
+          if (!summary_matches(u_out.u_summary.entries[summary_place], word_list[position])) summary_ok = 1'b0;
+          summary_place = summary_place + 1'b1;
         end
         have_before = 1'b1;
         earlier = word_list[position];
@@ -457,6 +468,9 @@ module ftd_out_full_formal (
     end
 
     // The sequencer's record ends where the next one begins
+    if (sequencer_busy && !summary_matches(u_out.u_summary.entries[summary_place], pending)) begin
+      summary_ok = 1'b0;
+    end
     if (sequencer_busy) begin
       words_tail_ok = next_seq == seq_after(pending);
     end else if (have_before) begin
@@ -636,16 +650,18 @@ module ftd_out_full_formal (
       assert (words_tail_ok);
       assert (words_watch_ok);
       assert (u_out.u_summary.count_q == 2'(records_open));
+      assert (summary_ok);
+
+      // OUT_SEQ counts only records whose last word has been taken
+      assert (SEQ_CHECK_W'(u_out.ftd_out_seq) == ((word_index >= 9'd2) ? record_seq : expected_seq));
       assert (egress_count + 3'(u_out.word_valid_s1) <= 3'(EGRESS_DEPTH));
       assert (u_out.state != 2'd3);
       assert (!u_out.word_release_s1 || u_out.word_valid_s1);
       assert (!u_out.word_valid_s1 || !u_out.word_release_s1 || !u_out.word_slot_s1[1]);
 
       // Sequencer
-      assert (!u_out.seq_step || ((u_out.state == 2'd1) && (u_out.hdr_index == 3'd0) &&
-                                  (u_out.ftd_out_seq == u_out.hdr_seq)));
-      if (sequencer_busy && !u_out.seq_step) begin
-        assert (SEQ_CHECK_W'(u_out.ftd_out_seq) == seq_after(pending));
+      if (sequencer_busy) begin
+        assert (SEQ_CHECK_W'(u_out.start_seq) == seq_after(pending));
       end
       if (sequencer_busy) begin
         assert ((u_out.state != 2'd1) || (u_out.hdr_index <= 3'd5));

@@ -153,7 +153,8 @@ module ftd_out #(
   wire start_ready;
   wire start;
   wire start_final;
-  reg seq_step;
+  reg [FTD_SEQ_W-1:0] start_seq;
+  wire [FTD_SEQ_W-1:0] start_span;
   wire can_issue;
   wire issue_header;
   wire issue_payload;
@@ -389,23 +390,21 @@ module ftd_out #(
       {{(FTD_PAYLOAD_W - 1) {1'b0}}, (start_n[DEC_OFFSET_W-1:0] != {DEC_OFFSET_W{1'b0}})};
   assign frame_words = (start_reason == REASON_TABLE) ? {FTD_PAYLOAD_W{1'b0}} : n_words;
 
-  // Advance the sequence number the cycle after the start
+  // Number the records as they start
+  assign start_span = next_is_drop ? {{(FTD_SEQ_W - FTD_DROP_COUNT_W) {1'b0}}, piece_frames} : SEQ_ONE;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ftd_out_seq <= {FTD_SEQ_W{1'b0}};
-      seq_step <= 1'b0;
-    end else begin
-      seq_step <= start;
-      if (seq_step) begin
-        ftd_out_seq <= ftd_out_seq + (rec_frame ? SEQ_ONE : {{(FTD_SEQ_W - FTD_DROP_COUNT_W) {1'b0}}, hdr_word0[FTD_DROP_COUNT_W-1:0]});
-      end
+      start_seq <= {FTD_SEQ_W{1'b0}};
+    end else if (start) begin
+      start_seq <= start_seq + start_span;
     end
   end
 
   // Format the header at the start
   always @(posedge clk) begin
     if (start) begin
-      hdr_seq  <= ftd_out_seq;
+      hdr_seq  <= start_seq;
       rec_slot <= next_slot;
       if (next_is_drop) begin
         hdr_word0 <= {REC_DROP, REASON_DROPPED, {FTD_FLAGS_W{1'b0}}, piece_frames};
@@ -615,6 +614,16 @@ module ftd_out #(
       .count(summary_count)
   );
 
+  // Advance OUT_SEQ only once the whole record has been taken
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ftd_out_seq <= {FTD_SEQ_W{1'b0}};
+    end else if (record_end) begin
+      ftd_out_seq <= ftd_out_seq + (summary_head[SUMMARY_W-1] ? SEQ_ONE :
+          {{(FTD_SEQ_W - FTD_DROP_COUNT_W) {1'b0}}, summary_head[FTD_DROP_COUNT_W-1:0]});
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ftd_out_frame_left <= 1'b0;
@@ -636,7 +645,7 @@ module ftd_out #(
   end
 
   assign ftd_out_idle = !token_valid && !next_valid && !open_valid && !run_valid && (state == FTD_OUT_IDLE) &&
-      !seq_step && !word_valid_s1 &&
+      !word_valid_s1 &&
       !m_axis_tvalid && !summary_valid && (slot_ctx_valid == {SLOTS{1'b0}});
 
 endmodule

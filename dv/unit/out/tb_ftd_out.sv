@@ -12,6 +12,9 @@ module tb_ftd_out;
   localparam int LONG_RUN = (RUN_QUEUE + 2) * COUNT_MAX + 5000;
   localparam longint WATCHDOG_CYCLES = 4_000_000;
   localparam longint IDLE_WAIT = 400000;
+  localparam longint SEQ_LAG = 8;
+  localparam int HOLD_CYCLES = 3000;
+  localparam int HOLD_DROPS = 5;
 
   // Clock and reset
   logic   clk;
@@ -250,6 +253,12 @@ module tb_ftd_out;
   logic [15:0] expect_count;
   bit last_was_full_drop;
   logic [63:0] last_drop_time;
+  bit hold_at_record_end;
+
+  // OUT_SEQ model: the value after each record, by the cycle its last word was taken
+  longint seq_taken_cycle[$];
+  logic [31:0] seq_taken_value[$];
+  logic [31:0] seq_settled;
 
   // Results
   int unsigned errors = 0;
@@ -316,6 +325,9 @@ module tb_ftd_out;
     next_record_seq = 0;
     record.delete();
     last_was_full_drop = 1'b0;
+    seq_taken_cycle.delete();
+    seq_taken_value.delete();
+    seq_settled = 0;
     stall_left = 0;
     expect_frame_left = 1'b0;
     expect_drop_left = 1'b0;
@@ -645,13 +657,23 @@ module tb_ftd_out;
         end
       end
 
+      // Check OUT_SEQ against the records taken 1 to 8 cycles ago
+      begin
+        logic [31:0] newest;
+        while ((seq_taken_cycle.size() > 0) && (seq_taken_cycle[0] <= cycle - SEQ_LAG)) begin
+          void'(seq_taken_cycle.pop_front());
+          seq_settled = seq_taken_value.pop_front();
+        end
+        newest = (seq_taken_value.size() > 0) ? seq_taken_value[$] : seq_settled;
+        if ((out_seq - seq_settled) > (newest - seq_settled)) begin
+          fail($sformatf("OUT_SEQ %0d, expected %0d to %0d", out_seq, seq_settled, newest));
+        end
+      end
+
       // Collect egress words
       if (tvalid && tready) begin
         words_out++;
         record.push_back(tdata);
-        if ((record.size() == 2) && (out_seq != tdata + ((record[0][31:28] == 4'd2) ? 32'(record[0][15:0]) : 1))) begin
-          fail($sformatf("OUT_SEQ %0d while record %0d leaves", out_seq, tdata));
-        end
         if ((record.size() == 1) && (tdata[31:28] == 4'd2)) begin
           int unsigned first;
           first = next_record_seq;
@@ -665,6 +687,11 @@ module tb_ftd_out;
         if (tlast) begin
           check_record();
           record.delete();
+          seq_taken_cycle.push_back(cycle);
+          seq_taken_value.push_back(next_record_seq);
+          if (hold_at_record_end) begin
+            stall_left = HOLD_CYCLES + 1000;
+          end
         end
       end
 
@@ -765,6 +792,42 @@ module tb_ftd_out;
     $display(
         "[%0d] %s: %0d frames, %0d frame records, %0d drop records (%0d coalesced), %0d errors",
         cycle, name, handed, frame_records, drop_records, coalesced_records, errors);
+  endtask
+
+  // Hold the egress while a record waits and watch OUT_SEQ stay put
+  task automatic hold_check(input string name);
+    longint limit;
+    int unsigned wrong;
+    limit = cycle + IDLE_WAIT;
+    while (!tvalid && (cycle < limit)) begin
+      @(posedge clk);
+    end
+    if (!tvalid) begin
+      fail($sformatf("%s: no record waiting at the egress", name));
+    end
+    wrong = 0;
+    repeat (int'(SEQ_LAG)) @(posedge clk);
+    repeat (HOLD_CYCLES) begin
+      @(posedge clk);
+      if (tready) begin
+        fail($sformatf("%s: egress ready while held", name));
+        break;
+      end
+      if (out_seq != next_record_seq) begin
+        if (wrong == 0) begin
+          fail($sformatf(
+               "%s: OUT_SEQ %0d while record %0d waits, expected %0d",
+               name,
+               out_seq,
+               next_record_seq,
+               next_record_seq
+               ));
+        end
+        wrong++;
+      end
+    end
+    $display("[%0d] %s: OUT_SEQ %0d held for %0d cycles, %0d cycles wrong", cycle, name, out_seq,
+             HOLD_CYCLES, wrong);
   endtask
 
   // Stop a hung run
@@ -887,6 +950,46 @@ module tb_ftd_out;
     if (split_records == 0) begin
       fail("no run was split into several drop records");
     end
+
+    // Hold the egress before a frame record and again before a drop record
+    $display("[%0d] phase hold: OUT_SEQ while records wait at a held egress", cycle);
+    traffic();
+    set_n(14'd1784);
+    source_enable = 1'b0;
+    drop_percent = 0;
+    decode_min = 50;
+    decode_max = 50;
+    stall_left = 32'(4 * HOLD_CYCLES);
+    @(negedge clk);
+    hand_over();
+    drops_only = 1'b1;
+    repeat (HOLD_DROPS) begin
+      @(negedge clk);
+      hand_over();
+    end
+    drops_only = 1'b0;
+    hold_check("hold frame");
+    begin
+      int unsigned seq_mark;
+      seq_mark = next_record_seq;
+      hold_at_record_end = 1'b1;
+      stall_left = 0;
+      while (next_record_seq == seq_mark) begin
+        @(posedge clk);
+      end
+      hold_at_record_end = 1'b0;
+      hold_check("hold drop");
+      seq_mark = next_record_seq;
+      stall_left = 0;
+      while (next_record_seq == seq_mark) begin
+        @(posedge clk);
+      end
+      if (next_record_seq - seq_mark != HOLD_DROPS) begin
+        fail($sformatf("hold drop: drop record covered %0d frames, expected %0d", next_record_seq - seq_mark,
+                       HOLD_DROPS));
+      end
+    end
+    drain("hold");
 
     // Reset in mid-traffic, then a frame in the first cycle after it
     $display("[%0d] phase reset: reset under traffic", cycle);
