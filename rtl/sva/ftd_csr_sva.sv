@@ -75,7 +75,7 @@ module ftd_csr_sva #(
   logic ar_open;
   logic table_open;
   logic load_open;
-  logic [1:0] slot_quiesced_prev;
+  logic [1:0] apply_judged;
   logic handing;
   logic [11:0] handed_word;
   logic [1:0] handed_hit;
@@ -87,9 +87,10 @@ module ftd_csr_sva #(
       ar_open <= 1'b0;
       table_open <= 1'b0;
       load_open <= 1'b0;
-      slot_quiesced_prev <= 2'b00;
+      apply_judged <= 2'b00;
     end else begin
-      slot_quiesced_prev <= slot_quiesced;
+      if (apply_start) apply_judged <= slot_quiesced;
+      else if (s_axil_bvalid && s_axil_bready) apply_judged <= 2'b00;
       if (s_axil_awvalid && s_axil_awready) aw_open <= 1'b1;
       else if (s_axil_bvalid && s_axil_bready) aw_open <= 1'b0;
       if (s_axil_wvalid && s_axil_wready) w_open <= 1'b1;
@@ -164,14 +165,16 @@ module ftd_csr_sva #(
   assert property (!$isunknown(ftd_csr_flush));
 
   // The profile changes only at an apply of a quiesced slot
+  // Judge the quiesce state of the apply's start cycle, because a flush
+  // written with the apply drops QUIESCED before the commit.
   a_profile_stable :
-  assert property (!$stable(profile) |-> slot_quiesced_prev[ftd_csr_apply_slot] && ftd_csr_apply);
+  assert property (!$stable(profile) |-> apply_judged[ftd_csr_apply_slot] && ftd_csr_apply);
 
   a_apply_quiesced :
-  assert property (ftd_csr_apply |-> slot_quiesced[ftd_csr_apply_slot]);
+  assert property (ftd_csr_apply |-> apply_judged[ftd_csr_apply_slot]);
 
   a_apply_shared_quiesced :
-  assert property (ftd_csr_apply_shared |-> ftd_csr_apply && (&slot_quiesced));
+  assert property (ftd_csr_apply_shared |-> ftd_csr_apply && (&apply_judged));
 
   // The apply judges its checks a cycle after its start, so what they read must hold
   a_apply_inputs_held :

@@ -106,6 +106,7 @@ module tb_ftd_csr #(
   localparam int IRQ_FLUSHED = 8;
   localparam int IRQ_BITS = 9;
   localparam logic [31:0] IRQ_ALL = 32'h1FF;
+  localparam int FLUSH_CYCLES = 87;
 
   // Clock and reset
   logic clk;
@@ -2631,6 +2632,27 @@ module tb_ftd_csr #(
     expect_equal("irq on FLUSHED", cb.irq, 1'b1);
     apply_profile(CTRL_QUIESCE, "apply after the flush");
     expect_equal("apply error after the flush", model_apply_err, 4'd0);
+
+    // A flush written with the apply drops QUIESCED before the commit, and
+    // the apply keeps the result it was judged on at the write
+    $display("- apply written with a flush, FLUSHING up before the commit");
+    fork
+      apply_profile(CTRL_QUIESCE | CTRL_FLUSH, "apply with a flush");
+      begin
+        do @(cb); while (!cb.flush_pulse);
+        drive_flushing = 1'b1;
+        drive_status();
+        repeat (FLUSH_CYCLES) @(cb);
+        drive_flushing = 1'b0;
+        drive_status();
+        cb.in_flush_done <= 1'b1;
+        @(cb);
+        cb.in_flush_done <= 1'b0;
+      end
+    join
+    expect_equal("apply error with a flush", model_apply_err, 4'd0);
+    settle();
+    read_reg(STATUS);
     write_reg(IRQ_STATUS, 32'h1 << IRQ_FLUSHED);
     settle(1);
     expect_equal("irq after clearing FLUSHED", cb.irq, 1'b0);
