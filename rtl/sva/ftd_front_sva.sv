@@ -59,10 +59,14 @@ module ftd_front_sva (
     return slot ? {16'd0, frame_len[31:16]} : {16'd0, frame_len[15:0]};
   endfunction
 
-  // Record the lane slot of both offsets of every lane cycle
+  // Record the lane slot of each offset in the cycle of its own lane
+  // In a one-lane build lane_offset - 1 belongs to the previous cycle, whose
+  // slot may differ, so the lower offset is written only with its lane.
   always_ff @(posedge clk) begin
     if (lane_valid[1]) begin
       slot_at[lane_offset[SLOT_INDEX_W-1:0]] <= lane_slot;
+    end
+    if (lane_valid[0]) begin
       slot_at[SLOT_INDEX_W'(lane_offset-32'd1)] <= lane_slot;
     end
     if (frame_close) close_lead <= lead_offset;
