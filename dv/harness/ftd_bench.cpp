@@ -776,7 +776,8 @@ void Bench::handle_record() {
     check_frame_record(record, slot);
   else
     check_drop_record(record, slot);
-  if (expected_seq_ != covered) counter_lag_[reg::kOutSeq].add(cycle_ + kLagPortEvent, expected_seq_);
+  if (expected_seq_ != covered)
+    counter_lag_[reg::kOutSeq].add_bounded(cycle_ + kLagPortEvent, cycle_ + 1, expected_seq_);
   track_record(before);
 }
 
@@ -1087,8 +1088,10 @@ void Bench::check_poll(uint32_t data) {
       ceiling = sync.refused() - sync_base_[4];
       break;
     case reg::kNextSeq:
-    case reg::kOutSeq:
       ceiling = sync.next_seq();
+      break;
+    case reg::kOutSeq:
+      // Bounded by the records taken, in check_lag
       break;
     case reg::kSymbols:
       // Compare stream positions, so that a preloaded index may wrap
@@ -1158,6 +1161,14 @@ void Bench::check_lag(uint32_t address, uint32_t data) {
                   static_cast<unsigned long long>(seen));
     error(text);
   }
+  uint64_t ceiling = lag->second.ceiling(seen);
+  if (lag->second.bounded() && value > ceiling) {
+    std::snprintf(text, sizeof(text), "%s read in cycle %llu: %llu, but at most %llu may show by cycle %llu",
+                  register_name(address).c_str(), static_cast<unsigned long long>(read_.taken_cycle),
+                  static_cast<unsigned long long>(value), static_cast<unsigned long long>(ceiling),
+                  static_cast<unsigned long long>(seen));
+    error(text);
+  }
 }
 
 // Restart the lag trackers at a reset, or the statistics at STATS_CLEAR
@@ -1176,6 +1187,7 @@ void Bench::restart_lag(bool stats_only) {
 
   counter_lag_[reg::kNextSeq].restart(0);
   counter_lag_[reg::kOutSeq].restart(0);
+  counter_lag_[reg::kOutSeq].set_bounded();
   counter_lag_[reg::kSymbols].restart(0);
   status_lag_.restart(sync.state(), sync.polarity());
   for (IrqLag& bit : irq_lag_) bit.restart();

@@ -9,6 +9,7 @@
 
 #include "ftd_bench.h"
 #include "ftd_corners.h"
+#include "ftd_directed.h"
 #include "ftd_halves.h"
 #include "ftd_held.h"
 #include "ftd_slots.h"
@@ -74,6 +75,7 @@ struct Options {
 
   // Code slots
   SlotOptions slots;
+  DirectedOptions directed;
   std::string slot1_path;
   int slot1_n = 0;
   std::string slot1_rate;
@@ -125,9 +127,10 @@ void usage() {
       "  checks    --allow-drops, --min-drops K, --expect-clean, --watchdog C, --max-cycles C, --max-errors E,\n"
       "            --held-behind K (K shorter frame records held right behind a longer one),\n"
       "            --verbose, --no-rand-reset\n"
+      "%s"
       "  corners   --check NAME, NAME one of %s or %s or helddrops, --drop-run K (droprun: the held run is\n"
       "            exactly K frames)\n",
-      slot_case_names(), corner_check_names(), slot_check_names());
+      slot_case_names(), directed_usage(), corner_check_names(), slot_check_names());
 }
 
 bool rate_masks(const std::string& rate, Profile& profile) {
@@ -376,6 +379,7 @@ bool parse(int argc, char** argv, Options& options) {
                                            std::atoi(text.substr(colon + 1).c_str())});
     } else if (arg == "--slot-perf") options.slot_perf = true;
     else if (arg == "--slot-perf-limit") options.slot_perf_limit = std::atof(value().c_str());
+    else if (parse_directed_option(arg, value, options.directed, options.stream)) continue;
     else if (arg == "--help" || arg == "-h") {
       usage();
       std::exit(0);
@@ -1269,6 +1273,9 @@ int main(int argc, char** argv) {
   } else if (options.slots.scenario == kSlotSetup && !bench.aborted()) {
     setup_interlock(bench, options.slots, profile, pi, options.slot1_profile, options.slot1_pi, target);
   }
+
+  if (options.directed.scenario != kDirectedNone && !bench.aborted())
+    run_directed_case(bench, options.directed, options.slots, profile, options.slot1_profile, target);
 
   // Watch the ring fill, and the polarity on both sides of a flip
   if (options.corners.held_max) corners.watch_ring(target);

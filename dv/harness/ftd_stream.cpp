@@ -93,12 +93,14 @@ void Transmitter::generate() {
     prefix_done_ = true;
     int longest = std::min(options_.prefix_max, profile.cw_len() / 2);
     int count = longest > 0 ? static_cast<int>(rng_.below(longest + 1)) : 0;
+    if (options_.prefix_len >= 0) count = options_.prefix_len;
+    const int prefix_slot = options_.prefix_slot >= 0 ? options_.prefix_slot & 1 : slot;
     std::vector<uint8_t> bits(count);
     for (auto& bit : bits) bit = static_cast<uint8_t>(rng_.bit());
     std::vector<int> symbols = to_symbols(channel_.transmit(bits, sigma), options_.amplitude, options_.saturation);
     for (int value : symbols) {
       buffer_.push_back(static_cast<int8_t>(sign_ * value));
-      slots_.push_back(static_cast<uint8_t>(slot));
+      slots_.push_back(static_cast<uint8_t>(prefix_slot));
     }
     generated_ += symbols.size();
     if (count > 0) return;

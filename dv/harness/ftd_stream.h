@@ -17,6 +17,8 @@ struct StreamOptions {
   double amplitude = 20.0;     // symbol value of a noiseless +1
   int saturation = 127;
   int prefix_max = 4000;       // noise-only symbols before the first marker
+  int prefix_len = -1;         // exactly this many of them, drawn when negative
+  int prefix_slot = -1;        // their slot bit, the first frame's when negative
   bool inverted = false;       // whole stream sent inverted
   int flip_frame = -1;         // polarity flips inside this frame's codeword
   std::vector<std::pair<int, int>> slips;  // frame, symbols inserted (> 0) or deleted (< 0)

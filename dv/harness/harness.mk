@@ -14,7 +14,7 @@ HARNESS_CXXFLAGS := -O2 $(HARNESS_CFLAGS)
 HARNESS_MODEL_SOURCES := $(addprefix $(HARNESS_MODEL_DIR)/,ftd_code.cpp ftd_channel.cpp \
   ftd_engine_model.cpp ftd_sync_model.cpp ftd_system_model.cpp)
 HARNESS_SOURCES := $(addprefix $(HARNESS_DIR)/,ftd_harness.cpp ftd_bench.cpp ftd_stream.cpp ftd_corners.cpp \
-  ftd_halves.cpp ftd_slots.cpp ftd_held.cpp) $(HARNESS_MODEL_SOURCES)
+  ftd_halves.cpp ftd_slots.cpp ftd_held.cpp ftd_directed.cpp) $(HARNESS_MODEL_SOURCES)
 HARNESS_PRELOAD := $(HARNESS_DIR)/index_preload.vlt $(HARNESS_DIR)/half_probe.vlt
 HARNESS_DEPS := $(HARNESS_SOURCES) $(wildcard $(HARNESS_DIR)/*.h $(HARNESS_MODEL_DIR)/*.h) \
   $(wildcard rtl/*.f rtl/*/*.v rtl/*/*.sv rtl/include/*.vh) $(HARNESS_DIR)/harness.mk $(HARNESS_PRELOAD)
@@ -422,8 +422,11 @@ HARNESS_MIX_HELD_longstall := --held-behind 3
 HARNESS_MIX_HELD_SMALL_longstall := --held-behind 1
 HARNESS_MIX_ARGS_end := $(HARNESS_MIX_PAIR) --slots 1,0,0 --slot-mode stream --ingress line --frames 6 --end marker \
   --flush control --check slotsinflight --seed 418
+# The one engine of the small build drops behind the held egress, while
+# four engines with eight decision banks hold all six frames
 HARNESS_MIX_ARGS_heldreset := $(HARNESS_MIX_PAIR) --ingress line --slots 1,0,0,0 --frames 6 --reset-at 0 \
-  --reset-held 150000 --allow-drops --check slotsinflight --seed 419
+  --reset-held 150000 --check slotsinflight --seed 419
+HARNESS_MIX_HELD_SMALL_heldreset := --allow-drops
 HARNESS_MIX_ARGS_resets := $(HARNESS_MIX_PAIR) --slots alternate --frames 4 --resets 4 --egress random \
   --check slotsinflight --seed 420
 HARNESS_MIX_ARGS_crc := $(HARNESS_MIX_PAIR) $(HARNESS_MIX_CRC) --slots 1,0,0,0 --frames 16 --check slotchain \
@@ -478,6 +481,37 @@ HARNESS_MIX ?= 1
 ifeq ($(HARNESS_MIX),1)
 TOP_TESTS += $(HARNESS_MIX_TESTS)
 endif
+
+# Requests that meet, in every configuration: OUT_SEQ with the egress held
+# from the start, the apply of slot 1 while a slot 1 frame in the old code is
+# tracked, and an apply written with QUIESCE and FLUSH. The slot bit edges run
+# in the one-lane configurations, where the checkers sample each symbol's
+# slot bit alone: 65 noise symbols of slot 0 ahead of slot 1 frames, and
+# SELECT toggled right after a frame's slot sample.
+HARNESS_DIRECTED_PAIR := --n 256 --rate 1/2 --slot1-n 320 --slot1-rate 1/2 --marker-len 32 --ebn0 4
+HARNESS_DIRECTED_ARGS_heldseq := --n 256 --rate 1/2 --marker-len 32 --frames 3 --ebn0 3 --case heldseq --seed 501
+HARNESS_DIRECTED_ARGS_trackedapply := $(HARNESS_DIRECTED_PAIR) --slots 0 --slot-mode stream --case trackedapply \
+  --change 64 --frames 2 --seed 502
+HARNESS_DIRECTED_ARGS_applyflush := --n 256 --rate 1/3 --marker-len 32 --frames 2 --ebn0 3 --case applyflush \
+  --change 144 --seed 503
+HARNESS_DIRECTED_ARGS_slotedge := $(HARNESS_DIRECTED_PAIR) --slots 1,1,1,0 --slot-mode stream --prefix 65 \
+  --prefix-slot 0 --frames 6 --seed 504
+HARNESS_DIRECTED_ARGS_selecttoggle := $(HARNESS_DIRECTED_PAIR) --slots alternate --slot-mode register \
+  --case selecttoggle --frames 6 --seed 505
+HARNESS_DIRECTED_EVERY := heldseq trackedapply applyflush
+HARNESS_DIRECTED_ONE_LANE := slotedge selecttoggle
+harness_directed_name = $(if $(filter %-r4,$(1)),harness-r4-$(patsubst %-r4,%,$(1))-$(2),harness-$(1)-$(2))
+HARNESS_DIRECTED_TESTS := $(foreach build,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_DIRECTED_EVERY), \
+    $(call harness_directed_name,$(build),$(test)))) \
+  $(foreach build,small small-r4,$(foreach test,$(HARNESS_DIRECTED_ONE_LANE),$(call harness_directed_name,$(build),$(test))))
+$(foreach build,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_DIRECTED_EVERY) $(HARNESS_DIRECTED_ONE_LANE), \
+  $(eval $(call $(call harness_kind,$(call harness_directed_name,$(build),$(test))),$(call harness_directed_name,$(build),$(test)),$(build), \
+    $(HARNESS_DIRECTED_ARGS_$(test))))))
+TOP_TESTS += $(HARNESS_DIRECTED_TESTS)
+
+.PHONY: harness-directed
+harness-directed:
+	$(call run_tests,$(HARNESS_DIRECTED_TESTS),)
 
 .PHONY: harness-mix
 harness-mix:

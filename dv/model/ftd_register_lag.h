@@ -23,13 +23,22 @@ class CounterLag {
   void restart(uint64_t base) {
     events_.clear();
     base_ = base;
+    ceiling_base_ = base;
     discount_ = 0;
   }
 
-  void add(uint64_t due, uint64_t count) {
+  void add(uint64_t due, uint64_t count) { add_bounded(due, 0, count); }
+
+  // An event that no read may show before cycle since (t + 1 for an event
+  // counted from cycle t) also bounds the counter from above
+  void add_bounded(uint64_t due, uint64_t since, uint64_t count) {
     uint64_t floor = count >= base_ + discount_ ? count - base_ - discount_ : 0;
-    events_.push_back({due, count, floor});
-    if (events_.size() > kKept) events_.erase(events_.begin(), events_.begin() + kKept / 2);
+    events_.push_back({due, since, count, floor});
+    if (events_.size() > kKept) {
+      const size_t cut = kKept / 2;
+      ceiling_base_ = events_[cut - 1].count;
+      events_.erase(events_.begin(), events_.begin() + cut);
+    }
   }
 
   // An apply may discard the decisions still in flight, so their steps
@@ -57,16 +66,30 @@ class CounterLag {
     return value;
   }
 
+  // Highest value a read may show in a given cycle, for counters whose
+  // events are all added with add_bounded
+  void set_bounded() { bounded_ = true; }
+  bool bounded() const { return bounded_; }
+  uint64_t ceiling(uint64_t cycle) const {
+    uint64_t count = ceiling_base_;
+    for (const Event& event : events_)
+      if (event.since <= cycle) count = std::max(count, event.count);
+    return count >= base_ ? count - base_ : 0;
+  }
+
  private:
   struct Event {
     uint64_t due;
+    uint64_t since;
     uint64_t count;
     uint64_t floor;
   };
   static constexpr size_t kKept = 4096;
   std::vector<Event> events_;
   uint64_t base_ = 0;
+  uint64_t ceiling_base_ = 0;   // count of the events dropped from the list
   uint64_t discount_ = 0;
+  bool bounded_ = false;
 };
 
 // STATUS.SYNC_STATE and STATUS.POLARITY. A read may show the state after the

@@ -88,6 +88,7 @@ void SyncModel::reset() {
   lead_pending_ = false;
   lead_decided_ = 0;
   lead_slot_ = 0;
+  lead_stale_ = false;
   miss_count_ = 0;
   last_marker_ = MarkerEvent();
   first_after_acq_ = false;
@@ -132,6 +133,9 @@ bool SyncModel::preload_index(uint32_t index) {
 
 void SyncModel::apply_slot(int slot, const SlotLength& length) {
   params_.set_slot(slot, length);
+
+  // Refuse the tracked frame of this slot, whose window kept the old length
+  if (state_ == kSyncLocked && !lead_pending_ && lead_slot_ == slot) lead_stale_ = true;
 
   // Start the attempt that waited for a valid slot
   if (active_ && state_ == kSyncAcquiring && acq_first_ == 0) start_acquisition(symbols());
@@ -240,6 +244,7 @@ void SyncModel::start_acquisition(uint64_t j0) {
   acq_first_ = params_.frame_len;
   acq_end_ = j0 + static_cast<uint64_t>(params_.conf_count) * acq_first_ - 1;
   lead_pending_ = false;
+  lead_stale_ = false;
   followed_ = -1;
   candidates_.clear();
   best_valid_ = false;
@@ -298,6 +303,7 @@ void SyncModel::candidate_removed(const Candidate& kept) {
 
 void SyncModel::lead_decided(uint64_t decided_at) {
   lead_pending_ = true;
+  lead_stale_ = false;
   lead_decided_ = decided_at;
   uint64_t sample = last_marker_.offset + params_.marker_len + kTrackHalf;
   if (sample < symbols()) take_lead_slot(slot_[sample]);
@@ -307,6 +313,7 @@ void SyncModel::take_lead_slot(int slot) {
   const int f = params_.marker_len;
   lead_pending_ = false;
   lead_slot_ = slot;
+  lead_stale_ = false;
   const SlotLength& code = params_.slot[slot];
   if (code.valid) {
     predicted_ = last_marker_.offset + code.frame_len;
@@ -591,8 +598,9 @@ void SyncModel::close_frame(const MarkerEvent& trail) {
 
   // Discard a frame whose codeword the stream end cut
   frame.cut = ending_ && frame.start + code.cw_len > symbols();
-  frame.accepted = accept_[frame.slot] && !frame.cut;
-  frame.refused = !accept_[frame.slot] && !frame.cut;
+  const bool accepting = accept_[frame.slot] && !lead_stale_;
+  frame.accepted = accepting && !frame.cut;
+  frame.refused = !accepting && !frame.cut;
   if (frame.refused) ++refused_;
   if (frame.accepted) {
     frame.seq = next_seq_++;

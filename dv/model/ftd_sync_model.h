@@ -146,7 +146,9 @@ class SyncModel {
   void apply(const SyncParams& params);
 
   // Apply of one slot that leaves the shared registers and the lock alone.
-  // The new length serves every slot sample taken from the next symbol on.
+  // The new length serves every slot sample taken from the next symbol on. A
+  // frame of that slot whose sample was taken already is still tracked with
+  // the old length and is refused at its decision.
   void apply_slot(int slot, const SlotLength& length);
 
   // ftd_csr_accept of both slots, or of one, for every frame decided by a
@@ -286,6 +288,7 @@ class SyncModel {
   bool lead_pending_ = false;  // slot of the frame after the lead not sampled yet
   uint64_t lead_decided_ = 0;
   int lead_slot_ = 0;
+  bool lead_stale_ = false;    // its slot was applied while the frame was tracked
   int miss_count_ = 0;
   MarkerEvent last_marker_;
   bool first_after_acq_ = false;

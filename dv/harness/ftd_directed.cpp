@@ -1,0 +1,414 @@
+// Directed cases of the top-level harness
+
+#include "ftd_directed.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <vector>
+
+namespace ftd {
+
+namespace {
+
+const char* const kCaseNames[kDirectedCases] = {"none", "heldseq", "trackedapply", "applyflush", "selecttoggle"};
+
+constexpr uint64_t kWaitLimit = 4000000;
+constexpr int kTrackHalf = 16;
+constexpr int kPiWords = 1115;
+
+// The apply falls this many symbols after the slot sample of the tracked frame
+constexpr uint64_t kSampleMargin = 64;
+
+// Sent frames planned after the quiesce of slot 1: the tracked frame in the
+// old code, and a later frame of slot 1 in the new code
+constexpr int kOldFrame = 2;
+constexpr int kNewFrame = 6;
+constexpr int kPlannedFrames = 10;
+
+// Symbols between a SELECT toggle and the toggle back
+constexpr uint64_t kToggleSpan = 24;
+
+uint64_t records_left(Bench& bench) { return bench.counts().frame_records + bench.counts().drop_records; }
+
+void run_accepted(Bench& bench, uint32_t target) {
+  const uint64_t limit = 400ull * bench.model().sync().params().frame_len * (target + 4) + kWaitLimit;
+  bench.run_until([&] { return bench.model().sync().next_seq() >= target; }, limit,
+                  std::to_string(target) + " accepted frames");
+}
+
+// Run to a point with no synchronizer decision within its lag
+void run_to_settled(Bench& bench) {
+  const uint64_t lanes = static_cast<uint64_t>(build_config(bench.options().build).lanes);
+  const SyncModel& sync = bench.model().sync();
+  bench.run_until(
+      [&] {
+        const uint64_t next = sync.next_decision();
+        return bench.cycle() > bench.last_decision_cycle() + kLagSyncDecision + 8 &&
+               (next == UINT64_MAX || next > sync.symbols() + 64 * lanes);
+      },
+      400ull * sync.params().frame_len + kWaitLimit, "a point away from every synchronizer decision");
+}
+
+bool wait_slot_quiesced(Bench& bench, int slot) {
+  const uint64_t start = bench.cycle();
+  while (!bench.aborted()) {
+    if (bench.read(reg::kSlotStatus) & slotreg::quiesced(slot)) return true;
+    if (bench.cycle() - start > kWaitLimit) {
+      bench.error("SLOT_STATUS.QUIESCED" + std::to_string(slot) + " not reached within " +
+                  std::to_string(kWaitLimit) + " cycles");
+      return false;
+    }
+    bench.run(256);
+  }
+  return false;
+}
+
+int apply_error(Bench& bench) {
+  return static_cast<int>((bench.read(reg::kStatus) >> reg::kStatusApplyErrShift) & 0xf);
+}
+
+// Model frame, accepted or refused, whose leading marker is at a stream position
+const SyncFrame* frame_led_at(Bench& bench, uint64_t marker) {
+  for (const SyncFrame& frame : bench.model().sync().frames())
+    if (bench.stream_position(frame.lead) == marker) return &frame;
+  return nullptr;
+}
+
+// Same code on another N and table
+bool other_length(Bench& bench, const Profile& base, int change, uint64_t salt, Profile& changed) {
+  changed = base;
+  changed.n = base.n + change;
+  changed.name = "n" + std::to_string(changed.n) + "_" + base.name;
+  changed.perm = "random";
+  changed.perm_seed = base.perm_seed + salt;
+  const std::string problem = check_profile(changed);
+  if (!problem.empty()) {
+    bench.error("profile " + changed.name + ": " + problem);
+    return false;
+  }
+  return true;
+}
+
+// OUT_SEQ and STAT_FRAMES with the egress held from the start, then OUT_SEQ
+// across the last word of record 0
+void held_out_seq(Bench& bench, uint64_t hold) {
+  if (records_left(bench) != 0 || bench.record_offered_cycle() != 0) {
+    bench.error("a record was offered before the egress was held");
+    return;
+  }
+  bench.set_egress(kEgressStall);
+  bench.note("egress held from the start of traffic");
+
+  // Wait for record 0 to be offered
+  bench.run_until([&] { return bench.record_offered_cycle() != 0; }, kWaitLimit, "the first record to be offered");
+  if (bench.aborted()) return;
+  const uint64_t offered = bench.record_offered_cycle();
+
+  // Read both registers while the first word waits
+  uint64_t reads = 0;
+  uint64_t wrong = 0;
+  while (!bench.aborted() && bench.cycle() < offered + hold) {
+    const uint32_t out_seq = bench.read(reg::kOutSeq);
+    const uint64_t taken = bench.read_taken_cycle();
+    const uint32_t frames = bench.read(reg::kStatFrames);
+    ++reads;
+    if ((out_seq != 0 || frames != 0) && wrong++ == 0) {
+      char text[200];
+      std::snprintf(text, sizeof(text),
+                    "OUT_SEQ read %u and STAT_FRAMES %u from cycle %llu, while the first word of record 0 waits "
+                    "since cycle %llu, expected 0 and 0",
+                    out_seq, frames, static_cast<unsigned long long>(taken), static_cast<unsigned long long>(offered));
+      bench.error(text);
+    }
+  }
+  if (bench.partial_words() != 0 || records_left(bench) != 0) bench.error("a word was taken with the egress held");
+  if (bench.read(reg::kNextSeq) == 0) bench.error("NEXT_SEQ reads 0 while record 0 waits");
+  bench.note(std::to_string(reads) + " reads of OUT_SEQ and STAT_FRAMES while record 0 waited, " +
+             std::to_string(wrong) + " of them not 0");
+
+  // Release the egress and note the cycle of record 0's last word, which the
+  // bench handles in the cycle before the hook sees the count
+  uint64_t last_word = 0;
+  bench.set_cycle_hook([&](uint64_t cycle) {
+    if (last_word == 0 && records_left(bench) != 0) last_word = cycle - 1;
+  });
+  bench.set_egress(kEgressReady);
+  struct Read {
+    uint64_t seen;
+    uint32_t value;
+  };
+  std::vector<Read> trace;
+  const uint64_t limit = bench.cycle() + kWaitLimit;
+  while (!bench.aborted() && (last_word == 0 || bench.cycle() <= last_word + 2 * kLagPortEvent)) {
+    const uint32_t value = bench.read(reg::kOutSeq);
+    trace.push_back({bench.read_taken_cycle() + 1, value});
+    if (bench.cycle() > limit) {
+      bench.error("record 0 did not leave after the egress was released");
+      break;
+    }
+  }
+  bench.set_cycle_hook(Bench::CycleHook());
+
+  // Check each read against the cycle it shows
+  uint64_t before = 0;
+  uint64_t after = 0;
+  for (const Read& read : trace) {
+    char text[200];
+    if (read.seen <= last_word) {
+      ++before;
+      if (read.value == 0) continue;
+      std::snprintf(text, sizeof(text), "OUT_SEQ read %u for cycle %llu, before the last word of record 0 (cycle %llu)",
+                    read.value, static_cast<unsigned long long>(read.seen), static_cast<unsigned long long>(last_word));
+      bench.error(text);
+    } else if (read.seen >= last_word + kLagPortEvent) {
+      ++after;
+      if (read.value != 0) continue;
+      std::snprintf(text, sizeof(text), "OUT_SEQ read 0 for cycle %llu, past the lag bound of record 0 (cycle %llu)",
+                    static_cast<unsigned long long>(read.seen),
+                    static_cast<unsigned long long>(last_word + kLagPortEvent));
+      bench.error(text);
+    }
+  }
+  if (after == 0) bench.error("no OUT_SEQ read past the lag bound of record 0");
+  bench.note("record 0 left with its last word in cycle " + std::to_string(last_word) + ", OUT_SEQ read " +
+             std::to_string(before) + " times up to it and " + std::to_string(after) + " times past its lag bound");
+}
+
+// Apply of slot 1 in a new code while the synchronizer tracks a slot 1 frame
+// in the old one, with QUIESCE1 cleared right after the apply
+void apply_while_tracked(Bench& bench, const SlotOptions& slots, const Profile& slot0, const Profile& slot1,
+                         int change, uint32_t target) {
+  const SyncModel& sync = bench.model().sync();
+  const uint64_t marker_len = static_cast<uint64_t>(sync.params().marker_len);
+  uint32_t base[2];
+  slot_bases(slots, slot0, slot1, base);
+  Profile changed;
+  if (!other_length(bench, slot1, change, 7, changed)) return;
+  const std::vector<uint16_t> changed_pi = make_perm(changed);
+  const uint32_t free_base = std::max(base[0] + slotreg::region_words(slot0.n), base[1] + slotreg::region_words(slot1.n));
+  if (free_base + slotreg::region_words(changed.n) > kPiWords) {
+    bench.error("no free region for N " + std::to_string(changed.n));
+    return;
+  }
+  run_accepted(bench, target);
+  if (bench.aborted()) return;
+
+  // Quiesce slot 1 and give it the new code in a free region
+  bench.set_slot_quiesce(1, true);
+  if (!wait_slot_quiesced(bench, 1)) return;
+  bench.write_slot_profile(1, changed, free_base, true, false);
+  bench.load_slot_table(1, changed_pi);
+  bench.note("slot 1 quiesced and loaded with " + changed.name + " at word " + std::to_string(free_base) + " (B " +
+             std::to_string(changed.frame_len()) + " against " + std::to_string(slot1.frame_len()) + ")");
+
+  // Plan two slot 0 frames, slot 1 in the old code, then slot 0 with one
+  // frame of slot 1 in the new code
+  const int first = bench.frames_sent();
+  std::vector<int> plan(static_cast<size_t>(first + 4 * kPlannedFrames), 0);
+  plan[first + kOldFrame] = 1;
+  plan[first + kNewFrame] = 1;
+  bench.set_slot_plan(plan, false);
+  const uint64_t old_marker = bench.sent_marker_position(first + kOldFrame);
+  const uint64_t old_trail = bench.sent_marker_position(first + kOldFrame + 1);
+  bench.set_transmit_slot(1, changed, changed_pi);
+
+  // Run past the slot sample of the old-code frame
+  const uint64_t sample = old_marker + marker_len + kTrackHalf;
+  bench.run_until([&] { return bench.transmit_position() >= sample + kSampleMargin; }, kWaitLimit,
+                  "the slot sample of the slot 1 frame");
+  if (bench.aborted()) return;
+  const bool tracked = sync.state() == kSyncLocked && !sync.markers().empty() &&
+                       bench.stream_position(sync.markers().back().offset) == old_marker;
+  if (!tracked) {
+    bench.error("the synchronizer is not tracking the slot 1 frame at stream position " + std::to_string(old_marker));
+    return;
+  }
+  const uint64_t refused = sync.refused();
+
+  // Apply slot 1 with QUIESCE at 0, then clear QUIESCE1 at once
+  const int resp = bench.write(reg::kCtrl, reg::kCtrlApply | reg::kCtrlApplySlot);
+  const uint64_t applied_at = bench.transmit_position();
+  bench.set_slot_quiesce(1, false);
+  const uint64_t cleared_at = bench.transmit_position();
+  if (resp != reg::kRespOkay) bench.error("apply of slot 1 with its frame tracked answered " + std::to_string(resp));
+  const int code = apply_error(bench);
+  if (code != 0) bench.error("APPLY_ERR " + std::to_string(code) + " after the apply of slot 1");
+  if (cleared_at + kTrackHalf >= old_trail)
+    bench.error("QUIESCE1 cleared at stream position " + std::to_string(cleared_at) +
+                ", inside the trailing window of the slot 1 frame");
+  bench.note("slot 1 applied at stream position " + std::to_string(applied_at) + " and QUIESCE1 cleared at " +
+             std::to_string(cleared_at) + ", with its old-code frame sampled at " + std::to_string(sample) +
+             " and its trailing marker at " + std::to_string(old_trail));
+
+  // Run past the planned frames
+  const uint64_t end = bench.sent_marker_position(first + kPlannedFrames);
+  bench.run_until([&] { return bench.transmit_position() >= end; }, kWaitLimit, "the planned frames");
+  run_to_settled(bench);
+  if (bench.aborted()) return;
+
+  // Check the old-code frame refused and counted
+  const SyncFrame* old_frame = frame_led_at(bench, old_marker);
+  if (old_frame == nullptr || !old_frame->refused || old_frame->accepted)
+    bench.error("the model did not refuse the slot 1 frame tracked across the apply");
+  if (sync.refused() != refused + 1)
+    bench.error("the model refused " + std::to_string(sync.refused() - refused) + " frames, expected 1");
+  const uint32_t stat_refused = bench.read(reg::kStatRefused);
+  if (stat_refused != static_cast<uint32_t>(sync.refused()))
+    bench.error("STAT_REFUSED " + std::to_string(stat_refused) + ", expected " + std::to_string(sync.refused()));
+
+  // Check that every other planned frame was accepted, and every slip in the window
+  for (int number = first; number < first + kPlannedFrames - 1; ++number) {
+    if (number == first + kOldFrame) continue;
+    const SyncFrame* frame = frame_led_at(bench, bench.sent_marker_position(number));
+    if (frame == nullptr || !frame->accepted)
+      bench.error("sent frame " + std::to_string(number) + " of slot " + std::to_string(bench.sent_slot(number)) +
+                  " was not accepted");
+  }
+  for (const SyncFrame& frame : sync.frames())
+    if (frame.accepted && std::abs(frame.slip) > kTrackHalf)
+      bench.error("the model accepted a frame with slip " + std::to_string(frame.slip));
+  bench.note("slot 1 frame at " + std::to_string(old_marker) + " refused, STAT_REFUSED " +
+             std::to_string(stat_refused) + ", the other " + std::to_string(kPlannedFrames - 2) +
+             " planned frames accepted");
+}
+
+// Apply written with QUIESCE and FLUSH while quiesced, with beats taken since
+// the last apply, then frames of the new code
+void apply_with_flush(Bench& bench, const Profile& profile, int change, uint32_t target) {
+  run_accepted(bench, target);
+  bench.quiesce_between_frames();
+  bench.wait_quiesced(kWaitLimit);
+  if (bench.aborted()) return;
+  if (!bench.model().sync().flush_armed()) {
+    bench.error("no beat taken since the last apply, so the write starts no flush");
+    return;
+  }
+
+  // Load a code of another N while quiesced
+  Profile second;
+  if (!other_length(bench, profile, change, 5, second)) return;
+  const std::vector<uint16_t> second_pi = make_perm(second);
+  bench.set_transmit_profile(second, second_pi, true);
+  bench.write_profile(second);
+  bench.load_table(second_pi);
+
+  // Apply and flush with one write
+  const uint64_t flushes = bench.flushes();
+  const int resp = bench.write(reg::kCtrl, reg::kCtrlQuiesce | reg::kCtrlApply | reg::kCtrlFlush);
+  if (resp != reg::kRespOkay) bench.error("CTRL with QUIESCE, APPLY and FLUSH answered " + std::to_string(resp));
+  const int code = apply_error(bench);
+  if (code != 0) bench.error("APPLY_ERR " + std::to_string(code) + " after the apply with a flush");
+  if (bench.flushes() == flushes && !bench.flush_expected()) bench.error("the write started no flush");
+  bench.note("apply with a flush taken in cycle " + std::to_string(bench.write_taken_cycle()) + ", FLUSHING from " +
+             std::to_string(bench.flush_start_cycle()) + " to " + std::to_string(bench.flush_end_cycle()));
+  bench.run_until([&] { return bench.flushes() > flushes && !bench.flushing_now(); }, kWaitLimit, "the flush to end");
+  bench.wait_quiesced(kWaitLimit);
+
+  // Run frames of the new code and count their records
+  const uint64_t records = bench.counts().release_bits.size();
+  bench.set_quiesce(false);
+  run_accepted(bench, bench.model().sync().next_seq() + target);
+  bench.quiesce_between_frames();
+  bench.wait_quiesced(kWaitLimit);
+  const std::vector<uint64_t>& bits = bench.counts().release_bits;
+  const auto taken = std::count(bits.begin() + static_cast<long>(records), bits.end(), static_cast<uint64_t>(second.n));
+  if (taken == 0) bench.error("no frame record of N " + std::to_string(second.n) + " after the apply");
+  bench.note(std::to_string(taken) + " frame records of N " + std::to_string(second.n) + " after the apply");
+}
+
+// SELECT toggled right after the slot sample of a tracked frame and back a
+// little later. A gap in the input on either side of each write keeps every
+// beat clear of the cycle whose slot bit is free.
+void toggle_select(Bench& bench, int toggles, uint32_t target) {
+  const SyncModel& sync = bench.model().sync();
+  const uint64_t marker_len = static_cast<uint64_t>(sync.params().marker_len);
+  run_accepted(bench, target);
+  if (bench.aborted()) return;
+
+  auto write_at = [&](uint64_t position, uint32_t value) {
+    bench.run_until([&] { return bench.transmit_position() >= position; }, kWaitLimit, "a toggle point");
+    bench.set_ingress(false);
+    bench.run(1);
+    bench.post_write(reg::kSlotCtrl, value, 0xf, kOrderTogether);
+    bench.wait_axi();
+    bench.set_ingress(true);
+  };
+
+  int done = 0;
+  int frame = bench.frames_sent() - 1;
+  while (done < toggles && !bench.aborted()) {
+    // Take the next frame whose sample is still ahead
+    const uint64_t sample = bench.sent_marker_position(frame) + marker_len + kTrackHalf;
+    if (sample <= bench.transmit_position()) {
+      ++frame;
+      continue;
+    }
+
+    // Toggle after the beat that carries the sample, then toggle back
+    const uint32_t value = bench.slot_ctrl();
+    write_at(sample + 1, value ^ reg::kSlotCtrlSelect);
+    write_at(sample + 1 + kToggleSpan, value);
+    if (bench.slot_ctrl() != value) bench.error("the bench wrote SELECT during a toggle");
+    bench.note("SELECT toggled after the slot sample of sent frame " + std::to_string(frame) + " at stream position " +
+               std::to_string(sample));
+    ++done;
+    ++frame;
+  }
+}
+
+}  // namespace
+
+bool parse_directed_option(const std::string& arg, const std::function<std::string()>& next,
+                           DirectedOptions& options, StreamOptions& stream) {
+  if (arg == "--case") {
+    const std::string name = next();
+    for (int index = 1; index < kDirectedCases; ++index)
+      if (name == kCaseNames[index]) options.scenario = index;
+    if (options.scenario == kDirectedNone) {
+      std::printf("ERROR unknown case %s\n", name.c_str());
+      std::exit(2);
+    }
+  } else if (arg == "--change") {
+    options.change = std::atoi(next().c_str());
+  } else if (arg == "--hold") {
+    options.hold = std::strtoull(next().c_str(), nullptr, 0);
+  } else if (arg == "--toggles") {
+    options.toggles = std::atoi(next().c_str());
+  } else if (arg == "--prefix") {
+    stream.prefix_len = std::atoi(next().c_str());
+  } else if (arg == "--prefix-slot") {
+    stream.prefix_slot = std::atoi(next().c_str()) & 1;
+  } else {
+    return false;
+  }
+  return true;
+}
+
+const char* directed_usage() {
+  return "  directed  --case heldseq [--hold C] | trackedapply [--change D] | applyflush [--change D] |\n"
+         "            selecttoggle [--toggles K], --prefix L --prefix-slot S (noise ahead of the first marker)\n";
+}
+
+void run_directed_case(Bench& bench, const DirectedOptions& options, const SlotOptions& slots, const Profile& slot0,
+                       const Profile& slot1, uint32_t target) {
+  bench.note(std::string("directed case ") + kCaseNames[options.scenario]);
+  switch (options.scenario) {
+    case kDirectedHeldSeq:
+      held_out_seq(bench, options.hold);
+      break;
+    case kDirectedTrackedApply:
+      apply_while_tracked(bench, slots, slot0, slot1, options.change, target);
+      break;
+    case kDirectedApplyFlush:
+      apply_with_flush(bench, slot0, options.change, target);
+      break;
+    case kDirectedSelectToggle:
+      toggle_select(bench, options.toggles, target);
+      break;
+    default:
+      break;
+  }
+}
+
+}  // namespace ftd
