@@ -326,10 +326,13 @@ void toggle_select(Bench& bench, int toggles, uint32_t target) {
   run_accepted(bench, target);
   if (bench.aborted()) return;
 
-  auto write_at = [&](uint64_t position, uint32_t value) {
+  // Stop the input after the beat at a stream position, write SLOT_CTRL with
+  // SELECT inverted or not, and start the input again
+  auto write_at = [&](uint64_t position, bool invert) {
     bench.run_until([&] { return bench.transmit_position() >= position; }, kWaitLimit, "a toggle point");
     bench.set_ingress(false);
     bench.run(1);
+    const uint32_t value = bench.slot_ctrl() ^ (invert ? reg::kSlotCtrlSelect : 0);
     bench.post_write(reg::kSlotCtrl, value, 0xf, kOrderTogether);
     bench.wait_axi();
     bench.set_ingress(true);
@@ -346,10 +349,11 @@ void toggle_select(Bench& bench, int toggles, uint32_t target) {
     }
 
     // Toggle after the beat that carries the sample, then toggle back
-    const uint32_t value = bench.slot_ctrl();
-    write_at(sample + 1, value ^ reg::kSlotCtrlSelect);
-    write_at(sample + 1 + kToggleSpan, value);
-    if (bench.slot_ctrl() != value) bench.error("the bench wrote SELECT during a toggle");
+    const int selects = static_cast<int>(bench.counts().select_writes);
+    write_at(sample + 1, true);
+    write_at(sample + 1 + kToggleSpan, false);
+    if (static_cast<int>(bench.counts().select_writes) != selects)
+      bench.error("the bench wrote SELECT for its slot plan during a toggle");
     bench.note("SELECT toggled after the slot sample of sent frame " + std::to_string(frame) + " at stream position " +
                std::to_string(sample));
     ++done;

@@ -1819,6 +1819,36 @@ void test_slot_tracking() {
     for (const SyncFrame& frame : model.frames()) invalid += frame.invalid_slot ? 1 : 0;
     check(invalid == 4, "%d frames of the invalid slot listed", invalid);
   }
+  // Apply slot 1 with a longer codeword after the slot sample of its frame 3,
+  // with slot 1 accepting again at once. The frame is refused, its trailing
+  // marker is still found one old codeword on, and the frames after it are
+  // accepted.
+  {
+    SyncModel model;
+    model.apply(slot_sync_params(1, true));
+    model.set_accept(true);
+    SlotStream stream = slot_stream({0, 0, 0, 1, 0}, 6, 100);
+    const uint64_t m3 = stream.markers[3];
+    const uint64_t apply_at = m3 + kTestMarker + 16 + 64;
+    SlotLength longer;
+    longer.valid = true;
+    longer.cw_len = kTestCodeword[1] + 64;
+    longer.frame_len = kTestMarker + longer.cw_len;
+    for (size_t i = 0; i < stream.symbols.size(); ++i) {
+      if (i == apply_at) model.apply_slot(1, longer);
+      model.push_beat(&stream.symbols[i], 1, i, stream.slots[i]);
+    }
+    const SyncFrame* tracked = frame_led_by(model, m3);
+    check(tracked != nullptr && tracked->refused && !tracked->accepted && tracked->trail == stream.markers[4],
+          "frame 3 tracked across the apply of its slot not refused at its old trailing marker");
+    check(model.refused() == 1 && model.misses() == 0 && model.losses() == 0, "refused %llu, misses %llu",
+          static_cast<unsigned long long>(model.refused()), static_cast<unsigned long long>(model.misses()));
+    for (int k = 4; k < 6; ++k) {
+      const SyncFrame* frame = frame_led_by(model, stream.markers[k]);
+      check(frame != nullptr && frame->accepted && frame->slip == 0, "frame %d after the apply not accepted", k);
+    }
+  }
+
   // End the stream after the codeword of a slot-1 frame, which is accepted
   // with B1 and a predicted trailing marker. Ending inside it discards the frame.
   for (int cut = 0; cut < 2; ++cut) {
