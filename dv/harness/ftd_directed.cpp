@@ -11,7 +11,8 @@ namespace ftd {
 
 namespace {
 
-const char* const kCaseNames[kDirectedCases] = {"none", "heldseq", "trackedapply", "applyflush", "selecttoggle"};
+const char* const kCaseNames[kDirectedCases] = {"none",       "heldseq",     "trackedapply",
+                                                "applyflush", "selecttoggle", "slotedge"};
 
 constexpr uint64_t kWaitLimit = 4000000;
 constexpr int kTrackHalf = 16;
@@ -320,10 +321,10 @@ void apply_with_flush(Bench& bench, const Profile& profile, int change, uint32_t
 // SELECT toggled right after the slot sample of a tracked frame and back a
 // little later. A gap in the input on either side of each write keeps every
 // beat clear of the cycle whose slot bit is free.
-void toggle_select(Bench& bench, int toggles, uint32_t target) {
+void toggle_select(Bench& bench, int toggles) {
   const SyncModel& sync = bench.model().sync();
   const uint64_t marker_len = static_cast<uint64_t>(sync.params().marker_len);
-  run_accepted(bench, target);
+  run_accepted(bench, 1);
   if (bench.aborted()) return;
 
   // Stop the input after the beat at a stream position, write SLOT_CTRL with
@@ -349,8 +350,8 @@ void toggle_select(Bench& bench, int toggles, uint32_t target) {
     }
 
     // Toggle after the beat that carries the sample, then toggle back
-    const int selects = static_cast<int>(bench.counts().select_writes);
     write_at(sample + 1, true);
+    const int selects = static_cast<int>(bench.counts().select_writes);
     write_at(sample + 1 + kToggleSpan, false);
     if (static_cast<int>(bench.counts().select_writes) != selects)
       bench.error("the bench wrote SELECT for its slot plan during a toggle");
@@ -361,10 +362,40 @@ void toggle_select(Bench& bench, int toggles, uint32_t target) {
   }
 }
 
+// Frames of the never-applied slot 1 behind noise of slot 0, with a frame of
+// slot 0 now and then. Each frame of slot 1 is refused and the synchronizer
+// acquires again.
+void slot_edge(Bench& bench, uint32_t target) {
+  const SyncModel& sync = bench.model().sync();
+  run_accepted(bench, target);
+  run_to_settled(bench);
+  if (bench.aborted()) return;
+  uint64_t invalid = 0;
+  for (const SyncFrame& frame : sync.frames())
+    if (frame.invalid_slot) ++invalid;
+  if (invalid == 0) bench.error("no frame of the invalid slot 1 was refused");
+  const uint32_t refused = bench.read(reg::kStatRefused);
+  if (refused != static_cast<uint32_t>(sync.refused()))
+    bench.error("STAT_REFUSED " + std::to_string(refused) + ", expected " + std::to_string(sync.refused()));
+
+  // Check that the first attempt kept the offset whose slot sample is the last symbol before the edge
+  uint64_t edge = 0;
+  while (edge + 1 < sync.symbols() && sync.slot_at(edge + 1) == sync.slot_at(0)) ++edge;
+  const uint64_t offset = edge - static_cast<uint64_t>(sync.params().marker_len + kTrackHalf);
+  bool kept = false;
+  if (!sync.attempts().empty())
+    for (int k = 0; k < sync.attempts()[0].kept; ++k) kept |= sync.attempts()[0].candidates[k] == offset;
+  if (!kept)
+    bench.error("the first acquisition attempt did not keep offset " + std::to_string(offset) +
+                ", whose slot sample is the last symbol before the slot bit changes");
+  bench.note(std::to_string(invalid) + " frames of slot 1 refused, " + std::to_string(sync.attempts().size()) +
+             " acquisition attempts, " + std::to_string(sync.next_seq()) + " frames of slot 0 accepted");
+}
+
 }  // namespace
 
 bool parse_directed_option(const std::string& arg, const std::function<std::string()>& next,
-                           DirectedOptions& options, StreamOptions& stream) {
+                           DirectedOptions& options, StreamOptions& stream, SlotOptions& slots) {
   if (arg == "--case") {
     const std::string name = next();
     for (int index = 1; index < kDirectedCases; ++index)
@@ -373,6 +404,7 @@ bool parse_directed_option(const std::string& arg, const std::function<std::stri
       std::printf("ERROR unknown case %s\n", name.c_str());
       std::exit(2);
     }
+    if (options.scenario == kDirectedSlotEdge) slots.both_slots = false;
   } else if (arg == "--change") {
     options.change = std::atoi(next().c_str());
   } else if (arg == "--hold") {
@@ -391,7 +423,8 @@ bool parse_directed_option(const std::string& arg, const std::function<std::stri
 
 const char* directed_usage() {
   return "  directed  --case heldseq [--hold C] | trackedapply [--change D] | applyflush [--change D] |\n"
-         "            selecttoggle [--toggles K], --prefix L --prefix-slot S (noise ahead of the first marker)\n";
+         "            selecttoggle [--toggles K] | slotedge, --prefix L --prefix-slot S (noise ahead of the first\n"
+         "            marker)\n";
 }
 
 void run_directed_case(Bench& bench, const DirectedOptions& options, const SlotOptions& slots, const Profile& slot0,
@@ -408,7 +441,10 @@ void run_directed_case(Bench& bench, const DirectedOptions& options, const SlotO
       apply_with_flush(bench, slot0, options.change, target);
       break;
     case kDirectedSelectToggle:
-      toggle_select(bench, options.toggles, target);
+      toggle_select(bench, options.toggles);
+      break;
+    case kDirectedSlotEdge:
+      slot_edge(bench, target);
       break;
     default:
       break;

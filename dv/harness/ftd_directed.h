@@ -17,6 +17,7 @@ enum DirectedCase {
   kDirectedTrackedApply,
   kDirectedApplyFlush,
   kDirectedSelectToggle,
+  kDirectedSlotEdge,
   kDirectedCases
 };
 
@@ -30,7 +31,7 @@ struct DirectedOptions {
 // Take one directed option, reading its value through next; false when the
 // argument is not one
 bool parse_directed_option(const std::string& arg, const std::function<std::string()>& next,
-                           DirectedOptions& options, StreamOptions& stream);
+                           DirectedOptions& options, StreamOptions& stream, SlotOptions& slots);
 const char* directed_usage();
 
 // Run the chosen case after the configuration, leaving the drain to the caller

@@ -379,7 +379,7 @@ bool parse(int argc, char** argv, Options& options) {
                                            std::atoi(text.substr(colon + 1).c_str())});
     } else if (arg == "--slot-perf") options.slot_perf = true;
     else if (arg == "--slot-perf-limit") options.slot_perf_limit = std::atof(value().c_str());
-    else if (parse_directed_option(arg, value, options.directed, options.stream)) continue;
+    else if (parse_directed_option(arg, value, options.directed, options.stream, options.slots)) continue;
     else if (arg == "--help" || arg == "-h") {
       usage();
       std::exit(0);

@@ -486,16 +486,18 @@ endif
 # from the start, the apply of slot 1 while a slot 1 frame in the old code is
 # tracked, and an apply written with QUIESCE and FLUSH. The slot bit edges run
 # in the one-lane configurations, where the checkers sample each symbol's
-# slot bit alone: 65 noise symbols of slot 0 ahead of slot 1 frames, and
-# SELECT toggled right after a frame's slot sample.
+# slot bit alone: 65 noise symbols of slot 0 ahead of frames of slot 1, which
+# was never applied, and SELECT toggled right after a frame's slot sample.
+# The noise of seed 607 makes the first acquisition attempt keep offset 16,
+# whose slot sample is the last noise symbol.
 HARNESS_DIRECTED_PAIR := --n 256 --rate 1/2 --slot1-n 320 --slot1-rate 1/2 --marker-len 32 --ebn0 4
 HARNESS_DIRECTED_ARGS_heldseq := --n 256 --rate 1/2 --marker-len 32 --frames 3 --ebn0 3 --case heldseq --seed 501
 HARNESS_DIRECTED_ARGS_trackedapply := $(HARNESS_DIRECTED_PAIR) --slots 0 --slot-mode stream --case trackedapply \
   --change 64 --frames 2 --seed 502
 HARNESS_DIRECTED_ARGS_applyflush := --n 256 --rate 1/3 --marker-len 32 --frames 2 --ebn0 3 --case applyflush \
   --change 144 --seed 503
-HARNESS_DIRECTED_ARGS_slotedge := $(HARNESS_DIRECTED_PAIR) --slots 1,1,1,0 --slot-mode stream --prefix 65 \
-  --prefix-slot 0 --frames 6 --seed 504
+HARNESS_DIRECTED_ARGS_slotedge := $(HARNESS_DIRECTED_PAIR) --slot1-unapplied --slots 1,1,1,0 --slot-mode stream \
+  --prefix 65 --prefix-slot 0 --ingress line --iters 2 --case slotedge --frames 3 --seed 607
 HARNESS_DIRECTED_ARGS_selecttoggle := $(HARNESS_DIRECTED_PAIR) --slots alternate --slot-mode register \
   --case selecttoggle --frames 6 --seed 505
 HARNESS_DIRECTED_EVERY := heldseq trackedapply applyflush
