@@ -711,7 +711,9 @@ the read returns the values of the bound cycle exactly. It picks the register
 read least often at its bound so far, and it skips the read when the test's
 own access holds the read channel. Every read of these registers, the
 test's own and the polls included, is then checked against the events due by
-the cycle it returns. Decisions still
+the cycle it returns. A read of ``OUT_SEQ`` must also show no record whose
+last word was taken in or after the cycle it returns, because the register
+follows a record from that cycle on and never earlier. Decisions still
 within their lag when an apply is taken may be discarded, so they are not
 required. ``IRQ_STATUS`` bits are required only for events after the last
 write that cleared them.
@@ -728,6 +730,41 @@ after it. Each run prints the reads checked in traffic and those taken at
 the bound. In the CI set of both builds (``make test``), all 1,713 probes were
 taken at their bound, none of the 42,509 reads checked in traffic missed a
 due event, and no record had a gap.
+
+Directed cases
+~~~~~~~~~~~~~~
+
+These cases (option ``--case``) set up one request of the interface
+chapter's table of requests that meet, or one edge of the slot bit, at an
+exact point of the stream. The first three run in every configuration as
+``harness-BUILD-NAME`` and ``harness-r4-BUILD-NAME``, and the two slot bit
+cases run in small and small-r4, where one symbol arrives per cycle. All of
+them are in CI.
+
+==================  ===========================================================================
+NAME                Stimulus and check
+==================  ===========================================================================
+``heldseq``         ``m_axis_tready`` held low from the start. While record 0 waits for
+                    4,000 cycles, ``OUT_SEQ`` and ``STAT_FRAMES`` must read 0. The egress is
+                    then released and ``OUT_SEQ`` must read 0 for every cycle up to the last
+                    word of record 0 and 1 from its lag bound on
+``trackedapply``    Two slots in stream mode. Slot 1 is quiesced, given N + 64 and a table in a
+                    free region, and applied with ``QUIESCE`` at 0 after the slot sample of a
+                    slot 1 frame in the old code, then ``QUIESCE1`` is cleared at once. That
+                    frame must be refused and counted in ``STAT_REFUSED``, and every other
+                    frame, a later slot 1 frame in the new code included, must be accepted
+``applyflush``      The block quiesced with the input running, a profile of another N loaded,
+                    then ``CTRL`` written with ``QUIESCE``, ``APPLY`` and ``FLUSH``. The write
+                    must be answered OKAY with ``APPLY_ERR`` 0, a flush must run, and frame
+                    records of the new N must follow
+``slotedge``        Stream mode with slot 1 never applied, 65 noise symbols of slot 0 ahead of
+                    frames of slot 1 (every fourth frame of slot 0). The first acquisition
+                    attempt must keep offset 16, whose slot sample is the last noise symbol
+``selecttoggle``    Register mode with frames alternating. For four frames ``SELECT`` is
+                    inverted right after the beat of the frame's slot sample and written back
+                    24 symbols later, with the input stopped around each write so that no beat
+                    falls in the cycle whose slot bit is free
+==================  ===========================================================================
 
 Long drop runs
 ~~~~~~~~~~~~~~
