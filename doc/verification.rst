@@ -108,7 +108,8 @@ level.
        interrupt races, accesses held through reset and taken in the first
        cycle after it, reset in the middle of accesses, the flush request,
        ``FLUSH_IDLE``, ``FLUSHING`` holding ``QUIESCED`` low and refusing an
-       apply, the ``FLUSHED`` interrupt, table reads taken with the write
+       apply, an apply written together with a flush that raises
+       ``FLUSHING`` before the commit, the ``FLUSHED`` interrupt, table reads taken with the write
        that stores a word and up to three cycles after it, one taken the
        cycle before it, and one taken between a store and a ``PI_ADDR``
        write
