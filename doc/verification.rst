@@ -108,7 +108,8 @@ level.
        interrupt races, accesses held through reset and taken in the first
        cycle after it, reset in the middle of accesses, the flush request,
        ``FLUSH_IDLE``, ``FLUSHING`` holding ``QUIESCED`` low and refusing an
-       apply, the ``FLUSHED`` interrupt, table reads taken with the write
+       apply, an apply written together with a flush that raises
+       ``FLUSHING`` before the commit, the ``FLUSHED`` interrupt, table reads taken with the write
        that stores a word and up to three cycles after it, one taken the
        cycle before it, and one taken between a store and a ``PI_ADDR``
        write
@@ -295,7 +296,10 @@ level.
        random backpressure, reset in mid-traffic with a frame in the first
        cycle after it, frames of both code slots with their own N, where the
        header, payload length, tail mask, slot in word 5 and frame record
-       event follow each record's own slot
+       event follow each record's own slot, and an egress held for 3,000
+       cycles while a frame record and then a drop record of five frames
+       wait. In every cycle ``ftd_out_seq`` must lie between the counts of
+       the records whose last word was taken 8 and 1 cycles before
    * - ``model_selftest``
      - Reference model
      - Model against the encoder and the profile cases
@@ -711,7 +715,9 @@ the read returns the values of the bound cycle exactly. It picks the register
 read least often at its bound so far, and it skips the read when the test's
 own access holds the read channel. Every read of these registers, the
 test's own and the polls included, is then checked against the events due by
-the cycle it returns. Decisions still
+the cycle it returns. A read of ``OUT_SEQ`` must also show no record whose
+last word was taken in or after the cycle it returns, because the register
+follows a record from that cycle on and never earlier. Decisions still
 within their lag when an apply is taken may be discarded, so they are not
 required. ``IRQ_STATUS`` bits are required only for events after the last
 write that cleared them.
@@ -728,6 +734,41 @@ after it. Each run prints the reads checked in traffic and those taken at
 the bound. In the CI set of both builds (``make test``), all 1,713 probes were
 taken at their bound, none of the 42,509 reads checked in traffic missed a
 due event, and no record had a gap.
+
+Directed cases
+~~~~~~~~~~~~~~
+
+These cases (option ``--case``) set up one request of the interface
+chapter's table of requests that meet, or one edge of the slot bit, at an
+exact point of the stream. The first three run in every configuration as
+``harness-BUILD-NAME`` and ``harness-r4-BUILD-NAME``, and the two slot bit
+cases run in small and small-r4, where one symbol arrives per cycle. All of
+them are in CI.
+
+==================  ===========================================================================
+NAME                Stimulus and check
+==================  ===========================================================================
+``heldseq``         ``m_axis_tready`` held low from the start. While record 0 waits for
+                    4,000 cycles, ``OUT_SEQ`` and ``STAT_FRAMES`` must read 0. The egress is
+                    then released and ``OUT_SEQ`` must read 0 for every cycle up to the last
+                    word of record 0 and 1 from its lag bound on
+``trackedapply``    Two slots in stream mode. Slot 1 is quiesced, given N + 64 and a table in a
+                    free region, and applied with ``QUIESCE`` at 0 after the slot sample of a
+                    slot 1 frame in the old code, then ``QUIESCE1`` is cleared at once. That
+                    frame must be refused and counted in ``STAT_REFUSED``, and every other
+                    frame, a later slot 1 frame in the new code included, must be accepted
+``applyflush``      The block quiesced with the input running, a profile of another N loaded,
+                    then ``CTRL`` written with ``QUIESCE``, ``APPLY`` and ``FLUSH``. The write
+                    must be answered OKAY with ``APPLY_ERR`` 0, a flush must run, and frame
+                    records of the new N must follow
+``slotedge``        Stream mode with slot 1 never applied, 65 noise symbols of slot 0 ahead of
+                    frames of slot 1 (every fourth frame of slot 0). The first acquisition
+                    attempt must keep offset 16, whose slot sample is the last noise symbol
+``selecttoggle``    Register mode with frames alternating. For four frames ``SELECT`` is
+                    inverted right after the beat of the frame's slot sample and written back
+                    24 symbols later, with the input stopped around each write so that no beat
+                    falls in the cycle whose slot bit is free
+==================  ===========================================================================
 
 Long drop runs
 ~~~~~~~~~~~~~~
@@ -2216,7 +2257,8 @@ step in which the operation ends is given in the table.
    * - ``ftd_out_full``
      - As ``ftd_out``, with drop runs of at most 31 frames
      - The properties of ``ftd_out``, a frame record carries the time of
-       its own frame, and the invariants listed below
+       its own frame, ``ftd_out_seq`` counts exactly the records whose last
+       word has been taken, and the invariants listed below
      - Full (smtbmc bitwuzla, induction of depth 1)
    * - ``ftd_csr``
      - ``ftd_csr`` with one engine, one lane, max-log
@@ -2323,7 +2365,8 @@ the frames handed over:
   the record sequencer continues the last word, and the number after the
   last record started equals the stage's next sequence number.
 - The summary count equals the records started whose last word has not
-  left, and the egress queue with the word stage never holds more than
+  left, each summary entry gives the kind and span of its record, and the
+  egress queue with the word stage never holds more than
   four words.
 - The held token and the tokens in the queue cover the numbers from the
   next sequence number to the last frame handed over, in order and without
