@@ -6,6 +6,8 @@ module ftd_sync #(
     clk,
     rst_n,
     ftd_csr_apply_shared,
+    ftd_csr_apply,
+    ftd_csr_apply_slot,
     ftd_csr_accept,
     ftd_csr_marker,
     ftd_csr_marker_len,
@@ -57,6 +59,8 @@ module ftd_sync #(
   input wire clk;
   input wire rst_n;
   input wire ftd_csr_apply_shared;
+  input wire ftd_csr_apply;
+  input wire ftd_csr_apply_slot;
   input wire [CODE_SLOTS-1:0] ftd_csr_accept;
   input wire [FTD_MARKER_MAX-1:0] ftd_csr_marker;
   input wire [FTD_MARKER_LEN_W-1:0] ftd_csr_marker_len;
@@ -331,6 +335,8 @@ module ftd_sync #(
       .clk(clk),
       .rst_n(rst_n),
       .ftd_csr_apply_shared(ftd_csr_apply_shared),
+      .ftd_csr_apply(ftd_csr_apply),
+      .ftd_csr_apply_slot(ftd_csr_apply_slot),
       .ftd_csr_accept(ftd_csr_accept),
       .ftd_csr_marker_len(marker_len),
       .ftd_csr_cw_len(cw_len),

@@ -6,6 +6,8 @@ module ftd_sync_frame #(
     clk,
     rst_n,
     ftd_csr_apply_shared,
+    ftd_csr_apply,
+    ftd_csr_apply_slot,
     ftd_csr_accept,
     ftd_csr_marker_len,
     ftd_csr_cw_len,
@@ -83,6 +85,8 @@ module ftd_sync_frame #(
   input wire clk;
   input wire rst_n;
   input wire ftd_csr_apply_shared;
+  input wire ftd_csr_apply;
+  input wire ftd_csr_apply_slot;
   input wire [CODE_SLOTS-1:0] ftd_csr_accept;
   input wire [FTD_MARKER_LEN_W-1:0] ftd_csr_marker_len;
   input wire [CODE_SLOTS*FTD_CW_W-1:0] ftd_csr_cw_len;
@@ -147,6 +151,12 @@ module ftd_sync_frame #(
   reg [FTD_TIME_W-1:0] lead_time;
   reg first_after_acq;
   reg lead_slot;
+  reg [FTD_CW_W-1:0] lead_cw_len;
+  reg [FTD_CW_W-1:0] lead_frame_len;
+  wire [CODE_SLOTS-1:0] applied_now;
+  reg [CODE_SLOTS-1:0] applied_last;
+  reg [CODE_SLOTS-1:0] applied_in_frame;
+  wire lead_applied;
 
   wire [FTD_SYMIDX_W-1:0] len;
   wire [FTD_SYMIDX_W-1:0] cw_len;
@@ -193,6 +203,7 @@ module ftd_sync_frame #(
   reg [FTD_SYMIDX_W-1:0] lead_gap;
   wire received_whole;
   wire frame_take;
+  wire lead_moved;
 
   // Trailing marker and frame
   wire [FTD_SYMIDX_W-1:0] trail_offset;
@@ -205,14 +216,10 @@ module ftd_sync_frame #(
   wire [FTD_SLIP_W-1:0] slip;
   wire [FTD_FLAGS_W-1:0] flags;
 
-  // Lengths of the frame's own slot
+  // Lengths the frame's window was placed with
   assign len = {{(FTD_SYMIDX_W - FTD_MARKER_LEN_W) {1'b0}}, ftd_csr_marker_len};
-  assign cw_len = {
-    {(FTD_SYMIDX_W - FTD_CW_W) {1'b0}}, ftd_csr_cw_len[lead_slot*FTD_CW_W+:FTD_CW_W]
-  };
-  assign frame_len = {
-    {(FTD_SYMIDX_W - FTD_CW_W) {1'b0}}, ftd_csr_frame_len[lead_slot*FTD_CW_W+:FTD_CW_W]
-  };
+  assign cw_len = {{(FTD_SYMIDX_W - FTD_CW_W) {1'b0}}, lead_cw_len};
+  assign frame_len = {{(FTD_SYMIDX_W - FTD_CW_W) {1'b0}}, lead_frame_len};
 
   // Hold the window and key steps of each slot in two's complement. They
   // follow the profile every cycle, so they need no reset.
@@ -316,7 +323,14 @@ module ftd_sync_frame #(
 
   assign received_whole = !left || lead_gap >= frame_len;
   assign frame_accepting = frame_close && (!ftd_sync_ev_flush || received_whole);
-  assign frame_take = frame_accepting && ftd_csr_accept[lead_slot];
+  assign frame_take = frame_accepting && ftd_csr_accept[lead_slot] && !lead_applied;
+
+  // Refuse a frame whose slot was applied after its leading marker
+  // The register file holds the slot's acceptance off through the cycle of
+  // the apply, so the flag may lag the apply by a cycle.
+  assign applied_now = {{(CODE_SLOTS - 1) {1'b0}}, ftd_csr_apply} << ftd_csr_apply_slot;
+  assign lead_moved = move_window && !keep_window;
+  assign lead_applied = applied_in_frame[lead_slot];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -336,6 +350,8 @@ module ftd_sync_frame #(
       slot_wait_best <= 1'b0;
       lead_slot <= 1'b0;
       slot_for_lead <= 1'b0;
+      applied_last <= {CODE_SLOTS{1'b0}};
+      applied_in_frame <= {CODE_SLOTS{1'b0}};
     end else if (ftd_csr_apply_shared) begin
       ftd_sync_window_armed <= 1'b0;
       ftd_sync_polarity <= 1'b0;
@@ -352,6 +368,8 @@ module ftd_sync_frame #(
       slot_wait_best <= 1'b0;
       lead_slot <= 1'b0;
       slot_for_lead <= 1'b0;
+      applied_last <= {CODE_SLOTS{1'b0}};
+      applied_in_frame <= {CODE_SLOTS{1'b0}};
     end else begin
       // Arm the window once the slot of its frame is known
       if (ftd_sync_ev_flush || ftd_sync_ev_restart) begin
@@ -397,9 +415,18 @@ module ftd_sync_frame #(
       ftd_sync_miss <= ftd_sync_ev_decide && !ftd_sync_ev_located;
       ftd_sync_slip <= frame_take && slip != {FTD_SLIP_W{1'b0}};
 
+      // Note the applies of each slot since the frame's leading marker
+      // An apply in the cycle before a new lead counts for that lead too,
+      // because a window armed with the lead takes the slot's lengths a
+      // cycle before it takes their window step.
+      applied_last <= applied_now;
+      if (lead_moved) applied_in_frame <= applied_last | applied_now;
+      else applied_in_frame <= applied_in_frame | applied_now;
+
       // Refuse a frame of a slot that is not accepting, and leave tracking
       // when the next frame's slot is invalid
-      ftd_sync_refused <= (frame_accepting && !ftd_csr_accept[lead_slot]) || lead_fail;
+      ftd_sync_refused <= (frame_accepting && (!ftd_csr_accept[lead_slot] || lead_applied)) ||
+          lead_fail;
       ftd_sync_restart_valid <= lead_fail || arm_late;
 
       // An early window's sample only serves the candidate, not yet a lead
@@ -412,6 +439,8 @@ module ftd_sync_frame #(
     if (arm_now) begin
       window_start <= window_next;
       ftd_sync_window_key <= arm_marker + key_step;
+      lead_cw_len <= ftd_csr_cw_len[arm_slot*FTD_CW_W+:FTD_CW_W];
+      lead_frame_len <= ftd_csr_frame_len[arm_slot*FTD_CW_W+:FTD_CW_W];
     end
     if (move_window && !keep_window) begin
       slot_marker <= marker_next;

@@ -428,6 +428,8 @@ module ftd_top #(
       .clk(clk),
       .rst_n(core_rst_n),
       .ftd_csr_apply_shared(ftd_csr_apply_shared),
+      .ftd_csr_apply(ftd_csr_apply),
+      .ftd_csr_apply_slot(ftd_csr_apply_slot),
       .ftd_csr_accept(ftd_csr_accept),
       .ftd_csr_marker(ftd_csr_marker),
       .ftd_csr_marker_len(ftd_csr_marker_len),

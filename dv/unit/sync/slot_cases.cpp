@@ -55,6 +55,8 @@ struct SlotCase {
   int max_locks = 0;                        // locks allowed, 0 for any number
   int attempts = 1;                         // acquisition attempts the lock may take
   int apply_frame = -1;                     // slot 1, never applied before, applied in this frame
+  int reapply_frame = -1;                   // slot 1 applied again with a new length in this frame
+  int reapply_cw_len = 0;                   // slot 1 length of the frames after that apply
   uint32_t seed = 1;
 
   // Compared descriptor by descriptor with the synchronizer model
@@ -112,6 +114,9 @@ SlotStream build(const SlotCase& spec, ftd::Rng& rng) {
     }
     if (frame == frames) break;
     int length = spec.cw_len[slot];
+    if (slot == 1 && spec.reapply_frame >= 0 && static_cast<int>(frame) > spec.reapply_frame) {
+      length = spec.reapply_cw_len;
+    }
     for (const auto& slip : spec.slips) {
       if (slip.first == static_cast<int>(frame)) length += slip.second;
     }
@@ -171,6 +176,8 @@ class SlotBench {
     top_->ftd_csr_slot_source = 0;
     top_->ftd_csr_slot_select = 0;
     top_->ftd_csr_apply = 0;
+    top_->ftd_csr_slot_apply = 0;
+    top_->ftd_csr_apply_slot = 0;
     top_->ftd_csr_accept = 0;
     top_->eval();
   }
@@ -256,6 +263,13 @@ Result simulate(const SlotCase& spec, const SlotStream& stream, int track_thresh
                                              spec.cw_len[spec.slots[spec.apply_frame]] / 2
                                        : -1;
 
+  // Apply slot 1 again in the middle of a tracked slot 1 frame, under its
+  // own quiesce, which is cleared soon after the apply as software does
+  const int64_t reapply_at = spec.reapply_frame >= 0 ? (stream.markers[spec.reapply_frame] + kMarkerLen +
+                                                        spec.cw_len[1] / 2) & ~static_cast<int64_t>(kLanes - 1)
+                                                     : -1;
+  const int64_t resume_at = reapply_at + 8 * kLanes;
+
   // Line rate, the slot bit beside every beat
   for (size_t next = 0; next + kLanes <= stream.symbols.size(); next += kLanes) {
     if (static_cast<int64_t>(next) == (apply_at & ~static_cast<int64_t>(kLanes - 1))) {
@@ -263,6 +277,16 @@ Result simulate(const SlotCase& spec, const SlotStream& stream, int track_thresh
       top.ftd_csr_frame_len = both_frame;
       top.ftd_csr_slot_valid = spec.valid;
     }
+    top.ftd_csr_slot_apply = static_cast<int64_t>(next) == reapply_at;
+    top.ftd_csr_apply_slot = 1;
+    if (static_cast<int64_t>(next) == reapply_at) {
+      std::printf("  apply slot 1 at symbol %lld with C = %d\n", static_cast<long long>(next),
+                  spec.reapply_cw_len);
+      top.ftd_csr_cw_len = (both_cw & 0xffffu) | (static_cast<uint32_t>(spec.reapply_cw_len) << 16);
+      top.ftd_csr_frame_len = (both_frame & 0xffffu) |
+                              (static_cast<uint32_t>(spec.reapply_cw_len + kMarkerLen) << 16);
+    }
+    if (static_cast<int64_t>(next) == resume_at) top.ftd_csr_accept = 3;
     uint32_t data = 0;
     for (int lane = 0; lane < kLanes; ++lane) {
       data |= static_cast<uint32_t>(static_cast<uint8_t>(stream.symbols[next + lane])) << (8 * lane);
@@ -556,6 +580,64 @@ long check_invalid(const SlotCase& spec, const SlotStream& stream, const Result&
   return failures;
 }
 
+// The frame tracked while its slot was applied again is refused, and every
+// other frame from the first descriptor on is issued with a slip in the
+// window, slot 1 frames after the apply with the new length
+long check_reapply(const SlotCase& spec, const SlotStream& stream, const Result& result) {
+  long failures = 0;
+  int reports = 0;
+  auto fail = [&](const std::string& text) {
+    ++failures;
+    if (reports++ < kMaxReports) std::printf("  FAIL: %s\n", text.c_str());
+  };
+  if (result.assertion) fail("assertion failed");
+  size_t frames = spec.slots.size();
+  int first = -1;
+  int next = 0;
+  uint32_t seq = 0;
+  for (const Descriptor& desc : result.descriptors) {
+    int frame = -1;
+    for (size_t k = 0; k < frames; ++k) {
+      if (std::llabs(static_cast<int64_t>(desc.start) - (stream.markers[k] + kMarkerLen)) <= 2 * kHalf) {
+        frame = static_cast<int>(k);
+      }
+    }
+    char text[200];
+    std::snprintf(text, sizeof(text), "descriptor seq %u start %u slot %d slip %d", desc.seq, desc.start,
+                  desc.slot, desc.slip);
+    if (frame < 0) {
+      fail(std::string(text) + " matches no frame");
+      continue;
+    }
+    if (first < 0) {
+      first = frame;
+      next = frame;
+    }
+    if (desc.slip < -kHalf || desc.slip > kHalf) fail(std::string(text) + ": slip outside the window");
+    if (frame == spec.reapply_frame) fail(std::string(text) + ": frame tracked through the apply was accepted");
+    if (desc.slot != spec.slots[frame] || desc.seq != seq) {
+      fail(std::string(text) + ": expected slot " + std::to_string(spec.slots[frame]) + " seq " +
+           std::to_string(seq));
+    }
+    if (desc.slip != 0 || desc.start != static_cast<uint32_t>(stream.markers[frame] + kMarkerLen)) {
+      fail(std::string(text) + ": expected slip 0 and start " +
+           std::to_string(stream.markers[frame] + kMarkerLen));
+    }
+    for (; next < frame; ++next) {
+      if (next != spec.reapply_frame) fail("frame " + std::to_string(next) + " issued no descriptor");
+    }
+    next = frame + 1;
+    ++seq;
+  }
+  if (first < 0 || first >= spec.reapply_frame) fail("no descriptor ahead of the apply");
+  if (next < static_cast<int>(frames)) fail("frames after " + std::to_string(next - 1) + " issued no descriptor");
+  if (result.refused != 1) fail(std::to_string(result.refused) + " refused, expected 1");
+  if (result.locks != 1) fail(std::to_string(result.locks) + " locks, expected 1");
+  std::printf("  %zu frames, %zu descriptors from frame %d, %d refused, %d locks\n", frames,
+              result.descriptors.size(), first, result.refused, result.locks);
+  return failures;
+}
+
 std::vector<SlotCase> make_slot_cases() {
   std::vector<SlotCase> cases;
   std::vector<int> alternate;
@@ -745,6 +827,21 @@ std::vector<SlotCase> make_slot_cases() {
   equal.conf_count = 3;
   equal.seed = 41;
   cases.push_back(equal);
+
+  // Slot 1 applied with a codeword 140 longer, and then 140 shorter, while
+  // a slot 1 frame of the old code is tracked. The slot 1 frame after it is
+  // sent in the new code.
+  for (int sign = -1; sign <= 1; sign += 2) {
+    SlotCase reapply;
+    reapply.name = std::string("slots_apply_while_tracked_") + (sign > 0 ? "longer" : "shorter");
+    reapply.slots = {0, 0, 0, 1, 0, 0, 1, 0, 0};
+    reapply.accept = 1;
+    reapply.reapply_frame = 3;
+    reapply.reapply_cw_len = reapply.cw_len[1] + sign * 140;
+    reapply.against_model = false;
+    reapply.seed = 80 + static_cast<uint32_t>(sign + 1);
+    cases.push_back(reapply);
+  }
   return cases;
 }
 
@@ -782,8 +879,9 @@ int run_slot_cases() {
     ftd::Rng rng(spec.seed);
     SlotStream stream = build(spec, rng);
     Result result = simulate(spec, stream, track_thresh);
-    long failures = number < cases.size() ? check(spec, stream, result, track_thresh)
-                                          : check_invalid(spec, stream, result);
+    long failures = number >= cases.size()   ? check_invalid(spec, stream, result)
+                    : spec.reapply_frame >= 0 ? check_reapply(spec, stream, result)
+                                              : check(spec, stream, result, track_thresh);
     if (spec.against_model) failures += compare_model(result, run_model(spec, stream, track_thresh));
     ++run;
     if (failures == 0 && spec.expect_fail) {

@@ -10,6 +10,8 @@ module tb_front_top #(
     s_axis_tuser,
     time_in,
     ftd_csr_apply,
+    ftd_csr_slot_apply,
+    ftd_csr_apply_slot,
     ftd_csr_accept,
     ftd_csr_marker,
     ftd_csr_marker_len,
@@ -63,6 +65,8 @@ module tb_front_top #(
   input wire s_axis_tuser;
   input wire [FTD_TIME_W-1:0] time_in;
   input wire ftd_csr_apply;
+  input wire ftd_csr_slot_apply;
+  input wire ftd_csr_apply_slot;
   input wire [CODE_SLOTS-1:0] ftd_csr_accept;
   input wire [FTD_MARKER_MAX-1:0] ftd_csr_marker;
   input wire [FTD_MARKER_LEN_W-1:0] ftd_csr_marker_len;
@@ -163,6 +167,8 @@ module tb_front_top #(
       .clk(clk),
       .rst_n(rst_n),
       .ftd_csr_apply_shared(ftd_csr_apply),
+      .ftd_csr_apply(ftd_csr_slot_apply),
+      .ftd_csr_apply_slot(ftd_csr_apply_slot),
       .ftd_csr_accept(ftd_csr_accept),
       .ftd_csr_marker(ftd_csr_marker),
       .ftd_csr_marker_len(ftd_csr_marker_len),

@@ -4,7 +4,7 @@ BUILD ?= build
 
 SYNC_BUILD := $(BUILD)/sync
 SYNC_RTL := $(wildcard rtl/in/*.v) $(wildcard rtl/sync/*.v)
-SYNC_SVA := rtl/sva/ftd_front_sva.sv rtl/sva/ftd_sync_list_sva.sv rtl/sva/ftd_sync_decide_sva.sv
+SYNC_SVA := rtl/sva/ftd_front_sva.sv rtl/sva/ftd_sync_list_sva.sv rtl/sva/ftd_sync_decide_sva.sv rtl/sva/ftd_sync_frame_sva.sv
 SYNC_TOP := dv/unit/sync/tb_front_top.v
 SYNC_PRELOAD := dv/unit/sync/index_preload.vlt
 SYNC_MODEL := dv/model/ftd_code.cpp dv/model/ftd_channel.cpp dv/model/ftd_sync_model.cpp
