@@ -54,8 +54,7 @@ module ftd_sync_frame_sva #(
 
   // Never issue a frame whose slot was applied while it was tracked
   a_applied_frame_not_issued :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      desc_valid |-> !applied_at_close[desc_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> !applied_at_close[desc_slot]);
 
   // Expect the slot to be held from accepting in the cycle of its own apply
   a_apply_not_accepting :
