@@ -268,7 +268,7 @@ Result simulate(const SlotCase& spec, const SlotStream& stream, int track_thresh
   const int64_t reapply_at = spec.reapply_frame >= 0 ? (stream.markers[spec.reapply_frame] + kMarkerLen +
                                                         spec.cw_len[1] / 2) & ~static_cast<int64_t>(kLanes - 1)
                                                      : -1;
-  const int64_t resume_at = reapply_at + 8 * kLanes;
+  const int64_t resume_at = reapply_at >= 0 ? reapply_at + 8 * kLanes : -1;
 
   // Line rate, the slot bit beside every beat
   for (size_t next = 0; next + kLanes <= stream.symbols.size(); next += kLanes) {
