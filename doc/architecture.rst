@@ -1555,6 +1555,16 @@ a frame of slot s is in the block, because an apply of slot s needs slot s
 quiesced, so any unit may read the values of a slot at any point in the
 life of a frame of that slot.
 
+A frame that the synchronizer tracks is not yet in the block, so its slot
+can be applied before its trailing marker is decided. ``ftd_sync_frame``
+therefore latches the codeword and frame lengths of the slot when it places
+the frame's trailing window, and closes the frame with those. It also keeps
+one flag per slot, set by ``ftd_csr_apply`` of that slot since the frame's
+leading marker, and refuses the frame when the flag of its slot is set,
+whatever ``ftd_csr_accept`` shows at the decision. The flag is registered,
+so an apply in the cycle of the decision is covered only by the slot's
+quiesce, which holds ``ftd_csr_accept`` low through the apply.
+
 How a slot travels with a frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1693,7 +1703,7 @@ are twice their one-slot widths and are not repeated here.
      - ``ftd_sync``
      - ``ftd_csr``
      - 1
-     - Pulse per frame refused because its slot was not accepting
+     - Pulse per frame refused because its slot was not accepting or was applied while the frame was tracked
    * - ftd_csr_accept
      - ``ftd_csr``
      - ``ftd_sync``

@@ -262,8 +262,10 @@ level.
        equal length and on frames of the shorter slot alone, each candidate
        following its own chain of markers, a chain that moves on inside the
        attempt's last window, a strongest complete candidate pushed out of
-       the eight, and random slot sequences at every count with exactly one
-       lock
+       the eight, random slot sequences at every count with exactly one
+       lock, and slot 1 applied with a longer and a shorter codeword while
+       a slot 1 frame of the old code is tracked (that frame refused, every
+       other frame issued with slip 0)
    * - ``unit-sync-rate``
      - ``ftd_in`` and ``ftd_sync``, ``sync_rate.cpp``
      - 300 single-marker acquisition trials per build at 0 dB, every
