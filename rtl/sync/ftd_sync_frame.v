@@ -437,10 +437,10 @@ module ftd_sync_frame #(
 
   always @(posedge clk) begin
     if (arm_now) begin
-      window_start <= window_next;
-      ftd_sync_window_key <= arm_marker + key_step;
       lead_cw_len <= ftd_csr_cw_len[arm_slot*FTD_CW_W+:FTD_CW_W];
       lead_frame_len <= ftd_csr_frame_len[arm_slot*FTD_CW_W+:FTD_CW_W];
+      window_start <= window_next;
+      ftd_sync_window_key <= arm_marker + key_step;
     end
     if (move_window && !keep_window) begin
       slot_marker <= marker_next;
