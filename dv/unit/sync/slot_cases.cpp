@@ -348,10 +348,21 @@ Result run_model(const SlotCase& spec, const SlotStream& stream, int track_thres
   const int64_t apply_at = apply_later ? stream.markers[spec.apply_frame] + kMarkerLen +
                                              spec.cw_len[spec.slots[spec.apply_frame]] / 2
                                        : -1;
+  const int64_t reapply_at = spec.reapply_frame >= 0 ? (stream.markers[spec.reapply_frame] + kMarkerLen +
+                                                        spec.cw_len[1] / 2) & ~static_cast<int64_t>(kLanes - 1)
+                                                     : -1;
   for (size_t next = 0; next + kLanes <= stream.symbols.size(); next += kLanes) {
     if (static_cast<int64_t>(next) == (apply_at & ~static_cast<int64_t>(kLanes - 1))) {
       model.apply_slot(1, length_of(1, true));
     }
+    if (static_cast<int64_t>(next) == reapply_at) {
+      ftd::SlotLength length;
+      length.valid = true;
+      length.cw_len = spec.reapply_cw_len;
+      length.frame_len = spec.reapply_cw_len + kMarkerLen;
+      model.apply_slot(1, length);
+    }
+    if (reapply_at >= 0 && static_cast<int64_t>(next) == reapply_at + 8 * kLanes) model.set_accept(1, true);
     model.push_beat(&stream.symbols[next], kLanes, next / kLanes, stream.slot_of_symbol[next]);
   }
 
@@ -838,7 +849,6 @@ std::vector<SlotCase> make_slot_cases() {
     reapply.accept = 1;
     reapply.reapply_frame = 3;
     reapply.reapply_cw_len = reapply.cw_len[1] + sign * 140;
-    reapply.against_model = false;
     reapply.seed = 80 + static_cast<uint32_t>(sign + 1);
     cases.push_back(reapply);
   }
