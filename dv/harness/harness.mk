@@ -493,13 +493,13 @@ endif
 HARNESS_DIRECTED_PAIR := --n 256 --rate 1/2 --slot1-n 320 --slot1-rate 1/2 --marker-len 32 --ebn0 4
 HARNESS_DIRECTED_ARGS_heldseq := --n 256 --rate 1/2 --marker-len 32 --frames 3 --ebn0 3 --case heldseq --seed 501
 HARNESS_DIRECTED_ARGS_trackedapply := $(HARNESS_DIRECTED_PAIR) --slots 0 --slot-mode stream --case trackedapply \
-  --change 64 --frames 2 --seed 502
+  --change 64 --iters 2 --frames 2 --seed 502
 HARNESS_DIRECTED_ARGS_applyflush := --n 256 --rate 1/3 --marker-len 32 --frames 2 --ebn0 3 --case applyflush \
-  --change 144 --seed 503
+  --change 144 --iters 2 --seed 503
 HARNESS_DIRECTED_ARGS_slotedge := $(HARNESS_DIRECTED_PAIR) --slot1-unapplied --slots 1,1,1,0 --slot-mode stream \
   --prefix 65 --prefix-slot 0 --ingress line --iters 2 --case slotedge --frames 3 --seed 607
 HARNESS_DIRECTED_ARGS_selecttoggle := $(HARNESS_DIRECTED_PAIR) --slots alternate --slot-mode register \
-  --case selecttoggle --frames 6 --seed 505
+  --case selecttoggle --iters 2 --frames 6 --seed 505
 HARNESS_DIRECTED_EVERY := heldseq trackedapply applyflush
 HARNESS_DIRECTED_ONE_LANE := slotedge selecttoggle
 harness_directed_name = $(if $(filter %-r4,$(1)),harness-r4-$(patsubst %-r4,%,$(1))-$(2),harness-$(1)-$(2))
