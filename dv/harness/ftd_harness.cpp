@@ -10,6 +10,7 @@
 #include "ftd_bench.h"
 #include "ftd_corners.h"
 #include "ftd_halves.h"
+#include "ftd_handover.h"
 #include "ftd_held.h"
 #include "ftd_slots.h"
 
@@ -71,6 +72,7 @@ struct Options {
   uint32_t flush_idle = 0;
   bool quiesce_first = false;
   int refused_clear = kRefusedNone;
+  HandoverOptions handover;
 
   // Code slots
   SlotOptions slots;
@@ -114,6 +116,7 @@ void usage() {
       "            --refused-clear running|quiesce|profile (after the drain, CTRL with APPLY and STATS_CLEAR,\n"
       "            the apply refused because QUIESCE is 0, because QUIESCE is set by the same write, or for\n"
       "            an invalid N)\n"
+      "%s"
 
       "  slots     --slots alternate|random|LIST (slot of each frame, LIST such as 0,0,1 repeated),\n"
       "            --slot-mode register|stream, --slot1-profile FILE | --slot1-n N --slot1-rate R,\n"
@@ -127,7 +130,7 @@ void usage() {
       "            --verbose, --no-rand-reset\n"
       "  corners   --check NAME, NAME one of %s or %s or helddrops, --drop-run K (droprun: the held run is\n"
       "            exactly K frames)\n",
-      slot_case_names(), corner_check_names(), slot_check_names());
+      handover_usage(), slot_case_names(), corner_check_names(), slot_check_names());
 }
 
 bool rate_masks(const std::string& rate, Profile& profile) {
@@ -303,6 +306,8 @@ bool parse(int argc, char** argv, Options& options) {
       if (mode == "control") options.flush_trigger = kFlushByControl;
       else if (mode == "idle") options.flush_trigger = kFlushByIdle;
       else return false;
+    } else if (arg == "--handover") {
+      if (!parse_handover_case(value(), options.handover)) return false;
     } else if (arg == "--quiesce-first") options.quiesce_first = true;
     else if (arg == "--flush-idle") options.flush_idle = static_cast<uint32_t>(std::strtoul(value().c_str(), nullptr, 0));
     else if (arg == "--index-wrap") options.corners.wrap_frame = std::atoi(value().c_str());
@@ -1154,6 +1159,7 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(options.bench.seed), options.bench.duty);
   std::fflush(stdout);
 
+  handover_stream(options.handover, profile, options.bench.seed, options.stream);
   Bench bench(options.bench, options.stream, argc, argv);
   bench.set_transmit_profile(profile, pi);
   Rng rng(options.bench.seed ^ 0x7363656eull);
@@ -1200,6 +1206,10 @@ int main(int argc, char** argv) {
       configure(bench, profile, pi, options);
     }
   }
+
+  // Acquisition to tracking handover, which runs on its own stream
+  HandoverMonitor handover(bench, options.handover, profile);
+  handover.run();
 
   // Traffic, with a stall of the egress when drops are wanted
   uint32_t target = static_cast<uint32_t>(options.frames);

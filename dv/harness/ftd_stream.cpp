@@ -11,6 +11,14 @@ Transmitter::Transmitter(const StreamOptions& options, uint64_t seed)
     : options_(options), rng_(seed), channel_(seed ^ 0x6368616e6e656cull), slot_rng_(seed ^ 0x736c6f7473ull) {
   sign_ = options.inverted ? -1 : 1;
   set_slot_plan(options.slot_plan, options.random_slots);
+
+  // Queue the lead-in as it is given
+  if (!options.lead_in.empty()) {
+    buffer_.assign(options.lead_in.begin(), options.lead_in.end());
+    slots_.assign(options.lead_in.size(), 0);
+    generated_ = options.lead_in.size();
+    prefix_done_ = true;
+  }
 }
 
 void Transmitter::set_profile(const Profile& profile, const std::vector<uint16_t>& pi) { set_slot_profile(0, profile, pi); }

@@ -24,6 +24,7 @@ struct StreamOptions {
   std::vector<int> slot_plan;  // slot of each frame, repeated; empty sends slot 0 only
   bool random_slots = false;   // draw each frame's slot instead
   std::vector<std::pair<int, int>> attenuated;  // frame, marker amplitude in percent
+  std::vector<int8_t> lead_in; // sent in slot 0 ahead of the first frame, in place of the drawn prefix
 };
 
 // A frame as sent: marker then codeword, in stream positions

@@ -14,7 +14,7 @@ HARNESS_CXXFLAGS := -O2 $(HARNESS_CFLAGS)
 HARNESS_MODEL_SOURCES := $(addprefix $(HARNESS_MODEL_DIR)/,ftd_code.cpp ftd_channel.cpp \
   ftd_engine_model.cpp ftd_sync_model.cpp ftd_system_model.cpp)
 HARNESS_SOURCES := $(addprefix $(HARNESS_DIR)/,ftd_harness.cpp ftd_bench.cpp ftd_stream.cpp ftd_corners.cpp \
-  ftd_halves.cpp ftd_slots.cpp ftd_held.cpp) $(HARNESS_MODEL_SOURCES)
+  ftd_halves.cpp ftd_slots.cpp ftd_held.cpp ftd_handover.cpp) $(HARNESS_MODEL_SOURCES)
 HARNESS_PRELOAD := $(HARNESS_DIR)/index_preload.vlt $(HARNESS_DIR)/half_probe.vlt
 HARNESS_DEPS := $(HARNESS_SOURCES) $(wildcard $(HARNESS_DIR)/*.h $(HARNESS_MODEL_DIR)/*.h) \
   $(wildcard rtl/*.f rtl/*/*.v rtl/*/*.sv rtl/include/*.vh) $(HARNESS_DIR)/harness.mk $(HARNESS_PRELOAD)
@@ -330,6 +330,38 @@ HARNESS_SLOTS ?= 1
 ifeq ($(HARNESS_SLOTS),1)
 TOP_TESTS += $(HARNESS_SLOT_TESTS)
 endif
+
+# Acquisition to tracking handover on streams built by the case. In late and
+# edge the chain of a marker 3 symbols after j0 moves on to its next marker X
+# at the lock, with X 12 offsets before the attempt's last offset E or at E
+# itself, in the lower lane of the beat that starts the next attempt. In
+# flush a weak marker's window is followed during the attempt, and the
+# stream ends 2 symbols into the winner's next marker.
+HARNESS_HANDOVER_CODE := --rate 1/2 --set tail_mask=0x33 --marker-len 32 --conf 1 --amplitude 20 --ebn0 14 \
+  --ingress line --iters 4 --expect-clean
+HARNESS_HANDOVER_PAIR := $(HARNESS_HANDOVER_CODE) --slots 0 --slot-mode register --acq-thresh 256 --track-thresh 256 \
+  --frames 4
+HARNESS_HANDOVER_ARGS_late := $(HARNESS_HANDOVER_PAIR) --n 308 --slot1-n 316 --handover late --seed 601
+HARNESS_HANDOVER_ARGS_edge := $(HARNESS_HANDOVER_PAIR) --n 354 --slot1-n 356 --handover edge --seed 602
+HARNESS_HANDOVER_ARGS_flush := $(HARNESS_HANDOVER_CODE) --n 256 --acq-thresh 0 --track-thresh 0 --miss-limit 15 \
+  --handover flush --frames 3 --seed 611
+HARNESS_HANDOVER_LARGE := late edge
+HARNESS_HANDOVER_EVERY := flush
+harness_handover_name = $(if $(filter %-r4,$(1)),harness-r4-$(patsubst %-r4,%,$(1))-handover$(2),harness-$(1)-handover$(2))
+HARNESS_HANDOVER_TESTS := $(foreach build,large large-r4,$(foreach test,$(HARNESS_HANDOVER_LARGE), \
+    $(call harness_handover_name,$(build),$(test)))) \
+  $(foreach build,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_HANDOVER_EVERY), \
+    $(call harness_handover_name,$(build),$(test))))
+harness_handover_test = $(eval $(call $(call harness_kind,$(call harness_handover_name,$(1),$(2))),$(call \
+  harness_handover_name,$(1),$(2)),$(1),$(HARNESS_HANDOVER_ARGS_$(2))))
+$(foreach build,large large-r4,$(foreach test,$(HARNESS_HANDOVER_LARGE),$(call harness_handover_test,$(build),$(test))))
+$(foreach build,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_HANDOVER_EVERY), \
+  $(call harness_handover_test,$(build),$(test))))
+TOP_TESTS += $(HARNESS_HANDOVER_TESTS)
+
+.PHONY: harness-handover
+harness-handover:
+	$(call run_tests,$(HARNESS_HANDOVER_TESTS),)
 
 .PHONY: harness-slots harness-full
 harness-slots:
