@@ -58,7 +58,7 @@ void handover_stream(const HandoverOptions& options, const Profile& profile, uin
     return static_cast<int8_t>(to_symbol(sigma * channel.gaussian(), stream.amplitude, stream.saturation));
   };
 
-  // Raise the first marker, so that its chain outranks the marker at X itself
+  // Send noise, then the first marker raised so that its chain outranks the marker at X itself
   stream.lead_in.clear();
   if (options.scenario != kHandoverFlush) {
     for (int i = 0; i < kLateLead; ++i) stream.lead_in.push_back(noise());

@@ -537,17 +537,14 @@ bool SyncModel::flush() {
   if (symbols() == stream_start_) return false;
   ++flushes_;
 
-  // Take the last slot bit when the stream ends before the slot sample. The
-  // frame is cut either way, so only its miss is seen.
+  // Count a miss and close no frame when the slot sample of the pending frame
+  // was not received, because P is then unknown
   if (state_ == kSyncLocked && lead_pending_) {
-    int slot = slot_.empty() ? 0 : slot_.back();
     lead_pending_ = false;
-    lead_slot_ = slot;
-    predicted_ = last_marker_.offset + (params_.slot[slot].valid ? params_.slot[slot].frame_len : params_.frame_len);
-  }
-
-  // Decide the pending frame on what was received
-  if (state_ == kSyncLocked) {
+    ++miss_count_;
+    ++misses_;
+  } else if (state_ == kSyncLocked) {
+    // Decide the pending frame on what was received
     ending_ = true;
     track_decide(symbols());
     ending_ = false;

@@ -1838,6 +1838,30 @@ void test_slot_tracking() {
           static_cast<unsigned long long>(last.trail), last.cut, last.accepted);
     check(model.next_seq() == (cut ? 2u : 3u) && model.refused() == 0, "flush: %u accepted", model.next_seq());
   }
+
+  // End the stream before the slot sample of the pending frame, with the last
+  // symbol in slot 1, which was never applied. Only the miss is counted.
+  {
+    SyncModel model;
+    SyncParams params = slot_sync_params(1, false);
+    params.set_slot(1, SlotLength());
+    model.apply(params);
+    model.set_accept(true);
+    SlotStream stream = slot_stream({0}, 4, 100);
+    const uint64_t m3 = stream.markers[3];
+    const uint64_t end = m3 + kTestMarker + 16;
+    stream.slots[end - 1] = 1;
+    for (uint64_t i = 0; i < end; ++i) model.push_beat(&stream.symbols[i], 1, i, stream.slots[i]);
+    const size_t frames = model.frames().size();
+    const uint32_t accepted = model.next_seq();
+    const uint64_t misses = model.misses();
+    check(model.state() == kSyncLocked && model.markers().back().offset == m3, "not tracking marker 3 at the end");
+    check(model.flush(), "flush refused");
+    check(model.frames().size() == frames && model.next_seq() == accepted && model.refused() == 0 &&
+              model.misses() == misses + 1,
+          "flush before the slot sample: %zu frames closed, %llu misses, %llu refused", model.frames().size() - frames,
+          static_cast<unsigned long long>(model.misses() - misses), static_cast<unsigned long long>(model.refused()));
+  }
   end("two slots: slips, refusals and stream end");
 }
 
