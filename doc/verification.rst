@@ -1622,6 +1622,58 @@ the gain that the marker estimate gives on that channel, and keeps residual
 errors in the model as in the RTL, so it is one of the frames that the clean
 decoding check counts apart.
 
+Acquisition handover
+~~~~~~~~~~~~~~~~~~~~
+
+These cases check the moment the synchronizer passes from acquisition to
+tracking, on streams that place their markers at exact offsets from j0.
+``--handover NAME`` sends the case's own symbols ahead of the first frame in
+place of the random prefix and runs the case. Each runs at rate 1/2 with
+tail mask 0x33, F = 32 and confirmation count 1, at amplitude 20 and
+Eb/N0 14 dB (noise sigma about 4). Every record is compared with the
+model as in every other case. Before the first record leaves, the harness
+also checks that the model's attempt gives the geometry of the case, so a
+change of seed or code that moves a marker fails the case instead of
+passing it unchecked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - NAME
+     - Builds
+     - Stimulus and what must hold
+   * - ``late``
+     - large, large-r4
+     - Two slots in register mode with ``SELECT`` 0 (B = 664 and 680),
+       thresholds 256. Three noise symbols, then a marker at j0 + 3 raised
+       to amplitude 26, then slot 0 frames. The chain of j0 + 3 moves on to
+       X = j0 + 667, 12 offsets before E, whose window straddles E. Lock must
+       be declared at X as predicted, record 0 must be the frame led by X
+       with flags 0x1a and slip 0, and record k the frame led by X + 664k,
+       with both markers located and slip 0.
+   * - ``edge``
+     - large, large-r4
+     - As ``late`` with B = 756 and 760, so that X = E and X lies in the
+       lower lane of the beat whose upper lane starts the next attempt.
+   * - ``flush``
+     - every build
+     - One slot (B = 560), thresholds 0, miss limit 15. A marker of
+       amplitude 10 at j0 + 7 between noise symbols, the strong marker at
+       j0 + 60 with its codeword, and 2 symbols of the next marker, then
+       ``CTRL.FLUSH``. The weak candidate must be kept to E, so that its
+       window is the one followed when the lock is declared at j0 + 60. The
+       flush must take the marker at j0 + 620 as a miss: record 0 with flags
+       0x14 and slip 0, ``STAT_MISSES`` 1 within its lag, and the gain and
+       estimate unchanged. The same stream then resumes, and the first
+       record after the flush must report the SNR estimate 0 and match the
+       model, which quantizes it with the default gain.
+
+The case targets are ``harness-large-handoverNAME`` and
+``harness-r4-large-handoverNAME``, and ``harness-small-handoverflush`` and
+``harness-r4-small-handoverflush``. All of them are in ``make test``, and
+``make harness-handover`` runs them alone.
+
 Mixed frame lengths
 ~~~~~~~~~~~~~~~~~~~
 
