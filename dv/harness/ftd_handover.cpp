@@ -137,8 +137,9 @@ bool HandoverMonitor::check_lock() {
       const uint64_t last_symbol = x + static_cast<uint64_t>(sync.params().marker_len) - 1 - j0;
       ok = ok && x == end && lanes == 2 && last_symbol % 2 == 0;
     }
-    if (!ok) bench_.error("the model's lock does not give the geometry of the " + std::string(case_name(options_.scenario)) +
-                          " case (X " + std::to_string(x) + ", E " + std::to_string(end) + ")");
+    if (!ok)
+      bench_.error(std::string("the model's lock does not give the geometry of the ") + case_name(options_.scenario) +
+                   " case (X " + std::to_string(x) + ", E " + std::to_string(end) + ")");
     return ok;
   }
 
