@@ -1542,10 +1542,11 @@ has left.
        clears its quiesce request is taken just ahead of the beat that
        decides a frame. The first time the frame is a slot-0 frame, which is
        assigned while slot 1 sets up. The second time it is a slot-1 frame,
-       which must wait at the queue head for its own set-up. Both slots are
-       then reloaded together, slot 1's set-up pending behind slot 0's,
-       ahead of a slot-0 frame. Every frame of the new codes is checked
-       against the model, the timed frames must be accepted, every slot-0
+       which was tracked across the apply of its own slot and must be
+       refused. Both slots are then reloaded together, slot 1's set-up
+       pending behind slot 0's, ahead of a slot-0 frame, which is refused for
+       the same reason. Every frame of the new codes is checked against the
+       model, the first timed frame must be accepted, every slot-0
        frame sent while slot 1 alone is reloaded must be accepted, and the
        lock must hold. The harness times the applies from the first apply of
        each reload, and the case fails when a quiesce clear is taken less

@@ -578,15 +578,19 @@ void setup_interlock(Bench& bench, const SlotOptions& options, const Profile& sl
       bench.error(std::string(reload.what) + ": the quiesce clear was taken " + std::to_string(ahead) +
                   " cycles ahead of the decision, under the " + std::to_string(margin) + " the case needs");
 
-    // Check that the frame was accepted, and that the slots are ready again
+    // Check that the frame was accepted, or refused when its own slot was
+    // applied while it was tracked, and that the slots are ready again
     bench.run_until([&] { return bench.transmit_position() > decision + 64 * lanes; }, 4000000,
                     "the stream to pass the decision on sent frame " + std::to_string(frame));
     const SyncFrame* decided = model_frame_at(bench, marker);
     if (decided != nullptr && bench.stream_position(decided->decided_at) != decision)
       bench.note("the model decided sent frame " + std::to_string(frame) + " at stream position " +
                  std::to_string(bench.stream_position(decided->decided_at)) + ", not " + std::to_string(decision));
-    if (decided == nullptr || !decided->accepted)
-      bench.error(std::string(reload.what) + ": sent frame " + std::to_string(frame) + " was not accepted");
+    const bool own = std::find(reload.slots, reload.slots + reload.count, reload.frame_slot) != reload.slots + reload.count;
+    if (decided == nullptr || decided->accepted == own || decided->refused != own)
+      bench.error(std::string(reload.what) + ": sent frame " + std::to_string(frame) + " was " +
+                  (decided != nullptr && decided->accepted ? "accepted" : "not accepted") +
+                  (own ? ", although its slot was applied while it was tracked" : ""));
     const uint32_t ready = slotreg::ready(0) | slotreg::ready(1);
     expect_slot_status(bench, ready | slotreg::quiesced(0) | slotreg::quiesced(1), ready,
                        std::string("after ") + reload.what);

@@ -107,8 +107,8 @@ void reload_slot(Bench& bench, const SlotOptions& options, const Profile& slot0,
 
 // Slot 1, and once both slots, given a new derandomizer seed and applied under
 // traffic, with the applies and the quiesce clear timed just ahead of the
-// decision on a frame, so that the frame reaches the queue head while a set-up
-// runs
+// decision on a frame. A frame of another slot reaches the queue head while a
+// set-up runs, and a frame of an applied slot is refused.
 void setup_interlock(Bench& bench, const SlotOptions& options, const Profile& slot0, const std::vector<uint16_t>& pi0,
                      const Profile& slot1, const std::vector<uint16_t>& pi1, uint32_t target);
 
