@@ -172,6 +172,8 @@ class SlotBench {
     top_->ftd_csr_slot_select = 0;
     top_->ftd_csr_apply = 0;
     top_->ftd_csr_accept = 0;
+    top_->ftd_csr_flush = 0;
+    top_->ftd_csr_flush_idle = 0;
     top_->eval();
   }
 

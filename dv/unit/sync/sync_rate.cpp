@@ -92,6 +92,8 @@ class RateBench {
     top_->ftd_csr_slot_select = 0;
     top_->ftd_csr_apply = 0;
     top_->ftd_csr_accept = 0;
+    top_->ftd_csr_flush = 0;
+    top_->ftd_csr_flush_idle = 0;
     top_->eval();
   }
 

@@ -26,7 +26,12 @@ module tb_front_top #(
     ftd_csr_gain_fixed,
     ftd_csr_gain_default,
     ftd_csr_gain_avg,
+    ftd_csr_flush,
+    ftd_csr_flush_idle,
     ftd_in_symbols,
+    ftd_in_snr,
+    ftd_in_flushing,
+    ftd_in_flush_done,
     ftd_in_llr_valid,
     ftd_in_llr_data,
     ftd_in_llr_index,
@@ -79,7 +84,12 @@ module tb_front_top #(
   input wire ftd_csr_gain_fixed;
   input wire [FTD_GAIN_W-1:0] ftd_csr_gain_default;
   input wire [FTD_AVG_W-1:0] ftd_csr_gain_avg;
+  input wire ftd_csr_flush;
+  input wire [FTD_IDLE_W-1:0] ftd_csr_flush_idle;
   output wire [FTD_SYMIDX_W-1:0] ftd_in_symbols;
+  output wire [FTD_SNR_W-1:0] ftd_in_snr;
+  output wire ftd_in_flushing;
+  output wire ftd_in_flush_done;
   output wire ftd_in_llr_valid;
   output wire [LLRS_W-1:0] ftd_in_llr_data;
   output wire [FTD_SYMIDX_W-1:0] ftd_in_llr_index;
@@ -108,7 +118,6 @@ module tb_front_top #(
   wire [FTD_TIME_W-1:0] cap_time;
   wire cap_slot;
   wire [FTD_LINE_W-1:0] line;
-  wire [FTD_SNR_W-1:0] snr;
   wire report_valid;
   wire [FTD_SYMIDX_W-1:0] report_pos;
   wire cap_end;
@@ -129,8 +138,8 @@ module tb_front_top #(
       .ftd_csr_gain_scale(ftd_csr_gain_scale),
       .ftd_csr_gain_fixed(ftd_csr_gain_fixed),
       .ftd_csr_gain_default(ftd_csr_gain_default),
-      .ftd_csr_flush(1'b0),
-      .ftd_csr_flush_idle({FTD_IDLE_W{1'b0}}),
+      .ftd_csr_flush(ftd_csr_flush),
+      .ftd_csr_flush_idle(ftd_csr_flush_idle),
       .ftd_csr_gain_avg(ftd_csr_gain_avg),
       .ftd_csr_slot_source(ftd_csr_slot_source),
       .ftd_csr_slot_select(ftd_csr_slot_select),
@@ -148,13 +157,13 @@ module tb_front_top #(
       .ftd_in_cap_slot(cap_slot),
       .ftd_in_line(line),
       .ftd_in_symbols(ftd_in_symbols),
-      .ftd_in_snr(snr),
+      .ftd_in_snr(ftd_in_snr),
       .ftd_in_llr_valid(ftd_in_llr_valid),
       .ftd_in_llr_data(ftd_in_llr_data),
       .ftd_in_llr_index(ftd_in_llr_index),
-      .ftd_in_flushing(),
+      .ftd_in_flushing(ftd_in_flushing),
       .ftd_in_cap_end(cap_end),
-      .ftd_in_flush_done()
+      .ftd_in_flush_done(ftd_in_flush_done)
   );
 
   ftd_sync #(
@@ -180,7 +189,7 @@ module tb_front_top #(
       .ftd_in_cap_end(cap_end),
       .ftd_in_cap_slot(cap_slot),
       .ftd_in_line(line),
-      .ftd_in_snr(snr),
+      .ftd_in_snr(ftd_in_snr),
       .ftd_sync_report_valid(report_valid),
       .ftd_sync_report_pos(report_pos),
       .ftd_sync_report_mag(report_mag),

@@ -22,6 +22,7 @@
 #include "ftd_coverage.h"
 #include "ftd_sync_model.h"
 #include "front_stream.h"
+#include "handover_cases.h"
 #include "slot_cases.h"
 #include "sync_rate.h"
 
@@ -126,6 +127,8 @@ class Bench {
     top_->ftd_csr_slot_select = 0;
     top_->ftd_csr_apply = 0;
     top_->ftd_csr_accept = 0;
+    top_->ftd_csr_flush = 0;
+    top_->ftd_csr_flush_idle = 0;
     top_->eval();
   }
 
@@ -1133,6 +1136,7 @@ int main(int argc, char** argv) {
   for (int i = 1; i < argc; ++i) {
     if (std::string(argv[i]) == "--rate") return run_sync_rate(argc, argv);
     if (std::string(argv[i]) == "--slots") return run_slot_cases();
+    if (std::string(argv[i]) == "--handover") return run_handover_cases(argc, argv);
   }
 
   std::string dir = "dv/tests/cases";

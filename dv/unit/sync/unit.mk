@@ -8,8 +8,10 @@ SYNC_SVA := rtl/sva/ftd_front_sva.sv rtl/sva/ftd_sync_list_sva.sv rtl/sva/ftd_sy
 SYNC_TOP := dv/unit/sync/tb_front_top.v
 SYNC_PRELOAD := dv/unit/sync/index_preload.vlt
 SYNC_MODEL := dv/model/ftd_code.cpp dv/model/ftd_channel.cpp dv/model/ftd_sync_model.cpp
-SYNC_TB := dv/unit/sync/tb_ftd_sync.cpp dv/unit/sync/sync_rate.cpp dv/unit/sync/slot_cases.cpp
+SYNC_TB := dv/unit/sync/tb_ftd_sync.cpp dv/unit/sync/sync_rate.cpp dv/unit/sync/slot_cases.cpp \
+	dv/unit/sync/handover_cases.cpp
 SYNC_DEPS := $(SYNC_RTL) $(SYNC_SVA) $(SYNC_TOP) $(SYNC_PRELOAD) $(SYNC_MODEL) $(SYNC_TB) dv/unit/sync/front_stream.h dv/unit/sync/sync_rate.h dv/unit/sync/slot_cases.h \
+	dv/unit/sync/handover_cases.h \
 	$(wildcard rtl/include/*.vh) $(wildcard dv/model/*.h)
 SYNC_VERILATOR_FLAGS := --cc --exe --build -j 4 --assert $(VERILATOR_LANGUAGE) \
 	--output-split 5000 --output-split-cfuncs 5000 --top-module tb_front_top \
@@ -74,3 +76,17 @@ unit-sync-slots: $(SYNC_BUILD)/lanes1/Vtb_front_top $(SYNC_BUILD)/lanes2/Vtb_fro
 	exit $$status
 
 UNIT_TESTS += unit-sync-slots
+
+# Acquisition handed over to tracking: chains that move on at the attempt's
+# end, windows followed and dropped before the lock, and stream ends cut
+# inside the winner's next window
+.PHONY: unit-sync-handover
+unit-sync-handover: $(SYNC_BUILD)/lanes1/Vtb_front_top $(SYNC_BUILD)/lanes2/Vtb_front_top
+	@status=0; \
+	for lanes in 1 2; do \
+	  $(SYNC_BUILD)/lanes$$lanes/Vtb_front_top +verilator+rand+reset+2 --handover \
+	    $(call coverage_file,unit-sync-handover.lanes$$lanes) || status=1; \
+	done; \
+	exit $$status
+
+UNIT_TESTS += unit-sync-handover
