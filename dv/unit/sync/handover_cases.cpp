@@ -44,7 +44,6 @@ constexpr int kMaxReports = 16;
 constexpr uint64_t kTimeBase = 0x0000004000000000ull;
 
 // Frame flags of the descriptor
-constexpr int kInverted = 0x01;
 constexpr int kLeadPredicted = 0x02;
 constexpr int kTrailPredicted = 0x04;
 constexpr int kRightJustified = 0x08;
@@ -363,7 +362,7 @@ struct Seen {
   uint64_t misses[2] = {0, 0};
   uint64_t slips[2] = {0, 0};
   uint64_t refused[2] = {0, 0};
-  unsigned snr_before_flush = 0;
+  unsigned snr_in_force = 0;     // model, before the first flush
   unsigned snr_after_flush = 0;
   uint64_t assertion_cycle = 0;
   bool assertion = false;
@@ -560,7 +559,7 @@ long run_case(const HandoverCase& spec) {
   };
 
   send(0, stream.end);
-  seen.snr_before_flush = model.last_snr();
+  seen.snr_in_force = model.last_snr();
   flush("first");
   seen.snr_after_flush = top.ftd_in_snr;
   const uint64_t model_misses_first = model.misses();
@@ -597,7 +596,8 @@ long run_case(const HandoverCase& spec) {
     for (size_t k = 0; k < std::min(descriptors.size(), want.frames.size()); ++k) {
       const Descriptor& got = descriptors[k];
       const ExpectedFrame& frame = want.frames[k];
-      int64_t start = (got.flags & kRightJustified) ? frame.lead + period + got.slip - codeword
+      int slip = std::max(frame.slip_low, std::min(frame.slip_high, got.slip));
+      int64_t start = (got.flags & kRightJustified) ? frame.lead + period + slip - codeword
                                                      : frame.lead + kMarkerLen;
       uint64_t time = time_of[frame.lead + kMarkerLen - 1];
       score.count();
@@ -688,9 +688,9 @@ long run_case(const HandoverCase& spec) {
 
   if (want.flush_miss) {
     score.count();
-    if (seen.snr_after_flush != seen.snr_before_flush) {
+    if (seen.snr_after_flush != seen.snr_in_force) {
       score.fail("SNR estimate %u after a flush that took its marker as a miss, %u in force before it",
-                 seen.snr_after_flush, seen.snr_before_flush);
+                 seen.snr_after_flush, seen.snr_in_force);
     }
   }
   if (want.snr_zero_after) {
