@@ -113,7 +113,7 @@ include dv/gates/gates.mk
 
 .PHONY: help lint lint-radix4 elab test test-unit coverage coverage-run perf synth synth-acs clean \
   $(addprefix lint-,$(BUILDS) $(RADIX4_BUILDS)) $(addprefix elab-,$(BUILDS) $(RADIX4_BUILDS)) \
-  $(addprefix synth-,$(BUILDS) $(RADIX4_BUILDS)) $(addprefix check-top-,$(BUILDS) $(RADIX4_BUILDS)) $(addprefix sta-,$(BUILDS) $(RADIX4_BUILDS))
+  $(addprefix synth-,$(BUILDS) $(RADIX4_BUILDS)) $(addprefix memory-,$(BUILDS) $(RADIX4_BUILDS)) $(addprefix check-top-,$(BUILDS) $(RADIX4_BUILDS)) $(addprefix sta-,$(BUILDS) $(RADIX4_BUILDS))
 
 help:
 	@echo "Targets:"
@@ -129,6 +129,7 @@ help:
 	@echo "  perf       throughput of both builds and both radix-4 configurations at N = 8920, rate 1/3, 8 fixed iterations"
 	@echo "  synth      ASAP7 synthesis of both builds and both radix-4 configurations, with cells per unit, memory and timing"
 	@echo "  sta-BUILD  slow-corner timing of one synthesized build at 3.0 ns"
+	@echo "  memory-BUILD  macro and flop array bits of one build from its elaboration, against its limit"
 	@echo "  pnr        unit layouts with the OpenROAD flow and their sign-off table"
 	@echo "  gates      reset from X in Icarus and one harness test on the small netlist"
 	@echo "  synth-acs  synthesis and slow-corner timing of one recursion unit and its ACS loop"
@@ -281,10 +282,24 @@ $(addprefix synth-,$(BUILDS) $(RADIX4_BUILDS)): synth-%: check-top-%
 	SYNTH_TOP=$(TOP_$*) SYNTH_OUT=$(BUILD)/synth/$* SYNTH_SOURCES="$(PARAMS_$*) -f $(FLIST_$*)" \
 	  SYNTH_MEMORY_LIST=$(BUILD)/synth/$*/memories.tsv SYNTH_FLATTEN=0 \
 	  $(YOSYS) -q -l $(BUILD)/synth/$*/yosys.log -c syn/synth.tcl
+	@memory=0; \
 	$(PYTHON) syn/report.py --build $* --top $(TOP_$*) --stat $(BUILD)/synth/$*/cells.json \
 	  --memories $(BUILD)/synth/$*/memories.tsv --limit $(MEMORY_LIMIT_$*) \
-	  | tee $(BUILD)/synth/$*/report.txt
-	$(MAKE) --no-print-directory sta-$*
+	  | tee $(BUILD)/synth/$*/report.txt || memory=1; \
+	$(MAKE) --no-print-directory sta-$*; \
+	if [ $$memory -ne 0 ]; then echo "synth $*: FAIL memory over its limit or not counted"; exit 1; fi
+
+# Storage bits of one build from its elaborated hierarchy, without synthesis
+$(addprefix memory-,$(BUILDS) $(RADIX4_BUILDS)): memory-%: check-top-%
+	@if [ -z "$$FLOW_HOME" ]; then echo "ERROR: FLOW_HOME must point at the OpenROAD flow"; exit 1; fi
+	@mkdir -p $(BUILD)/memory/$*
+	@echo "memory $*: yosys elaboration, log in $(BUILD)/memory/$*/yosys.log"
+	SYNTH_TOP=$(TOP_$*) SYNTH_OUT=$(BUILD)/memory/$* SYNTH_SOURCES="$(PARAMS_$*) -f $(FLIST_$*)" \
+	  SYNTH_MEMORY_LIST=$(BUILD)/memory/$*/memories.tsv SYNTH_FLATTEN=0 SYNTH_ELABORATE_ONLY=1 \
+	  $(YOSYS) -q -l $(BUILD)/memory/$*/yosys.log -c syn/synth.tcl
+	$(PYTHON) syn/report.py --build $* --top $(TOP_$*) --stat $(BUILD)/memory/$*/cells.json \
+	  --memories $(BUILD)/memory/$*/memories.tsv --limit $(MEMORY_LIMIT_$*) --elaborated \
+	  | tee $(BUILD)/memory/$*/report.txt
 
 # Slow-corner timing of a synthesized build, failing on negative slack
 $(addprefix sta-,$(BUILDS) $(RADIX4_BUILDS)): sta-%:

@@ -22,13 +22,18 @@ foreach lib [concat $cell_libs $macro_libs] {
 }
 set dont_use {-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*}
 
-# List the storage arrays of the behavioral RAM models
-if {$::env(SYNTH_MEMORY_LIST) ne ""} {
-  read_slang -D SYNTHESIS {*}$sources --top $top
-  hierarchy -check -top $top
+# List the storage arrays as read and as mapped
+# The first read gives the logical arrays of the behavioral RAM models. The
+# second gives the arrays left in flops once the wrappers tile the rest with
+# macros. Both keep the hierarchy, so that each array is found by its module.
+proc list_memories {view defines lib_files list_file} {
+  if {[llength $lib_files] > 0} {
+    read_liberty -lib {*}$lib_files
+  }
+  read_slang -D SYNTHESIS {*}$defines --keep-hierarchy {*}$::sources --top $::top
+  hierarchy -check -top $::top
   yosys proc
   memory_collect
-  set list_file [open $::env(SYNTH_MEMORY_LIST) w]
   foreach path [split [string trim [tee -q -s result.string select -list t:\$mem_v2]] "\n"] {
     if {$path eq ""} {
       continue
@@ -38,10 +43,16 @@ if {$::env(SYNTH_MEMORY_LIST) ne ""} {
     set memory [string range $path [expr {$split_at + 1}] end]
     set words [rtlil::get_param -uint $module $memory SIZE]
     set width [rtlil::get_param -uint $module $memory WIDTH]
-    puts $list_file "$memory\t$words\t$width"
+    puts $list_file "$view\t$module\t$memory\t$words\t$width"
   }
-  close $list_file
   design -reset
+}
+
+if {$::env(SYNTH_MEMORY_LIST) ne ""} {
+  set list_file [open $::env(SYNTH_MEMORY_LIST) w]
+  list_memories logical {} {} $list_file
+  list_memories mapped {-D FTD_ASAP7_MACROS} $macro_libs $list_file
+  close $list_file
 }
 
 # Read the design with large arrays on macros
@@ -52,6 +63,12 @@ if {$::env(SYNTH_FLATTEN) eq "0"} {
 }
 read_slang -D SYNTHESIS -D FTD_ASAP7_MACROS --compat=vcs --ignore-assertions {*}$keep {*}$sources --top $top
 hierarchy -check -top $top
+
+# Stop at the elaborated hierarchy when only its macros are wanted
+if {[info exists ::env(SYNTH_ELABORATE_ONLY)] && $::env(SYNTH_ELABORATE_ONLY) eq "1"} {
+  tee -q -o $out/cells.json stat -json -top $top
+  return
+}
 
 # Map to cells
 if {$::env(SYNTH_FLATTEN) eq "0"} {
