@@ -88,7 +88,8 @@ def report_cells(walk):
     for unit in sorted(walk.units):
         entry = walk.units[unit]
         macros = ", ".join(f"{number} {name}" for name, number in sorted(entry["macros"].items()))
-        print(f"{unit:<10} {entry['cells']:>9} {entry['flops']:>8} {entry['area']:>11.1f}  {macros}")
+        print(f"{unit:<10} {entry['cells']:>9} {entry['flops']:>8} {entry['area']:>11.1f}  "
+              f"{macros}")
     cells = sum(entry["cells"] for entry in walk.units.values())
     area = sum(entry["area"] for entry in walk.units.values())
     flops = sum(entry["flops"] for entry in walk.units.values())
@@ -126,7 +127,9 @@ def report_memories(walk, arrays, limit):
     for entry in arrays["logical"]:
         if entry["bits"] >= COUNTED_BITS:
             item = row(entry["name"], entry["unit"])
-            item["shape"] = entry["shape"] if entry["count"] == 1 else f"{entry['count']}x{entry['shape']}"
+            item["shape"] = entry["shape"]
+            if entry["count"] > 1:
+                item["shape"] = f"{entry['count']}x{entry['shape']}"
             item["logical"] += entry["count"] * entry["bits"]
     for entry in arrays["mapped"]:
         if entry["bits"] >= COUNTED_BITS:
@@ -140,12 +143,18 @@ def report_memories(walk, arrays, limit):
             item["macro_bits"] += number * macro_bits(cell_type)
             item["held"].append(f"{number} {cell_type}")
 
-    print(f"{'array':<58} {'unit':<6} {'words x width':>14} {'logical':>9} {'counted':>9}  held in")
-    for name, item in sorted(rows.items(),
-                             key=lambda pair: (-pair[1]["macro_bits"] - pair[1]["flop_bits"], pair[0])):
-        counted = item["macro_bits"] + item["flop_bits"]
-        print(f"{name:<58} {item['unit']:<6} {item['shape']:>14} {item['logical']:>9} {counted:>9}  "
-              f"{', '.join(item['held'])}")
+    # Check that every array is held, and in no fewer bits than it stores
+    for name, item in rows.items():
+        item["counted"] = item["macro_bits"] + item["flop_bits"]
+        if item["counted"] == 0 or item["macro_bits"] and item["counted"] < item["logical"]:
+            sys.exit(f"report: {name} stores {item['logical']} bits but the netlist holds "
+                     f"{item['counted']}")
+
+    print(f"{'array':<58} {'unit':<6} {'words x width':>14} {'logical':>9} {'counted':>9}  "
+          "held in")
+    for name, item in sorted(rows.items(), key=lambda pair: (-pair[1]["counted"], pair[0])):
+        print(f"{name:<58} {item['unit']:<6} {item['shape']:>14} {item['logical']:>9} "
+              f"{item['counted']:>9}  {', '.join(item['held'])}")
 
     # Sum per unit
     fields = ("macros", "macro_bits", "flop_bits", "logical")
@@ -155,7 +164,8 @@ def report_memories(walk, arrays, limit):
         for field in fields:
             entry[field] += item[field]
     units["total"] = {field: sum(entry[field] for entry in units.values()) for field in fields}
-    print(f"\n{'unit':<10} {'macros':>7} {'macro bits':>11} {'flop bits':>10} {'counted':>9} {'logical':>9}")
+    print(f"\n{'unit':<10} {'macros':>7} {'macro bits':>11} {'flop bits':>10} {'counted':>9} "
+          f"{'logical':>9}")
     for unit in sorted(units, key=lambda name: (name == "total", name)):
         entry = units[unit]
         print(f"{unit:<10} {entry['macros']:>7} {entry['macro_bits']:>11} {entry['flop_bits']:>10} "
@@ -165,13 +175,14 @@ def report_memories(walk, arrays, limit):
     total = units["total"]
     counted = total["macro_bits"] + total["flop_bits"]
     small = [entry for entry in arrays["mapped"] if entry["bits"] < COUNTED_BITS]
-    print(f"\nmacros and flop arrays: {counted} bits ({total['macro_bits']} in {total['macros']} macros, "
-          f"{total['flop_bits']} in flop arrays of {COUNTED_BITS} bits or more), "
+    print(f"\nmacros and flop arrays: {counted} bits ({total['macro_bits']} in "
+          f"{total['macros']} macros, {total['flop_bits']} in flop arrays of "
+          f"{COUNTED_BITS} bits or more), "
           f"limit {limit} bits, margin {limit - counted} bits")
     print(f"logical arrays of {COUNTED_BITS} bits or more: {total['logical']} bits, "
           f"limit {limit} bits, margin {limit - total['logical']} bits")
-    print(f"{len(small)} smaller flop arrays: {sum(entry['count'] * entry['bits'] for entry in small)} "
-          "bits, not counted")
+    small_bits = sum(entry["count"] * entry["bits"] for entry in small)
+    print(f"{len(small)} smaller flop arrays: {small_bits} bits, not counted")
     return counted <= limit and total["logical"] <= limit
 
 
@@ -193,7 +204,8 @@ def main():
     source = "elaborated hierarchy" if args.elaborated else "synthesized netlist"
     print(f"== {args.build}: storage arrays, macros from the {source}")
     within = report_memories(walk, load_memories(args.memories, walk), args.limit)
-    print(f"synth {args.build}: memory {'within' if within else 'OVER'} limit: "
+    step = "memory" if args.elaborated else "synth"
+    print(f"{step} {args.build}: memory {'within' if within else 'OVER'} limit: "
           f"{'PASS' if within else 'FAIL'}")
     return 0 if within else 1
 
