@@ -84,3 +84,76 @@ bind ftd_sync_decide ftd_sync_decide_sva #(
     .lane_fresh(lane_fresh),
     .ev_lock(ftd_sync_ev_lock)
 );
+
+// The window checker shares this file because it watches the decision unit's
+// lanes against the frame stage's window.
+/* verilator lint_off DECLFILENAME */
+module ftd_sync_window_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic apply_shared,
+    input logic [1:0] lane_used,
+    input logic [31:0] lane_offset,
+    input logic [5:0] lane_wrel_low,
+    input logic [5:0] lane_wrel_high,
+    input logic ev_lock,
+    input logic ev_early,
+    input logic [31:0] best_offset,
+    input logic window_armed,
+    input logic [31:0] window_start,
+    input logic [31:0] slot_marker
+);
+  /* verilator lint_on DECLFILENAME */
+
+  logic [31:0] start_used;
+  logic used;
+  logic apply_after;
+
+  // Take the window start of each lane that the decision unit used
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used <= 1'b0;
+      apply_after <= 1'b0;
+    end else begin
+      used <= |lane_used;
+      apply_after <= apply_shared;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lane_used[1]) start_used <= lane_offset - 32'(lane_wrel_high);
+    else start_used <= lane_offset - 32'd1 - 32'(lane_wrel_low);
+  end
+
+  // Use a lane only while its window is still armed once every decision
+  // taken before it has reached the frame stage
+  a_window_lane_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      used && !apply_after && !apply_shared |-> window_armed && window_start == start_used);
+
+  // Keep the winner's followed window through a lock, the only lock that
+  // changes no window
+  a_lock_keeps_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_lock && !ev_early && window_armed |-> slot_marker == best_offset);
+
+  c_lock_on_open_window :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_lock && !ev_early && window_armed);
+
+endmodule
+
+bind ftd_sync ftd_sync_window_sva u_sync_window_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .apply_shared(ftd_csr_apply_shared),
+    .lane_used(u_decide.lane_valid & u_decide.lane_window),
+    .lane_offset(lane_offset),
+    .lane_wrel_low(lane_wrel[5:0]),
+    .lane_wrel_high(lane_wrel[11:6]),
+    .ev_lock(ev_lock),
+    .ev_early(ev_early),
+    .best_offset(best_offset),
+    .window_armed(window_armed),
+    .window_start(u_frame.window_start),
+    .slot_marker(u_frame.slot_marker)
+);

@@ -36,6 +36,7 @@ module ftd_sync_decide #(
     ftd_sync_ev_early_offset,
     ftd_sync_ev_restart,
     ftd_sync_ev_flush,
+    ftd_sync_window_epoch,
     ftd_sync_best_offset,
     ftd_sync_best_mag,
     ftd_sync_best_neg,
@@ -63,12 +64,7 @@ module ftd_sync_decide #(
   localparam [FTD_SYMIDX_W-1:0] LANE_SPAN = LANES - 1;
   localparam [FTD_SYMIDX_W-1:0] SAMPLE_AHEAD = FTD_SLOT_SAMPLE_AHEAD;
   localparam integer CODE_SLOTS = FTD_CODE_SLOTS;
-  localparam integer LEFT_W = FTD_CW_W + FTD_INTERVAL_W;
-  localparam integer EARLY_BEFORE_INT = FTD_EARLY_MAX + 1;
-  localparam integer EARLY_AFTER_INT = FTD_TRACK_HALF - 3;
-  localparam [FTD_CW_W-1:0] EARLY_BEFORE = EARLY_BEFORE_INT[FTD_CW_W-1:0];
-  localparam integer EARLY_SPAN_INT = EARLY_BEFORE_INT + EARLY_AFTER_INT;
-  localparam [LEFT_W-1:0] EARLY_SPAN = EARLY_SPAN_INT[LEFT_W-1:0];
+  localparam integer CHAIN_W = FTD_CW_W + FTD_INTERVAL_W;
 
   input wire clk;
   input wire rst_n;
@@ -103,6 +99,7 @@ module ftd_sync_decide #(
   output reg [FTD_SYMIDX_W-1:0] ftd_sync_ev_early_offset;
   output reg ftd_sync_ev_restart;
   output reg ftd_sync_ev_flush;
+  output reg [FTD_WINDOW_TAG_W-1:0] ftd_sync_window_epoch;
   output reg [FTD_SYMIDX_W-1:0] ftd_sync_best_offset;
   output reg [FTD_ACC_MAG_W-1:0] ftd_sync_best_mag;
   output reg ftd_sync_best_neg;
@@ -122,12 +119,13 @@ module ftd_sync_decide #(
   reg [FTD_MISS_W-1:0] miss_count;
   reg best_valid;
   reg best_ge;
-  reg best_early;
   reg best_lost;
+  wire best_early;
   reg peak_valid;
   reg peak_ge;
   reg [FTD_WREL_W-1:0] peak_rel;
   reg window_seen;
+  reg window_changed;
   wire [FTD_SYMIDX_W-1:0] sample_marker;
   wire [FTD_SYMIDX_W-1:0] best_sample_gap;
   wire best_sample_hit;
@@ -144,12 +142,7 @@ module ftd_sync_decide #(
   reg [FTD_INTERVAL_W-1:0] last_interval;
   wire unused_conf_bit;
   reg [FTD_REL_W-1:0] last_rel;
-  reg [LEFT_W-1:0] attempt_span;
-  reg [FTD_CW_W-1:0] early_least[0:CODE_SLOTS-1];
-  reg [LEFT_W-1:0] band_gap[0:CODE_SLOTS-1];
-  reg [LEFT_W-1:0] acq_left;
   reg [FTD_REL_W-1:0] best_rel;
-  wire [FTD_CW_W-1:0] slot_frame_len[0:CODE_SLOTS-1];
   wire [FTD_MISS_W:0] miss_after;
   wire miss_at_limit;
 
@@ -164,8 +157,6 @@ module ftd_sync_decide #(
   reg [1:0] lane_end;
   reg [1:0] lane_decide;
   reg [2*FTD_REL_W-1:0] lane_rel;
-  reg [LEFT_W-1:0] left_walk;
-  reg [1:0] lane_early;
 
   // Candidate list
   wire [2*FTD_ACC_MAG_W-1:0] list_sum_mag;
@@ -182,12 +173,10 @@ module ftd_sync_decide #(
   reg [FTD_ACC_MAG_W-1:0] value_mag[0:1];
   reg [1:0] value_neg;
   reg [1:0] value_ge;
-  reg [1:0] value_early;
   reg [1:0] value_lost;
   reg [FTD_REL_W-1:0] value_rel[0:1];
   reg move_low;
   reg move_high;
-  reg move_early;
   reg [FTD_SYMIDX_W-1:0] move_offset;
   reg base_valid_low;
   reg base_valid_high;
@@ -195,17 +184,17 @@ module ftd_sync_decide #(
   reg take_best_high;
   reg after_low_valid;
   reg after_low_ge;
-  reg after_low_early;
   reg after_low_lost;
   reg after_high_valid;
   reg after_high_ge;
-  reg after_high_early;
   reg after_high_lost;
   reg lock_low;
   reg lock_high;
   reg fail_low;
   reg fail_high;
   reg high_real;
+  reg follow_low;
+  reg follow_high;
 
   // Window peak
   reg take_peak_low;
@@ -231,11 +220,13 @@ module ftd_sync_decide #(
   reg [FTD_MODE_W-1:0] mode_next;
   reg best_valid_next;
   reg peak_valid_next;
-  reg winner_early;
 
   // Drop the low lane of a one-lane build, which is never valid
+  // A lane staged in the cycle that changed the window still carries the old
+  // window, since the frame stage answers a cycle later, so its window flags
+  // are dropped. The staging stage drops those of the cycle after.
   assign lane_valid = ftd_sync_lane_valid & LANE_USED;
-  assign lane_window = ftd_sync_lane_window & LANE_USED;
+  assign lane_window = ftd_sync_lane_window & LANE_USED & {2{!window_changed}};
 
   assign lane_offset[1] = ftd_sync_lane_offset;
   assign lane_offset[0] = ftd_sync_lane_offset_low;
@@ -248,8 +239,6 @@ module ftd_sync_decide #(
   assign lane_wrel[0] = ftd_sync_lane_wrel[FTD_WREL_W-1:0];
   assign lane_wrel[1] = ftd_sync_lane_wrel[2*FTD_WREL_W-1:FTD_WREL_W];
   assign conf_less_one = ftd_csr_conf_count - 1'b1;
-  assign slot_frame_len[0] = ftd_sync_frame_len[FTD_CW_W-1:0];
-  assign slot_frame_len[1] = ftd_sync_frame_len[2*FTD_CW_W-1:FTD_CW_W];
   assign unused_conf_bit = conf_less_one[FTD_CONF_W-1];
   assign miss_after = {1'b0, miss_count} + 1'b1;
   assign miss_at_limit = miss_after >= {1'b0, ftd_csr_miss_limit};
@@ -261,26 +250,6 @@ module ftd_sync_decide #(
     last_rel <= ftd_sync_acq_len - 1'b1;
   end
 
-  // Hold the attempt length and an early window band for each valid B
-  // A completion or move is early when the offsets left in the attempt lie
-  // in a band, so that the next marker's window can open before the attempt
-  // ends and close after it. The slot after the marker is not known yet, so
-  // both bands are used. With one B the band is the first EARLY_MAX offsets
-  // of the last interval.
-  always @(posedge clk) begin : b_bands
-    integer slot;
-    case (conf_less_one[FTD_INTERVAL_W-1:0])
-      2'd0: attempt_span <= {2'b00, ftd_sync_acq_len} - 1'b1;
-      2'd1: attempt_span <= {1'b0, ftd_sync_acq_len, 1'b0} - 1'b1;
-      2'd2: attempt_span <= {1'b0, ftd_sync_acq_len, 1'b0} + {2'b00, ftd_sync_acq_len} - 1'b1;
-      default: attempt_span <= {ftd_sync_acq_len, 2'b00} - 1'b1;
-    endcase
-    for (slot = 0; slot < CODE_SLOTS; slot = slot + 1) begin
-      early_least[slot] <= (ftd_sync_slot_valid[slot] ? slot_frame_len[slot] : ftd_sync_acq_len) -
-          EARLY_BEFORE;
-    end
-  end
-
   // Place each lane in the attempt. After a lane ends an attempt or decides
   // a marker, the next lane is taken as the start of a new attempt, and that
   // guess is dropped below if the lane turned out to lock or locate.
@@ -289,10 +258,6 @@ module ftd_sync_decide #(
     mode_walk = ftd_sync_mode;
     rel_walk = acq_rel;
     interval_walk = acq_interval;
-    left_walk = acq_left;
-    lane_early = 2'b00;
-    band_gap[0] = {LEFT_W{1'b0}};
-    band_gap[1] = {LEFT_W{1'b0}};
     lane_acq = 2'b00;
     lane_fresh = 2'b00;
     lane_insert = 2'b00;
@@ -306,7 +271,6 @@ module ftd_sync_decide #(
           mode_walk = MODE_ACQ;
           rel_walk = {FTD_REL_W{1'b0}};
           interval_walk = {FTD_INTERVAL_W{1'b0}};
-          left_walk = attempt_span;
           lane_fresh[lane] = 1'b1;
         end
         if (mode_walk == MODE_ACQ) begin
@@ -315,10 +279,6 @@ module ftd_sync_decide #(
           lane_insert[lane] = interval_walk == {FTD_INTERVAL_W{1'b0}};
           lane_last[lane] = interval_walk == last_interval;
           lane_end[lane] = lane_last[lane] && rel_walk == last_rel;
-          band_gap[0] = left_walk - {2'b00, early_least[0]};
-          band_gap[1] = left_walk - {2'b00, early_least[1]};
-          lane_early[lane] = band_gap[0] <= EARLY_SPAN || band_gap[1] <= EARLY_SPAN;
-          left_walk = left_walk - 1'b1;
           if (rel_walk == last_rel) begin
             rel_walk = {FTD_REL_W{1'b0}};
             interval_walk = interval_walk + 1'b1;
@@ -327,7 +287,6 @@ module ftd_sync_decide #(
           end
           if (lane_end[lane]) begin
             interval_walk = {FTD_INTERVAL_W{1'b0}};
-            left_walk = attempt_span;
             if (lane == 0) lane_fresh[1] = 1'b1;
           end
         end else if (mode_walk == MODE_TRACK && lane_window[lane] &&
@@ -336,7 +295,6 @@ module ftd_sync_decide #(
           mode_walk = MODE_ACQ;
           rel_walk = {FTD_REL_W{1'b0}};
           interval_walk = {FTD_INTERVAL_W{1'b0}};
-          left_walk = attempt_span;
           if (lane == 0) lane_fresh[1] = 1'b1;
         end
       end
@@ -360,8 +318,8 @@ module ftd_sync_decide #(
       .ftd_sync_list_rel(lane_rel),
       .ftd_sync_list_corr(ftd_sync_lane_corr),
       .ftd_sync_list_mag(ftd_sync_lane_mag),
-      .ftd_sync_list_offset(ftd_sync_lane_offset[LEFT_W-1:0]),
-      .ftd_sync_list_offset_low(ftd_sync_lane_offset_low[LEFT_W-1:0]),
+      .ftd_sync_list_offset(ftd_sync_lane_offset[CHAIN_W-1:0]),
+      .ftd_sync_list_offset_low(ftd_sync_lane_offset_low[CHAIN_W-1:0]),
       .ftd_sync_list_sample_valid(lane_valid),
       .ftd_sync_list_slot(ftd_sync_lane_slot),
       .ftd_sync_list_frame_len(ftd_sync_frame_len),
@@ -378,9 +336,7 @@ module ftd_sync_decide #(
       .ftd_sync_list_sum_neg(list_sum_neg)
   );
 
-  // Keep the strongest complete candidate. An early one also arms its next
-  // marker's tracking window, because that window opens before the attempt
-  // ends and no correlation is kept.
+  // Keep the strongest complete candidate
   // The record stays when its candidate is dropped or pushed out, marked as
   // lost, so that the attempt ends with no lock unless a stronger candidate
   // completes. The next strongest cannot take its place, since only the
@@ -399,8 +355,7 @@ module ftd_sync_decide #(
         value_neg[lane] = list_sum_neg[lane];
         value_rel[lane] = list_done_rel[lane*FTD_REL_W+:FTD_REL_W];
       end
-      value_ge[lane] = {1'b0, value_mag[lane]} >= ftd_csr_acq_thresh;
-      value_early[lane] = lane_early[lane];
+      value_ge[lane]   = {1'b0, value_mag[lane]} >= ftd_csr_acq_thresh;
       value_lost[lane] = !(lane_last[lane] && lane_insert[lane]) && list_done_lost[lane];
     end
 
@@ -411,7 +366,6 @@ module ftd_sync_decide #(
         (value_mag[0] == ftd_sync_best_mag && value_rel[0] < best_rel));
     after_low_valid = take_best_low || base_valid_low;
     after_low_ge = take_best_low ? value_ge[0] : best_ge;
-    after_low_early = take_best_low ? value_early[0] : best_early;
     after_low_lost = take_best_low ? value_lost[0] :
         base_valid_low && (best_lost || list_best_lost[0]);
 
@@ -422,16 +376,16 @@ module ftd_sync_decide #(
         (value_mag[1] == ftd_sync_best_mag && value_rel[1] < best_rel))));
     after_high_valid = take_best_high || base_valid_high;
     after_high_ge = take_best_high ? value_ge[1] : (lane_fresh[1] ? 1'b0 : after_low_ge);
-    after_high_early = take_best_high ? value_early[1] : after_low_early;
     after_high_lost = take_best_high ? value_lost[1] : (!lane_fresh[1] &&
         (after_low_lost || (!take_best_low && base_valid_low && list_best_lost[1])));
 
     // Move the best record's marker on when its complete chain passes a
-    // marker. A new best in the same cycle takes its place instead.
-    move_low = list_best_move[0] && base_valid_low && !take_best_low && !take_best_high;
+    // marker. A new best of the same attempt takes its place instead, while
+    // one in a fresh high lane belongs to the next attempt.
+    move_low = list_best_move[0] && base_valid_low && !take_best_low &&
+        !(take_best_high && !lane_fresh[1]);
     move_high = list_best_move[1] && base_valid_high && !take_best_low && !take_best_high &&
         !lane_end[0];
-    move_early = move_high ? lane_early[1] : lane_early[0];
     move_offset = move_high ? lane_offset[1] : lane_offset[0];
 
     lock_low = lane_end[0] && after_low_valid && after_low_ge && !after_low_lost;
@@ -469,10 +423,26 @@ module ftd_sync_decide #(
   assign cut = ftd_sync_lane_flush && ftd_sync_mode == MODE_TRACK;
   assign located_cut = window_seen && peak_high_ge;
 
+  // Follow the window of every new or moved best record of a live attempt
+  // The frame stage drops the window it held and arms the one after the
+  // record's marker, so the winner's window is followed at the lock and no
+  // lock drops it.
+  always @(*) begin
+    follow_low  = (take_best_low || move_low) && !fail_low && !fail_high;
+    follow_high = (take_best_high || move_high) && high_real && !fail_high;
+  end
+
+  // Count the windows dropped or replaced
+  // Every event below makes the frame stage drop its window in the next
+  // cycle, and the lanes stamped before that are not used.
+  assign window_drop = ftd_csr_apply_shared || ftd_sync_lane_flush || ftd_sync_restart_valid ||
+      follow_low || follow_high || lane_decide[0] || lane_decide[1] || fail_low || fail_high;
+
   // Note whether the current window has offered an offset yet
   assign window_now = |(lane_valid & lane_window);
-  assign window_drop = ftd_sync_lane_flush || lane_decide[0] || lane_decide[1] ||
-      ((lock_low || lock_high) && !winner_early) || fail_low || fail_high;
+
+  // Tell whether the best record's window has opened
+  assign best_early = window_seen;
 
   // Resolve the mode and the records
   always @(*) begin
@@ -490,8 +460,6 @@ module ftd_sync_decide #(
       mode_next = mode_walk;
     end
 
-    winner_early = lock_low ? after_low_early : after_high_early;
-
     if (ftd_csr_apply_shared || ftd_sync_lane_flush || ftd_sync_restart_valid) begin
       best_valid_next = 1'b0;
     end else if (lock_low) begin
@@ -502,13 +470,7 @@ module ftd_sync_decide #(
       best_valid_next = after_high_valid;
     end
 
-    if (ftd_csr_apply_shared || ftd_sync_lane_flush || ftd_sync_restart_valid) begin
-      peak_valid_next = 1'b0;
-    end else if ((lock_low || lock_high) && !winner_early) begin
-      peak_valid_next = 1'b0;
-    end else begin
-      peak_valid_next = peak_high_valid;
-    end
+    peak_valid_next = !window_drop && peak_high_valid;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -516,11 +478,12 @@ module ftd_sync_decide #(
       ftd_sync_mode <= MODE_IDLE;
       acq_rel <= {FTD_REL_W{1'b0}};
       acq_interval <= {FTD_INTERVAL_W{1'b0}};
-      acq_left <= {LEFT_W{1'b0}};
       miss_count <= {FTD_MISS_W{1'b0}};
       best_valid <= 1'b0;
       peak_valid <= 1'b0;
       window_seen <= 1'b0;
+      window_changed <= 1'b0;
+      ftd_sync_window_epoch <= {FTD_WINDOW_TAG_W{1'b0}};
       ftd_sync_ev_lock <= 1'b0;
       ftd_sync_ev_decide <= 1'b0;
       ftd_sync_ev_located <= 1'b0;
@@ -533,11 +496,12 @@ module ftd_sync_decide #(
       ftd_sync_mode <= mode_next;
       acq_rel <= rel_walk;
       acq_interval <= interval_walk;
-      acq_left <= left_walk;
       best_valid <= best_valid_next;
       peak_valid <= peak_valid_next;
-      if (ftd_csr_apply_shared || ftd_sync_restart_valid || window_drop) window_seen <= 1'b0;
+      if (window_drop) window_seen <= 1'b0;
       else if (window_now) window_seen <= 1'b1;
+      window_changed <= window_drop;
+      if (window_drop) ftd_sync_window_epoch <= ftd_sync_window_epoch + 1'b1;
 
       if (ftd_csr_apply_shared || ftd_sync_lane_flush || ftd_sync_restart_valid || lock_low ||
           lock_high) begin
@@ -564,9 +528,8 @@ module ftd_sync_decide #(
       end else begin
         ftd_sync_ev_rel <= located_high ? peak_high_rel : WREL_CENTER;
       end
-      ftd_sync_ev_early <= !ftd_csr_apply_shared && ((take_best_low && value_early[0]) ||
-          (take_best_high && value_early[1] && high_real) ||
-          ((move_low || move_high) && move_early));
+      ftd_sync_ev_early <= !ftd_csr_apply_shared && !ftd_sync_lane_flush &&
+          !ftd_sync_restart_valid && (follow_low || follow_high);
       ftd_sync_ev_restart <= !ftd_csr_apply_shared && (fail_low || fail_high || loss_low || loss_high);
       ftd_sync_ev_flush <= !ftd_csr_apply_shared && ftd_sync_lane_flush;
     end
@@ -598,21 +561,13 @@ module ftd_sync_decide #(
   // Record data
   always @(posedge clk) begin : b_records
     integer lane;
-    if (take_best_high && value_early[1] && high_real) begin
-      ftd_sync_ev_early_offset <= lane_offset[1];
-    end else if (!take_best_low && (move_low || move_high)) begin
-      ftd_sync_ev_early_offset <= move_offset;
-    end else begin
-      ftd_sync_ev_early_offset <= lane_offset[0];
-    end
+    ftd_sync_ev_early_offset <= follow_high ? lane_offset[1] : lane_offset[0];
 
     if (lock_low) begin
-      best_ge <= after_low_ge;
-      best_early <= after_low_early;
+      best_ge   <= after_low_ge;
       best_lost <= after_low_lost;
     end else begin
-      best_ge <= after_high_ge;
-      best_early <= after_high_early;
+      best_ge   <= after_high_ge;
       best_lost <= after_high_lost;
     end
     if (take_best_high && !lock_low) begin

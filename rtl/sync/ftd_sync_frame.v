@@ -37,8 +37,10 @@ module ftd_sync_frame #(
     ftd_sync_peak_energy,
     ftd_sync_peak_time,
     ftd_sync_center_time,
+    ftd_sync_window_epoch,
     ftd_sync_window_armed,
     ftd_sync_window_key,
+    ftd_sync_window_tag,
     ftd_sync_desc_valid,
     ftd_sync_desc_start,
     ftd_sync_desc_seq,
@@ -114,8 +116,10 @@ module ftd_sync_frame #(
   input wire [FTD_ENERGY_W-1:0] ftd_sync_peak_energy;
   input wire [FTD_TIME_W-1:0] ftd_sync_peak_time;
   input wire [FTD_TIME_W-1:0] ftd_sync_center_time;
+  input wire [FTD_WINDOW_TAG_W-1:0] ftd_sync_window_epoch;
   output reg ftd_sync_window_armed;
   output reg [FTD_SYMIDX_W-1:0] ftd_sync_window_key;
+  output reg [FTD_WINDOW_TAG_W-1:0] ftd_sync_window_tag;
   output reg ftd_sync_desc_valid;
   output reg [FTD_SYMIDX_W-1:0] ftd_sync_desc_start;
   output reg [FTD_SEQ_W-1:0] ftd_sync_desc_seq;
@@ -251,8 +255,9 @@ module ftd_sync_frame #(
   assign slot_fail = slot_known && !ftd_csr_slot_valid[slot_now];
 
   // An early window already armed for the winner stays open through the lock
-  assign keep_window = ftd_sync_ev_lock && (slot_wait || ftd_sync_window_armed) &&
-      slot_marker == ftd_sync_best_offset;
+  // A winner taken in the lock's own cycle follows a window of its own.
+  assign keep_window = ftd_sync_ev_lock && !ftd_sync_ev_early &&
+      (slot_wait || ftd_sync_window_armed) && slot_marker == ftd_sync_best_offset;
   assign slot_taken = slot_known && (!move_window || keep_window) && !ftd_sync_ev_flush &&
       !ftd_sync_ev_restart;
   assign lead_fail = slot_taken && slot_fail && (slot_for_lead || keep_window);
@@ -354,7 +359,9 @@ module ftd_sync_frame #(
       slot_for_lead <= 1'b0;
     end else begin
       // Arm the window once the slot of its frame is known
-      if (ftd_sync_ev_flush || ftd_sync_ev_restart) begin
+      // A failed attempt whose next one takes a best in the same cycle follows
+      // that best's window.
+      if (ftd_sync_ev_flush || (ftd_sync_ev_restart && !ftd_sync_ev_early)) begin
         ftd_sync_window_armed <= 1'b0;
         slot_wait <= 1'b0;
         slot_wait_best <= 1'b0;
@@ -412,6 +419,7 @@ module ftd_sync_frame #(
     if (arm_now) begin
       window_start <= window_next;
       ftd_sync_window_key <= arm_marker + key_step;
+      ftd_sync_window_tag <= ftd_sync_window_epoch;
     end
     if (move_window && !keep_window) begin
       slot_marker <= marker_next;
