@@ -71,7 +71,6 @@ localparam integer FTD_REL_W = 16;
 localparam integer FTD_INTERVAL_W = 2;
 localparam integer FTD_WREL_W = 6;
 localparam integer FTD_WIN_SPAN = 2 * FTD_TRACK_HALF;
-localparam integer FTD_WINDOW_TAG_W = 2;
 
 // Code slots
 // A frame's slot is the bit of symbol P + F + 16, the newest symbol of

@@ -167,8 +167,6 @@ module ftd_sync #(
   wire [FTD_TIME_W-1:0] center_time;
   wire window_armed;
   wire [FTD_SYMIDX_W-1:0] window_key;
-  wire [FTD_WINDOW_TAG_W-1:0] window_tag;
-  wire [FTD_WINDOW_TAG_W-1:0] window_epoch;
   wire restart_valid;
   wire [FTD_SYMIDX_W-1:0] restart_offset;
 
@@ -261,8 +259,6 @@ module ftd_sync #(
       .ftd_sync_restart_offset(restart_offset),
       .ftd_sync_window_armed(window_armed),
       .ftd_sync_window_key(window_key),
-      .ftd_sync_window_tag(window_tag),
-      .ftd_sync_window_epoch(window_epoch),
       .ftd_sync_lane_valid(lane_valid),
       .ftd_sync_lane_offset(lane_offset),
       .ftd_sync_lane_offset_low(lane_offset_low),
@@ -315,7 +311,6 @@ module ftd_sync #(
       .ftd_sync_ev_early_offset(ev_early_offset),
       .ftd_sync_ev_restart(ev_restart),
       .ftd_sync_ev_flush(ev_flush),
-      .ftd_sync_window_epoch(window_epoch),
       .ftd_sync_best_offset(best_offset),
       .ftd_sync_best_mag(best_mag),
       .ftd_sync_best_neg(best_neg),
@@ -355,7 +350,6 @@ module ftd_sync #(
       .ftd_sync_ev_early_offset(ev_early_offset),
       .ftd_sync_ev_restart(ev_restart),
       .ftd_sync_ev_flush(ev_flush),
-      .ftd_sync_window_epoch(window_epoch),
       .ftd_sync_best_offset(best_offset),
       .ftd_sync_best_mag(best_mag),
       .ftd_sync_best_neg(best_neg),
@@ -370,7 +364,6 @@ module ftd_sync #(
       .ftd_sync_center_time(center_time),
       .ftd_sync_window_armed(window_armed),
       .ftd_sync_window_key(window_key),
-      .ftd_sync_window_tag(window_tag),
       .ftd_sync_desc_valid(ftd_sync_desc_valid),
       .ftd_sync_desc_start(ftd_sync_desc_start),
       .ftd_sync_desc_seq(ftd_sync_desc_seq),

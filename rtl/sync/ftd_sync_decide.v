@@ -36,7 +36,6 @@ module ftd_sync_decide #(
     ftd_sync_ev_early_offset,
     ftd_sync_ev_restart,
     ftd_sync_ev_flush,
-    ftd_sync_window_epoch,
     ftd_sync_best_offset,
     ftd_sync_best_mag,
     ftd_sync_best_neg,
@@ -99,7 +98,6 @@ module ftd_sync_decide #(
   output reg [FTD_SYMIDX_W-1:0] ftd_sync_ev_early_offset;
   output reg ftd_sync_ev_restart;
   output reg ftd_sync_ev_flush;
-  output reg [FTD_WINDOW_TAG_W-1:0] ftd_sync_window_epoch;
   output reg [FTD_SYMIDX_W-1:0] ftd_sync_best_offset;
   output reg [FTD_ACC_MAG_W-1:0] ftd_sync_best_mag;
   output reg ftd_sync_best_neg;
@@ -125,7 +123,7 @@ module ftd_sync_decide #(
   reg peak_ge;
   reg [FTD_WREL_W-1:0] peak_rel;
   reg window_seen;
-  reg window_changed;
+  reg [1:0] window_stale;
   wire [FTD_SYMIDX_W-1:0] sample_marker;
   wire [FTD_SYMIDX_W-1:0] best_sample_gap;
   wire best_sample_hit;
@@ -193,6 +191,8 @@ module ftd_sync_decide #(
   reg fail_low;
   reg fail_high;
   reg high_real;
+  reg best_change_low;
+  reg best_change_high;
   reg follow_low;
   reg follow_high;
 
@@ -222,11 +222,11 @@ module ftd_sync_decide #(
   reg peak_valid_next;
 
   // Drop the low lane of a one-lane build, which is never valid
-  // A lane staged in the cycle that changed the window still carries the old
-  // window, since the frame stage answers a cycle later, so its window flags
-  // are dropped. The staging stage drops those of the cycle after.
+  // The frame stage drops or replaces its window in the cycle after the
+  // event, so the lanes of the next two cycles were stamped with the old
+  // window, and their window flags are dropped.
   assign lane_valid = ftd_sync_lane_valid & LANE_USED;
-  assign lane_window = ftd_sync_lane_window & LANE_USED & {2{!window_changed}};
+  assign lane_window = ftd_sync_lane_window & LANE_USED & {2{window_stale == 2'b00}};
 
   assign lane_offset[1] = ftd_sync_lane_offset;
   assign lane_offset[0] = ftd_sync_lane_offset_low;
@@ -421,20 +421,20 @@ module ftd_sync_decide #(
   // The token trails every lane of the stream, so the peak above holds the
   // window's offsets whose whole marker was received.
   assign cut = ftd_sync_lane_flush && ftd_sync_mode == MODE_TRACK;
-  assign located_cut = window_seen && peak_high_ge;
+  assign located_cut = window_seen && !window_stale[0] && peak_high_ge;
 
   // Follow the window of every new or moved best record of a live attempt
   // The frame stage drops the window it held and arms the one after the
   // record's marker, so the winner's window is followed at the lock and no
   // lock drops it.
   always @(*) begin
-    follow_low  = (take_best_low || move_low) && !fail_low && !fail_high;
-    follow_high = (take_best_high || move_high) && high_real && !fail_high;
+    best_change_low = take_best_low || move_low;
+    best_change_high = (take_best_high || move_high) && high_real;
+    follow_low = best_change_low && !fail_low && !fail_high;
+    follow_high = best_change_high && !fail_high;
   end
 
-  // Count the windows dropped or replaced
-  // Every event below makes the frame stage drop its window in the next
-  // cycle, and the lanes stamped before that are not used.
+  // Note the events that drop or replace the frame stage's window
   assign window_drop = ftd_csr_apply_shared || ftd_sync_lane_flush || ftd_sync_restart_valid ||
       follow_low || follow_high || lane_decide[0] || lane_decide[1] || fail_low || fail_high;
 
@@ -470,7 +470,7 @@ module ftd_sync_decide #(
       best_valid_next = after_high_valid;
     end
 
-    peak_valid_next = !window_drop && peak_high_valid;
+    peak_valid_next = !window_stale[0] && peak_high_valid;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -482,8 +482,7 @@ module ftd_sync_decide #(
       best_valid <= 1'b0;
       peak_valid <= 1'b0;
       window_seen <= 1'b0;
-      window_changed <= 1'b0;
-      ftd_sync_window_epoch <= {FTD_WINDOW_TAG_W{1'b0}};
+      window_stale <= 2'b00;
       ftd_sync_ev_lock <= 1'b0;
       ftd_sync_ev_decide <= 1'b0;
       ftd_sync_ev_located <= 1'b0;
@@ -498,10 +497,9 @@ module ftd_sync_decide #(
       acq_interval <= interval_walk;
       best_valid <= best_valid_next;
       peak_valid <= peak_valid_next;
-      if (window_drop) window_seen <= 1'b0;
+      if (window_stale[0]) window_seen <= 1'b0;
       else if (window_now) window_seen <= 1'b1;
-      window_changed <= window_drop;
-      if (window_drop) ftd_sync_window_epoch <= ftd_sync_window_epoch + 1'b1;
+      window_stale <= {window_stale[0], window_drop};
 
       if (ftd_csr_apply_shared || ftd_sync_lane_flush || ftd_sync_restart_valid || lock_low ||
           lock_high) begin
@@ -561,7 +559,7 @@ module ftd_sync_decide #(
   // Record data
   always @(posedge clk) begin : b_records
     integer lane;
-    ftd_sync_ev_early_offset <= follow_high ? lane_offset[1] : lane_offset[0];
+    ftd_sync_ev_early_offset <= best_change_high ? lane_offset[1] : lane_offset[0];
 
     if (lock_low) begin
       best_ge   <= after_low_ge;

@@ -37,10 +37,8 @@ module ftd_sync_frame #(
     ftd_sync_peak_energy,
     ftd_sync_peak_time,
     ftd_sync_center_time,
-    ftd_sync_window_epoch,
     ftd_sync_window_armed,
     ftd_sync_window_key,
-    ftd_sync_window_tag,
     ftd_sync_desc_valid,
     ftd_sync_desc_start,
     ftd_sync_desc_seq,
@@ -116,10 +114,8 @@ module ftd_sync_frame #(
   input wire [FTD_ENERGY_W-1:0] ftd_sync_peak_energy;
   input wire [FTD_TIME_W-1:0] ftd_sync_peak_time;
   input wire [FTD_TIME_W-1:0] ftd_sync_center_time;
-  input wire [FTD_WINDOW_TAG_W-1:0] ftd_sync_window_epoch;
   output reg ftd_sync_window_armed;
   output reg [FTD_SYMIDX_W-1:0] ftd_sync_window_key;
-  output reg [FTD_WINDOW_TAG_W-1:0] ftd_sync_window_tag;
   output reg ftd_sync_desc_valid;
   output reg [FTD_SYMIDX_W-1:0] ftd_sync_desc_start;
   output reg [FTD_SEQ_W-1:0] ftd_sync_desc_seq;
@@ -419,7 +415,6 @@ module ftd_sync_frame #(
     if (arm_now) begin
       window_start <= window_next;
       ftd_sync_window_key <= arm_marker + key_step;
-      ftd_sync_window_tag <= ftd_sync_window_epoch;
     end
     if (move_window && !keep_window) begin
       slot_marker <= marker_next;

@@ -21,8 +21,6 @@ module ftd_sync_prep #(
     ftd_sync_restart_offset,
     ftd_sync_window_armed,
     ftd_sync_window_key,
-    ftd_sync_window_tag,
-    ftd_sync_window_epoch,
     ftd_sync_lane_valid,
     ftd_sync_lane_offset,
     ftd_sync_lane_offset_low,
@@ -66,8 +64,6 @@ module ftd_sync_prep #(
   input wire [FTD_SYMIDX_W-1:0] ftd_sync_restart_offset;
   input wire ftd_sync_window_armed;
   input wire [FTD_SYMIDX_W-1:0] ftd_sync_window_key;
-  input wire [FTD_WINDOW_TAG_W-1:0] ftd_sync_window_tag;
-  input wire [FTD_WINDOW_TAG_W-1:0] ftd_sync_window_epoch;
   output reg [1:0] ftd_sync_lane_valid;
   output reg [FTD_SYMIDX_W-1:0] ftd_sync_lane_offset;
   output wire [FTD_SYMIDX_W-1:0] ftd_sync_lane_offset_low;
@@ -91,7 +87,6 @@ module ftd_sync_prep #(
   wire [FTD_SYMIDX_W-1:0] len_less_lanes;
   wire [FTD_SYMIDX_W-1:0] window_rel;
   wire [FTD_SYMIDX_W-1:0] window_rel_low;
-  wire window_live;
   wire [FTD_MAG_W-1:0] mag_high;
   wire [FTD_MAG_W-1:0] mag_low;
   wire [FTD_CORR_VAL_W-1:0] abs_high;
@@ -108,11 +103,6 @@ module ftd_sync_prep #(
   assign len_less_lanes = {{(FTD_SYMIDX_W - LEN_STEP_W) {len_step[LEN_STEP_W-1]}}, len_step};
   assign window_rel = count - ftd_sync_window_key;
   assign window_rel_low = window_rel - ONE;
-
-  // Stamp a lane only with a window that no decision has dropped since it
-  // was armed
-  assign window_live = ftd_sync_window_armed && ftd_sync_window_tag == ftd_sync_window_epoch;
-
   assign abs_high = ftd_sync_corr_high[FTD_CORR_VAL_W-1] ? -ftd_sync_corr_high : ftd_sync_corr_high;
   assign abs_low = ftd_sync_corr_low[FTD_CORR_VAL_W-1] ? -ftd_sync_corr_low : ftd_sync_corr_low;
   assign mag_high = abs_high[FTD_MAG_W-1:0];
@@ -161,8 +151,9 @@ module ftd_sync_prep #(
         LANES > 1 && start_known && !ftd_csr_apply_shared && count == start_key + ONE
       };
       ftd_sync_lane_window <= {
-        window_live && window_rel <= SPAN,
-        LANES > 1 && window_live && window_rel != {FTD_SYMIDX_W{1'b0}} && window_rel_low <= SPAN
+        ftd_sync_window_armed && window_rel <= SPAN,
+        LANES > 1 && ftd_sync_window_armed && window_rel != {FTD_SYMIDX_W{1'b0}} &&
+            window_rel_low <= SPAN
       };
       ftd_sync_lane_wrel <= {window_rel[FTD_WREL_W-1:0], window_rel_low[FTD_WREL_W-1:0]};
       ftd_sync_lane_time <= ftd_sync_corr_time;
