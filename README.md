@@ -242,12 +242,6 @@ laid out again, as the sign-off chapter gives per block:
   processor time. `make formal` proves the first level alone. No simulation
   assertion restates the equivalence; in simulation it rests on
   `unit-siso-radix4` against the model.
-- Acquisition follows each candidate's own chain of markers, but during an
-  attempt only the window of the best complete candidate so far is
-  followed. When the winner's next window was not followed and has already
-  opened at the lock, the synchronizer starts a new attempt instead of
-  taking that marker as predicted. This needs two valid slots of different
-  codeword length.
 - When the strongest complete candidate of an attempt is dropped at a frame
   of an invalid slot or pushed out of the eight, the attempt ends with no
   lock, even if a weaker complete candidate is still kept. The synchronizer
