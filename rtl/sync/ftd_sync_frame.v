@@ -258,8 +258,9 @@ module ftd_sync_frame #(
   assign slot_fail = slot_known && !ftd_csr_slot_valid[slot_now];
 
   // An early window already armed for the winner stays open through the lock
-  assign keep_window = ftd_sync_ev_lock && (slot_wait || ftd_sync_window_armed) &&
-      slot_marker == ftd_sync_best_offset;
+  // A winner taken in the lock's own cycle follows a window of its own.
+  assign keep_window = ftd_sync_ev_lock && !ftd_sync_ev_early &&
+      (slot_wait || ftd_sync_window_armed) && slot_marker == ftd_sync_best_offset;
   assign slot_taken = slot_known && (!move_window || keep_window) && !ftd_sync_ev_flush &&
       !ftd_sync_ev_restart;
   assign lead_fail = slot_taken && slot_fail && (slot_for_lead || keep_window);
@@ -372,7 +373,9 @@ module ftd_sync_frame #(
       applied_in_frame <= {CODE_SLOTS{1'b0}};
     end else begin
       // Arm the window once the slot of its frame is known
-      if (ftd_sync_ev_flush || ftd_sync_ev_restart) begin
+      // A failed attempt whose next one takes a best in the same cycle follows
+      // that best's window.
+      if (ftd_sync_ev_flush || (ftd_sync_ev_restart && !ftd_sync_ev_early)) begin
         ftd_sync_window_armed <= 1'b0;
         slot_wait <= 1'b0;
         slot_wait_best <= 1'b0;
