@@ -311,6 +311,8 @@ bool parse(int argc, char** argv, Options& options) {
       else return false;
     } else if (arg == "--handover") {
       if (!parse_handover_case(value(), options.handover)) return false;
+      // Send frames of slot 0 alone, with slot 1 valid beside it
+      options.slots.both_slots = false;
     } else if (arg == "--quiesce-first") options.quiesce_first = true;
     else if (arg == "--flush-idle") options.flush_idle = static_cast<uint32_t>(std::strtoul(value().c_str(), nullptr, 0));
     else if (arg == "--index-wrap") options.corners.wrap_frame = std::atoi(value().c_str());
