@@ -87,11 +87,13 @@ make harness-perf-table # radix-4 stall counts with a random and the stride tabl
 make harness-perf-long # the perf runs with a limit, over at least 8 rounds of the engines (long)
 make sync-target # wrong acquisition in single-marker mode against the union bound (long)
 make synth       # ASAP7 synthesis of both builds and both radix-4 configurations, cells per unit,
-                 # memory report and slow-corner timing (synth-BUILD for one)
+                 # SRAM bits against the limit and slow-corner timing (synth-BUILD for one)
+make memory-large # SRAM bits of the macros and flop arrays of one build from its elaboration, in seconds
 make synth-acs   # synthesis and slow-corner timing of one recursion unit and its ACS loop
                  # (ACS_TOP=ftd_siso_unit_radix4 for the radix-4 unit, ACS_LOGMAP=0 for max-log)
 make pnr         # layouts of the shipped builds' blocks with the OpenROAD flow, timed at both corners
-                 # (pnr-UNIT for one, pnr-radix4 for the radix-4 blocks)
+                 # (pnr-UNIT for one, pnr-radix4 for the radix-4 blocks, pnr-small for the
+                 # small build's blocks at its own parameters)
 make gates       # gate-level tests of the small-build netlist: reset from X, one harness case
 make harness-sweep-large # seeded random harness runs, SWEEP_FIRST and SWEEP_RUNS (long)
 make harness-resets-large # seeded runs with resets at random points of the traffic (long)
@@ -136,11 +138,11 @@ after `make harness-large`.
 | Throughput at N = 8,920 with a random and with the stride table | reported | random 2.116 (large-r4) and 8.468 (small-r4), stride 3.132 and 12.533, with the stall counts in the verification chapter | `make harness-perf-table` |
 | Cells, area and slow-corner slack at 3.0 ns before placement, large-r4 | reported, slack 0 or more | 1,000,095 cells, 235,867 um2 (siso 601,809, llr 196,526, sync 46,520 cells), worst slack +290 ps (into `ftd_sync`, `ftd_siso` +718 ps, `ftd_llr` +1,640 ps), on the RTL of 51021e1 | `make synth-large-r4` |
 | Cells, area and slow-corner slack at 3.0 ns before placement, small-r4 | reported, slack 0 or more | 284,334 cells, 85,804 um2 (siso 121,022, llr 41,758, sync 33,187 cells), worst slack +521 ps (into `ftd_in`, `ftd_siso` +926 ps), on the RTL of 06fa018 before the radix-4 copies were merged | `make synth-small-r4` |
-| Storage arrays, large-r4 | 2.6 Mbit or less | 2,583,976 bits in arrays of 512 bits or more (as the large build), plus the 1,536-bit ingress line and 10,578 bits in smaller arrays: 2,596,090 in all, on the RTL of 51021e1 | `make synth-large-r4` |
-| Storage arrays, small-r4 | 1.25 Mbit or less | 1,241,520 bits in arrays of 512 bits or more (as the small build), plus the ingress line and 4,229 bits in smaller arrays: 1,247,285 in all, measured with the former six-entry write queues | `make synth-small-r4` |
+| SRAM bits of the netlist, large-r4 | 2.6 Mbit or less | **missed**: 2,944,032 bits (2,939,392 in 431 macros and 4,640 in flop arrays of 512 bits or more), 344,032 over; the arrays hold 2,584,008 logical bits | `make memory-large-r4` |
+| SRAM bits of the netlist, small-r4 | 1.25 Mbit or less | **missed**: 1,346,624 bits (1,343,104 in 182 macros and 3,520 in flop arrays), 96,624 over; 1,241,552 logical bits | `make memory-small-r4` |
 | Radix-4 frames against the model | every frame bit for bit | 18 CI runs and the 52 runs of the full set pass (the two `eccchange` runs again after the model's fix for table errors across a profile change, the other 50 before it); 273 random and reset sweep runs (4,536 frame records, 867 resets) match in every record, and the three that failed the end-of-run counter check through that model fault pass when run again | `make test`, `make harness-r4-full`, `make harness-sweep-large-r4` and the other radix-4 sweeps |
-| Storage arrays of 512 bits or more, large build | 2.6 Mbit or less | 2,584,008 bits in arrays, plus the 1,536-bit ingress line, on the RTL of 53d0529 with the code slots (2,583,976 before them; the 32 bits are the slot bit of the ring's descriptors) | `make synth-large` |
-| Storage arrays of 512 bits or more, small build | 1.25 Mbit or less | 1,241,552 bits in arrays, plus the 1,536-bit ingress line, on the RTL of 53d0529 with the code slots (1,241,520 before them; the 32 bits are the slot bit of the ring's 32 descriptors, and no RAM bit was added) | `make synth-small` |
+| SRAM bits of the netlist, large build | 2.6 Mbit or less | **missed**: 2,869,536 bits (2,864,896 in 371 macros and 4,640 in flop arrays of 512 bits or more), 269,536 over. The arrays hold 2,584,008 logical bits, and the 1,536-bit ingress line is a shift register outside the count | `make memory-large` |
+| SRAM bits of the netlist, small build | 1.25 Mbit or less | **missed**: 1,328,000 bits (1,324,480 in 167 macros and 3,520 in flop arrays), 78,000 over; 1,241,552 logical bits | `make memory-small` |
 | Worst slack at 3.0 ns before placement, slow corner, large build | 0 or more | +521 ps (into `ftd_in`, `ftd_sync` +655 ps, `ftd_csr` +720 ps), on the RTL of 53d0529 with the code slots | `make sta-large` |
 | Same, small build | 0 or more | +521 ps (into `ftd_in`, `ftd_csr` +720 ps, `ftd_sync` +821 ps, `ftd_siso` +880 ps), on the RTL of 53d0529 with the code slots (+521 ps on 33f5168) | `make sta-small` |
 | Cells and area (cells plus macros), large build | reported | 531,970 cells and 58,640 flops, 172,312 um2 (siso 252,858, llr 100,960, sync 55,402 cells), on the RTL of 53d0529 with the code slots | `make synth-large` |
@@ -168,9 +170,12 @@ after `make harness-large`.
 | Resets at random points of the traffic | no mismatch, loss or hang, reset values after every reset | 33 runs with 337 resets and 455 frame records in the large build, 30 runs with 338 resets and 454 frame records in the small build, no failure | `make harness-resets-large`, `make harness-resets-small` |
 | Sweep at N = 8,920, large build | no mismatch, loss or hang | 18 runs, 171 frame records (5 to 14 per run), no failure | `make harness-sweep-large SWEEP_N=8920 SWEEP_SCALE=3 SWEEP_MAX_FRAMES=12 SWEEP_FIRST=1001` |
 
-The synthesis figures of both shipped builds come from `make synth-small` and `make synth-large` on the RTL of 53d0529, with the `RADIX` parameter at 2 and the RAM mapping of the sign-off chapter. `make synth` counts arrays that Yosys
-infers as memories, so the ingress line, which is built as a shift register,
-is added by hand above. The one-slot and slot throughput figures were taken on the RTL of a48cde0, with the acquisition chains, and the one-slot and shared-table figures are the same as before the code slots. The accuracy figures come from the fixed-point model, which matches the RTL bit for bit
+The synthesis figures of both shipped builds come from `make synth-small` and `make synth-large` on the RTL of 53d0529, with the `RADIX` parameter at 2 and the RAM mapping of the sign-off chapter. The SRAM rows count the bits of the macros that the netlist instantiates
+(macros times their depth and width) and the arrays of 512 bits or more that
+stay in flops, on the RTL of this release. `make memory-BUILD` reads them from
+an elaboration with the macros in seconds, and `make synth-BUILD` checks the
+same count on its netlist, failing on a build over its limit. The logical
+bits of the arrays are reported beside them. The one-slot and slot throughput figures were taken on the RTL of a48cde0, with the acquisition chains, and the one-slot and shared-table figures are the same as before the code slots. The accuracy figures come from the fixed-point model, which matches the RTL bit for bit
 in every top-level test. They were taken with the gain averaged over 16
 markers (the reset value of `PROF_GAIN`), on three points per curve (1.1,
 1.3 and 1.5 dB at rate 1/2, and -0.2, 0.1 and 0.4 dB at rate 1/6) with 2,000
@@ -227,6 +232,21 @@ laid out again, as the sign-off chapter gives per block:
 
 ## Known issues
 
+- The SRAM limits are missed by the netlist. The arrays hold 2,584,008
+  logical bits in the large build and 1,241,552 in the small build, under
+  2.6 and 1.25 Mbit, but the RAM wrappers tile them with fixed-shape ASAP7
+  macros, which hold 2,869,536 and 1,328,000 bits with the flop arrays
+  (`make memory-large` and `make memory-small`), 269,536 and 78,000 bits
+  over. The radix-4 configurations hold 2,944,032 and 1,346,624. Most of
+  the waste is in the 48-bit channel RAM words and the 8,920 x 7 extrinsic
+  RAM in 64-bit macros, and in the decision banks and seed stores. The
+  wrappers pick macros by footprint with folds of a power of two. By
+  arithmetic over the platform's macro shapes, no such tiling fits, and a
+  fit needs folds of 9 or 13 words for the extrinsic RAM (a constant divide
+  of the permuted address), the tails of the channel, permutation, decision
+  and seed arrays in flops, the input and reorder buffers in flops, two
+  macro shapes outside the present list, and new layouts of nearly every
+  engine block. None of this has been tried.
 - The radix-4 configurations have not been synthesized on the code slot
   RTL. The small-r4 synthesis was started on a48cde0 and ended by the
   kernel for lack of memory beside the layouts, and the large-r4 one on
