@@ -310,6 +310,8 @@ class Bench {
     top_->ftd_csr_slot_source = 0;
     top_->ftd_csr_slot_select = 0;
     top_->ftd_csr_apply = 0;
+    top_->ftd_csr_slot_apply = 0;
+    top_->ftd_csr_apply_slot = 0;
     top_->ftd_csr_accept = 0;
     top_->ftd_csr_flush = 0;
     top_->ftd_csr_flush_idle = 0;
