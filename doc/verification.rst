@@ -2177,7 +2177,7 @@ the hits of every property.
    * - Slot apply refused with codes 1 to 5, 7, 10, 11 and 13
      - ``APPLY_ERR`` of an apply made without ``CTRL.QUIESCE``, which takes
        one slot's code registers only
-     - ``test-csr-*`` (code 13 in ``test-csr-small`` only)
+     - ``test-csr-*``
    * - Table write or read into a live region refused
      - ``PI_ADDR``, ``PI_DATA`` or ``PI_COMMIT`` write, or ``PI_DATA`` read
        answered, whose word lies in the active region of a live slot
@@ -2218,16 +2218,20 @@ the hits of every property.
      - ``ftd_ctl_assign`` to an engine that sets up the other slot than the
        head frame's (scheduler checker)
      - ``harness-*-slotsetup``, ``harness-r4-*-slotsetup``
-   * - Head frame held by its slot's set-up
-     - ``ftd_ring_head_ready`` with a free engine that sets up the head
-       frame's slot (scheduler checker)
-     - ``harness-*-slotsetup``, ``harness-r4-*-slotsetup``
    * - Slot-1 frame record released
      - ``ftd_out_frame_left`` with ``ftd_out_frame_slot`` 1
      - ``test-out-*``
    * - Results of both slots held in the egress
      - ``ftd_out`` banks holding finished frames of slot 0 and of slot 1
      - ``test-out-*``
+
+The scheduler checker still has the cover point ``c_held_by_setup`` (the
+head frame held by its own slot's set-up), but it is not in the list. A
+frame of slot s that is accepted after an apply of s has its leading marker
+after the apply, because a frame tracked across the apply is refused. Its
+decision then comes at least B / ``LANES`` cycles after the apply, far past
+the 32 to 96 cycles of the set-up, so no top-level run can reach the point.
+The scheduler keeps the interlock as a guard.
 
 Formal proofs
 -------------

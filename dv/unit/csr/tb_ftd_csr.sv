@@ -2116,6 +2116,16 @@ module tb_ftd_csr #(
     expect_equal("558 + 558 words refused", model_apply_err, 4'd13);
     set_slot(1, 4460, 300, CTRL_QUIESCE, "overlapping regions");
     expect_equal("overlap refused", model_apply_err, 4'd13);
+
+    // Refuse the same overlap for an apply of slot 1 alone
+    write_reg(SLOT_CTRL, 32'h200);
+    write_reg(CTRL, 32'h0);
+    settle();
+    set_slot(1, 4460, 300, 32'h0, "overlap, slot 1 alone", 1'b0);
+    expect_equal("overlap refused for slot 1 alone", model_apply_err, 4'd13);
+    write_reg(CTRL, CTRL_QUIESCE);
+    write_reg(SLOT_CTRL, 32'h0);
+    settle();
     set_slot(1, 4461, 0, CTRL_QUIESCE, "same base, other N");
     expect_equal("same base with another N refused", model_apply_err, 4'd13);
 
