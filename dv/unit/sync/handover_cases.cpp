@@ -17,6 +17,7 @@
 #include "ftd_code.h"
 #include "ftd_coverage.h"
 #include "ftd_sync_model.h"
+#include "front_stream.h"
 #include "handover_cases.h"
 
 #ifndef FTD_LANES
@@ -303,19 +304,7 @@ class Bench {
     context_->randSeed(static_cast<int>(seed & 0x7fffffff));
     context_->fatalOnError(false);
     top_ = std::make_unique<Vtb_front_top>(context_.get());
-    top_->clk = 0;
-    top_->rst_n = 0;
-    top_->s_axis_tvalid = 0;
-    top_->s_axis_tuser = 0;
-    top_->ftd_csr_slot_source = 0;
-    top_->ftd_csr_slot_select = 0;
-    top_->ftd_csr_apply = 0;
-    top_->ftd_csr_slot_apply = 0;
-    top_->ftd_csr_apply_slot = 0;
-    top_->ftd_csr_accept = 0;
-    top_->ftd_csr_flush = 0;
-    top_->ftd_csr_flush_idle = 0;
-    top_->eval();
+    front::hold_inputs(*top_);
   }
 
   ~Bench() { ftd::write_coverage(context_.get()); }

@@ -119,19 +119,7 @@ class Bench {
     top_->trace(trace_.get(), 99);
     trace_->open("sync_trace.vcd");
 #endif
-    top_->clk = 0;
-    top_->rst_n = 0;
-    top_->s_axis_tvalid = 0;
-    top_->s_axis_tuser = 0;
-    top_->ftd_csr_slot_source = 0;
-    top_->ftd_csr_slot_select = 0;
-    top_->ftd_csr_apply = 0;
-    top_->ftd_csr_slot_apply = 0;
-    top_->ftd_csr_apply_slot = 0;
-    top_->ftd_csr_accept = 0;
-    top_->ftd_csr_flush = 0;
-    top_->ftd_csr_flush_idle = 0;
-    top_->eval();
+    front::hold_inputs(*top_);
   }
 
   ~Bench() { ftd::write_coverage(context_.get()); }
