@@ -407,15 +407,79 @@ Unit                               Cells  Die area  Cell area  Macros  WC setup 
 ``ftd_sync_decide``               16,455     4,170      1,981       0     +85.1    +25.7    +1,087     +8.4  pass    53d0529
 ================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 
-``ftd_sync_boundary`` did not pass. The code slots add the slot and stream
-bits to the registers at the boundary, and in clock tree synthesis the hold
-repair of the flops that take their D input straight from a port (1,563
-endpoints) stopped at the resizer's buffer limit after 1,624 buffers, with
--30.7 ps of hold left. The first run used the two-step repair of the
-release layout (4 ps margin up to the clock tree), and the second a margin
-of -10 ps in that step, which left the same figure because each endpoint
-needs a buffer of its own. Registering fewer of the boundary's inputs
-straight from the ports, or a hold delay cell on them, is the likely fix.
+``ftd_sync_boundary`` did not pass in its first two runs on this RTL. The
+code slots add the slot and stream bits to the registers at the boundary,
+and in clock tree synthesis the hold repair of the flops that take their D
+input straight from a port (1,563 endpoints) stopped at the resizer's
+buffer limit after 1,624 buffers, with -30.7 ps of hold left. The first run
+used the two-step repair of the release layout (4 ps margin up to the clock
+tree), and the second a margin of -10 ps in that step, which left the same
+figure because each endpoint needs a buffer of its own. The block's repair
+steps now raise the buffer limit (``syn/pnr/hold_buffers.tcl``), and in its
+third run (RTL 08828ef) the repair after clock tree synthesis fixed 1,966
+endpoints with 6,486 hold buffers, and the clock had +1,019 ps of setup
+after global routing. That run's detailed route was ended by the kernel for
+lack of memory beside the other layouts, which does not count as an
+attempt, and it was resumed from the global route.
+
+Layouts of the present RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The RTL since the code slots mends the synchronizer's handover from
+acquisition to tracking (``ftd_sync_decide`` and ``ftd_sync_frame``), the
+refusal of a frame whose slot is applied while it is tracked
+(``ftd_sync_frame``, with two new inputs at ``ftd_sync``'s own level that
+go straight to it) and the step of ``OUT_SEQ`` (``ftd_out``). The blocks
+whose RTL changed since their last passing layout are laid out on it. The
+table gives the runs that finished, with the commit of the RTL laid out;
+``ftd_bm`` and ``ftd_sync_prep`` have the same RTL at both commits and at
+the last one.
+
+================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
+Unit                               Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result  RTL
+================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
+``ftd_bm``                         9,107     2,390      1,143       0      +523    +22.0      +852    +10.1  pass    08828ef
+``ftd_sync_prep``                  3,703       935        437       0    +1,253    +27.0    +1,674     +8.4  pass    69104c6
+``ftd_sync_frame``                 7,319     1,891        906       0      +293    +20.1    +1,220     +8.2  pass    69104c6
+================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
+
+The layouts of ``ftd_sync_decide`` (+49.6 ps of setup after global
+routing, against the 50 ps margin it is repaired to), ``ftd_out``,
+``ftd_pi`` and the resumed ``ftd_sync_boundary`` were in detailed routing
+when this round's runs ended, and have no result. ``ftd_ring_reduced`` was
+not started, because its detailed route needs about 15 GB alone. None of
+these counts as an attempt.
+
+Layouts of the small build
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The small build's parameters (``ENGINES`` 1, ``LANES`` 1, ``LOGMAP`` 0)
+change the netlist of ``ftd_in``, ``ftd_sync`` and its sub-units,
+``ftd_ctl_sched``, ``ftd_out``, ``ftd_pi``, ``ftd_csr``, ``ftd_llr`` (the
+3/4 scaling exists only at ``LOGMAP`` 0) and the recursion units (max-log
+ACS), and of the ring. Each of these blocks is therefore also a block of
+``PNR_SMALL_BLOCKS`` (``make pnr-small``), named with the suffix
+``_small`` and elaborated at the small build's parameters through
+``VERILOG_TOP_PARAMS`` in ``syn/pnr/config.mk``, with the floorplan, halo
+and repair settings of its large-build block. The ring is not in the list
+yet, because its layout wrapper fixes the large build's parameters. The
+table gives the runs that finished.
+
+================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
+Unit                               Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result  RTL
+================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
+``ftd_ctl_sched_small``            1,350       341        150       0      +724    +33.4      +948    +10.8  pass    08828ef
+``ftd_siso_unit_small``           12,133     3,316      1,535       0      +963    +62.7    +1,526     +8.2  pass    08828ef
+================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
+
+The detailed routes of ``ftd_in_small`` and ``ftd_csr_small`` were ended
+by the kernel for lack of memory, at 7 GB each beside the test runs, and
+``ftd_pi_small`` was stopped to give the repaired blocks the machine.
+``ftd_siso_unit_backward_small``, ``ftd_sync_prep_small`` and
+``ftd_sync_frame_small`` were in detailed routing when the runs ended.
+``ftd_out_small``, ``ftd_llr_small``, ``ftd_sync_decide_small``,
+``ftd_sync_boundary_small`` and ``ftd_sync_corr_reduced_small`` have not
+been run. None of these counts as an attempt.
 
 Full-size layouts
 ~~~~~~~~~~~~~~~~~

@@ -147,16 +147,17 @@ after `make harness-large`.
 | Same, small build | 0 or more | +521 ps (into `ftd_in`, `ftd_csr` +720 ps, `ftd_sync` +821 ps, `ftd_siso` +880 ps), on the RTL of 53d0529 with the code slots (+521 ps on 33f5168) | `make sta-small` |
 | Cells and area (cells plus macros), large build | reported | 531,970 cells and 58,640 flops, 172,312 um2 (siso 252,858, llr 100,960, sync 55,402 cells), on the RTL of 53d0529 with the code slots | `make synth-large` |
 | Cells and area (cells plus macros), small build | reported | 199,501 cells and 28,212 flops, 73,869 um2 (siso 58,133, sync 39,758, ring 25,019, csr 16,142 cells), on the RTL of 53d0529 with the code slots; 187,279 cells, 26,616 flops and 72,253 um2 on 33f5168 | `make synth-small` |
-| Layouts of the shipped builds' blocks at 3.0 ns with 50 ps setup and 20 ps hold uncertainty, routed and timed at the WC and BC corners | every block of `PNR_BLOCKS` passes | 24 of 24 pass, on the RTL before the code slots: `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_csr`, `ftd_in`, `ftd_pi`, `ftd_sync_boundary`, `ftd_sync_prep`, `ftd_sync_decide`, `ftd_sync_frame`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed`, `ftd_siso_unit`, `ftd_siso_unit_backward`, `ftd_siso_term`, `ftd_siso_join_alpha`, `ftd_engine_join`, `ftd_pi_xram`, `ftd_llr` (35 ps hold margin), `ftd_ring_reduced`, `ftd_engine_channel_reduced` and `ftd_sync_corr_reduced` (dies of 269 to 33,589 um2, worst slack +65 ps setup and +0.5 ps hold). The blocks whose RTL the code slots changed are in the code slot results below | `make pnr` |
+| Layouts of the shipped builds' blocks at 3.0 ns with 50 ps setup and 20 ps hold uncertainty, routed and timed at the WC and BC corners | every block of `PNR_BLOCKS` passes | 24 of 24 pass, on the RTL before the code slots: `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_csr`, `ftd_in`, `ftd_pi`, `ftd_sync_boundary`, `ftd_sync_prep`, `ftd_sync_decide`, `ftd_sync_frame`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed`, `ftd_siso_unit`, `ftd_siso_unit_backward`, `ftd_siso_term`, `ftd_siso_join_alpha`, `ftd_engine_join`, `ftd_pi_xram`, `ftd_llr` (35 ps hold margin), `ftd_ring_reduced`, `ftd_engine_channel_reduced` and `ftd_sync_corr_reduced` (dies of 269 to 33,589 um2, worst slack +65 ps setup and +0.5 ps hold). The state of each block on the present RTL is in the release status below | `make pnr` |
+| Layouts of the small build's blocks at its own parameters, the same way | every block of `PNR_SMALL_BLOCKS` passes | 2 of 13 pass: `ftd_ctl_sched_small` (+724 ps setup, +10.8 ps hold at BC) and `ftd_siso_unit_small` (+963 ps, +8.2 ps); the others have not finished, as the sign-off chapter lists | `make pnr-small` |
 | Layouts of the radix-4 blocks, the same way | reported | 4 of 9 pass: `ftd_siso_unit_radix4_capture` (+7.1 ps setup), `ftd_llr_ext`, `ftd_llr_reorder_radix4` and `ftd_llr_check_radix4`. `ftd_pi_radix4` (+875 ps setup after global routing) was ended by the kernel for lack of memory in detailed routing twice, `ftd_llr_lambda` and `ftd_llr_dec` were stopped for memory, and `ftd_siso_unit_radix4_backward` and `ftd_pi_xbank` have not been run | `make pnr-radix4` |
 | Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass, on the netlist of the RTL of 33f5168 | `make gates-reset` |
 | Small-build netlist in the top-level harness (rate 1/3, N = 256, 3 frames) | matches the model | 3 frame records, all match the model and decode as sent, no gap inside a record, 8 register reads at their lag bound, on the netlist of the RTL of 33f5168 | `make gates-harness` |
 | Wrong acquisition, single marker, N = 1,784, F = 96, B = 5,460, at Eb/N0 = -0.634 dB where the union bound is 1e-2 | bound plus two standard errors | 7.50e-3 small (limit 1.158e-2), 8.25e-3 large (limit 1.165e-2), 12,000 trials each, RTL and model agree in every trial | `make sync-target` |
 | Gap to the floating-point decoder at FER 1e-2, N = 1,784, rate 1/2 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.16 dB small (2,000 frames per point) | `make model_accuracy` |
 | Same at rate 1/6 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.25 dB small (2,000 frames per point) | `make model_accuracy` |
-| Line coverage of the RTL, both builds and both radix-4 configurations | 90 % or more | 100.0 % (698 of 698 line points), on 8b8c8b3 | `make coverage` |
-| Branch coverage of the RTL, both builds and both radix-4 configurations | 90 % or more | 100.0 % (1,376 of 1,376 branch points), on 8b8c8b3 | `make coverage` |
-| Cover points of the test plan hit | all 86 | 86 of 86 (26 of them code slot points), on 8b8c8b3 | `make coverage` |
+| Line coverage of the RTL, both builds and both radix-4 configurations | 90 % or more | 100.0 % (690 of 690 line points), on 69104c6 | `make coverage` |
+| Branch coverage of the RTL, both builds and both radix-4 configurations | 90 % or more | 100.0 % (1,378 of 1,378 branch points), on 69104c6 | `make coverage` |
+| Cover points of the test plan hit | all 88 | 87 of 89 on 69104c6. Of the two missed, the scheduler's set-up hold has left the list as unreachable (see the known issues), and the slot apply refused with code 13 is now reached by a directed case of `test-csr-large` and `test-csr-small`, shown in a run of those two alone | `make coverage`, `make test-csr-large test-csr-small` |
 | Formal proofs | pass, full where possible | 11 full: `ftd_fifo`, `ftd_ctl` and `ftd_csr` handshakes, `ftd_ctl_radix4` and the first level of `ftd_siso_acs_radix4` against a radix-2 step (abc pdr), `ftd_ring` and `ftd_ring_r4` (induction, bitwuzla), `ftd_pi_llr` at N = 20 (induction, yices), `ftd_out_full` with runs of up to 31 drops, `ftd_pi_xbank` and `ftd_pi_xbank_progress` at N = 12 to 20 (induction, bitwuzla). 1 bounded: `ftd_out` to 18 cycles. 5 cover runs reach their targets | `make formal` |
 | Radix-4 ACS second level (`next_metrics`) against two radix-2 steps, all four parameter sets | pass | pass on the RTL with the total carry select (a48cde0): four facts proofs of 269 to 643 s (abc pdr) and the second-level proof of 1,300 s (bitwuzla, depth 1, full because the wrapper has no state), 36 minutes at `-j2` on a loaded machine | `make formal-long` |
 | Mutants | killed, or proved equivalent, at most two waived | 51 rows (10 drawn on the radix-4 RTL and 12 on the code slot RTL, of which one was redrawn): 45 killed, 4 proved equivalent, 2 waived. The code slot rows were run by `make mutants` row by row, and the whole table runs in `.ci/run` | `make mutants`, `make mutants-equiv` |
@@ -186,11 +187,12 @@ neither has been repeated on an idle machine.
 
 ## Release status
 
-Release 1.0 covers the two shipped radix-2 builds on the RTL of 33f5168,
-the last commit before the code slots. It is signed off when every block of
-`PNR_BLOCKS` passes `make pnr` at both corners under the unit constraints
-(50 ps of setup and 20 ps of hold uncertainty), the gate-level tests pass on
-the small-build netlist of that RTL, and no data corruption or hang is
+Release 1.0 covers the two shipped radix-2 builds. It is signed off on
+one RTL when every block of `PNR_BLOCKS` (the large build) and of
+`PNR_SMALL_BLOCKS` (the small build's units at its own parameters) passes
+`make pnr` at both corners under the unit constraints (50 ps of setup and
+20 ps of hold uncertainty), the gate-level tests pass on the small-build
+netlist, the SRAM limits are met, and no data corruption or hang is
 known. Units past 40,000 cells, or whose detailed route did not fit this
 24 GB machine, are laid out at reduced size or unit by unit from the one
 config and SDC, as the requirements allow:
@@ -202,33 +204,38 @@ config and SDC, as the requirements allow:
 | `ftd_siso` | unit by unit: `ftd_siso_sched`, `ftd_siso_seed`, `ftd_siso_inbuf`, `ftd_siso_unit`, `ftd_siso_unit_backward`, `ftd_siso_term` and `ftd_siso_join_alpha` |
 | Engine level | `ftd_engine_join`, `ftd_pi_xram` and the channel RAM at reduced depth (`ftd_engine_channel_reduced`, 2,560 of 6,690 words, 15 of its 42 macros in the same three columns), beside `ftd_bm`, `ftd_ctl_seq`, `ftd_llr` and the `ftd_siso` blocks |
 
-Release 1.0 is signed off on the RTL of 33f5168. All 24 blocks pass at
-both corners (the sign-off chapter gives each block's figures and the
-commit it was laid out on), `make gates` passes on the netlist of
-`make synth-small` on that RTL, and no data corruption or hang is known in
-the shipped builds. The last block, `ftd_sync_corr_reduced`, passes with
-+82.8 ps of setup and +25.0 ps of hold at WC and +1,113 ps and +6.3 ps at
-BC (`make pnr-ftd_sync_corr_reduced`, laid out from a later commit whose
-correlator RTL is the same as that of 33f5168).
+Release 1.0 is withheld. The RTL of 33f5168, whose 24 blocks passed their
+layouts and whose small netlist passed `make gates`, holds the faults that
+the present RTL mends: a first frame after acquisition misframed or a
+marker located past the end of the stream when the synchronizer used
+lanes of a window it had dropped, and `OUT_SEQ` stepping before a record
+had left. Its netlist also misses the SRAM limits (see the known issues).
+The present RTL, with the code slots and these repairs, is the release
+candidate. Its sign-off needs every block of `PNR_BLOCKS` and
+`PNR_SMALL_BLOCKS` laid out on it, `make gates` on its small netlist and
+the SRAM limits met.
 
-### Code slot RTL
+### Layouts of the present RTL
 
-The RTL since 33f5168 adds the two code slots to every unit. It is not
-part of release 1.0. It passes the tests of `make test`, and
-`make synth-small` on the RTL of 53d0529 meets 3.0 ns at the slow corner
-(see the results above). The code slots add 1,596 flops to the small
-build: 883 in `ftd_csr` (the second set of code registers and the slot
-accounting), 572 in `ftd_sync` (the per-candidate chains and the slot
-lengths), 72 in `ftd_bm` (the second slot's derandomizer set-up), 36 in
-`ftd_ring`, 17 in `ftd_pi`, 11 in `ftd_out`, 4 in `ftd_ctl` and 1 in
-`ftd_in`. The blocks of `PNR_BLOCKS` whose RTL the code slots changed were
-laid out again, as the sign-off chapter gives per block:
+The sign-off chapter gives every figure with its commit. On the present
+RTL:
 
-| Block | Result | Make target |
+| Blocks | State | Make target |
 |---|---|---|
-| `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_csr`, `ftd_engine_join`, `ftd_in`, `ftd_out`, `ftd_sync_frame`, `ftd_sync_decide` | pass at both corners (worst +85 ps setup in `ftd_sync_decide`, +1.8 ps hold at BC in `ftd_csr`) | `make pnr-BLOCK` |
-| `ftd_sync_boundary` | fails in clock tree synthesis in both attempts: hold repair on the 1,563 flops fed straight from its input ports stops at the resizer's buffer limit (1,624 buffers) with -30.7 ps of hold left, with a hold margin of 4 ps and of -10 ps in that step | `make pnr-ftd_sync_boundary` |
-| `ftd_bm`, `ftd_pi`, `ftd_sync_prep`, `ftd_ring_reduced` | not laid out again (`ftd_pi` stopped in its detailed route for time, the ring needs about 15 GB alone); their release layouts are of the RTL before the code slots | `make pnr-BLOCK` |
+| `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_csr`, `ftd_engine_join`, `ftd_in`, `ftd_bm`, `ftd_sync_prep`, and the blocks the code slots did not change (`ftd_siso_*`, `ftd_llr`, `ftd_pi_xram`, `ftd_engine_channel_reduced`, `ftd_sync_corr_reduced`) | pass at both corners (worst +1.8 ps hold at BC in `ftd_csr`) | `make pnr-BLOCK` |
+| `ftd_sync_frame` | pass at both corners (+293 ps setup, +8.2 ps hold at BC) | `make pnr-ftd_sync_frame` |
+| `ftd_sync_decide`, `ftd_out`, `ftd_pi`, `ftd_sync_boundary` | not finished: in detailed routing when the runs ended (`ftd_sync_decide` +49.6 ps of setup after global routing; `ftd_sync_boundary` now clears its hold repair with the raised buffer limit) | `make pnr-BLOCK` |
+| `ftd_ring_reduced` | not run on the code slot RTL (about 15 GB of detailed routing alone) | `make pnr-ftd_ring_reduced` |
+| `PNR_SMALL_BLOCKS` | 2 of 13 pass (`ftd_ctl_sched_small`, `ftd_siso_unit_small`); the others are not finished or not run, as the sign-off chapter lists. The small build's ring has no layout block yet | `make pnr-small` |
+| `make gates` | not run on the present RTL; it passed on the netlist of 33f5168 | `make gates` |
+
+The code slots add 1,596 flops to the small build: 883 in `ftd_csr` (the
+second set of code registers and the slot accounting), 572 in `ftd_sync`
+(the per-candidate chains and the slot lengths), 72 in `ftd_bm` (the
+second slot's derandomizer set-up), 36 in `ftd_ring`, 17 in `ftd_pi`, 11
+in `ftd_out`, 4 in `ftd_ctl` and 1 in `ftd_in` (`make synth-small` on
+53d0529). The repairs add about 34 flops in `ftd_sync_frame` and 32 in
+`ftd_out`.
 
 ## Known issues
 
@@ -295,15 +302,28 @@ laid out again, as the sign-off chapter gives per block:
   cannot keep up with frames of N = 1,784 and 4,460, so the drops are
   expected and the case needs the large build. The large build passes it.
 - `ftd_csr.v`, `ftd_out.v`, `ftd_sync_decide.v`, `ftd_siso_sched.v` and
-  `ftd_engine.v` are 712, 642, 640, 687 and 610 lines long, past the
+  `ftd_engine.v` are 712, 651, 612, 687 and 610 lines long, past the
   600 lines of logic at which a module is split. About half of `ftd_csr.v`
   is ports and declarations, and `ftd_top.v` (690 lines) is instances and
   wires.
-- Of the blocks whose RTL the code slots changed, `ftd_sync_boundary`
-  fails its layout (see the code slot RTL section), and `ftd_bm`,
-  `ftd_pi`, `ftd_sync_prep` and `ftd_ring_reduced` have not been laid out
-  again: `ftd_pi` was stopped in its detailed route for time, and the
-  ring's detailed route needs about 15 GB alone.
+- The layout sign-off of the present RTL is not complete. The release
+  status below lists the blocks whose layouts are of older RTL or have not
+  finished.
+- The refusal of a frame whose slot is applied while it is tracked starts
+  at the frame's leading marker in the RTL and at its slot sample (symbol
+  P + F + 16) in the model. The interface chapter does not say which, and
+  they differ only for an apply in the few cycles between the two, which no
+  test makes. An apply of one slot while the synchronizer acquires does not
+  refuse the frame that the lock then closes.
+- The scheduler's set-up interlock (a head frame held by its own slot's
+  set-up) can no longer be reached from the ports, because a frame tracked
+  across an apply of its slot is refused, and its cover point has left the
+  test plan. The interlock stays as a guard.
+- `harness-small-slotedge` and the handover flush cases depend on their
+  seeds for the stream they need (offset 16 kept by the first attempt, and
+  the weak marker kept among the eight candidates). Each case checks that
+  geometry and fails, rather than passing quietly, when a change of seed or
+  code loses it.
 - Two mutant rows drawn on the code slot RTL are waived, which is the
   most the project allows: M053 (the reset value of an engine's decode
   slot, which the sequencer writes before any reader uses it) and M057
