@@ -439,8 +439,8 @@ the last one.
 Unit                               Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result  RTL
 ================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 ``ftd_bm``                         9,107     2,390      1,143       0      +523    +22.0      +852    +10.1  pass    08828ef
-``ftd_sync_prep``                  3,703       935        437       0    +1,253    +27.0    +1,674     +8.4  pass    69104c6
-``ftd_sync_frame``                 7,319     1,891        906       0      +293    +20.1    +1,220     +8.2  pass    69104c6
+``ftd_sync_prep``                  3,703       935        437       0    +1,253    +27.0    +1,674     +8.4  pass    d9015c5
+``ftd_sync_frame``                 7,319     1,891        906       0      +293    +20.1    +1,220     +8.2  pass    d9015c5
 ================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 
 The layouts of ``ftd_sync_decide`` (+49.6 ps of setup after global

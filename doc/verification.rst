@@ -2043,7 +2043,7 @@ The list held 60 cover points in that run, and every one was hit,
 including the start lanes 8 to 15 at ``RADIX`` = 4. The 26 code slot points
 were added after it. In the CI run of 8b8c8b3, ``make coverage`` counted
 698 of 698 line points and 1,376 of 1,376 branch points, and every one of
-the 86 cover points was hit. In the CI run of 69104c6 it counted 690 of
+the 86 cover points was hit. In the CI run of d9015c5 it counted 690 of
 690 line points and 1,378 of 1,378 branch points, and 87 of the 89 points
 then listed were hit. The scheduler's set-up hold has since left the list
 as unreachable (see below), and the slot apply refused with code 13, which
