@@ -1,6 +1,9 @@
 // Staging ring at reduced depth for layout
 
-module ftd_ring_reduced (
+module ftd_ring_reduced #(
+    parameter ENGINES = 4,
+    parameter LANES   = 2
+) (
     clk,
     rst_n,
     ftd_in_llr_valid,
@@ -40,7 +43,7 @@ module ftd_ring_reduced (
   input wire clk;
   input wire rst_n;
   input wire ftd_in_llr_valid;
-  input wire [2*FTD_LLR_W-1:0] ftd_in_llr_data;
+  input wire [LANES*FTD_LLR_W-1:0] ftd_in_llr_data;
   input wire [FTD_SYMIDX_W-1:0] ftd_in_llr_index;
   input wire ftd_in_flush_done;
   input wire ftd_sync_desc_valid;
@@ -52,7 +55,7 @@ module ftd_ring_reduced (
   input wire ftd_sync_desc_slot;
   input wire [2*FTD_CW_W-1:0] ftd_csr_cw_len;
   input wire ftd_ctl_assign;
-  input wire [3:0] ftd_ctl_assign_engine;
+  input wire [ENGINES-1:0] ftd_ctl_assign_engine;
   output wire ftd_ring_head_ready;
   output wire [FTD_TIME_W-1:0] ftd_ring_head_time;
   output wire [FTD_SNR_W-1:0] ftd_ring_head_snr;
@@ -66,17 +69,18 @@ module ftd_ring_reduced (
   output wire [FTD_RING_WORD_W-1:0] ftd_ring_copy_data;
   output wire ftd_ring_copy_first;
   output wire ftd_ring_copy_last;
-  output wire [3:0] ftd_ring_copy_engine;
+  output wire [ENGINES-1:0] ftd_ring_copy_engine;
   output wire [FTD_FILL_W-1:0] ftd_ring_fill;
   output wire ftd_ring_idle;
 
   // Nine of the 27 macro rows
   // The full ring did not route on this machine, so it is laid out with a
   // third of its depth in the same macro shapes and columns. Its logic is
-  // the large build's at that depth.
+  // the radix-2 ring of the build that ENGINES and LANES select, at that
+  // depth.
   ftd_ring #(
-      .ENGINES(4),
-      .LANES  (2),
+      .ENGINES(ENGINES),
+      .LANES  (LANES),
       .RADIX  (2),
       .SYMBOLS(36864)
   ) u_ring (
