@@ -132,6 +132,7 @@ FTD_SMALL_PARAMS_ftd_sync_prep = LANES 1
 FTD_SMALL_PARAMS_ftd_sync_decide = LANES 1
 FTD_SMALL_PARAMS_ftd_sync_frame = LANES 1
 FTD_SMALL_PARAMS_ftd_sync_corr_reduced = LANES 1
+FTD_SMALL_PARAMS_ftd_ring_reduced = ENGINES 1 LANES 1
 FTD_SMALL_BASE := $(patsubst %_small,%,$(BLOCK))
 ifneq ($(FTD_SMALL_PARAMS_$(FTD_SMALL_BASE)),)
 ifneq ($(FTD_SMALL_BASE),$(BLOCK))
@@ -142,6 +143,9 @@ export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_siso_unit_backward.v
 endif
 ifeq ($(FTD_SMALL_BASE),ftd_sync_corr_reduced)
 export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_sync_corr_reduced.v
+endif
+ifeq ($(FTD_SMALL_BASE),ftd_ring_reduced)
+export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_ring_reduced.v
 endif
 endif
 endif

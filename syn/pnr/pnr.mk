@@ -29,7 +29,7 @@ PNR_WHOLE_BLOCKS ?= ftd_ring ftd_sync ftd_siso ftd_engine_channel ftd_sync_corr 
 # floorplan, halo and repair settings of its large-build block.
 PNR_SMALL_BLOCKS ?= ftd_ctl_sched_small ftd_in_small ftd_csr_small ftd_out_small ftd_siso_unit_small \
   ftd_siso_unit_backward_small ftd_pi_small ftd_llr_small ftd_sync_prep_small ftd_sync_frame_small \
-  ftd_sync_decide_small ftd_sync_boundary_small ftd_sync_corr_reduced_small
+  ftd_sync_decide_small ftd_sync_boundary_small ftd_sync_corr_reduced_small ftd_ring_reduced_small
 
 PNR_ALL_BLOCKS := $(PNR_BLOCKS) $(PNR_RADIX4_BLOCKS) $(PNR_WHOLE_BLOCKS) $(PNR_SMALL_BLOCKS)
 
