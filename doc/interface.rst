@@ -161,7 +161,7 @@ once. Every accepted frame carries its slot through the block, is decoded,
 checked and reported with that slot's active code, and leaves with its slot
 in the record header. Frames of both slots can be in the block at once, in
 any mix. Software that uses only slot 0 and the global ``CTRL.QUIESCE``
-sees the block exactly as a one-slot block.
+needs none of the slot registers.
 
 The slot of a frame is the slot bit of symbol P + F + 16, where P is the
 index of the first symbol of its leading marker (as located, or as
@@ -222,8 +222,8 @@ write to ``PROF_N`` or ``PROF_SLOT`` of slot s that changes its shadow N or
 BASE clears TABLE_LOADED s, and that of the other slot if the two shadow
 regions were the same before the write. Each flag is kept, though, while a
 ``PI_COMMIT`` naming its own slot has been taken since the last successful
-apply of that slot. The exception
-keeps the one-slot order of loading the table before writing the profile.
+apply of that slot. The exception lets you load the table before writing
+the profile, as the start procedure under Operation does.
 A change made after the slot has been applied with its table therefore
 needs a new load.
 
@@ -250,7 +250,7 @@ same write. The checks of the apply errors table run in order, and the
 first that fails is reported:
 
 1. Check 1 runs first. While ``CTRL.QUIESCE`` is 1 it requires
-   ``STATUS.QUIESCED``, exactly as in the one-slot block. While
+   ``STATUS.QUIESCED``. While
    ``CTRL.QUIESCE`` is 0 it requires ``SLOT_STATUS.QUIESCED`` s. If
    ``PROF_SLOT.ENABLE`` of slot s is 0 and check 1 passed, the apply
    succeeds at once. It makes slot s invalid
@@ -268,8 +268,7 @@ first that fails is reported:
 
 An apply takes the shared registers only when it is made with
 ``CTRL.QUIESCE`` at 1, so that both slots and the whole block are quiesced.
-It then also restarts the synchronizer, as the one-slot block does at every
-apply. Otherwise it takes only the code
+It then also restarts the synchronizer. Otherwise it takes only the code
 registers of slot s, and the frames of the other slot and the
 synchronizer's lock are not disturbed. A successful enabling apply sets
 VALID s and READY s, and the values derived from the profile of slot s are
@@ -307,9 +306,7 @@ Requests that meet
    * - ``CTRL.APPLY`` with an invalid profile
      - Refused, SLVERR, ``APPLY_ERR`` gives the first failed check
    * - ``CTRL.APPLY`` of slot s with ``TABLE_LOADED`` s at 0
-     - Refused, SLVERR, ``APPLY_ERR`` = 2, unless the shadow region of s is exactly the active region of the other slot while that slot is ``READY``
-   * - ``CTRL.APPLY`` of slot s with ``TABLE_LOADED`` s at 0 and its shadow region exactly the active region of the other slot, which is ``READY``
-     - Check 2 passes, and the apply is taken if every other check passes. ``TABLE_LOADED`` s stays 0, and the two slots share the table
+     - Refused, SLVERR, ``APPLY_ERR`` = 2, unless the shadow region of s is exactly the active region of the other slot while that slot is ``READY``. Check 2 then passes, the apply is taken if every other check passes, ``TABLE_LOADED`` s stays 0, and the two slots share the table
    * - Register write during an apply
      - Cannot happen: the apply completes before its write response
    * - ``PI_DATA``, ``PI_COMMIT`` or ``PI_ADDR`` write, or ``PI_DATA`` read, whose word lies in the active region of a live slot
@@ -329,7 +326,7 @@ Requests that meet
    * - Shadow ``BASE`` or ``N`` of slot s changed after its table was committed and applied
      - ``TABLE_LOADED`` s is cleared (and that of a slot sharing the shadow region); the active profile and running frames are unaffected
    * - Shadow ``BASE`` or ``N`` of slot s changed after a commit naming s and before the next apply of s
-     - ``TABLE_LOADED`` s is kept, as in the one-slot load order
+     - ``TABLE_LOADED`` s is kept, so that the table can be loaded before the profile is written
    * - ``CTRL`` write with ``APPLY`` and a new ``QUIESCE`` value
      - The apply is judged with the old ``QUIESCE`` value, and the new value takes effect one cycle after it
    * - Read taken during an apply
@@ -692,7 +689,8 @@ Slot 0  Slot 1  Register            Kind    Reset       Fields
 ======  ======  ==================  ======  ==========  =====================================================
 
 ``PROF_SLOT`` resets to 0x00010000 in slot 0 (enabled, BASE 0) and to 0 in
-slot 1, so the one-slot start sequence enables slot 0 over the whole RAM.
+slot 1, so the start procedure under Operation enables slot 0 over the
+whole RAM.
 ``FLUSH_IDLE`` is also shared.
 
 The reset value of ``PROF_DEC`` is kappa 32, V 80, fixed mode and 8
