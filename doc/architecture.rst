@@ -328,113 +328,142 @@ valid (and ready, where a ready exists).
 Profile bus (``ftd_csr`` to all units)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The active profile is stable between applies. It changes only while the block
-is quiesced.
+The active code of a slot changes only at an apply of that slot, which needs
+the slot quiesced, and the shared values change only at an apply made under
+``CTRL.QUIESCE``. A value marked per slot is a packed vector of both slots,
+slot s in bits ``[s*W +: W]``, where W is the width in the table. A unit
+picks the slice of the frame it is working on.
 
 .. list-table::
    :header-rows: 1
 
    * - Signal
      - Width
+     - Per slot
      - Meaning
-   * - ftd_csr_profile_valid
-     - 1
-     - A profile has been applied and a table loaded
    * - ftd_csr_apply
      - 1
+     - no
      - One-cycle pulse when a profile takes effect
-   * - ftd_csr_accept
-     - 1
-     - New frames may be accepted (valid and not quiescing)
    * - ftd_csr_n
      - 14
+     - yes
      - N
    * - ftd_csr_labels_a, _b
      - 128
+     - yes
      - Branch labels, branch (s, a) at ``[4*(2s+a) +: 4]`` as {u, p1, p2, p3}
    * - ftd_csr_punct_masks
      - 28
+     - yes
      - Phase p mask at ``[7p +: 7]``
    * - ftd_csr_punct_period
      - 2
+     - yes
      - P - 1
    * - ftd_csr_tail_mask
      - 8
+     - yes
      - Tail mask
    * - ftd_csr_cw_len
      - 16
+     - yes
      - C
    * - ftd_csr_reg_len
      - 16
+     - yes
      - Length of the regular part
    * - ftd_csr_frame_len
      - 16
+     - yes
      - B = F + C
    * - ftd_csr_marker
      - 192
+     - no
      - Marker bit i at bit i
    * - ftd_csr_marker_len
      - 8
+     - no
      - F
    * - ftd_csr_derand_en
      - 1
+     - yes
      - Derandomizer enable
    * - ftd_csr_derand_taps, _seed
      - 24
+     - yes
      - Taps T and seed S
    * - ftd_csr_derand_len
      - 5
+     - yes
      - L
    * - ftd_csr_kappa
      - 6
+     - yes
      - kappa
    * - ftd_csr_acq_len
      - 8
+     - yes
      - V
    * - ftd_csr_stop_mode
      - 2
+     - yes
      - Stopping mode
    * - ftd_csr_iter_max
      - 6
+     - yes
      - Iteration maximum
    * - ftd_csr_theta
      - 12
+     - yes
      - theta
    * - ftd_csr_crc_en, _wide
      - 1
+     - yes
      - CRC enable, 32-bit width
    * - ftd_csr_crc_poly, _init
      - 32
+     - yes
      - CRC polynomial and initial value
    * - ftd_csr_corr
      - 32
+     - no
      - Correction entry i at ``[4i +: 4]``
    * - ftd_csr_conf_count
      - 3
+     - no
      - Confirmation count
    * - ftd_csr_miss_limit
      - 4
+     - no
      - Miss limit
    * - ftd_csr_acq_thresh
      - 18
+     - no
      - Acquisition threshold
    * - ftd_csr_track_thresh
      - 15
+     - no
      - Tracking threshold
    * - ftd_csr_gain_scale
      - 8
+     - no
      - K
    * - ftd_csr_gain_fixed
      - 1
+     - no
      - Fixed gain
    * - ftd_csr_gain_default
      - 16
+     - no
      - Default gain
    * - ftd_csr_gain_avg
      - 3
+     - no
      - Gain averaging exponent A
    * - ftd_csr_budget
      - 80
+     - no
      - Entry i at ``[20i +: 20]`` as {cap[5:0], fill threshold[13:0]}
 
 Ingress to synchronizer and ring
@@ -1031,7 +1060,7 @@ Units at two steps per cycle
      - Forward, backward and two acquisition units of 16 ACS each, in the
        grouped two-level form. A run with an odd number of steps takes one
        radix-2 step from the first level. The window stays 64 steps (32
-       cycles). The input buffer keeps six banks, now of 32 entries of two
+       cycles). The input buffer keeps six banks, each of 32 entries of two
        steps (78 bits), written a pair per cycle in step order, and step k
        stays in bank ``floor(k/64) mod 6``, so the four readers still use
        four different banks. The forward unit writes both steps' alpha
@@ -1451,8 +1480,8 @@ counts beside this budget.
 Radix-4 memory
 ~~~~~~~~~~~~~~
 
-The radix-2 totals are those of the table in the Memory section, 2,585,512
-bits in the large build and 1,243,056 in the small build. The radix-4
+The radix-2 totals are those of the table in the Memory section, 2,585,544
+bits in the large build and 1,243,088 in the small build. The radix-4
 arrays keep their bits, and every queue that radix-4 adds or deepens is
 counted, including those below 512 bits.
 
@@ -1528,22 +1557,19 @@ counted, including those below 512 bits.
      - Limit
      - Margin
    * - large-r4
-     - 2,591,024
+     - 2,591,056
      - 2,600,000
-     - 8,976
+     - 8,944
    * - small-r4
-     - 1,244,434
+     - 1,244,466
      - 1,250,000
-     - 5,566
+     - 5,534
 
 The reorder slots hold one flagged bit per pair rather than per slot, so
 they take 360 bits rather than the 368 of the table. ``make synth`` lists
 every array that Yosys infers. In both radix-4 configurations the arrays of
-512 bits or more are exactly those of the matching radix-2 build (2,583,976
-and 1,241,520 bits, with the 1,536-bit ingress line beside them), and the
-smaller arrays come to 10,578 bits in large-r4 and 4,229 bits in small-r4
-(the latter measured while the write queues still held six entries, 152
-bits more than now). Registers that Yosys does not infer
+512 bits or more are exactly those of the matching radix-2 build (2,584,008
+and 1,241,552 bits, with the 1,536-bit ingress line beside them). Registers that Yosys does not infer
 as arrays, such as the alpha bypass of the core (192 bits), are in neither
 figure.
 
@@ -1553,10 +1579,8 @@ Two code slots
 The block holds two code slots, 0 and 1, and every accepted frame carries a
 one-bit slot from the synchronizer to the egress. The register file keeps
 both slots' active code registers and the values derived from them, and
-drives each per-slot value as one packed vector with slot s in bits
-``[s*W +: W]``, under the name the one-slot value had. A unit picks the
-slice of the frame it is working on, so a change of slot between frames
-costs no cycle and no set-up. The active code of slot s cannot change while
+drives them on the profile bus, so a change of slot between frames costs no
+cycle and no set-up. The active code of slot s cannot change while
 a frame of slot s is in the block, because an apply of slot s needs slot s
 quiesced, so any unit may read the values of a slot at any point in the
 life of a frame of that slot.
@@ -1666,11 +1690,11 @@ therefore keeps two slot selections, both held by ``ftd_ctl_seq``:
 The termination init keeps its place in the schedule and uses the decode slot
 of the new job.
 
-New signals between units
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Slot signals between units
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Slot-valued signals are 1 bit wide. The per-slot vectors of the profile bus
-are twice their one-slot widths and are not repeated here.
+Slot-valued signals are 1 bit wide. The per-slot values of the profile bus
+are listed with it.
 
 .. list-table::
    :header-rows: 1
@@ -1789,9 +1813,7 @@ shadow and active code registers of that slot and the values derived from
 them. The link registers exist once, in ``ftd_csr_profile``. A single
 ``ftd_csr_apply`` serves both slots. It checks the shadows of the slot named
 by ``CTRL.APPLY_SLOT``, derives the branch labels and lengths once, and the
-commit writes them into that slot's instance only. Units therefore read every
-per-slot value from a packed vector (slot s in bits ``[s*W +: W]``) that
-changes only at an apply of that slot.
+commit writes them into that slot's instance only.
 
 .. list-table::
    :header-rows: 1
@@ -1866,13 +1888,12 @@ The register port gives ``ftd_pi`` one table access at a time:
 ``ftd_pi`` arbitrates these accesses against the engines' prefetches on its
 single port, as its own section states.
 
-Added flops
-~~~~~~~~~~~
+Slot state per unit
+~~~~~~~~~~~~~~~~~~~
 
-The table lists the state that each unit adds for the second slot. No
-SRAM bit is added. ``make synth`` reports the cells and flops of every unit,
-and it has not yet been run on the RTL with the code slots, so the flop
-counts are not given here.
+The table lists the state that each unit keeps for the second slot. The
+slot bit of the descriptor queue is counted in the Memory section, and
+``make synth`` reports the cells and flops of every unit.
 
 .. list-table::
    :header-rows: 1
