@@ -927,23 +927,17 @@ Target                     Runs  Resets  Frame records  Failures  Time
 CI on two cores
 ---------------
 
-``.ci/run`` must finish in about 90 minutes on two cores. It was timed once
-held to two cores (``taskset -c 6,7``) from a clean clone with an empty HOME,
-on the tests before the code slots joined. It passed in 8,118 s (2 hours
-15 minutes): lint 60 s, elab 34 s, test 6,268 s, coverage 57 s, formal
-497 s, mutants 1,170 s and mutants-equiv 27 s. The other six cores were busy
-with layouts and builds throughout.
-
-The test stage therefore runs part of the top-level set. The large build
-keeps every one-slot case, and the small build, the code slot set and the
-radix-4 configurations keep at least one case of every class. Every corner
-case of the requirements stays in CI in both shipped builds, and every
-one-slot and code slot case runs in CI in at least one of them. The cases
-left out keep their arguments and run in the targets of the last column.
-``make harness-full`` runs every case of the three sets in every build and
-configuration. Every unit test runs in CI, as does ``harness-model-check``,
-and the longer runs of ``make harness-long``, ``harness-slots-long``,
-``perf`` and the sweeps stay outside it.
+``.ci/run`` must finish in about 90 minutes on two cores, so the test stage
+runs part of the top-level set. The large build keeps every one-slot case,
+and the small build, the code slot set and the radix-4 configurations keep
+at least one case of every class. Every corner case of the requirements
+stays in CI in both shipped builds, and every one-slot and code slot case
+runs in CI in at least one of them. The cases left out keep their arguments
+and run in the targets of the last column. ``make harness-full`` runs every
+case of the three sets in every build and configuration. Every unit test
+runs in CI, as does ``harness-model-check``, and the longer runs of
+``make harness-long``, ``harness-slots-long``, ``perf`` and the sweeps stay
+outside it.
 
 .. list-table::
    :header-rows: 1
@@ -969,12 +963,12 @@ and the longer runs of ``make harness-long``, ``harness-slots-long``,
      - ``alt``, ``altstream``, ``random``, ``randomstream``, ``randomown``,
        ``acq1``, ``acq2``, ``acq3``, ``acqstream1``, ``flip``,
        ``predicted``, ``reload``, ``refused``, ``unapplied``, ``quiesced``,
-       ``disabled``, ``overlap``, ``end``, ``endinflight``
+       ``disabled``, ``overlap``, ``end``, ``endinflight``, ``setup``
      - Large build: ``acq4``, ``acqstream2``, ``acqstream3``,
        ``acqstream4``, ``acqrandomstream``, ``slips``, ``predictedstream``,
        ``located``, ``liveaccess``, ``ecc``, ``resets``,
        ``resetsinflight``, ``endregister``. Small build: ``regions``,
-       ``acqrandom``
+       ``acqrandom``, ``edge``
      - The other build's runs of those cases, in ``make harness-slots``
        and ``make harness-full``
    * - Radix-4 cases (``harness-r4-CONFIG-NAME``)
@@ -984,71 +978,50 @@ and the longer runs of ``make harness-long``, ``harness-slots-long``,
      - ``ringwrap`` in small-r4 and the other 19 cases in both, in
        ``make harness-r4-full`` and ``make harness-full``
    * - Radix-4 slot cases (``harness-r4-CONFIG-slotNAME``)
-     - ``altstream``, ``reload``, ``overlap``
-     - small-r4: ``copyoverlap``
+     - ``altstream``, ``reload``, ``overlap``, ``setup``
+     - small-r4: ``copyoverlap``, ``edge``
      - ``alt``, ``predicted`` and ``resets``, in ``make harness-slots`` and
        ``make harness-full``
+   * - Directed cases (``harness-BUILD-NAME``, ``harness-r4-CONFIG-NAME``)
+     - ``heldseq``, ``trackedapply``, ``applyflush``
+     - small and small-r4: ``selecttoggle``
+     - None
+   * - Handover cases (``harness-BUILD-handoverNAME``, ``harness-r4-CONFIG-handoverNAME``)
+     - ``flush``
+     - large and large-r4: ``late``, ``edge``
+     - None
    * - Mixed frame length cases (``harness-BUILD-mixNAME``)
      - None
      - Large build: ``quickruns``, ``quickcrc``, ``quickdrops``,
        ``quickreset``. large-r4: ``quickruns``. Small build: ``quickend``
      - The other runs, in ``make harness-mix``
 
-Time estimate
-~~~~~~~~~~~~~
+Run time
+~~~~~~~~
 
-The reduced set, with the 12 code slot mutant rows but before the latest
-code slot cases joined, was timed once on two cores (fc66ce2, ``taskset -c
-6,7``, from a clean clone with an empty HOME, every other process held to
-the other six cores, which were busy with layouts and syntheses). It passed
-in 6,612 s (1 hour 50 minutes): lint 85 s, elab 41 s, test 4,033 s,
-coverage 202 s, formal 203 s, mutants 1,975 s and mutants-equiv 73 s. That
-is inside the two hours but not well inside them, and the test stage took
-about 1.5 times the estimate below. The time of that set was estimated
-from the processor time (user plus system) of every target of ``make test``,
-measured with ``/usr/bin/time`` around ``make TARGET``, at most four targets
-at once, on the shared eight-core machine. The four harness builds were
-measured from clean and without an object cache, because CI starts with an
-empty one, and every unit test target includes its own builds. On two cores
-the test stage takes about half the processor time of its targets, plus
-about 100 s for the start and the end of the stage, where one job runs alone.
-The other stages do the same work as in the timed run, so their 1,845 s are
-taken from it. The table gives the processor time of the targets of
-``make test`` before the set was reduced and of those in CI after it.
+``.ci/run`` was timed on two cores on fc66ce2 (``taskset -c 6,7``, from a
+clean clone with an empty HOME, every other process held to the other six
+cores, which were busy with layouts and syntheses). It passed in 6,612 s
+(1 hour 50 minutes): lint 85 s, elab 41 s, test 4,033 s, coverage 202 s,
+formal 203 s, mutants 1,975 s and mutants-equiv 73 s. That is inside the
+two hours but not well inside them. The CI set of that commit had 153 test
+targets (32 unit tests and 121 top-level ones), and the present one has 206
+(33 and 173). The present set has not been timed on two cores.
 
-========================  ==============  ==============  =============  =============
-Group                     Targets before  Seconds before  Targets in CI  Seconds in CI
-========================  ==============  ==============  =============  =============
-Harness builds            4               1,368           4              1,368
-Unit tests                32              2,332           32             2,332
-``harness-model-check``   1               16              1              16
-One-slot cases, large     40              385             40             385
-One-slot cases, small     40              591             23             254
-Code slot cases, large    24              222             23             180
-Code slot cases, small    24              296             15             130
-Radix-4 cases             14              537             13             365
-Radix-4 slot cases        6               47              6              47
-Total                     185             5,794           157            5,077
-========================  ==============  ==============  =============  =============
-
-This gives a test stage of about 2,640 s and a run of about 4,480 s
-(75 minutes) on two cores, against about 81 minutes for the set before it
-was reduced.
-A mutant row adds about 39 s to the mutants stage (1,170 s over 30 rows), so
-12 more rows would bring the run to about 83 minutes.
-
-Since then CI has grown to 33 code slot targets in the large build, 22 in
-the small build and 9 radix-4 slot targets. The processor time of the added
-cases has not been measured, so no estimate is given for the present set.
-
-The estimate holds for two cores that nothing else uses. The same method
-gives about 2,790 s for the test stage of the set that was timed, which took
-6,268 s because its two cores were shared with the rest of the machine's
-load. A run on cores shared in the same way will take longer than the
-estimate by a similar factor.
+The test stage can be estimated from the processor time (user plus system)
+of each target, measured with ``/usr/bin/time`` around ``make TARGET`` with
+the harness builds from clean and without an object cache, as CI starts
+with an empty one. On two cores that nothing else uses, the test stage takes
+about half the processor time of its targets, plus about 100 s for the start
+and the end of the stage, where one job runs alone. For the set of fc66ce2
+(5,077 s of processor time, 1,368 s of it in the four harness builds and
+2,332 s in the unit tests) this gives about 2,640 s. The measured
+stage took about 1.5 times as long, because its two cores shared memory
+bandwidth with the rest of the machine's load. A mutant row adds about 39 s
+to the mutants stage.
 
 Radix-4 configurations
-~~~~~~~~~~~~~~~~~~~~~~
+----------------------
 
 The harness also builds the two radix-4 configurations of the architecture
 chapter. Each one is ``ftd_top`` itself, read from the file list of the build
