@@ -1135,7 +1135,7 @@ It is not part of CI.
 
 To check the half counts against the budget at radix 2, both radix-2 builds
 were run at the perf settings with ``--halves``, as
-``make harness-perf-long`` now does. Every half and frame of every engine
+``make harness-perf-long`` does. Every half and frame of every engine
 gave the same count.
 
 ==================  ==============  ============  ==============  ============
@@ -1242,18 +1242,13 @@ sweep in both configurations. Of the 273 runs, 96 had an odd N, 119 an odd V,
 28 had V = 0, 21 had V = 128 and 43 ran at N = 8,920. The stride table was
 drawn in 44 runs and a random table in 127.
 
-The three failures were one fault of the model, not of the RTL. In a run
-with a table error and a profile change, the model took the table outcome
-from the last applied table only, so the bench expected ``STAT_ECC_UNCORR``
-(or ``STAT_ECC_CORR``) to read 0 and the ECC bit of ``IRQ_STATUS`` to be
-clear at the end. The counters and the interrupt bit keep the first table's
-errors until reset or a clear, as the interface chapter states, and every
-frame record matched the model. ``harness-r4-large-eccchange`` and
-``harness-r4-small-eccchange`` repeat the case at N = 256 and failed in the
-same way (``STAT_ECC_UNCORR`` read 3 where 0 was expected, and
-``IRQ_STATUS`` read 0x59 where 0x51 was expected). With the model fixed, the
-three sweep runs (large-r4 seed 2013, small-r4 seeds 2040 and 2085) pass
-with the same command lines, as do both ``eccchange`` cases.
+The three failures of the table are runs with a table error and a profile
+change, in which every frame record matched the model but the end-of-run
+check of the ECC counters and interrupt bit did not, on a fault of the
+model. With the model as it is, they pass with the same command lines
+(large-r4 seed 2013, small-r4 seeds 2040 and 2085), as do
+``harness-r4-large-eccchange`` and ``harness-r4-small-eccchange``, which
+repeat the case at N = 256.
 
 ``make harness-r4-full`` passed all 50 of its other cases in 21 minutes.
 
@@ -1960,7 +1955,7 @@ The only exclusions are the constant functions of the RAM wrappers and of
 the SECDED check and fix, which are evaluated at elaboration and never run.
 
 The figures below were measured by ``make coverage`` after ``make test`` on
-both builds and both radix-4 configurations, in the last run of ``.ci/run``.
+both builds and both radix-4 configurations, in the CI run of d9015c5.
 
 .. list-table::
    :header-rows: 1
@@ -1971,57 +1966,52 @@ both builds and both radix-4 configurations, in the last run of ``.ci/run``.
      - Branch points hit
    * - ``ftd_in``
      - 56 of 56
-     - 68 of 68
+     - 70 of 70
    * - ``ftd_sync``
-     - 99 of 99
-     - 174 of 174
+     - 124 of 124
+     - 226 of 226
    * - ``ftd_ring``
      - 44 of 44
      - 78 of 78
    * - ``ftd_ctl``
-     - 38 of 38
-     - 66 of 66
+     - 40 of 40
+     - 68 of 68
    * - ``ftd_bm``
-     - 56 of 56
-     - 164 of 164
+     - 57 of 57
+     - 174 of 174
    * - ``ftd_siso``
      - 54 of 54
-     - 184 of 184
+     - 190 of 190
    * - ``ftd_llr``
      - 63 of 63
      - 122 of 122
    * - ``ftd_pi``
-     - 54 of 54
-     - 114 of 114
+     - 59 of 59
+     - 112 of 112
    * - ``ftd_out``
-     - 41 of 41
-     - 78 of 78
+     - 44 of 44
+     - 80 of 80
    * - ``ftd_csr``
-     - 99 of 99
-     - 158 of 158
+     - 127 of 127
+     - 210 of 210
    * - ``ftd_engine``
      - 5 of 5
      - 10 of 10
    * - Common blocks
-     - 21 of 21
-     - 44 of 44
+     - 17 of 17
+     - 38 of 38
    * - Top level
      - none
      - none
    * - Total
-     - 630 of 630 (100 %)
-     - 1,260 of 1,260 (100 %)
+     - 690 of 690 (100 %)
+     - 1,378 of 1,378 (100 %)
 
-The list held 60 cover points in that run, and every one was hit,
-including the start lanes 8 to 15 at ``RADIX`` = 4. The 26 code slot points
-were added after it. In the CI run of 8b8c8b3, ``make coverage`` counted
-698 of 698 line points and 1,376 of 1,376 branch points, and every one of
-the 86 cover points was hit. In the CI run of d9015c5 it counted 690 of
-690 line points and 1,378 of 1,378 branch points, and 87 of the 89 points
-then listed were hit. The scheduler's set-up hold has since left the list
-as unreachable (see below), and the slot apply refused with code 13, which
-``test-csr-*`` had reached only through its random phase, now has a
-directed case there.
+In that run 86 of the 88 cover points then listed were hit. The two missed
+were the slot apply refused with code 13, which the directed case of
+``test-csr-large`` and ``test-csr-small`` reaches, and the scheduler's
+set-up hold, which no top-level run can reach and which is not in the list
+of 87 points that ``make coverage`` checks (see the end of Cover points).
 
 The counters make a test build slower, because the generated model is 14 %
 (``ftd_csr``) to 55 % (``ftd_fifo``) larger. Built and run back to back on
@@ -2202,7 +2192,7 @@ the hits of every property.
      - ``ftd_out`` banks holding finished frames of slot 0 and of slot 1
      - ``test-out-*``
 
-The scheduler checker still has the cover point ``c_held_by_setup`` (the
+The scheduler checker also has the cover point ``c_held_by_setup`` (the
 head frame held by its own slot's set-up), but it is not in the list. A
 frame of slot s that is accepted after an apply of s has its leading marker
 after the apply, because a frame tracked across the apply is refused. Its
