@@ -2629,11 +2629,8 @@ properties run in every simulation as ``a_read_once``,
 ``a_every_address`` in the engine checker, which keeps one flag per address
 instead of a watched one.
 
-In the ``make formal`` stage of ``.ci/run`` on a loaded 8-core machine,
-``ftd_pi_llr`` took 55 s and ``ftd_pi_llr_reach`` 79 s, and the whole target
-with its ten runs took 299 s. With ``ftd_out_full`` added, ``make formal``
-passed its eleven runs in 781 s on a machine loaded to three times its
-cores. ``.ci/run`` has not been timed again since.
+In a ``make formal`` stage of ``.ci/run`` on a loaded 8-core machine,
+``ftd_pi_llr`` took 55 s and ``ftd_pi_llr_reach`` 79 s.
 
 The proof was run against three faults planted in copies of the RTL, and
 it failed on each. With the dummy steps of an abandoned half reading the
@@ -2643,7 +2640,7 @@ watched read to the entries taken, in step 8, and then reads the watched
 address a second time in step 16. With the stream of ``ftd_pi_stream``
 fetching one word past the table (``fetch_last`` one word late), a run from
 reset breaks the fact that a stream fetches only inside the table in step
-14. With the writes of an abandoned half no longer dropped in ``ftd_llr``,
+14. With ``ftd_llr`` keeping the writes of an abandoned half,
 induction fails on the fact that an abandoned half writes nothing. These
 runs are not part of ``make formal``.
 
@@ -2751,9 +2748,7 @@ and the radix-4 top-level tests on every engine.
 
 On a machine loaded to about 12 on its 8 cores, ``ftd_pi_xbank`` took 89 s
 and ``ftd_pi_xbank_reach`` 66 s, run side by side under ``make -j2``, and
-``ftd_pi_xbank_progress`` took 70 s alone. In an earlier run, two at a time
-beside the three proofs of the unit, ``ftd_pi_llr`` took 149 s and
-``ftd_pi_llr_reach`` 117 s.
+``ftd_pi_xbank_progress`` took 70 s alone.
 
 The proofs were run against faults planted one at a time in copies of
 ``ftd_pi_xbank``, and every fault in the table below made them fail. Each
