@@ -1850,10 +1850,9 @@ The shared case is N = 4,460 at rates 1/3 and 1/2 with one table, and the
 own-table case N = 1,784 and 7,136 at rate 1/3, which fills the RAM.
 
 The figures below are in cycles per decoded bit, each from its own make
-target on the RTL with the acquisition chains. On the same RTL the one-slot
-perf runs gave 4.221 (``harness-perf-large``), 16.888
-(``harness-perf-small``), 2.113 (``harness-perf-large-r4``) and
-8.454 (``harness-perf-small-r4``), as before the code slots.
+target on the RTL of a48cde0. On that RTL the one-slot perf runs gave 4.221
+(``harness-perf-large``), 16.888 (``harness-perf-small``), 2.113
+(``harness-perf-large-r4``) and 8.454 (``harness-perf-small-r4``).
 
 .. list-table::
    :header-rows: 1
