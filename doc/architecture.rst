@@ -9,8 +9,9 @@ memories of a free engine. Each engine decodes its frame iteratively, and
 ``ftd_out`` releases the frames in sequence order. ``ftd_csr`` holds the
 registers and the active code profile.
 
-The two builds are one RTL tree. ``ftd_top`` has three parameters, and the
-wrappers ``ftd_large`` and ``ftd_small`` set them.
+The two builds are one RTL tree. The wrappers ``ftd_large`` and
+``ftd_small`` set three parameters of ``ftd_top`` and leave its fourth,
+``RADIX``, at 2 (see Radix-4 configurations).
 
 .. list-table::
    :header-rows: 1

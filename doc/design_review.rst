@@ -207,8 +207,8 @@ Two code slots
 
 The two code slots were reviewed in the same way before their RTL, and the
 interface and architecture chapters (Code slots, Two code slots) were
-changed as stated. The top-level cases that still fail are listed in the
-README's known issues.
+changed as stated. The slot cases that fail are listed in the README's
+known issues.
 
 .. list-table::
    :header-rows: 1

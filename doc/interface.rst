@@ -18,7 +18,9 @@ Parameter      Large  Small  Meaning
 =============  =====  =====  =============================================
 
 The wrappers ``ftd_large`` and ``ftd_small`` set these values and have the
-same ports as ``ftd_top``.
+same ports as ``ftd_top``. A fourth parameter of ``ftd_top``, ``RADIX``, is 2
+in both builds and 4 in the radix-4 test configurations, and ``BUILD``
+reports it.
 
 Ports
 -----
