@@ -968,7 +968,7 @@ outside it.
        ``acqstream4``, ``acqrandomstream``, ``slips``, ``predictedstream``,
        ``located``, ``liveaccess``, ``ecc``, ``resets``,
        ``resetsinflight``, ``endregister``. Small build: ``regions``,
-       ``acqrandom``, ``edge``
+       ``acqrandom``
      - The other build's runs of those cases, in ``make harness-slots``
        and ``make harness-full``
    * - Radix-4 cases (``harness-r4-CONFIG-NAME``)
@@ -979,12 +979,12 @@ outside it.
        ``make harness-r4-full`` and ``make harness-full``
    * - Radix-4 slot cases (``harness-r4-CONFIG-slotNAME``)
      - ``altstream``, ``reload``, ``overlap``, ``setup``
-     - small-r4: ``copyoverlap``, ``edge``
+     - small-r4: ``copyoverlap``
      - ``alt``, ``predicted`` and ``resets``, in ``make harness-slots`` and
        ``make harness-full``
    * - Directed cases (``harness-BUILD-NAME``, ``harness-r4-CONFIG-NAME``)
      - ``heldseq``, ``trackedapply``, ``applyflush``
-     - small and small-r4: ``selecttoggle``
+     - small and small-r4: ``slotedge``, ``selecttoggle``
      - None
    * - Handover cases (``harness-BUILD-handoverNAME``, ``harness-r4-CONFIG-handoverNAME``)
      - ``flush``

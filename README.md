@@ -44,7 +44,7 @@ as the radix-2 builds do.
 - End-of-stream flush by command or after a programmable idle time, so the last frames of a pass are decoded with the input stopped
 - Windowed BCJR with W = 64 and acquisition length 0 to 128 seeded from the previous iteration, 12-bit modulo state metrics
 - Radix-4 recursion (`RADIX = 4`): two steps per cycle in every recursion unit, a 16-symbol copy-in, banked extrinsic RAM with read and write queues, and the next frame's copy-in started during a last half that is known in advance
-- Two code slots, each a complete code with its own active profile and its own region of the permutation RAM (or one region shared by both), chosen frame by frame by `s_axis_tuser` or a register bit, with frames of both slots in the block at once and each slot quiesced, loaded and applied while the other runs. The permutation RAM keeps its 1,115 words of eight entries, so two tables of their own fit when their word counts (N / 8, rounded up) add up to 1,115 or less, for example N = 1,784 with N = 7,136, and otherwise both slots share one table
+- Two code slots, each a complete code with its own active profile and its own region of the permutation RAM (or one region shared by both), chosen frame by frame by `s_axis_tuser` or a register bit, with frames of both slots in the block at once and each slot quiesced, loaded and applied while the other runs. The permutation RAM has 1,115 words of eight entries, so two tables of their own fit when their word counts (N / 8, rounded up) add up to 1,115 or less, for example N = 1,784 with N = 7,136, and otherwise both slots share one table
 - Fixed, S2, CRC and combined stopping, iteration budget from ring fill
 - Permutation RAM with SECDED shared by all engines
 - CRC-16 or CRC-32 with programmable polynomial, channel-error count, in-order release
