@@ -403,7 +403,7 @@ in `ftd_out`, 4 in `ftd_ctl` and 1 in `ftd_in` (`make synth-small` on
   with layouts and syntheses, which share memory bandwidth with the two,
   so an idle two-core machine should be faster, but that has not been
   measured. The mutant stage (1,975 s) is the next to cut. The present CI
-  set has 206 test targets against 153 in that run and has not been timed
+  set has 204 test targets against 153 in that run and has not been timed
   on two cores.
 - The full output proof (`dv/formal/ftd_out_full_formal.sv`) repeats about
   70 lines of the bounded proof's wrapper (the unit's instance and its
