@@ -927,23 +927,17 @@ Target                     Runs  Resets  Frame records  Failures  Time
 CI on two cores
 ---------------
 
-``.ci/run`` must finish in about 90 minutes on two cores. It was timed once
-held to two cores (``taskset -c 6,7``) from a clean clone with an empty HOME,
-on the tests before the code slots joined. It passed in 8,118 s (2 hours
-15 minutes): lint 60 s, elab 34 s, test 6,268 s, coverage 57 s, formal
-497 s, mutants 1,170 s and mutants-equiv 27 s. The other six cores were busy
-with layouts and builds throughout.
-
-The test stage therefore runs part of the top-level set. The large build
-keeps every one-slot case, and the small build, the code slot set and the
-radix-4 configurations keep at least one case of every class. Every corner
-case of the requirements stays in CI in both shipped builds, and every
-one-slot and code slot case runs in CI in at least one of them. The cases
-left out keep their arguments and run in the targets of the last column.
-``make harness-full`` runs every case of the three sets in every build and
-configuration. Every unit test runs in CI, as does ``harness-model-check``,
-and the longer runs of ``make harness-long``, ``harness-slots-long``,
-``perf`` and the sweeps stay outside it.
+``.ci/run`` must finish in about 90 minutes on two cores, so the test stage
+runs part of the top-level set. The large build keeps every one-slot case,
+and the small build, the code slot set and the radix-4 configurations keep
+at least one case of every class. Every corner case of the requirements
+stays in CI in both shipped builds, and every one-slot and code slot case
+runs in CI in at least one of them. The cases left out keep their arguments
+and run in the targets of the last column. ``make harness-full`` runs every
+case of the three sets in every build and configuration. Every unit test
+runs in CI, as does ``harness-model-check``, and the longer runs of
+``make harness-long``, ``harness-slots-long``, ``perf`` and the sweeps stay
+outside it.
 
 .. list-table::
    :header-rows: 1
@@ -969,7 +963,7 @@ and the longer runs of ``make harness-long``, ``harness-slots-long``,
      - ``alt``, ``altstream``, ``random``, ``randomstream``, ``randomown``,
        ``acq1``, ``acq2``, ``acq3``, ``acqstream1``, ``flip``,
        ``predicted``, ``reload``, ``refused``, ``unapplied``, ``quiesced``,
-       ``disabled``, ``overlap``, ``end``, ``endinflight``
+       ``disabled``, ``overlap``, ``end``, ``endinflight``, ``setup``
      - Large build: ``acq4``, ``acqstream2``, ``acqstream3``,
        ``acqstream4``, ``acqrandomstream``, ``slips``, ``predictedstream``,
        ``located``, ``liveaccess``, ``ecc``, ``resets``,
@@ -984,71 +978,50 @@ and the longer runs of ``make harness-long``, ``harness-slots-long``,
      - ``ringwrap`` in small-r4 and the other 19 cases in both, in
        ``make harness-r4-full`` and ``make harness-full``
    * - Radix-4 slot cases (``harness-r4-CONFIG-slotNAME``)
-     - ``altstream``, ``reload``, ``overlap``
+     - ``altstream``, ``reload``, ``overlap``, ``setup``
      - small-r4: ``copyoverlap``
      - ``alt``, ``predicted`` and ``resets``, in ``make harness-slots`` and
        ``make harness-full``
+   * - Directed cases (``harness-BUILD-NAME``, ``harness-r4-CONFIG-NAME``)
+     - ``heldseq``, ``trackedapply``, ``applyflush``
+     - small and small-r4: ``slotedge``, ``selecttoggle``
+     - None
+   * - Handover cases (``harness-BUILD-handoverNAME``, ``harness-r4-CONFIG-handoverNAME``)
+     - ``flush``
+     - large and large-r4: ``late``, ``edge``
+     - None
    * - Mixed frame length cases (``harness-BUILD-mixNAME``)
      - None
      - Large build: ``quickruns``, ``quickcrc``, ``quickdrops``,
        ``quickreset``. large-r4: ``quickruns``. Small build: ``quickend``
      - The other runs, in ``make harness-mix``
 
-Time estimate
-~~~~~~~~~~~~~
+Run time
+~~~~~~~~
 
-The reduced set, with the 12 code slot mutant rows but before the latest
-code slot cases joined, was timed once on two cores (fc66ce2, ``taskset -c
-6,7``, from a clean clone with an empty HOME, every other process held to
-the other six cores, which were busy with layouts and syntheses). It passed
-in 6,612 s (1 hour 50 minutes): lint 85 s, elab 41 s, test 4,033 s,
-coverage 202 s, formal 203 s, mutants 1,975 s and mutants-equiv 73 s. That
-is inside the two hours but not well inside them, and the test stage took
-about 1.5 times the estimate below. The time of that set was estimated
-from the processor time (user plus system) of every target of ``make test``,
-measured with ``/usr/bin/time`` around ``make TARGET``, at most four targets
-at once, on the shared eight-core machine. The four harness builds were
-measured from clean and without an object cache, because CI starts with an
-empty one, and every unit test target includes its own builds. On two cores
-the test stage takes about half the processor time of its targets, plus
-about 100 s for the start and the end of the stage, where one job runs alone.
-The other stages do the same work as in the timed run, so their 1,845 s are
-taken from it. The table gives the processor time of the targets of
-``make test`` before the set was reduced and of those in CI after it.
+``.ci/run`` was timed on two cores on fc66ce2 (``taskset -c 6,7``, from a
+clean clone with an empty HOME, every other process held to the other six
+cores, which were busy with layouts and syntheses). It passed in 6,612 s
+(1 hour 50 minutes): lint 85 s, elab 41 s, test 4,033 s, coverage 202 s,
+formal 203 s, mutants 1,975 s and mutants-equiv 73 s. That is inside the
+two hours but not well inside them. The CI set of that commit had 153 test
+targets (32 unit tests and 121 top-level ones), and the present one has 204
+(33 and 171). The present set has not been timed on two cores.
 
-========================  ==============  ==============  =============  =============
-Group                     Targets before  Seconds before  Targets in CI  Seconds in CI
-========================  ==============  ==============  =============  =============
-Harness builds            4               1,368           4              1,368
-Unit tests                32              2,332           32             2,332
-``harness-model-check``   1               16              1              16
-One-slot cases, large     40              385             40             385
-One-slot cases, small     40              591             23             254
-Code slot cases, large    24              222             23             180
-Code slot cases, small    24              296             15             130
-Radix-4 cases             14              537             13             365
-Radix-4 slot cases        6               47              6              47
-Total                     185             5,794           157            5,077
-========================  ==============  ==============  =============  =============
-
-This gives a test stage of about 2,640 s and a run of about 4,480 s
-(75 minutes) on two cores, against about 81 minutes for the set before it
-was reduced.
-A mutant row adds about 39 s to the mutants stage (1,170 s over 30 rows), so
-12 more rows would bring the run to about 83 minutes.
-
-Since then CI has grown to 33 code slot targets in the large build, 22 in
-the small build and 9 radix-4 slot targets. The processor time of the added
-cases has not been measured, so no estimate is given for the present set.
-
-The estimate holds for two cores that nothing else uses. The same method
-gives about 2,790 s for the test stage of the set that was timed, which took
-6,268 s because its two cores were shared with the rest of the machine's
-load. A run on cores shared in the same way will take longer than the
-estimate by a similar factor.
+The test stage can be estimated from the processor time (user plus system)
+of each target, measured with ``/usr/bin/time`` around ``make TARGET`` with
+the harness builds from clean and without an object cache, as CI starts
+with an empty one. On two cores that nothing else uses, the test stage takes
+about half the processor time of its targets, plus about 100 s for the start
+and the end of the stage, where one job runs alone. For the set of fc66ce2
+(5,077 s of processor time, 1,368 s of it in the four harness builds and
+2,332 s in the unit tests) this gives about 2,640 s. The measured
+stage took about 1.5 times as long, because its two cores shared memory
+bandwidth with the rest of the machine's load. A mutant row adds about 39 s
+to the mutants stage.
 
 Radix-4 configurations
-~~~~~~~~~~~~~~~~~~~~~~
+----------------------
 
 The harness also builds the two radix-4 configurations of the architecture
 chapter. Each one is ``ftd_top`` itself, read from the file list of the build
@@ -1162,7 +1135,7 @@ It is not part of CI.
 
 To check the half counts against the budget at radix 2, both radix-2 builds
 were run at the perf settings with ``--halves``, as
-``make harness-perf-long`` now does. Every half and frame of every engine
+``make harness-perf-long`` does. Every half and frame of every engine
 gave the same count.
 
 ==================  ==============  ============  ==============  ============
@@ -1269,18 +1242,13 @@ sweep in both configurations. Of the 273 runs, 96 had an odd N, 119 an odd V,
 28 had V = 0, 21 had V = 128 and 43 ran at N = 8,920. The stride table was
 drawn in 44 runs and a random table in 127.
 
-The three failures were one fault of the model, not of the RTL. In a run
-with a table error and a profile change, the model took the table outcome
-from the last applied table only, so the bench expected ``STAT_ECC_UNCORR``
-(or ``STAT_ECC_CORR``) to read 0 and the ECC bit of ``IRQ_STATUS`` to be
-clear at the end. The counters and the interrupt bit keep the first table's
-errors until reset or a clear, as the interface chapter states, and every
-frame record matched the model. ``harness-r4-large-eccchange`` and
-``harness-r4-small-eccchange`` repeat the case at N = 256 and failed in the
-same way (``STAT_ECC_UNCORR`` read 3 where 0 was expected, and
-``IRQ_STATUS`` read 0x59 where 0x51 was expected). With the model fixed, the
-three sweep runs (large-r4 seed 2013, small-r4 seeds 2040 and 2085) pass
-with the same command lines, as do both ``eccchange`` cases.
+The three failures of the table are runs with a table error and a profile
+change, in which every frame record matched the model but the end-of-run
+check of the ECC counters and interrupt bit did not, on a fault of the
+model. With the model as it is, they pass with the same command lines
+(large-r4 seed 2013, small-r4 seeds 2040 and 2085), as do
+``harness-r4-large-eccchange`` and ``harness-r4-small-eccchange``, which
+repeat the case at N = 256.
 
 ``make harness-r4-full`` passed all 50 of its other cases in 21 minutes.
 
@@ -1882,10 +1850,9 @@ The shared case is N = 4,460 at rates 1/3 and 1/2 with one table, and the
 own-table case N = 1,784 and 7,136 at rate 1/3, which fills the RAM.
 
 The figures below are in cycles per decoded bit, each from its own make
-target on the RTL with the acquisition chains. On the same RTL the one-slot
-perf runs gave 4.221 (``harness-perf-large``), 16.888
-(``harness-perf-small``), 2.113 (``harness-perf-large-r4``) and
-8.454 (``harness-perf-small-r4``), as before the code slots.
+target on the RTL of a48cde0. On that RTL the one-slot perf runs gave 4.221
+(``harness-perf-large``), 16.888 (``harness-perf-small``), 2.113
+(``harness-perf-large-r4``) and 8.454 (``harness-perf-small-r4``).
 
 .. list-table::
    :header-rows: 1
@@ -1987,7 +1954,7 @@ The only exclusions are the constant functions of the RAM wrappers and of
 the SECDED check and fix, which are evaluated at elaboration and never run.
 
 The figures below were measured by ``make coverage`` after ``make test`` on
-both builds and both radix-4 configurations, in the last run of ``.ci/run``.
+both builds and both radix-4 configurations, in the CI run of d9015c5.
 
 .. list-table::
    :header-rows: 1
@@ -1998,57 +1965,52 @@ both builds and both radix-4 configurations, in the last run of ``.ci/run``.
      - Branch points hit
    * - ``ftd_in``
      - 56 of 56
-     - 68 of 68
+     - 70 of 70
    * - ``ftd_sync``
-     - 99 of 99
-     - 174 of 174
+     - 124 of 124
+     - 226 of 226
    * - ``ftd_ring``
      - 44 of 44
      - 78 of 78
    * - ``ftd_ctl``
-     - 38 of 38
-     - 66 of 66
+     - 40 of 40
+     - 68 of 68
    * - ``ftd_bm``
-     - 56 of 56
-     - 164 of 164
+     - 57 of 57
+     - 174 of 174
    * - ``ftd_siso``
      - 54 of 54
-     - 184 of 184
+     - 190 of 190
    * - ``ftd_llr``
      - 63 of 63
      - 122 of 122
    * - ``ftd_pi``
-     - 54 of 54
-     - 114 of 114
+     - 59 of 59
+     - 112 of 112
    * - ``ftd_out``
-     - 41 of 41
-     - 78 of 78
+     - 44 of 44
+     - 80 of 80
    * - ``ftd_csr``
-     - 99 of 99
-     - 158 of 158
+     - 127 of 127
+     - 210 of 210
    * - ``ftd_engine``
      - 5 of 5
      - 10 of 10
    * - Common blocks
-     - 21 of 21
-     - 44 of 44
+     - 17 of 17
+     - 38 of 38
    * - Top level
      - none
      - none
    * - Total
-     - 630 of 630 (100 %)
-     - 1,260 of 1,260 (100 %)
+     - 690 of 690 (100 %)
+     - 1,378 of 1,378 (100 %)
 
-The list held 60 cover points in that run, and every one was hit,
-including the start lanes 8 to 15 at ``RADIX`` = 4. The 26 code slot points
-were added after it. In the CI run of 8b8c8b3, ``make coverage`` counted
-698 of 698 line points and 1,376 of 1,376 branch points, and every one of
-the 86 cover points was hit. In the CI run of d9015c5 it counted 690 of
-690 line points and 1,378 of 1,378 branch points, and 87 of the 89 points
-then listed were hit. The scheduler's set-up hold has since left the list
-as unreachable (see below), and the slot apply refused with code 13, which
-``test-csr-*`` had reached only through its random phase, now has a
-directed case there.
+In that run 86 of the 88 cover points then listed were hit. The two missed
+were the slot apply refused with code 13, which the directed case of
+``test-csr-large`` and ``test-csr-small`` reaches, and the scheduler's
+set-up hold, which no top-level run can reach and which is not in the list
+of 87 points that ``make coverage`` checks (see the end of Cover points).
 
 The counters make a test build slower, because the generated model is 14 %
 (``ftd_csr``) to 55 % (``ftd_fifo``) larger. Built and run back to back on
@@ -2229,7 +2191,7 @@ the hits of every property.
      - ``ftd_out`` banks holding finished frames of slot 0 and of slot 1
      - ``test-out-*``
 
-The scheduler checker still has the cover point ``c_held_by_setup`` (the
+The scheduler checker also has the cover point ``c_held_by_setup`` (the
 head frame held by its own slot's set-up), but it is not in the list. A
 frame of slot s that is accepted after an apply of s has its leading marker
 after the apply, because a frame tracked across the apply is refused. Its
@@ -2666,11 +2628,8 @@ properties run in every simulation as ``a_read_once``,
 ``a_every_address`` in the engine checker, which keeps one flag per address
 instead of a watched one.
 
-In the ``make formal`` stage of ``.ci/run`` on a loaded 8-core machine,
-``ftd_pi_llr`` took 55 s and ``ftd_pi_llr_reach`` 79 s, and the whole target
-with its ten runs took 299 s. With ``ftd_out_full`` added, ``make formal``
-passed its eleven runs in 781 s on a machine loaded to three times its
-cores. ``.ci/run`` has not been timed again since.
+In a ``make formal`` stage of ``.ci/run`` on a loaded 8-core machine,
+``ftd_pi_llr`` took 55 s and ``ftd_pi_llr_reach`` 79 s.
 
 The proof was run against three faults planted in copies of the RTL, and
 it failed on each. With the dummy steps of an abandoned half reading the
@@ -2680,7 +2639,7 @@ watched read to the entries taken, in step 8, and then reads the watched
 address a second time in step 16. With the stream of ``ftd_pi_stream``
 fetching one word past the table (``fetch_last`` one word late), a run from
 reset breaks the fact that a stream fetches only inside the table in step
-14. With the writes of an abandoned half no longer dropped in ``ftd_llr``,
+14. With ``ftd_llr`` keeping the writes of an abandoned half,
 induction fails on the fact that an abandoned half writes nothing. These
 runs are not part of ``make formal``.
 
@@ -2788,9 +2747,7 @@ and the radix-4 top-level tests on every engine.
 
 On a machine loaded to about 12 on its 8 cores, ``ftd_pi_xbank`` took 89 s
 and ``ftd_pi_xbank_reach`` 66 s, run side by side under ``make -j2``, and
-``ftd_pi_xbank_progress`` took 70 s alone. In an earlier run, two at a time
-beside the three proofs of the unit, ``ftd_pi_llr`` took 149 s and
-``ftd_pi_llr_reach`` 117 s.
+``ftd_pi_xbank_progress`` took 70 s alone.
 
 The proofs were run against faults planted one at a time in copies of
 ``ftd_pi_xbank``, and every fault in the table below made them fail. Each
@@ -2936,7 +2893,7 @@ deliberate one-line bug. It is applied only to a copy of the RTL in the build
 folder, and the unit test of the changed file must then fail. The RTL in
 ``rtl/`` is not changed.
 
-The 30 rows of ``dv/mutants/table.tsv`` were drawn once by
+The first 30 rows of ``dv/mutants/table.tsv`` were drawn at once by
 ``dv/mutants/draw.sh`` with ``shuf`` on a byte stream derived from
 ``dv/mutants/seed``, so a draw can be repeated on the same RTL. Lines are
 taken from the unit RTL under ``rtl/`` (not the common wrappers, include
@@ -3050,25 +3007,27 @@ rows may be waived, each with its reason in its note.
 Status
 ------
 
-Every unit's rows are active now, and CI runs them with ``make mutants``.
-The three ``ftd_siso`` rows whose lines were rewritten were removed as gone
-and redrawn (M031 to M033), and so was the ``ftd_engine`` row M011 (redrawn
-as M034). Of the first 30 rows, 27 were killed by their tests. The other
-three survived and were proved equivalent, so no row is waived.
+The table holds 51 rows, and CI runs every one of them with
+``make mutants``. 45 are killed by their tests, four are proved equivalent
+(M009, M010, M030 and M050) and two are waived (M053 and M057), which is the
+most the campaign allows. Seven rows have left the table because their lines
+are gone. M031 to M035 and M058 replace six of them (M023 to M025, M011,
+M017 and M049) with rows of the same unit and class. M003, a control row of
+``ftd_csr``, has no replacement, so the first draw keeps 29 rows.
 
 Ten rows (M036 to M045) were drawn later on the radix-4 RTL, with
 ``draw.sh UNIT CLASS COUNT PATTERN`` restricted to the radix-4 files of
 ``ftd_siso``, ``ftd_pi``, ``ftd_bm`` and ``ftd_llr``, six on control lines
-and four on data lines. All ten are killed. Six of them now point at
-lines of ``ftd_siso_sched.v``, ``ftd_bm_derand.v`` and ``ftd_llr_check.v``,
-because the radix-4 files they were drawn in were merged into these
-modules with their text unchanged.
+and four on data lines. All ten are killed. Six of them name lines of
+``ftd_siso_sched.v``, ``ftd_bm_derand.v`` and ``ftd_llr_check.v``, which hold
+the text of the radix-4 files they were drawn in.
 
-Twelve rows (M046 to M057) were drawn on the code slot RTL, one draw per
-row, in the order below, which gives the arguments of ``draw.sh``. Where a
+Thirteen rows (M046 to M058) were drawn on the code slot RTL, one draw per
+row, in the order below, which gives the arguments of ``draw.sh``. M058
+replaces M049, whose line is gone. Where a
 file holds more than its code slot logic, the text pattern keeps the draw to
-the lines that name a code slot. Ten rows are on control lines and two on
-data lines. The synchronizer rows run ``unit-sync-slots`` as well as
+the lines that name a code slot. Eleven rows are on control lines and two
+on data lines. The synchronizer rows run ``unit-sync-slots`` as well as
 ``unit-sync``, because the streams of two slots are sent by
 ``unit-sync-slots``.
 
@@ -3078,19 +3037,19 @@ Row    Draw                                                    Result      Run t
 M046   ``csr control 1 ftd_csr_slots.v``                       killed      262 s
 M047   ``csr data 1 ftd_csr_slots.v``                          killed      371 s
 M048   ``csr control 1 ftd_csr_table.v '\[slot'``              killed      224 s
-M049   ``csr control 1 ftd_csr_profile.v slot``                gone        227 s
+M049   ``csr control 1 ftd_csr_profile.v slot``                line gone   227 s
 M050   ``sync control 1 ftd_sync_list.v``                      equivalent  150 s
 M051   ``sync control 1 ftd_sync_frame.v slot``                killed      103 s
 M052   ``sync data 1 ftd_sync_frame.v slot``                   killed      150 s
-M053   ``ctl control 1 ftd_ctl_seq.v slot``                    survived    34 s
+M053   ``ctl control 1 ftd_ctl_seq.v slot``                    waived      34 s
 M054   ``engine control 1 ftd_engine.v slot``                  killed      127 s
 M055   ``bm control 1 ftd_bm_derand.v slot``                   killed      11 s
 M056   ``pi control 1 ftd_pi.v '\[slot'``                      killed      40 s
-M057   ``out control 1 ftd_out.v code_slot``                   survived    58 s
-M058   ``csr control 1 ftd_csr_profile.v slot``                pending     
+M057   ``out control 1 ftd_out.v code_slot``                   waived      58 s
+M058   ``csr control 1 ftd_csr_profile.v slot``                killed      --
 =====  ======================================================  ==========  ========
 
-The twelve rows and the six clean runs of their targets took 1,424 s of
+The first twelve rows and the six clean runs of their targets took 1,424 s of
 wall time under ``make -j2 mutants MUTANT_JOBS=2`` with ccache, on a machine
 shared with other builds. The run times of the rows add up to 1,757 s, so
 on two cores they add about 15 minutes to the CI stage, and the four
@@ -3168,14 +3127,12 @@ M050   ``M050.eqy``              eqy, sat strategy, depth 1, with     Every part
                                  sby at depth 2 as the fallback
 =====  ========================  ===================================  ==========================================
 
-The first four runs took 98 s of wall time on one core of a loaded machine
-(``taskset -c 7 make mutants-equiv``), 57 s of it processor time.
-The target was also run on a copy of the table in which the three rows held
-faults that are not equivalent (a reset value of 1 for ``ftd_eng_done``, a
-default of all ones for ``taken`` in the scheduler and
-``lane_insert[lane] = 1'b1`` in the walk), and all four proofs failed.
-With M030 and M050 in their present form, the five proofs took 248 s under
-``make mutants-equiv`` on the shared machine (M030 137 s and M050 84 s).
+The five proofs took 248 s under ``make mutants-equiv`` on the shared
+machine (M030 137 s and M050 84 s). The target was also run on a copy of the
+table in which M009, M010 and M030 held faults that are not equivalent (a
+reset value of 1 for ``ftd_eng_done``, a default of all ones for ``taken``
+in the scheduler and ``lane_insert[lane] = 1'b1`` in the walk), and all four
+of their proofs failed.
 
 M050 adds 14 in place of 0 to each step of the count of entries ahead of
 the second lane's offset in the candidate list. Both designs are read whole
