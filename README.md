@@ -292,11 +292,12 @@ in `ftd_out`, 4 in `ftd_ctl` and 1 in `ftd_in` (`make synth-small` on
   short frames from sharing the engines this way. No fix has been tried.
 - The long slot runs of `make harness-slots-long` have not been run on the
   present RTL and bench. On the RTL of d4bcda0, `harness-long-large-slotreload`
-  passed and `harness-long-large-slotfill` matched the model in all 12 of
-  its frame records. `harness-long-small-slotfill` has not been run. The
-  clean decoding check counts the first frame after an acquisition apart,
-  as the verification chapter states, because `slotfill` quantizes that
-  frame with the default gain.
+  passed, and `harness-long-large-slotfill` matched the model in all 12 of
+  its frame records but failed the clean decoding check on the first of
+  them, the slot 1 frame after the lock. That frame is quantized with the
+  default gain, and the check now counts the first frame after an
+  acquisition apart, as the verification chapter states.
+  `harness-long-small-slotfill` has not been run.
 - `ftd_csr.v`, `ftd_out.v`, `ftd_sync_decide.v`, `ftd_siso_sched.v` and
   `ftd_engine.v` are 712, 651, 612, 687 and 610 lines long, past the
   600 lines of logic at which a module is split. About half of `ftd_csr.v`
