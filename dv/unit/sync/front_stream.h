@@ -12,24 +12,6 @@
 
 namespace front {
 
-// Hold every input of the bench top low, in reset
-template <typename Top>
-void hold_inputs(Top& top) {
-  top.clk = 0;
-  top.rst_n = 0;
-  top.s_axis_tvalid = 0;
-  top.s_axis_tuser = 0;
-  top.ftd_csr_slot_source = 0;
-  top.ftd_csr_slot_select = 0;
-  top.ftd_csr_apply = 0;
-  top.ftd_csr_slot_apply = 0;
-  top.ftd_csr_apply_slot = 0;
-  top.ftd_csr_accept = 0;
-  top.ftd_csr_flush = 0;
-  top.ftd_csr_flush_idle = 0;
-  top.eval();
-}
-
 // Stream faults and the way the stream is offered
 struct StreamSpec {
   double ebn0 = 3.0;

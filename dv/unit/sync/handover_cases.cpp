@@ -8,16 +8,14 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
-#include <memory>
 #include <string>
 #include <vector>
 
 #include "Vtb_front_top.h"
 #include "ftd_channel.h"
 #include "ftd_code.h"
-#include "ftd_coverage.h"
 #include "ftd_sync_model.h"
-#include "front_stream.h"
+#include "front_bench.h"
 #include "handover_cases.h"
 
 #ifndef FTD_LANES
@@ -296,37 +294,6 @@ Expectation expect(const HandoverCase& spec, const Stream& stream, const std::ve
   return want;
 }
 
-class Bench {
- public:
-  explicit Bench(uint64_t seed) {
-    context_ = std::make_unique<VerilatedContext>();
-    context_->randReset(2);
-    context_->randSeed(static_cast<int>(seed & 0x7fffffff));
-    context_->fatalOnError(false);
-    top_ = std::make_unique<Vtb_front_top>(context_.get());
-    front::hold_inputs(*top_);
-  }
-
-  ~Bench() { ftd::write_coverage(context_.get()); }
-
-  Vtb_front_top& top() { return *top_; }
-  bool assertion_failed() const { return context_->gotError(); }
-  uint64_t cycle() const { return cycle_; }
-
-  void tick() {
-    top_->clk = 1;
-    top_->eval();
-    top_->clk = 0;
-    top_->eval();
-    ++cycle_;
-  }
-
- private:
-  std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vtb_front_top> top_;
-  uint64_t cycle_ = 0;
-};
-
 struct Descriptor {
   uint32_t start;
   uint32_t seq;
@@ -429,7 +396,7 @@ long run_case(const HandoverCase& spec) {
   params.gain_default = kGainDefault;
   params.gain_avg = kGainAverage;
 
-  Bench bench(spec.seed);
+  front::Bench bench(spec.seed);
   Vtb_front_top& top = bench.top();
   for (int i = 0; i < kResetCycles; ++i) bench.tick();
   top.rst_n = 1;

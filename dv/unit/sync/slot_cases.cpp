@@ -6,15 +6,13 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
-#include <memory>
 #include <string>
 #include <vector>
 
 #include "Vtb_front_top.h"
 #include "ftd_channel.h"
-#include "ftd_coverage.h"
 #include "ftd_sync_model.h"
-#include "front_stream.h"
+#include "front_bench.h"
 #include "slot_cases.h"
 
 #ifndef FTD_LANES
@@ -162,34 +160,6 @@ int correlate(const SlotStream& stream, int64_t offset) {
   return sum;
 }
 
-class SlotBench {
- public:
-  explicit SlotBench(uint32_t seed) {
-    context_ = std::make_unique<VerilatedContext>();
-    context_->randReset(2);
-    context_->randSeed(static_cast<int>(seed & 0x7fffffff));
-    context_->fatalOnError(false);
-    top_ = std::make_unique<Vtb_front_top>(context_.get());
-    front::hold_inputs(*top_);
-  }
-
-  ~SlotBench() { ftd::write_coverage(context_.get()); }
-
-  Vtb_front_top& top() { return *top_; }
-  bool assertion_failed() const { return context_->gotError(); }
-
-  void tick() {
-    top_->clk = 1;
-    top_->eval();
-    top_->clk = 0;
-    top_->eval();
-  }
-
- private:
-  std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vtb_front_top> top_;
-};
-
 struct Result {
   std::vector<Descriptor> descriptors;
   int refused = 0;
@@ -199,7 +169,7 @@ struct Result {
 
 Result simulate(const SlotCase& spec, const SlotStream& stream, int track_thresh) {
   Result result;
-  SlotBench bench(spec.seed);
+  front::Bench bench(spec.seed);
   Vtb_front_top& top = bench.top();
   for (int i = 0; i < 4; ++i) bench.tick();
   top.rst_n = 1;

@@ -9,7 +9,6 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
-#include <memory>
 #include <string>
 #include <vector>
 
@@ -17,12 +16,11 @@
 #include "ftd_channel.h"
 #include "ftd_code.h"
 #include "ftd_sync_model.h"
-#include "front_stream.h"
+#include "front_bench.h"
 
 namespace {
 
 constexpr int kLanes = FTD_LANES;
-constexpr int kMarkerWords = 192 / 32;
 constexpr int kTrackHalf = 16;
 constexpr int kFlushCycles = 400;
 constexpr int kResetCycles = 2;
@@ -77,55 +75,6 @@ double bound_ebn0(double target, int marker_len, int frame_len, double rate) {
   return 0.5 * (low + high);
 }
 
-class RateBench {
- public:
-  explicit RateBench(uint64_t seed) {
-    context_ = std::make_unique<VerilatedContext>();
-    context_->randReset(2);
-    context_->randSeed(static_cast<int>(seed & 0x7fffffff));
-    context_->fatalOnError(false);
-    top_ = std::make_unique<Vtb_front_top>(context_.get());
-    front::hold_inputs(*top_);
-  }
-
-  ~RateBench() { top_->final(); }
-
-  Vtb_front_top& top() { return *top_; }
-  bool assertion_failed() const { return context_->gotError(); }
-  uint64_t cycle() const { return cycle_; }
-
-  void tick() {
-    top_->clk = 1;
-    top_->eval();
-    top_->clk = 0;
-    top_->eval();
-    ++cycle_;
-  }
-
-  void set_profile(const ftd::Profile& profile) {
-    for (int word = 0; word < kMarkerWords; ++word) top_->ftd_csr_marker[word] = 0;
-    for (int i = 0; i < profile.marker_len; ++i) {
-      if (profile.marker[i] & 1) top_->ftd_csr_marker[i / 32] |= 1u << (i % 32);
-    }
-    top_->ftd_csr_marker_len = profile.marker_len;
-    top_->ftd_csr_cw_len = profile.cw_len();
-    top_->ftd_csr_frame_len = profile.frame_len();
-    top_->ftd_csr_slot_valid = 1;
-    top_->ftd_csr_conf_count = profile.conf_count;
-    top_->ftd_csr_miss_limit = profile.miss_limit;
-    top_->ftd_csr_acq_thresh = profile.acq_thresh;
-    top_->ftd_csr_track_thresh = profile.track_thresh;
-    top_->ftd_csr_gain_scale = profile.gain_scale;
-    top_->ftd_csr_gain_fixed = profile.gain_fixed;
-    top_->ftd_csr_gain_default = profile.gain_default;
-  }
-
- private:
-  std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vtb_front_top> top_;
-  uint64_t cycle_ = 0;
-};
-
 struct RateOptions {
   std::string cases = "dv/tests/cases";
   long trials = 12000;
@@ -140,11 +89,11 @@ class RateRun {
   RateRun(const RateOptions& options, const ftd::Profile& profile, double ebn0)
       : profile_(profile),
         params_(ftd::sync_params(profile)),
-        bench_(options.seed),
+        bench_(options.seed, front::Bench::Close::kRunFinal),
         rng_(options.seed),
         channel_(options.seed * 7919 + 11),
         sigma_(ftd::ebn0_to_sigma(ebn0, profile.rate())) {
-    bench_.set_profile(profile_);
+    front::set_profile(bench_.top(), profile_);
 
     // The latest wrong winner is at B - 1, and its tracking window ends
     // 16 offsets past the next marker position
@@ -302,7 +251,9 @@ class RateRun {
 
   ftd::Profile profile_;
   ftd::SyncParams params_;
-  RateBench bench_;
+  // Runs the final blocks on close and writes no coverage, because the rate
+  // runs name no coverage file
+  front::Bench bench_;
   ftd::SyncModel model_;
   ftd::Rng rng_;
   ftd::AwgnChannel channel_;

@@ -8,19 +8,15 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
-#include <memory>
 #include <string>
 #include <vector>
 
 #include "Vtb_front_top.h"
 #include "Vtb_front_top___024root.h"
-#ifdef FTD_TRACE
-#include <verilated_vcd_c.h>
-#endif
 #include "ftd_channel.h"
 #include "ftd_code.h"
-#include "ftd_coverage.h"
 #include "ftd_sync_model.h"
+#include "front_bench.h"
 #include "front_stream.h"
 #include "handover_cases.h"
 #include "slot_cases.h"
@@ -32,13 +28,13 @@
 
 namespace {
 
+using front::Bench;
 using front::Stream;
 using front::StreamSpec;
 using front::build_stream;
 
 constexpr int kLanes = FTD_LANES;
 constexpr int kDepth = 112;
-constexpr int kMarkerBits = 192;
 constexpr int kFlushCycles = 400;
 constexpr int kApplyQuietCycles = 100;
 constexpr int kMaxReports = 10;
@@ -102,73 +98,6 @@ struct CaseSpec {
   bool want_both_polarities = false;
   bool want_saturated = false;
   bool want_refused = false;    // frames closed while ftd_csr_accept was low
-};
-
-// Device under test with its clock
-class Bench {
- public:
-  explicit Bench(uint64_t seed) {
-    context_ = std::make_unique<VerilatedContext>();
-    context_->randReset(2);
-    context_->randSeed(static_cast<int>(seed & 0x7fffffff));
-    context_->fatalOnError(false);
-    top_ = std::make_unique<Vtb_front_top>(context_.get());
-#ifdef FTD_TRACE
-    context_->traceEverOn(true);
-    trace_ = std::make_unique<VerilatedVcdC>();
-    top_->trace(trace_.get(), 99);
-    trace_->open("sync_trace.vcd");
-#endif
-    front::hold_inputs(*top_);
-  }
-
-  ~Bench() { ftd::write_coverage(context_.get()); }
-
-  Vtb_front_top& top() { return *top_; }
-  bool assertion_failed() const { return context_->gotError(); }
-  uint64_t cycle() const { return cycle_; }
-
-  void tick() {
-    top_->clk = 1;
-    top_->eval();
-#ifdef FTD_TRACE
-    trace_->dump(10 * cycle_ + 5);
-#endif
-    top_->clk = 0;
-    top_->eval();
-#ifdef FTD_TRACE
-    trace_->dump(10 * cycle_ + 10);
-    trace_->flush();
-#endif
-    ++cycle_;
-  }
-
-  void set_profile(const ftd::Profile& profile) {
-    for (int word = 0; word < kMarkerBits / 32; ++word) top_->ftd_csr_marker[word] = 0;
-    for (int i = 0; i < profile.marker_len; ++i) {
-      if (profile.marker[i] & 1) top_->ftd_csr_marker[i / 32] |= 1u << (i % 32);
-    }
-    top_->ftd_csr_marker_len = profile.marker_len;
-    top_->ftd_csr_cw_len = profile.cw_len();
-    top_->ftd_csr_frame_len = profile.frame_len();
-    top_->ftd_csr_slot_valid = 1;
-    top_->ftd_csr_conf_count = profile.conf_count;
-    top_->ftd_csr_miss_limit = profile.miss_limit;
-    top_->ftd_csr_acq_thresh = profile.acq_thresh;
-    top_->ftd_csr_track_thresh = profile.track_thresh;
-    top_->ftd_csr_gain_scale = profile.gain_scale;
-    top_->ftd_csr_gain_fixed = profile.gain_fixed;
-    top_->ftd_csr_gain_default = profile.gain_default;
-    top_->ftd_csr_gain_avg = profile.gain_avg;
-  }
-
- private:
-  std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vtb_front_top> top_;
-#ifdef FTD_TRACE
-  std::unique_ptr<VerilatedVcdC> trace_;
-#endif
-  uint64_t cycle_ = 0;
 };
 
 // Compare everything the pair puts out with the model, cycle by cycle
@@ -376,7 +305,8 @@ long run_case(const CaseSpec& spec) {
 
     // Profile and apply, with a beat in the same cycle as the apply and in the
     // first cycle after a reset
-    bench.set_profile(segment.profile);
+    front::set_profile(top, segment.profile);
+    top.ftd_csr_gain_avg = segment.profile.gain_avg;
     size_t next = 0;
     bool applied = false;
     int apply_delay = segment.reset_before ? 1 : 0;

@@ -10,7 +10,7 @@ SYNC_PRELOAD := dv/unit/sync/index_preload.vlt
 SYNC_MODEL := dv/model/ftd_code.cpp dv/model/ftd_channel.cpp dv/model/ftd_sync_model.cpp
 SYNC_TB := dv/unit/sync/tb_ftd_sync.cpp dv/unit/sync/sync_rate.cpp dv/unit/sync/slot_cases.cpp \
 	dv/unit/sync/handover_cases.cpp
-SYNC_DEPS := $(SYNC_RTL) $(SYNC_SVA) $(SYNC_TOP) $(SYNC_PRELOAD) $(SYNC_MODEL) $(SYNC_TB) dv/unit/sync/front_stream.h dv/unit/sync/sync_rate.h dv/unit/sync/slot_cases.h \
+SYNC_DEPS := $(SYNC_RTL) $(SYNC_SVA) $(SYNC_TOP) $(SYNC_PRELOAD) $(SYNC_MODEL) $(SYNC_TB) dv/unit/sync/front_bench.h dv/unit/sync/front_stream.h dv/unit/sync/sync_rate.h dv/unit/sync/slot_cases.h \
 	dv/unit/sync/handover_cases.h \
 	$(wildcard rtl/include/*.vh) $(wildcard dv/model/*.h)
 SYNC_VERILATOR_FLAGS := --cc --exe --build -j 4 --assert $(VERILATOR_LANGUAGE) \
