@@ -344,16 +344,25 @@ Result run_model(const SlotCase& spec, const SlotStream& stream, int track_thres
   return result;
 }
 
+// Failures of one check, with the first few reported
+class Failures {
+ public:
+  void operator()(const std::string& text) {
+    ++count_;
+    if (count_ <= kMaxReports) std::printf("  FAIL: %s\n", text.c_str());
+  }
+
+  long count() const { return count_; }
+
+ private:
+  long count_ = 0;
+};
+
 // Every descriptor, the refused frames and the locks as the model has them.
 // The RTL runs a few hundred cycles past the last beat, which decides no
 // frame the model has not decided.
 long compare_model(const Result& result, const Result& model) {
-  long failures = 0;
-  int reports = 0;
-  auto fail = [&](const std::string& text) {
-    ++failures;
-    if (reports++ < kMaxReports) std::printf("  FAIL: %s\n", text.c_str());
-  };
+  Failures fail;
   size_t count = std::min(result.descriptors.size(), model.descriptors.size());
   for (size_t k = 0; k < count; ++k) {
     const Descriptor& got = result.descriptors[k];
@@ -380,7 +389,7 @@ long compare_model(const Result& result, const Result& model) {
   if (result.locks != model.locks) {
     fail(std::to_string(result.locks) + " locks, model " + std::to_string(model.locks));
   }
-  return failures;
+  return fail.count();
 }
 
 // Expected frames from the stream as built and the rules of the specification
@@ -393,12 +402,7 @@ struct Expected {
 };
 
 long check(const SlotCase& spec, const SlotStream& stream, const Result& result, int track_thresh) {
-  long failures = 0;
-  int reports = 0;
-  auto fail = [&](const std::string& text) {
-    ++failures;
-    if (reports++ < kMaxReports) std::printf("  FAIL: %s\n", text.c_str());
-  };
+  Failures fail;
   if (result.assertion) fail("assertion failed");
 
   // Follow the markers as tracking sees them. A marker whose correlation is
@@ -516,7 +520,7 @@ long check(const SlotCase& spec, const SlotStream& stream, const Result& result,
   }
   std::printf("  %zu frames, %zu descriptors from frame %d, %d refused, %d locks\n", frames,
               result.descriptors.size(), first, result.refused, result.locks);
-  return failures;
+  return fail.count();
 }
 
 // A frame of an invalid slot sends the synchronizer back to acquisition at
@@ -556,12 +560,7 @@ long check_invalid(const SlotCase& spec, const SlotStream& stream, const Result&
 // other frame from the first descriptor on is issued with a slip in the
 // window, slot 1 frames after the apply with the new length
 long check_reapply(const SlotCase& spec, const SlotStream& stream, const Result& result) {
-  long failures = 0;
-  int reports = 0;
-  auto fail = [&](const std::string& text) {
-    ++failures;
-    if (reports++ < kMaxReports) std::printf("  FAIL: %s\n", text.c_str());
-  };
+  Failures fail;
   if (result.assertion) fail("assertion failed");
   size_t frames = spec.slots.size();
   int first = -1;
@@ -607,7 +606,7 @@ long check_reapply(const SlotCase& spec, const SlotStream& stream, const Result&
   if (result.locks != 1) fail(std::to_string(result.locks) + " locks, expected 1");
   std::printf("  %zu frames, %zu descriptors from frame %d, %d refused, %d locks\n", frames,
               result.descriptors.size(), first, result.refused, result.locks);
-  return failures;
+  return fail.count();
 }
 
 std::vector<SlotCase> make_slot_cases() {
