@@ -29,15 +29,18 @@ $(SYNC_BUILD)/lanes%/Vtb_front_top: $(SYNC_DEPS)
 # Random cases per build; raise it for a longer run
 SYNC_RANDOM ?= 60
 
-# Run both builds, then fail if either did
-.PHONY: unit-sync
-unit-sync: $(SYNC_BUILD)/lanes1/Vtb_front_top $(SYNC_BUILD)/lanes2/Vtb_front_top
-	@status=0; \
+# Run both builds with the given arguments, then fail if either did. The
+# arguments may name the build's lane count as $$lanes.
+sync_run = @status=0; \
 	for lanes in 1 2; do \
-	  $(SYNC_BUILD)/lanes$$lanes/Vtb_front_top +verilator+rand+reset+2 --cases dv/tests/cases \
-	    --random $(SYNC_RANDOM) $(call coverage_file,unit-sync.lanes$$lanes) || status=1; \
+	  $(SYNC_BUILD)/lanes$$lanes/Vtb_front_top $(1) || status=1; \
 	done; \
 	exit $$status
+
+.PHONY: unit-sync
+unit-sync: $(SYNC_BUILD)/lanes1/Vtb_front_top $(SYNC_BUILD)/lanes2/Vtb_front_top
+	$(call sync_run,+verilator+rand+reset+2 --cases dv/tests/cases --random $(SYNC_RANDOM) \
+	  $(call coverage_file,unit-sync.lanes$$lanes))
 
 UNIT_TESTS += unit-sync
 
@@ -55,12 +58,8 @@ sync-target-lanes1 sync-target-lanes2: sync-target-lanes%: $(SYNC_BUILD)/lanes%/
 # Short run for CI: RTL and model must agree trial by trial
 .PHONY: unit-sync-rate
 unit-sync-rate: $(SYNC_BUILD)/lanes1/Vtb_front_top $(SYNC_BUILD)/lanes2/Vtb_front_top
-	@status=0; \
-	for lanes in 1 2; do \
-	  $(SYNC_BUILD)/lanes$$lanes/Vtb_front_top --rate --trials 300 --ebn0 0 --agreement-only \
-	    --seed $$((710 + lanes)) --cases dv/tests/cases || status=1; \
-	done; \
-	exit $$status
+	$(call sync_run,--rate --trials 300 --ebn0 0 --agreement-only --seed $$((710 + lanes)) \
+	  --cases dv/tests/cases)
 
 UNIT_TESTS += unit-sync-rate
 
@@ -68,12 +67,7 @@ UNIT_TESTS += unit-sync-rate
 # Cases the RTL does not meet yet are reported as XFAIL and do not fail.
 .PHONY: unit-sync-slots
 unit-sync-slots: $(SYNC_BUILD)/lanes1/Vtb_front_top $(SYNC_BUILD)/lanes2/Vtb_front_top
-	@status=0; \
-	for lanes in 1 2; do \
-	  $(SYNC_BUILD)/lanes$$lanes/Vtb_front_top +verilator+rand+reset+2 --slots \
-	    $(call coverage_file,unit-sync-slots.lanes$$lanes) || status=1; \
-	done; \
-	exit $$status
+	$(call sync_run,+verilator+rand+reset+2 --slots $(call coverage_file,unit-sync-slots.lanes$$lanes))
 
 UNIT_TESTS += unit-sync-slots
 
@@ -82,11 +76,6 @@ UNIT_TESTS += unit-sync-slots
 # inside the winner's next window
 .PHONY: unit-sync-handover
 unit-sync-handover: $(SYNC_BUILD)/lanes1/Vtb_front_top $(SYNC_BUILD)/lanes2/Vtb_front_top
-	@status=0; \
-	for lanes in 1 2; do \
-	  $(SYNC_BUILD)/lanes$$lanes/Vtb_front_top +verilator+rand+reset+2 --handover \
-	    $(call coverage_file,unit-sync-handover.lanes$$lanes) || status=1; \
-	done; \
-	exit $$status
+	$(call sync_run,+verilator+rand+reset+2 --handover $(call coverage_file,unit-sync-handover.lanes$$lanes))
 
 UNIT_TESTS += unit-sync-handover
