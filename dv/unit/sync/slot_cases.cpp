@@ -6,15 +6,13 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
-#include <memory>
 #include <string>
 #include <vector>
 
 #include "Vtb_front_top.h"
 #include "ftd_channel.h"
-#include "ftd_coverage.h"
 #include "ftd_sync_model.h"
-#include "front_stream.h"
+#include "front_bench.h"
 #include "slot_cases.h"
 
 #ifndef FTD_LANES
@@ -162,34 +160,6 @@ int correlate(const SlotStream& stream, int64_t offset) {
   return sum;
 }
 
-class SlotBench {
- public:
-  explicit SlotBench(uint32_t seed) {
-    context_ = std::make_unique<VerilatedContext>();
-    context_->randReset(2);
-    context_->randSeed(static_cast<int>(seed & 0x7fffffff));
-    context_->fatalOnError(false);
-    top_ = std::make_unique<Vtb_front_top>(context_.get());
-    front::hold_inputs(*top_);
-  }
-
-  ~SlotBench() { ftd::write_coverage(context_.get()); }
-
-  Vtb_front_top& top() { return *top_; }
-  bool assertion_failed() const { return context_->gotError(); }
-
-  void tick() {
-    top_->clk = 1;
-    top_->eval();
-    top_->clk = 0;
-    top_->eval();
-  }
-
- private:
-  std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vtb_front_top> top_;
-};
-
 struct Result {
   std::vector<Descriptor> descriptors;
   int refused = 0;
@@ -199,7 +169,7 @@ struct Result {
 
 Result simulate(const SlotCase& spec, const SlotStream& stream, int track_thresh) {
   Result result;
-  SlotBench bench(spec.seed);
+  front::Bench bench(spec.seed);
   Vtb_front_top& top = bench.top();
   for (int i = 0; i < 4; ++i) bench.tick();
   top.rst_n = 1;
@@ -374,16 +344,25 @@ Result run_model(const SlotCase& spec, const SlotStream& stream, int track_thres
   return result;
 }
 
+// Failures of one check, with the first few reported
+class Failures {
+ public:
+  void operator()(const std::string& text) {
+    ++count_;
+    if (count_ <= kMaxReports) std::printf("  FAIL: %s\n", text.c_str());
+  }
+
+  long count() const { return count_; }
+
+ private:
+  long count_ = 0;
+};
+
 // Every descriptor, the refused frames and the locks as the model has them.
 // The RTL runs a few hundred cycles past the last beat, which decides no
 // frame the model has not decided.
 long compare_model(const Result& result, const Result& model) {
-  long failures = 0;
-  int reports = 0;
-  auto fail = [&](const std::string& text) {
-    ++failures;
-    if (reports++ < kMaxReports) std::printf("  FAIL: %s\n", text.c_str());
-  };
+  Failures fail;
   size_t count = std::min(result.descriptors.size(), model.descriptors.size());
   for (size_t k = 0; k < count; ++k) {
     const Descriptor& got = result.descriptors[k];
@@ -410,7 +389,7 @@ long compare_model(const Result& result, const Result& model) {
   if (result.locks != model.locks) {
     fail(std::to_string(result.locks) + " locks, model " + std::to_string(model.locks));
   }
-  return failures;
+  return fail.count();
 }
 
 // Expected frames from the stream as built and the rules of the specification
@@ -423,12 +402,7 @@ struct Expected {
 };
 
 long check(const SlotCase& spec, const SlotStream& stream, const Result& result, int track_thresh) {
-  long failures = 0;
-  int reports = 0;
-  auto fail = [&](const std::string& text) {
-    ++failures;
-    if (reports++ < kMaxReports) std::printf("  FAIL: %s\n", text.c_str());
-  };
+  Failures fail;
   if (result.assertion) fail("assertion failed");
 
   // Follow the markers as tracking sees them. A marker whose correlation is
@@ -546,7 +520,7 @@ long check(const SlotCase& spec, const SlotStream& stream, const Result& result,
   }
   std::printf("  %zu frames, %zu descriptors from frame %d, %d refused, %d locks\n", frames,
               result.descriptors.size(), first, result.refused, result.locks);
-  return failures;
+  return fail.count();
 }
 
 // A frame of an invalid slot sends the synchronizer back to acquisition at
@@ -586,12 +560,7 @@ long check_invalid(const SlotCase& spec, const SlotStream& stream, const Result&
 // other frame from the first descriptor on is issued with a slip in the
 // window, slot 1 frames after the apply with the new length
 long check_reapply(const SlotCase& spec, const SlotStream& stream, const Result& result) {
-  long failures = 0;
-  int reports = 0;
-  auto fail = [&](const std::string& text) {
-    ++failures;
-    if (reports++ < kMaxReports) std::printf("  FAIL: %s\n", text.c_str());
-  };
+  Failures fail;
   if (result.assertion) fail("assertion failed");
   size_t frames = spec.slots.size();
   int first = -1;
@@ -637,7 +606,7 @@ long check_reapply(const SlotCase& spec, const SlotStream& stream, const Result&
   if (result.locks != 1) fail(std::to_string(result.locks) + " locks, expected 1");
   std::printf("  %zu frames, %zu descriptors from frame %d, %d refused, %d locks\n", frames,
               result.descriptors.size(), first, result.refused, result.locks);
-  return failures;
+  return fail.count();
 }
 
 std::vector<SlotCase> make_slot_cases() {
