@@ -144,14 +144,14 @@ after `make harness-large`.
 | SRAM bits of the netlist, large build | 2.6 Mbit or less | **missed**: 2,869,536 bits (2,864,896 in 371 macros and 4,640 in flop arrays of 512 bits or more), 269,536 over. The arrays hold 2,584,008 logical bits, and the 1,536-bit ingress line is a shift register outside the count | `make memory-large` |
 | SRAM bits of the netlist, small build | 1.25 Mbit or less | **missed**: 1,328,000 bits (1,324,480 in 167 macros and 3,520 in flop arrays), 78,000 over; 1,241,552 logical bits | `make memory-small` |
 | Worst slack at 3.0 ns before placement, slow corner, large build | 0 or more | +521 ps (into `ftd_in`, `ftd_sync` +655 ps, `ftd_csr` +720 ps), on the RTL of 53d0529 with the code slots | `make sta-large` |
-| Same, small build | 0 or more | +521 ps (into `ftd_in`, `ftd_csr` +720 ps, `ftd_sync` +821 ps, `ftd_siso` +880 ps), on the RTL of 53d0529 with the code slots (+521 ps on 33f5168) | `make sta-small` |
+| Same, small build | 0 or more | +103.5 ps (into `ftd_out`, `ftd_in` +521 ps, `ftd_csr` +675 ps, `ftd_sync` +836 ps, `ftd_siso` +1,018 ps), on the RTL of d9015c5 | `make sta-small` (in `make synth-small`) |
 | Cells and area (cells plus macros), large build | reported | 531,970 cells and 58,640 flops, 172,312 um2 (siso 252,858, llr 100,960, sync 55,402 cells), on the RTL of 53d0529 with the code slots | `make synth-large` |
-| Cells and area (cells plus macros), small build | reported | 199,501 cells and 28,212 flops, 73,869 um2 (siso 58,133, sync 39,758, ring 25,019, csr 16,142 cells), on the RTL of 53d0529 with the code slots; 187,279 cells, 26,616 flops and 72,253 um2 on 33f5168 | `make synth-small` |
+| Cells and area (cells plus macros), small build | reported | 199,130 cells and 28,211 flops, 73,786 um2 (siso 58,339, sync 39,015, ring 25,047, csr 16,098 cells), on the RTL of d9015c5 | `make synth-small` |
 | Layouts of the shipped builds' blocks at 3.0 ns with 50 ps setup and 20 ps hold uncertainty, routed and timed at the WC and BC corners | every block of `PNR_BLOCKS` passes | 24 of 24 pass, on the RTL before the code slots: `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_csr`, `ftd_in`, `ftd_pi`, `ftd_sync_boundary`, `ftd_sync_prep`, `ftd_sync_decide`, `ftd_sync_frame`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed`, `ftd_siso_unit`, `ftd_siso_unit_backward`, `ftd_siso_term`, `ftd_siso_join_alpha`, `ftd_engine_join`, `ftd_pi_xram`, `ftd_llr` (35 ps hold margin), `ftd_ring_reduced`, `ftd_engine_channel_reduced` and `ftd_sync_corr_reduced` (dies of 269 to 33,589 um2, worst slack +65 ps setup and +0.5 ps hold). The state of each block on the present RTL is in the release status below | `make pnr` |
 | Layouts of the small build's blocks at its own parameters, the same way | every block of `PNR_SMALL_BLOCKS` passes | 2 of 13 pass: `ftd_ctl_sched_small` (+724 ps setup, +10.8 ps hold at BC) and `ftd_siso_unit_small` (+963 ps, +8.2 ps); the others have not finished, as the sign-off chapter lists | `make pnr-small` |
 | Layouts of the radix-4 blocks, the same way | reported | 4 of 9 pass: `ftd_siso_unit_radix4_capture` (+7.1 ps setup), `ftd_llr_ext`, `ftd_llr_reorder_radix4` and `ftd_llr_check_radix4`. `ftd_pi_radix4` (+875 ps setup after global routing) was ended by the kernel for lack of memory in detailed routing twice, `ftd_llr_lambda` and `ftd_llr_dec` were stopped for memory, and `ftd_siso_unit_radix4_backward` and `ftd_pi_xbank` have not been run | `make pnr-radix4` |
-| Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass, on the netlist of the RTL of 33f5168 | `make gates-reset` |
-| Small-build netlist in the top-level harness (rate 1/3, N = 256, 3 frames) | matches the model | 3 frame records, all match the model and decode as sent, no gap inside a record, 8 register reads at their lag bound, on the netlist of the RTL of 33f5168 | `make gates-harness` |
+| Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass, on the netlist of the RTL of d9015c5 | `make gates-reset` |
+| Small-build netlist in the top-level harness (rate 1/3, N = 256, 3 frames) | matches the model | 3 frame records, all match the model and decode as sent, no gap inside a record, 8 register reads at their lag bound, on the netlist of the RTL of d9015c5 | `make gates-harness` |
 | Wrong acquisition, single marker, N = 1,784, F = 96, B = 5,460, at Eb/N0 = -0.634 dB where the union bound is 1e-2 | bound plus two standard errors | 7.50e-3 small (limit 1.158e-2), 8.25e-3 large (limit 1.165e-2), 12,000 trials each, RTL and model agree in every trial | `make sync-target` |
 | Gap to the floating-point decoder at FER 1e-2, N = 1,784, rate 1/2 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.16 dB small (2,000 frames per point) | `make model_accuracy` |
 | Same at rate 1/6 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.25 dB small (2,000 frames per point) | `make model_accuracy` |
@@ -171,7 +171,7 @@ after `make harness-large`.
 | Resets at random points of the traffic | no mismatch, loss or hang, reset values after every reset | 33 runs with 337 resets and 455 frame records in the large build, 30 runs with 338 resets and 454 frame records in the small build, no failure | `make harness-resets-large`, `make harness-resets-small` |
 | Sweep at N = 8,920, large build | no mismatch, loss or hang | 18 runs, 171 frame records (5 to 14 per run), no failure | `make harness-sweep-large SWEEP_N=8920 SWEEP_SCALE=3 SWEEP_MAX_FRAMES=12 SWEEP_FIRST=1001` |
 
-The synthesis figures of both shipped builds come from `make synth-small` and `make synth-large` on the RTL of 53d0529, with the `RADIX` parameter at 2 and the RAM mapping of the sign-off chapter. The SRAM rows count the bits of the macros that the netlist instantiates
+The synthesis figures of the small build come from `make synth-small` on the RTL of d9015c5 and those of the large build from `make synth-large` on the RTL of 53d0529, with the `RADIX` parameter at 2 and the RAM mapping of the sign-off chapter. The SRAM rows count the bits of the macros that the netlist instantiates
 (macros times their depth and width) and the arrays of 512 bits or more that
 stay in flops, on the RTL of this release. `make memory-BUILD` reads them from
 an elaboration with the macros in seconds, and `make synth-BUILD` checks the
