@@ -295,6 +295,17 @@ descriptor, it counts once in ``STAT_REFUSED``, and tracking goes on with B
 of that slot. A frame that a flush discards because its codeword was not
 received whole is not counted.
 
+An apply of slot s alone refuses the frame of slot s that is in flight. Let
+``j_a`` be the index of the first symbol of the first beat accepted after the
+first cycle in which ``s_axil_bvalid`` is high for the apply's write. A frame
+of slot s whose leading marker M lies before ``j_a`` and whose trailing marker
+is decided after the apply is refused and counted in the same way. This holds
+for a frame led by a tracked marker and for the frame of a lock, and whether
+the frame's slot sample comes before or after the apply. When M lies within
+8 symbols of ``j_a``, the frame is refused or not (order free). Its trailing
+marker is placed with the codeword length of slot s before or after the apply
+(order free).
+
 When the slot of the frame after a tracked marker P, or after the marker of
 a lock, is not valid, that frame is refused at once and counted in the same
 way, from the beat that carries symbol ``P + F + 16``. Lock then ends with no

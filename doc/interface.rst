@@ -369,8 +369,8 @@ Requests that meet
      - Refused, SLVERR, ``APPLY_ERR`` = 13
    * - Apply of slot s whose shadow region is exactly the active region of the valid other slot
      - Taken if every other check passes; the two slots share one table
-   * - Apply of slot s while the synchronizer tracks a frame of slot s
-     - The frame is refused, even when ``QUIESCE`` s is cleared before its trailing marker is decided. Its trailing marker is looked for with the codeword length of either profile (order free), so lock can be lost if the stream still carries slot s in the old code
+   * - Apply of slot s while a frame of slot s is in flight (its leading marker received before the apply and its trailing marker not yet decided), in tracking or in the attempt that locks on it
+     - The frame is refused, also when its slot sample or its lock comes after the apply, and even when ``QUIESCE`` s is cleared before its trailing marker is decided. A marker within 8 symbols of the apply's first symbol leads a frame that is refused or not (order free), as the arithmetic chapter states. Its trailing marker is looked for with the codeword length of either profile (order free), so lock can be lost if the stream still carries slot s in the old code
    * - Apply (with the shared registers) while a synchronizer decision is in flight
      - The decision is discarded (a lock, loss or miss about 20 cycles old may go uncounted); no frame from before the apply is accepted
    * - ``CTRL`` write with ``APPLY`` and ``STATS_CLEAR``, the apply refused
