@@ -94,6 +94,7 @@ class RateRun {
         channel_(options.seed * 7919 + 11),
         sigma_(ftd::ebn0_to_sigma(ebn0, profile.rate())) {
     front::set_profile(bench_.top(), profile_);
+    bench_.top().ftd_csr_gain_avg = profile_.gain_avg;
 
     // The latest wrong winner is at B - 1, and its tracking window ends
     // 16 offsets past the next marker position
