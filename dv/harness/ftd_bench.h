@@ -148,6 +148,8 @@ class Bench {
   uint32_t slot_ctrl() const { return slot_ctrl_; }
   void set_transmit_slot(int slot, const Profile& profile, const std::vector<uint16_t>& pi);
   void set_slot_plan(const std::vector<int>& plan, bool random) { transmitter_.set_slot_plan(plan, random); }
+  // Symbols inserted (> 0) or deleted late in the codeword of a frame not yet generated
+  void add_slip(int frame, int symbols) { transmitter_.add_slip(frame, symbols); }
   bool has_slot_port() const;
   int sent_slot(int frame) { return transmitter_.slot_of_frame(frame); }
   int frames_sent() const { return transmitter_.frames_started(); }
@@ -155,6 +157,9 @@ class Bench {
   uint64_t sent_marker_position(int frame) { return transmitter_.sent_frame(frame).marker_pos; }
   // Slot as sent at the sample point of a frame that leads at a model position
   int slot_of_lead(uint64_t lead) const;
+  // Sent frame whose marker or codeword holds a stream position, or null, and the N it was encoded with
+  const SentFrame* sent_frame_at(uint64_t position) const { return transmitter_.frame_at(position); }
+  int sent_n(const SentFrame& frame) const { return transmitter_.profile(frame.profile).n; }
   uint32_t outstanding_in_slot(int slot) const;
   // Stream position of the marker after the frame that leads at a model
   // position, and the codeword length of the frame that marker leads

@@ -11,10 +11,11 @@ namespace ftd {
 
 namespace {
 
-const char* const kCaseNames[kDirectedCases] = {"none",       "heldseq",     "trackedapply",
-                                                "applyflush", "selecttoggle", "slotedge"};
+const char* const kCaseNames[kDirectedCases] = {"none",       "heldseq",      "trackedapply", "applyflush",
+                                                "selecttoggle", "slotedge", "acqapply",     "leadapply"};
 
 constexpr uint64_t kWaitLimit = 4000000;
+constexpr uint64_t kDrainLimit = 100000;
 constexpr int kTrackHalf = 16;
 constexpr int kPiWords = 1115;
 
@@ -26,6 +27,9 @@ constexpr uint64_t kSampleMargin = 64;
 constexpr int kOldFrame = 2;
 constexpr int kNewFrame = 6;
 constexpr int kPlannedFrames = 10;
+
+// Sent frame in the old code when the apply falls in the first acquisition
+constexpr int kAcquiredOld = 1;
 
 // Symbols between a SELECT toggle and the toggle back
 constexpr uint64_t kToggleSpan = 24;
@@ -274,6 +278,249 @@ void apply_while_tracked(Bench& bench, const SlotOptions& slots, const Profile& 
              " planned frames accepted");
 }
 
+// Slot 1 quiesced and given the same code on another N in a free region
+bool load_other_code(Bench& bench, const SlotOptions& slots, const Profile& slot0, const Profile& slot1, int change,
+                     Profile& changed, std::vector<uint16_t>& changed_pi) {
+  uint32_t base[2];
+  slot_bases(slots, slot0, slot1, base);
+  if (!other_length(bench, slot1, change, 7, changed)) return false;
+  changed_pi = make_perm(changed);
+  const uint32_t free_base = std::max(base[0] + slotreg::region_words(slot0.n), base[1] + slotreg::region_words(slot1.n));
+  if (free_base + slotreg::region_words(changed.n) > kPiWords) {
+    bench.error("no free region for N " + std::to_string(changed.n));
+    return false;
+  }
+  bench.set_slot_quiesce(1, true);
+  if (!wait_slot_quiesced(bench, 1)) return false;
+  bench.write_slot_profile(1, changed, free_base, true, false);
+  bench.load_slot_table(1, changed_pi);
+  bench.note("slot 1 quiesced and loaded with " + changed.name + " at word " + std::to_string(free_base) + " (B " +
+             std::to_string(changed.frame_len()) + " against " + std::to_string(slot1.frame_len()) + ")");
+  return !bench.aborted();
+}
+
+// Apply slot 1 with QUIESCE at 0 and clear QUIESCE1 at once, as the one-slot
+// procedure does
+uint64_t apply_slot1_and_release(Bench& bench) {
+  const int resp = bench.write(reg::kCtrl, reg::kCtrlApply | reg::kCtrlApplySlot);
+  const uint64_t applied_at = bench.transmit_position();
+  bench.set_slot_quiesce(1, false);
+  if (resp != reg::kRespOkay) bench.error("apply of slot 1 answered " + std::to_string(resp));
+  const int code = apply_error(bench);
+  if (code != 0) bench.error("APPLY_ERR " + std::to_string(code) + " after the apply of slot 1");
+  return applied_at;
+}
+
+// Stream position of a record's leading marker, from the time of its last
+// symbol. In a two-lane build it may lie one symbol early.
+bool record_lead(Bench& bench, const Record& seen, uint64_t& lead) {
+  const SyncModel& sync = bench.model().sync();
+  const uint64_t marker_len = static_cast<uint64_t>(sync.params().marker_len);
+  uint64_t low = 0;
+  uint64_t high = sync.symbols();
+  while (low < high) {
+    const uint64_t middle = low + (high - low) / 2;
+    if (sync.time_at(middle) < seen.time)
+      low = middle + 1;
+    else
+      high = middle;
+  }
+  if (low >= sync.symbols() || sync.time_at(low) != seen.time || low + 1 < marker_len) return false;
+  lead = bench.stream_position(low + 1 - marker_len);
+  return true;
+}
+
+// Check each frame record against the frame sent at its slot sample, whose
+// slot and N it must carry, and the slip field against the tracking window
+class SentCodeCheck {
+ public:
+  explicit SentCodeCheck(Bench& bench) : bench_(bench), next_(bench.record_hook()) {
+    bench_.set_record_hook(
+        [this](const Record& seen, const SyncFrame* frame, const SentFrame* sent) { record(seen, frame, sent); });
+  }
+  ~SentCodeCheck() { bench_.set_record_hook(next_); }
+  uint64_t records() const { return records_; }
+  uint64_t wrong() const { return wrong_; }
+
+ private:
+  void record(const Record& seen, const SyncFrame* frame, const SentFrame* sent) {
+    if (next_) next_(seen, frame, sent);
+    if (seen.type != kRecordFrame) return;
+    ++records_;
+    const uint64_t marker_len = static_cast<uint64_t>(bench_.model().sync().params().marker_len);
+    char text[300];
+    uint64_t lead = 0;
+    const SentFrame* holder = nullptr;
+    if (record_lead(bench_, seen, lead)) holder = bench_.sent_frame_at(lead + marker_len + kTrackHalf);
+    if (holder == nullptr) {
+      bench_.error("frame record " + std::to_string(seen.seq) + ": no sent frame at its slot sample");
+      return;
+    }
+    const int sent_n = bench_.sent_n(*holder);
+    std::snprintf(text, sizeof(text),
+                  "record %u: slot %d, N %d, flags 0x%02x, slip %d, crc %d, lead at %llu; sent frame %d of slot %d "
+                  "with N %d, marker at %llu",
+                  seen.seq, seen.slot, seen.count, seen.flags, seen.slip, seen.crc, static_cast<unsigned long long>(lead),
+                  holder->number, holder->slot, sent_n, static_cast<unsigned long long>(holder->marker_pos));
+    bench_.note(text);
+    if (seen.count != sent_n || seen.slot != holder->slot) {
+      ++wrong_;
+      std::snprintf(text, sizeof(text),
+                    "frame record %u decoded as slot %d with N %d, but sent frame %d at its slot sample is slot %d "
+                    "with N %d",
+                    seen.seq, seen.slot, seen.count, holder->number, holder->slot, sent_n);
+      bench_.error(text);
+    }
+    if (std::abs(seen.slip) > kTrackHalf)
+      bench_.error("frame record " + std::to_string(seen.seq) + " has slip " + std::to_string(seen.slip));
+  }
+
+  Bench& bench_;
+  Bench::RecordHook next_;
+  uint64_t records_ = 0;
+  uint64_t wrong_ = 0;
+};
+
+// Stop the input, let every accepted frame leave, and check what the model
+// decided around the old-code frame and STAT_REFUSED
+void finish_apply(Bench& bench, SentCodeCheck& check, uint64_t old_marker) {
+  const SyncModel& sync = bench.model().sync();
+  run_to_settled(bench);
+  bench.set_ingress(false);
+  bench.run_until([&] { return bench.expected_seq() == sync.next_seq(); }, kDrainLimit, "every accepted frame to leave");
+  if (bench.aborted()) return;
+
+  // List the model's frames from the old-code frame on
+  for (const SyncFrame& frame : sync.frames()) {
+    const uint64_t lead = bench.stream_position(frame.lead);
+    if (lead + static_cast<uint64_t>(sync.params().frame_len) < old_marker) continue;
+    char text[200];
+    std::snprintf(text, sizeof(text), "model frame led at %llu: slot %d, %s, slip %d, flags 0x%02x, trail at %llu",
+                  static_cast<unsigned long long>(lead), frame.slot,
+                  frame.accepted ? ("sequence " + std::to_string(frame.seq)).c_str()
+                                 : (frame.refused ? "refused" : "discarded"),
+                  frame.slip, frame.flags, static_cast<unsigned long long>(bench.stream_position(frame.trail)));
+    bench.note(text);
+    if (frame.accepted && std::abs(frame.slip) > kTrackHalf)
+      bench.error("the model accepted a frame with slip " + std::to_string(frame.slip));
+  }
+
+  const uint32_t stat_refused = bench.read(reg::kStatRefused);
+  if (stat_refused != static_cast<uint32_t>(sync.refused()))
+    bench.error("STAT_REFUSED " + std::to_string(stat_refused) + ", expected " + std::to_string(sync.refused()));
+  bench.note("STAT_REFUSED " + std::to_string(stat_refused) + " (model " + std::to_string(sync.refused()) + "), " +
+             std::to_string(check.records()) + " frame records, " + std::to_string(check.wrong()) +
+             " of them decoded with another code than the one sent");
+}
+
+// Apply of slot 1 in a new code while the synchronizer acquires. The first
+// frames are slot 0 and then slot 1 in the old code, and the apply falls
+// apply_at symbols after that frame's marker, before the attempt ends.
+void apply_while_acquiring(Bench& bench, const DirectedOptions& options, const SlotOptions& slots,
+                           const Profile& slot0, const Profile& slot1) {
+  const SyncModel& sync = bench.model().sync();
+  const int marker_len = sync.params().marker_len;
+  SentCodeCheck check(bench);
+
+  // Hold the input while slot 1 is quiesced and loaded
+  bench.set_ingress(false);
+  Profile changed;
+  std::vector<uint16_t> changed_pi;
+  if (!load_other_code(bench, slots, slot0, slot1, options.change, changed, changed_pi)) return;
+
+  // Plan slot 0, slot 1 in the old code, then slot 0 with one frame of slot 1 in the new code
+  if (bench.frames_sent() > kAcquiredOld) {
+    bench.error("sent frame " + std::to_string(kAcquiredOld) + " was generated before its slot was planned");
+    return;
+  }
+  std::vector<int> plan(static_cast<size_t>(4 * kPlannedFrames), 0);
+  plan[kAcquiredOld] = 1;
+  plan[kNewFrame] = 1;
+  bench.set_slot_plan(plan, false);
+  const uint64_t old_marker = bench.sent_marker_position(kAcquiredOld);
+  bench.set_transmit_slot(1, changed, changed_pi);
+  bench.set_ingress(true);
+
+  // Apply while the attempt runs
+  const int apply_at = options.apply_at >= 0 ? options.apply_at : marker_len + kTrackHalf + 4;
+  bench.run_until([&] { return bench.transmit_position() >= old_marker + static_cast<uint64_t>(apply_at); },
+                  kWaitLimit, "the apply point");
+  if (bench.aborted()) return;
+  if (sync.state() != kSyncAcquiring) {
+    bench.error("the synchronizer is not acquiring at the apply point");
+    return;
+  }
+  const uint64_t locks = sync.locks();
+  const uint64_t applied_at = apply_slot1_and_release(bench);
+  bench.note("slot 1 applied at stream position " + std::to_string(applied_at) + " while acquiring, " +
+             std::to_string(applied_at - old_marker) + " symbols after the marker of the old-code frame at " +
+             std::to_string(old_marker) + " (slot sample at " +
+             std::to_string(old_marker + static_cast<uint64_t>(marker_len + kTrackHalf)) + ")");
+  if (sync.locks() != locks) bench.error("the model locked before the apply was taken");
+
+  // Run past the planned frames and report the lock
+  const uint64_t end = bench.sent_marker_position(kPlannedFrames);
+  bench.run_until([&] { return bench.transmit_position() >= end; }, kWaitLimit, "the planned frames");
+  if (bench.aborted()) return;
+  for (const AcqAttempt& attempt : sync.attempts())
+    if (attempt.locked)
+      bench.note("model lock: attempt from " + std::to_string(bench.stream_position(attempt.j0)) + ", winner " +
+                 std::to_string(bench.stream_position(attempt.winner)) + " at marker " +
+                 std::to_string(bench.stream_position(attempt.winner_last)) + ", |acc| " +
+                 std::to_string(std::abs(attempt.acc)));
+  finish_apply(bench, check, old_marker);
+}
+
+// Apply of slot 1 in a new code between the marker of a tracked slot 1 frame
+// in the old code and that frame's slot sample
+void apply_before_sample(Bench& bench, const DirectedOptions& options, const SlotOptions& slots,
+                         const Profile& slot0, const Profile& slot1, uint32_t target) {
+  const SyncModel& sync = bench.model().sync();
+  const int marker_len = sync.params().marker_len;
+  SentCodeCheck check(bench);
+  run_accepted(bench, target);
+  if (bench.aborted()) return;
+  Profile changed;
+  std::vector<uint16_t> changed_pi;
+  if (!load_other_code(bench, slots, slot0, slot1, options.change, changed, changed_pi)) return;
+
+  // Plan two slot 0 frames, slot 1 in the old code, then slot 0 with one
+  // frame of slot 1 in the new code
+  const int first = bench.frames_sent();
+  std::vector<int> plan(static_cast<size_t>(first + 4 * kPlannedFrames), 0);
+  plan[first + kOldFrame] = 1;
+  plan[first + kNewFrame] = 1;
+  bench.set_slot_plan(plan, false);
+  if (options.lead_slip != 0) bench.add_slip(first + kOldFrame - 1, options.lead_slip);
+  const uint64_t old_marker = bench.sent_marker_position(first + kOldFrame);
+  bench.set_transmit_slot(1, changed, changed_pi);
+
+  // Apply after the marker and before its slot sample
+  const int apply_at = options.apply_at >= 0 ? options.apply_at : kTrackHalf;
+  bench.run_until([&] { return bench.transmit_position() >= old_marker + static_cast<uint64_t>(apply_at); },
+                  kWaitLimit, "the apply point");
+  if (bench.aborted()) return;
+  if (sync.state() != kSyncLocked) {
+    bench.error("the synchronizer is not locked at the apply point");
+    return;
+  }
+  const bool early = sync.markers().empty() || bench.stream_position(sync.markers().back().offset) != old_marker;
+  const size_t markers_before = early ? sync.markers().size() : sync.markers().size() - 1;
+  const uint64_t applied_at = apply_slot1_and_release(bench);
+  const bool decided = sync.markers().size() > markers_before;
+  const uint64_t sample = old_marker + static_cast<uint64_t>(marker_len + kTrackHalf);
+  bench.note("slot 1 applied at stream position " + std::to_string(applied_at) + ", " +
+             std::to_string(applied_at - old_marker) + " symbols after the marker of the old-code frame at " +
+             std::to_string(old_marker) + ", whose slot sample is at " + std::to_string(sample) +
+             (decided ? ", with that marker decided" : ", before that marker was decided"));
+  if (applied_at > sample) bench.error("the apply was taken after the slot sample");
+
+  const uint64_t end = bench.sent_marker_position(first + kPlannedFrames);
+  bench.run_until([&] { return bench.transmit_position() >= end; }, kWaitLimit, "the planned frames");
+  if (bench.aborted()) return;
+  finish_apply(bench, check, old_marker);
+}
+
 // Apply written with QUIESCE and FLUSH while quiesced, with beats taken since
 // the last apply, then frames of the new code
 void apply_with_flush(Bench& bench, const Profile& profile, int change, uint32_t target) {
@@ -409,6 +656,10 @@ bool parse_directed_option(const std::string& arg, const std::function<std::stri
     options.change = std::atoi(next().c_str());
   } else if (arg == "--hold") {
     options.hold = std::strtoull(next().c_str(), nullptr, 0);
+  } else if (arg == "--lead-slip") {
+    options.lead_slip = std::atoi(next().c_str());
+  } else if (arg == "--apply-at") {
+    options.apply_at = std::atoi(next().c_str());
   } else if (arg == "--toggles") {
     options.toggles = std::atoi(next().c_str());
   } else if (arg == "--prefix") {
@@ -424,7 +675,8 @@ bool parse_directed_option(const std::string& arg, const std::function<std::stri
 const char* directed_usage() {
   return "  directed  --case heldseq [--hold C] | trackedapply [--change D] | applyflush [--change D] |\n"
          "            selecttoggle [--toggles K] | slotedge, --prefix L --prefix-slot S (noise ahead of the first\n"
-         "            marker)\n";
+         "            marker) | acqapply | leadapply, [--change D] [--apply-at K] (apply K symbols after the\n"
+         "            marker of the old-code frame) [--lead-slip S] (S symbols inserted ahead of it)\n";
 }
 
 void run_directed_case(Bench& bench, const DirectedOptions& options, const SlotOptions& slots, const Profile& slot0,
@@ -445,6 +697,12 @@ void run_directed_case(Bench& bench, const DirectedOptions& options, const SlotO
       break;
     case kDirectedSlotEdge:
       slot_edge(bench, target);
+      break;
+    case kDirectedAcquireApply:
+      apply_while_acquiring(bench, options, slots, slot0, slot1);
+      break;
+    case kDirectedLeadApply:
+      apply_before_sample(bench, options, slots, slot0, slot1, target);
       break;
     default:
       break;

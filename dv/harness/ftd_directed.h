@@ -18,6 +18,8 @@ enum DirectedCase {
   kDirectedApplyFlush,
   kDirectedSelectToggle,
   kDirectedSlotEdge,
+  kDirectedAcquireApply,
+  kDirectedLeadApply,
   kDirectedCases
 };
 
@@ -26,6 +28,8 @@ struct DirectedOptions {
   int change = 64;            // N of the new code less N of the old one
   uint64_t hold = 4000;       // cycles the first record waits with the egress held
   int toggles = 4;            // frames whose slot sample is followed by a SELECT toggle
+  int lead_slip = 0;          // symbols inserted ahead of the old-code frame's marker
+  int apply_at = -1;          // symbols from the old-code frame's marker to the apply, -1 for the case default
 };
 
 // Take one directed option, reading its value through next; false when the

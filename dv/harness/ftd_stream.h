@@ -50,6 +50,7 @@ class Transmitter {
   void set_profile(const Profile& profile, const std::vector<uint16_t>& pi);
   void set_slot_profile(int slot, const Profile& profile, const std::vector<uint16_t>& pi);
   void set_slot_plan(const std::vector<int>& plan, bool random);
+  void add_slip(int frame, int symbols) { options_.slips.push_back({frame, symbols}); }
 
   // Drop what is generated but not yet sent, so the next profile starts now
   void flush();

@@ -534,11 +534,30 @@ HARNESS_DIRECTED_ARGS_selecttoggle := $(HARNESS_DIRECTED_PAIR) --slots alternate
   --case selecttoggle --iters 2 --frames 6 --seed 505
 HARNESS_DIRECTED_EVERY := heldseq trackedapply applyflush
 HARNESS_DIRECTED_ONE_LANE := slotedge selecttoggle
+
+# Apply of slot 1 next to a slot 1 frame of the old code, outside CI: during
+# the first acquisition after the frame's slot sample (acqapply), at two
+# confirmations with the frame's marker the last one (acqapplyconf), before
+# the sample (acqapplyearly), and in tracking between the frame's marker and
+# its slot sample, before that marker is decided (leadapply) or after it, the
+# marker located 12 symbols late (leadapplydecided). Prefixes of 20 and 400
+# symbols put that marker near the end of the first search interval or past it.
+# The documents do not yet give the outcome of these cases, so they stay out of CI.
+HARNESS_DIRECTED_ACQ := $(HARNESS_DIRECTED_PAIR) --slots 0 --slot-mode stream --prefix-slot 0 --acq-thresh 256 \
+  --track-thresh 256 --change 64 --iters 2 --frames 1
+HARNESS_DIRECTED_ARGS_acqapply := $(HARNESS_DIRECTED_ACQ) --case acqapply --prefix 20 --seed 511
+HARNESS_DIRECTED_ARGS_acqapplyconf := $(HARNESS_DIRECTED_ACQ) --case acqapply --prefix 400 --conf 2 --seed 512
+HARNESS_DIRECTED_ARGS_acqapplyearly := $(HARNESS_DIRECTED_ACQ) --case acqapply --prefix 20 --apply-at 4 --seed 513
+HARNESS_DIRECTED_ARGS_leadapply := $(HARNESS_DIRECTED_PAIR) --slots 0 --slot-mode stream --case leadapply \
+  --track-thresh 256 --change 64 --iters 2 --frames 2 --seed 514
+HARNESS_DIRECTED_ARGS_leadapplydecided := $(HARNESS_DIRECTED_ARGS_leadapply) --lead-slip 12 --apply-at 36
+HARNESS_DIRECTED_OPEN := acqapply acqapplyconf acqapplyearly leadapply leadapplydecided
 harness_directed_name = $(if $(filter %-r4,$(1)),harness-r4-$(patsubst %-r4,%,$(1))-$(2),harness-$(1)-$(2))
 HARNESS_DIRECTED_TESTS := $(foreach build,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_DIRECTED_EVERY), \
     $(call harness_directed_name,$(build),$(test)))) \
   $(foreach build,small small-r4,$(foreach test,$(HARNESS_DIRECTED_ONE_LANE),$(call harness_directed_name,$(build),$(test))))
-$(foreach build,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_DIRECTED_EVERY) $(HARNESS_DIRECTED_ONE_LANE), \
+$(foreach build,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_DIRECTED_EVERY) $(HARNESS_DIRECTED_ONE_LANE) \
+  $(HARNESS_DIRECTED_OPEN), \
   $(eval $(call $(call harness_kind,$(call harness_directed_name,$(build),$(test))),$(call harness_directed_name,$(build),$(test)),$(build), \
     $(HARNESS_DIRECTED_ARGS_$(test))))))
 TOP_TESTS += $(HARNESS_DIRECTED_TESTS)
