@@ -81,6 +81,9 @@ module ftd_sync_frame #(
   localparam [FTD_SYMIDX_W-1:0] RESTART_AHEAD = FTD_SLOT_RESTART_AHEAD;
   localparam integer LATE_MARGIN_VALUE = 3 * LANES;
   localparam [FTD_SYMIDX_W-1:0] LATE_MARGIN = LATE_MARGIN_VALUE;
+  localparam integer APPLY_STAGES = 7;
+  localparam integer APPLY_TAKE = 5;
+  localparam integer AGE_BIT = FTD_SYMIDX_W - 3;
 
   input wire clk;
   input wire rst_n;
@@ -154,8 +157,15 @@ module ftd_sync_frame #(
   reg [FTD_CW_W-1:0] lead_cw_len;
   reg [FTD_CW_W-1:0] lead_frame_len;
   wire [CODE_SLOTS-1:0] applied_now;
-  reg [CODE_SLOTS-1:0] applied_last;
-  reg [CODE_SLOTS-1:0] applied_in_frame;
+  reg [APPLY_STAGES-1:0] apply_stage[0:CODE_SLOTS-1];
+  reg [FTD_SYMIDX_W-1:0] apply_at[0:CODE_SLOTS-1];
+  reg [CODE_SLOTS-1:0] apply_known;
+  reg [CODE_SLOTS-1:0] apply_aged;
+  reg age_mark;
+  wire age_step;
+  wire [CODE_SLOTS-1:0] apply_pending;
+  wire [FTD_SYMIDX_W-1:0] lead_from_apply[0:CODE_SLOTS-1];
+  reg [CODE_SLOTS-1:0] lead_before_apply;
   wire lead_applied;
 
   wire [FTD_SYMIDX_W-1:0] len;
@@ -203,7 +213,6 @@ module ftd_sync_frame #(
   reg [FTD_SYMIDX_W-1:0] lead_gap;
   wire received_whole;
   wire frame_take;
-  wire lead_moved;
 
   // Trailing marker and frame
   wire [FTD_SYMIDX_W-1:0] trail_offset;
@@ -326,12 +335,68 @@ module ftd_sync_frame #(
   assign frame_accepting = frame_close && (!ftd_sync_ev_flush || received_whole);
   assign frame_take = frame_accepting && ftd_csr_accept[lead_slot] && !lead_applied;
 
-  // Refuse a frame whose slot was applied after its leading marker
-  // The register file holds the slot's acceptance off through the cycle of
-  // the apply, so the flag may lag the apply by a cycle.
+  // Mark frames led from before an apply of their slot alone
+  // The first beat taken after the apply reaches the received count six
+  // cycles later (ingress, boundary and three correlator stages), so the
+  // apply's index is read then. Until its compare with the lead is
+  // registered, every frame of the slot counts as applied, because a marker
+  // decided by then was received before the apply. The register file holds
+  // the slot's acceptance off in the cycle of the apply itself.
   assign applied_now = {{(CODE_SLOTS - 1) {1'b0}}, ftd_csr_apply} << ftd_csr_apply_slot;
-  assign lead_moved = move_window && !keep_window;
-  assign lead_applied = applied_in_frame[lead_slot];
+  assign age_step = age_mark != ftd_sync_received[AGE_BIT];
+
+  genvar slot_index;
+  generate
+    for (slot_index = 0; slot_index < CODE_SLOTS; slot_index = slot_index + 1) begin : g_apply
+      assign apply_pending[slot_index]   = |apply_stage[slot_index];
+      assign lead_from_apply[slot_index] = lead_offset - apply_at[slot_index];
+    end
+  endgenerate
+
+  assign lead_applied = apply_pending[lead_slot] || lead_before_apply[lead_slot];
+
+  // Note the index of the apply of each slot
+  // A noted apply is dropped two steps of the age bit later, well before
+  // the compare with a new lead could wrap.
+  always @(posedge clk or negedge rst_n) begin : b_apply
+    integer slot;
+    if (!rst_n) begin
+      age_mark <= 1'b0;
+      apply_known <= {CODE_SLOTS{1'b0}};
+      apply_aged <= {CODE_SLOTS{1'b0}};
+      lead_before_apply <= {CODE_SLOTS{1'b0}};
+      for (slot = 0; slot < CODE_SLOTS; slot = slot + 1) begin
+        apply_stage[slot] <= {APPLY_STAGES{1'b0}};
+      end
+    end else begin
+      age_mark <= ftd_sync_received[AGE_BIT];
+      for (slot = 0; slot < CODE_SLOTS; slot = slot + 1) begin
+        if (ftd_csr_apply_shared) begin
+          apply_stage[slot] <= {APPLY_STAGES{1'b0}};
+          apply_known[slot] <= 1'b0;
+          apply_aged[slot] <= 1'b0;
+          lead_before_apply[slot] <= 1'b0;
+        end else begin
+          apply_stage[slot] <= {apply_stage[slot][APPLY_STAGES-2:0], applied_now[slot]};
+          if (apply_stage[slot][APPLY_TAKE]) begin
+            apply_known[slot] <= 1'b1;
+            apply_aged[slot]  <= 1'b0;
+          end else if (age_step) begin
+            apply_known[slot] <= apply_known[slot] && !apply_aged[slot];
+            apply_aged[slot]  <= 1'b1;
+          end
+          lead_before_apply[slot] <= apply_known[slot] && lead_from_apply[slot][FTD_SYMIDX_W-1];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : b_apply_at
+    integer slot;
+    for (slot = 0; slot < CODE_SLOTS; slot = slot + 1) begin
+      if (apply_stage[slot][APPLY_TAKE]) apply_at[slot] <= ftd_sync_received;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -351,8 +416,6 @@ module ftd_sync_frame #(
       slot_wait_best <= 1'b0;
       lead_slot <= 1'b0;
       slot_for_lead <= 1'b0;
-      applied_last <= {CODE_SLOTS{1'b0}};
-      applied_in_frame <= {CODE_SLOTS{1'b0}};
     end else if (ftd_csr_apply_shared) begin
       ftd_sync_window_armed <= 1'b0;
       ftd_sync_polarity <= 1'b0;
@@ -369,8 +432,6 @@ module ftd_sync_frame #(
       slot_wait_best <= 1'b0;
       lead_slot <= 1'b0;
       slot_for_lead <= 1'b0;
-      applied_last <= {CODE_SLOTS{1'b0}};
-      applied_in_frame <= {CODE_SLOTS{1'b0}};
     end else begin
       // Arm the window once the slot of its frame is known
       // A failed attempt whose next one takes a best in the same cycle follows
@@ -418,16 +479,9 @@ module ftd_sync_frame #(
       ftd_sync_miss <= ftd_sync_ev_decide && !ftd_sync_ev_located;
       ftd_sync_slip <= frame_take && slip != {FTD_SLIP_W{1'b0}};
 
-      // Note the applies of each slot since the frame's leading marker
-      // An apply in the cycle before a new lead counts for that lead too,
-      // because a window armed with the lead takes the slot's lengths a
-      // cycle before it takes their window step.
-      applied_last <= applied_now;
-      if (lead_moved) applied_in_frame <= applied_last | applied_now;
-      else applied_in_frame <= applied_in_frame | applied_now;
-
-      // Refuse a frame of a slot that is not accepting, and leave tracking
-      // when the next frame's slot is invalid
+      // Refuse a frame whose slot is not accepting, or whose slot was applied
+      // alone after its leading marker and before its trailing marker was
+      // decided, and leave tracking when the next frame's slot is invalid
       ftd_sync_refused <= (frame_accepting && (!ftd_csr_accept[lead_slot] || lead_applied)) ||
           lead_fail;
       ftd_sync_restart_valid <= lead_fail || arm_late;
