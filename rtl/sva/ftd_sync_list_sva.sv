@@ -39,8 +39,17 @@ module ftd_sync_list_sva #(
   logic [CHAIN_W-1:0] marker_of[1 << REL_W];
   int unsigned moves;
 
-  function automatic logic [CHAIN_W-1:0] length_of(input bit slot);
-    return slot ? CHAIN_W'(frame_len[31:16]) : CHAIN_W'(frame_len[15:0]);
+  // Lengths of the last two cycles, and per candidate the two that were in
+  // force when it placed its next marker. An apply of one slot alone leaves
+  // a placed marker as it is.
+  logic [31:0] frame_len_last;
+  logic [31:0] frame_len_before;
+  bit armed_of[1 << REL_W];
+  logic [CHAIN_W-1:0] placed_newer[1 << REL_W];
+  logic [CHAIN_W-1:0] placed_older[1 << REL_W];
+
+  function automatic logic [CHAIN_W-1:0] length_of(input logic [31:0] lengths, input bit slot);
+    return slot ? CHAIN_W'(lengths[31:16]) : CHAIN_W'(lengths[15:0]);
   endfunction
 
   // Record slots, insertions and every step of a chain
@@ -57,23 +66,45 @@ module ftd_sync_list_sva #(
     end
   end
 
+  // Record the lengths each candidate's next marker was placed with
+  always_ff @(posedge clk) begin
+    frame_len_last   <= frame_len;
+    frame_len_before <= frame_len_last;
+    for (int entry = 0; entry < SLOTS; entry++) begin
+      if (entry_valid[entry]) armed_of[entry_rel[entry]] <= entry_armed[entry];
+      if (entry_valid[entry] && entry_armed[entry] && !armed_of[entry_rel[entry]]) begin
+        placed_newer[entry_rel[entry]] <= length_of(frame_len_last, entry_slot[entry]);
+        placed_older[entry_rel[entry]] <= length_of(frame_len_before, entry_slot[entry]);
+      end
+    end
+  end
+
   // Check every entry of the list
   for (genvar entry = 0; entry < SLOTS; entry++) begin : g_entry
     logic [CHAIN_W-1:0] marker;
+    logic placing;
+    logic [CHAIN_W-1:0] newer;
+    logic [CHAIN_W-1:0] older;
     assign marker = marker_of[entry_rel[entry]];
+    assign placing = !armed_of[entry_rel[entry]];
+    assign newer = placing ? length_of(
+        frame_len_last, entry_slot[entry]
+    ) : placed_newer[entry_rel[entry]];
+    assign older = placing ? length_of(
+        frame_len_before, entry_slot[entry]
+    ) : placed_older[entry_rel[entry]];
 
     // Before its slot is known the entry waits for the sample offset
     a_waits_for_sample :
     assert property (@(posedge clk) disable iff (!rst_n)
         entry_valid[entry] && !entry_sampled[entry] |-> entry_next[entry] == marker + SAMPLE_AHEAD);
 
-    // Next marker is one codeword of the sampled slot past the last one
+    // Next marker is one codeword of the sampled slot past the last one,
+    // with the slot's length in force when the marker was placed
     a_next_follows_slot :
     assert property (@(posedge clk) disable iff (!rst_n)
         entry_valid[entry] && entry_armed[entry] |->
-        entry_next[entry] == marker + length_of(
-        entry_slot[entry]
-    ));
+        entry_next[entry] == marker + newer || entry_next[entry] == marker + older);
 
     // The sampled slot is the stream's bit SAMPLE_AHEAD past the marker
     a_slot_from_stream :
