@@ -56,6 +56,8 @@ struct SlotCase {
   int apply_frame = -1;                     // slot 1, never applied before, applied in this frame
   int reapply_frame = -1;                   // slot 1 applied again with a new length in this frame
   int reapply_cw_len = 0;                   // slot 1 length of the frames after that apply
+  int reapply_after_marker = -1;            // apply this many symbols after that frame's marker,
+                                            // -1 for the middle of its codeword
   uint32_t seed = 1;
 
   // Compared descriptor by descriptor with the synchronizer model
@@ -167,6 +169,15 @@ struct Result {
   bool assertion = false;
 };
 
+// First symbol of the beat that meets the second apply of slot 1
+int64_t reapply_symbol(const SlotCase& spec, const SlotStream& stream) {
+  if (spec.reapply_frame < 0) return -1;
+  const int64_t marker = stream.markers[spec.reapply_frame];
+  const int64_t at = spec.reapply_after_marker >= 0 ? marker + spec.reapply_after_marker
+                                                    : marker + kMarkerLen + spec.cw_len[1] / 2;
+  return at & ~static_cast<int64_t>(kLanes - 1);
+}
+
 Result simulate(const SlotCase& spec, const SlotStream& stream, int track_thresh) {
   Result result;
   front::Bench bench(spec.seed);
@@ -226,9 +237,7 @@ Result simulate(const SlotCase& spec, const SlotStream& stream, int track_thresh
 
   // Apply slot 1 again in the middle of a tracked slot 1 frame, under its
   // own quiesce, which is cleared soon after the apply as software does
-  const int64_t reapply_at = spec.reapply_frame >= 0 ? (stream.markers[spec.reapply_frame] + kMarkerLen +
-                                                        spec.cw_len[1] / 2) & ~static_cast<int64_t>(kLanes - 1)
-                                                     : -1;
+  const int64_t reapply_at = reapply_symbol(spec, stream);
   const int64_t resume_at = reapply_at >= 0 ? reapply_at + 8 * kLanes : -1;
 
   // Line rate, the slot bit beside every beat
@@ -309,9 +318,7 @@ Result run_model(const SlotCase& spec, const SlotStream& stream, int track_thres
   const int64_t apply_at = apply_later ? stream.markers[spec.apply_frame] + kMarkerLen +
                                              spec.cw_len[spec.slots[spec.apply_frame]] / 2
                                        : -1;
-  const int64_t reapply_at = spec.reapply_frame >= 0 ? (stream.markers[spec.reapply_frame] + kMarkerLen +
-                                                        spec.cw_len[1] / 2) & ~static_cast<int64_t>(kLanes - 1)
-                                                     : -1;
+  const int64_t reapply_at = reapply_symbol(spec, stream);
   for (size_t next = 0; next + kLanes <= stream.symbols.size(); next += kLanes) {
     if (static_cast<int64_t>(next) == (apply_at & ~static_cast<int64_t>(kLanes - 1))) {
       model.apply_slot(1, length_of(1, true));
@@ -812,6 +819,22 @@ std::vector<SlotCase> make_slot_cases() {
     reapply.seed = 80 + static_cast<uint32_t>(sign + 1);
     cases.push_back(reapply);
   }
+
+  // Slot 1 applied again, with its lengths unchanged, 24 symbols after the
+  // marker of a slot 1 frame, before that marker is decided and before the
+  // frame's slot sample. The frame is still refused, since its marker lies
+  // before the apply. The model accepts it, so the case is checked against
+  // the rule alone.
+  SlotCase lead_apply;
+  lead_apply.name = "slots_apply_inside_lead_window";
+  lead_apply.slots = {0, 0, 0, 1, 0, 0, 1, 0, 0};
+  lead_apply.accept = 1;
+  lead_apply.reapply_frame = 3;
+  lead_apply.reapply_cw_len = lead_apply.cw_len[1];
+  lead_apply.reapply_after_marker = 24;
+  lead_apply.against_model = false;
+  lead_apply.seed = 83;
+  cases.push_back(lead_apply);
   return cases;
 }
 
