@@ -1589,12 +1589,17 @@ life of a frame of that slot.
 A frame that the synchronizer tracks is not yet in the block, so its slot
 can be applied before its trailing marker is decided. ``ftd_sync_frame``
 therefore latches the codeword and frame lengths of the slot when it places
-the frame's trailing window, and closes the frame with those. It also keeps
-one flag per slot, set by ``ftd_csr_apply`` of that slot since the frame's
-leading marker, and refuses the frame when the flag of its slot is set,
-whatever ``ftd_csr_accept`` shows at the decision. The flag is registered,
-so an apply in the cycle of the decision is covered only by the slot's
-quiesce, which holds ``ftd_csr_accept`` low through the apply.
+the frame's trailing window, and closes the frame with those. It also keeps,
+per slot, the symbol index ``j_a`` of the last apply of that slot alone, and
+refuses a frame of the slot whose leading marker lies before it, whatever
+``ftd_csr_accept`` shows at the decision. The first beat taken after the
+apply reaches ``ftd_sync_received`` six cycles after ``ftd_csr_apply``
+(ingress, boundary and three correlator stages), so the index is read then,
+and the compare with the lead's offset is a registered 32-bit subtract.
+Until that compare is registered, every frame of the slot is refused,
+because a marker decided by then was received before the apply. A stored
+index is dropped after two steps of bit 29 of the received count, so the
+compare never wraps.
 
 How a slot travels with a frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1734,7 +1739,7 @@ are listed with it.
      - ``ftd_sync``
      - ``ftd_csr``
      - 1
-     - Pulse per frame refused because its slot was not accepting or was applied while the frame was tracked
+     - Pulse per frame refused because its slot was not accepting or was applied after the frame's leading marker
    * - ftd_csr_accept
      - ``ftd_csr``
      - ``ftd_sync``

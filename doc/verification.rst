@@ -2194,7 +2194,7 @@ the hits of every property.
 The scheduler checker also has the cover point ``c_held_by_setup`` (the
 head frame held by its own slot's set-up), but it is not in the list. A
 frame of slot s that is accepted after an apply of s has its leading marker
-after the apply, because a frame tracked across the apply is refused. Its
+after the apply, because a frame led from before the apply is refused. Its
 decision then comes at least B / ``LANES`` cycles after the apply, far past
 the 32 to 96 cycles of the set-up, so no top-level run can reach the point.
 The scheduler keeps the interlock as a guard.
