@@ -221,6 +221,7 @@ void Bench::assert_reset() {
   poll_epoch_ = cycle_;
   poll_floor_.clear();
   model_.reset();
+  open_outcomes_seen_ = 0;
   expected_seq_ = 0;
   index_base_set_ = false;
   stats_ = BenchCounts();
@@ -390,6 +391,7 @@ void Bench::process(const Sample& now) {
     uint64_t losses = sync.losses();
     uint64_t received = sync.symbols();
     model_.push_beat(symbols, build_.lanes, now.time, now.tuser);
+    check_open_outcomes();
     if (sync.next_seq() != accepted) progress_cycle_ = cycle_;
     track_sync(cycle_ + kLagSyncDecision);
     counter_lag_[reg::kSymbols].add(cycle_ + kLagPortEvent, sync.symbols());
@@ -690,6 +692,7 @@ void Bench::begin_flush() {
   uint32_t accepted = sync.next_seq();
   size_t decided = sync.frames().size();
   model_.flush();
+  check_open_outcomes();
   track_sync(flush_end_);
   std::string outcome = "no frame pending";
   if (sync.frames().size() > decided) {
@@ -703,6 +706,16 @@ void Bench::begin_flush() {
       outcome = "frame closed while acceptance is off";
   }
   note("model: " + flush_trigger_ + " flush after symbol " + std::to_string(sync.symbols()) + ": " + outcome);
+}
+
+// The model cannot follow a decision that the specification leaves to the
+// design, so a case must keep its applies out of those bands
+void Bench::check_open_outcomes() {
+  const SyncModel& sync = model_.sync();
+  if (sync.open_outcomes() == open_outcomes_seen_) return;
+  open_outcomes_seen_ = sync.open_outcomes();
+  error("the frame led at stream position " + std::to_string(stream_position(sync.last_open_lead())) +
+        " has an order-free outcome that the model cannot follow: " + sync.last_open_outcome());
 }
 
 uint64_t Bench::stream_position(uint64_t index) const {

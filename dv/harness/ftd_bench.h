@@ -303,6 +303,7 @@ class Bench {
   void trigger_flush(const std::string& trigger, uint64_t start);
   void begin_flush();
   bool discard_beat();
+  void check_open_outcomes();
   bool flush_near() const;
   void watch_stream_end(const Sample& now);
   void power_up();
@@ -415,6 +416,7 @@ class Bench {
   int errors_ = 0;
   bool aborted_ = false;
   uint64_t progress_cycle_ = 0;
+  uint64_t open_outcomes_seen_ = 0;
   BenchCounts counts_;
   BenchCounts stats_;             // since reset or STATS_CLEAR
   BenchCounts irq_base_;          // counts_ when IRQ_STATUS was last cleared

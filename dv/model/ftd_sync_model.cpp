@@ -14,6 +14,7 @@ namespace {
 
 constexpr int kTrackHalf = 16;
 constexpr int kInvalidRestart = 64;
+constexpr uint64_t kApplyBand = 8;
 constexpr int kCandidates = 8;
 constexpr int kLlrMax = 31;
 constexpr int kResetGain = 4096;
@@ -88,7 +89,7 @@ void SyncModel::reset() {
   lead_pending_ = false;
   lead_decided_ = 0;
   lead_slot_ = 0;
-  lead_stale_ = false;
+  trail_open_ = false;
   miss_count_ = 0;
   last_marker_ = MarkerEvent();
   first_after_acq_ = false;
@@ -103,6 +104,10 @@ void SyncModel::reset() {
   misses_ = 0;
   slips_ = 0;
   refused_ = 0;
+  slot_applies_.clear();
+  open_outcomes_ = 0;
+  last_open_lead_ = 0;
+  last_open_outcome_.clear();
   stream_start_ = 0;
   ending_ = false;
   flushes_ = 0;
@@ -115,6 +120,7 @@ void SyncModel::apply(const SyncParams& params) {
   miss_count_ = 0;
   last_snr_ = 0;
   average_.restart();
+  slot_applies_.clear();
 
   // Default gain from the next symbol on
   uint64_t from = symbols();
@@ -132,10 +138,18 @@ bool SyncModel::preload_index(uint32_t index) {
 }
 
 void SyncModel::apply_slot(int slot, const SlotLength& length) {
+  const SlotLength before = params_.slot[slot];
   params_.set_slot(slot, length);
 
-  // Refuse the tracked frame of this slot, whose window kept the old length
-  if (state_ == kSyncLocked && !lead_pending_ && lead_slot_ == slot) lead_stale_ = true;
+  // Keep j_a and both lengths for the frames of this slot in flight
+  if (active_) {
+    SlotApply entry;
+    entry.slot = slot;
+    entry.first = symbols();
+    entry.before = before.valid ? before.frame_len : 0;
+    entry.after = length.valid ? length.frame_len : 0;
+    slot_applies_.push_back(entry);
+  }
 
   // Start the attempt that waited for a valid slot
   if (active_ && state_ == kSyncAcquiring && acq_first_ == 0) start_acquisition(symbols());
@@ -231,7 +245,7 @@ uint64_t SyncModel::next_decision() const {
 
   if (state_ == kSyncLocked) {
     if (lead_pending_) return last_marker_.offset + shortest + tail;
-    return predicted_ + tail;
+    return decision_offset() + params_.marker_len - 1;
   }
   if (state_ == kSyncAcquiring && acq_first_ != 0)
     return acq_j0_ + static_cast<uint64_t>(params_.conf_count) * acq_first_ + tail;
@@ -244,11 +258,16 @@ void SyncModel::start_acquisition(uint64_t j0) {
   acq_first_ = params_.frame_len;
   acq_end_ = j0 + static_cast<uint64_t>(params_.conf_count) * acq_first_ - 1;
   lead_pending_ = false;
-  lead_stale_ = false;
+  trail_open_ = false;
   followed_ = -1;
   candidates_.clear();
   best_valid_ = false;
   best_lost_ = false;
+
+  // Forget the applies that no marker from j0 on can be in flight across
+  slot_applies_.erase(std::remove_if(slot_applies_.begin(), slot_applies_.end(),
+                                     [&](const SlotApply& entry) { return entry.first + kApplyBand < j0; }),
+                      slot_applies_.end());
 }
 
 void SyncModel::process_offset(uint64_t offset) {
@@ -256,7 +275,7 @@ void SyncModel::process_offset(uint64_t offset) {
     if (acq_first_ == 0 || offset < acq_j0_) return;
     acquire_offset(offset);
   } else if (state_ == kSyncLocked) {
-    if (!lead_pending_ && offset == predicted_ + kTrackHalf) track_decide();
+    if (!lead_pending_ && offset == decision_offset()) track_decide();
   }
 }
 
@@ -303,8 +322,16 @@ void SyncModel::candidate_removed(const Candidate& kept) {
 
 void SyncModel::lead_decided(uint64_t decided_at) {
   lead_pending_ = true;
-  lead_stale_ = false;
+  trail_open_ = false;
   lead_decided_ = decided_at;
+
+  // Forget the applies that this marker and every later one lead past
+  slot_applies_.erase(std::remove_if(slot_applies_.begin(), slot_applies_.end(),
+                                     [&](const SlotApply& entry) {
+                                       return entry.first + kApplyBand < last_marker_.offset;
+                                     }),
+                      slot_applies_.end());
+
   uint64_t sample = last_marker_.offset + params_.marker_len + kTrackHalf;
   if (sample < symbols()) take_lead_slot(slot_[sample]);
 }
@@ -313,7 +340,6 @@ void SyncModel::take_lead_slot(int slot) {
   const int f = params_.marker_len;
   lead_pending_ = false;
   lead_slot_ = slot;
-  lead_stale_ = false;
   const SlotLength& code = params_.slot[slot];
   if (code.valid) {
     predicted_ = last_marker_.offset + code.frame_len;
@@ -437,6 +463,8 @@ void SyncModel::acquire_offset(uint64_t offset) {
   marker.inverted = winner->acc < 0;
   markers_.push_back(marker);
   const bool window_followed = followed_ >= 0 && &candidates_[followed_] == winner;
+  const bool placed = winner->sampled;
+  const uint64_t placed_next = winner->next;
 
   state_ = kSyncLocked;
   polarity_ = marker.inverted;
@@ -449,6 +477,17 @@ void SyncModel::acquire_offset(uint64_t offset) {
   followed_ = -1;
   lead_decided(marker.decided_at);
 
+  // Track the next marker where the winner's chain placed it, even when its
+  // slot was applied since
+  if (state_ == kSyncLocked && !lead_pending_ && placed) predicted_ = placed_next;
+
+  // Leave the trailing marker open when the window of another length the
+  // frame may take opened during the attempt
+  if (state_ == kSyncLocked && !lead_pending_) {
+    for (uint64_t position : trail_positions())
+      if (std::min(position, predicted_) <= offset + kTrackHalf) trail_open_ = true;
+  }
+
   // A next marker whose window opened unfollowed is taken as predicted
   if (state_ == kSyncLocked && !lead_pending_ && predicted_ <= offset + kTrackHalf && !window_followed) {
     force_predicted_ = true;
@@ -457,49 +496,96 @@ void SyncModel::acquire_offset(uint64_t offset) {
   }
 }
 
-void SyncModel::track_decide(uint64_t received) {
+SyncModel::WindowPeak SyncModel::window_peak(uint64_t predicted, uint64_t received) const {
   const int f = params_.marker_len;
 
   // Cut the window to the offsets whose marker was received
-  const int64_t first = static_cast<int64_t>(predicted_) - kTrackHalf;
-  int64_t last = static_cast<int64_t>(predicted_) + kTrackHalf;
+  const int64_t first = static_cast<int64_t>(predicted) - kTrackHalf;
+  int64_t last = static_cast<int64_t>(predicted) + kTrackHalf;
   if (received != UINT64_MAX) last = std::min<int64_t>(last, static_cast<int64_t>(received) - f);
 
   // Find the window peak
   bool found = false;
-  uint64_t peak = predicted_;
-  int32_t peak_corr = 0;
+  WindowPeak peak;
+  peak.offset = predicted;
   for (int64_t position = first; position <= last; ++position) {
     uint64_t offset = static_cast<uint64_t>(position);
     int32_t corr = correlation(offset);
-    if (!found || stronger(std::abs(corr), offset, std::abs(peak_corr), peak)) {
+    if (!found || stronger(std::abs(corr), offset, std::abs(peak.corr), peak.offset)) {
       found = true;
-      peak = offset;
-      peak_corr = corr;
+      peak.offset = offset;
+      peak.corr = corr;
     }
+  }
+  peak.located = found && !force_predicted_ && std::abs(peak.corr) >= params_.track_thresh;
+  if (!peak.located) {
+    peak.offset = predicted;
+    peak.corr = 0;
+  }
+  return peak;
+}
+
+std::vector<uint64_t> SyncModel::trail_positions() const {
+  std::vector<uint64_t> positions;
+  const uint64_t lead = last_marker_.offset;
+  for (const SlotApply& entry : slot_applies_) {
+    if (entry.slot != lead_slot_ || lead > entry.first + kApplyBand) continue;
+    for (int length : {entry.before, entry.after}) {
+      const uint64_t position = lead + static_cast<uint64_t>(length);
+      if (length != 0 && position != predicted_ &&
+          std::find(positions.begin(), positions.end(), position) == positions.end())
+        positions.push_back(position);
+    }
+  }
+  return positions;
+}
+
+uint64_t SyncModel::decision_offset() const {
+  uint64_t last = predicted_;
+  for (uint64_t position : trail_positions()) last = std::max(last, position);
+  return last + kTrackHalf;
+}
+
+void SyncModel::note_open(uint64_t lead, const std::string& what) {
+  ++open_outcomes_;
+  last_open_lead_ = lead;
+  last_open_outcome_ = what;
+}
+
+void SyncModel::track_decide(uint64_t received) {
+  const int f = params_.marker_len;
+  const WindowPeak peak = window_peak(predicted_, received);
+
+  // Compare with the window of each other length that an apply of the slot
+  // leaves the frame, and decide once the last of them is complete
+  uint64_t last_position = predicted_;
+  for (uint64_t position : trail_positions()) {
+    last_position = std::max(last_position, position);
+    const WindowPeak other = window_peak(position, received);
+    if (other.located != peak.located || other.offset != peak.offset) trail_open_ = true;
   }
 
   MarkerEvent marker;
-  marker.decided_at = received == UINT64_MAX ? predicted_ + kTrackHalf + f - 1 : received - 1;
+  marker.decided_at = received == UINT64_MAX ? last_position + kTrackHalf + f - 1 : received - 1;
   if (force_predicted_) marker.decided_at = last_marker_.decided_at;
-  if (found && !force_predicted_ && std::abs(peak_corr) >= params_.track_thresh) {
+  if (peak.located) {
     marker.kind = kMarkerLocated;
-    marker.offset = peak;
-    marker.corr = peak_corr;
-    marker.energy = energy(peak);
-    marker.strength = std::abs(peak_corr);
-    marker.inverted = peak_corr < 0;
+    marker.offset = peak.offset;
+    marker.corr = peak.corr;
+    marker.energy = energy(peak.offset);
+    marker.strength = std::abs(peak.corr);
+    marker.inverted = peak.corr < 0;
     marker.reported = true;
 
     // Sum the marker, starting afresh when its polarity changed
-    int64_t magnitude = std::llabs(static_cast<int64_t>(peak_corr));
+    int64_t magnitude = std::llabs(static_cast<int64_t>(peak.corr));
     marker.restart = marker.inverted != polarity_;
     if (marker.restart) average_.restart();
     average_.add(magnitude, static_cast<int64_t>(f) * marker.energy - magnitude * magnitude,
                  params_.gain_avg);
     marker.gain = average_.gain(f, params_.gain_scale);
     marker.snr = average_.snr();
-    marker.gain_from = peak + f;
+    marker.gain_from = peak.offset + f;
     miss_count_ = 0;
   } else {
     marker.kind = kMarkerPredicted;
@@ -513,6 +599,7 @@ void SyncModel::track_decide(uint64_t received) {
 
   // Lose lock at the miss limit, which a flush does not apply
   if (marker.kind == kMarkerPredicted && miss_count_ >= params_.miss_limit && !ending_) {
+    if (trail_open_) note_open(last_marker_.offset, "the loss of lock depends on the length of an applied slot");
     marker.loss = true;
     markers_.push_back(marker);
     ++losses_;
@@ -593,12 +680,33 @@ void SyncModel::close_frame(const MarkerEvent& trail) {
   if (first_after_acq_) flags |= kFlagFirstAfterAcq;
   frame.flags = flags;
 
+  // Refuse a frame of a slot applied after its leading marker. Within
+  // kApplyBand symbols of j_a either outcome is allowed.
+  bool in_flight = false;
+  bool certain = false;
+  bool band = false;
+  for (const SlotApply& entry : slot_applies_) {
+    if (entry.slot != frame.slot) continue;
+    if (lead.offset < entry.first) in_flight = true;
+    if (lead.offset + kApplyBand < entry.first)
+      certain = true;
+    else if (lead.offset <= entry.first + kApplyBand)
+      band = true;
+  }
+
   // Discard a frame whose codeword the stream end cut
   frame.cut = ending_ && frame.start + code.cw_len > symbols();
-  const bool accepting = accept_[frame.slot] && !lead_stale_;
+  const bool accepting = accept_[frame.slot] && !in_flight;
   frame.accepted = accepting && !frame.cut;
   frame.refused = !accepting && !frame.cut;
   if (frame.refused) ++refused_;
+  if (trail_open_) {
+    frame.open = true;
+    note_open(lead.offset, "its trailing marker depends on the length of an applied slot");
+  } else if (band && !certain && accept_[frame.slot] && !frame.cut) {
+    frame.open = true;
+    note_open(lead.offset, "its leading marker lies within 8 symbols of the first symbol after an apply of its slot");
+  }
   if (frame.accepted) {
     frame.seq = next_seq_++;
     if (frame.slip != 0) ++slips_;

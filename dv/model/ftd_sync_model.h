@@ -3,6 +3,7 @@
 #pragma once
 
 #include <cstdint>
+#include <string>
 #include <vector>
 
 #include "ftd_channel.h"
@@ -126,6 +127,7 @@ struct SyncFrame {
   uint8_t flags = 0;         // ftd_sync_desc_flags
   bool inverted = false;
   bool cut = false;          // stream ended inside its codeword; discarded
+  bool open = false;         // outcome left open by a one-slot apply, see open_outcomes()
   std::vector<int8_t> ring_llrs;  // C LLRs as the ring holds them
   std::vector<int8_t> copy_llrs;  // C LLRs as ftd_ring_copy_data carries them
 };
@@ -145,10 +147,11 @@ class SyncModel {
   // after the beat of the write-response cycle and before the beats after it.
   void apply(const SyncParams& params);
 
-  // Apply of one slot that leaves the shared registers and the lock alone.
-  // The new length serves every slot sample taken from the next symbol on. A
-  // frame of that slot whose sample was taken already is still tracked with
-  // the old length and is refused at its decision.
+  // Apply of one slot that leaves the shared registers, the lock and the
+  // candidates alone. j_a is the index of the next symbol pushed, as j0 is
+  // for apply(). The new length serves every slot sample taken from j_a on,
+  // and a frame of that slot led by a marker before j_a whose trailing marker
+  // is decided later is refused.
   void apply_slot(int slot, const SlotLength& length);
 
   // ftd_csr_accept of both slots, or of one, for every frame decided by a
@@ -196,6 +199,14 @@ class SyncModel {
   const std::vector<MarkerEvent>& markers() const { return markers_; }
   const std::vector<AcqAttempt>& attempts() const { return attempts_; }
   const std::vector<SyncFrame>& frames() const { return frames_; }
+
+  // Decisions whose outcome the specification leaves to the design, so that
+  // the model cannot follow it: a frame led within 8 symbols of j_a that
+  // would otherwise be accepted, or a trailing marker that the window of the
+  // slot's length before the apply and the one after it decide apart
+  uint64_t open_outcomes() const { return open_outcomes_; }
+  uint64_t last_open_lead() const { return last_open_lead_; }
+  const std::string& last_open_outcome() const { return last_open_outcome_; }
 
   // Status and statistics as the registers show them
   int state() const { return state_; }
@@ -245,6 +256,18 @@ class SyncModel {
     uint64_t from = 0;
     uint16_t gain = 0;
   };
+  // One-slot apply whose in-flight frames may still be decided
+  struct SlotApply {
+    int slot = 0;
+    uint64_t first = 0;      // j_a
+    int before = 0;          // B of the slot before the apply, 0 when it was not valid
+    int after = 0;           // B after it, 0 when the slot is not valid
+  };
+  struct WindowPeak {
+    bool located = false;
+    uint64_t offset = 0;
+    int32_t corr = 0;
+  };
 
   void process_offset(uint64_t offset);
   void acquire_offset(uint64_t offset);
@@ -254,6 +277,10 @@ class SyncModel {
   void lead_decided(uint64_t decided_at);
   void take_lead_slot(int slot);
   void track_decide(uint64_t received = UINT64_MAX);
+  WindowPeak window_peak(uint64_t predicted, uint64_t received) const;
+  std::vector<uint64_t> trail_positions() const;
+  uint64_t decision_offset() const;
+  void note_open(uint64_t lead, const std::string& what);
   void start_acquisition(uint64_t j0);
   void close_frame(const MarkerEvent& trail);
   void fill_llrs(SyncFrame& frame) const;
@@ -288,7 +315,7 @@ class SyncModel {
   bool lead_pending_ = false;  // slot of the frame after the lead not sampled yet
   uint64_t lead_decided_ = 0;
   int lead_slot_ = 0;
-  bool lead_stale_ = false;    // its slot was applied while the frame was tracked
+  bool trail_open_ = false;    // the pending trailing marker depends on the length taken
   int miss_count_ = 0;
   MarkerEvent last_marker_;
   bool first_after_acq_ = false;
@@ -304,6 +331,10 @@ class SyncModel {
   uint64_t misses_ = 0;
   uint64_t slips_ = 0;
   uint64_t refused_ = 0;
+  std::vector<SlotApply> slot_applies_;
+  uint64_t open_outcomes_ = 0;
+  uint64_t last_open_lead_ = 0;
+  std::string last_open_outcome_;
 
   // Stream end
   uint64_t stream_start_ = 0;  // symbols at the last flush, reset or apply

@@ -1819,34 +1819,93 @@ void test_slot_tracking() {
     for (const SyncFrame& frame : model.frames()) invalid += frame.invalid_slot ? 1 : 0;
     check(invalid == 4, "%d frames of the invalid slot listed", invalid);
   }
-  // Apply slot 1 with a longer codeword after the slot sample of its frame 3,
-  // with slot 1 accepting again at once. The frame is refused, its trailing
-  // marker is still found one old codeword on, and the frames after it are
-  // accepted.
+  // Apply slot 1 with a codeword 8 symbols longer at points around its frame
+  // 3, with slot 1 accepting again at once: after the slot sample, between
+  // the leading marker and the sample, and 4 symbols after the marker. Either
+  // window finds the marker one old codeword on. The frame is refused, and
+  // in the third case its outcome is left open.
+  for (const int after_marker : {kTestMarker + 16 + 64, 20, 4}) {
+    SyncModel model;
+    model.apply(slot_sync_params(1, true));
+    model.set_accept(true);
+    SlotStream stream = slot_stream({0, 0, 0, 1, 0}, 6, 100);
+    const uint64_t m3 = stream.markers[3];
+    const uint64_t apply_at = m3 + after_marker;
+    SlotLength longer;
+    longer.valid = true;
+    longer.cw_len = kTestCodeword[1] + 8;
+    longer.frame_len = kTestMarker + longer.cw_len;
+    for (size_t i = 0; i < stream.symbols.size(); ++i) {
+      if (i == apply_at) model.apply_slot(1, longer);
+      model.push_beat(&stream.symbols[i], 1, i, stream.slots[i]);
+    }
+    const bool band = after_marker <= 8;
+    const SyncFrame* tracked = frame_led_by(model, m3);
+    check(tracked != nullptr && tracked->refused && !tracked->accepted && tracked->trail == stream.markers[4] &&
+              tracked->open == band,
+          "apply %d symbols after marker 3: frame refused %d, accepted %d, open %d", after_marker,
+          tracked != nullptr && tracked->refused, tracked != nullptr && tracked->accepted,
+          tracked != nullptr && tracked->open);
+    check(model.refused() == 1 && model.open_outcomes() == (band ? 1u : 0u) && model.misses() == 0 &&
+              model.losses() == 0,
+          "apply %d symbols after marker 3: refused %llu, open %llu, misses %llu", after_marker,
+          static_cast<unsigned long long>(model.refused()), static_cast<unsigned long long>(model.open_outcomes()),
+          static_cast<unsigned long long>(model.misses()));
+    for (int k = 4; k < 6; ++k) {
+      const SyncFrame* frame = frame_led_by(model, stream.markers[k]);
+      check(frame != nullptr && frame->accepted && frame->slip == 0, "frame %d after the apply not accepted", k);
+    }
+  }
+
+  // With a codeword 64 symbols longer the window of the new length misses
+  // the marker that the old one finds, so the trailing marker is left open
   {
     SyncModel model;
     model.apply(slot_sync_params(1, true));
     model.set_accept(true);
     SlotStream stream = slot_stream({0, 0, 0, 1, 0}, 6, 100);
     const uint64_t m3 = stream.markers[3];
-    const uint64_t apply_at = m3 + kTestMarker + 16 + 64;
     SlotLength longer;
     longer.valid = true;
     longer.cw_len = kTestCodeword[1] + 64;
     longer.frame_len = kTestMarker + longer.cw_len;
     for (size_t i = 0; i < stream.symbols.size(); ++i) {
-      if (i == apply_at) model.apply_slot(1, longer);
+      if (i == m3 + kTestMarker + 16 + 64) model.apply_slot(1, longer);
       model.push_beat(&stream.symbols[i], 1, i, stream.slots[i]);
     }
     const SyncFrame* tracked = frame_led_by(model, m3);
-    check(tracked != nullptr && tracked->refused && !tracked->accepted && tracked->trail == stream.markers[4],
-          "frame 3 tracked across the apply of its slot not refused at its old trailing marker");
-    check(model.refused() == 1 && model.misses() == 0 && model.losses() == 0, "refused %llu, misses %llu",
-          static_cast<unsigned long long>(model.refused()), static_cast<unsigned long long>(model.misses()));
-    for (int k = 4; k < 6; ++k) {
-      const SyncFrame* frame = frame_led_by(model, stream.markers[k]);
-      check(frame != nullptr && frame->accepted && frame->slip == 0, "frame %d after the apply not accepted", k);
+    check(tracked != nullptr && tracked->refused && tracked->open && tracked->trail == stream.markers[4] &&
+              model.open_outcomes() == 1,
+          "trailing marker of a frame across an apply 64 symbols longer not left open");
+  }
+
+  // Apply slot 1 during the first attempt, after the slot sample of its frame
+  // 1, on whose marker the chain of frame 0 locks. The chain keeps the next
+  // marker it placed with the old length, and the frame is refused.
+  for (const int change : {8, 64}) {
+    SyncModel model;
+    model.apply(slot_sync_params(1, true));
+    model.set_accept(true);
+    SlotStream stream = slot_stream({0, 1, 0, 0}, 5, 100);
+    const uint64_t m1 = stream.markers[1];
+    SlotLength longer;
+    longer.valid = true;
+    longer.cw_len = kTestCodeword[1] + change;
+    longer.frame_len = kTestMarker + longer.cw_len;
+    for (size_t i = 0; i < stream.symbols.size(); ++i) {
+      if (i == m1 + kTestMarker + 16 + 20) model.apply_slot(1, longer);
+      model.push_beat(&stream.symbols[i], 1, i, stream.slots[i]);
     }
+    const SyncFrame* locked = frame_led_by(model, m1);
+    check(model.locks() == 1 && !model.markers().empty() && model.markers().front().offset == m1,
+          "apply during acquisition: no lock at marker 1");
+    check(locked != nullptr && locked->refused && !locked->accepted && locked->trail == stream.markers[2] &&
+              locked->open == (change == 64) && model.open_outcomes() == (change == 64 ? 1u : 0u),
+          "apply during acquisition, codeword %d longer: frame of the lock refused %d, trail %llu, open %d", change,
+          locked != nullptr && locked->refused, locked != nullptr ? static_cast<unsigned long long>(locked->trail) : 0ull,
+          locked != nullptr && locked->open);
+    const SyncFrame* next = frame_led_by(model, stream.markers[2]);
+    check(next != nullptr && next->accepted && next->slip == 0, "frame 2 after the apply during acquisition not accepted");
   }
 
   // End the stream after the codeword of a slot-1 frame, which is accepted
