@@ -381,13 +381,15 @@ class SentCodeCheck {
   uint64_t wrong_ = 0;
 };
 
-// Stop the input, let every accepted frame leave, and check what the model
-// decided around the old-code frame and STAT_REFUSED
+// Let every frame accepted so far leave, and check what the model decided
+// around the old-code frame and STAT_REFUSED. The input keeps running,
+// because the last symbols received stay in the delay line until later beats
+// or a flush push them into the ring.
 void finish_apply(Bench& bench, SentCodeCheck& check, uint64_t old_marker) {
   const SyncModel& sync = bench.model().sync();
   run_to_settled(bench);
-  bench.set_ingress(false);
-  bench.run_until([&] { return bench.expected_seq() == sync.next_seq(); }, kDrainLimit, "every accepted frame to leave");
+  const uint32_t accepted = sync.next_seq();
+  bench.run_until([&] { return bench.expected_seq() >= accepted; }, kDrainLimit, "every accepted frame to leave");
   if (bench.aborted()) return;
 
   // List the model's frames from the old-code frame on

@@ -525,33 +525,38 @@ endif
 HARNESS_DIRECTED_PAIR := --n 256 --rate 1/2 --slot1-n 320 --slot1-rate 1/2 --marker-len 32 --ebn0 4
 HARNESS_DIRECTED_ARGS_heldseq := --n 256 --rate 1/2 --marker-len 32 --frames 3 --ebn0 3 --case heldseq --seed 501
 HARNESS_DIRECTED_ARGS_trackedapply := $(HARNESS_DIRECTED_PAIR) --slots 0 --slot-mode stream --case trackedapply \
-  --change 64 --iters 2 --frames 2 --seed 502
+  --change 4 --iters 2 --frames 2 --seed 502
 HARNESS_DIRECTED_ARGS_applyflush := --n 256 --rate 1/3 --marker-len 32 --frames 2 --ebn0 3 --case applyflush \
   --change 144 --iters 2 --seed 503
 HARNESS_DIRECTED_ARGS_slotedge := $(HARNESS_DIRECTED_PAIR) --slot1-unapplied --slots 1,1,1,0 --slot-mode stream \
   --prefix 65 --prefix-slot 0 --ingress line --iters 2 --case slotedge --frames 3 --seed 607
 HARNESS_DIRECTED_ARGS_selecttoggle := $(HARNESS_DIRECTED_PAIR) --slots alternate --slot-mode register \
   --case selecttoggle --iters 2 --frames 6 --seed 505
-HARNESS_DIRECTED_EVERY := heldseq trackedapply applyflush
+HARNESS_DIRECTED_EVERY := heldseq trackedapply applyflush leadapply leadapplydecided
 HARNESS_DIRECTED_ONE_LANE := slotedge selecttoggle
 
-# Apply of slot 1 next to a slot 1 frame of the old code, outside CI: during
-# the first acquisition after the frame's slot sample (acqapply), at two
-# confirmations with the frame's marker the last one (acqapplyconf), before
-# the sample (acqapplyearly), and in tracking between the frame's marker and
-# its slot sample, before that marker is decided (leadapply) or after it, the
-# marker located 12 symbols late (leadapplydecided). Prefixes of 20 and 400
-# symbols put that marker near the end of the first search interval or past it.
-# The documents do not yet give the outcome of these cases, so they stay out of CI.
+# Apply of slot 1 next to a slot 1 frame of the old code, in a code 4 symbols
+# of N longer, so that the trailing window of either length finds the old
+# frame's trailing marker. In tracking the apply falls between the frame's
+# marker and its slot sample, before that marker is decided (leadapply) or
+# after it, the marker located 12 symbols late (leadapplydecided), and the
+# frame is refused. The acquisition cases apply while the first attempt holds
+# a candidate on the frame: after its slot sample (acqapply), at two
+# confirmations with the frame's marker the last one (acqapplyconf), 10
+# symbols after its marker (acqapplyearly, next to the order-free band) and
+# before its sample (acqapplybefore). They stay out of CI, because the apply
+# also changes B_max, and the documents do not say whether the attempt in
+# progress keeps its end E.
 HARNESS_DIRECTED_ACQ := $(HARNESS_DIRECTED_PAIR) --slots 0 --slot-mode stream --prefix-slot 0 --acq-thresh 256 \
-  --track-thresh 256 --change 64 --iters 2 --frames 1
+  --track-thresh 256 --change 4 --iters 2 --frames 1
 HARNESS_DIRECTED_ARGS_acqapply := $(HARNESS_DIRECTED_ACQ) --case acqapply --prefix 20 --seed 511
 HARNESS_DIRECTED_ARGS_acqapplyconf := $(HARNESS_DIRECTED_ACQ) --case acqapply --prefix 400 --conf 2 --seed 512
 HARNESS_DIRECTED_ARGS_acqapplyearly := $(HARNESS_DIRECTED_ACQ) --case acqapply --prefix 20 --apply-at 4 --seed 513
+HARNESS_DIRECTED_ARGS_acqapplybefore := $(HARNESS_DIRECTED_ACQ) --case acqapply --prefix 20 --apply-at 24 --seed 515
 HARNESS_DIRECTED_ARGS_leadapply := $(HARNESS_DIRECTED_PAIR) --slots 0 --slot-mode stream --case leadapply \
-  --track-thresh 256 --change 64 --iters 2 --frames 2 --seed 514
+  --track-thresh 256 --change 4 --iters 2 --frames 2 --seed 514
 HARNESS_DIRECTED_ARGS_leadapplydecided := $(HARNESS_DIRECTED_ARGS_leadapply) --lead-slip 12 --apply-at 36
-HARNESS_DIRECTED_OPEN := acqapply acqapplyconf acqapplyearly leadapply leadapplydecided
+HARNESS_DIRECTED_OPEN := acqapply acqapplyconf acqapplyearly acqapplybefore
 harness_directed_name = $(if $(filter %-r4,$(1)),harness-r4-$(patsubst %-r4,%,$(1))-$(2),harness-$(1)-$(2))
 HARNESS_DIRECTED_TESTS := $(foreach build,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_DIRECTED_EVERY), \
     $(call harness_directed_name,$(build),$(test)))) \
