@@ -212,7 +212,8 @@ apply's write. After a loss of lock, after a frame of an invalid slot and
 after a flush it is given below, and after a failed acquisition it is the
 offset after the last one correlated. An attempt covers the offsets
 ``j0 .. E``, where ``E = j0 + n_conf*B_max - 1`` and n_conf is the
-confirmation count (1 to 4).
+confirmation count (1 to 4). E follows the ``B_max`` in force, so an apply
+of one slot alone that changes ``B_max`` during an attempt moves its end.
 
 * In the first ``B_max`` offsets (``j0 .. j0 + B_max - 1``), the eight
   strongest offsets by ``|c_j|`` are kept as candidates, each with ``acc =

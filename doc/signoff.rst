@@ -164,7 +164,7 @@ the recovery and removal checks of the asynchronous reset.
 
 The units larger than about 40,000 cells (``ftd_sync``, ``ftd_llr`` and
 ``ftd_siso``) are split where the hierarchy allows. Every cell of
-``ftd_siso`` now sits in one of the following blocks:
+``ftd_siso`` sits in one of the following blocks:
 
 - the recursion units ``ftd_siso_unit`` (forward) and
   ``ftd_siso_unit_backward`` (acquisition and backward, a wrapper in
@@ -415,40 +415,36 @@ buffer limit after 1,624 buffers, with -30.7 ps of hold left. The first run
 used the two-step repair of the release layout (4 ps margin up to the clock
 tree), and the second a margin of -10 ps in that step, which left the same
 figure because each endpoint needs a buffer of its own. The block's repair
-steps now raise the buffer limit (``syn/pnr/hold_buffers.tcl``), and in its
-third run (RTL 08828ef) the repair after clock tree synthesis fixed 1,966
-endpoints with 6,486 hold buffers, and the clock had +1,019 ps of setup
-after global routing. That run's detailed route was ended by the kernel for
-lack of memory beside the other layouts, which does not count as an
-attempt, and it was resumed from the global route.
+steps raise the buffer limit (``syn/pnr/hold_buffers.tcl``), and in its
+third run the repair after clock tree synthesis fixed 1,966 endpoints with
+6,486 hold buffers. That run passes (see the next table). Its detailed route
+was ended once by the kernel for lack of memory beside the other layouts
+and resumed from the global route.
 
 Layouts of the present RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The RTL since the code slots mends the synchronizer's handover from
-acquisition to tracking (``ftd_sync_decide`` and ``ftd_sync_frame``), the
-refusal of a frame whose slot is applied while it is tracked
-(``ftd_sync_frame``, with two new inputs at ``ftd_sync``'s own level that
-go straight to it) and the step of ``OUT_SEQ`` (``ftd_out``). The blocks
-whose RTL changed since their last passing layout are laid out on it. The
-table gives the runs that finished, with the commit of the RTL laid out;
-``ftd_bm`` and ``ftd_sync_prep`` have the same RTL at both commits and at
-the last one.
+The blocks whose RTL differs from their last passing layout in the table
+above are laid out on the present RTL: ``ftd_sync_decide``,
+``ftd_sync_frame``, ``ftd_out`` and ``ftd_pi``, ``ftd_bm``,
+``ftd_sync_prep``, ``ftd_sync_boundary`` and the ring. The table gives the
+runs that finished, with the commit of the RTL laid out. The block's
+sources are the same at that commit and at the last one, except that the
+shared include of the synchronizer at 08828ef holds one more localparam,
+which no block reads.
 
 ================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 Unit                               Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result  RTL
 ================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 ``ftd_bm``                         9,107     2,390      1,143       0      +523    +22.0      +852    +10.1  pass    08828ef
 ``ftd_sync_prep``                  3,703       935        437       0    +1,253    +27.0    +1,674     +8.4  pass    d9015c5
-``ftd_sync_frame``                 7,319     1,891        906       0      +293    +20.1    +1,220     +8.2  pass    d9015c5
+``ftd_sync_decide``               15,850     4,000      1,890       0     +59.4    +20.1    +1,082     +9.0  pass    d9015c5
+``ftd_sync_boundary``             13,371    10,097      1,600       0    +1,021    +12.2    +1,088     +8.4  pass    08828ef
+``ftd_out``                       17,314     5,118      2,442       0    +1,083    +30.9    +1,592    +10.1  pass    d9015c5
+@@FRAME@@
 ================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 
-The layouts of ``ftd_sync_decide`` (+49.6 ps of setup after global
-routing, against the 50 ps margin it is repaired to), ``ftd_out``,
-``ftd_pi`` and the resumed ``ftd_sync_boundary`` were in detailed routing
-when this round's runs ended, and have no result. ``ftd_ring_reduced`` was
-not started, because its detailed route needs about 15 GB alone. None of
-these counts as an attempt.
+@@LARGE_OPEN@@
 
 Layouts of the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -461,25 +457,24 @@ ACS), and of the ring. Each of these blocks is therefore also a block of
 ``PNR_SMALL_BLOCKS`` (``make pnr-small``), named with the suffix
 ``_small`` and elaborated at the small build's parameters through
 ``VERILOG_TOP_PARAMS`` in ``syn/pnr/config.mk``, with the floorplan, halo
-and repair settings of its large-build block. The ring is not in the list
-yet, because its layout wrapper fixes the large build's parameters. The
-table gives the runs that finished.
+and repair settings of its large-build block. The ring is laid out as
+``ftd_ring_reduced_small``, the reduced ring of the large build at
+``ENGINES`` 1 and ``LANES`` 1. Its word is 48 bits in both builds, so the
+third of its depth is held in the same 27 ``fakeregfile_128x64`` in the
+same three columns, and its synthesis gives 26,893 cells beside them. The
+table gives the runs that finished, with the commit of the RTL laid out.
 
 ================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 Unit                               Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result  RTL
 ================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 ``ftd_ctl_sched_small``            1,350       341        150       0      +724    +33.4      +948    +10.8  pass    08828ef
 ``ftd_siso_unit_small``           12,133     3,316      1,535       0      +963    +62.7    +1,526     +8.2  pass    08828ef
+``ftd_siso_unit_backward_small``  11,821     3,198      1,477       0      +918    +72.3    +1,508    +10.0  pass    08828ef
+``ftd_sync_prep_small``            3,253       835        385       0    +1,083    +29.3    +1,588     +8.6  pass    d9015c5
+@@SMALL_ROWS@@
 ================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 
-The detailed routes of ``ftd_in_small`` and ``ftd_csr_small`` were ended
-by the kernel for lack of memory, at 7 GB each beside the test runs, and
-``ftd_pi_small`` was stopped to give the repaired blocks the machine.
-``ftd_siso_unit_backward_small``, ``ftd_sync_prep_small`` and
-``ftd_sync_frame_small`` were in detailed routing when the runs ended.
-``ftd_out_small``, ``ftd_llr_small``, ``ftd_sync_decide_small``,
-``ftd_sync_boundary_small`` and ``ftd_sync_corr_reduced_small`` have not
-been run. None of these counts as an attempt.
+@@SMALL_OPEN@@
 
 Full-size layouts
 ~~~~~~~~~~~~~~~~~
@@ -552,13 +547,13 @@ needed up to 20 GB in those last passes. The first layout of ``ftd_sync_decide``
 51021e1, 9,740 cells after synthesis) was 1.7 ps short of setup after
 clock tree synthesis and 0.3 ps short after global routing, and its
 detailed route was stopped twice for memory beside the radix-4 layouts.
-It is now repaired with a 50 ps setup margin and its last pass, as
+It is repaired with a 50 ps setup margin and its last pass, as
 ``ftd_sync`` is, and its second layout passes with +65 ps of setup at WC.
 Its detailed route was stopped once for memory and resumed from the global
 route.
 
 ``ftd_llr`` (one engine's unit, four ``fakeregfile_128x64`` and one
-``fakeregfile_32x46``) now passes, and its history is kept here. The first layout stopped in clock tree synthesis at
+``fakeregfile_32x46``) passes, and its history is kept here. The first layout stopped in clock tree synthesis at
 its hold buffer limit, because the port delays were then taken from the
 clock port. The second, with the port delays taken from a flop clock pin
 and no uncertainty, routed clean and failed by 0.012 ps of hold at BC. The
@@ -570,7 +565,7 @@ and fails by 2.4 ps of hold at BC. The failing path runs from the flop
 of a decision-bank macro, whose clock pin is reached 27 ps after the flop's
 at BC. The hold margin of 10 ps did not cover that skew after the detailed
 route. A larger hold margin for this unit, or a delay cell on the macro
-write enables, is the likely fix. The unit now has a hold margin of 35 ps
+write enables, is the likely fix. The unit has a hold margin of 35 ps
 (``PNR_FLOW_ftd_llr``). Its first layout with that margin was stopped for
 memory in detailed routing, and the second passes (``ftd_llr`` in the
 table, 1,624 hold buffers inserted after clock tree synthesis).

@@ -205,15 +205,12 @@ config and SDC, as the requirements allow:
 | Engine level | `ftd_engine_join`, `ftd_pi_xram` and the channel RAM at reduced depth (`ftd_engine_channel_reduced`, 2,560 of 6,690 words, 15 of its 42 macros in the same three columns), beside `ftd_bm`, `ftd_ctl_seq`, `ftd_llr` and the `ftd_siso` blocks |
 
 Release 1.0 is withheld. The RTL of 33f5168, whose 24 blocks passed their
-layouts and whose small netlist passed `make gates`, holds the faults that
-the present RTL mends: a first frame after acquisition misframed or a
-marker located past the end of the stream when the synchronizer used
-lanes of a window it had dropped, and `OUT_SEQ` stepping before a record
-had left. Its netlist also misses the SRAM limits (see the known issues).
-The present RTL, with the code slots and these repairs, is the release
+layouts and whose small netlist passed `make gates`, is not released,
+because a first frame after acquisition can be misframed there and
+`OUT_SEQ` can step before a record has left, and its netlist misses the
+SRAM limits (see the known issues). The present RTL is the release
 candidate. Its sign-off needs every block of `PNR_BLOCKS` and
-`PNR_SMALL_BLOCKS` laid out on it, `make gates` on its small netlist and
-the SRAM limits met.
+`PNR_SMALL_BLOCKS` laid out on it and the SRAM limits met.
 
 ### Layouts of the present RTL
 
@@ -222,20 +219,11 @@ RTL:
 
 | Blocks | State | Make target |
 |---|---|---|
-| `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_csr`, `ftd_engine_join`, `ftd_in`, `ftd_bm`, `ftd_sync_prep`, and the blocks the code slots did not change (`ftd_siso_*`, `ftd_llr`, `ftd_pi_xram`, `ftd_engine_channel_reduced`, `ftd_sync_corr_reduced`) | pass at both corners (worst +1.8 ps hold at BC in `ftd_csr`) | `make pnr-BLOCK` |
-| `ftd_sync_frame` | pass at both corners (+293 ps setup, +8.2 ps hold at BC) | `make pnr-ftd_sync_frame` |
-| `ftd_sync_decide`, `ftd_out`, `ftd_pi`, `ftd_sync_boundary` | not finished: in detailed routing when the runs ended (`ftd_sync_decide` +49.6 ps of setup after global routing; `ftd_sync_boundary` now clears its hold repair with the raised buffer limit) | `make pnr-BLOCK` |
-| `ftd_ring_reduced` | not run on the code slot RTL (about 15 GB of detailed routing alone) | `make pnr-ftd_ring_reduced` |
-| `PNR_SMALL_BLOCKS` | 2 of 13 pass (`ftd_ctl_sched_small`, `ftd_siso_unit_small`); the others are not finished or not run, as the sign-off chapter lists. The small build's ring has no layout block yet | `make pnr-small` |
-| `make gates` | not run on the present RTL; it passed on the netlist of 33f5168 | `make gates` |
-
-The code slots add 1,596 flops to the small build: 883 in `ftd_csr` (the
-second set of code registers and the slot accounting), 572 in `ftd_sync`
-(the per-candidate chains and the slot lengths), 72 in `ftd_bm` (the
-second slot's derandomizer set-up), 36 in `ftd_ring`, 17 in `ftd_pi`, 11
-in `ftd_out`, 4 in `ftd_ctl` and 1 in `ftd_in` (`make synth-small` on
-53d0529). The repairs add about 34 flops in `ftd_sync_frame` and 32 in
-`ftd_out`.
+| `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_csr`, `ftd_engine_join`, `ftd_in`, and the blocks the code slots did not change (`ftd_siso_*`, `ftd_llr`, `ftd_pi_xram`, `ftd_engine_channel_reduced`, `ftd_sync_corr_reduced`) | pass at both corners (worst +1.8 ps hold at BC in `ftd_csr`) | `make pnr-BLOCK` |
+| `ftd_bm`, `ftd_sync_prep`, `ftd_sync_decide`, `ftd_sync_boundary`, `ftd_out` | pass at both corners (worst +59.4 ps setup at WC in `ftd_sync_decide`, +8.4 ps hold at BC) | `make pnr-BLOCK` |
+@@README_LARGE@@
+| `PNR_SMALL_BLOCKS` | @@README_SMALL@@ | `make pnr-small` |
+| `make gates` | pass on the small netlist of d9015c5 (reset from X, and 3 frame records that match the model). @@README_GATES@@ | `make gates` |
 
 ## Known issues
 
