@@ -441,10 +441,15 @@ Unit                               Cells  Die area  Cell area  Macros  WC setup 
 ``ftd_sync_decide``               15,850     4,000      1,890       0     +59.4    +20.1    +1,082     +9.0  pass    d9015c5
 ``ftd_sync_boundary``             13,371    10,097      1,600       0    +1,021    +12.2    +1,088     +8.4  pass    08828ef
 ``ftd_out``                       17,314     5,118      2,442       0    +1,083    +30.9    +1,592    +10.1  pass    d9015c5
-@@FRAME@@
+``ftd_pi``                        12,952    27,068      6,794      18    +1,180    +28.8    +1,628    +10.7  pass    d9015c5
+``ftd_sync_frame``                 7,565     1,989        954       0      +358    +22.8    +1,245     +8.4  pass    1bc5aee
 ================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 
-@@LARGE_OPEN@@
+``ftd_ring_reduced`` has not been laid out on the present RTL. Its run on
+the RTL of d9015c5 (the ring's RTL is the same at the last commit) had
++679 ps of setup after global routing, but its detailed route needs about
+15 GB alone, and it was not started beside the other layouts and the test
+runs. This is not an attempt.
 
 Layouts of the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -471,7 +476,9 @@ Unit                               Cells  Die area  Cell area  Macros  WC setup 
 ``ftd_siso_unit_small``           12,133     3,316      1,535       0      +963    +62.7    +1,526     +8.2  pass    08828ef
 ``ftd_siso_unit_backward_small``  11,821     3,198      1,477       0      +918    +72.3    +1,508    +10.0  pass    08828ef
 ``ftd_sync_prep_small``            3,253       835        385       0    +1,083    +29.3    +1,588     +8.6  pass    d9015c5
-@@SMALL_ROWS@@
+``ftd_out_small``                  9,003     2,724      1,251       0    +1,398    +16.8    +1,739     +9.2  pass    d9015c5
+``ftd_sync_decide_small``         10,357     2,793      1,319       0      +162    +31.6    +1,134     +8.1  pass    d9015c5
+``ftd_sync_frame_small``           7,755     2,040        972       0      +371    +23.2    +1,252     +6.5  pass    1bc5aee
 ================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 
 @@SMALL_OPEN@@

@@ -294,12 +294,24 @@ RTL:
 - The layout sign-off of the present RTL is not complete. The release
   status below lists the blocks whose layouts are of older RTL or have not
   finished.
-- The refusal of a frame whose slot is applied while it is tracked starts
-  at the frame's leading marker in the RTL and at its slot sample (symbol
-  P + F + 16) in the model. The interface chapter does not say which, and
-  they differ only for an apply in the few cycles between the two, which no
-  test makes. An apply of one slot while the synchronizer acquires does not
-  refuse the frame that the lock then closes.
+- A frame refused by an apply of its slot alone has its trailing window
+  placed with either length, as the interface chapter allows. When the
+  stream still carries the old code and the tracking threshold is low
+  enough to locate data peaks (256 at amplitude 20 and F = 32 in
+  `harness-*-leadapply`), the following frames are framed on data peaks
+  until lock is lost. They carry their slot's own N, so only their CRC
+  shows them.
+- The model cannot follow the RTL's choice where the specification leaves
+  the apply refusal order free (a leading marker within 8 symbols of
+  `j_a`, a trailing marker that the two lengths place differently, or a
+  trailing decision within the RTL's pipeline delay of the apply). It fails
+  a run that enters the first two, and the apply cases keep out of all
+  three by changing N by only 4, so their check of a frame decoded with
+  the wrong code rests on N 324 against 320.
+- The refusal of a frame led from before an apply reads the apply's first
+  symbol six cycles after the apply, the fixed latency from the ingress to
+  the synchronizer's received count, and must follow any change of that
+  pipeline.
 - The scheduler's set-up interlock (a head frame held by its own slot's
   set-up) cannot be reached from the ports, because a frame tracked across
   an apply of its slot is refused, so its cover point is not in the test
