@@ -79,7 +79,10 @@ void SyncModel::reset() {
   gain_steps_.assign(1, GainStep{0, static_cast<uint16_t>(kResetGain)});
   acq_j0_ = 0;
   acq_first_ = 0;
+  acq_first_end_ = 0;
   acq_end_ = 0;
+  moved_from_ = 0;
+  moved_to_ = 0;
   followed_ = -1;
   force_predicted_ = false;
   candidates_.clear();
@@ -139,6 +142,7 @@ bool SyncModel::preload_index(uint32_t index) {
 
 void SyncModel::apply_slot(int slot, const SlotLength& length) {
   const SlotLength before = params_.slot[slot];
+  const int longest_before = params_.frame_len;
   params_.set_slot(slot, length);
 
   // Keep j_a and both lengths for the frames of this slot in flight
@@ -151,8 +155,45 @@ void SyncModel::apply_slot(int slot, const SlotLength& length) {
     slot_applies_.push_back(entry);
   }
 
-  // Start the attempt that waited for a valid slot
-  if (active_ && state_ == kSyncAcquiring && acq_first_ == 0) start_acquisition(symbols());
+  // Start the attempt that waited for a valid slot, or move the end of the
+  // attempt in progress with B_max
+  if (active_ && state_ == kSyncAcquiring && acq_first_ == 0)
+    start_acquisition(symbols());
+  else if (active_ && state_ == kSyncAcquiring && params_.frame_len != longest_before)
+    move_attempt_end();
+}
+
+void SyncModel::move_attempt_end() {
+  const uint64_t f = params_.marker_len;
+  const uint64_t next = symbols() + 1 >= f ? symbols() + 1 - f : 0;
+  const uint64_t old_end = acq_end_;
+  const uint64_t new_end = acq_j0_ + static_cast<uint64_t>(params_.conf_count) * params_.frame_len - 1;
+
+  // Leave the outcome open when the apply takes effect next to either end,
+  // since the design may correlate a few offsets before it takes the new B_max
+  if ((old_end + kApplyBand >= next && old_end <= next + kApplyBand) || new_end <= next + kApplyBand)
+    note_open(acq_j0_, "the end of the attempt depends on the offset at which an apply that changed B_max takes effect");
+  acq_end_ = std::max(new_end, next);
+
+  // Watch the offsets that only one of the two first intervals ranks
+  const uint64_t old_first_end = acq_first_end_;
+  acq_first_end_ = acq_j0_ + params_.frame_len;
+  const uint64_t low = std::min(old_first_end, acq_first_end_);
+  moved_to_ = std::max(old_first_end, acq_first_end_);
+  moved_from_ = std::max(low, next >= kApplyBand ? next - kApplyBand : 0);
+  for (uint64_t offset = moved_from_; offset < moved_to_ && offset < next; ++offset) {
+    if (!first_interval_keeps(offset)) continue;
+    note_open(acq_j0_, "an offset between the first search intervals of the old and new B_max is kept");
+    moved_to_ = 0;
+  }
+}
+
+bool SyncModel::first_interval_keeps(uint64_t offset) const {
+  if (candidates_.size() < kCandidates) return true;
+  const int32_t magnitude = std::abs(correlation(offset));
+  for (const Candidate& kept : candidates_)
+    if (kept.origin == offset || stronger(magnitude, offset, kept.key, kept.origin)) return true;
+  return false;
 }
 
 void SyncModel::set_accept(bool accept) {
@@ -247,8 +288,7 @@ uint64_t SyncModel::next_decision() const {
     if (lead_pending_) return last_marker_.offset + shortest + tail;
     return decision_offset() + params_.marker_len - 1;
   }
-  if (state_ == kSyncAcquiring && acq_first_ != 0)
-    return acq_j0_ + static_cast<uint64_t>(params_.conf_count) * acq_first_ + tail;
+  if (state_ == kSyncAcquiring && acq_first_ != 0) return acq_end_ + 1 + tail;
   return UINT64_MAX;
 }
 
@@ -256,7 +296,10 @@ void SyncModel::start_acquisition(uint64_t j0) {
   state_ = kSyncAcquiring;
   acq_j0_ = j0;
   acq_first_ = params_.frame_len;
+  acq_first_end_ = j0 + acq_first_;
   acq_end_ = j0 + static_cast<uint64_t>(params_.conf_count) * acq_first_ - 1;
+  moved_from_ = 0;
+  moved_to_ = 0;
   lead_pending_ = false;
   trail_open_ = false;
   followed_ = -1;
@@ -363,7 +406,7 @@ void SyncModel::take_lead_slot(int slot) {
 }
 
 void SyncModel::acquire_offset(uint64_t offset) {
-  const uint64_t first_end = acq_j0_ + acq_first_;
+  const uint64_t first_end = acq_first_end_;
   const int conf = params_.conf_count;
   int32_t corr = correlation(offset);
   uint32_t power = energy(offset);
@@ -388,6 +431,12 @@ void SyncModel::acquire_offset(uint64_t offset) {
     const Candidate* followed = followed_ < 0 ? nullptr : &candidates_[followed_];
     if (followed == nullptr || stronger(std::abs(kept.acc), kept.origin, std::abs(followed->acc), followed->origin))
       followed_ = static_cast<int>(i);
+  }
+
+  // Leave the outcome open when an offset that only one B_max ranks is kept
+  if (offset >= moved_from_ && offset < moved_to_ && first_interval_keeps(offset)) {
+    note_open(acq_j0_, "an offset between the first search intervals of the old and new B_max is kept");
+    moved_to_ = 0;
   }
 
   // Keep the eight strongest of the first B_max offsets
@@ -424,6 +473,7 @@ void SyncModel::acquire_offset(uint64_t offset) {
   AcqAttempt attempt;
   attempt.j0 = acq_j0_;
   attempt.first_len = acq_first_;
+  attempt.end = acq_end_;
   attempt.decided_at = offset + params_.marker_len - 1;
   attempt.kept = static_cast<int>(candidates_.size());
   for (size_t i = 0; i < candidates_.size(); ++i) attempt.candidates[i] = candidates_[i].origin;

@@ -1908,6 +1908,57 @@ void test_slot_tracking() {
     check(next != nullptr && next->accepted && next->slip == 0, "frame 2 after the apply during acquisition not accepted");
   }
 
+  // Move E with B_max when slot 1, which no frame uses, is applied 200
+  // symbols longer or disabled during the first attempt at count 2. The chain
+  // from marker 0 locks on the last marker it reached by the new E, and no
+  // outcome is left open.
+  for (const bool longer : {true, false}) {
+    SyncModel model;
+    model.apply(slot_sync_params(2, true));
+    model.set_accept(true);
+    SlotStream stream = slot_stream({0}, 6, 100);
+    SlotLength length;
+    length.valid = longer;
+    length.cw_len = kTestCodeword[1] + 200;
+    length.frame_len = kTestMarker + length.cw_len;
+    for (size_t i = 0; i < stream.symbols.size(); ++i) {
+      if (i == 1000) model.apply_slot(1, length);
+      model.push_beat(&stream.symbols[i], 1, i, stream.slots[i]);
+    }
+    const uint64_t end = longer ? 2 * 1132 - 1 : 2 * 632 - 1;
+    const uint64_t lock = longer ? stream.markers[3] : stream.markers[1];
+    const bool done = !model.attempts().empty() && !model.markers().empty();
+    check(done && model.attempts().front().end == end &&
+              model.attempts().front().decided_at == end + kTestMarker - 1 && model.markers().front().offset == lock,
+          "apply of slot 1 %s during the attempt: end %llu, lock at %llu, expected %llu and %llu",
+          longer ? "longer" : "disabled", done ? static_cast<unsigned long long>(model.attempts().front().end) : 0ull,
+          done ? static_cast<unsigned long long>(model.markers().front().offset) : 0ull,
+          static_cast<unsigned long long>(end), static_cast<unsigned long long>(lock));
+    check(model.locks() == 1 && model.open_outcomes() == 0 && model.refused() == 0,
+          "apply of slot 1 %s during the attempt: %llu locks, %llu open, %llu refused", longer ? "longer" : "disabled",
+          static_cast<unsigned long long>(model.locks()), static_cast<unsigned long long>(model.open_outcomes()),
+          static_cast<unsigned long long>(model.refused()));
+  }
+
+  // Leave the end open when the apply takes effect within 8 offsets of the old
+  // E (1,863) or the new one (1,263), or after the new one
+  for (const uint64_t next_offset : {1856ull, 1862ull, 1260ull, 1500ull}) {
+    SyncModel model;
+    model.apply(slot_sync_params(2, true));
+    model.set_accept(true);
+    SlotStream stream = slot_stream({0}, 6, 100);
+    SlotLength length;
+    length.valid = next_offset > 1800;
+    length.cw_len = kTestCodeword[1] + 200;
+    length.frame_len = kTestMarker + length.cw_len;
+    for (size_t i = 0; i < stream.symbols.size(); ++i) {
+      if (i + 1 == next_offset + kTestMarker) model.apply_slot(1, length);
+      model.push_beat(&stream.symbols[i], 1, i, stream.slots[i]);
+    }
+    check(model.open_outcomes() == 1, "apply taking effect at offset %llu: %llu outcomes open",
+          static_cast<unsigned long long>(next_offset), static_cast<unsigned long long>(model.open_outcomes()));
+  }
+
   // End the stream after the codeword of a slot-1 frame, which is accepted
   // with B1 and a predicted trailing marker. Ending inside it discards the frame.
   for (int cut = 0; cut < 2; ++cut) {
