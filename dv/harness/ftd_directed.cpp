@@ -466,7 +466,8 @@ void apply_while_acquiring(Bench& bench, const DirectedOptions& options, const S
   if (bench.aborted()) return;
   for (const AcqAttempt& attempt : sync.attempts())
     if (attempt.locked)
-      bench.note("model lock: attempt from " + std::to_string(bench.stream_position(attempt.j0)) + ", winner " +
+      bench.note("model lock: attempt from " + std::to_string(bench.stream_position(attempt.j0)) + " to " +
+                 std::to_string(bench.stream_position(attempt.end)) + ", winner " +
                  std::to_string(bench.stream_position(attempt.winner)) + " at marker " +
                  std::to_string(bench.stream_position(attempt.winner_last)) + ", |acc| " +
                  std::to_string(std::abs(attempt.acc)));
