@@ -532,7 +532,8 @@ HARNESS_DIRECTED_ARGS_slotedge := $(HARNESS_DIRECTED_PAIR) --slot1-unapplied --s
   --prefix 65 --prefix-slot 0 --ingress line --iters 2 --case slotedge --frames 3 --seed 607
 HARNESS_DIRECTED_ARGS_selecttoggle := $(HARNESS_DIRECTED_PAIR) --slots alternate --slot-mode register \
   --case selecttoggle --iters 2 --frames 6 --seed 505
-HARNESS_DIRECTED_EVERY := heldseq trackedapply applyflush leadapply leadapplydecided
+HARNESS_DIRECTED_EVERY := heldseq trackedapply applyflush leadapply leadapplydecided acqapply acqapplyconf \
+  acqapplybefore
 HARNESS_DIRECTED_ONE_LANE := slotedge selecttoggle
 
 # Apply of slot 1 next to a slot 1 frame of the old code, in a code 4 symbols
@@ -543,10 +544,10 @@ HARNESS_DIRECTED_ONE_LANE := slotedge selecttoggle
 # frame is refused. The acquisition cases apply while the first attempt holds
 # a candidate on the frame: after its slot sample (acqapply), at two
 # confirmations with the frame's marker the last one (acqapplyconf), 10
-# symbols after its marker (acqapplyearly, next to the order-free band) and
-# before its sample (acqapplybefore). They stay out of CI, because the apply
-# also changes B_max, and the documents do not say whether the attempt in
-# progress keeps its end E.
+# symbols after its marker (acqapplyearly) and before its sample
+# (acqapplybefore). The apply also raises B_max, and so moves the end E of
+# the attempt. The small build takes the acqapplyearly apply 5 symbols after
+# the marker, inside the order-free band, so that case stays out of CI.
 HARNESS_DIRECTED_ACQ := $(HARNESS_DIRECTED_PAIR) --slots 0 --slot-mode stream --prefix-slot 0 --acq-thresh 256 \
   --track-thresh 256 --change 4 --iters 2 --frames 1
 HARNESS_DIRECTED_ARGS_acqapply := $(HARNESS_DIRECTED_ACQ) --case acqapply --prefix 20 --seed 511
@@ -556,7 +557,7 @@ HARNESS_DIRECTED_ARGS_acqapplybefore := $(HARNESS_DIRECTED_ACQ) --case acqapply 
 HARNESS_DIRECTED_ARGS_leadapply := $(HARNESS_DIRECTED_PAIR) --slots 0 --slot-mode stream --case leadapply \
   --track-thresh 256 --change 4 --iters 2 --frames 2 --seed 514
 HARNESS_DIRECTED_ARGS_leadapplydecided := $(HARNESS_DIRECTED_ARGS_leadapply) --lead-slip 12 --apply-at 36
-HARNESS_DIRECTED_OPEN := acqapply acqapplyconf acqapplyearly acqapplybefore
+HARNESS_DIRECTED_OPEN := acqapplyearly
 harness_directed_name = $(if $(filter %-r4,$(1)),harness-r4-$(patsubst %-r4,%,$(1))-$(2),harness-$(1)-$(2))
 HARNESS_DIRECTED_TESTS := $(foreach build,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_DIRECTED_EVERY), \
     $(call harness_directed_name,$(build),$(test)))) \
