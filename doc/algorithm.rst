@@ -214,6 +214,9 @@ offset after the last one correlated. An attempt covers the offsets
 ``j0 .. E``, where ``E = j0 + n_conf*B_max - 1`` and n_conf is the
 confirmation count (1 to 4). E follows the ``B_max`` in force, so an apply
 of one slot alone that changes ``B_max`` during an attempt moves its end.
+When the apply takes effect within 8 offsets of the old or the new E, the
+attempt ends at either (order free), and whether its first search interval
+takes the old or the new ``B_max`` is order free too.
 
 * In the first ``B_max`` offsets (``j0 .. j0 + B_max - 1``), the eight
   strongest offsets by ``|c_j|`` are kept as candidates, each with ``acc =
