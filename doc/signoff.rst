@@ -481,7 +481,13 @@ Unit                               Cells  Die area  Cell area  Macros  WC setup 
 ``ftd_sync_frame_small``           7,755     2,040        972       0      +371    +23.2    +1,252     +6.5  pass    1bc5aee
 ================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 
-@@SMALL_OPEN@@
+The detailed routes of ``ftd_pi_small`` and ``ftd_llr_small`` had not
+finished when this round's runs ended. Those of ``ftd_csr_small`` and
+``ftd_sync_boundary_small`` were stopped to leave the test runs memory,
+and ``ftd_in_small`` was stopped in an earlier round. The reduced ring
+``ftd_ring_reduced_small`` reached global routing, and
+``ftd_sync_corr_reduced_small`` has not been run, because their detailed
+routes need about 15 and up to 20 GB. None of these counts as an attempt.
 
 Full-size layouts
 ~~~~~~~~~~~~~~~~~

@@ -220,10 +220,10 @@ RTL:
 | Blocks | State | Make target |
 |---|---|---|
 | `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_csr`, `ftd_engine_join`, `ftd_in`, and the blocks the code slots did not change (`ftd_siso_*`, `ftd_llr`, `ftd_pi_xram`, `ftd_engine_channel_reduced`, `ftd_sync_corr_reduced`) | pass at both corners (worst +1.8 ps hold at BC in `ftd_csr`) | `make pnr-BLOCK` |
-| `ftd_bm`, `ftd_sync_prep`, `ftd_sync_decide`, `ftd_sync_boundary`, `ftd_out` | pass at both corners (worst +59.4 ps setup at WC in `ftd_sync_decide`, +8.4 ps hold at BC) | `make pnr-BLOCK` |
-@@README_LARGE@@
-| `PNR_SMALL_BLOCKS` | @@README_SMALL@@ | `make pnr-small` |
-| `make gates` | pass on the small netlist of d9015c5 (reset from X, and 3 frame records that match the model). @@README_GATES@@ | `make gates` |
+| `ftd_bm`, `ftd_sync_prep`, `ftd_sync_decide`, `ftd_sync_frame`, `ftd_sync_boundary`, `ftd_out`, `ftd_pi` | pass at both corners (worst +59.4 ps setup at WC in `ftd_sync_decide`, +8.4 ps hold at BC) | `make pnr-BLOCK` |
+| `ftd_ring_reduced` | not laid out on the present RTL: +679 ps of setup after global routing, and its detailed route (about 15 GB alone) was not started | `make pnr-ftd_ring_reduced` |
+| `PNR_SMALL_BLOCKS` | 7 of 14 pass: `ftd_ctl_sched_small`, `ftd_siso_unit_small`, `ftd_siso_unit_backward_small`, `ftd_sync_prep_small`, `ftd_out_small`, `ftd_sync_decide_small` and `ftd_sync_frame_small`. The others are not finished or not run, as the sign-off chapter lists | `make pnr-small` |
+| `make gates` | pass on the small netlist of d9015c5 (reset from X, and 3 frame records that match the model). | `make gates` |
 
 ## Known issues
 
