@@ -983,9 +983,10 @@ outside it.
      - ``alt``, ``predicted`` and ``resets``, in ``make harness-slots`` and
        ``make harness-full``
    * - Directed cases (``harness-BUILD-NAME``, ``harness-r4-CONFIG-NAME``)
-     - ``heldseq``, ``trackedapply``, ``applyflush``
+     - ``heldseq``, ``trackedapply``, ``applyflush``, ``leadapply``,
+       ``leadapplydecided``, ``acqapply``, ``acqapplyconf``, ``acqapplybefore``
      - small and small-r4: ``slotedge``, ``selecttoggle``
-     - None
+     - ``acqapplyearly`` in every configuration, outside any list target
    * - Handover cases (``harness-BUILD-handoverNAME``, ``harness-r4-CONFIG-handoverNAME``)
      - ``flush``
      - large and large-r4: ``late``, ``edge``

@@ -308,6 +308,10 @@ RTL:
   a run that enters the first two, and the apply cases keep out of all
   three by changing N by only 4, so their check of a frame decoded with
   the wrong code rests on N 324 against 320.
+- `harness-small-acqapplyearly` fails. Its apply lands 5 symbols after the
+  marker of the frame it should refuse, inside the order-free band of the
+  apply refusal, so the model flags the run. The case stays outside CI in
+  every configuration (the large build passes it).
 - The refusal of a frame led from before an apply reads the apply's first
   symbol six cycles after the apply, the fixed latency from the ingress to
   the synchronizer's received count, and must follow any change of that
