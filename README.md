@@ -199,7 +199,7 @@ config and SDC, as the requirements allow:
 
 | Unit | Laid out as |
 |---|---|
-| `ftd_ring` | `ftd_ring_reduced`, a third of its depth (36,864 symbols, 27 of its 81 macros in the same three columns) |
+| `ftd_ring` | `ftd_ring_reduced`, a third of its depth (36,864 symbols, 27 of its 81 macros in the same three columns), and `ftd_ring_reduced_small`, the same at the small build's parameters |
 | `ftd_sync` | unit by unit: `ftd_sync_boundary`, `ftd_sync_prep`, `ftd_sync_decide`, `ftd_sync_frame`, and the correlator at reduced size (`ftd_sync_corr_reduced`, a largest marker of 128 symbols instead of 192) |
 | `ftd_siso` | unit by unit: `ftd_siso_sched`, `ftd_siso_seed`, `ftd_siso_inbuf`, `ftd_siso_unit`, `ftd_siso_unit_backward`, `ftd_siso_term` and `ftd_siso_join_alpha` |
 | Engine level | `ftd_engine_join`, `ftd_pi_xram` and the channel RAM at reduced depth (`ftd_engine_channel_reduced`, 2,560 of 6,690 words, 15 of its 42 macros in the same three columns), beside `ftd_bm`, `ftd_ctl_seq`, `ftd_llr` and the `ftd_siso` blocks |
@@ -210,7 +210,8 @@ because a first frame after acquisition can be misframed there and
 `OUT_SEQ` can step before a record has left, and its netlist misses the
 SRAM limits (see the known issues). The present RTL is the release
 candidate. Its sign-off needs every block of `PNR_BLOCKS` and
-`PNR_SMALL_BLOCKS` laid out on it and the SRAM limits met.
+`PNR_SMALL_BLOCKS` laid out on it, `make gates` on its small netlist and
+the SRAM limits met.
 
 ### Layouts of the present RTL
 
@@ -223,7 +224,7 @@ RTL:
 | `ftd_bm`, `ftd_sync_prep`, `ftd_sync_decide`, `ftd_sync_frame`, `ftd_sync_boundary`, `ftd_out`, `ftd_pi` | pass at both corners (worst +59.4 ps setup at WC in `ftd_sync_decide`, +8.4 ps hold at BC) | `make pnr-BLOCK` |
 | `ftd_ring_reduced` | not laid out on the present RTL: +679 ps of setup after global routing, and its detailed route (about 15 GB alone) was not started | `make pnr-ftd_ring_reduced` |
 | `PNR_SMALL_BLOCKS` | 7 of 14 pass: `ftd_ctl_sched_small`, `ftd_siso_unit_small`, `ftd_siso_unit_backward_small`, `ftd_sync_prep_small`, `ftd_out_small`, `ftd_sync_decide_small` and `ftd_sync_frame_small`. The others are not finished or not run, as the sign-off chapter lists | `make pnr-small` |
-| `make gates` | pass on the small netlist of d9015c5 (reset from X, and 3 frame records that match the model). | `make gates` |
+| `make gates` | pass on the small netlist of d9015c5 (reset from X, and 3 frame records that match the model), whose RTL differs from the present one in `ftd_sync_frame` alone. Not yet run on the present netlist | `make gates` |
 
 ## Known issues
 
