@@ -682,11 +682,13 @@ in ``syn/models``.
   Verilator and runs a rate 1/3 case of 3 frames against the model.
 
 Both tests pass on the small-build netlist of ``make synth-small`` on the
-RTL of 33f5168, the last before the code slots (187,279 cells, ``RADIX`` at
-2), with the harness of that RTL. The harness case runs with the update-lag and
-record-gap checks and ends with 3 frame records that match the model and
-decode as sent, in 72,902 cycles, with no gap inside a record and every
-register read at its lag bound matching. No netlist of a radix-4
+RTL of d9015c5 (199,130 cells, ``RADIX`` at 2), with the harness of that
+RTL. The harness case runs with the update-lag and record-gap checks and
+ends with 3 frame records that match the model and decode as sent, in
+73,536 cycles, with no gap inside a record and every register read at its
+lag bound matching. That RTL differs from the present one in
+``ftd_sync_frame`` alone (the refusal of a frame led from before a one-slot
+apply), and the present netlist has not been through ``make gates``. No netlist of a radix-4
 configuration has been simulated. The Verilator build of the netlist
 takes most of the 17 minutes (4.9 GB) of ``make gates`` on a loaded machine,
 so it stays outside CI. The netlist build
