@@ -479,10 +479,11 @@ Unit                               Cells  Die area  Cell area  Macros  WC setup 
 ``ftd_out_small``                  9,003     2,724      1,251       0    +1,398    +16.8    +1,739     +9.2  pass    d9015c5
 ``ftd_sync_decide_small``         10,357     2,793      1,319       0      +162    +31.6    +1,134     +8.1  pass    d9015c5
 ``ftd_sync_frame_small``           7,755     2,040        972       0      +371    +23.2    +1,252     +6.5  pass    1bc5aee
+``ftd_pi_small``                   8,755    24,657      6,182      18    +1,130    +48.9    +1,602     +5.5  pass    08828ef
 ================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 
-The detailed routes of ``ftd_pi_small`` and ``ftd_llr_small`` had not
-finished when this round's runs ended. Those of ``ftd_csr_small`` and
+The detailed route of ``ftd_llr_small`` was stopped to leave the test runs
+memory. Those of ``ftd_csr_small`` and
 ``ftd_sync_boundary_small`` were stopped to leave the test runs memory,
 and ``ftd_in_small`` was stopped in an earlier round. The reduced ring
 ``ftd_ring_reduced_small`` reached global routing, and
@@ -682,13 +683,10 @@ in ``syn/models``.
   Verilator and runs a rate 1/3 case of 3 frames against the model.
 
 Both tests pass on the small-build netlist of ``make synth-small`` on the
-RTL of d9015c5 (199,130 cells, ``RADIX`` at 2), with the harness of that
-RTL. The harness case runs with the update-lag and record-gap checks and
-ends with 3 frame records that match the model and decode as sent, in
-73,536 cycles, with no gap inside a record and every register read at its
-lag bound matching. That RTL differs from the present one in
-``ftd_sync_frame`` alone (the refusal of a frame led from before a one-slot
-apply), and the present netlist has not been through ``make gates``. No netlist of a radix-4
+RTL of 8b38152, the present RTL (199,575 cells, ``RADIX`` at 2). The harness
+case runs with the update-lag and record-gap checks and ends with 3 frame
+records that match the model and decode as sent, in 73,536 cycles, with no
+gap inside a record and every register read at its lag bound matching. No netlist of a radix-4
 configuration has been simulated. The Verilator build of the netlist
 takes most of the 17 minutes (4.9 GB) of ``make gates`` on a loaded machine,
 so it stays outside CI. The netlist build

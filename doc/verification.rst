@@ -1006,8 +1006,7 @@ cores, which were busy with layouts and syntheses). It passed in 6,612 s
 (1 hour 50 minutes): lint 85 s, elab 41 s, test 4,033 s, coverage 202 s,
 formal 203 s, mutants 1,975 s and mutants-equiv 73 s. That is inside the
 two hours but not well inside them. The CI set of that commit had 153 test
-targets (32 unit tests and 121 top-level ones), and the present one has 204
-(33 and 171). The present set has not been timed on two cores.
+targets (32 unit tests and 121 top-level ones), and the present one has 224. The present set has not been timed on two cores.
 
 The test stage can be estimated from the processor time (user plus system)
 of each target, measured with ``/usr/bin/time`` around ``make TARGET`` with
