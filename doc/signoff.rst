@@ -442,7 +442,7 @@ Unit                               Cells  Die area  Cell area  Macros  WC setup 
 ``ftd_sync_boundary``             13,371    10,097      1,600       0    +1,021    +12.2    +1,088     +8.4  pass    08828ef
 ``ftd_out``                       17,314     5,118      2,442       0    +1,083    +30.9    +1,592    +10.1  pass    d9015c5
 ``ftd_pi``                        12,952    27,068      6,794      18    +1,180    +28.8    +1,628    +10.7  pass    d9015c5
-``ftd_sync_frame``                 7,565     1,989        954       0      +358    +22.8    +1,245     +8.4  pass    1bc5aee
+``ftd_sync_frame``                 7,565     1,989        954       0      +358    +22.8    +1,245     +8.4  pass    b553339
 ================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 
 ``ftd_ring_reduced`` has not been laid out on the present RTL. Its run on
@@ -478,7 +478,7 @@ Unit                               Cells  Die area  Cell area  Macros  WC setup 
 ``ftd_sync_prep_small``            3,253       835        385       0    +1,083    +29.3    +1,588     +8.6  pass    d9015c5
 ``ftd_out_small``                  9,003     2,724      1,251       0    +1,398    +16.8    +1,739     +9.2  pass    d9015c5
 ``ftd_sync_decide_small``         10,357     2,793      1,319       0      +162    +31.6    +1,134     +8.1  pass    d9015c5
-``ftd_sync_frame_small``           7,755     2,040        972       0      +371    +23.2    +1,252     +6.5  pass    1bc5aee
+``ftd_sync_frame_small``           7,755     2,040        972       0      +371    +23.2    +1,252     +6.5  pass    b553339
 ``ftd_pi_small``                   8,755    24,657      6,182      18    +1,130    +48.9    +1,602     +5.5  pass    08828ef
 ================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 
@@ -683,7 +683,7 @@ in ``syn/models``.
   Verilator and runs a rate 1/3 case of 3 frames against the model.
 
 Both tests pass on the small-build netlist of ``make synth-small`` on the
-RTL of 8b38152, the present RTL (199,575 cells, ``RADIX`` at 2). The harness
+RTL of 4985750, the present RTL (199,575 cells, ``RADIX`` at 2). The harness
 case runs with the update-lag and record-gap checks and ends with 3 frame
 records that match the model and decode as sent, in 73,536 cycles, with no
 gap inside a record and every register read at its lag bound matching. No netlist of a radix-4
