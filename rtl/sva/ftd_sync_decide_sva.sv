@@ -16,6 +16,9 @@ module ftd_sync_decide_sva #(
     input logic [1:0] list_best_lost,
     input logic list_clear,
     input logic [1:0] lane_fresh,
+    input logic [1:0] lane_valid,
+    input logic [REL_W-1:0] acq_rel,
+    input logic [REL_W-1:0] last_rel,
     input logic ev_lock
 );
 
@@ -64,6 +67,18 @@ module ftd_sync_decide_sva #(
   c_best_lost :
   cover property (@(posedge clk) disable iff (!rst_n) mode == MODE_ACQ && best_valid && best_lost);
 
+  // End a search interval at the first lane past its last offset
+  // The position passes the last offset only when an apply of one slot alone
+  // lowers B_max below the offsets that the interval has covered.
+  a_interval_ends_past_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mode == MODE_ACQ && acq_rel > last_rel && lane_valid != 2'b00
+      |=> !(mode == MODE_ACQ && acq_rel > last_rel));
+
+  c_interval_past_last :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mode == MODE_ACQ && acq_rel > last_rel && lane_valid != 2'b00);
+
 endmodule
 
 bind ftd_sync_decide ftd_sync_decide_sva #(
@@ -82,6 +97,9 @@ bind ftd_sync_decide ftd_sync_decide_sva #(
     .list_best_lost(list_best_lost),
     .list_clear(list_clear),
     .lane_fresh(lane_fresh),
+    .lane_valid(lane_valid),
+    .acq_rel(acq_rel),
+    .last_rel(last_rel),
     .ev_lock(ftd_sync_ev_lock)
 );
 
