@@ -58,6 +58,9 @@ struct SlotCase {
   int reapply_cw_len = 0;                   // slot 1 length of the frames after that apply
   int reapply_after_marker = -1;            // apply this many symbols after that frame's marker,
                                             // -1 for the middle of its codeword
+  int reapply_at_symbol = -1;               // or apply slot 1 again as this symbol is taken,
+                                            // in a stream with no slot 1 frame
+  int lock_frame = -1;                      // frame that the lock leads, with its marker predicted
   uint32_t seed = 1;
 
   // Compared descriptor by descriptor with the synchronizer model
@@ -171,6 +174,7 @@ struct Result {
 
 // First symbol of the beat that meets the second apply of slot 1
 int64_t reapply_symbol(const SlotCase& spec, const SlotStream& stream) {
+  if (spec.reapply_at_symbol >= 0) return spec.reapply_at_symbol & ~static_cast<int64_t>(kLanes - 1);
   if (spec.reapply_frame < 0) return -1;
   const int64_t marker = stream.markers[spec.reapply_frame];
   const int64_t at = spec.reapply_after_marker >= 0 ? marker + spec.reapply_after_marker
@@ -235,8 +239,9 @@ Result simulate(const SlotCase& spec, const SlotStream& stream, int track_thresh
                                              spec.cw_len[spec.slots[spec.apply_frame]] / 2
                                        : -1;
 
-  // Apply slot 1 again in the middle of a tracked slot 1 frame, under its
-  // own quiesce, which is cleared soon after the apply as software does
+  // Apply slot 1 again in the middle of a tracked slot 1 frame, or at a
+  // given symbol, under its own quiesce, which is cleared soon after the
+  // apply as software does
   const int64_t reapply_at = reapply_symbol(spec, stream);
   const int64_t resume_at = reapply_at >= 0 ? reapply_at + 8 * kLanes : -1;
 
@@ -513,6 +518,18 @@ long check(const SlotCase& spec, const SlotStream& stream, const Result& result,
     char text[120];
     std::snprintf(text, sizeof(text), "first descriptor at frame %d, later than frame %d", first, bound);
     fail(text);
+  }
+  // Lock where the winner's chain has moved on to, so the first frame is led
+  // by a predicted marker
+  if (spec.lock_frame >= 0 && first >= 0) {
+    const Descriptor& lock = result.descriptors.front();
+    const int lead_flags = ftd::kFlagLeadPredicted | ftd::kFlagFirstAfterAcq;
+    if (first != spec.lock_frame || (lock.flags & lead_flags) != lead_flags) {
+      char text[160];
+      std::snprintf(text, sizeof(text), "lock leads frame %d with flags 0x%02x, expected frame %d as predicted",
+                    first, lock.flags, spec.lock_frame);
+      fail(text);
+    }
   }
   if (spec.max_locks > 0 && result.locks > spec.max_locks) {
     char text[120];
@@ -835,6 +852,30 @@ std::vector<SlotCase> make_slot_cases() {
   lead_apply.against_model = false;
   lead_apply.seed = 83;
   cases.push_back(lead_apply);
+
+  // Slot 1 applied alone with B lowered from 1,200 to 800 when the last
+  // search interval has covered about 1,000 offsets, in a stream of slot 0
+  // frames with B = 664. The interval ends at once, and the lock is declared
+  // as predicted on the marker that the winner's chain has moved on to. The
+  // last marker of the chain from frame 1 is weaker, so the chain from
+  // frame 0 wins.
+  for (int conf = 1; conf <= 2; ++conf) {
+    SlotCase lower;
+    lower.name = "slots_apply_lowers_b_max_past_end_conf" + std::to_string(conf);
+    lower.slots = std::vector<int>(8, 0);
+    lower.cw_len[0] = 600;
+    lower.cw_len[1] = 1136;
+    lower.conf_count = conf;
+    lower.prefix = 30;
+    lower.accept = 1;
+    lower.marker_scale = {{conf, 16}};
+    lower.reapply_at_symbol = (conf - 1) * 1200 + 1072;
+    lower.reapply_cw_len = 736;
+    lower.lock_frame = 2 * conf - 1;
+    lower.max_locks = 1;
+    lower.seed = 84 + static_cast<uint32_t>(conf);
+    cases.push_back(lower);
+  }
   return cases;
 }
 
