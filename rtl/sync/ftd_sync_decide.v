@@ -153,6 +153,7 @@ module ftd_sync_decide #(
   reg [1:0] lane_insert;
   reg [1:0] lane_last;
   reg [1:0] lane_end;
+  reg interval_over;
   reg [1:0] lane_decide;
   reg [2*FTD_REL_W-1:0] lane_rel;
 
@@ -253,11 +254,14 @@ module ftd_sync_decide #(
   // Place each lane in the attempt. After a lane ends an attempt or decides
   // a marker, the next lane is taken as the start of a new attempt, and that
   // guess is dropped below if the lane turned out to lock or locate.
+  // An interval ends at the first lane at or past its last offset, because
+  // an apply of one slot alone can lower B_max below the offsets it covered.
   always @(*) begin : b_walk
     integer lane;
     mode_walk = ftd_sync_mode;
     rel_walk = acq_rel;
     interval_walk = acq_interval;
+    interval_over = 1'b0;
     lane_acq = 2'b00;
     lane_fresh = 2'b00;
     lane_insert = 2'b00;
@@ -278,8 +282,9 @@ module ftd_sync_decide #(
           lane_rel[lane*FTD_REL_W+:FTD_REL_W] = rel_walk;
           lane_insert[lane] = interval_walk == {FTD_INTERVAL_W{1'b0}};
           lane_last[lane] = interval_walk == last_interval;
-          lane_end[lane] = lane_last[lane] && rel_walk == last_rel;
-          if (rel_walk == last_rel) begin
+          interval_over = rel_walk >= last_rel;
+          lane_end[lane] = lane_last[lane] && interval_over;
+          if (interval_over) begin
             rel_walk = {FTD_REL_W{1'b0}};
             interval_walk = interval_walk + 1'b1;
           end else begin
