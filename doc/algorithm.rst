@@ -210,20 +210,28 @@ registers, ``j0`` is the index of the first symbol of the first beat
 accepted after the first cycle in which ``s_axil_bvalid`` is high for the
 apply's write. After a loss of lock, after a frame of an invalid slot and
 after a flush it is given below, and after a failed acquisition it is the
-offset after the last one correlated. An attempt covers the offsets
-``j0 .. E``, where ``E = j0 + n_conf*B_max - 1`` and n_conf is the
-confirmation count (1 to 4). E follows the ``B_max`` in force, so an apply
-of one slot alone that changes ``B_max`` during an attempt moves its end.
-When the apply takes effect within 8 offsets of the old or the new E, the
-attempt ends at either (order free), and whether its first search interval
-takes the old or the new ``B_max`` is order free too.
+offset after the last one correlated.
 
-* In the first ``B_max`` offsets (``j0 .. j0 + B_max - 1``), the eight
-  strongest offsets by ``|c_j|`` are kept as candidates, each with ``acc =
-  c_j`` (signed), the time of its last symbol ``j + F - 1`` and its marker
-  at ``m = j``. The eight are ranked by ``|c_j|`` of their own offset
-  whatever their ``acc`` becomes, so a later offset can push out a
-  candidate that has already been confirmed.
+An attempt is n_conf search intervals, where n_conf is the confirmation
+count (1 to 4). The first interval starts at ``j0``, and each later one
+starts at the offset after the last one of the interval before it. An
+interval ends at its own offset ``B_max - 1``, counting its first offset as
+0, with the ``B_max`` in force. When an apply of one slot alone lowers
+``B_max`` so far that the interval has already covered its new offset
+``B_max - 1``, the interval ends at once, and the next offset correlated is
+its last. E, the last offset of the last interval, is
+``j0 + n_conf*B_max - 1`` while ``B_max`` does not change. When an apply
+that changes ``B_max`` takes effect within 8 offsets of the old or the new
+end of the interval in progress, that interval ends at either (order free),
+and whether the first search interval takes the old or the new ``B_max`` is
+order free too.
+
+* In the first search interval, the eight strongest offsets by ``|c_j|``
+  are kept as candidates, each with ``acc = c_j`` (signed), the time of its
+  last symbol ``j + F - 1`` and its marker at ``m = j``. The eight are
+  ranked by ``|c_j|`` of their own offset whatever their ``acc`` becomes,
+  so a later offset can push out a candidate that has already been
+  confirmed.
 * Each candidate follows its own chain of markers. Its next marker is
   ``m + B``, with B of the slot of the frame after m. If that slot is not
   valid, the candidate is dropped when offset ``m + 17`` (the sample) is

@@ -107,6 +107,13 @@ the window steps) in registers of their own. A new profile is therefore in
 force two cycles after the apply, and the first beat after the apply reaches
 the correlator one cycle later.
 
+In acquisition, ``ftd_sync_decide`` counts the position of each offset in
+its search interval from 0. The interval ends at the first offset whose
+position reaches or has passed ``B_max - 1``, where ``B_max`` is the longer
+B of the valid slots in force. The compare is not an equality, because an
+apply of one slot alone can lower ``B_max`` below a position already
+counted, and the 16-bit position would then run on until it wrapped.
+
 ``ftd_ring`` packs the quantized LLRs eight to a word and writes a word every
 four cycles at full rate in the large build. A descriptor waits in the
 32-entry queue until its last codeword symbol has been written, so a slow or

@@ -173,8 +173,9 @@ so a bit that changes elsewhere in the frame has no effect. The
 synchronizer places the trailing marker one codeword of that slot after the
 leading marker (B = F + the codeword length of the slot). In acquisition
 each candidate takes the slot of the frame after every marker it confirms
-and looks for its next marker one codeword of that slot further on, and the
-first search interval spans the longer B of the valid slots.
+and looks for its next marker one codeword of that slot further on. An
+attempt searches in intervals of the longer B of the valid slots (arithmetic
+chapter, section Acquisition).
 
 Region and table
 ^^^^^^^^^^^^^^^^
@@ -356,7 +357,7 @@ Requests that meet
    * - A frame closes in the same cycle as ``QUIESCE`` is set
      - Order free: the frame is either accepted or not, and if accepted it is released before ``QUIESCED``
    * - Apply of slot s with ``CTRL.QUIESCE`` at 0 while the other slot runs
-     - Takes the code registers of slot s only. Checks 6, 8, 9 and 12 do not run, the shared registers are not taken, the synchronizer keeps its state and lock, and no frame of the other slot is lost, repeated or delayed
+     - Takes the code registers of slot s only. Checks 6, 8, 9 and 12 do not run, the shared registers are not taken, the synchronizer keeps its state and lock, and no frame of the other slot is lost, repeated or delayed. An acquisition attempt in progress goes on, and the end of its search interval in progress follows the longer B of the valid slots after the apply, with the order free near that end (arithmetic chapter, section Acquisition)
    * - Apply of slot s with ``CTRL.QUIESCE`` at 1 and ``STATUS.QUIESCED`` at 1
      - Takes the code registers of slot s and the shared registers and restarts the synchronizer. The active code registers of the other slot are kept, and its frame length follows a new marker length
    * - Apply of slot s with ``CTRL.QUIESCE`` at 0 and both slot quiesce requests set
@@ -796,7 +797,8 @@ later includes the event.
        ``IRQ_STATUS``
      - A synchronizer decision, from the cycle of the beat that carries the
        last symbol it needs (symbol ``P + 16 + F - 1`` in tracking, symbol
-       ``j0 + n_conf*B + F - 2`` in acquisition)
+       ``E + F - 1`` in acquisition, with E the last offset of the attempt
+       as the arithmetic chapter's Acquisition section gives it)
      - 64
 
 The block runs on one clock, so an event at the ports reaches its register
