@@ -55,7 +55,7 @@ struct SlotCase {
   int attempts = 1;                         // acquisition attempts the lock may take
   int apply_frame = -1;                     // slot 1, never applied before, applied in this frame
   int reapply_frame = -1;                   // slot 1 applied again with a new length in this frame
-  int reapply_cw_len = 0;                   // slot 1 length of the frames after that apply
+  int reapply_cw_len = 0;                   // slot 1 length of the frames after that apply, 0 to disable
   int reapply_after_marker = -1;            // apply this many symbols after that frame's marker,
                                             // -1 for the middle of its codeword
   int reapply_at_symbol = -1;               // or apply slot 1 again as this symbol is taken,
@@ -254,7 +254,10 @@ Result simulate(const SlotCase& spec, const SlotStream& stream, int track_thresh
     }
     top.ftd_csr_slot_apply = static_cast<int64_t>(next) == reapply_at;
     top.ftd_csr_apply_slot = 1;
-    if (static_cast<int64_t>(next) == reapply_at) {
+    if (static_cast<int64_t>(next) == reapply_at && spec.reapply_cw_len == 0) {
+      std::printf("  apply slot 1 at symbol %lld disabled\n", static_cast<long long>(next));
+      top.ftd_csr_slot_valid = spec.valid & 1;
+    } else if (static_cast<int64_t>(next) == reapply_at) {
       std::printf("  apply slot 1 at symbol %lld with C = %d\n", static_cast<long long>(next),
                   spec.reapply_cw_len);
       top.ftd_csr_cw_len = (both_cw & 0xffffu) | (static_cast<uint32_t>(spec.reapply_cw_len) << 16);
@@ -330,9 +333,9 @@ Result run_model(const SlotCase& spec, const SlotStream& stream, int track_thres
     }
     if (static_cast<int64_t>(next) == reapply_at) {
       ftd::SlotLength length;
-      length.valid = true;
+      length.valid = spec.reapply_cw_len > 0;
       length.cw_len = spec.reapply_cw_len;
-      length.frame_len = spec.reapply_cw_len + kMarkerLen;
+      length.frame_len = length.valid ? spec.reapply_cw_len + kMarkerLen : 0;
       model.apply_slot(1, length);
     }
     if (reapply_at >= 0 && static_cast<int64_t>(next) == reapply_at + 8 * kLanes) model.set_accept(1, true);
@@ -876,6 +879,47 @@ std::vector<SlotCase> make_slot_cases() {
     lower.seed = 84 + static_cast<uint32_t>(conf);
     cases.push_back(lower);
   }
+
+  // Slot 1, the longer B, disabled or applied shorter alone during an
+  // attempt on slot 0 frames, after a search interval has passed the last
+  // offset that the new B_max gives it. B0 is 664 and B1 1,200.
+  SlotCase lower;
+  lower.slots = std::vector<int>(12, 0);
+  lower.cw_len[0] = 600;
+  lower.cw_len[1] = 1136;
+  lower.accept = 1;
+  lower.prefix = 300;
+  lower.max_locks = 1;
+
+  SlotCase lower_disable = lower;
+  lower_disable.name = "slots_disable_longer_past_end_conf1";
+  lower_disable.reapply_at_symbol = 900 + kMarkerLen;
+  lower_disable.reapply_cw_len = 0;
+  lower_disable.seed = 90;
+  cases.push_back(lower_disable);
+
+  // n_conf 3, applied 100 offsets past the new last offset of the first
+  // interval, which is not the attempt's last
+  SlotCase lower_first = lower;
+  lower_first.name = "slots_shorten_longer_past_first_interval_conf3";
+  lower_first.conf_count = 3;
+  lower_first.reapply_at_symbol = 900 + kMarkerLen;
+  lower_first.reapply_cw_len = 736;
+  lower_first.seed = 91;
+  cases.push_back(lower_first);
+
+  // n_conf 2, applied 500 offsets into the second interval, which then ends
+  // at its own offset 799 (1,999), not at j0 + 2*B_max - 1 = 1,599 of the
+  // new B_max. The slot 0 marker at 1,728 lies between the two.
+  SlotCase lower_inside = lower;
+  lower_inside.name = "slots_shorten_longer_inside_second_conf2";
+  lower_inside.conf_count = 2;
+  lower_inside.prefix = 400;
+  lower_inside.reapply_at_symbol = 1200 + 500 + kMarkerLen;
+  lower_inside.reapply_cw_len = 736;
+  lower_inside.seed = 93;
+  lower_inside.expect_fail = true;
+  cases.push_back(lower_inside);
   return cases;
 }
 
