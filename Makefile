@@ -59,7 +59,7 @@ SLANG_FLAGS := -Irtl/include --map-keyword-version "1364-2005+$(CURDIR)/rtl/**/*
 # These testbenches compile to large models that run for seconds, so they are
 # built without optimization, which halves the compile time.
 VERILATOR_TB_FLAGS := --binary --timing --assert -Wall -j 0 \
-  --x-assign unique --x-initial unique $(VERILATOR_LANGUAGE) -Irtl/include \
+  --x-assign unique --x-initial unique $(VERILATOR_LANGUAGE) -Irtl/include -Idv/common \
   $(LINT_WAIVERS) $(LINT_SVA_WAIVERS) -MAKEFLAGS "OPT_FAST=-O0"
 SIM_FLAGS := +verilator+rand+reset+2
 

@@ -44,23 +44,7 @@ module tb_fifo_lane #(
       .count(count)
   );
 
-  // Draw a random word of any width
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word;
-    word = '0;
-    for (int i = 0; i < WIDTH; i += 32) begin
-      word = (word << 32) | WIDTH'($urandom);
-    end
-    return word;
-  endfunction
-
-  // Report a mismatch
-  task automatic fail(input string what);
-    errors++;
-    if (errors <= 10) begin
-      $display("ERROR %m at %0t: %s", $time, what);
-    end
-  endtask
+  `include "tb_lane.svh"
 
   // Compare with the reference queue and update it
   task automatic check_cycle();

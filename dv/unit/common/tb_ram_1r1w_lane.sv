@@ -54,23 +54,7 @@ module tb_ram_1r1w_lane #(
       .wdata(wdata)
   );
 
-  // Draw a random word of any width
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word;
-    word = '0;
-    for (int i = 0; i < WIDTH; i += 32) begin
-      word = (word << 32) | WIDTH'($urandom);
-    end
-    return word;
-  endfunction
-
-  // Draw an address, often from a few hot words
-  function automatic logic [ADDR_WIDTH-1:0] random_addr();
-    if ($urandom_range(1) == 0) begin
-      return ADDR_WIDTH'($urandom_range(DEPTH - 1));
-    end
-    return ADDR_WIDTH'($urandom_range(3));
-  endfunction
+  `include "tb_ram_lane.svh"
 
   // Draw a word unlike the one the address will hold before this write lands
   function automatic logic [WIDTH-1:0] fresh_word(input logic [ADDR_WIDTH-1:0] addr);
@@ -82,14 +66,6 @@ module tb_ram_1r1w_lane #(
     end while (word === held);
     return word;
   endfunction
-
-  // Report a mismatch
-  task automatic fail(input string what);
-    errors++;
-    if (errors <= 10) begin
-      $display("ERROR %m at %0t: %s", $time, what);
-    end
-  endtask
 
   // Put a write into the reference memory
   task automatic land(input logic [ADDR_WIDTH-1:0] addr, input logic [WIDTH-1:0] data);

@@ -37,31 +37,7 @@ module tb_ram_sp_lane #(
       .rdata(rdata)
   );
 
-  // Draw a random word of any width
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word;
-    word = '0;
-    for (int i = 0; i < WIDTH; i += 32) begin
-      word = (word << 32) | WIDTH'($urandom);
-    end
-    return word;
-  endfunction
-
-  // Draw an address, often from a few hot words
-  function automatic logic [ADDR_WIDTH-1:0] random_addr();
-    if ($urandom_range(1) == 0) begin
-      return ADDR_WIDTH'($urandom_range(DEPTH - 1));
-    end
-    return ADDR_WIDTH'($urandom_range(3));
-  endfunction
-
-  // Report a mismatch
-  task automatic fail(input string what);
-    errors++;
-    if (errors <= 10) begin
-      $display("ERROR %m at %0t: %s", $time, what);
-    end
-  endtask
+  `include "tb_ram_lane.svh"
 
   // Check rdata against the model, then apply this cycle's access
   task automatic check_and_apply();

@@ -181,21 +181,7 @@ module tb_ftd_out;
 
   // Random numbers independent of the simulator
   logic [63:0] rng_state = 64'h2545_f491_4f6c_dd1d;
-
-  function automatic int unsigned rand32();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 7);
-    rng_state = rng_state ^ (rng_state << 17);
-    return rng_state[63:32];
-  endfunction
-
-  function automatic int rand_range(input int low, input int high);
-    return low + int'(rand32() % 32'(high - low + 1));
-  endfunction
-
-  function automatic bit chance(input int percent);
-    return (rand32() % 100) < 32'(percent);
-  endfunction
+  `include "tb_random.svh"
 
   // Phase settings
   int event_percent;
