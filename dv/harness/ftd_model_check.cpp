@@ -66,6 +66,20 @@ void check_arithmetic(Rng& rng) {
   std::printf("arithmetic: quantizer, gain and SNR estimate checked\n");
 }
 
+// Build a rate 1/3 profile with a 64-symbol random marker and a random table
+Profile rate_third_profile(const char* name, int n, uint64_t marker_seed) {
+  Profile profile;
+  profile.name = name;
+  profile.n = n;
+  profile.punct_period = 1;
+  profile.punct_mask[0] = 0x13;
+  profile.tail_mask = 0x23;
+  profile.marker_len = 64;
+  profile.marker = random_marker(64, marker_seed);
+  profile.perm = "random";
+  return profile;
+}
+
 // Run a stream through the model and match frames with what was sent
 void check_stream(const std::string& path, const BuildConfig& build, int frames, double ebn0, uint64_t seed,
                   bool inverted) {
@@ -123,15 +137,7 @@ void check_stream(const std::string& path, const BuildConfig& build, int frames,
 
 // Stream faults: slips, a polarity flip, erased markers and a loss of lock
 void check_faults(const BuildConfig& build) {
-  Profile profile;
-  profile.name = "faults";
-  profile.n = 512;
-  profile.punct_period = 1;
-  profile.punct_mask[0] = 0x13;
-  profile.tail_mask = 0x23;
-  profile.marker_len = 64;
-  profile.marker = random_marker(64, 5);
-  profile.perm = "random";
+  Profile profile = rate_third_profile("faults", 512, 5);
   profile.track_thresh = 600;
   profile.miss_limit = 2;
   std::vector<uint16_t> pi = make_perm(profile);
@@ -198,15 +204,7 @@ void check_faults(const BuildConfig& build) {
 
 // Stream ends: after a trailing marker, before one, and inside a codeword
 void check_flush() {
-  Profile profile;
-  profile.name = "flush";
-  profile.n = 512;
-  profile.punct_period = 1;
-  profile.punct_mask[0] = 0x13;
-  profile.tail_mask = 0x23;
-  profile.marker_len = 64;
-  profile.marker = random_marker(64, 9);
-  profile.perm = "random";
+  Profile profile = rate_third_profile("flush", 512, 9);
   profile.miss_limit = 1;
   std::vector<uint16_t> pi = make_perm(profile);
   const uint64_t f = static_cast<uint64_t>(profile.marker_len);
@@ -305,15 +303,7 @@ void check_flush() {
 
 // Table errors: the counters and interrupt bits keep their reads across an apply
 void check_table_errors(const BuildConfig& build) {
-  Profile profile;
-  profile.name = "table";
-  profile.n = 256;
-  profile.punct_period = 1;
-  profile.punct_mask[0] = 0x13;
-  profile.tail_mask = 0x23;
-  profile.marker_len = 64;
-  profile.marker = random_marker(64, 9);
-  profile.perm = "random";
+  Profile profile = rate_third_profile("table", 256, 9);
   std::vector<uint16_t> pi = make_perm(profile);
   const int bad_word = 3;
   const int entries_per_word = 8;
