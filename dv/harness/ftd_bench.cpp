@@ -56,6 +56,17 @@ void drive_tuser(Top& top, int value) {
 // and must be taken before the frame's earliest sample point
 constexpr uint64_t kSelectMargin = 16;
 
+// PI_INJECT value that inverts one data bit, a data and a check bit, or one
+// check bit of the next word stored, for inject kinds 1 to 3
+uint32_t pi_inject_value(int kind) {
+  const uint32_t data_bit = 14 * 3 + 5;
+  const uint32_t check_bit = 115;
+  if (kind == 1) return data_bit | (1u << 16);
+  if (kind == 2) return data_bit | (check_bit << 8) | (3u << 16);
+  if (kind == 3) return check_bit | (1u << 16);
+  return 0;
+}
+
 const char* reason_name(int reason) {
   static const char* names[] = {"limit", "S2", "CRC", "combined", "budget", "table", "dropped"};
   return reason >= 0 && reason <= 6 ? names[reason] : "unknown";
@@ -1336,13 +1347,7 @@ void Bench::load_table(const std::vector<uint16_t>& pi, int inject_word, int inj
   for (size_t k = 0; k < pi.size(); ++k) {
     // Arm the injection before the first entry of the chosen word
     if (inject_kind > 0 && k == static_cast<size_t>(inject_word) * 8) {
-      const uint32_t data_bit = 14 * 3 + 5;
-      const uint32_t check_bit = 115;
-      uint32_t inject = 0;
-      if (inject_kind == 1) inject = data_bit | (1u << 16);
-      if (inject_kind == 2) inject = data_bit | (check_bit << 8) | (3u << 16);
-      if (inject_kind == 3) inject = check_bit | (1u << 16);
-      write(reg::kPiInject, inject);
+      write(reg::kPiInject, pi_inject_value(inject_kind));
       read(reg::kPiInject);
     }
     write(reg::kPiData, pi[k]);
@@ -1404,13 +1409,7 @@ void Bench::load_slot_table(int slot, const std::vector<uint16_t>& pi, int injec
   write(reg::kPiAddr, name);
   for (size_t k = 0; k < pi.size() && !aborted_; ++k) {
     if (inject_kind > 0 && k == static_cast<size_t>(inject_word) * 8) {
-      const uint32_t data_bit = 14 * 3 + 5;
-      const uint32_t check_bit = 115;
-      uint32_t inject = 0;
-      if (inject_kind == 1) inject = data_bit | (1u << 16);
-      if (inject_kind == 2) inject = data_bit | (check_bit << 8) | (3u << 16);
-      if (inject_kind == 3) inject = check_bit | (1u << 16);
-      write(reg::kPiInject, inject);
+      write(reg::kPiInject, pi_inject_value(inject_kind));
     }
     write(reg::kPiData, pi[k]);
   }
