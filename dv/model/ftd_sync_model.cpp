@@ -80,9 +80,17 @@ void SyncModel::reset() {
   acq_j0_ = 0;
   acq_first_ = 0;
   acq_first_end_ = 0;
+  acq_interval_ = 0;
+  acq_interval_start_ = 0;
+  acq_interval_end_ = 0;
   acq_end_ = 0;
+  acq_cut_ = false;
   moved_from_ = 0;
   moved_to_ = 0;
+  cut_winner_ = 0;
+  cut_winner_origin_ = 0;
+  cut_from_ = 0;
+  cut_to_ = 0;
   followed_ = -1;
   force_predicted_ = false;
   candidates_.clear();
@@ -124,6 +132,7 @@ void SyncModel::apply(const SyncParams& params) {
   last_snr_ = 0;
   average_.restart();
   slot_applies_.clear();
+  cut_to_ = 0;
 
   // Default gain from the next symbol on
   uint64_t from = symbols();
@@ -166,25 +175,86 @@ void SyncModel::apply_slot(int slot, const SlotLength& length) {
 void SyncModel::move_attempt_end() {
   const uint64_t f = params_.marker_len;
   const uint64_t next = symbols() + 1 >= f ? symbols() + 1 - f : 0;
-  const uint64_t old_end = acq_end_;
-  const uint64_t new_end = acq_j0_ + static_cast<uint64_t>(params_.conf_count) * params_.frame_len - 1;
+  const uint64_t old_end = acq_interval_end_;
+  const uint64_t new_end = acq_interval_start_ + params_.frame_len - 1;
+  auto near = [&](uint64_t end) { return end + kApplyBand >= next && end <= next + kApplyBand; };
 
-  // Leave the outcome open when the apply takes effect next to either end,
-  // since the design may correlate a few offsets before it takes the new B_max
-  if ((old_end + kApplyBand >= next && old_end <= next + kApplyBand) || new_end <= next + kApplyBand)
-    note_open(acq_j0_, "the end of the attempt depends on the offset at which an apply that changed B_max takes effect");
-  acq_end_ = std::max(new_end, next);
+  // Leave the outcome open when the apply takes effect next to either end of
+  // the interval in progress, or next to the end of the one before it, since
+  // the design may correlate a few offsets before it takes the new B_max
+  if (near(old_end) || near(new_end) || (acq_interval_ > 0 && near(acq_interval_start_ - 1)))
+    note_open(acq_j0_, "the end of a search interval depends on the offset at which an apply that changed B_max "
+                       "takes effect");
 
-  // Watch the offsets that only one of the two first intervals ranks
+  // End the interval at once when the new B_max lies below the offsets it has covered
+  const bool cut = new_end < next;
+  if (cut) acq_cut_ = true;
   const uint64_t old_first_end = acq_first_end_;
-  acq_first_end_ = acq_j0_ + params_.frame_len;
-  const uint64_t low = std::min(old_first_end, acq_first_end_);
-  moved_to_ = std::max(old_first_end, acq_first_end_);
-  moved_from_ = std::max(low, next >= kApplyBand ? next - kApplyBand : 0);
+  set_interval_end(std::max(new_end, next));
+  if (acq_interval_ != 0) return;
+
+  // Watch the offsets that only one of the two first intervals ranks. A cut
+  // first interval ends within 8 offsets of the apply, and with n_conf 1 the
+  // offsets around that end are checked when the attempt is decided.
+  if (cut) {
+    moved_from_ = next >= kApplyBand ? next - kApplyBand : 0;
+    moved_to_ = params_.conf_count > 1 ? next + kApplyBand + 1 : 0;
+  } else {
+    const uint64_t low = std::min(old_first_end, acq_first_end_);
+    moved_to_ = std::max(old_first_end, acq_first_end_);
+    moved_from_ = std::max(low, next >= kApplyBand ? next - kApplyBand : 0);
+  }
   for (uint64_t offset = moved_from_; offset < moved_to_ && offset < next; ++offset) {
     if (!first_interval_keeps(offset)) continue;
     note_open(acq_j0_, "an offset between the first search intervals of the old and new B_max is kept");
     moved_to_ = 0;
+  }
+}
+
+void SyncModel::set_interval_end(uint64_t last) {
+  acq_interval_end_ = last;
+  acq_end_ = last + static_cast<uint64_t>(params_.conf_count - 1 - acq_interval_) * params_.frame_len;
+  if (acq_interval_ == 0) acq_first_end_ = last + 1;
+}
+
+// Leave open an attempt cut short by an apply whose outcome depends on where,
+// within 8 offsets of E, the design ends it
+void SyncModel::check_cut_end(uint64_t end) {
+  const uint64_t low = end >= kApplyBand ? end - kApplyBand : 0;
+  const uint64_t high = end + kApplyBand;
+  const uint64_t sample = kTrackHalf + 1;
+  const Candidate* winner = nullptr;
+  for (const Candidate& kept : candidates_)
+    if (best_valid_ && !best_lost_ && kept.origin == best_.origin) winner = &kept;
+
+  // Start the next attempt only where this one surely ended
+  if (winner == nullptr || std::abs(winner->acc) < params_.acq_thresh) {
+    note_open(acq_j0_, "an attempt cut short by an apply that lowered B_max ends with no lock, so the next one "
+                       "starts within 8 offsets of its end");
+    return;
+  }
+
+  // Check the winner's offset, its last and next marker, its slot sample and its next window
+  bool depends = winner->origin >= low;
+  depends |= winner->last != winner->origin && winner->last >= low;
+  depends |= winner->last + sample >= low && winner->last + sample <= high;
+  depends |= winner->sampled && winner->next <= high;
+  depends |= winner->sampled && winner->next - kTrackHalf >= low && winner->next - kTrackHalf <= high;
+
+  // Check every chain that a confirmation just after E would complete
+  const int conf = params_.conf_count;
+  for (const Candidate& kept : candidates_)
+    if (!kept.dropped && kept.sampled && kept.summed + 1 == conf && kept.next <= high) depends = true;
+  if (depends)
+    note_open(acq_j0_, "the lock of an attempt cut short by an apply that lowered B_max depends on the offsets "
+                       "within 8 of its end");
+
+  // Watch the offsets after E that the design may still rank in a first interval
+  if (acq_interval_ == 0) {
+    cut_winner_ = std::abs(winner->acc);
+    cut_winner_origin_ = winner->origin;
+    cut_from_ = end + 1;
+    cut_to_ = high + 1;
   }
 }
 
@@ -296,8 +366,10 @@ void SyncModel::start_acquisition(uint64_t j0) {
   state_ = kSyncAcquiring;
   acq_j0_ = j0;
   acq_first_ = params_.frame_len;
-  acq_first_end_ = j0 + acq_first_;
-  acq_end_ = j0 + static_cast<uint64_t>(params_.conf_count) * acq_first_ - 1;
+  acq_interval_ = 0;
+  acq_interval_start_ = j0;
+  acq_cut_ = false;
+  set_interval_end(j0 + acq_first_ - 1);
   moved_from_ = 0;
   moved_to_ = 0;
   lead_pending_ = false;
@@ -314,6 +386,13 @@ void SyncModel::start_acquisition(uint64_t j0) {
 }
 
 void SyncModel::process_offset(uint64_t offset) {
+  // Leave the lock open when an offset that a cut first interval may still rank beats its winner
+  if (offset >= cut_from_ && offset < cut_to_ &&
+      stronger(std::abs(correlation(offset)), offset, cut_winner_, cut_winner_origin_)) {
+    note_open(acq_j0_, "an offset just after the end of an attempt cut short by an apply beats its winner");
+    cut_to_ = 0;
+  }
+
   if (state_ == kSyncAcquiring) {
     if (acq_first_ == 0 || offset < acq_j0_) return;
     acquire_offset(offset);
@@ -467,7 +546,16 @@ void SyncModel::acquire_offset(uint64_t offset) {
         if (candidates_[i].origin == followed_origin) followed_ = static_cast<int>(i);
     }
   }
-  if (offset != acq_end_) return;
+  if (offset != acq_interval_end_) return;
+
+  // Start the next search interval with the B_max in force
+  if (acq_interval_ + 1 < conf) {
+    ++acq_interval_;
+    acq_interval_start_ = offset + 1;
+    set_interval_end(offset + params_.frame_len);
+    return;
+  }
+  if (acq_cut_) check_cut_end(offset);
 
   // Pick the winner of the attempt
   AcqAttempt attempt;

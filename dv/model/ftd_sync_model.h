@@ -85,12 +85,13 @@ struct MarkerEvent {
   uint64_t gain_from = 0;    // M + F, first index quantized with gain (reported only)
 };
 
-// One acquisition attempt over offsets j0 to E = j0 + n_conf*B_max - 1, with
-// the B_max in force. Each candidate follows its own chain of markers.
+// One acquisition attempt of n_conf search intervals from j0, each ending at
+// its own offset B_max - 1 with the B_max in force. Each candidate follows its
+// own chain of markers.
 struct AcqAttempt {
   uint64_t j0 = 0;
   int first_len = 0;         // B_max at the start of the attempt
-  uint64_t end = 0;          // E, moved by a one-slot apply that changed B_max
+  uint64_t end = 0;          // E, the last offset of the last interval
   uint64_t decided_at = 0;   // index of the last symbol of offset E
   bool locked = false;
   uint64_t winner = 0;       // original offset l of the winner
@@ -153,7 +154,9 @@ class SyncModel {
   // for apply(). The new length serves every slot sample taken from j_a on,
   // and a frame of that slot led by a marker before j_a whose trailing marker
   // is decided later is refused. An attempt in progress takes the new B_max
-  // for its end E and its first search interval.
+  // for the end of its search interval in progress and for the intervals
+  // after it. The interval ends at the first offset correlated from j_a on
+  // when it has already passed its new end.
   void apply_slot(int slot, const SlotLength& length);
 
   // ftd_csr_accept of both slots, or of one, for every frame decided by a
@@ -205,10 +208,11 @@ class SyncModel {
   // Decisions whose outcome the specification leaves to the design, so that
   // the model cannot follow it: a frame led within 8 symbols of j_a that
   // would otherwise be accepted, a trailing marker that the window of the
-  // slot's length before the apply and the one after it decide apart, an
-  // attempt whose old or new end lies within 8 offsets of the first offset
-  // correlated after an apply that moved it, and an offset that the first
-  // search interval of either B_max would keep
+  // slot's length before the apply and the one after it decide apart, a
+  // search interval whose old or new end lies within 8 offsets of the first
+  // offset correlated after an apply that moved it, an offset that the first
+  // search interval of either B_max would keep, and an attempt cut short by
+  // such an apply whose outcome changes when its end moves by up to 8 offsets
   uint64_t open_outcomes() const { return open_outcomes_; }
   uint64_t last_open_lead() const { return last_open_lead_; }
   const std::string& last_open_outcome() const { return last_open_outcome_; }
@@ -275,7 +279,9 @@ class SyncModel {
   };
 
   void move_attempt_end();
+  void set_interval_end(uint64_t last);
   bool first_interval_keeps(uint64_t offset) const;
+  void check_cut_end(uint64_t end);
   void process_offset(uint64_t offset);
   void acquire_offset(uint64_t offset);
   void sample_chains(uint64_t offset);
@@ -309,10 +315,18 @@ class SyncModel {
   // Acquisition
   uint64_t acq_j0_ = 0;
   int acq_first_ = 0;          // B_max at the start of the attempt
-  uint64_t acq_first_end_ = 0; // j0 + B_max, past the first search interval
-  uint64_t acq_end_ = 0;       // E, the last offset of the attempt
+  uint64_t acq_first_end_ = 0; // past the first search interval
+  int acq_interval_ = 0;       // search interval in progress, 0 to n_conf - 1
+  uint64_t acq_interval_start_ = 0;
+  uint64_t acq_interval_end_ = 0;  // its last offset, with the B_max in force
+  uint64_t acq_end_ = 0;       // E while B_max does not change
+  bool acq_cut_ = false;       // an interval ended at once, so E is known to within 8 offsets
   uint64_t moved_from_ = 0;    // offsets from here to moved_to_ lie between
   uint64_t moved_to_ = 0;      // the first intervals of the old and new B_max
+  int32_t cut_winner_ = 0;     // |acc| of the winner of a cut first interval
+  uint64_t cut_winner_origin_ = 0;
+  uint64_t cut_from_ = 0;      // offsets after its end that the design may still rank
+  uint64_t cut_to_ = 0;
   int followed_ = -1;          // candidate whose next window is followed
   bool force_predicted_ = false;
   std::vector<Candidate> candidates_;

@@ -1908,10 +1908,11 @@ void test_slot_tracking() {
     check(next != nullptr && next->accepted && next->slip == 0, "frame 2 after the apply during acquisition not accepted");
   }
 
-  // Move E with B_max when slot 1, which no frame uses, is applied 200
-  // symbols longer or disabled during the first attempt at count 2. The chain
-  // from marker 0 locks on the last marker it reached by the new E, and no
-  // outcome is left open.
+  // Move the end of the second search interval with B_max when slot 1, which
+  // no frame uses, is applied 200 symbols longer or disabled in it at count
+  // 2. The interval ends at its own offset B_max - 1, so E is 932 + 1,132 - 1
+  // or 932 + 632 - 1. The chain from marker 0 locks on the last marker it
+  // reached by then, and no outcome is left open.
   for (const bool longer : {true, false}) {
     SyncModel model;
     model.apply(slot_sync_params(2, true));
@@ -1925,8 +1926,8 @@ void test_slot_tracking() {
       if (i == 1000) model.apply_slot(1, length);
       model.push_beat(&stream.symbols[i], 1, i, stream.slots[i]);
     }
-    const uint64_t end = longer ? 2 * 1132 - 1 : 2 * 632 - 1;
-    const uint64_t lock = longer ? stream.markers[3] : stream.markers[1];
+    const uint64_t end = longer ? 932 + 1132 - 1 : 932 + 632 - 1;
+    const uint64_t lock = longer ? stream.markers[3] : stream.markers[2];
     const bool done = !model.attempts().empty() && !model.markers().empty();
     check(done && model.attempts().front().end == end &&
               model.attempts().front().decided_at == end + kTestMarker - 1 && model.markers().front().offset == lock,
@@ -1940,9 +1941,10 @@ void test_slot_tracking() {
           static_cast<unsigned long long>(model.refused()));
   }
 
-  // Leave the end open when the apply takes effect within 8 offsets of the old
-  // E (1,863) or the new one (1,263), or after the new one
-  for (const uint64_t next_offset : {1856ull, 1862ull, 1260ull, 1500ull}) {
+  // Leave the end open when the apply takes effect within 8 offsets of the
+  // second interval's old end (1,863) or new end (1,563), or of the first
+  // interval's end (931)
+  for (const uint64_t next_offset : {1856ull, 1862ull, 1560ull, 1570ull, 936ull}) {
     SyncModel model;
     model.apply(slot_sync_params(2, true));
     model.set_accept(true);
@@ -1955,8 +1957,55 @@ void test_slot_tracking() {
       if (i + 1 == next_offset + kTestMarker) model.apply_slot(1, length);
       model.push_beat(&stream.symbols[i], 1, i, stream.slots[i]);
     }
-    check(model.open_outcomes() == 1, "apply taking effect at offset %llu: %llu outcomes open",
+    check(model.open_outcomes() >= 1, "apply taking effect at offset %llu: %llu outcomes open",
           static_cast<unsigned long long>(next_offset), static_cast<unsigned long long>(model.open_outcomes()));
+  }
+
+  // End the interval in progress at once when slot 1 is disabled after it has
+  // covered more than the new B_max of 632: in the first interval at count 1
+  // and in the second at count 2. The attempt ends at the first offset
+  // correlated after the apply, and the chain from marker 0 locks on the
+  // marker it has moved on to, as predicted. An end within 8 offsets of the
+  // marker it moved on to is left open.
+  struct CutCase {
+    int conf;
+    uint64_t next_offset;
+    size_t lock;
+    bool open;
+  };
+  for (const CutCase& cut : {CutCase{1, 800, 1, false}, CutCase{1, 735, 1, true}, CutCase{2, 1700, 2, false}}) {
+    SyncModel model;
+    model.apply(slot_sync_params(cut.conf, true));
+    model.set_accept(true);
+    SlotStream stream = slot_stream({0}, 6, 100);
+    SlotLength length;
+    length.valid = false;
+    length.cw_len = kTestCodeword[1];
+    length.frame_len = kTestMarker + length.cw_len;
+    for (size_t i = 0; i < stream.symbols.size(); ++i) {
+      if (i + 1 == cut.next_offset + kTestMarker) model.apply_slot(1, length);
+      model.push_beat(&stream.symbols[i], 1, i, stream.slots[i]);
+    }
+    const bool done = !model.attempts().empty() && !model.markers().empty();
+    if (cut.open) {
+      check(model.open_outcomes() >= 1, "count %d, cut at offset %llu: no outcome left open", cut.conf,
+            static_cast<unsigned long long>(cut.next_offset));
+      continue;
+    }
+    check(done && model.attempts().front().end == cut.next_offset &&
+              model.markers().front().offset == stream.markers[cut.lock] && model.markers().front().moved_on &&
+              model.open_outcomes() == 0 && model.locks() == 1,
+          "count %d, cut at offset %llu: end %llu, lock at %llu (moved on %d), %llu open, expected end at the cut "
+          "and lock at %llu",
+          cut.conf, static_cast<unsigned long long>(cut.next_offset),
+          done ? static_cast<unsigned long long>(model.attempts().front().end) : 0ull,
+          done ? static_cast<unsigned long long>(model.markers().front().offset) : 0ull,
+          done && model.markers().front().moved_on, static_cast<unsigned long long>(model.open_outcomes()),
+          static_cast<unsigned long long>(stream.markers[cut.lock]));
+    const SyncFrame* first = frame_led_by(model, stream.markers[cut.lock]);
+    check(first != nullptr && first->accepted && (first->flags & kFlagLeadPredicted) != 0,
+          "count %d, cut at offset %llu: the frame after the lock is not accepted with a predicted lead", cut.conf,
+          static_cast<unsigned long long>(cut.next_offset));
   }
 
   // End the stream after the codeword of a slot-1 frame, which is accepted
