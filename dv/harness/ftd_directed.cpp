@@ -11,8 +11,9 @@ namespace ftd {
 
 namespace {
 
-const char* const kCaseNames[kDirectedCases] = {"none",       "heldseq",      "trackedapply", "applyflush",
-                                                "selecttoggle", "slotedge", "acqapply",     "leadapply"};
+const char* const kCaseNames[kDirectedCases] = {"none",         "heldseq",  "trackedapply", "applyflush",
+                                                "selecttoggle", "slotedge", "acqapply",     "leadapply",
+                                                "acqapplylower"};
 
 constexpr uint64_t kWaitLimit = 4000000;
 constexpr uint64_t kDrainLimit = 100000;
@@ -474,6 +475,77 @@ void apply_while_acquiring(Bench& bench, const DirectedOptions& options, const S
   finish_apply(bench, check, old_marker);
 }
 
+// Apply of slot 1 alone in a shorter code while the synchronizer acquires on
+// slot 0 frames, at a stream position where the search interval in progress
+// has covered more offsets than the new B_max. The interval must end at once.
+void apply_lowering_while_acquiring(Bench& bench, const DirectedOptions& options, const SlotOptions& slots,
+                                    const Profile& slot0, const Profile& slot1) {
+  const SyncModel& sync = bench.model().sync();
+  const uint64_t conf = static_cast<uint64_t>(sync.params().conf_count);
+  const int old_longest = sync.params().frame_len;
+  if (options.apply_at < 0) {
+    bench.error("acqapplylower needs the stream position of the apply (--apply-at)");
+    return;
+  }
+
+  // Hold the input while slot 1 is quiesced and loaded
+  bench.set_ingress(false);
+  Profile changed;
+  std::vector<uint16_t> changed_pi;
+  if (!load_other_code(bench, slots, slot0, slot1, options.change, changed, changed_pi)) return;
+  if (changed.frame_len() >= old_longest || changed.frame_len() <= slot0.frame_len()) {
+    bench.error("slot 1's new B " + std::to_string(changed.frame_len()) + " does not lower B_max from " +
+                std::to_string(old_longest) + " and stay above B0 " + std::to_string(slot0.frame_len()));
+    return;
+  }
+  bench.set_ingress(true);
+
+  // Apply once the stream has reached the given position
+  const uint64_t apply_at = static_cast<uint64_t>(options.apply_at);
+  bench.run_until([&] { return bench.transmit_position() >= apply_at; }, kWaitLimit, "the apply point");
+  if (bench.aborted()) return;
+  if (sync.state() != kSyncAcquiring || sync.locks() != 0) {
+    bench.error("the synchronizer is not in its first acquisition attempt at the apply point");
+    return;
+  }
+  const size_t attempts = sync.attempts().size();
+  const uint64_t applied_at = apply_slot1_and_release(bench);
+  bench.note("slot 1 applied at stream position " + std::to_string(applied_at) + " while acquiring, B_max " +
+             std::to_string(old_longest) + " lowered to " + std::to_string(sync.params().frame_len));
+
+  // Run until the model decides the attempt
+  bench.run_until([&] { return sync.attempts().size() > attempts; }, kWaitLimit, "the end of the attempt");
+  if (bench.aborted()) return;
+  const AcqAttempt& attempt = sync.attempts()[attempts];
+  const uint64_t first_len = static_cast<uint64_t>(attempt.first_len);
+  const uint64_t last_start = attempt.j0 + (conf - 1) * first_len;
+  const uint64_t covered = attempt.end + 1 - last_start;
+  bench.note("model attempt from " + std::to_string(bench.stream_position(attempt.j0)) + " to " +
+             std::to_string(bench.stream_position(attempt.end)) + ", " + std::to_string(covered) +
+             " offsets of its last search interval against a new B_max of " + std::to_string(changed.frame_len()) +
+             ", winner " + std::to_string(bench.stream_position(attempt.winner)) + " at marker " +
+             std::to_string(bench.stream_position(attempt.winner_last)) + ", |acc| " +
+             std::to_string(std::abs(attempt.acc)));
+
+  // Check the geometry that the case depends on
+  if (attempt.end + 1 >= attempt.j0 + conf * first_len || covered <= static_cast<uint64_t>(changed.frame_len()))
+    bench.error("the apply did not fall in the last search interval after its new end");
+  if (!attempt.locked) {
+    bench.error("the model did not lock at the end of the attempt");
+    return;
+  }
+  const MarkerEvent* lock = nullptr;
+  for (const MarkerEvent& marker : sync.markers())
+    if (marker.kind == kMarkerAcquired) lock = &marker;
+  const uint64_t lock_at = lock != nullptr ? bench.stream_position(lock->offset) : 0;
+  const SentFrame* sent = bench.sent_frame_at(lock_at);
+  if (lock == nullptr || !lock->moved_on || sent == nullptr || sent->marker_pos != lock_at)
+    bench.error("the model did not lock at a sent marker that the winner's chain moved on to");
+  else
+    bench.note("model lock at the marker of sent frame " + std::to_string(sent->number) + " (" +
+               std::to_string(lock_at) + "), predicted");
+}
+
 // Apply of slot 1 in a new code between the marker of a tracked slot 1 frame
 // in the old code and that frame's slot sample
 void apply_before_sample(Bench& bench, const DirectedOptions& options, const SlotOptions& slots,
@@ -679,7 +751,8 @@ const char* directed_usage() {
   return "  directed  --case heldseq [--hold C] | trackedapply [--change D] | applyflush [--change D] |\n"
          "            selecttoggle [--toggles K] | slotedge, --prefix L --prefix-slot S (noise ahead of the first\n"
          "            marker) | acqapply | leadapply, [--change D] [--apply-at K] (apply K symbols after the\n"
-         "            marker of the old-code frame) [--lead-slip S] (S symbols inserted ahead of it)\n";
+         "            marker of the old-code frame) [--lead-slip S] (S symbols inserted ahead of it) |\n"
+         "            acqapplylower --change D --apply-at K (apply at stream position K, lowering B_max)\n";
 }
 
 void run_directed_case(Bench& bench, const DirectedOptions& options, const SlotOptions& slots, const Profile& slot0,
@@ -707,9 +780,25 @@ void run_directed_case(Bench& bench, const DirectedOptions& options, const SlotO
     case kDirectedLeadApply:
       apply_before_sample(bench, options, slots, slot0, slot1, target);
       break;
+    case kDirectedAcquireLower:
+      apply_lowering_while_acquiring(bench, options, slots, slot0, slot1);
+      break;
     default:
       break;
   }
+}
+
+void finish_directed_case(Bench& bench, const DirectedOptions& options) {
+  if (options.scenario != kDirectedAcquireLower) return;
+
+  // Check that every frame the model accepted after the lock left as a frame record
+  const uint64_t records = bench.counts().frame_records;
+  const uint32_t accepted = bench.model().sync().next_seq();
+  if (accepted == 0 || records != accepted)
+    bench.error(std::to_string(records) + " frame records left, the model accepted " + std::to_string(accepted) +
+                " frames after the lock");
+  bench.note(std::to_string(records) + " frame records after the lock, " + std::to_string(accepted) +
+             " accepted by the model");
 }
 
 }  // namespace ftd

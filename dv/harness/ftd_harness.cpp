@@ -1305,6 +1305,7 @@ int main(int argc, char** argv) {
     drain(bench);
   }
 
+  if (options.directed.scenario != kDirectedNone && !bench.aborted()) finish_directed_case(bench, options.directed);
   if (options.refused_clear != kRefusedNone && !bench.aborted()) refused_clear(bench, options.refused_clear);
 
   // Profile change through quiesce and apply

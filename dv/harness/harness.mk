@@ -533,7 +533,7 @@ HARNESS_DIRECTED_ARGS_slotedge := $(HARNESS_DIRECTED_PAIR) --slot1-unapplied --s
 HARNESS_DIRECTED_ARGS_selecttoggle := $(HARNESS_DIRECTED_PAIR) --slots alternate --slot-mode register \
   --case selecttoggle --iters 2 --frames 6 --seed 505
 HARNESS_DIRECTED_EVERY := heldseq trackedapply applyflush leadapply leadapplydecided acqapply acqapplyconf \
-  acqapplybefore
+  acqapplybefore acqapplylower acqapplylowerconf
 HARNESS_DIRECTED_ONE_LANE := slotedge selecttoggle
 
 # Apply of slot 1 next to a slot 1 frame of the old code, in a code 4 symbols
@@ -545,9 +545,10 @@ HARNESS_DIRECTED_ONE_LANE := slotedge selecttoggle
 # a candidate on the frame: after its slot sample (acqapply), at two
 # confirmations with the frame's marker the last one (acqapplyconf), 10
 # symbols after its marker (acqapplyearly) and before its sample
-# (acqapplybefore). The apply also raises B_max, and so moves the end E of
-# the attempt. The small build takes the acqapplyearly apply 5 symbols after
-# the marker, inside the order-free band, so that case stays out of CI.
+# (acqapplybefore). The apply also raises B_max, and so moves the end of the
+# search interval in progress. The small build takes the acqapplyearly apply
+# 5 symbols after the marker, inside the order-free band, so that case stays
+# out of CI.
 HARNESS_DIRECTED_ACQ := $(HARNESS_DIRECTED_PAIR) --slots 0 --slot-mode stream --prefix-slot 0 --acq-thresh 256 \
   --track-thresh 256 --change 4 --iters 2 --frames 1
 HARNESS_DIRECTED_ARGS_acqapply := $(HARNESS_DIRECTED_ACQ) --case acqapply --prefix 20 --seed 511
@@ -557,6 +558,18 @@ HARNESS_DIRECTED_ARGS_acqapplybefore := $(HARNESS_DIRECTED_ACQ) --case acqapply 
 HARNESS_DIRECTED_ARGS_leadapply := $(HARNESS_DIRECTED_PAIR) --slots 0 --slot-mode stream --case leadapply \
   --track-thresh 256 --change 4 --iters 2 --frames 2 --seed 514
 HARNESS_DIRECTED_ARGS_leadapplydecided := $(HARNESS_DIRECTED_ARGS_leadapply) --lead-slip 12 --apply-at 36
+
+# Apply of slot 1 alone that lowers B_max from 1,200 to 800 after the search
+# interval in progress has covered more than 800 offsets: the first one at
+# count 1 (acqapplylower) and the second one at count 2 (acqapplylowerconf).
+# Slot 1 sends no frame. The interval must end at once, with lock on the
+# marker that the winner's chain has moved on to, and the stream ends in the
+# codeword after the ninth marker with a flush.
+HARNESS_DIRECTED_LOWER := --n 310 --rate 1/2 --slot1-n 576 --slot1-rate 1/2 --set "tail_mask = 0x33" \
+  --slot1-set "tail_mask = 0x33" --marker-len 32 --ebn0 14 --slots 0 --slot-mode stream --prefix 30 --prefix-slot 0 --acq-thresh 448 --track-thresh 448 --miss-limit 2 \
+  --change -200 --iters 2 --end codeword --flush control --case acqapplylower
+HARNESS_DIRECTED_ARGS_acqapplylower := $(HARNESS_DIRECTED_LOWER) --apply-at 1032 --frames 7 --seed 516
+HARNESS_DIRECTED_ARGS_acqapplylowerconf := $(HARNESS_DIRECTED_LOWER) --conf 2 --apply-at 2132 --frames 5 --seed 517
 HARNESS_DIRECTED_OPEN := acqapplyearly
 harness_directed_name = $(if $(filter %-r4,$(1)),harness-r4-$(patsubst %-r4,%,$(1))-$(2),harness-$(1)-$(2))
 HARNESS_DIRECTED_TESTS := $(foreach build,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_DIRECTED_EVERY), \
