@@ -742,35 +742,46 @@ Directed cases
 
 These cases (option ``--case``) set up one request of the interface
 chapter's table of requests that meet, or one edge of the slot bit, at an
-exact point of the stream. The first three run in every configuration as
-``harness-BUILD-NAME`` and ``harness-r4-BUILD-NAME``, and the two slot bit
-cases run in small and small-r4, where one symbol arrives per cycle. All of
-them are in CI.
+exact point of the stream. The two slot bit cases run in small and small-r4,
+where one symbol arrives per cycle, and the others run in every
+configuration as ``harness-BUILD-NAME`` and ``harness-r4-BUILD-NAME``. All
+of them are in CI.
 
-==================  ===========================================================================
-NAME                Stimulus and check
-==================  ===========================================================================
-``heldseq``         ``m_axis_tready`` held low from the start. While record 0 waits for
-                    4,000 cycles, ``OUT_SEQ`` and ``STAT_FRAMES`` must read 0. The egress is
-                    then released and ``OUT_SEQ`` must read 0 for every cycle up to the last
-                    word of record 0 and 1 from its lag bound on
-``trackedapply``    Two slots in stream mode. Slot 1 is quiesced, given N + 64 and a table in a
-                    free region, and applied with ``QUIESCE`` at 0 after the slot sample of a
-                    slot 1 frame in the old code, then ``QUIESCE1`` is cleared at once. That
-                    frame must be refused and counted in ``STAT_REFUSED``, and every other
-                    frame, a later slot 1 frame in the new code included, must be accepted
-``applyflush``      The block quiesced with the input running, a profile of another N loaded,
-                    then ``CTRL`` written with ``QUIESCE``, ``APPLY`` and ``FLUSH``. The write
-                    must be answered OKAY with ``APPLY_ERR`` 0, a flush must run, and frame
-                    records of the new N must follow
-``slotedge``        Stream mode with slot 1 never applied, 65 noise symbols of slot 0 ahead of
-                    frames of slot 1 (every fourth frame of slot 0). The first acquisition
-                    attempt must keep offset 16, whose slot sample is the last noise symbol
-``selecttoggle``    Register mode with frames alternating. For four frames ``SELECT`` is
-                    inverted right after the beat of the frame's slot sample and written back
-                    24 symbols later, with the input stopped around each write so that no beat
-                    falls in the cycle whose slot bit is free
-==================  ===========================================================================
+======================  ===========================================================================
+NAME                    Stimulus and check
+======================  ===========================================================================
+``heldseq``             ``m_axis_tready`` held low from the start. While record 0 waits for
+                        4,000 cycles, ``OUT_SEQ`` and ``STAT_FRAMES`` must read 0. The egress is
+                        then released and ``OUT_SEQ`` must read 0 for every cycle up to the last
+                        word of record 0 and 1 from its lag bound on
+``trackedapply``        Two slots in stream mode. Slot 1 is quiesced, given N + 64 and a table in a
+                        free region, and applied with ``QUIESCE`` at 0 after the slot sample of a
+                        slot 1 frame in the old code, then ``QUIESCE1`` is cleared at once. That
+                        frame must be refused and counted in ``STAT_REFUSED``, and every other
+                        frame, a later slot 1 frame in the new code included, must be accepted
+``applyflush``          The block quiesced with the input running, a profile of another N loaded,
+                        then ``CTRL`` written with ``QUIESCE``, ``APPLY`` and ``FLUSH``. The write
+                        must be answered OKAY with ``APPLY_ERR`` 0, a flush must run, and frame
+                        records of the new N must follow
+``slotedge``            Stream mode with slot 1 never applied, 65 noise symbols of slot 0 ahead of
+                        frames of slot 1 (every fourth frame of slot 0). The first acquisition
+                        attempt must keep offset 16, whose slot sample is the last noise symbol
+``selecttoggle``        Register mode with frames alternating. For four frames ``SELECT`` is
+                        inverted right after the beat of the frame's slot sample and written back
+                        24 symbols later, with the input stopped around each write so that no beat
+                        falls in the cycle whose slot bit is free
+``acqapplylower``       Two slots in stream mode with frames of slot 0 alone (B0 = 668) and slot 1
+                        at B 1,200, which sets ``B_max``. Slot 1 is quiesced, given N = 376
+                        (B 800) and a table in a free region, and applied with ``QUIESCE`` at 0
+                        at stream position 1,032, once the first search interval has covered
+                        about 1,000 offsets, then ``QUIESCE1`` is cleared at once. The interval
+                        must end at once, lock must be declared at the marker that the winner's
+                        chain has moved on to, and every frame record up to a flush in the
+                        codeword after the ninth marker must match the model
+``acqapplylowerconf``   As ``acqapplylower`` at confirmation count 2, with the apply at stream
+                        position 2,132, after the second search interval has covered about
+                        900 offsets
+======================  ===========================================================================
 
 Long drop runs
 ~~~~~~~~~~~~~~
@@ -984,7 +995,8 @@ outside it.
        ``make harness-full``
    * - Directed cases (``harness-BUILD-NAME``, ``harness-r4-CONFIG-NAME``)
      - ``heldseq``, ``trackedapply``, ``applyflush``, ``leadapply``,
-       ``leadapplydecided``, ``acqapply``, ``acqapplyconf``, ``acqapplybefore``
+       ``leadapplydecided``, ``acqapply``, ``acqapplyconf``, ``acqapplybefore``,
+       ``acqapplylower``, ``acqapplylowerconf``
      - small and small-r4: ``slotedge``, ``selecttoggle``
      - ``acqapplyearly`` in every configuration, outside any list target
    * - Handover cases (``harness-BUILD-handoverNAME``, ``harness-r4-CONFIG-handoverNAME``)
