@@ -312,6 +312,13 @@ RTL:
   marker of the frame it should refuse, inside the order-free band of the
   apply refusal, so the model flags the run. The case stays outside CI in
   every configuration (the large build passes it).
+- `harness-*-acqapplylower` and `harness-*-acqapplylowerconf` fail in
+  every configuration and are listed in `HARNESS_XFAIL`. When an apply of
+  one slot alone lowers `B_max` below the offsets that the search interval
+  in progress has covered, the synchronizer ends that interval only when its
+  16-bit offset count wraps, about 65,536 offsets later. The block does not
+  lock in that stretch, and every frame in it is lost without a refusal or
+  a count.
 - The refusal of a frame led from before an apply reads the apply's first
   symbol six cycles after the apply, the fixed latency from the ingress to
   the synchronizer's received count, and must follow any change of that
