@@ -186,29 +186,35 @@ void SyncModel::move_attempt_end() {
     note_open(acq_j0_, "the end of a search interval depends on the offset at which an apply that changed B_max "
                        "takes effect");
 
-  // End the interval at once when the new B_max lies below the offsets it has covered
+  // Take the new end, or the last offset correlated when the new B_max lies
+  // below the offsets the interval has covered
   const bool cut = new_end < next;
   if (cut) acq_cut_ = true;
+  const int interval = acq_interval_;
   const uint64_t old_first_end = acq_first_end_;
-  set_interval_end(std::max(new_end, next));
-  if (acq_interval_ != 0) return;
+  set_interval_end(cut ? next - 1 : new_end);
 
   // Watch the offsets that only one of the two first intervals ranks. A cut
   // first interval ends within 8 offsets of the apply, and with n_conf 1 the
   // offsets around that end are checked when the attempt is decided.
-  if (cut) {
-    moved_from_ = next >= kApplyBand ? next - kApplyBand : 0;
-    moved_to_ = params_.conf_count > 1 ? next + kApplyBand + 1 : 0;
-  } else {
-    const uint64_t low = std::min(old_first_end, acq_first_end_);
-    moved_to_ = std::max(old_first_end, acq_first_end_);
-    moved_from_ = std::max(low, next >= kApplyBand ? next - kApplyBand : 0);
+  if (interval == 0) {
+    if (cut) {
+      moved_from_ = next >= kApplyBand ? next - kApplyBand : 0;
+      moved_to_ = params_.conf_count > 1 ? next + kApplyBand + 1 : 0;
+    } else {
+      const uint64_t low = std::min(old_first_end, acq_first_end_);
+      moved_to_ = std::max(old_first_end, acq_first_end_);
+      moved_from_ = std::max(low, next >= kApplyBand ? next - kApplyBand : 0);
+    }
+    for (uint64_t offset = moved_from_; offset < moved_to_ && offset < next; ++offset) {
+      if (!first_interval_keeps(offset)) continue;
+      note_open(acq_j0_, "an offset between the first search intervals of the old and new B_max is kept");
+      moved_to_ = 0;
+    }
   }
-  for (uint64_t offset = moved_from_; offset < moved_to_ && offset < next; ++offset) {
-    if (!first_interval_keeps(offset)) continue;
-    note_open(acq_j0_, "an offset between the first search intervals of the old and new B_max is kept");
-    moved_to_ = 0;
-  }
+
+  // End a cut interval at once, at the apply
+  if (cut) end_interval(next - 1);
 }
 
 void SyncModel::set_interval_end(uint64_t last) {
@@ -546,10 +552,12 @@ void SyncModel::acquire_offset(uint64_t offset) {
         if (candidates_[i].origin == followed_origin) followed_ = static_cast<int>(i);
     }
   }
-  if (offset != acq_interval_end_) return;
+  if (offset == acq_interval_end_) end_interval(offset);
+}
 
+void SyncModel::end_interval(uint64_t offset) {
   // Start the next search interval with the B_max in force
-  if (acq_interval_ + 1 < conf) {
+  if (acq_interval_ + 1 < params_.conf_count) {
     ++acq_interval_;
     acq_interval_start_ = offset + 1;
     set_interval_end(offset + params_.frame_len);

@@ -155,8 +155,8 @@ class SyncModel {
   // and a frame of that slot led by a marker before j_a whose trailing marker
   // is decided later is refused. An attempt in progress takes the new B_max
   // for the end of its search interval in progress and for the intervals
-  // after it. The interval ends at the first offset correlated from j_a on
-  // when it has already passed its new end.
+  // after it. When the interval has already passed its new end, it ends at
+  // once on the last offset correlated, and a lock is declared in this call.
   void apply_slot(int slot, const SlotLength& length);
 
   // ftd_csr_accept of both slots, or of one, for every frame decided by a
@@ -284,6 +284,7 @@ class SyncModel {
   void check_cut_end(uint64_t end);
   void process_offset(uint64_t offset);
   void acquire_offset(uint64_t offset);
+  void end_interval(uint64_t offset);
   void sample_chains(uint64_t offset);
   void candidate_complete(const Candidate& kept);
   void candidate_removed(const Candidate& kept);

@@ -1963,8 +1963,8 @@ void test_slot_tracking() {
 
   // End the interval in progress at once when slot 1 is disabled after it has
   // covered more than the new B_max of 632: in the first interval at count 1
-  // and in the second at count 2. The attempt ends at the first offset
-  // correlated after the apply, and the chain from marker 0 locks on the
+  // and in the second at count 2. The attempt ends at the last offset
+  // correlated before the apply, and the chain from marker 0 locks on the
   // marker it has moved on to, as predicted. An end within 8 offsets of the
   // marker it moved on to is left open.
   struct CutCase {
@@ -1992,7 +1992,7 @@ void test_slot_tracking() {
             static_cast<unsigned long long>(cut.next_offset));
       continue;
     }
-    check(done && model.attempts().front().end == cut.next_offset &&
+    check(done && model.attempts().front().end + 1 == cut.next_offset &&
               model.markers().front().offset == stream.markers[cut.lock] && model.markers().front().moved_on &&
               model.open_outcomes() == 0 && model.locks() == 1,
           "count %d, cut at offset %llu: end %llu, lock at %llu (moved on %d), %llu open, expected end at the cut "
