@@ -457,8 +457,11 @@ void Bench::process(const Sample& now) {
           status_lag_.forgive_pending(write_taken_cycle_);
           irq_lag_[reg::kIrqLock].forgive_pending(write_taken_cycle_);
           irq_lag_[reg::kIrqLoss].forgive_pending(write_taken_cycle_);
+          // An apply of one slot alone changes no synchronizer state itself, but
+          // it may end an acquisition attempt at once, which then shows with the
+          // lag of any decision
           model_.apply_taken();
-          track_sync(cycle_ + kLagPortEvent);
+          track_sync(cycle_ + (write_.expect.apply_shared ? kLagPortEvent : kLagSyncDecision));
         }
       }
       if (now.bready) {

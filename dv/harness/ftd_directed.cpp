@@ -726,7 +726,7 @@ bool parse_directed_option(const std::string& arg, const std::function<std::stri
       std::printf("ERROR unknown case %s\n", name.c_str());
       std::exit(2);
     }
-    if (options.scenario == kDirectedSlotEdge) slots.both_slots = false;
+    if (options.scenario == kDirectedSlotEdge || options.scenario == kDirectedAcquireLower) slots.both_slots = false;
   } else if (arg == "--change") {
     options.change = std::atoi(next().c_str());
   } else if (arg == "--hold") {
