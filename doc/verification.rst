@@ -267,6 +267,25 @@ level.
        lock, and slot 1 applied with a longer and a shorter codeword while
        a slot 1 frame of the old code is tracked (that frame refused, every
        other frame issued with slip 0)
+   * - ``unit-sync-sweep``
+     - ``ftd_in`` and ``ftd_sync``, ``apply_sweep.cpp``
+     - Seeded runs in which one slot is applied alone during an
+       acquisition attempt (anywhere in it, or within 24 offsets of the old
+       or new end of one of its search intervals) or in tracking, with its
+       new B below, equal to or above the other slot's B, so that
+       ``B_max`` falls, stays or rises, at confirmation counts 1 to 4. The
+       stream carries the other slot's frames alone or frames of both
+       slots, the applied slot's in its new code from the apply on, and
+       some runs add idle cycles, slips or an inverted stream. The applied
+       slot refuses frames from before the apply until a few beats after
+       it. Every run is compared with the model in its descriptors, LLRs,
+       locks, losses, misses, slipped and refused frames, sequence, state
+       and polarity. A run whose outcome the model marks as order free is
+       skipped, printed and counted, and the run of seeds 1 to 96 (the 96
+       kinds of run, on one and two lanes) fails unless runs are compared
+       in acquisition and in tracking for every change of ``B_max`` and
+       every confirmation count. ``make unit-sync-sweep-long`` runs 960
+       further seeds outside CI
    * - ``unit-sync-rate``
      - ``ftd_in`` and ``ftd_sync``, ``sync_rate.cpp``
      - 300 single-marker acquisition trials per build at 0 dB, every

@@ -13,6 +13,7 @@
 
 #include "Vtb_front_top.h"
 #include "Vtb_front_top___024root.h"
+#include "apply_sweep.h"
 #include "ftd_channel.h"
 #include "ftd_code.h"
 #include "ftd_sync_model.h"
@@ -1057,6 +1058,7 @@ int main(int argc, char** argv) {
     if (std::string(argv[i]) == "--rate") return run_sync_rate(argc, argv);
     if (std::string(argv[i]) == "--slots") return run_slot_cases();
     if (std::string(argv[i]) == "--handover") return run_handover_cases(argc, argv);
+    if (std::string(argv[i]) == "--sweep") return run_apply_sweep(argc, argv);
   }
 
   std::string dir = "dv/tests/cases";

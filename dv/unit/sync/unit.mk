@@ -9,9 +9,9 @@ SYNC_TOP := dv/unit/sync/tb_front_top.v
 SYNC_PRELOAD := dv/unit/sync/index_preload.vlt
 SYNC_MODEL := dv/model/ftd_code.cpp dv/model/ftd_channel.cpp dv/model/ftd_sync_model.cpp
 SYNC_TB := dv/unit/sync/tb_ftd_sync.cpp dv/unit/sync/sync_rate.cpp dv/unit/sync/slot_cases.cpp \
-	dv/unit/sync/handover_cases.cpp
+	dv/unit/sync/handover_cases.cpp dv/unit/sync/apply_sweep.cpp
 SYNC_DEPS := $(SYNC_RTL) $(SYNC_SVA) $(SYNC_TOP) $(SYNC_PRELOAD) $(SYNC_MODEL) $(SYNC_TB) dv/unit/sync/front_bench.h dv/unit/sync/front_stream.h dv/unit/sync/sync_rate.h dv/unit/sync/slot_cases.h \
-	dv/unit/sync/handover_cases.h \
+	dv/unit/sync/handover_cases.h dv/unit/sync/apply_sweep.h \
 	$(wildcard rtl/include/*.vh) $(wildcard dv/model/*.h)
 SYNC_VERILATOR_FLAGS := --cc --exe --build -j 4 --assert $(VERILATOR_LANGUAGE) \
 	--output-split 5000 --output-split-cfuncs 5000 --top-module tb_front_top \
@@ -79,3 +79,26 @@ unit-sync-handover: $(SYNC_BUILD)/lanes1/Vtb_front_top $(SYNC_BUILD)/lanes2/Vtb_
 	$(call sync_run,+verilator+rand+reset+2 --handover $(call coverage_file,unit-sync-handover.lanes$$lanes))
 
 UNIT_TESTS += unit-sync-handover
+
+# Slot 1 or slot 0 applied alone at seeded points of an acquisition attempt
+# and of tracking, with the new B below, equal to and above the other slot's,
+# against the model. CI runs one cycle of the 96 kinds of run from seed 1.
+# Raise SYNC_SWEEP_RUNS outside CI for a longer run.
+SYNC_SWEEP_FIRST ?= 1
+SYNC_SWEEP_RUNS ?= 96
+SYNC_SWEEP_LONG_FIRST ?= 1000
+SYNC_SWEEP_LONG_RUNS ?= 960
+SYNC_SWEEP_XFAIL :=
+
+sync_sweep_xfail = $(if $(SYNC_SWEEP_XFAIL),--expect-fail $(SYNC_SWEEP_XFAIL))
+
+.PHONY: unit-sync-sweep unit-sync-sweep-long
+unit-sync-sweep: $(SYNC_BUILD)/lanes1/Vtb_front_top $(SYNC_BUILD)/lanes2/Vtb_front_top
+	$(call sync_run,+verilator+rand+reset+2 --sweep --first $(SYNC_SWEEP_FIRST) --runs $(SYNC_SWEEP_RUNS) \
+	  $(sync_sweep_xfail) $(call coverage_file,unit-sync-sweep.lanes$$lanes))
+
+UNIT_TESTS += unit-sync-sweep
+
+unit-sync-sweep-long: $(SYNC_BUILD)/lanes1/Vtb_front_top $(SYNC_BUILD)/lanes2/Vtb_front_top
+	$(call sync_run,+verilator+rand+reset+2 --sweep --first $(SYNC_SWEEP_LONG_FIRST) --runs $(SYNC_SWEEP_LONG_RUNS) \
+	  $(sync_sweep_xfail))

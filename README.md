@@ -86,6 +86,8 @@ make harness-slots-long # longer code slot runs of both builds (long)
 make harness-perf-table # radix-4 stall counts with a random and the stride table at N = 8,920
 make harness-perf-long # the perf runs with a limit, over at least 8 rounds of the engines (long)
 make sync-target # wrong acquisition in single-marker mode against the union bound (long)
+make unit-sync-sweep-long # seeded one-slot applies in acquisition and tracking against the model,
+                 # SYNC_SWEEP_LONG_FIRST and SYNC_SWEEP_LONG_RUNS (long)
 make synth       # ASAP7 synthesis of both builds and both radix-4 configurations, cells per unit,
                  # SRAM bits against the limit and slow-corner timing (synth-BUILD for one)
 make memory-large # SRAM bits of the macros and flop arrays of one build from its elaboration, in seconds
