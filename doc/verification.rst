@@ -285,7 +285,8 @@ level.
        kinds of run, on one and two lanes) fails unless runs are compared
        in acquisition and in tracking for every change of ``B_max`` and
        every confirmation count. ``make unit-sync-sweep-long`` runs 960
-       further seeds outside CI
+       further seeds outside CI, and ``make unit-sync-sweep-open`` the
+       seeds that the known issues list
    * - ``unit-sync-rate``
      - ``ftd_in`` and ``ftd_sync``, ``sync_rate.cpp``
      - 300 single-marker acquisition trials per build at 0 dB, every

@@ -586,6 +586,32 @@ const char* state_name(int state) {
   return state == ftd::kSyncAcquiring ? "acquiring" : state == ftd::kSyncLocked ? "locked" : "idle";
 }
 
+// Markers as sent, and the model's attempts, marker decisions and frames
+void print_detail(const SweepStream& stream, const ftd::SyncModel& model, const Modelled& modelled) {
+  std::printf("  markers sent:");
+  for (size_t k = 0; k < stream.markers.size(); ++k) {
+    std::printf(" %lld/%d", static_cast<long long>(stream.markers[k]), stream.marker_slot[k]);
+  }
+  std::printf("\n");
+  for (const ftd::AcqAttempt& attempt : modelled.attempts) {
+    std::printf("  model attempt from j0 %llu to E %llu: %s, winner %llu with acc %d, last marker %llu\n",
+                static_cast<unsigned long long>(attempt.j0), static_cast<unsigned long long>(attempt.end),
+                attempt.locked ? "lock" : "no lock", static_cast<unsigned long long>(attempt.winner), attempt.acc,
+                static_cast<unsigned long long>(attempt.winner_last));
+  }
+  const char* const kinds[] = {"acquired", "located", "predicted"};
+  for (const ftd::MarkerEvent& marker : model.markers()) {
+    std::printf("  model marker %s at %llu, decided by %llu, c %d, miss count %d%s%s\n", kinds[marker.kind],
+                static_cast<unsigned long long>(marker.offset), static_cast<unsigned long long>(marker.decided_at),
+                marker.corr, marker.miss_count, marker.moved_on ? ", moved on" : "", marker.loss ? ", loss" : "");
+  }
+  for (const ftd::SyncFrame& frame : model.frames()) {
+    std::printf("  model frame slot %d lead %llu trail %llu: %s\n", frame.slot,
+                static_cast<unsigned long long>(frame.lead), static_cast<unsigned long long>(frame.trail),
+                frame.accepted ? "accepted" : frame.refused ? "refused" : "discarded");
+  }
+}
+
 std::string cell_name(const char* state, int change, int conf) {
   char text[80];
   std::snprintf(text, sizeof(text), "%-9s B_max %-5s n_conf %d", state, kChangeName[change], conf);
@@ -598,6 +624,7 @@ struct Options {
   std::set<uint64_t> expect_fail;
   bool need_every_cell = true;
   bool coverage = false;      // a coverage file is named, so every run writes its data
+  bool detail = false;        // print the stream's markers and the model's decisions
 };
 
 Options parse(int argc, char** argv) {
@@ -605,6 +632,7 @@ Options parse(int argc, char** argv) {
   for (int i = 1; i < argc; ++i) {
     const std::string arg = argv[i];
     if (arg.rfind("+verilator+coverage+file+", 0) == 0) options.coverage = true;
+    if (arg == "--detail") options.detail = true;
     if (arg == "--first" && i + 1 < argc) {
       options.first = std::strtoull(argv[++i], nullptr, 10);
     } else if (arg == "--runs" && i + 1 < argc) {
@@ -666,6 +694,7 @@ int run_apply_sweep(int argc, char** argv) {
                 static_cast<long long>(plan.quiesce_to), plan.miss_limit, plan.inverted ? ", inverted" : "",
                 plan.gap_permille > 0 ? ", gaps" : "", plan.slip_permille > 0 ? ", slips" : "");
 
+    if (options.detail) print_detail(stream, reference, modelled);
     Tally& tally = cells[cell_name(state_name(modelled.state_at_apply), change, plan.conf)];
 
     // Skip only a run whose outcome the specification leaves free

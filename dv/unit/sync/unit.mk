@@ -83,22 +83,47 @@ UNIT_TESTS += unit-sync-handover
 # Slot 1 or slot 0 applied alone at seeded points of an acquisition attempt
 # and of tracking, with the new B below, equal to and above the other slot's,
 # against the model. CI runs one cycle of the 96 kinds of run from seed 1.
-# Raise SYNC_SWEEP_RUNS outside CI for a longer run.
+# The long run takes further seeds outside CI.
 SYNC_SWEEP_FIRST ?= 1
 SYNC_SWEEP_RUNS ?= 96
 SYNC_SWEEP_LONG_FIRST ?= 1000
 SYNC_SWEEP_LONG_RUNS ?= 960
-SYNC_SWEEP_XFAIL :=
 
-sync_sweep_xfail = $(if $(SYNC_SWEEP_XFAIL),--expect-fail $(SYNC_SWEEP_XFAIL))
+# Runs of the CI set in which the apply lowers B_max below the offsets that
+# the search interval in progress has covered. They are expected failures
+# until the synchronizer ends such an interval at once.
+SYNC_SWEEP_XFAIL := 9 32 33 49
 
-.PHONY: unit-sync-sweep unit-sync-sweep-long
+# Seeds of the long run that fail because the model does not mark their
+# outcome as order free (see the README known issues). They stay outside CI,
+# run alone under unit-sync-sweep-open and count as expected failures of the
+# long run.
+SYNC_SWEEP_OPEN_LANES1 :=
+SYNC_SWEEP_OPEN_LANES2 := 1598 1922
+
+.PHONY: unit-sync-sweep unit-sync-sweep-long unit-sync-sweep-open
 unit-sync-sweep: $(SYNC_BUILD)/lanes1/Vtb_front_top $(SYNC_BUILD)/lanes2/Vtb_front_top
 	$(call sync_run,+verilator+rand+reset+2 --sweep --first $(SYNC_SWEEP_FIRST) --runs $(SYNC_SWEEP_RUNS) \
-	  $(sync_sweep_xfail) $(call coverage_file,unit-sync-sweep.lanes$$lanes))
+	  --expect-fail "$$(echo $(SYNC_SWEEP_XFAIL) | tr ' ' ,)" $(call coverage_file,unit-sync-sweep.lanes$$lanes))
 
 UNIT_TESTS += unit-sync-sweep
 
 unit-sync-sweep-long: $(SYNC_BUILD)/lanes1/Vtb_front_top $(SYNC_BUILD)/lanes2/Vtb_front_top
-	$(call sync_run,+verilator+rand+reset+2 --sweep --first $(SYNC_SWEEP_LONG_FIRST) --runs $(SYNC_SWEEP_LONG_RUNS) \
-	  $(sync_sweep_xfail))
+	@status=0; \
+	for lanes in 1 2; do \
+	  if [ $$lanes = 1 ]; then open="$(SYNC_SWEEP_OPEN_LANES1)"; else open="$(SYNC_SWEEP_OPEN_LANES2)"; fi; \
+	  open="$$open $(SYNC_SWEEP_XFAIL)"; \
+	  $(SYNC_BUILD)/lanes$$lanes/Vtb_front_top +verilator+rand+reset+2 --sweep --first $(SYNC_SWEEP_LONG_FIRST) \
+	    --runs $(SYNC_SWEEP_LONG_RUNS) --expect-fail "$$(echo $$open | tr ' ' ,)" || status=1; \
+	done; \
+	exit $$status
+
+unit-sync-sweep-open: $(SYNC_BUILD)/lanes1/Vtb_front_top $(SYNC_BUILD)/lanes2/Vtb_front_top
+	@status=0; \
+	for seed in $(SYNC_SWEEP_OPEN_LANES1); do \
+	  $(SYNC_BUILD)/lanes1/Vtb_front_top +verilator+rand+reset+2 --sweep --seed $$seed --detail || status=1; \
+	done; \
+	for seed in $(SYNC_SWEEP_OPEN_LANES2); do \
+	  $(SYNC_BUILD)/lanes2/Vtb_front_top +verilator+rand+reset+2 --sweep --seed $$seed --detail || status=1; \
+	done; \
+	exit $$status

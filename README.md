@@ -321,6 +321,22 @@ RTL:
   16-bit offset count wraps, about 65,536 offsets later. The block does not
   lock in that stretch, and every frame in it is lost without a refusal or
   a count.
+- Runs 9, 32, 33 and 49 of `unit-sync-sweep` fail in both builds for the
+  same reason, and are listed as expected failures in `SYNC_SWEEP_XFAIL`.
+  In each, slot 0 is applied alone with a `B_max` below the offsets that
+  the search interval in progress has covered, and the synchronizer does
+  not lock for the rest of the run.
+- `unit-sync-sweep-open` fails. Seeds 1598 and 1922 of the long sweep fail
+  with two lanes, because the model does not mark their outcome as order
+  free, and pass with one. In 1598, slot 0 is applied 6 offsets after the
+  end of the last search interval, which the model has already decided,
+  and the design still takes the larger `B_max` for that interval, as the
+  arithmetic chapter allows within 8 offsets of its end. In 1922, the frame
+  of the applied slot that a candidate chain crosses is in flight at the
+  apply (its slot sample 8 symbols before `j_a`), and the design places the
+  chain's next marker with the new length, as the interface chapter allows
+  for a frame in flight, where the model takes the old one. The two seeds
+  stay outside CI and are expected failures of `unit-sync-sweep-long`.
 - The refusal of a frame led from before an apply reads the apply's first
   symbol six cycles after the apply, the fixed latency from the ingress to
   the synchronizer's received count, and must follow any change of that
