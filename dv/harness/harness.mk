@@ -573,10 +573,6 @@ HARNESS_DIRECTED_ARGS_acqapplylowerconf := $(HARNESS_DIRECTED_LOWER) --conf 2 --
 HARNESS_DIRECTED_OPEN := acqapplyearly
 harness_directed_name = $(if $(filter %-r4,$(1)),harness-r4-$(patsubst %-r4,%,$(1))-$(2),harness-$(1)-$(2))
 
-# A search interval that has covered more offsets than a lowered B_max does
-# not end, as the README's known issues state
-HARNESS_XFAIL += $(foreach build,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS),$(foreach test,acqapplylower \
-  acqapplylowerconf,$(call harness_directed_name,$(build),$(test))))
 HARNESS_DIRECTED_TESTS := $(foreach build,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_DIRECTED_EVERY), \
     $(call harness_directed_name,$(build),$(test)))) \
   $(foreach build,small small-r4,$(foreach test,$(HARNESS_DIRECTED_ONE_LANE),$(call harness_directed_name,$(build),$(test))))

@@ -918,7 +918,6 @@ std::vector<SlotCase> make_slot_cases() {
   lower_inside.reapply_at_symbol = 1200 + 500 + kMarkerLen;
   lower_inside.reapply_cw_len = 736;
   lower_inside.seed = 93;
-  lower_inside.expect_fail = true;
   cases.push_back(lower_inside);
   return cases;
 }

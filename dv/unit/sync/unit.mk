@@ -89,10 +89,9 @@ SYNC_SWEEP_RUNS ?= 96
 SYNC_SWEEP_LONG_FIRST ?= 1000
 SYNC_SWEEP_LONG_RUNS ?= 960
 
-# Runs of the CI set in which the apply lowers B_max below the offsets that
-# the search interval in progress has covered. They are expected failures
-# until the synchronizer ends such an interval at once.
-SYNC_SWEEP_XFAIL := 9 32 33 49
+# Runs of the CI set that are expected failures, each with its reason in the
+# README known issues
+SYNC_SWEEP_XFAIL :=
 
 # Seeds of the long run that fail because the model does not mark their
 # outcome as order free (see the README known issues). They stay outside CI,

@@ -314,18 +314,6 @@ RTL:
   marker of the frame it should refuse, inside the order-free band of the
   apply refusal, so the model flags the run. The case stays outside CI in
   every configuration (the large build passes it).
-- `harness-*-acqapplylower` and `harness-*-acqapplylowerconf` fail in
-  every configuration and are listed in `HARNESS_XFAIL`. When an apply of
-  one slot alone lowers `B_max` below the offsets that the search interval
-  in progress has covered, the synchronizer ends that interval only when its
-  16-bit offset count wraps, about 65,536 offsets later. The block does not
-  lock in that stretch, and every frame in it is lost without a refusal or
-  a count.
-- Runs 9, 32, 33 and 49 of `unit-sync-sweep` fail in both builds for the
-  same reason, and are listed as expected failures in `SYNC_SWEEP_XFAIL`.
-  In each, slot 0 is applied alone with a `B_max` below the offsets that
-  the search interval in progress has covered, and the synchronizer does
-  not lock for the rest of the run.
 - `unit-sync-sweep-open` fails. Seeds 1598 and 1922 of the long sweep fail
   with two lanes, because the model does not mark their outcome as order
   free, and pass with one. In 1598, slot 0 is applied 6 offsets after the
