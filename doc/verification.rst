@@ -266,7 +266,16 @@ level.
        the eight, random slot sequences at every count with exactly one
        lock, and slot 1 applied with a longer and a shorter codeword while
        a slot 1 frame of the old code is tracked (that frame refused, every
-       other frame issued with slip 0)
+       other frame issued with slip 0). Slot 1 applied alone with its B
+       lowered from 1,200 to 800, on frames of slot 0 alone, once the
+       attempt's last search interval has covered about 1,000 offsets, at
+       confirmation counts 1 and 2, where the interval must end at once and
+       lock as predicted on the marker that the winner's chain has moved on
+       to. Slot 1, the longer B, disabled at count 1 or shortened at count 3
+       after a search interval has passed the last offset that the new
+       ``B_max`` gives it, and shortened 500 offsets into the second
+       interval at count 2, which must then end at its own last offset
+       under the new ``B_max``
    * - ``unit-sync-sweep``
      - ``ftd_in`` and ``ftd_sync``, ``apply_sweep.cpp``
      - Seeded runs in which one slot is applied alone during an
@@ -967,8 +976,8 @@ runs in CI in at least one of them. The cases left out keep their arguments
 and run in the targets of the last column. ``make harness-full`` runs every
 case of the three sets in every build and configuration. Every unit test
 runs in CI, as does ``harness-model-check``, and the longer runs of
-``make harness-long``, ``harness-slots-long``, ``perf`` and the sweeps stay
-outside it.
+``make harness-long``, ``harness-slots-long``, ``perf``, the harness sweeps
+and the long and open runs of ``unit-sync-sweep`` stay outside it.
 
 .. list-table::
    :header-rows: 1
@@ -1038,7 +1047,8 @@ cores, which were busy with layouts and syntheses). It passed in 6,612 s
 (1 hour 50 minutes): lint 85 s, elab 41 s, test 4,033 s, coverage 202 s,
 formal 203 s, mutants 1,975 s and mutants-equiv 73 s. That is inside the
 two hours but not well inside them. The CI set of that commit had 153 test
-targets (32 unit tests and 121 top-level ones), and the present one has 224. The present set has not been timed on two cores.
+targets (32 unit tests and 121 top-level ones), and the present one has 233
+(34 and 199). The present set has not been timed on two cores.
 
 The test stage can be estimated from the processor time (user plus system)
 of each target, measured with ``/usr/bin/time`` around ``make TARGET`` with
@@ -2042,7 +2052,10 @@ In that run 86 of the 88 cover points then listed were hit. The two missed
 were the slot apply refused with code 13, which the directed case of
 ``test-csr-large`` and ``test-csr-small`` reaches, and the scheduler's
 set-up hold, which no top-level run can reach and which is not in the list
-of 87 points that ``make coverage`` checks (see the end of Cover points).
+of 88 points that ``make coverage`` checks (see the end of Cover points).
+The point added after that run, the search interval ended past its last
+offset, was hit 8 times in a run of ``unit-sync-slots`` alone on 6d4cb7f
+(four cases on each lane count). ``make coverage`` has not been run with it.
 
 The counters make a test build slower, because the generated model is 14 %
 (``ftd_csr``) to 55 % (``ftd_fifo``) larger. Built and run back to back on
@@ -2058,7 +2071,8 @@ Cover points
 ------------
 
 Each cover point below is a cover property in a checker bound to the unit
-that samples it (``rtl/sva/ftd_cover_*_sva.sv``), and
+that samples it (``rtl/sva/ftd_cover_*_sva.sv``, or the scheduler or decision
+unit checker where the row names it), and
 ``dv/coverage/cover_points.tsv`` names the property of each row. The last
 column is the test designed to reach the point. ``make coverage`` reports
 the hits of every property.
@@ -2202,6 +2216,15 @@ the hits of every property.
    * - Frame refused for an invalid slot
      - ``ftd_sync`` slot sampled for an invalid slot
      - ``unit-sync-slots`` slots_invalid_slot
+   * - Search interval ended past its last offset
+     - ``ftd_sync_decide`` lane walk in acquisition with the search position
+       past the interval's last offset, which an apply of one slot alone
+       that lowers ``B_max`` leaves (decision unit checker, whose
+       ``a_interval_ends_past_last`` requires the interval to end at that
+       lane)
+     - ``unit-sync-slots`` slots_apply_lowers_b_max_past_end_conf1 and
+       conf2, slots_disable_longer_past_end_conf1 and
+       slots_shorten_longer_past_first_interval_conf3
    * - Slot-1 frame decoded
      - ``ftd_eng_done`` with ``ftd_eng_done_slot`` 1
      - ``test-engine``, ``test-engine-r4``
@@ -2935,10 +2958,12 @@ port lists, reset conditions and the datapath values of reset arms are not
 drawn. A control line is a condition, a case label, a comparison, or an
 assignment to a state, handshake, counter, enable or flag. For each line the
 script picks one operator that applies, then one place on the line for it.
+The script never picks ``ge-eq``, the operator of the one row written by
+hand (M059).
 
-===============  ==========================================
+===============  ===========================================================
 Operator         Fault
-===============  ==========================================
+===============  ===========================================================
 ``eq-ne``        ``==`` and ``!=`` swapped
 ``lt-le``        ``<`` and ``<=``, or ``>`` and ``>=``, swapped
 ``add-sub``      Binary ``+`` and ``-`` swapped
@@ -2949,7 +2974,8 @@ Operator         Fault
 ``drop-not``     A ``~`` or ``!`` removed
 ``swap-mux``     The two arms of a conditional operator swapped
 ``stuck-0/1``    An enable held at 0 or 1
-===============  ==========================================
+``ge-eq``        ``>=`` replaced by ``==``, written by hand and never drawn
+===============  ===========================================================
 
 Every row holds the id, unit, file, line, old and new text, class,
 operator, test target, status, draw number and a note. A row is pending
@@ -3039,8 +3065,8 @@ rows may be waived, each with its reason in its note.
 Status
 ------
 
-The table holds 51 rows, and CI runs every one of them with
-``make mutants``. 45 are killed by their tests, four are proved equivalent
+The table holds 52 rows, and CI runs every one of them with
+``make mutants``. 46 are killed by their tests, four are proved equivalent
 (M009, M010, M030 and M050) and two are waived (M053 and M057), which is the
 most the campaign allows. Seven rows have left the table because their lines
 are gone. M031 to M035 and M058 replace six of them (M023 to M025, M011,
@@ -3056,12 +3082,12 @@ the text of the radix-4 files they were drawn in.
 
 Thirteen rows (M046 to M058) were drawn on the code slot RTL, one draw per
 row, in the order below, which gives the arguments of ``draw.sh``. M058
-replaces M049, whose line is gone. Where a
-file holds more than its code slot logic, the text pattern keeps the draw to
-the lines that name a code slot. Eleven rows are on control lines and two
-on data lines. The synchronizer rows run ``unit-sync-slots`` as well as
-``unit-sync``, because the streams of two slots are sent by
-``unit-sync-slots``.
+replaces M049, whose line is gone. M059, the last row below, was written by
+hand. Where a file holds more than its code slot logic, the text pattern
+keeps the draw to the lines that name a code slot. Eleven of the drawn rows
+are on control lines and two on data lines, and M059 is a control row. The
+synchronizer rows run ``unit-sync-slots`` as well as ``unit-sync``, because
+the streams of two slots are sent by ``unit-sync-slots``.
 
 =====  ======================================================  ==========  ========
 Row    Draw                                                    Result      Run time
@@ -3079,6 +3105,7 @@ M055   ``bm control 1 ftd_bm_derand.v slot``                   killed      11 s
 M056   ``pi control 1 ftd_pi.v '\[slot'``                      killed      40 s
 M057   ``out control 1 ftd_out.v code_slot``                   waived      58 s
 M058   ``csr control 1 ftd_csr_profile.v slot``                killed      --
+M059   Written by hand, operator ``ge-eq``                     killed      179 s
 =====  ======================================================  ==========  ========
 
 The first twelve rows and the six clean runs of their targets took 1,424 s of
@@ -3110,6 +3137,15 @@ pulse and, with it, the count did not decide under ``abc pdr`` in 15
 minutes. No test can kill it without a rule for the
 count between pulses, and the specification gives none, so the row is
 waived. M053 and M057 are the two waived rows that the campaign allows.
+
+M059 puts back the equality compare that ended a search interval in
+``ftd_sync_decide`` (``rel_walk == last_rel`` in place of ``>=``). With it,
+an apply of one slot alone that lowers ``B_max`` below the offsets an
+attempt has covered leaves the attempt running until its position wraps.
+The row was written by hand for that mend, so it has no draw number and is
+not one of the drawn rows. It was run alone with
+``make mutants MUTANTS=M059``, and ``unit-sync-slots`` killed it in 179 s.
+The whole table runs in ``.ci/run``.
 
 Register file rows
 ~~~~~~~~~~~~~~~~~~

@@ -159,11 +159,11 @@ after `make harness-large`.
 | Same at rate 1/6 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.25 dB small (2,000 frames per point) | `make model_accuracy` |
 | Line coverage of the RTL, both builds and both radix-4 configurations | 90 % or more | 100.0 % (690 of 690 line points), on d9015c5 | `make coverage` |
 | Branch coverage of the RTL, both builds and both radix-4 configurations | 90 % or more | 100.0 % (1,378 of 1,378 branch points), on d9015c5 | `make coverage` |
-| Cover points of the test plan hit | all 87 | 86 of the 88 then listed, on d9015c5. Of the two missed, the slot apply refused with code 13 is reached by a directed case of `test-csr-large` and `test-csr-small`, shown in a run of those two alone, and the scheduler's set-up hold cannot be reached and is not in the list (see the known issues) | `make coverage`, `make test-csr-large test-csr-small` |
+| Cover points of the test plan hit | all 88 | 86 of the 88 then listed, on d9015c5. Of the two missed, the slot apply refused with code 13 is reached by a directed case of `test-csr-large` and `test-csr-small`, shown in a run of those two alone, and the scheduler's set-up hold cannot be reached and is not in the list (see the known issues). The search interval ended past its last offset, added since, is hit 8 times by a run of `unit-sync-slots` alone on 6d4cb7f, and `make coverage` has not been run with it | `make coverage`, `make test-csr-large test-csr-small`, `make unit-sync-slots` |
 | Formal proofs | pass, full where possible | 11 full: `ftd_fifo`, `ftd_ctl` and `ftd_csr` handshakes, `ftd_ctl_radix4` and the first level of `ftd_siso_acs_radix4` against a radix-2 step (abc pdr), `ftd_ring` and `ftd_ring_r4` (induction, bitwuzla), `ftd_pi_llr` at N = 20 (induction, yices), `ftd_out_full` with runs of up to 31 drops, `ftd_pi_xbank` and `ftd_pi_xbank_progress` at N = 12 to 20 (induction, bitwuzla). 1 bounded: `ftd_out` to 18 cycles. 5 cover runs reach their targets | `make formal` |
 | Radix-4 ACS second level (`next_metrics`) against two radix-2 steps, all four parameter sets | pass | pass on the RTL with the total carry select (a48cde0): four facts proofs of 269 to 643 s (abc pdr) and the second-level proof of 1,300 s (bitwuzla, depth 1, full because the wrapper has no state), 36 minutes at `-j2` on a loaded machine | `make formal-long` |
-| Mutants | killed, or proved equivalent, at most two waived | 51 rows (10 drawn on the radix-4 RTL and 13 on the code slot RTL): 45 killed, 4 proved equivalent, 2 waived. The code slot rows were run by `make mutants` row by row, and the whole table runs in `.ci/run` | `make mutants`, `make mutants-equiv` |
-| `.ci/run` on this 8-core machine | about 30 minutes | 70 minutes (4,205 s) on 22fd698, passed, from a clean clone with an empty HOME, held to six cores beside two layouts and a synthesis: lint 70 s, elab 40 s, test 2,396 s (224 targets), coverage 458 s, formal 183 s, mutants 993 s, mutants-equiv 65 s. The later commits change documents only | `.ci/run` under `taskset -c 0-5` |
+| Mutants | killed, or proved equivalent, at most two waived | 52 rows (10 drawn on the radix-4 RTL, 13 on the code slot RTL and M059 written by hand): 46 killed, 4 proved equivalent, 2 waived. The code slot rows were run by `make mutants` row by row and M059 alone by `make mutants MUTANTS=M059` (killed by `unit-sync-slots` in 179 s), and the whole table runs in `.ci/run` | `make mutants`, `make mutants-equiv` |
+| `.ci/run` on this 8-core machine | about 30 minutes | 70 minutes (4,205 s) on 22fd698, passed, from a clean clone with an empty HOME, held to six cores beside two layouts and a synthesis: lint 70 s, elab 40 s, test 2,396 s (224 targets), coverage 458 s, formal 183 s, mutants 993 s, mutants-equiv 65 s. The later commits, which end a search interval at the first lane at or past its last offset and add its tests and M059, have not been through `.ci/run` in full | `.ci/run` under `taskset -c 0-5` |
 | `.ci/run` held to two cores | well inside 2 hours | 1 hour 50 minutes (6,612 s) on fc66ce2, passed, with every other process held to the other six cores, which were loaded throughout (lint 85 s, elab 41 s, test 4,033 s, coverage 202 s, formal 203 s, mutants 1,975 s, mutants-equiv 73 s). Inside 2 hours, but not well inside, see the known issues | `.ci/run` under `taskset -c 6,7` |
 | Release sweep: seeded random harness runs | no mismatch, loss or hang | 131 runs (86 small, 45 large), 2,580 frame records and 24 drop records, no failure | `make harness-sweep-large`, `make harness-sweep-small` |
 | Drop run split over records, small build | records split as the interface chapter states, every frame covered once | 65,766 dropped frames in one held run, left as two drop records of 65,535 and 231 frames with the time of the first, 34 frame records matching the model, 19.5 million cycles in 5.5 minutes | `make harness-droprun-small` |
@@ -421,7 +421,7 @@ RTL:
   with layouts and syntheses, which share memory bandwidth with the two,
   so an idle two-core machine should be faster, but that has not been
   measured. The mutant stage (1,975 s) is the next to cut. The present CI
-  set has 224 test targets against 153 in that run and has not been timed
+  set has 233 test targets against 153 in that run and has not been timed
   on two cores.
 - The full output proof (`dv/formal/ftd_out_full_formal.sv`) repeats about
   70 lines of the bounded proof's wrapper (the unit's instance and its
