@@ -85,6 +85,8 @@ void SyncModel::reset() {
   acq_interval_end_ = 0;
   acq_end_ = 0;
   acq_cut_ = false;
+  interval_ended_ = false;
+  ended_at_ = 0;
   moved_from_ = 0;
   moved_to_ = 0;
   cut_winner_ = 0;
@@ -133,6 +135,7 @@ void SyncModel::apply(const SyncParams& params) {
   average_.restart();
   slot_applies_.clear();
   cut_to_ = 0;
+  interval_ended_ = false;
 
   // Default gain from the next symbol on
   uint64_t from = symbols();
@@ -164,6 +167,17 @@ void SyncModel::apply_slot(int slot, const SlotLength& length) {
     slot_applies_.push_back(entry);
   }
 
+  // Leave the outcome open when an apply that changed B_max takes effect
+  // within 8 offsets after the end of the interval that ended last, even
+  // though the model has already moved on to the next interval, a new attempt
+  // or a lock. The design may still be in that interval when it takes the
+  // new B_max.
+  const uint64_t f = params_.marker_len;
+  const uint64_t next = symbols() + 1 >= f ? symbols() + 1 - f : 0;
+  if (active_ && params_.frame_len != longest_before && interval_ended_ && ended_at_ + kApplyBand >= next)
+    note_open(acq_j0_, "the end of a search interval depends on the offset at which an apply that changed B_max "
+                       "takes effect");
+
   // Start the attempt that waited for a valid slot, or move the end of the
   // attempt in progress with B_max
   if (active_ && state_ == kSyncAcquiring && acq_first_ == 0)
@@ -180,9 +194,10 @@ void SyncModel::move_attempt_end() {
   auto near = [&](uint64_t end) { return end + kApplyBand >= next && end <= next + kApplyBand; };
 
   // Leave the outcome open when the apply takes effect next to either end of
-  // the interval in progress, or next to the end of the one before it, since
-  // the design may correlate a few offsets before it takes the new B_max
-  if (near(old_end) || near(new_end) || (acq_interval_ > 0 && near(acq_interval_start_ - 1)))
+  // the interval in progress, since the design may correlate a few offsets
+  // before it takes the new B_max. The end of the interval before it is
+  // checked in apply_slot().
+  if (near(old_end) || near(new_end))
     note_open(acq_j0_, "the end of a search interval depends on the offset at which an apply that changed B_max "
                        "takes effect");
 
@@ -556,6 +571,9 @@ void SyncModel::acquire_offset(uint64_t offset) {
 }
 
 void SyncModel::end_interval(uint64_t offset) {
+  interval_ended_ = true;
+  ended_at_ = offset;
+
   // Start the next search interval with the B_max in force
   if (acq_interval_ + 1 < params_.conf_count) {
     ++acq_interval_;
@@ -791,6 +809,7 @@ bool SyncModel::flush() {
   }
 
   // Acquire again from the next symbol
+  interval_ended_ = false;
   first_after_acq_ = false;
   miss_count_ = 0;
   candidates_.clear();

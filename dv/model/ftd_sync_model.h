@@ -210,7 +210,8 @@ class SyncModel {
   // would otherwise be accepted, a trailing marker that the window of the
   // slot's length before the apply and the one after it decide apart, a
   // search interval whose old or new end lies within 8 offsets of the first
-  // offset correlated after an apply that moved it, an offset that the first
+  // offset correlated after an apply that moved it (also when that interval
+  // ended, or its attempt was decided, just before), an offset that the first
   // search interval of either B_max would keep, and an attempt cut short by
   // such an apply whose outcome changes when its end moves by up to 8 offsets
   uint64_t open_outcomes() const { return open_outcomes_; }
@@ -321,6 +322,8 @@ class SyncModel {
   uint64_t acq_interval_start_ = 0;
   uint64_t acq_interval_end_ = 0;  // its last offset, with the B_max in force
   uint64_t acq_end_ = 0;       // E while B_max does not change
+  bool interval_ended_ = false;  // a search interval has ended since the last apply or flush
+  uint64_t ended_at_ = 0;      // last offset of the search interval that ended last
   bool acq_cut_ = false;       // an interval ended at once, so E is known to within 8 offsets
   uint64_t moved_from_ = 0;    // offsets from here to moved_to_ lie between
   uint64_t moved_to_ = 0;      // the first intervals of the old and new B_max

@@ -1961,6 +1961,37 @@ void test_slot_tracking() {
           static_cast<unsigned long long>(next_offset), static_cast<unsigned long long>(model.open_outcomes()));
   }
 
+  // Leave the end open as well when the apply takes effect up to 8 offsets
+  // after the old E (1,863), which the model has already decided, and keep
+  // the lock at E when it takes effect 9 offsets after it
+  struct LateCase {
+    uint64_t next_offset;
+    bool longer;
+    bool open;
+  };
+  for (const LateCase& late : {LateCase{1869, true, true}, LateCase{1871, false, true}, LateCase{1872, true, false}}) {
+    SyncModel model;
+    model.apply(slot_sync_params(2, true));
+    model.set_accept(true);
+    SlotStream stream = slot_stream({0}, 6, 100);
+    SlotLength length;
+    length.valid = late.longer;
+    length.cw_len = kTestCodeword[1] + 200;
+    length.frame_len = kTestMarker + length.cw_len;
+    for (size_t i = 0; i < stream.symbols.size(); ++i) {
+      if (i + 1 == late.next_offset + kTestMarker) model.apply_slot(1, length);
+      model.push_beat(&stream.symbols[i], 1, i, stream.slots[i]);
+    }
+    const bool done = !model.attempts().empty() && !model.markers().empty();
+    check(done && model.attempts().front().end == 1863 && model.locks() == 1 &&
+              (model.open_outcomes() >= 1) == late.open,
+          "apply %s taking effect at offset %llu after the attempt: end %llu, %llu locks, %llu open, expected %s",
+          late.longer ? "raising B_max" : "lowering B_max", static_cast<unsigned long long>(late.next_offset),
+          done ? static_cast<unsigned long long>(model.attempts().front().end) : 0ull,
+          static_cast<unsigned long long>(model.locks()), static_cast<unsigned long long>(model.open_outcomes()),
+          late.open ? "open" : "none open");
+  }
+
   // End the interval in progress at once when slot 1 is disabled after it has
   // covered more than the new B_max of 632: in the first interval at count 1
   // and in the second at count 2. The attempt ends at the last offset

@@ -93,12 +93,12 @@ SYNC_SWEEP_LONG_RUNS ?= 960
 # README known issues
 SYNC_SWEEP_XFAIL :=
 
-# Seeds of the long run that fail because the model does not mark their
-# outcome as order free (see the README known issues). They stay outside CI,
-# run alone under unit-sync-sweep-open and count as expected failures of the
-# long run.
+# Seeds of the long run that fail on a difference between the design and the
+# specification still to be decided (see the README known issues). They stay
+# outside CI, run alone under unit-sync-sweep-open and count as expected
+# failures of the long run.
 SYNC_SWEEP_OPEN_LANES1 :=
-SYNC_SWEEP_OPEN_LANES2 := 1598 1922
+SYNC_SWEEP_OPEN_LANES2 := 1922
 
 .PHONY: unit-sync-sweep unit-sync-sweep-long unit-sync-sweep-open
 unit-sync-sweep: $(SYNC_BUILD)/lanes1/Vtb_front_top $(SYNC_BUILD)/lanes2/Vtb_front_top

@@ -314,17 +314,16 @@ RTL:
   marker of the frame it should refuse, inside the order-free band of the
   apply refusal, so the model flags the run. The case stays outside CI in
   every configuration (the large build passes it).
-- `unit-sync-sweep-open` fails. Seeds 1598 and 1922 of the long sweep fail
-  with two lanes, because the model does not mark their outcome as order
-  free, and pass with one. In 1598, slot 0 is applied 6 offsets after the
-  end of the last search interval, which the model has already decided,
-  and the design still takes the larger `B_max` for that interval, as the
-  arithmetic chapter allows within 8 offsets of its end. In 1922, the frame
-  of the applied slot that a candidate chain crosses is in flight at the
-  apply (its slot sample 8 symbols before `j_a`), and the design places the
-  chain's next marker with the new length, as the interface chapter allows
-  for a frame in flight, where the model takes the old one. The two seeds
-  stay outside CI and are expected failures of `unit-sync-sweep-long`.
+- `unit-sync-sweep-open` fails. Seed 1922 of the long sweep fails with two
+  lanes and passes with one. A candidate chain crosses a slot 1 frame whose
+  slot sample lies 8 symbols before `j_a` of an apply of slot 1, and the
+  design places the chain's next marker with the new length, where the
+  model places it with the old one. The specification leaves the length
+  open for the trailing marker of a frame in tracking or of the frame of a
+  lock, but not for a confirmation in acquisition, so the run is a
+  difference between the design and the specification that waits for a
+  decision on which of them changes. The seed stays outside CI and is an
+  expected failure of `unit-sync-sweep-long`.
 - The refusal of a frame led from before an apply reads the apply's first
   symbol six cycles after the apply, the fixed latency from the ingress to
   the synchronizer's received count, and must follow any change of that
