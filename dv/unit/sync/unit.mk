@@ -93,8 +93,8 @@ SYNC_SWEEP_LONG_RUNS ?= 960
 # README known issues
 SYNC_SWEEP_XFAIL :=
 
-# Seeds of the long run that fail on a difference between the design and the
-# specification still to be decided (see the README known issues). They stay
+# Seeds of the long run where the design departs from the specification
+# (see the README known issues). They stay
 # outside CI, run alone under unit-sync-sweep-open and count as expected
 # failures of the long run.
 SYNC_SWEEP_OPEN_LANES1 :=

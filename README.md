@@ -318,12 +318,14 @@ RTL:
   lanes and passes with one. A candidate chain crosses a slot 1 frame whose
   slot sample lies 8 symbols before `j_a` of an apply of slot 1, and the
   design places the chain's next marker with the new length, where the
-  model places it with the old one. The specification leaves the length
-  open for the trailing marker of a frame in tracking or of the frame of a
-  lock, but not for a confirmation in acquisition, so the run is a
-  difference between the design and the specification that waits for a
-  decision on which of them changes. The seed stays outside CI and is an
-  expected failure of `unit-sync-sweep-long`.
+  arithmetic chapter gives the new length only to slot samples from `j_a`
+  on. `ftd_sync_list` takes the slot's B when the sample reaches the
+  decision unit, some cycles after the sample's symbol was taken, so a
+  confirmation in acquisition just before `j_a` takes the new length. The
+  specification leaves the length open only for the trailing marker of a
+  frame in tracking or of the frame of a lock. The design is not mended.
+  The seed stays outside CI and is an expected failure of
+  `unit-sync-sweep-long`.
 - The refusal of a frame led from before an apply reads the apply's first
   symbol six cycles after the apply, the fixed latency from the ingress to
   the synchronizer's received count, and must follow any change of that
