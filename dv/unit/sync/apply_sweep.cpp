@@ -514,31 +514,8 @@ Outcome run_rtl(const Plan& plan, const SweepStream& stream, const std::vector<C
   return out;
 }
 
-class Score {
- public:
-  void fail(const char* format, ...) __attribute__((format(printf, 2, 3)));
-  long failures() const { return failures_; }
-
- private:
-  long failures_ = 0;
-};
-
-void Score::fail(const char* format, ...) {
-  if (failures_ < kMaxReports) {
-    char text[400];
-    va_list args;
-    va_start(args, format);
-    std::vsnprintf(text, sizeof(text), format, args);
-    va_end(args);
-    std::printf("    FAIL: %s\n", text);
-  } else if (failures_ == kMaxReports) {
-    std::printf("    FAIL: further failures not shown\n");
-  }
-  ++failures_;
-}
-
 long compare(const Outcome& got, const Outcome& want) {
-  Score score;
+  front::Score score("    ", kMaxReports);
   const size_t count = std::min(got.descriptors.size(), want.descriptors.size());
   for (size_t k = 0; k < count; ++k) {
     const Descriptor& a = got.descriptors[k];

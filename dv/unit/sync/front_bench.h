@@ -4,7 +4,9 @@
 
 #include <verilated.h>
 
+#include <cstdarg>
 #include <cstdint>
+#include <cstdio>
 #include <memory>
 
 #include "Vtb_front_top.h"
@@ -17,6 +19,40 @@
 namespace front {
 
 constexpr int kMarkerWords = 192 / 32;
+
+// Count failures and print the first few of them, each behind an indent
+class Score {
+ public:
+  Score(const char* indent, long max_reports) : indent_(indent), max_reports_(max_reports) {}
+  void fail(const char* format, ...) __attribute__((format(printf, 2, 3)));
+  void check(bool ok, const char* what) {
+    ++checks_;
+    if (!ok) fail("%s", what);
+  }
+  long failures() const { return failures_; }
+  long checks() const { return checks_; }
+  void count() { ++checks_; }
+
+ private:
+  const char* indent_;
+  long max_reports_;
+  long failures_ = 0;
+  long checks_ = 0;
+};
+
+inline void Score::fail(const char* format, ...) {
+  if (failures_ < max_reports_) {
+    char text[400];
+    va_list args;
+    va_start(args, format);
+    std::vsnprintf(text, sizeof(text), format, args);
+    va_end(args);
+    std::printf("%sFAIL: %s\n", indent_, text);
+  } else if (failures_ == max_reports_) {
+    std::printf("%sFAIL: further failures not shown\n", indent_);
+  }
+  ++failures_;
+}
 
 // Hold every input of the bench top low, in reset
 inline void hold_inputs(Vtb_front_top& top) {

@@ -326,36 +326,6 @@ struct Seen {
   bool assertion = false;
 };
 
-class Score {
- public:
-  void fail(const char* format, ...) __attribute__((format(printf, 2, 3)));
-  void check(bool ok, const char* what) {
-    ++checks_;
-    if (!ok) fail("%s", what);
-  }
-  long failures() const { return failures_; }
-  long checks() const { return checks_; }
-  void count() { ++checks_; }
-
- private:
-  long failures_ = 0;
-  long checks_ = 0;
-};
-
-void Score::fail(const char* format, ...) {
-  if (failures_ < kMaxReports) {
-    char text[400];
-    va_list args;
-    va_start(args, format);
-    std::vsnprintf(text, sizeof(text), format, args);
-    va_end(args);
-    std::printf("  FAIL: %s\n", text);
-  } else if (failures_ == kMaxReports) {
-    std::printf("  FAIL: further failures not shown\n");
-  }
-  ++failures_;
-}
-
 // Quantizer of the arithmetic chapter, kept apart from the model's
 int quantize(int symbol, int gain) {
   long product = static_cast<long>(symbol) * gain;
@@ -364,7 +334,7 @@ int quantize(int symbol, int gain) {
 }
 
 long run_case(const HandoverCase& spec) {
-  Score score;
+  front::Score score("  ", kMaxReports);
   Source source(spec.seed);
   std::vector<uint8_t> marker;
   for (int i = 0; i < kMarkerLen; ++i) marker.push_back(static_cast<uint8_t>(source.rng().bit()));
