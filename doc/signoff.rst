@@ -427,8 +427,9 @@ Layouts of the present RTL
 The blocks whose RTL differs from their last passing layout in the table
 above are laid out on the present RTL: ``ftd_sync_decide``,
 ``ftd_sync_frame``, ``ftd_out`` and ``ftd_pi``, ``ftd_bm``,
-``ftd_sync_prep``, ``ftd_sync_boundary`` and the ring. The table gives the
-runs that finished, with the commit of the RTL laid out. The block's
+``ftd_sync_prep``, ``ftd_sync_boundary`` and the ring. Every one of them
+passes, so every block of ``PNR_BLOCKS`` passes on the present RTL. The
+table gives the runs, with the commit of the RTL laid out. The block's
 sources are the same at that commit and at the last one, except that the
 shared include of the synchronizer at 08828ef holds one more localparam,
 which no block reads.
@@ -438,18 +439,17 @@ Unit                               Cells  Die area  Cell area  Macros  WC setup 
 ================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 ``ftd_bm``                         9,107     2,390      1,143       0      +523    +22.0      +852    +10.1  pass    08828ef
 ``ftd_sync_prep``                  3,703       935        437       0    +1,253    +27.0    +1,674     +8.4  pass    d9015c5
-``ftd_sync_decide``               15,850     4,000      1,890       0     +59.4    +20.1    +1,082     +9.0  pass    d9015c5
+``ftd_sync_decide``               15,277     3,933      1,855       0     +89.6    +27.6    +1,100     +7.3  pass    1b1236f
 ``ftd_sync_boundary``             13,371    10,097      1,600       0    +1,021    +12.2    +1,088     +8.4  pass    08828ef
 ``ftd_out``                       17,314     5,118      2,442       0    +1,083    +30.9    +1,592    +10.1  pass    d9015c5
 ``ftd_pi``                        12,952    27,068      6,794      18    +1,180    +28.8    +1,628    +10.7  pass    d9015c5
 ``ftd_sync_frame``                 7,565     1,989        954       0      +358    +22.8    +1,245     +8.4  pass    b553339
+``ftd_ring_reduced``               31,455    33,732     11,954      27      +697    +50.3    +1,420     +0.8  pass    172238f
 ================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 
-``ftd_ring_reduced`` has not been laid out on the present RTL. Its run on
-the RTL of d9015c5 (the ring's RTL is the same at the last commit) had
-+679 ps of setup after global routing, but its detailed route needs about
-15 GB alone, and it was not started beside the other layouts and the test
-runs. This is not an attempt.
+The ring passes hold at BC by only 0.8 ps, although its hold was repaired
+with the shared 10 ps margin. Its detailed route took 1 hour 38 minutes and
+15.5 GB, from 9,923 violations after the first pass to none.
 
 Layouts of the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -468,6 +468,7 @@ and repair settings of its large-build block. The ring is laid out as
 third of its depth is held in the same 27 ``fakeregfile_128x64`` in the
 same three columns, and its synthesis gives 26,893 cells beside them. The
 table gives the runs that finished, with the commit of the RTL laid out.
+The block's sources are the same at that commit and at the last one.
 
 ================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 Unit                               Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result  RTL
@@ -477,18 +478,20 @@ Unit                               Cells  Die area  Cell area  Macros  WC setup 
 ``ftd_siso_unit_backward_small``  11,821     3,198      1,477       0      +918    +72.3    +1,508    +10.0  pass    08828ef
 ``ftd_sync_prep_small``            3,253       835        385       0    +1,083    +29.3    +1,588     +8.6  pass    d9015c5
 ``ftd_out_small``                  9,003     2,724      1,251       0    +1,398    +16.8    +1,739     +9.2  pass    d9015c5
-``ftd_sync_decide_small``         10,357     2,793      1,319       0      +162    +31.6    +1,134     +8.1  pass    d9015c5
+``ftd_sync_decide_small``         10,679     2,864      1,354       0      +327    +35.4    +1,223     +4.0  pass    1b1236f
 ``ftd_sync_frame_small``           7,755     2,040        972       0      +371    +23.2    +1,252     +6.5  pass    b553339
 ``ftd_pi_small``                   8,755    24,657      6,182      18    +1,130    +48.9    +1,602     +5.5  pass    08828ef
+``ftd_sync_boundary_small``         9,642    10,060      1,328       0    +1,030    +12.3    +1,093     +2.9  pass    172238f
+``ftd_in_small``                   24,293     7,426      3,069       0      +512    +26.3    +1,307     +5.6  pass    172238f
+``ftd_csr_small``                  24,450     5,439      3,020       0      +305    +19.2      +613     +7.4  pass    172238f
+``ftd_llr_small``                  22,936     8,904      4,440       5    +1,017    +55.1    +1,087    +29.8  pass    172238f
 ================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 
-The detailed route of ``ftd_llr_small`` was stopped to leave the test runs
-memory. Those of ``ftd_csr_small`` and
-``ftd_sync_boundary_small`` were stopped to leave the test runs memory,
-and ``ftd_in_small`` was stopped in an earlier round. The reduced ring
-``ftd_ring_reduced_small`` reached global routing, and
-``ftd_sync_corr_reduced_small`` has not been run, because their detailed
-routes need about 15 and up to 20 GB. None of these counts as an attempt.
+Twelve of the 14 blocks pass. ``ftd_ring_reduced_small`` and
+``ftd_sync_corr_reduced_small`` have not been laid out, because their
+detailed routes need about 15 and up to 20 GB, which did not fit beside the
+other layouts and the test runs. Neither has been attempted, so the
+sign-off of the small build is not complete.
 
 Full-size layouts
 ~~~~~~~~~~~~~~~~~
@@ -683,9 +686,10 @@ in ``syn/models``.
   Verilator and runs a rate 1/3 case of 3 frames against the model.
 
 Both tests pass on the small-build netlist of ``make synth-small`` on the
-RTL of 4985750, the present RTL (199,575 cells, ``RADIX`` at 2). The harness
+RTL of 510170b, the present RTL (199,577 cells, ``RADIX`` at 2). The harness
 case runs with the update-lag and record-gap checks and ends with 3 frame
-records that match the model and decode as sent, in 73,536 cycles, with no
+records that match the model, in 73,536 cycles, of which the 2 after the
+first frame of the acquisition decode as sent, with no
 gap inside a record and every register read at its lag bound matching. No netlist of a radix-4
 configuration has been simulated. The Verilator build of the netlist
 takes most of the 17 minutes (4.9 GB) of ``make gates`` on a loaded machine,

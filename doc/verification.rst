@@ -1996,7 +1996,7 @@ The only exclusions are the constant functions of the RAM wrappers and of
 the SECDED check and fix, which are evaluated at elaboration and never run.
 
 The figures below were measured by ``make coverage`` after ``make test`` on
-both builds and both radix-4 configurations, in the CI run of d9015c5.
+both builds and both radix-4 configurations, in the CI run of 510170b.
 
 .. list-table::
    :header-rows: 1
@@ -2009,8 +2009,8 @@ both builds and both radix-4 configurations, in the CI run of d9015c5.
      - 56 of 56
      - 70 of 70
    * - ``ftd_sync``
-     - 124 of 124
-     - 226 of 226
+     - 130 of 130
+     - 232 of 232
    * - ``ftd_ring``
      - 44 of 44
      - 78 of 78
@@ -2045,17 +2045,12 @@ both builds and both radix-4 configurations, in the CI run of d9015c5.
      - none
      - none
    * - Total
-     - 690 of 690 (100 %)
-     - 1,378 of 1,378 (100 %)
+     - 696 of 696 (100 %)
+     - 1,384 of 1,384 (100 %)
 
-In that run 86 of the 88 cover points then listed were hit. The two missed
-were the slot apply refused with code 13, which the directed case of
-``test-csr-large`` and ``test-csr-small`` reaches, and the scheduler's
-set-up hold, which no top-level run can reach and which is not in the list
-of 88 points that ``make coverage`` checks (see the end of Cover points).
-The point added after that run, the search interval ended past its last
-offset, was hit 8 times in a run of ``unit-sync-slots`` alone on 6d4cb7f
-(four cases on each lane count). ``make coverage`` has not been run with it.
+In that run every one of the 88 cover points of the list was hit. The
+scheduler's set-up hold, which no top-level run can reach, is not in the
+list (see the end of Cover points).
 
 The counters make a test build slower, because the generated model is 14 %
 (``ftd_csr``) to 55 % (``ftd_fifo``) larger. Built and run back to back on

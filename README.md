@@ -146,24 +146,24 @@ after `make harness-large`.
 | SRAM bits of the netlist, large build | 2.6 Mbit or less | **missed**: 2,869,536 bits (2,864,896 in 371 macros and 4,640 in flop arrays of 512 bits or more), 269,536 over. The arrays hold 2,584,008 logical bits, and the 1,536-bit ingress line is a shift register outside the count | `make memory-large` |
 | SRAM bits of the netlist, small build | 1.25 Mbit or less | **missed**: 1,328,000 bits (1,324,480 in 167 macros and 3,520 in flop arrays), 78,000 over; 1,241,552 logical bits | `make memory-small` |
 | Worst slack at 3.0 ns before placement, slow corner, large build | 0 or more | +521 ps (into `ftd_in`, `ftd_sync` +655 ps, `ftd_csr` +720 ps), on the RTL of 53d0529 with the code slots | `make sta-large` |
-| Same, small build | 0 or more | +101.9 ps (into `ftd_out`, `ftd_in` +521 ps, `ftd_csr` +675 ps), on the RTL of 4985750 | `make sta-small` (in `make synth-small`) |
+| Same, small build | 0 or more | +101.9 ps (into `ftd_out`, `ftd_in` +521 ps, `ftd_csr` +675 ps), on the RTL of 510170b | `make sta-small` (in `make synth-small`) |
 | Cells and area (cells plus macros), large build | reported | 531,970 cells and 58,640 flops, 172,312 um2 (siso 252,858, llr 100,960, sync 55,402 cells), on the RTL of 53d0529 with the code slots | `make synth-large` |
-| Cells and area (cells plus macros), small build | reported | 199,575 cells and 28,292 flops, 73,866 um2 (siso 58,339, sync 39,419 cells), on the RTL of 4985750 | `make synth-small` |
-| Layouts of the shipped builds' blocks at 3.0 ns with 50 ps setup and 20 ps hold uncertainty, routed and timed at the WC and BC corners | every block of `PNR_BLOCKS` passes | 24 of 24 pass, on the RTL before the code slots: `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_bm`, `ftd_out`, `ftd_csr`, `ftd_in`, `ftd_pi`, `ftd_sync_boundary`, `ftd_sync_prep`, `ftd_sync_decide`, `ftd_sync_frame`, `ftd_siso_sched`, `ftd_siso_inbuf`, `ftd_siso_seed`, `ftd_siso_unit`, `ftd_siso_unit_backward`, `ftd_siso_term`, `ftd_siso_join_alpha`, `ftd_engine_join`, `ftd_pi_xram`, `ftd_llr` (35 ps hold margin), `ftd_ring_reduced`, `ftd_engine_channel_reduced` and `ftd_sync_corr_reduced` (dies of 269 to 33,589 um2, worst slack +65 ps setup and +0.5 ps hold). The state of each block on the present RTL is in the release status below | `make pnr` |
-| Layouts of the small build's blocks at its own parameters, the same way | every block of `PNR_SMALL_BLOCKS` passes | 2 of 13 pass: `ftd_ctl_sched_small` (+724 ps setup, +10.8 ps hold at BC) and `ftd_siso_unit_small` (+963 ps, +8.2 ps); the others have not finished, as the sign-off chapter lists | `make pnr-small` |
+| Cells and area (cells plus macros), small build | reported | 199,577 cells and 28,292 flops, 73,865 um2 (siso 58,339, sync 39,444 cells), on the RTL of 510170b | `make synth-small` |
+| Layouts of the shipped builds' blocks at 3.0 ns with 50 ps setup and 20 ps hold uncertainty, routed and timed at the WC and BC corners | every block of `PNR_BLOCKS` passes | 24 of 24 pass on the present RTL (worst +82.8 ps setup at WC in `ftd_sync_corr_reduced`, +0.8 ps hold at BC in `ftd_ring_reduced`), each run on the commit that the sign-off chapter gives, whose sources of the block are those of the present RTL. `ftd_llr` passes with a hold margin of 35 ps of its own | `make pnr` |
+| Layouts of the small build's blocks at its own parameters, the same way | every block of `PNR_SMALL_BLOCKS` passes | 12 of 14 pass on the present RTL (worst +305 ps setup at WC in `ftd_csr_small`, +2.9 ps hold at BC in `ftd_sync_boundary_small`). `ftd_ring_reduced_small` and `ftd_sync_corr_reduced_small` have not been laid out | `make pnr-small` |
 | Layouts of the radix-4 blocks, the same way | reported | 4 of 9 pass: `ftd_siso_unit_radix4_capture` (+7.1 ps setup), `ftd_llr_ext`, `ftd_llr_reorder_radix4` and `ftd_llr_check_radix4`. `ftd_pi_radix4` (+875 ps setup after global routing) was ended by the kernel for lack of memory in detailed routing twice, `ftd_llr_lambda` and `ftd_llr_dec` were stopped for memory, and `ftd_siso_unit_radix4_backward` and `ftd_pi_xbank` have not been run | `make pnr-radix4` |
-| Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass, on the netlist of the RTL of 4985750 | `make gates-reset` |
-| Small-build netlist in the top-level harness (rate 1/3, N = 256, 3 frames) | matches the model | 3 frame records, all match the model and decode as sent, no gap inside a record, 8 register reads at their lag bound, on the netlist of the RTL of 4985750 | `make gates-harness` |
+| Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass, on the netlist of the RTL of 510170b | `make gates-reset` |
+| Small-build netlist in the top-level harness (rate 1/3, N = 256, 3 frames) | matches the model | 3 frame records that match the model, the 2 after the first frame of the acquisition decoded as sent, no gap inside a record, 8 register reads at their lag bound, on the netlist of the RTL of 510170b | `make gates-harness` |
 | Wrong acquisition, single marker, N = 1,784, F = 96, B = 5,460, at Eb/N0 = -0.634 dB where the union bound is 1e-2 | bound plus two standard errors | 7.50e-3 small (limit 1.158e-2), 8.25e-3 large (limit 1.165e-2), 12,000 trials each, RTL and model agree in every trial | `make sync-target` |
 | Gap to the floating-point decoder at FER 1e-2, N = 1,784, rate 1/2 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.16 dB small (2,000 frames per point) | `make model_accuracy` |
 | Same at rate 1/6 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.25 dB small (2,000 frames per point) | `make model_accuracy` |
-| Line coverage of the RTL, both builds and both radix-4 configurations | 90 % or more | 100.0 % (690 of 690 line points), on d9015c5 | `make coverage` |
-| Branch coverage of the RTL, both builds and both radix-4 configurations | 90 % or more | 100.0 % (1,378 of 1,378 branch points), on d9015c5 | `make coverage` |
-| Cover points of the test plan hit | all 88 | 86 of the 88 then listed, on d9015c5. Of the two missed, the slot apply refused with code 13 is reached by a directed case of `test-csr-large` and `test-csr-small`, shown in a run of those two alone, and the scheduler's set-up hold cannot be reached and is not in the list (see the known issues). The search interval ended past its last offset, added since, is hit 8 times by a run of `unit-sync-slots` alone on 6d4cb7f, and `make coverage` has not been run with it | `make coverage`, `make test-csr-large test-csr-small`, `make unit-sync-slots` |
+| Line coverage of the RTL, both builds and both radix-4 configurations | 90 % or more | 100.0 % (696 of 696 line points), on 510170b | `make coverage` |
+| Branch coverage of the RTL, both builds and both radix-4 configurations | 90 % or more | 100.0 % (1,384 of 1,384 branch points), on 510170b | `make coverage` |
+| Cover points of the test plan hit | all 88 | all 88, on 510170b. The scheduler's set-up hold cannot be reached from the ports and is not in the list (see the known issues) | `make coverage` |
 | Formal proofs | pass, full where possible | 11 full: `ftd_fifo`, `ftd_ctl` and `ftd_csr` handshakes, `ftd_ctl_radix4` and the first level of `ftd_siso_acs_radix4` against a radix-2 step (abc pdr), `ftd_ring` and `ftd_ring_r4` (induction, bitwuzla), `ftd_pi_llr` at N = 20 (induction, yices), `ftd_out_full` with runs of up to 31 drops, `ftd_pi_xbank` and `ftd_pi_xbank_progress` at N = 12 to 20 (induction, bitwuzla). 1 bounded: `ftd_out` to 18 cycles. 5 cover runs reach their targets | `make formal` |
 | Radix-4 ACS second level (`next_metrics`) against two radix-2 steps, all four parameter sets | pass | pass on the RTL with the total carry select (a48cde0): four facts proofs of 269 to 643 s (abc pdr) and the second-level proof of 1,300 s (bitwuzla, depth 1, full because the wrapper has no state), 36 minutes at `-j2` on a loaded machine | `make formal-long` |
-| Mutants | killed, or proved equivalent, at most two waived | 52 rows (10 drawn on the radix-4 RTL, 13 on the code slot RTL and M059 written by hand): 46 killed, 4 proved equivalent, 2 waived. The code slot rows were run by `make mutants` row by row and M059 alone by `make mutants MUTANTS=M059` (killed by `unit-sync-slots` in 179 s), and the whole table runs in `.ci/run` | `make mutants`, `make mutants-equiv` |
-| `.ci/run` on this 8-core machine | about 30 minutes | 70 minutes (4,205 s) on 22fd698, passed, from a clean clone with an empty HOME, held to six cores beside two layouts and a synthesis: lint 70 s, elab 40 s, test 2,396 s (224 targets), coverage 458 s, formal 183 s, mutants 993 s, mutants-equiv 65 s. The later commits, which end a search interval at the first lane at or past its last offset and add its tests and M059, have not been through `.ci/run` in full | `.ci/run` under `taskset -c 0-5` |
+| Mutants | killed, or proved equivalent, at most two waived | 52 rows (10 drawn on the radix-4 RTL, 13 on the code slot RTL and M059 written by hand): 46 killed, 4 proved equivalent, 2 waived, in the CI run of 510170b | `make mutants`, `make mutants-equiv` |
+| `.ci/run` on this 8-core machine | about 30 minutes | 45 minutes (2,683 s) on 510170b, passed, from a clean clone with an empty HOME, held to six cores beside three layouts and a synthesis: lint 48 s, elab 25 s, test 1,406 s (233 targets), coverage 231 s, formal 121 s, mutants 805 s, mutants-equiv 47 s, at most 15.2 GB in use on the machine. The later commits change documents only | `.ci/run` under `taskset -c 0-5` |
 | `.ci/run` held to two cores | well inside 2 hours | 1 hour 50 minutes (6,612 s) on fc66ce2, passed, with every other process held to the other six cores, which were loaded throughout (lint 85 s, elab 41 s, test 4,033 s, coverage 202 s, formal 203 s, mutants 1,975 s, mutants-equiv 73 s). Inside 2 hours, but not well inside, see the known issues | `.ci/run` under `taskset -c 6,7` |
 | Release sweep: seeded random harness runs | no mismatch, loss or hang | 131 runs (86 small, 45 large), 2,580 frame records and 24 drop records, no failure | `make harness-sweep-large`, `make harness-sweep-small` |
 | Drop run split over records, small build | records split as the interface chapter states, every frame covered once | 65,766 dropped frames in one held run, left as two drop records of 65,535 and 231 frames with the time of the first, 34 frame records matching the model, 19.5 million cycles in 5.5 minutes | `make harness-droprun-small` |
@@ -173,7 +173,7 @@ after `make harness-large`.
 | Resets at random points of the traffic | no mismatch, loss or hang, reset values after every reset | 33 runs with 337 resets and 455 frame records in the large build, 30 runs with 338 resets and 454 frame records in the small build, no failure | `make harness-resets-large`, `make harness-resets-small` |
 | Sweep at N = 8,920, large build | no mismatch, loss or hang | 18 runs, 171 frame records (5 to 14 per run), no failure | `make harness-sweep-large SWEEP_N=8920 SWEEP_SCALE=3 SWEEP_MAX_FRAMES=12 SWEEP_FIRST=1001` |
 
-The synthesis figures of the small build come from `make synth-small` on the RTL of 4985750 and those of the large build from `make synth-large` on the RTL of 53d0529, with the `RADIX` parameter at 2 and the RAM mapping of the sign-off chapter. The SRAM rows count the bits of the macros that the netlist instantiates
+The synthesis figures of the small build come from `make synth-small` on the RTL of 510170b and those of the large build from `make synth-large` on the RTL of 53d0529, with the `RADIX` parameter at 2 and the RAM mapping of the sign-off chapter. The SRAM rows count the bits of the macros that the netlist instantiates
 (macros times their depth and width) and the arrays of 512 bits or more that
 stay in flops, on the RTL of this release. `make memory-BUILD` reads them from
 an elaboration with the macros in seconds, and `make synth-BUILD` checks the
@@ -211,8 +211,9 @@ layouts and whose small netlist passed `make gates`, is not released,
 because a first frame after acquisition can be misframed there and
 `OUT_SEQ` can step before a record has left, and its netlist misses the
 SRAM limits (see the known issues). The present RTL is the release
-candidate. Its sign-off needs every block of `PNR_BLOCKS` and
-`PNR_SMALL_BLOCKS` laid out on it and the SRAM limits met.
+candidate. Every block of `PNR_BLOCKS` passes on it. Its sign-off still
+needs `ftd_ring_reduced_small` and `ftd_sync_corr_reduced_small` laid out
+and the SRAM limits met.
 
 ### Layouts of the present RTL
 
@@ -221,11 +222,10 @@ RTL:
 
 | Blocks | State | Make target |
 |---|---|---|
-| `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_csr`, `ftd_engine_join`, `ftd_in`, and the blocks the code slots did not change (`ftd_siso_*`, `ftd_llr`, `ftd_pi_xram`, `ftd_engine_channel_reduced`, `ftd_sync_corr_reduced`) | pass at both corners (worst +1.8 ps hold at BC in `ftd_csr`) | `make pnr-BLOCK` |
-| `ftd_bm`, `ftd_sync_prep`, `ftd_sync_decide`, `ftd_sync_frame`, `ftd_sync_boundary`, `ftd_out`, `ftd_pi` | pass at both corners (worst +59.4 ps setup at WC in `ftd_sync_decide`, +8.4 ps hold at BC) | `make pnr-BLOCK` |
-| `ftd_ring_reduced` | not laid out on the present RTL: +679 ps of setup after global routing, and its detailed route (about 15 GB alone) was not started | `make pnr-ftd_ring_reduced` |
-| `PNR_SMALL_BLOCKS` | 8 of 14 pass: `ftd_ctl_sched_small`, `ftd_siso_unit_small`, `ftd_siso_unit_backward_small`, `ftd_sync_prep_small`, `ftd_out_small`, `ftd_sync_decide_small`, `ftd_sync_frame_small` and `ftd_pi_small`. The others are not finished or not run, as the sign-off chapter lists | `make pnr-small` |
-| `make gates` | pass on the small netlist of the present RTL (reset from X, and 3 frame records that match the model), from `make synth-small` on 4985750 | `make gates` |
+| `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_csr`, `ftd_engine_join`, `ftd_in`, and the blocks the code slots did not change (`ftd_siso_*`, `ftd_llr`, `ftd_pi_xram`, `ftd_engine_channel_reduced`, `ftd_sync_corr_reduced`) | pass at both corners (worst +82.8 ps setup at WC in `ftd_sync_corr_reduced`, +1.8 ps hold at BC in `ftd_csr`) | `make pnr-BLOCK` |
+| `ftd_bm`, `ftd_sync_prep`, `ftd_sync_decide`, `ftd_sync_frame`, `ftd_sync_boundary`, `ftd_out`, `ftd_pi`, `ftd_ring_reduced` | pass at both corners (worst +89.6 ps setup at WC in `ftd_sync_decide`, +0.8 ps hold at BC in `ftd_ring_reduced`) | `make pnr-BLOCK` |
+| `PNR_SMALL_BLOCKS` | 12 of 14 pass at both corners (worst +305 ps setup at WC in `ftd_csr_small`, +2.9 ps hold at BC in `ftd_sync_boundary_small`). `ftd_ring_reduced_small` and `ftd_sync_corr_reduced_small` have not been laid out, because their detailed routes need about 15 and up to 20 GB | `make pnr-small` |
+| `make gates` | pass on the small netlist of the present RTL (reset from X, and 3 frame records that match the model), from `make synth-small` on 510170b | `make gates` |
 
 ## Known issues
 
@@ -289,13 +289,16 @@ RTL:
   acquisition apart, as the verification chapter states.
   `harness-long-small-slotfill` has not been run.
 - `ftd_csr.v`, `ftd_out.v`, `ftd_sync_decide.v`, `ftd_siso_sched.v` and
-  `ftd_engine.v` are 712, 651, 612, 687 and 610 lines long, past the
+  `ftd_engine.v` are 712, 651, 617, 687 and 610 lines long, past the
   600 lines of logic at which a module is split. About half of `ftd_csr.v`
   is ports and declarations, and `ftd_top.v` (692 lines) is instances and
   wires.
-- The layout sign-off of the present RTL is not complete. The release
-  status below lists the blocks whose layouts are of older RTL or have not
-  finished.
+- The layout sign-off of the small build is not complete.
+  `ftd_ring_reduced_small` and `ftd_sync_corr_reduced_small` have not been
+  laid out, because their detailed routes need about 15 and up to 20 GB,
+  as `ftd_ring_reduced` and `ftd_sync_corr_reduced` did, and did not fit
+  beside the other layouts and the test runs. The large build's blocks
+  all pass.
 - A frame refused by an apply of its slot alone has its trailing window
   placed with either length, as the interface chapter allows. When the
   stream still carries the old code and the tracking threshold is low
