@@ -233,10 +233,14 @@ order free too.
   so a later offset can push out a candidate that has already been
   confirmed.
 * Each candidate follows its own chain of markers. Its next marker is
-  ``m + B``, with B of the slot of the frame after m. If that slot is not
-  valid, the candidate is dropped when offset ``m + 17`` (the sample) is
-  correlated. While the candidate has made fewer than n_conf - 1
-  confirmations, its next marker is a confirmation: the candidate adds ``c``
+  ``m + B``, with B of the slot of the frame after m. After an apply of
+  that slot alone, a sample before ``j_a`` (section Refused frames) takes
+  the slot's B and validity from before the apply, and a sample from
+  ``j_a`` on takes those after it. For a sample within 12 symbols before
+  ``j_a``, either holds (order free). If that slot is not valid, the
+  candidate is dropped when offset ``m + 17`` (the sample) is correlated.
+  While the candidate has made fewer than n_conf - 1 confirmations, its
+  next marker is a confirmation: the candidate adds ``c``
   of that offset to its ``acc``, takes the time of that offset, and m moves
   there. After n_conf - 1 confirmations the candidate is complete, and m
   moves on to each next marker as soon as that offset is correlated,

@@ -151,8 +151,10 @@ class SyncModel {
 
   // Apply of one slot that leaves the shared registers, the lock and the
   // candidates alone. j_a is the index of the next symbol pushed, as j0 is
-  // for apply(). The new length serves every slot sample taken from j_a on,
-  // and a frame of that slot led by a marker before j_a whose trailing marker
+  // for apply(). A slot sample taken before j_a keeps the old length and
+  // one from j_a on takes the new. The specification leaves a sample within
+  // 12 symbols before j_a order free, which the model does not flag. A frame
+  // of that slot led by a marker before j_a whose trailing marker
   // is decided later is refused. An attempt in progress takes the new B_max
   // for the end of its search interval in progress and for the intervals
   // after it. When the interval has already passed its new end, it ends at

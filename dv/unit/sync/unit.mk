@@ -93,10 +93,10 @@ SYNC_SWEEP_LONG_RUNS ?= 960
 # README known issues
 SYNC_SWEEP_XFAIL :=
 
-# Seeds of the long run where the design departs from the specification
-# (see the README known issues). They stay
-# outside CI, run alone under unit-sync-sweep-open and count as expected
-# failures of the long run.
+# Seeds of the long run that enter an order-free outcome which the model
+# does not flag (see the README known issues). They stay outside CI, run
+# alone under unit-sync-sweep-open and count as expected failures of the
+# long run.
 SYNC_SWEEP_OPEN_LANES1 :=
 SYNC_SWEEP_OPEN_LANES2 := 1922
 

@@ -307,28 +307,23 @@ RTL:
   until lock is lost. They carry their slot's own N, so only their CRC
   shows them.
 - The model cannot follow the RTL's choice where the specification leaves
-  the apply refusal order free (a leading marker within 8 symbols of
-  `j_a`, a trailing marker that the two lengths place differently, or a
-  trailing decision within the RTL's pipeline delay of the apply). It fails
-  a run that enters the first two, and the apply cases keep out of all
-  three by changing N by only 4, so their check of a frame decoded with
-  the wrong code rests on N 324 against 320.
+  an apply of one slot alone order free (a leading marker within 8 symbols
+  of `j_a`, a trailing marker that the two lengths place differently, a
+  trailing decision within the RTL's pipeline delay of the apply, or a
+  candidate's slot sample within 12 symbols before `j_a`). It can fail a
+  run that enters the first two or the last, and the apply cases keep out
+  of the first three by changing N by only 4, so their check of a frame
+  decoded with the wrong code rests on N 324 against 320. The last is why
+  `unit-sync-sweep-open` fails: at seed 1922 of the long sweep (two lanes;
+  it passes with one) a candidate chain crosses a slot 1 frame whose slot
+  sample lies 8 symbols before `j_a` of an apply of slot 1, the design
+  places the chain's next marker with the new length and the model with
+  the old one. The seed stays outside CI and is an expected failure of
+  `unit-sync-sweep-long`.
 - `harness-small-acqapplyearly` fails. Its apply lands 5 symbols after the
   marker of the frame it should refuse, inside the order-free band of the
   apply refusal, so the model flags the run. The case stays outside CI in
   every configuration (the large build passes it).
-- `unit-sync-sweep-open` fails. Seed 1922 of the long sweep fails with two
-  lanes and passes with one. A candidate chain crosses a slot 1 frame whose
-  slot sample lies 8 symbols before `j_a` of an apply of slot 1, and the
-  design places the chain's next marker with the new length, where the
-  arithmetic chapter gives the new length only to slot samples from `j_a`
-  on. `ftd_sync_list` takes the slot's B when the sample reaches the
-  decision unit, some cycles after the sample's symbol was taken, so a
-  confirmation in acquisition just before `j_a` takes the new length. The
-  specification leaves the length open only for the trailing marker of a
-  frame in tracking or of the frame of a lock. The design is not mended.
-  The seed stays outside CI and is an expected failure of
-  `unit-sync-sweep-long`.
 - The refusal of a frame led from before an apply reads the apply's first
   symbol six cycles after the apply, the fixed latency from the ingress to
   the synchronizer's received count, and must follow any change of that
