@@ -14,6 +14,8 @@ COUNTED_BITS = 512
 FLOP_PREFIXES = ("DFF", "ASYNC_DFF")
 MACRO_PREFIXES = ("fakeram", "fakeregfile")
 MACRO_SHAPE = re.compile(r"_(\d+)x(\d+)$")
+# Flop arrays that a RAM wrapper keeps beside its macros, split by bit columns
+TAIL_ARRAY = re.compile(r"\.g_(depth|width)_tail\.g_part\[\d+\]\.\1_tail$")
 
 
 def base_name(module):
@@ -109,8 +111,13 @@ def load_memories(path, walk):
         unit, wrapper, count = walk.placed[module]
         name = wrapper or ".".join(filter(None, [instance_path(module), memory]))
         bits = int(fields[3]) * int(fields[4])
+        tail = TAIL_ARRAY.search(memory)
+        if tail and not wrapper:
+            sys.exit(f"report: tail array {memory} of {module} is outside a RAM wrapper")
         arrays[view].append({"name": name, "unit": unit, "count": count,
-                             "shape": f"{fields[3]}x{fields[4]}", "bits": bits})
+                             "shape": f"{fields[3]}x{fields[4]}", "bits": bits,
+                             "words": int(fields[3]), "width": int(fields[4]),
+                             "tail": tail.group(1) if tail else None})
     if not arrays["logical"]:
         sys.exit("report: no storage arrays found")
     return arrays
@@ -122,7 +129,8 @@ def report_memories(walk, arrays, limit):
 
     def row(name, unit):
         return rows.setdefault(name, {"unit": unit, "shape": "", "logical": 0, "macros": 0,
-                                      "macro_bits": 0, "flop_bits": 0, "held": []})
+                                      "macro_bits": 0, "flop_bits": 0, "held": [],
+                                      "tails": {}})
 
     for entry in arrays["logical"]:
         if entry["bits"] >= COUNTED_BITS:
@@ -132,7 +140,13 @@ def report_memories(walk, arrays, limit):
                 item["shape"] = f"{entry['count']}x{entry['shape']}"
             item["logical"] += entry["count"] * entry["bits"]
     for entry in arrays["mapped"]:
-        if entry["bits"] >= COUNTED_BITS:
+        if entry["tail"]:
+            # Count every tail part whatever its size, and show each tail whole
+            item = row(entry["name"], entry["unit"])
+            item["flop_bits"] += entry["count"] * entry["bits"]
+            tail = item["tails"].setdefault(entry["tail"], {"words": entry["words"], "width": 0})
+            tail["width"] += entry["width"]
+        elif entry["bits"] >= COUNTED_BITS:
             item = row(entry["name"], entry["unit"])
             item["flop_bits"] += entry["count"] * entry["bits"]
             item["held"].append(f"flops {entry['shape']}")
@@ -142,6 +156,11 @@ def report_memories(walk, arrays, limit):
             item["macros"] += number
             item["macro_bits"] += number * macro_bits(cell_type)
             item["held"].append(f"{number} {cell_type}")
+    for item in rows.values():
+        held = ", ".join(item["held"])
+        tails = [f"{tail['words']}x{tail['width']} flops"
+                 for _, tail in sorted(item["tails"].items())]
+        item["held"] = " + ".join(filter(None, [held] + tails))
 
     # Check that every array is held, and in no fewer bits than it stores
     for name, item in rows.items():
@@ -154,7 +173,7 @@ def report_memories(walk, arrays, limit):
           "held in")
     for name, item in sorted(rows.items(), key=lambda pair: (-pair[1]["counted"], pair[0])):
         print(f"{name:<58} {item['unit']:<6} {item['shape']:>14} {item['logical']:>9} "
-              f"{item['counted']:>9}  {', '.join(item['held'])}")
+              f"{item['counted']:>9}  {item['held']}")
 
     # Sum per unit
     fields = ("macros", "macro_bits", "flop_bits", "logical")
@@ -174,9 +193,10 @@ def report_memories(walk, arrays, limit):
     # Judge both totals against the limit
     total = units["total"]
     counted = total["macro_bits"] + total["flop_bits"]
-    small = [entry for entry in arrays["mapped"] if entry["bits"] < COUNTED_BITS]
+    small = [entry for entry in arrays["mapped"]
+             if entry["bits"] < COUNTED_BITS and not entry["tail"]]
     print(f"\nmacros and flop arrays: {counted} bits ({total['macro_bits']} in "
-          f"{total['macros']} macros, {total['flop_bits']} in flop arrays of "
+          f"{total['macros']} macros, {total['flop_bits']} in macro tails and flop arrays of "
           f"{COUNTED_BITS} bits or more), "
           f"limit {limit} bits, margin {limit - counted} bits")
     print(f"logical arrays of {COUNTED_BITS} bits or more: {total['logical']} bits, "

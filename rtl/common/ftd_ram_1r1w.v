@@ -19,21 +19,36 @@ module ftd_ram_1r1w #(
 
   `include "ftd_ram_macros.vh"
 
-  // Choose among the register files
-  localparam MACRO = macro_choice(FIRST_REGFILE, DEPTH, WIDTH);
-  localparam USE_MACRO = macro_wanted(MACRO, DEPTH, WIDTH);
+  // Choose the tiling among the register files
+  localparam TILING = tiling_choice(0, DEPTH, WIDTH);
+  localparam USE_MACRO = (tiling_macro(TILING) != FLOPS_ONLY) ? 1 : 0;
+  localparam MACRO = tiling_macro(TILING);
+  localparam SLOT_BITS = tiling_fold_bits(TILING);
+  localparam FOLD = 1 << SLOT_BITS;
+  localparam ROWS = tiling_rows(TILING);
+  localparam EXTRA_ROW = tiling_extra_row(TILING);
+  localparam MACRO_ROWS = ROWS + EXTRA_ROW;
   localparam MACRO_DEPTH = macro_depth(MACRO);
   localparam MACRO_WIDTH = macro_width(MACRO);
   localparam MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
-  localparam FOLD = macro_fold(MACRO, DEPTH, WIDTH);
-  localparam SLOT_BITS = $clog2(FOLD);
+  localparam EXTRA_ADDR_WIDTH = $clog2(EXTRA_ROW_DEPTH);
   localparam SLOT_WIDTH = (FOLD > 1) ? SLOT_BITS : 1;
-  localparam MACRO_WORDS = (DEPTH + FOLD - 1) / FOLD;
-  localparam ROWS = (MACRO_WORDS + MACRO_DEPTH - 1) / MACRO_DEPTH;
-  localparam COLS = (FOLD * WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-  localparam ROW_WIDTH = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam WIDTH_TAIL = tiling_width_tail(TILING);
+  localparam COLS = (WIDTH_TAIL != 0) ? WIDTH / MACRO_WIDTH : (FOLD * WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam PAD_WIDTH = COLS * MACRO_WIDTH;
+  localparam ROW_WORDS = MACRO_DEPTH * FOLD;
+  localparam ROW_INDEXES = (DEPTH + ROW_WORDS - 1) / ROW_WORDS;
+  localparam ROW_WIDTH = (ROW_INDEXES > 1) ? $clog2(ROW_INDEXES) : 1;
   localparam FULL_ADDR_WIDTH = SLOT_BITS + MACRO_ADDR_WIDTH + ROW_WIDTH;
+
+  // Split each word between the macros and the width tail
+  localparam SLOT_DATA_WIDTH = (WIDTH_TAIL != 0) ? PAD_WIDTH : WIDTH;
+  localparam WIDTH_TAIL_BITS = WIDTH - SLOT_DATA_WIDTH;
+
+  // Split the words between the macro rows and the depth tail
+  localparam DEPTH_TAIL_BASE = (ROWS * MACRO_DEPTH + EXTRA_ROW * EXTRA_ROW_DEPTH) * FOLD;
+  localparam HELD_WORDS = (DEPTH < DEPTH_TAIL_BASE) ? DEPTH : DEPTH_TAIL_BASE;
+  localparam DEPTH_TAIL_WORDS = DEPTH - HELD_WORDS;
 
 `else
 
@@ -96,12 +111,16 @@ module ftd_ram_1r1w #(
       wire [SLOT_WIDTH-1:0] read_slot;
       wire [SLOT_WIDTH-1:0] write_slot;
       wire [FOLD-1:0] write_slots;
-      wire [ROWS-1:0] rows_read;
-      wire [PAD_WIDTH-1:0] row_rdata[0:ROWS-1];
+      wire [MACRO_ROWS-1:0] rows_read;
+      wire [PAD_WIDTH-1:0] row_rdata[0:MACRO_ROWS-1];
+      wire depth_tail_read_s1;
+      wire [WIDTH-1:0] depth_tail_rdata;
+      wire [PAD_WIDTH-1:0] tail_select;
       reg [PAD_WIDTH-1:0] selected_rdata;
-      wire [WIDTH-1:0] slot_rdata;
+      wire [SLOT_DATA_WIDTH-1:0] slot_rdata;
+      wire [WIDTH-1:0] word_rdata;
       reg read_s1;
-      reg [ROWS-1:0] read_rows_s1;
+      reg [MACRO_ROWS-1:0] read_rows_s1;
       reg [SLOT_WIDTH-1:0] read_slot_s1;
       reg [WIDTH-1:0] hold_rdata;
       integer select_row;
@@ -130,35 +149,46 @@ module ftd_ram_1r1w #(
 
       // Decode the write slot
       genvar slot;
-      for (slot = 0; slot < FOLD; slot = slot + 1) begin : g_lane
+      for (slot = 0; slot < FOLD; slot = slot + 1) begin : g_write_slot
         localparam [SLOT_WIDTH-1:0] SLOT_ID = slot;
 
         assign write_slots[slot] = (write_slot == SLOT_ID);
       end
 
       // Tile the macros
+      // The extra row of fakeregfile_64x64 takes the lower half of the next
+      // row index, so its words follow the full rows without an adder.
       genvar row;
       genvar col;
-      for (row = 0; row < ROWS; row = row + 1) begin : g_row
+      for (row = 0; row < MACRO_ROWS; row = row + 1) begin : g_row
         localparam [ROW_WIDTH-1:0] ROW_ID = row;
+        localparam IS_EXTRA = (row == ROWS) ? 1 : 0;
+        localparam ROW_ADDR_WIDTH = (IS_EXTRA != 0) ? EXTRA_ADDR_WIDTH : MACRO_ADDR_WIDTH;
         wire row_read;
         wire row_write;
         wire tile_write;
-        wire [MACRO_ADDR_WIDTH-1:0] tile_word;
+        wire [ROW_ADDR_WIDTH-1:0] tile_read_word;
+        wire [ROW_ADDR_WIDTH-1:0] tile_word;
         wire [FOLD-1:0] tile_slots;
-        wire [WIDTH-1:0] tile_data;
+        wire [SLOT_DATA_WIDTH-1:0] tile_data;
         wire [PAD_WIDTH-1:0] row_wdata;
         wire [PAD_WIDTH-1:0] row_wmask;
 
-        assign row_read = re && (read_row == ROW_ID);
-        assign row_write = we && (write_row == ROW_ID);
+        if (IS_EXTRA != 0) begin : g_extra_select
+          assign row_read  = re && (read_row == ROW_ID) && !read_word[MACRO_ADDR_WIDTH-1];
+          assign row_write = we && (write_row == ROW_ID) && !write_word[MACRO_ADDR_WIDTH-1];
+        end else begin : g_full_select
+          assign row_read  = re && (read_row == ROW_ID);
+          assign row_write = we && (write_row == ROW_ID);
+        end
         assign rows_read[row] = row_read;
+        assign tile_read_word = read_word[ROW_ADDR_WIDTH-1:0];
 
         if (WRITE_STAGE != 0) begin : g_stage
           reg row_write_s1;
-          reg [MACRO_ADDR_WIDTH-1:0] row_word_s1;
+          reg [ROW_ADDR_WIDTH-1:0] row_word_s1;
           reg [FOLD-1:0] row_slots_s1;
-          reg [WIDTH-1:0] row_data_s1;
+          reg [SLOT_DATA_WIDTH-1:0] row_data_s1;
 
           // Register the write beside the row
           // Word, slots and data are cleared in a cycle without a write to the
@@ -166,9 +196,9 @@ module ftd_ram_1r1w #(
           // rows into one. They load on every edge, so they need no reset.
           always @(posedge clk) begin
             row_write_s1 <= row_write;
-            row_word_s1  <= write_word & {MACRO_ADDR_WIDTH{row_write}};
+            row_word_s1  <= write_word[ROW_ADDR_WIDTH-1:0] & {ROW_ADDR_WIDTH{row_write}};
             row_slots_s1 <= write_slots & {FOLD{row_write}};
-            row_data_s1  <= wdata & {WIDTH{row_write}};
+            row_data_s1  <= wdata[SLOT_DATA_WIDTH-1:0] & {SLOT_DATA_WIDTH{row_write}};
           end
 
           assign tile_write = row_write_s1;
@@ -177,32 +207,44 @@ module ftd_ram_1r1w #(
           assign tile_data  = row_data_s1;
         end else begin : g_direct
           assign tile_write = row_write;
-          assign tile_word  = write_word;
+          assign tile_word  = write_word[ROW_ADDR_WIDTH-1:0];
           assign tile_slots = write_slots;
-          assign tile_data  = wdata;
+          assign tile_data  = wdata[SLOT_DATA_WIDTH-1:0];
         end
 
         // Replicate the data into every slot and mask all but one
         for (slot = 0; slot < FOLD; slot = slot + 1) begin : g_lane
-          assign row_wdata[slot*WIDTH+:WIDTH] = tile_data;
-          assign row_wmask[slot*WIDTH+:WIDTH] = {WIDTH{tile_slots[slot]}};
+          assign row_wdata[slot*SLOT_DATA_WIDTH+:SLOT_DATA_WIDTH] = tile_data;
+          assign row_wmask[slot*SLOT_DATA_WIDTH+:SLOT_DATA_WIDTH] = {SLOT_DATA_WIDTH{tile_slots[slot]}};
         end
 
-        if (PAD_WIDTH > FOLD * WIDTH) begin : g_pad
-          assign row_wdata[PAD_WIDTH-1:FOLD*WIDTH] = {(PAD_WIDTH - FOLD * WIDTH) {1'b0}};
-          assign row_wmask[PAD_WIDTH-1:FOLD*WIDTH] = {(PAD_WIDTH - FOLD * WIDTH) {1'b0}};
+        if (PAD_WIDTH > FOLD * SLOT_DATA_WIDTH) begin : g_pad
+          assign row_wdata[PAD_WIDTH-1:FOLD*SLOT_DATA_WIDTH] = {(PAD_WIDTH - FOLD * SLOT_DATA_WIDTH) {1'b0}};
+          assign row_wmask[PAD_WIDTH-1:FOLD*SLOT_DATA_WIDTH] = {(PAD_WIDTH - FOLD * SLOT_DATA_WIDTH) {1'b0}};
         end
 
         for (col = 0; col < COLS; col = col + 1) begin : g_col
           wire [MACRO_WIDTH-1:0] tile_rdata;
 
-          if (MACRO == FAKEREGFILE_128X64) begin : g_fakeregfile_128x64
+          if (IS_EXTRA != 0) begin : g_fakeregfile_64x64_extra
+            fakeregfile_64x64 u_macro (
+                .rclk(clk),
+                .wclk(clk),
+                .ren_in(row_read),
+                .wen_in(tile_write),
+                .raddr_in(tile_read_word),
+                .waddr_in(tile_word),
+                .wdata_in(row_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
+                .wmask_in(row_wmask[col*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rdata_out(tile_rdata)
+            );
+          end else if (MACRO == FAKEREGFILE_128X64) begin : g_fakeregfile_128x64
             fakeregfile_128x64 u_macro (
                 .rclk(clk),
                 .wclk(clk),
                 .ren_in(row_read),
                 .wen_in(tile_write),
-                .raddr_in(read_word),
+                .raddr_in(tile_read_word),
                 .waddr_in(tile_word),
                 .wdata_in(row_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
                 .wmask_in(row_wmask[col*MACRO_WIDTH+:MACRO_WIDTH]),
@@ -214,7 +256,7 @@ module ftd_ram_1r1w #(
                 .wclk(clk),
                 .ren_in(row_read),
                 .wen_in(tile_write),
-                .raddr_in(read_word),
+                .raddr_in(tile_read_word),
                 .waddr_in(tile_word),
                 .wdata_in(row_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
                 .wmask_in(row_wmask[col*MACRO_WIDTH+:MACRO_WIDTH]),
@@ -226,7 +268,7 @@ module ftd_ram_1r1w #(
                 .wclk(clk),
                 .ren_in(row_read),
                 .wen_in(tile_write),
-                .raddr_in(read_word),
+                .raddr_in(tile_read_word),
                 .waddr_in(tile_word),
                 .wdata_in(row_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
                 .wmask_in(row_wmask[col*MACRO_WIDTH+:MACRO_WIDTH]),
@@ -236,6 +278,92 @@ module ftd_ram_1r1w #(
 
           assign row_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH] = tile_rdata;
         end
+      end
+
+      // Hold the words past the macro rows in flops
+      // Reads are registered here and only selected beside the macro output
+      // in the next cycle. The index drops the constant base, which has its
+      // low bits zero, so it costs no adder in practice.
+      if (DEPTH_TAIL_WORDS > 0) begin : g_depth_tail
+        localparam [FULL_ADDR_WIDTH-1:0] BASE = DEPTH_TAIL_BASE[FULL_ADDR_WIDTH-1:0];
+        localparam INDEX_WIDTH = (DEPTH_TAIL_WORDS > 1) ? $clog2(DEPTH_TAIL_WORDS) : 1;
+        localparam PART_BITS = tail_part_bits(DEPTH_TAIL_WORDS, WIDTH);
+        localparam PARTS = (WIDTH + PART_BITS - 1) / PART_BITS;
+        wire read_tail;
+        wire write_tail;
+        wire [INDEX_WIDTH-1:0] read_index;
+        wire [INDEX_WIDTH-1:0] write_index;
+        wire tail_write;
+        wire [INDEX_WIDTH-1:0] tail_index;
+        wire [WIDTH-1:0] tail_wdata;
+        reg read_tail_s1;
+
+        assign read_tail   = re && (read_full_addr >= BASE);
+        assign write_tail  = we && (write_full_addr >= BASE);
+        assign read_index  = read_full_addr[INDEX_WIDTH-1:0] - BASE[INDEX_WIDTH-1:0];
+        assign write_index = write_full_addr[INDEX_WIDTH-1:0] - BASE[INDEX_WIDTH-1:0];
+
+        // Delay the write as the macro rows do
+        if (WRITE_STAGE != 0) begin : g_stage
+          reg write_s1;
+          reg [INDEX_WIDTH-1:0] index_s1;
+          reg [WIDTH-1:0] data_s1;
+
+          // write_s1 is loaded on every edge, so it needs no reset.
+          always @(posedge clk) begin
+            write_s1 <= write_tail;
+            index_s1 <= write_index;
+            data_s1  <= wdata;
+          end
+
+          assign tail_write = write_s1;
+          assign tail_index = index_s1;
+          assign tail_wdata = data_s1;
+        end else begin : g_direct
+          assign tail_write = write_tail;
+          assign tail_index = write_index;
+          assign tail_wdata = wdata;
+        end
+
+        // Split the tail by bit columns into arrays the flow accepts
+        genvar part;
+        for (part = 0; part < PARTS; part = part + 1) begin : g_part
+          localparam LOW = part * PART_BITS;
+          localparam BITS = (WIDTH - LOW < PART_BITS) ? WIDTH - LOW : PART_BITS;
+          reg [BITS-1:0] depth_tail [0:DEPTH_TAIL_WORDS-1];
+          reg [BITS-1:0] part_rdata;
+
+          always @(posedge clk) begin
+            if (tail_write) begin
+              depth_tail[tail_index] <= tail_wdata[LOW+:BITS];
+            end
+            if (read_tail) begin
+              part_rdata <= depth_tail[read_index];
+            end
+          end
+
+          assign depth_tail_rdata[LOW+:BITS] = part_rdata;
+        end
+
+        // read_tail_s1 is loaded on every edge, so it needs no reset.
+        always @(posedge clk) begin
+          read_tail_s1 <= read_tail;
+        end
+
+        assign depth_tail_read_s1 = read_tail_s1;
+      end else begin : g_no_depth_tail
+        assign depth_tail_read_s1 = 1'b0;
+        assign depth_tail_rdata   = {WIDTH{1'b0}};
+      end
+
+      // Place a tail word in every slot, so the slot select passes it on
+      for (slot = 0; slot < FOLD; slot = slot + 1) begin : g_tail_lane
+        assign tail_select[slot*SLOT_DATA_WIDTH+:SLOT_DATA_WIDTH] =
+            depth_tail_rdata[SLOT_DATA_WIDTH-1:0] & {SLOT_DATA_WIDTH{depth_tail_read_s1}};
+      end
+
+      if (PAD_WIDTH > FOLD * SLOT_DATA_WIDTH) begin : g_tail_pad
+        assign tail_select[PAD_WIDTH-1:FOLD*SLOT_DATA_WIDTH] = {(PAD_WIDTH - FOLD * SLOT_DATA_WIDTH) {1'b0}};
       end
 
       // Track the row and slot of the last read
@@ -249,26 +377,99 @@ module ftd_ram_1r1w #(
         end
       end
 
-      // Select the row and slot and hold the word
-      // The macro output is not defined after a cycle without a read, so the
-      // wrapper keeps its own copy of the last word read.
+      // Select the row and slot
       always @(*) begin
-        selected_rdata = {PAD_WIDTH{1'b0}};
-        for (select_row = 0; select_row < ROWS; select_row = select_row + 1) begin
+        selected_rdata = tail_select;
+        for (select_row = 0; select_row < MACRO_ROWS; select_row = select_row + 1) begin
           selected_rdata = selected_rdata |
               (row_rdata[select_row] & {PAD_WIDTH{read_rows_s1[select_row]}});
         end
       end
 
-      assign slot_rdata = selected_rdata[read_slot_s1*WIDTH+:WIDTH];
+      assign slot_rdata = selected_rdata[read_slot_s1*SLOT_DATA_WIDTH+:SLOT_DATA_WIDTH];
 
+      // Keep the last bits of each word in flops beside the macro rows
+      if (WIDTH_TAIL_BITS > 0) begin : g_width_tail
+        localparam INDEX_WIDTH = (HELD_WORDS > 1) ? $clog2(HELD_WORDS) : 1;
+        localparam PART_BITS = tail_part_bits(HELD_WORDS, WIDTH_TAIL_BITS);
+        localparam PARTS = (WIDTH_TAIL_BITS + PART_BITS - 1) / PART_BITS;
+        wire read_held;
+        wire write_held;
+        wire tail_write;
+        wire [INDEX_WIDTH-1:0] tail_index;
+        wire [WIDTH_TAIL_BITS-1:0] tail_wdata;
+        wire [WIDTH_TAIL_BITS-1:0] tail_rdata;
+
+        if (DEPTH_TAIL_WORDS > 0) begin : g_held
+          localparam [FULL_ADDR_WIDTH-1:0] HELD_END = HELD_WORDS[FULL_ADDR_WIDTH-1:0];
+
+          assign read_held  = re && (read_full_addr < HELD_END);
+          assign write_held = we && (write_full_addr < HELD_END);
+        end else begin : g_all_held
+          assign read_held  = re;
+          assign write_held = we;
+        end
+
+        // Delay the write as the macro rows do
+        if (WRITE_STAGE != 0) begin : g_stage
+          reg write_s1;
+          reg [INDEX_WIDTH-1:0] index_s1;
+          reg [WIDTH_TAIL_BITS-1:0] data_s1;
+
+          // write_s1 is loaded on every edge, so it needs no reset.
+          always @(posedge clk) begin
+            write_s1 <= write_held;
+            index_s1 <= write_full_addr[INDEX_WIDTH-1:0];
+            data_s1  <= wdata[WIDTH-1:SLOT_DATA_WIDTH];
+          end
+
+          assign tail_write = write_s1;
+          assign tail_index = index_s1;
+          assign tail_wdata = data_s1;
+        end else begin : g_direct
+          assign tail_write = write_held;
+          assign tail_index = write_full_addr[INDEX_WIDTH-1:0];
+          assign tail_wdata = wdata[WIDTH-1:SLOT_DATA_WIDTH];
+        end
+
+        // Split the tail by bit columns into arrays the flow accepts
+        genvar part;
+        for (part = 0; part < PARTS; part = part + 1) begin : g_part
+          localparam LOW = part * PART_BITS;
+          localparam BITS = (WIDTH_TAIL_BITS - LOW < PART_BITS) ? WIDTH_TAIL_BITS - LOW : PART_BITS;
+          reg [BITS-1:0] width_tail [0:HELD_WORDS-1];
+          reg [BITS-1:0] part_rdata;
+
+          always @(posedge clk) begin
+            if (tail_write) begin
+              width_tail[tail_index] <= tail_wdata[LOW+:BITS];
+            end
+            if (read_held) begin
+              part_rdata <= width_tail[read_full_addr[INDEX_WIDTH-1:0]];
+            end
+          end
+
+          assign tail_rdata[LOW+:BITS] = part_rdata;
+        end
+
+        // Take the last bits from the depth tail after a read there
+        assign word_rdata = {
+          depth_tail_read_s1 ? depth_tail_rdata[WIDTH-1:SLOT_DATA_WIDTH] : tail_rdata, slot_rdata
+        };
+      end else begin : g_no_width_tail
+        assign word_rdata = slot_rdata;
+      end
+
+      // Hold the word
+      // The macro output is not defined after a cycle without a read, so the
+      // wrapper keeps its own copy of the last word read.
       always @(posedge clk) begin
         if (read_s1) begin
-          hold_rdata <= slot_rdata;
+          hold_rdata <= word_rdata;
         end
       end
 
-      assign rdata = read_s1 ? slot_rdata : hold_rdata;
+      assign rdata = read_s1 ? word_rdata : hold_rdata;
     end
 `endif
   endgenerate

@@ -17,20 +17,26 @@ module ftd_ram_sp #(
 
   `include "ftd_ram_macros.vh"
 
-  // Choose among every macro
-  // A register file is built by ftd_ram_1r1w with both ports on the one address.
-  localparam MACRO = macro_choice(FAKERAM_256X64, DEPTH, WIDTH);
-  localparam ON_MACROS = macro_wanted(MACRO, DEPTH, WIDTH);
-  localparam USE_REGFILE = (ON_MACROS != 0 && MACRO >= FIRST_REGFILE) ? 1 : 0;
-  localparam USE_MACRO = (ON_MACROS != 0 && MACRO < FIRST_REGFILE) ? 1 : 0;
+  // Choose the tiling among every macro
+  // A register file is built by ftd_ram_1r1w with both ports on the one
+  // address, which makes the same choice among the register files.
+  localparam TILING = tiling_choice(1, DEPTH, WIDTH);
+  localparam MACRO = tiling_macro(TILING);
+  localparam USE_REGFILE = (MACRO < FIRST_SINGLE_PORT) ? 1 : 0;
+  localparam USE_MACRO = (MACRO >= FIRST_SINGLE_PORT && MACRO != FLOPS_ONLY) ? 1 : 0;
   localparam MACRO_DEPTH = macro_depth(MACRO);
   localparam MACRO_WIDTH = macro_width(MACRO);
   localparam MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
-  localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam ROWS = tiling_rows(TILING);
+  localparam ROW_INDEXES = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-  localparam ROW_WIDTH = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam ROW_WIDTH = (ROW_INDEXES > 1) ? $clog2(ROW_INDEXES) : 1;
   localparam PAD_WIDTH = COLS * MACRO_WIDTH;
   localparam FULL_ADDR_WIDTH = MACRO_ADDR_WIDTH + ROW_WIDTH;
+
+  // Split the words between the macro rows and the depth tail
+  localparam DEPTH_TAIL_BASE = ROWS * MACRO_DEPTH;
+  localparam DEPTH_TAIL_WORDS = (DEPTH > DEPTH_TAIL_BASE) ? DEPTH - DEPTH_TAIL_BASE : 0;
 
 `else
 
@@ -80,6 +86,8 @@ module ftd_ram_sp #(
       wire [PAD_WIDTH-1:0] pad_wdata;
       wire [ROWS-1:0] rows_read;
       wire [PAD_WIDTH-1:0] row_rdata[0:ROWS-1];
+      wire depth_tail_read_s1;
+      wire [WIDTH-1:0] depth_tail_rdata;
       reg [PAD_WIDTH-1:0] selected_rdata;
       reg read_s1;
       reg [ROWS-1:0] read_rows_s1;
@@ -118,16 +126,7 @@ module ftd_ram_sp #(
         for (col = 0; col < COLS; col = col + 1) begin : g_col
           wire [MACRO_WIDTH-1:0] tile_rdata;
 
-          if (MACRO == FAKERAM_256X64) begin : g_fakeram_256x64
-            fakeram_256x64 u_macro (
-                .clk(clk),
-                .ce_in(row_enable),
-                .we_in(we),
-                .addr_in(macro_addr),
-                .wd_in(pad_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
-                .rd_out(tile_rdata)
-            );
-          end else if (MACRO == FAKERAM_256X128) begin : g_fakeram_256x128
+          if (MACRO == FAKERAM_256X128) begin : g_fakeram_256x128
             fakeram_256x128 u_macro (
                 .clk(clk),
                 .ce_in(row_enable),
@@ -138,15 +137,6 @@ module ftd_ram_sp #(
             );
           end else if (MACRO == FAKERAM7_2048X39) begin : g_fakeram7_2048x39
             fakeram7_2048x39 u_macro (
-                .clk(clk),
-                .ce_in(row_enable),
-                .we_in(we),
-                .addr_in(macro_addr),
-                .wd_in(pad_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
-                .rd_out(tile_rdata)
-            );
-          end else if (MACRO == FAKERAM7_256X32) begin : g_fakeram7_256x32
-            fakeram7_256x32 u_macro (
                 .clk(clk),
                 .ce_in(row_enable),
                 .we_in(we),
@@ -169,6 +159,52 @@ module ftd_ram_sp #(
         end
       end
 
+      // Hold the words past the macro rows in flops
+      // Reads are registered here and only selected beside the macro output
+      // in the next cycle.
+      if (DEPTH_TAIL_WORDS > 0) begin : g_depth_tail
+        localparam [FULL_ADDR_WIDTH-1:0] BASE = DEPTH_TAIL_BASE[FULL_ADDR_WIDTH-1:0];
+        localparam INDEX_WIDTH = (DEPTH_TAIL_WORDS > 1) ? $clog2(DEPTH_TAIL_WORDS) : 1;
+        localparam PART_BITS = tail_part_bits(DEPTH_TAIL_WORDS, WIDTH);
+        localparam PARTS = (WIDTH + PART_BITS - 1) / PART_BITS;
+        wire in_tail;
+        wire [INDEX_WIDTH-1:0] index;
+        reg read_tail_s1;
+
+        assign in_tail = en && (full_addr >= BASE);
+        assign index   = full_addr[INDEX_WIDTH-1:0] - BASE[INDEX_WIDTH-1:0];
+
+        // Split the tail by bit columns into arrays the flow accepts
+        genvar part;
+        for (part = 0; part < PARTS; part = part + 1) begin : g_part
+          localparam LOW = part * PART_BITS;
+          localparam BITS = (WIDTH - LOW < PART_BITS) ? WIDTH - LOW : PART_BITS;
+          reg [BITS-1:0] depth_tail [0:DEPTH_TAIL_WORDS-1];
+          reg [BITS-1:0] part_rdata;
+
+          always @(posedge clk) begin
+            if (in_tail && we) begin
+              depth_tail[index] <= wdata[LOW+:BITS];
+            end
+            if (in_tail && !we) begin
+              part_rdata <= depth_tail[index];
+            end
+          end
+
+          assign depth_tail_rdata[LOW+:BITS] = part_rdata;
+        end
+
+        // read_tail_s1 is loaded on every edge, so it needs no reset.
+        always @(posedge clk) begin
+          read_tail_s1 <= in_tail && !we;
+        end
+
+        assign depth_tail_read_s1 = read_tail_s1;
+      end else begin : g_no_depth_tail
+        assign depth_tail_read_s1 = 1'b0;
+        assign depth_tail_rdata   = {WIDTH{1'b0}};
+      end
+
       // Track the row of the last read
       // The row is kept one-hot so that no select line fans out to every row.
       // read_s1 is loaded on every edge, so it needs no reset.
@@ -177,11 +213,12 @@ module ftd_ram_sp #(
         read_rows_s1 <= rows_read;
       end
 
-      // Select the row and hold the word
+      // Select the row or the tail and hold the word
       // The macro output is not defined after a write or an idle cycle, so
       // the wrapper keeps its own copy to give rdata its hold behavior.
       always @(*) begin
         selected_rdata = {PAD_WIDTH{1'b0}};
+        selected_rdata[WIDTH-1:0] = depth_tail_rdata & {WIDTH{depth_tail_read_s1}};
         for (select_row = 0; select_row < ROWS; select_row = select_row + 1) begin
           selected_rdata = selected_rdata |
               (row_rdata[select_row] & {PAD_WIDTH{read_rows_s1[select_row]}});

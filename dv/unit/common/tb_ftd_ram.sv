@@ -2,22 +2,40 @@
 
 module tb_ftd_ram;
 
-  localparam int SP_LANES = 7;
-  localparam int TP_LANES = 16;
+  localparam int SP_LANES = 8;
+  localparam int TP_LANES = 27;
   localparam int RAW_MIN = 100;
   localparam int WATCHDOG_CYCLES = 100000;
+  localparam int REACH_BITS = 7;
+  localparam string REACH_NAMES[REACH_BITS] = '{
+      "fold 64",
+      "extra row",
+      "depth tail",
+      "split depth tail",
+      "width tail",
+      "flops only",
+      "single-port macro"
+  };
+
+`ifdef FTD_ASAP7_MACROS
+  localparam bit MACRO_TILING = 1'b1;
+`else
+  localparam bit MACRO_TILING = 1'b0;
+`endif
 
   logic clk;
   logic sp_done[SP_LANES];
   int unsigned sp_errors[SP_LANES];
   int unsigned sp_reads[SP_LANES];
   int unsigned sp_holds[SP_LANES];
+  logic [REACH_BITS-1:0] sp_reached[SP_LANES];
   logic tp_done[TP_LANES];
   int unsigned tp_errors[TP_LANES];
   int unsigned tp_reads[TP_LANES];
   int unsigned tp_holds[TP_LANES];
   int unsigned tp_collisions[TP_LANES];
   int unsigned tp_raw[TP_LANES][3];
+  logic [REACH_BITS-1:0] tp_reached[TP_LANES];
   int unsigned cycle;
 
   // Channel RAM
@@ -30,7 +48,8 @@ module tb_ftd_ram;
       .done(sp_done[0]),
       .errors(sp_errors[0]),
       .reads_checked(sp_reads[0]),
-      .holds_checked(sp_holds[0])
+      .holds_checked(sp_holds[0]),
+      .reached(sp_reached[0])
   );
 
   // Permutation RAM
@@ -43,7 +62,8 @@ module tb_ftd_ram;
       .done(sp_done[1]),
       .errors(sp_errors[1]),
       .reads_checked(sp_reads[1]),
-      .holds_checked(sp_holds[1])
+      .holds_checked(sp_holds[1]),
+      .reached(sp_reached[1])
   );
 
   // Deep 39-bit
@@ -56,7 +76,8 @@ module tb_ftd_ram;
       .done(sp_done[2]),
       .errors(sp_errors[2]),
       .reads_checked(sp_reads[2]),
-      .holds_checked(sp_holds[2])
+      .holds_checked(sp_holds[2]),
+      .reached(sp_reached[2])
   );
 
   // Narrow 30-bit
@@ -69,7 +90,8 @@ module tb_ftd_ram;
       .done(sp_done[3]),
       .errors(sp_errors[3]),
       .reads_checked(sp_reads[3]),
-      .holds_checked(sp_holds[3])
+      .holds_checked(sp_holds[3]),
+      .reached(sp_reached[3])
   );
 
   // Just over flop limit
@@ -82,7 +104,8 @@ module tb_ftd_ram;
       .done(sp_done[4]),
       .errors(sp_errors[4]),
       .reads_checked(sp_reads[4]),
-      .holds_checked(sp_holds[4])
+      .holds_checked(sp_holds[4]),
+      .reached(sp_reached[4])
   );
 
   // At flop limit
@@ -95,7 +118,8 @@ module tb_ftd_ram;
       .done(sp_done[5]),
       .errors(sp_errors[5]),
       .reads_checked(sp_reads[5]),
-      .holds_checked(sp_holds[5])
+      .holds_checked(sp_holds[5]),
+      .reached(sp_reached[5])
   );
 
   // Flops
@@ -108,7 +132,22 @@ module tb_ftd_ram;
       .done(sp_done[6]),
       .errors(sp_errors[6]),
       .reads_checked(sp_reads[6]),
-      .holds_checked(sp_holds[6])
+      .holds_checked(sp_holds[6]),
+      .reached(sp_reached[6])
+  );
+
+  // Wide single-port words past whole rows
+  tb_ram_sp_lane #(
+      .WIDTH(128),
+      .DEPTH(300),
+      .ADDR_WIDTH(9)
+  ) u_sp7 (
+      .clk(clk),
+      .done(sp_done[7]),
+      .errors(sp_errors[7]),
+      .reads_checked(sp_reads[7]),
+      .holds_checked(sp_holds[7]),
+      .reached(sp_reached[7])
   );
 
   // Ring
@@ -123,7 +162,8 @@ module tb_ftd_ram;
       .reads_checked(tp_reads[0]),
       .holds_checked(tp_holds[0]),
       .collisions(tp_collisions[0]),
-      .raw_checked(tp_raw[0])
+      .raw_checked(tp_raw[0]),
+      .reached(tp_reached[0])
   );
 
   // Extrinsic RAM
@@ -138,7 +178,8 @@ module tb_ftd_ram;
       .reads_checked(tp_reads[1]),
       .holds_checked(tp_holds[1]),
       .collisions(tp_collisions[1]),
-      .raw_checked(tp_raw[1])
+      .raw_checked(tp_raw[1]),
+      .reached(tp_reached[1])
   );
 
   // Decision RAM
@@ -153,7 +194,8 @@ module tb_ftd_ram;
       .reads_checked(tp_reads[2]),
       .holds_checked(tp_holds[2]),
       .collisions(tp_collisions[2]),
-      .raw_checked(tp_raw[2])
+      .raw_checked(tp_raw[2]),
+      .reached(tp_reached[2])
   );
 
   // Alpha buffer
@@ -168,7 +210,8 @@ module tb_ftd_ram;
       .reads_checked(tp_reads[3]),
       .holds_checked(tp_holds[3]),
       .collisions(tp_collisions[3]),
-      .raw_checked(tp_raw[3])
+      .raw_checked(tp_raw[3]),
+      .reached(tp_reached[3])
   );
 
   // Seed store
@@ -183,7 +226,8 @@ module tb_ftd_ram;
       .reads_checked(tp_reads[4]),
       .holds_checked(tp_holds[4]),
       .collisions(tp_collisions[4]),
-      .raw_checked(tp_raw[4])
+      .raw_checked(tp_raw[4]),
+      .reached(tp_reached[4])
   );
 
   // Shallow wide
@@ -198,7 +242,8 @@ module tb_ftd_ram;
       .reads_checked(tp_reads[5]),
       .holds_checked(tp_holds[5]),
       .collisions(tp_collisions[5]),
-      .raw_checked(tp_raw[5])
+      .raw_checked(tp_raw[5]),
+      .reached(tp_reached[5])
   );
 
   // One macro
@@ -213,7 +258,8 @@ module tb_ftd_ram;
       .reads_checked(tp_reads[6]),
       .holds_checked(tp_holds[6]),
       .collisions(tp_collisions[6]),
-      .raw_checked(tp_raw[6])
+      .raw_checked(tp_raw[6]),
+      .reached(tp_reached[6])
   );
 
   // Fold by eight
@@ -228,7 +274,8 @@ module tb_ftd_ram;
       .reads_checked(tp_reads[7]),
       .holds_checked(tp_holds[7]),
       .collisions(tp_collisions[7]),
-      .raw_checked(tp_raw[7])
+      .raw_checked(tp_raw[7]),
+      .reached(tp_reached[7])
   );
 
   // Input buffer bank
@@ -243,7 +290,8 @@ module tb_ftd_ram;
       .reads_checked(tp_reads[8]),
       .holds_checked(tp_holds[8]),
       .collisions(tp_collisions[8]),
-      .raw_checked(tp_raw[8])
+      .raw_checked(tp_raw[8]),
+      .reached(tp_reached[8])
   );
 
   // Reorder buffer
@@ -258,7 +306,8 @@ module tb_ftd_ram;
       .reads_checked(tp_reads[9]),
       .holds_checked(tp_holds[9]),
       .collisions(tp_collisions[9]),
-      .raw_checked(tp_raw[9])
+      .raw_checked(tp_raw[9]),
+      .reached(tp_reached[9])
   );
 
   // Ring with the registered write port
@@ -274,7 +323,8 @@ module tb_ftd_ram;
       .reads_checked(tp_reads[10]),
       .holds_checked(tp_holds[10]),
       .collisions(tp_collisions[10]),
-      .raw_checked(tp_raw[10])
+      .raw_checked(tp_raw[10]),
+      .reached(tp_reached[10])
   );
 
   // Fold by eight, registered write
@@ -290,7 +340,8 @@ module tb_ftd_ram;
       .reads_checked(tp_reads[11]),
       .holds_checked(tp_holds[11]),
       .collisions(tp_collisions[11]),
-      .raw_checked(tp_raw[11])
+      .raw_checked(tp_raw[11]),
+      .reached(tp_reached[11])
   );
 
   // One macro, registered write
@@ -306,7 +357,8 @@ module tb_ftd_ram;
       .reads_checked(tp_reads[12]),
       .holds_checked(tp_holds[12]),
       .collisions(tp_collisions[12]),
-      .raw_checked(tp_raw[12])
+      .raw_checked(tp_raw[12]),
+      .reached(tp_reached[12])
   );
 
   // Shallow wide, registered write
@@ -322,7 +374,8 @@ module tb_ftd_ram;
       .reads_checked(tp_reads[13]),
       .holds_checked(tp_holds[13]),
       .collisions(tp_collisions[13]),
-      .raw_checked(tp_raw[13])
+      .raw_checked(tp_raw[13]),
+      .reached(tp_reached[13])
   );
 
   // Input buffer bank, registered write
@@ -338,7 +391,8 @@ module tb_ftd_ram;
       .reads_checked(tp_reads[14]),
       .holds_checked(tp_holds[14]),
       .collisions(tp_collisions[14]),
-      .raw_checked(tp_raw[14])
+      .raw_checked(tp_raw[14]),
+      .reached(tp_reached[14])
   );
 
   // Flops, registered write
@@ -354,7 +408,188 @@ module tb_ftd_ram;
       .reads_checked(tp_reads[15]),
       .holds_checked(tp_holds[15]),
       .collisions(tp_collisions[15]),
-      .raw_checked(tp_raw[15])
+      .raw_checked(tp_raw[15]),
+      .reached(tp_reached[15])
+  );
+
+  // Radix-4 ring, registered write
+  tb_ram_1r1w_lane #(
+      .WIDTH(96),
+      .DEPTH(6845),
+      .ADDR_WIDTH(13),
+      .WRITE_STAGE(1)
+  ) u_tp16 (
+      .clk(clk),
+      .done(tp_done[16]),
+      .errors(tp_errors[16]),
+      .reads_checked(tp_reads[16]),
+      .holds_checked(tp_holds[16]),
+      .collisions(tp_collisions[16]),
+      .raw_checked(tp_raw[16]),
+      .reached(tp_reached[16])
+  );
+
+  // Radix-4 channel bank
+  tb_ram_1r1w_lane #(
+      .WIDTH(48),
+      .DEPTH(3345),
+      .ADDR_WIDTH(12)
+  ) u_tp17 (
+      .clk(clk),
+      .done(tp_done[17]),
+      .errors(tp_errors[17]),
+      .reads_checked(tp_reads[17]),
+      .holds_checked(tp_holds[17]),
+      .collisions(tp_collisions[17]),
+      .raw_checked(tp_raw[17]),
+      .reached(tp_reached[17])
+  );
+
+  // Radix-4 extrinsic bank
+  tb_ram_1r1w_lane #(
+      .WIDTH(7),
+      .DEPTH(2230),
+      .ADDR_WIDTH(12)
+  ) u_tp18 (
+      .clk(clk),
+      .done(tp_done[18]),
+      .errors(tp_errors[18]),
+      .reads_checked(tp_reads[18]),
+      .holds_checked(tp_holds[18]),
+      .collisions(tp_collisions[18]),
+      .raw_checked(tp_raw[18]),
+      .reached(tp_reached[18])
+  );
+
+  // Decision bank
+  tb_ram_1r1w_lane #(
+      .WIDTH(32),
+      .DEPTH(279),
+      .ADDR_WIDTH(9)
+  ) u_tp19 (
+      .clk(clk),
+      .done(tp_done[19]),
+      .errors(tp_errors[19]),
+      .reads_checked(tp_reads[19]),
+      .holds_checked(tp_holds[19]),
+      .collisions(tp_collisions[19]),
+      .raw_checked(tp_raw[19]),
+      .reached(tp_reached[19])
+  );
+
+  // Radix-4 alpha buffer
+  tb_ram_1r1w_lane #(
+      .WIDTH(384),
+      .DEPTH(32),
+      .ADDR_WIDTH(5)
+  ) u_tp20 (
+      .clk(clk),
+      .done(tp_done[20]),
+      .errors(tp_errors[20]),
+      .reads_checked(tp_reads[20]),
+      .holds_checked(tp_holds[20]),
+      .collisions(tp_collisions[20]),
+      .raw_checked(tp_raw[20]),
+      .reached(tp_reached[20])
+  );
+
+  // Radix-4 input buffer bank
+  tb_ram_1r1w_lane #(
+      .WIDTH(78),
+      .DEPTH(32),
+      .ADDR_WIDTH(5)
+  ) u_tp21 (
+      .clk(clk),
+      .done(tp_done[21]),
+      .errors(tp_errors[21]),
+      .reads_checked(tp_reads[21]),
+      .holds_checked(tp_holds[21]),
+      .collisions(tp_collisions[21]),
+      .raw_checked(tp_raw[21]),
+      .reached(tp_reached[21])
+  );
+
+  // Radix-4 reorder buffer
+  tb_ram_1r1w_lane #(
+      .WIDTH(10),
+      .DEPTH(64),
+      .ADDR_WIDTH(6)
+  ) u_tp22 (
+      .clk(clk),
+      .done(tp_done[22]),
+      .errors(tp_errors[22]),
+      .reads_checked(tp_reads[22]),
+      .holds_checked(tp_holds[22]),
+      .collisions(tp_collisions[22]),
+      .raw_checked(tp_raw[22]),
+      .reached(tp_reached[22])
+  );
+
+  // Radix-4 input buffer bank, registered write
+  tb_ram_1r1w_lane #(
+      .WIDTH(78),
+      .DEPTH(32),
+      .ADDR_WIDTH(5),
+      .WRITE_STAGE(1)
+  ) u_tp23 (
+      .clk(clk),
+      .done(tp_done[23]),
+      .errors(tp_errors[23]),
+      .reads_checked(tp_reads[23]),
+      .holds_checked(tp_holds[23]),
+      .collisions(tp_collisions[23]),
+      .raw_checked(tp_raw[23]),
+      .reached(tp_reached[23])
+  );
+
+  // Width and depth tails, registered write
+  tb_ram_1r1w_lane #(
+      .WIDTH(65),
+      .DEPTH(100),
+      .ADDR_WIDTH(7),
+      .WRITE_STAGE(1)
+  ) u_tp24 (
+      .clk(clk),
+      .done(tp_done[24]),
+      .errors(tp_errors[24]),
+      .reads_checked(tp_reads[24]),
+      .holds_checked(tp_holds[24]),
+      .collisions(tp_collisions[24]),
+      .raw_checked(tp_raw[24]),
+      .reached(tp_reached[24])
+  );
+
+  // Width and depth tails
+  tb_ram_1r1w_lane #(
+      .WIDTH(65),
+      .DEPTH(100),
+      .ADDR_WIDTH(7)
+  ) u_tp25 (
+      .clk(clk),
+      .done(tp_done[25]),
+      .errors(tp_errors[25]),
+      .reads_checked(tp_reads[25]),
+      .holds_checked(tp_holds[25]),
+      .collisions(tp_collisions[25]),
+      .raw_checked(tp_raw[25]),
+      .reached(tp_reached[25])
+  );
+
+  // One-word depth tail after an extra row at fold 64, registered write
+  tb_ram_1r1w_lane #(
+      .WIDTH(1),
+      .DEPTH(4097),
+      .ADDR_WIDTH(13),
+      .WRITE_STAGE(1)
+  ) u_tp26 (
+      .clk(clk),
+      .done(tp_done[26]),
+      .errors(tp_errors[26]),
+      .reads_checked(tp_reads[26]),
+      .holds_checked(tp_holds[26]),
+      .collisions(tp_collisions[26]),
+      .raw_checked(tp_raw[26]),
+      .reached(tp_reached[26])
   );
 
   // Clock
@@ -426,8 +661,26 @@ module tb_ftd_ram;
       end
     end
 
+    // Check that the lanes reach every macro tiling structure
+    for (int bit_index = 0; bit_index < REACH_BITS; bit_index++) begin
+      int lanes;
+      lanes = 0;
+      for (int lane = 0; lane < SP_LANES; lane++) begin
+        lanes += int'(sp_reached[lane][bit_index]);
+      end
+      for (int lane = 0; lane < TP_LANES; lane++) begin
+        lanes += int'(tp_reached[lane][bit_index]);
+      end
+      if (MACRO_TILING) begin
+        $display("tb_ftd_ram: %0d lanes with %s", lanes, REACH_NAMES[bit_index]);
+      end
+      if (lanes == 0 && MACRO_TILING) begin
+        failed++;
+      end
+    end
+
     if (failed != 0) begin
-      $fatal(1, "tb_ftd_ram: FAIL, %0d of %0d lanes", failed, SP_LANES + TP_LANES);
+      $fatal(1, "tb_ftd_ram: FAIL, %0d of %0d lanes or structures", failed, SP_LANES + TP_LANES);
     end
     $display("tb_ftd_ram: PASS, %0d lanes, %0d cycles", SP_LANES + TP_LANES, cycle);
     $finish;

@@ -14,7 +14,8 @@ module tb_ram_1r1w_lane #(
     output int unsigned reads_checked,
     output int unsigned holds_checked,
     output int unsigned collisions,
-    output int unsigned raw_checked[3]
+    output int unsigned raw_checked[3],
+    output logic [6:0] reached
 );
 
   logic re;
@@ -55,6 +56,34 @@ module tb_ram_1r1w_lane #(
   );
 
   `include "tb_ram_lane.svh"
+
+  // Report the tiling the wrapper chose
+  // The bits of reached are fold 64, extra row, depth tail, split depth tail,
+  // width tail, flops only and single-port macro.
+`ifdef FTD_ASAP7_MACROS
+  assign reached = {
+    1'b0,
+    u_dut.USE_MACRO == 0,
+    u_dut.USE_MACRO != 0 && u_dut.WIDTH_TAIL_BITS > 0,
+    u_dut.USE_MACRO != 0 && u_dut.DEPTH_TAIL_WORDS * WIDTH > 4096,
+    u_dut.USE_MACRO != 0 && u_dut.DEPTH_TAIL_WORDS > 0,
+    u_dut.USE_MACRO != 0 && u_dut.EXTRA_ROW != 0,
+    u_dut.USE_MACRO != 0 && u_dut.FOLD == 64
+  };
+
+  initial begin
+    if (u_dut.USE_MACRO != 0) begin
+      $display(
+          "%m: %0dx%0d on macro %0d, fold %0d, %0d rows, extra row %0d, %0d columns, depth tail %0d words, width tail %0d bits",
+          DEPTH, WIDTH, u_dut.MACRO, u_dut.FOLD, u_dut.ROWS, u_dut.EXTRA_ROW, u_dut.COLS,
+          u_dut.DEPTH_TAIL_WORDS, u_dut.WIDTH_TAIL_BITS);
+    end else begin
+      $display("%m: %0dx%0d in flops", DEPTH, WIDTH);
+    end
+  end
+`else
+  assign reached = '0;
+`endif
 
   // Draw a word unlike the one the address will hold before this write lands
   function automatic logic [WIDTH-1:0] fresh_word(input logic [ADDR_WIDTH-1:0] addr);

@@ -10,7 +10,8 @@ module tb_ram_sp_lane #(
     output logic done,
     output int unsigned errors,
     output int unsigned reads_checked,
-    output int unsigned holds_checked
+    output int unsigned holds_checked,
+    output logic [6:0] reached
 );
 
   logic en;
@@ -38,6 +39,33 @@ module tb_ram_sp_lane #(
   );
 
   `include "tb_ram_lane.svh"
+
+  // Report the tiling the wrapper chose
+  // The bits of reached are as in the one-read one-write lane. A register
+  // file tiling is reported by that wrapper, so it sets none here.
+`ifdef FTD_ASAP7_MACROS
+  assign reached = {
+    u_dut.USE_MACRO != 0,
+    u_dut.USE_MACRO == 0 && u_dut.USE_REGFILE == 0,
+    1'b0,
+    u_dut.USE_MACRO != 0 && u_dut.DEPTH_TAIL_WORDS * WIDTH > 4096,
+    u_dut.USE_MACRO != 0 && u_dut.DEPTH_TAIL_WORDS > 0,
+    2'b00
+  };
+
+  initial begin
+    if (u_dut.USE_MACRO != 0) begin
+      $display("%m: %0dx%0d on single-port macro %0d, %0d rows, %0d columns, depth tail %0d words",
+               DEPTH, WIDTH, u_dut.MACRO, u_dut.ROWS, u_dut.COLS, u_dut.DEPTH_TAIL_WORDS);
+    end else if (u_dut.USE_REGFILE != 0) begin
+      $display("%m: %0dx%0d on register files", DEPTH, WIDTH);
+    end else begin
+      $display("%m: %0dx%0d in flops", DEPTH, WIDTH);
+    end
+  end
+`else
+  assign reached = '0;
+`endif
 
   // Check rdata against the model, then apply this cycle's access
   task automatic check_and_apply();
