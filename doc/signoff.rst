@@ -193,7 +193,7 @@ way. At radix-2 its own level holds the sequencer, ``ftd_bm``, ``ftd_siso``,
 ``ftd_llr``, the channel RAM, the extrinsic RAM and the step join. The
 channel RAM is laid out as ``ftd_engine_channel_reduced``, a wrapper in
 ``syn/pnr`` that holds the same RAM wrapper instance as the engine at 2,560
-of its 6,690 words (15 of its 42 ``fakeregfile_128x64``, in the same three
+of its 6,690 words (15 of its 39 ``fakeregfile_128x64``, in the same three
 columns), and the
 extrinsic RAM as ``ftd_pi_xram``. The step join (address pairing, a-priori
 read, the abandoned-frame flag and the join FIFO) is the module
@@ -214,8 +214,8 @@ netlist of both builds is unchanged.
 The ring floorplan
 ------------------
 
-The ring RAM of ``ftd_ring`` is 81 ``fakeregfile_128x64`` (27 rows of three
-columns), which leave 3,762 um2 of standard cells, so the unit is almost all
+The ring RAM of ``ftd_ring`` was laid out as 81 ``fakeregfile_128x64`` (27
+rows of three columns), which leave 3,762 um2 of standard cells, so the unit is almost all
 macro. The macro placer packs them side by side in bands with the pins
 (all on one long edge, in M4) facing the channels. With the default 2 um
 halo two neighbours are 4 um apart, and the tap step cuts the rows 2 um from
@@ -231,44 +231,63 @@ vertical halo stays at 2 um, because no pin faces the gap between bands.
 The die size is set by the utilization alone, so the wider halo costs no
 area, and the utilization was raised from 30 % to 35 % at the same time. At
 40 % the macro placer also fits the 81 macros with 8 um channels, but that
-floorplan has not been taken through the flow. The RAM mapping is unchanged, because with the 4 um halo
-``fakeregfile_128x64`` at fold 4 still has the smallest footprint.
+floorplan has not been taken through the flow. The ring RAM is now 26 rows
+of ``fakeregfile_128x64`` and one of ``fakeregfile_64x64``, three columns
+each, with 122 words in flops, and has not been laid out in that form.
 
 RAM mapping
 -----------
 
 With ``FTD_ASAP7_MACROS`` defined, the RAM wrappers in ``rtl/common`` build
-each array from the fake macros of the PDK. The wrapper tiles the array with
-every macro shape and keeps the one with the smallest footprint, counted as
-the LEF size plus the 2 um halo on every side. A register file
-(``fakeregfile_*``) can also pack 2, 4 or 8 words into one macro word, written
-through its bit mask, and the fold with the fewest tiles is used. Four 48-bit
-words, for example, fill three 64-bit columns exactly. The single-port macros
-(``fakeram*``) have no write mask and are never folded. A single-port array
-is built from register files, with both ports on the one address, when they
-take less area.
+each array from the fake macros of the PDK and a few flops. Each array is
+tiled as follows:
 
-Both wrappers include the macro table and the functions that tile, fold and
-choose from ``rtl/include/ftd_ram_macros.vh``. ``ftd_ram_1r1w`` chooses among
-the register files and ``ftd_ram_sp`` among every macro, with the single-port
-macros winning a tie. To add a macro shape, you extend that table and the
-instance list of the wrapper that builds it. When the table was moved there,
-every wrapper instance of both builds was synthesized before and after the
-move as ``syn/synth.tcl`` does, and the netlists of the 59 wrapper modules of
-the large build and the 17 of the small build were identical.
+- A register file (``fakeregfile_*``) can pack f words into one macro word,
+  f being a power of two from 1 to 64, written through its bit mask. A packed
+  word can straddle two columns (four 48-bit words fill three 64-bit
+  columns).
+- Full rows of one register file hold the first words. After rows of
+  ``fakeregfile_128x64``, one row of ``fakeregfile_64x64`` can follow.
+- The words past the macro rows are held in flops (the depth tail).
+- An unpacked word wider than the macro can keep its last partial column in
+  flops beside the macro rows (the width tail).
+- An array of 4,096 bits or less can be held in flops alone.
 
-An array of more than 4,096 bits always goes to macros, because the flow
-refuses a larger array in flops. A smaller array goes to a macro only when
-the footprint is below 0.76 um2 per bit, the cell area of a flop array. That
-figure comes from the synthesis step of ``make pnr-ftd_siso_inbuf``, run once
-with the six banks in flops (11,705 um2 of cells) and once on macros (264 um2
-of cells beside the macros), over 14,976 bits. Read latency, held read data and the old word on a read of
+Among all these candidates the wrapper keeps the one with the smallest
+3 M + 4 F, where M is the number of macro bits and F the number of tail
+flop bits. A tie goes to the smaller area (the LEF size plus the 2 um halo
+on every side, and 0.76 um2 per flop bit), then to the earlier candidate.
+The weights let a flop bit stand for 1.33 wasted macro bits, which is what
+fits both builds and both radix-4 configurations within their limits. A
+single-port array can also use ``fakeram_256x128``, ``fakeram7_2048x39`` or
+``fakeram_512x8`` with a depth tail, scored the same way. These are the
+single-port macros that can win for some shape, and no array of the design
+picks one.
+
+Both wrappers include the macro table and the function that chooses the
+tiling from ``rtl/include/ftd_ram_macros.vh``. ``ftd_ram_1r1w`` chooses among
+the register files and ``ftd_ram_sp`` among every macro. A single-port array
+on register files is built by ``ftd_ram_1r1w`` with both ports on the one
+address. To add a macro shape, you extend that table and the instance list of
+the wrapper that builds it.
+
+An array of more than 4,096 bits always keeps a macro part, because the
+flow refuses a larger array in flops. For the same reason
+each tail is split by bit columns into arrays of 4,096 bits or less, named
+``depth_tail`` and ``width_tail``, which the memory report counts with their
+array. A tail is read in the read cycle into a register and selected beside
+the macro output in the next cycle, so the macro read path is not
+lengthened. The 0.76 um2 per bit comes from the synthesis step of
+``make pnr-ftd_siso_inbuf``, run once with the six banks in flops (11,705 um2
+of cells) and once on macros (264 um2 of cells beside the macros), over
+14,976 bits. Read latency, held read data and the old word on a read of
 the address being written are the same in every mapping, and
 ``test-common-ram-macros`` checks each shape of the design on the macro
-models.
+models, with a few more shapes that reach every form of tiling.
 
 The ring sets ``WRITE_STAGE`` on its ``ftd_ram_1r1w``, which registers the
-write enable, word address, slot selects and data beside each macro row. Each
+write enable, word address, slot selects and data beside each macro row and
+each tail. Each
 slot select then drives the 48 mask pins of one row instead of 1,296 pins
 across the array, and no write address bit reaches more than three macros.
 A write reaches the array one cycle later, so a read in the cycle after the

@@ -140,11 +140,11 @@ after `make harness-large`.
 | Throughput at N = 8,920 with a random and with the stride table | reported | random 2.116 (large-r4) and 8.468 (small-r4), stride 3.132 and 12.533, with the stall counts in the verification chapter | `make harness-perf-table` |
 | Cells, area and slow-corner slack at 3.0 ns before placement, large-r4 | reported, slack 0 or more | 1,000,095 cells, 235,867 um2 (siso 601,809, llr 196,526, sync 46,520 cells), worst slack +290 ps (into `ftd_sync`, `ftd_siso` +718 ps, `ftd_llr` +1,640 ps), on the RTL of 51021e1 | `make synth-large-r4` |
 | Cells, area and slow-corner slack at 3.0 ns before placement, small-r4 | reported, slack 0 or more | 284,334 cells, 85,804 um2 (siso 121,022, llr 41,758, sync 33,187 cells), worst slack +521 ps (into `ftd_in`, `ftd_siso` +926 ps), on the RTL of 06fa018 before the radix-4 copies were merged | `make synth-small-r4` |
-| SRAM bits of the netlist, large-r4 | 2.6 Mbit or less | **missed**: 2,944,032 bits (2,939,392 in 431 macros and 4,640 in flop arrays of 512 bits or more), 344,032 over; the arrays hold 2,584,008 logical bits | `make memory-large-r4` |
-| SRAM bits of the netlist, small-r4 | 1.25 Mbit or less | **missed**: 1,346,624 bits (1,343,104 in 182 macros and 3,520 in flop arrays), 96,624 over; 1,241,552 logical bits | `make memory-small-r4` |
+| SRAM bits of the netlist, large-r4 | 2.6 Mbit or less | met: 2,590,152 bits (2,501,120 in 496 macros and 89,032 in macro tails and flop arrays of 512 bits or more), 9,848 under; the arrays hold 2,584,008 logical bits | `make memory-large-r4` |
+| SRAM bits of the netlist, small-r4 | 1.25 Mbit or less | met: 1,243,088 bits (1,205,888 in 196 macros and 37,200 in macro tails and flop arrays), 6,912 under; 1,241,552 logical bits | `make memory-small-r4` |
 | Radix-4 frames against the model | every frame bit for bit | 18 CI runs and the 52 runs of the full set pass (the two `eccchange` runs again after the model's fix for table errors across a profile change, the other 50 before it); 273 random and reset sweep runs (4,536 frame records, 867 resets) match in every record, and the three that failed the end-of-run counter check through that model fault pass when run again | `make test`, `make harness-r4-full`, `make harness-sweep-large-r4` and the other radix-4 sweeps |
-| SRAM bits of the netlist, large build | 2.6 Mbit or less | **missed**: 2,869,536 bits (2,864,896 in 371 macros and 4,640 in flop arrays of 512 bits or more), 269,536 over. The arrays hold 2,584,008 logical bits, and the 1,536-bit ingress line is a shift register outside the count | `make memory-large` |
-| SRAM bits of the netlist, small build | 1.25 Mbit or less | **missed**: 1,328,000 bits (1,324,480 in 167 macros and 3,520 in flop arrays), 78,000 over; 1,241,552 logical bits | `make memory-small` |
+| SRAM bits of the netlist, large build | 2.6 Mbit or less | met: 2,594,760 bits (2,532,352 in 356 macros and 62,408 in macro tails and flop arrays of 512 bits or more), 5,240 under. The arrays hold 2,584,008 logical bits, and the 1,536-bit ingress line is a shift register outside the count | `make memory-large` |
+| SRAM bits of the netlist, small build | 1.25 Mbit or less | met: 1,244,240 bits (1,213,696 in 161 macros and 30,544 in macro tails and flop arrays), 5,760 under; 1,241,552 logical bits | `make memory-small` |
 | Worst slack at 3.0 ns before placement, slow corner, large build | 0 or more | +521 ps (into `ftd_in`, `ftd_sync` +655 ps, `ftd_csr` +720 ps), on the RTL of 53d0529 with the code slots | `make sta-large` |
 | Same, small build | 0 or more | +101.9 ps (into `ftd_out`, `ftd_in` +521 ps, `ftd_csr` +675 ps), on the RTL of 510170b | `make sta-small` (in `make synth-small`) |
 | Cells and area (cells plus macros), large build | reported | 531,970 cells and 58,640 flops, 172,312 um2 (siso 252,858, llr 100,960, sync 55,402 cells), on the RTL of 53d0529 with the code slots | `make synth-large` |
@@ -174,8 +174,9 @@ after `make harness-large`.
 | Sweep at N = 8,920, large build | no mismatch, loss or hang | 18 runs, 171 frame records (5 to 14 per run), no failure | `make harness-sweep-large SWEEP_N=8920 SWEEP_SCALE=3 SWEEP_MAX_FRAMES=12 SWEEP_FIRST=1001` |
 
 The synthesis figures of the small build come from `make synth-small` on the RTL of 510170b and those of the large build from `make synth-large` on the RTL of 53d0529, with the `RADIX` parameter at 2 and the RAM mapping of the sign-off chapter. The SRAM rows count the bits of the macros that the netlist instantiates
-(macros times their depth and width) and the arrays of 512 bits or more that
-stay in flops, on the RTL of this release. `make memory-BUILD` reads them from
+(macros times their depth and width), the flop tails that the RAM wrappers
+keep beside their macros, whatever their size, and the other arrays of 512
+bits or more that stay in flops, on the RTL of this release. `make memory-BUILD` reads them from
 an elaboration with the macros in seconds, and `make synth-BUILD` checks the
 same count on its netlist, failing on a build over its limit. The logical
 bits of the arrays are reported beside them. The one-slot and slot throughput figures were taken on the RTL of a48cde0. The accuracy figures come from the fixed-point model, which matches the RTL bit for bit
@@ -204,16 +205,17 @@ config and SDC, as the requirements allow:
 | `ftd_ring` | `ftd_ring_reduced`, a third of its depth (36,864 symbols, 27 of its 81 macros in the same three columns), and `ftd_ring_reduced_small`, the same at the small build's parameters |
 | `ftd_sync` | unit by unit: `ftd_sync_boundary`, `ftd_sync_prep`, `ftd_sync_decide`, `ftd_sync_frame`, and the correlator at reduced size (`ftd_sync_corr_reduced`, a largest marker of 128 symbols instead of 192) |
 | `ftd_siso` | unit by unit: `ftd_siso_sched`, `ftd_siso_seed`, `ftd_siso_inbuf`, `ftd_siso_unit`, `ftd_siso_unit_backward`, `ftd_siso_term` and `ftd_siso_join_alpha` |
-| Engine level | `ftd_engine_join`, `ftd_pi_xram` and the channel RAM at reduced depth (`ftd_engine_channel_reduced`, 2,560 of 6,690 words, 15 of its 42 macros in the same three columns), beside `ftd_bm`, `ftd_ctl_seq`, `ftd_llr` and the `ftd_siso` blocks |
+| Engine level | `ftd_engine_join`, `ftd_pi_xram` and the channel RAM at reduced depth (`ftd_engine_channel_reduced`, 2,560 of 6,690 words, 15 of its 39 macros in the same three columns), beside `ftd_bm`, `ftd_ctl_seq`, `ftd_llr` and the `ftd_siso` blocks |
 
 Release 1.0 is withheld. The RTL of 33f5168, whose 24 blocks passed their
 layouts and whose small netlist passed `make gates`, is not released,
 because a first frame after acquisition can be misframed there and
 `OUT_SEQ` can step before a record has left, and its netlist misses the
 SRAM limits (see the known issues). The present RTL is the release
-candidate. Every block of `PNR_BLOCKS` passes on it. Its sign-off still
-needs `ftd_ring_reduced_small` and `ftd_sync_corr_reduced_small` laid out
-and the SRAM limits met.
+candidate. Every block of `PNR_BLOCKS` passed on it before the RAM
+wrappers were retiled to meet the SRAM limits. Its sign-off still needs
+the blocks with retiled arrays laid out again, and `ftd_ring_reduced_small`
+and `ftd_sync_corr_reduced_small` laid out.
 
 ### Layouts of the present RTL
 
@@ -229,21 +231,11 @@ RTL:
 
 ## Known issues
 
-- The SRAM limits are missed by the netlist. The arrays hold 2,584,008
-  logical bits in the large build and 1,241,552 in the small build, under
-  2.6 and 1.25 Mbit, but the RAM wrappers tile them with fixed-shape ASAP7
-  macros, which hold 2,869,536 and 1,328,000 bits with the flop arrays
-  (`make memory-large` and `make memory-small`), 269,536 and 78,000 bits
-  over. The radix-4 configurations hold 2,944,032 and 1,346,624. Most of
-  the waste is in the 48-bit channel RAM words and the 8,920 x 7 extrinsic
-  RAM in 64-bit macros, and in the decision banks and seed stores. The
-  wrappers pick macros by footprint with folds of a power of two. By
-  arithmetic over the platform's macro shapes, no such tiling fits, and a
-  fit needs folds of 9 or 13 words for the extrinsic RAM (a constant divide
-  of the permuted address), the tails of the channel, permutation, decision
-  and seed arrays in flops, the input and reorder buffers in flops, two
-  macro shapes outside the present list, and new layouts of nearly every
-  engine block. None of this has been tried.
+- The RAM wrappers now tile within the SRAM limits, but only the elaborated
+  count (`make memory-BUILD`) has been run on this RTL. The builds have not
+  been synthesized on it, and the blocks whose arrays changed tiling (the
+  ring, channel, permutation, extrinsic, decision, seed, alpha and input
+  buffer RAMs) have not been laid out again.
 - The radix-4 configurations have not been synthesized on the code slot
   RTL, because their syntheses (on a48cde0 and b48924b) did not fit in
   memory beside the layouts. The small-r4 figures above are of 06fa018 and
