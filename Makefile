@@ -130,7 +130,7 @@ help:
 	@echo "  synth      ASAP7 synthesis of both builds and both radix-4 configurations, with cells per unit, memory and timing"
 	@echo "  sta-BUILD  slow-corner timing of one synthesized build at 3.0 ns"
 	@echo "  memory-BUILD  macro and flop array bits of one build from its elaboration, against its limit"
-	@echo "  pnr        unit layouts with the OpenROAD flow and their sign-off table"
+	@echo "  pnr        layouts of every block of both builds with the OpenROAD flow and their sign-off table"
 	@echo "  gates      reset from X in Icarus and one harness test on the small netlist"
 	@echo "  synth-acs  synthesis and slow-corner timing of one recursion unit and its ACS loop"
 	@echo "  mutants    deliberate one-line bugs on copies of the RTL, each run against its test"

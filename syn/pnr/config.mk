@@ -52,12 +52,12 @@ endif
 
 # Engine channel RAM at reduced depth
 # The full channel RAM did not finish its detailed route beside the other
-# layouts, so it is also laid out with 5 of its 14 macro rows, in the same
-# macro shape and columns.
+# layouts, so it is also laid out with 5 of its 13 macro rows, in the same
+# macro shape and columns, and the same 34-word flop tail.
 ifeq ($(BLOCK),ftd_engine_channel_reduced)
 export DESIGN_NAME = ftd_engine_channel
 export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_engine_channel.v
-export VERILOG_TOP_PARAMS = WORDS 2560
+export VERILOG_TOP_PARAMS = WORDS 2594
 endif
 
 # Ring at reduced depth

@@ -73,16 +73,17 @@ module ftd_ring_reduced #(
   output wire [FTD_FILL_W-1:0] ftd_ring_fill;
   output wire ftd_ring_idle;
 
-  // Nine of the 27 macro rows
-  // The full ring did not route on this machine, so it is laid out with a
-  // third of its depth in the same macro shapes and columns. Its logic is
+  // Eight full macro rows, the half row and the flop tail
+  // The full ring did not route on this machine, so it is laid out at about a
+  // third of its depth with the same macro shapes, columns, half row of
+  // fakeregfile_64x64 and 122-word flop tail as the full ring. Its logic is
   // the radix-2 ring of the build that ENGINES and LANES select, at that
   // depth.
   ftd_ring #(
       .ENGINES(ENGINES),
       .LANES  (LANES),
       .RADIX  (2),
-      .SYMBOLS(36864)
+      .SYMBOLS(35792)
   ) u_ring (
       .clk(clk),
       .rst_n(rst_n),

@@ -31,6 +31,20 @@ PNR_SMALL_BLOCKS ?= ftd_ctl_sched_small ftd_in_small ftd_csr_small ftd_out_small
   ftd_siso_unit_backward_small ftd_pi_small ftd_llr_small ftd_sync_prep_small ftd_sync_frame_small \
   ftd_sync_decide_small ftd_sync_boundary_small ftd_sync_corr_reduced_small ftd_ring_reduced_small
 
+# Blocks of make pnr
+# make pnr lays out every block of both shipped builds and fails unless each
+# one passes. The radix-4 blocks stay under make pnr-radix4.
+PNR_RELEASE_BLOCKS := $(PNR_BLOCKS) $(PNR_SMALL_BLOCKS)
+
+# Layouts at once
+# make pnr runs PNR_JOBS layouts side by side, each on NUM_CORES threads (2
+# unless set), because most steps of the flow use one thread. The reduced
+# rings need about 15 GB in detailed routing, so they run one after the other
+# in a stream of their own, and the other blocks share the remaining jobs.
+PNR_JOBS ?= 3
+PNR_LIGHT_JOBS := $(shell jobs=$$(( $(PNR_JOBS) - 1 )); [ $$jobs -ge 1 ] || jobs=1; echo $$jobs)
+PNR_HEAVY_BLOCKS ?= ftd_ring_reduced ftd_ring_reduced_small
+
 PNR_ALL_BLOCKS := $(PNR_BLOCKS) $(PNR_RADIX4_BLOCKS) $(PNR_WHOLE_BLOCKS) $(PNR_SMALL_BLOCKS)
 
 # Setting of a block, or of its large-build block
@@ -123,8 +137,15 @@ PNR_FLOW_ftd_llr_radix4 := HOLD_SLACK_MARGIN=35
 
 .PHONY: pnr pnr-radix4 pnr-small pnr-report $(addprefix pnr-,$(PNR_ALL_BLOCKS))
 
-pnr: $(addprefix pnr-,$(PNR_BLOCKS))
-	$(PYTHON) syn/pnr/check.py --work $(abspath $(BUILD))/pnr $(PNR_BLOCKS)
+pnr:
+	@mkdir -p $(BUILD)/pnr
+	@echo "pnr: $(words $(PNR_RELEASE_BLOCKS)) blocks of both builds, $(PNR_JOBS) at a time"
+	@{ $(MAKE) --no-print-directory -k -j1 $(addprefix pnr-,$(filter $(PNR_HEAVY_BLOCKS),$(PNR_RELEASE_BLOCKS))) || true; } & \
+	heavy=$$!; \
+	$(MAKE) --no-print-directory -k -j$(PNR_LIGHT_JOBS) -Otarget \
+	  $(addprefix pnr-,$(filter-out $(PNR_HEAVY_BLOCKS),$(PNR_RELEASE_BLOCKS))) || true; \
+	wait $$heavy || true
+	$(PYTHON) syn/pnr/check.py --work $(abspath $(BUILD))/pnr $(PNR_RELEASE_BLOCKS)
 
 pnr-radix4: $(addprefix pnr-,$(PNR_RADIX4_BLOCKS))
 	$(PYTHON) syn/pnr/check.py --work $(abspath $(BUILD))/pnr $(PNR_RADIX4_BLOCKS)
@@ -133,7 +154,7 @@ pnr-small: $(addprefix pnr-,$(PNR_SMALL_BLOCKS))
 	$(PYTHON) syn/pnr/check.py --work $(abspath $(BUILD))/pnr $(PNR_SMALL_BLOCKS)
 
 pnr-report:
-	$(PYTHON) syn/pnr/check.py --work $(abspath $(BUILD))/pnr $(PNR_BLOCKS)
+	$(PYTHON) syn/pnr/check.py --work $(abspath $(BUILD))/pnr $(PNR_RELEASE_BLOCKS)
 
 $(addprefix pnr-,$(PNR_ALL_BLOCKS)): pnr-%:
 	@if [ -z "$$FLOW_HOME" ]; then echo "ERROR: FLOW_HOME must point at the OpenROAD flow"; exit 1; fi
