@@ -103,6 +103,7 @@ COVERAGE_SKIP := model_selftest harness-model-check
 
 UNIT_TESTS :=
 TOP_TESTS :=
+HARNESS_EARLY_BINS :=
 
 include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/harness/harness.mk)
@@ -125,6 +126,7 @@ help:
 	@echo "  lint-CONFIG, elab-CONFIG  one build, or a radix-4 configuration (large-r4, small-r4)"
 	@echo "  harness-r4, harness-r4-full  reduced and full top-level tests of the radix-4 configurations"
 	@echo "  harness-perf-table  radix-4 stall counts with a random and a stride table at N = 8920"
+	@echo "  harness-macros  top-level cases of both builds and both radix-4 configurations on the ASAP7 macro models"
 	@echo "  harness-perf-long  throughput of both builds and both radix-4 configurations over at least 8 rounds of the engines"
 	@echo "  perf       throughput of both builds and both radix-4 configurations at N = 8920, rate 1/3, 8 fixed iterations"
 	@echo "  synth      ASAP7 synthesis of both builds and both radix-4 configurations, with cells per unit, memory and timing"
@@ -219,7 +221,7 @@ define run_tests
 	@rm -rf $(TEST_RESULTS); mkdir -p $(TEST_RESULTS); \
 	echo "test: $(words $(1)) targets, $(or $(TEST_JOBS),$(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS))),1) at a time"; \
 	$(MAKE) --no-print-directory -k $(if $(TEST_JOBS),-j $(TEST_JOBS)) --output-sync=target \
-	  $(if $(2),$(foreach build,$(BUILDS),$(HARNESS_BIN_$(build)))) \
+	  $(if $(2),$(foreach build,$(BUILDS),$(HARNESS_BIN_$(build))) $(HARNESS_EARLY_BINS)) \
 	  $(addprefix $(TEST_RESULTS)/,$(addsuffix .pass,$(1))) || true; \
 	passed=0; failed=0; failures=""; \
 	for target in $(1); do \

@@ -23,28 +23,29 @@ HARNESS_DEPS := $(HARNESS_SOURCES) $(wildcard $(HARNESS_DIR)/*.h $(HARNESS_MODEL
 HARNESS_SVA := $(filter-out rtl/sva/ftd_bind.sv $(COVER_SVA),$(wildcard rtl/sva/*.sv)) $(wildcard rtl/sva/ftd_bind.sv)
 
 # Verilate one build with its checkers, random initial state and assertions on
+# Arguments: configuration, binary name, further Verilator arguments and sources
 define harness_build
-HARNESS_BIN_$(1) := $(BUILD)/harness_$(1)/ftd_harness
+HARNESS_BIN_$(2) := $(BUILD)/harness_$(2)/ftd_harness
 
-$$(HARNESS_BIN_$(1)): $(HARNESS_DEPS)
+$$(HARNESS_BIN_$(2)): $(HARNESS_DEPS) $(filter %.v,$(3))
 	@$$(call check_top,$(1))
-	@mkdir -p $(BUILD)/harness_$(1)
-	@echo "harness $(1): verilating $(TOP_$(1)) with $$(words $(HARNESS_SVA)) checker files"
+	@mkdir -p $(BUILD)/harness_$(2)
+	@echo "harness $(2): verilating $(TOP_$(1)) with $$(words $(HARNESS_SVA)) checker files"
 	$(VERILATOR) --cc --exe --build -j $(HARNESS_JOBS) -O3 --assert \
 	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	  $(VERILATOR_LANGUAGE) -Irtl/include $(LINT_WAIVERS) $(LINT_SVA_WAIVERS) $(HARNESS_PRELOAD) \
-	  $(TEST_BUILD_FLAGS) $(PARAMS_$(1)) -f $(FLIST_$(1)) $(HARNESS_SVA) --top-module $(TOP_$(1)) --prefix Vftd_dut \
-	  -Mdir $(BUILD)/harness_$(1) -o ftd_harness \
+	  $(TEST_BUILD_FLAGS) $(PARAMS_$(1)) $(3) -f $(FLIST_$(1)) $(HARNESS_SVA) --top-module $(TOP_$(1)) \
+	  --prefix Vftd_dut -Mdir $(BUILD)/harness_$(2) -o ftd_harness \
 	  -CFLAGS "$(HARNESS_CFLAGS) -DFTD_BUILD_NAME=\\\"$(1)\\\"" \
 	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
-	  $(addprefix $(CURDIR)/,$(HARNESS_SOURCES)) > $(BUILD)/harness_$(1)/verilate.log 2>&1 \
-	  || { tail -40 $(BUILD)/harness_$(1)/verilate.log; exit 1; }
-	@echo "harness $(1): $$@"
+	  $(addprefix $(CURDIR)/,$(HARNESS_SOURCES)) > $(BUILD)/harness_$(2)/verilate.log 2>&1 \
+	  || { tail -40 $(BUILD)/harness_$(2)/verilate.log; exit 1; }
+	@echo "harness $(2): $$@"
 
-.PHONY: harness-$(1)
-harness-$(1): $$(HARNESS_BIN_$(1))
+.PHONY: harness-$(subst _,-,$(2))
+harness-$(subst _,-,$(2)): $$(HARNESS_BIN_$(2))
 endef
-$(foreach build,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS),$(eval $(call harness_build,$(build))))
+$(foreach build,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS),$(eval $(call harness_build,$(build),$(build),)))
 
 # Model self-check, no RTL
 HARNESS_MODEL_CHECK := $(BUILD)/harness_model/ftd_model_check
@@ -59,11 +60,11 @@ harness-model-check: $(HARNESS_MODEL_CHECK)
 	$(HARNESS_MODEL_CHECK) dv/tests/cases
 TOP_TESTS += harness-model-check
 
-# One harness test: name, build, arguments
+# One harness test: name, build, arguments, and the binary if not the build's own
 define harness_test
 .PHONY: $(1)
-$(1): $$(HARNESS_BIN_$(2))
-	$$(HARNESS_BIN_$(2)) --build $(2) $(3) $$(call coverage_file,$(1))
+$(1): $$(HARNESS_BIN_$(or $(4),$(2)))
+	$$(HARNESS_BIN_$(or $(4),$(2))) --build $(2) $(3) $$(call coverage_file,$(1))
 endef
 
 # Expected failures run like any other test. Exit status 1 (a check failed)
@@ -74,8 +75,8 @@ HARNESS_XFAIL :=
 
 define harness_xfail_test
 .PHONY: $(1)
-$(1): $$(HARNESS_BIN_$(2))
-	@status=0; $$(HARNESS_BIN_$(2)) --build $(2) $(3) $$(call coverage_file,$(1)) || status=$$$$?; \
+$(1): $$(HARNESS_BIN_$(or $(4),$(2)))
+	@status=0; $$(HARNESS_BIN_$(or $(4),$(2))) --build $(2) $(3) $$(call coverage_file,$(1)) || status=$$$$?; \
 	if [ $$$$status -eq 0 ]; then echo "XPASS $(1): passes, take it off HARNESS_XFAIL"; \
 	elif [ $$$$status -eq 1 ]; then echo "XFAIL $(1): expected failure, listed in the README known issues"; \
 	else echo "ERROR $(1): exit status $$$$status"; exit 1; fi
@@ -677,6 +678,48 @@ $(foreach build,$(HARNESS_RADIX4_BUILDS),$(foreach table,$(HARNESS_PERF_TABLES),
 .PHONY: harness-perf-table
 harness-perf-table:
 	$(call run_tests,$(foreach build,$(HARNESS_RADIX4_BUILDS),$(addprefix harness-perf-,$(addsuffix -$(build),$(HARNESS_PERF_TABLES)))),)
+
+# Macro path
+# These builds define FTD_ASAP7_MACROS, as synthesis does, and tile every RAM
+# from the macro models and flop tails. The lead-in of 3,000 symbols puts the
+# codeword of a decoded frame across the end of the ring, over its flop tail,
+# which --check ringwrap requires.
+HARNESS_MACRO_MODELS := $(wildcard syn/models/*.v)
+$(foreach build,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS), \
+  $(eval $(call harness_build,$(build),macros_$(build),-DFTD_ASAP7_MACROS $(HARNESS_MACRO_MODELS))))
+
+HARNESS_MACRO_FILL := --n 8920 --rate 1/6 --marker-len 192 --iters 2 --ebn0 2 --ingress line --expect-clean \
+  --prefix 3000 --check ringwrap
+HARNESS_MACRO_LINE := --n 8920 --rate 1/3 --iters 8 --stop fixed --ingress line --allow-drops --prefix 3000 \
+  --check ringwrap
+HARNESS_MACRO_ARGS_fill_large := $(HARNESS_MACRO_FILL) --frames 6 --seed 401
+HARNESS_MACRO_ARGS_fill_small := $(HARNESS_MACRO_FILL) --frames 3 --seed 402
+HARNESS_MACRO_ARGS_line_large := $(HARNESS_MACRO_LINE) --frames 10 --seed 403
+HARNESS_MACRO_ARGS_line_small := $(HARNESS_MACRO_LINE) --frames 6 --seed 404
+$(foreach build,large small,$(foreach test,fill line, \
+  $(eval HARNESS_MACRO_ARGS_$(test)_$(build)-r4 := $(HARNESS_MACRO_ARGS_$(test)_$(build)))))
+$(foreach build,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS), \
+  $(eval HARNESS_MACRO_ARGS_r16_$(build) := $(HARNESS_CI_ARGS_r16)))
+HARNESS_MACRO_ALL := fill line r16
+HARNESS_MACRO_CI := fill
+
+harness_macro_name = harness-macros-$(1)-$(2)
+harness_macro_test = $(call $(call harness_kind,$(call harness_macro_name,$(1),$(2))),$(call harness_macro_name,$(1),$(2)),$(1),$(HARNESS_MACRO_ARGS_$(2)_$(1)),macros_$(1))
+$(foreach build,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS),$(foreach test,$(HARNESS_MACRO_ALL), \
+  $(eval $(call harness_macro_test,$(build),$(test)))))
+HARNESS_MACRO_TESTS := $(foreach build,$(HARNESS_BUILDS),$(foreach test,$(HARNESS_MACRO_CI), \
+  $(call harness_macro_name,$(build),$(test))))
+HARNESS_MACRO_ALL_TESTS := $(foreach build,$(HARNESS_BUILDS) $(HARNESS_RADIX4_BUILDS), \
+  $(foreach test,$(HARNESS_MACRO_ALL),$(call harness_macro_name,$(build),$(test))))
+HARNESS_MACROS ?= 1
+ifeq ($(HARNESS_MACROS),1)
+TOP_TESTS += $(HARNESS_MACRO_TESTS)
+HARNESS_EARLY_BINS += $(foreach build,$(HARNESS_BUILDS),$(HARNESS_BIN_macros_$(build)))
+endif
+
+.PHONY: harness-macros
+harness-macros:
+	$(call run_tests,$(HARNESS_MACRO_ALL_TESTS),)
 
 # Random sweep on fixed seeds, outside CI. Each seed draws one command line,
 # which the log records with its result. SWEEP_SCALE lengthens every run,
