@@ -972,7 +972,8 @@ runs part of the top-level set. The large build keeps every one-slot case,
 and the small build, the code slot set and the radix-4 configurations keep
 at least one case of every class. Every corner case of the requirements
 stays in CI in both shipped builds, and every one-slot and code slot case
-runs in CI in at least one of them. The cases left out keep their arguments
+runs in CI in at least one of them. The macro path runs in CI in the two
+shipped builds alone. The cases left out keep their arguments
 and run in the targets of the last column. ``make harness-full`` runs every
 case of the three sets in every build and configuration. Every unit test
 runs in CI, as does ``harness-model-check``, and the longer runs of
@@ -1037,6 +1038,11 @@ and the long and open runs of ``unit-sync-sweep`` stay outside it.
      - Large build: ``quickruns``, ``quickcrc``, ``quickdrops``,
        ``quickreset``. large-r4: ``quickruns``. Small build: ``quickend``
      - The other runs, in ``make harness-mix``
+   * - Macro path cases (``harness-macros-CONFIG-NAME``)
+     - ``fill``
+     - None
+     - ``line`` and ``r16`` in both builds and every case in large-r4 and
+       small-r4, in ``make harness-macros``
 
 Run time
 ~~~~~~~~
@@ -1047,8 +1053,8 @@ cores, which were busy with layouts and syntheses). It passed in 6,612 s
 (1 hour 50 minutes): lint 85 s, elab 41 s, test 4,033 s, coverage 202 s,
 formal 203 s, mutants 1,975 s and mutants-equiv 73 s. That is inside the
 two hours but not well inside them. The CI set of that commit had 153 test
-targets (32 unit tests and 121 top-level ones), and the present one has 233
-(34 and 199). The present set has not been timed on two cores.
+targets (32 unit tests and 121 top-level ones), and the present one has 235
+(34 and 201). The present set has not been timed on two cores.
 
 The test stage can be estimated from the processor time (user plus system)
 of each target, measured with ``/usr/bin/time`` around ``make TARGET`` with
@@ -1968,6 +1974,67 @@ another engine waits until that frame's record has left, while the ring
 drops the frames that arrive. Its periods alternate between 33,762 and
 87,639 cycles, which add up to one long frame. The small builds have one
 engine and no such wait, and the shared case has the same N in both slots.
+
+Macro path
+----------
+
+Every other top-level test builds the RAM wrappers as flop arrays. The
+macro-path builds define ``FTD_ASAP7_MACROS``, as synthesis and layout do,
+and compile the macro models of ``syn/models``, so every array is tiled from
+macros and flop tails as given under RAM mapping in the sign-off chapter.
+``make harness-macros-CONFIG`` builds one of them in
+``$(BUILD)/harness_macros_CONFIG``, CONFIG being ``large``, ``small``,
+``large-r4`` or ``small-r4``. The cases below run on these builds as
+``harness-macros-CONFIG-NAME``, with the command lines and checks of the
+other top-level tests, and every record must match the model.
+
+==========  ==================================================================
+NAME        Stimulus
+==========  ==================================================================
+``fill``    N = 8,920 at rate 1/6 with a 192-symbol marker, 2 fixed iterations
+            at 2 dB, line-rate input, clean decoding expected. Six frames in
+            the four-engine configurations and three in the one-engine ones
+``line``    N = 8,920 at rate 1/3 with 8 fixed iterations and line-rate input,
+            as in the perf runs, with the drops they cause. Ten frames in the
+            four-engine configurations and six in the one-engine ones
+``r16``     As in the radix-2 builds
+==========  ==================================================================
+
+At N = 8,920 a frame reads every word of the permutation table and every
+word of its extrinsic RAM, decision bank and seed store, and at rate 1/6 it
+also fills the channel RAM, so ``fill`` and ``line`` reach the depth tail of
+each of those arrays. Both cases send 3,000 symbols of noise ahead of the
+first marker (``--prefix 3000``), which places the codeword of a decoded
+frame across the end of the ring and so in the ring's flop tail. They
+run with ``--check ringwrap``, which fails the run unless such a frame
+record leaves. ``r16`` is the ordinary rate 1/6 case at N = 1,784, which reaches no
+depth tail and stays clear of the end of the ring.
+
+The ``fill`` frames of the large build go to two engines, three frames
+each, and those of large-r4 all to one engine, as the half monitor
+(``--halves``) shows. The one-engine configurations decode all three, so
+every configuration uses both decision banks of an engine.
+
+``harness-macros-large-fill`` and ``harness-macros-small-fill`` are part of
+``make test`` (``HARNESS_MACROS=0`` leaves them out), and their two builds
+start with the other harness builds. They add about 890 s of processor time
+to the test stage. ``make harness-macros`` runs every case in all four
+configurations. The times below were measured on a loaded 8-core machine,
+each build at ``HARNESS_JOBS=2`` without an object cache, with every case
+passing.
+
+=============  =================  ========  ========  ========
+Configuration  Build              ``fill``  ``line``  ``r16``
+=============  =================  ========  ========  ========
+large          294 s (555 s)      83 s      116 s     39 s
+small          119 s (216 s)      44 s      64 s      57 s
+large-r4       1,095 s (1,682 s)  114 s     143 s     47 s
+small-r4       130 s (223 s)      46 s      60 s      59 s
+=============  =================  ========  ========  ========
+
+A build is given as its wall time with its processor time (user plus
+system) in parentheses. Each run is its wall time, which is nearly all
+processor time.
 
 Coverage
 --------

@@ -84,6 +84,7 @@ make harness-r4-full # every radix-4 top-level case, both radix-4 configurations
 make harness-slots # every code slot case, with the radix-4 ones that CI leaves out
 make harness-slots-long # longer code slot runs of both builds (long)
 make harness-perf-table # radix-4 stall counts with a random and the stride table at N = 8,920
+make harness-macros # top-level cases on the ASAP7 macro models, both builds and both radix-4 configurations
 make harness-perf-long # the perf runs with a limit, over at least 8 rounds of the engines (long)
 make sync-target # wrong acquisition in single-marker mode against the union bound (long)
 make unit-sync-sweep-long # seeded one-slot applies in acquisition and tracking against the model,
