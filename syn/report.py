@@ -16,6 +16,8 @@ MACRO_PREFIXES = ("fakeram", "fakeregfile")
 MACRO_SHAPE = re.compile(r"_(\d+)x(\d+)$")
 # Flop arrays that a RAM wrapper keeps beside its macros, split by bit columns
 TAIL_ARRAY = re.compile(r"\.g_(depth|width)_tail\.g_part\[\d+\]\.\1_tail$")
+# A RAM wrapper that holds the depth tail of an outer one
+TAIL_WRAPPER = ".g_depth_tail.u_tail"
 
 
 def base_name(module):
@@ -114,10 +116,14 @@ def load_memories(path, walk):
         tail = TAIL_ARRAY.search(memory)
         if tail and not wrapper:
             sys.exit(f"report: tail array {memory} of {module} is outside a RAM wrapper")
+        # Every flop array of a tail wrapper is part of the outer array
+        kind = tail.group(1) if tail else None
+        if kind is None and TAIL_WRAPPER in instance_path(module):
+            kind = "depth"
         arrays[view].append({"name": name, "unit": unit, "count": count,
                              "shape": f"{fields[3]}x{fields[4]}", "bits": bits,
                              "words": int(fields[3]), "width": int(fields[4]),
-                             "tail": tail.group(1) if tail else None})
+                             "tail": kind, "tail_key": (instance_path(module), kind)})
     if not arrays["logical"]:
         sys.exit("report: no storage arrays found")
     return arrays
@@ -144,7 +150,7 @@ def report_memories(walk, arrays, limit):
             # Count every tail part whatever its size, and show each tail whole
             item = row(entry["name"], entry["unit"])
             item["flop_bits"] += entry["count"] * entry["bits"]
-            tail = item["tails"].setdefault(entry["tail"], {"words": entry["words"], "width": 0})
+            tail = item["tails"].setdefault(entry["tail_key"], {"words": entry["words"], "width": 0})
             tail["width"] += entry["width"]
         elif entry["bits"] >= COUNTED_BITS:
             item = row(entry["name"], entry["unit"])

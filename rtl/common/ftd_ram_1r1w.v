@@ -280,15 +280,15 @@ module ftd_ram_1r1w #(
         end
       end
 
-      // Hold the words past the macro rows in flops
-      // Reads are registered here and only selected beside the macro output
+      // Hold the words past the macro rows in a smaller wrapper
+      // The tail is tiled by the same rule as the whole array, so a tail too
+      // large for flops gets its own row of macros and a smaller tail again.
+      // Reads are registered there and only selected beside the macro output
       // in the next cycle. The index drops the constant base, which has its
       // low bits zero, so it costs no adder in practice.
       if (DEPTH_TAIL_WORDS > 0) begin : g_depth_tail
         localparam [FULL_ADDR_WIDTH-1:0] BASE = DEPTH_TAIL_BASE[FULL_ADDR_WIDTH-1:0];
         localparam INDEX_WIDTH = (DEPTH_TAIL_WORDS > 1) ? $clog2(DEPTH_TAIL_WORDS) : 1;
-        localparam PART_BITS = tail_part_bits(DEPTH_TAIL_WORDS, WIDTH);
-        localparam PARTS = (WIDTH + PART_BITS - 1) / PART_BITS;
         wire read_tail;
         wire write_tail;
         wire [INDEX_WIDTH-1:0] read_index;
@@ -325,25 +325,22 @@ module ftd_ram_1r1w #(
           assign tail_wdata = wdata;
         end
 
-        // Split the tail by bit columns into arrays the flow accepts
-        genvar part;
-        for (part = 0; part < PARTS; part = part + 1) begin : g_part
-          localparam LOW = part * PART_BITS;
-          localparam BITS = (WIDTH - LOW < PART_BITS) ? WIDTH - LOW : PART_BITS;
-          reg [BITS-1:0] depth_tail [0:DEPTH_TAIL_WORDS-1];
-          reg [BITS-1:0] part_rdata;
-
-          always @(posedge clk) begin
-            if (tail_write) begin
-              depth_tail[tail_index] <= tail_wdata[LOW+:BITS];
-            end
-            if (read_tail) begin
-              part_rdata <= depth_tail[read_index];
-            end
-          end
-
-          assign depth_tail_rdata[LOW+:BITS] = part_rdata;
-        end
+        // The write is already delayed here, so the tail wrapper takes it as
+        // it comes.
+        ftd_ram_1r1w #(
+            .WIDTH(WIDTH),
+            .DEPTH(DEPTH_TAIL_WORDS),
+            .ADDR_WIDTH(INDEX_WIDTH),
+            .WRITE_STAGE(0)
+        ) u_tail (
+            .clk(clk),
+            .re(read_tail),
+            .raddr(read_index),
+            .rdata(depth_tail_rdata),
+            .we(tail_write),
+            .waddr(tail_index),
+            .wdata(tail_wdata)
+        );
 
         // read_tail_s1 is loaded on every edge, so it needs no reset.
         always @(posedge clk) begin

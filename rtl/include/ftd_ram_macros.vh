@@ -4,7 +4,8 @@
 
 // Largest array left to flops
 // The flow's synthesis refuses an unmapped memory of more bits, so every
-// larger array keeps a macro part and every tail array is split to this size.
+// larger array keeps a macro part and every flop tail array is split to this
+// size.
 localparam FLOP_ARRAY_BITS = 4096;
 
 // Flop array cell area per bit, in units of 0.01 um2
@@ -140,11 +141,14 @@ endfunction
 // needed. A folded word can straddle two macro columns (four 48-bit words
 // fill three 64-bit columns). Full rows of one macro are followed, for
 // fakeregfile_128x64, by an optional row of fakeregfile_64x64 and then by a
-// depth tail of flops for the words left over. An unfolded word wider than a
-// register file can instead keep its last partial column in a width tail of
-// flops. Each candidate costs 3 per macro bit and 4 per flop bit, a tie goes
-// to the smaller area and then to the earlier candidate. Single-port macros
-// are tried only when with_single_port is set.
+// depth tail for the words left over. The wrapper tiles that tail again by
+// this rule, so a tail past FLOP_ARRAY_BITS gets macros of its own and only
+// a small tail stays in flops; here a candidate's tail is costed as flops.
+// An unfolded word wider than a register file can instead keep its last
+// partial column in a width tail of flops. Each candidate costs 3 per macro
+// bit and 4 per flop bit, a tie goes to the smaller area and then to the
+// earlier candidate. Single-port macros are tried only when with_single_port
+// is set.
 function integer tiling_choice;
   input integer with_single_port;
   input integer words;
