@@ -38,11 +38,11 @@ PNR_RELEASE_BLOCKS := $(PNR_BLOCKS) $(PNR_SMALL_BLOCKS)
 
 # Layouts at once
 # make pnr runs PNR_JOBS layouts side by side, each on NUM_CORES threads (2
-# unless set), because most steps of the flow use one thread. The reduced
-# rings need about 15 GB in detailed routing, so they run one after the other
-# in a stream of their own, and the other blocks share the remaining jobs.
+# unless set), because most steps of the flow use one thread. Detailed routing
+# is the step that needs the memory, so every block routes in one of two
+# slots (syn/pnr/route_slot.sh), and the heavy blocks, whose routes need
+# about 15 GB, take both. The heavy blocks come first in the order.
 PNR_JOBS ?= 3
-PNR_LIGHT_JOBS := $(shell jobs=$$(( $(PNR_JOBS) - 1 )); [ $$jobs -ge 1 ] || jobs=1; echo $$jobs)
 PNR_HEAVY_BLOCKS ?= ftd_ring_reduced ftd_ring_reduced_small
 
 PNR_ALL_BLOCKS := $(PNR_BLOCKS) $(PNR_RADIX4_BLOCKS) $(PNR_WHOLE_BLOCKS) $(PNR_SMALL_BLOCKS)
@@ -140,11 +140,9 @@ PNR_FLOW_ftd_llr_radix4 := HOLD_SLACK_MARGIN=35
 pnr:
 	@mkdir -p $(BUILD)/pnr
 	@echo "pnr: $(words $(PNR_RELEASE_BLOCKS)) blocks of both builds, $(PNR_JOBS) at a time"
-	@{ $(MAKE) --no-print-directory -k -j1 $(addprefix pnr-,$(filter $(PNR_HEAVY_BLOCKS),$(PNR_RELEASE_BLOCKS))) || true; } & \
-	heavy=$$!; \
-	$(MAKE) --no-print-directory -k -j$(PNR_LIGHT_JOBS) -Otarget \
-	  $(addprefix pnr-,$(filter-out $(PNR_HEAVY_BLOCKS),$(PNR_RELEASE_BLOCKS))) || true; \
-	wait $$heavy || true
+	-$(MAKE) --no-print-directory -k -j$(PNR_JOBS) -Otarget \
+	  $(addprefix pnr-,$(filter $(PNR_HEAVY_BLOCKS),$(PNR_RELEASE_BLOCKS)) \
+	  $(filter-out $(PNR_HEAVY_BLOCKS),$(PNR_RELEASE_BLOCKS)))
 	$(PYTHON) syn/pnr/check.py --work $(abspath $(BUILD))/pnr $(PNR_RELEASE_BLOCKS)
 
 pnr-radix4: $(addprefix pnr-,$(PNR_RADIX4_BLOCKS))
@@ -170,8 +168,17 @@ $(addprefix pnr-,$(PNR_ALL_BLOCKS)): pnr-%:
 	  WORK_HOME=$(abspath $(BUILD))/pnr/$* \
 	  $(if $(call pnr_setting,UTILIZATION,$*),CORE_UTILIZATION=$(call pnr_setting,UTILIZATION,$*)) \
 	  $(if $(call pnr_setting,HALO,$*),'MACRO_PLACE_HALO=$(call pnr_setting,HALO,$*)') \
-	  $(call pnr_setting,FLOW,$*) \
+	  $(call pnr_setting,FLOW,$*) grt \
 	  > $(BUILD)/pnr/$*/flow.log 2>&1 || { tail -30 $(BUILD)/pnr/$*/flow.log; exit 1; }
+	@echo "pnr $*: detailed routing in a route slot"
+	syn/pnr/route_slot.sh $(abspath $(BUILD))/pnr/route_slots \
+	  $(if $(filter $(PNR_HEAVY_BLOCKS),$*),heavy,shared) \
+	  $(MAKE) -C $$FLOW_HOME DESIGN_CONFIG=$(PNR_CONFIG) BLOCK=$* \
+	  WORK_HOME=$(abspath $(BUILD))/pnr/$* \
+	  $(if $(call pnr_setting,UTILIZATION,$*),CORE_UTILIZATION=$(call pnr_setting,UTILIZATION,$*)) \
+	  $(if $(call pnr_setting,HALO,$*),'MACRO_PLACE_HALO=$(call pnr_setting,HALO,$*)') \
+	  $(call pnr_setting,FLOW,$*) \
+	  > $(BUILD)/pnr/$*/flow_route.log 2>&1 || { tail -30 $(BUILD)/pnr/$*/flow_route.log; exit 1; }
 	@echo "pnr $*: sign-off timing at both corners"
 	$(MAKE) -C $$FLOW_HOME DESIGN_CONFIG=$(PNR_CONFIG) BLOCK=$* \
 	  WORK_HOME=$(abspath $(BUILD))/pnr/$* RUN_SCRIPT=$(CURDIR)/syn/pnr/signoff.tcl \
