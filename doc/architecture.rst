@@ -999,9 +999,11 @@ Mbit means 10^6 bits.
 
 The small build's drop-run queue (4 x 112 bits) is below 512 bits.
 The table gives logical bits. The netlist holds each array in fixed-shape
-ASAP7 macros and a flop tail (the RAM mapping of the sign-off chapter), and
-the bits of those macros and tails, with the other arrays of 512 bits or
-more that stay in flops, are what the limits are checked against. ``make synth`` and ``make memory-BUILD`` report every array
+ASAP7 macros and a few flops (the RAM mapping of the sign-off chapter). The
+words past the macro rows go to a smaller RAM wrapper, which is tiled the
+same way. The bits of all those macros and flops, with the other arrays of
+512 bits or more that stay in flops, are what the limits are checked
+against. ``make synth`` and ``make memory-BUILD`` report every array
 with its logical and its counted bits, per array and per unit, and fail when
 a total is over its limit of 2.6 Mbit or 1.25 Mbit. The counted totals
 are within both limits.

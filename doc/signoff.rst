@@ -233,7 +233,9 @@ area, and the utilization was raised from 30 % to 35 % at the same time. At
 40 % the macro placer also fits the 81 macros with 8 um channels, but that
 floorplan has not been taken through the flow. The ring RAM is now 26 rows
 of ``fakeregfile_128x64`` and one of ``fakeregfile_64x64``, three columns
-each, with 122 words in flops, and has not been laid out in that form.
+each. Its last 122 words are held in four ``fakeregfile_32x46``, with the
+last 2 bits of each word in flops. The ring has not been laid out in that
+form.
 
 RAM mapping
 -----------
@@ -248,21 +250,23 @@ tiled as follows:
   columns).
 - Full rows of one register file hold the first words. After rows of
   ``fakeregfile_128x64``, one row of ``fakeregfile_64x64`` can follow.
-- The words past the macro rows are held in flops (the depth tail).
+- The words past the macro rows (the depth tail) are held in a smaller
+  ``ftd_ram_1r1w`` of their own, which is tiled by the same rule.
 - An unpacked word wider than the macro can keep its last partial column in
   flops beside the macro rows (the width tail).
 - An array of 4,096 bits or less can be held in flops alone.
 
 Among all these candidates the wrapper keeps the one with the smallest
-3 M + 4 F, where M is the number of macro bits and F the number of tail
-flop bits. A tie goes to the smaller area (the LEF size plus the 2 um halo
+3 M + 4 F, where M is the number of macro bits and F the number of flop
+bits. A depth tail is costed as flops at this step, although it is tiled
+again afterwards. A tie goes to the smaller area (the LEF size plus the 2 um halo
 on every side, and 0.76 um2 per flop bit), then to the earlier candidate.
 The weights let a flop bit stand for 1.33 wasted macro bits, which is what
 fits both builds and both radix-4 configurations within their limits. A
 single-port array can also use ``fakeram_256x128``, ``fakeram7_2048x39`` or
-``fakeram_512x8`` with a depth tail, scored the same way. These are the
-single-port macros that can win for some shape, and no array of the design
-picks one.
+``fakeram_512x8`` with a depth tail of flops, scored the same way. These are
+the single-port macros that can win for some shape, and no array of the
+design picks one.
 
 Both wrappers include the macro table and the function that chooses the
 tiling from ``rtl/include/ftd_ram_macros.vh``. ``ftd_ram_1r1w`` chooses among
@@ -271,57 +275,69 @@ on register files is built by ``ftd_ram_1r1w`` with both ports on the one
 address. To add a macro shape, you extend that table and the instance list of
 the wrapper that builds it.
 
-An array of more than 4,096 bits always keeps a macro part, because the
-flow refuses a larger array in flops. For the same reason
-each tail is split by bit columns into arrays of 4,096 bits or less, named
-``depth_tail`` and ``width_tail``, which the memory report counts with their
-array. A tail is read in the read cycle into a register and selected beside
-the macro output in the next cycle, so the macro read path is not
-lengthened. The 0.76 um2 per bit comes from the synthesis step of
-``make pnr-ftd_siso_inbuf``, run once with the six banks in flops (11,705 um2
-of cells) and once on macros (264 um2 of cells beside the macros), over
-14,976 bits. Read latency, held read data and the old word on a read of
-the address being written are the same in every mapping, and
-``test-common-ram-macros`` checks each shape of the design on the macro
-models, with a few more shapes that reach every form of tiling.
+An array of more than 4,096 bits always keeps a macro part, because the flow
+refuses a larger array in flops. The depth tail is a nested ``ftd_ram_1r1w``
+of the tail's depth, so a tail past 4,096 bits gets macros of its own and
+only a small remainder stays in flops. Width tails are still split by bit
+columns into flop arrays of 4,096 bits or less, named ``width_tail``. The
+single-port macros of ``ftd_ram_sp`` keep their depth tail in flop arrays
+split the same way, named ``depth_tail``. The memory report counts every
+flop array of a tail wrapper with its array, whatever its size. The tail
+wrapper is read in the same cycle as the macro rows, and its word is
+selected beside the macro output in the next cycle, so the read path of the
+outer rows is not lengthened. A word read from a macro of the tail passes
+through the select logic of both wrappers. The 0.76 um2 per bit comes from
+the synthesis step of ``make pnr-ftd_siso_inbuf``, run once with the six
+banks in flops (11,705 um2 of cells) and once on macros (264 um2 of cells
+beside the macros), over 14,976 bits. Read latency, held read data and the
+old word on a read of the address being written are the same in every
+mapping, and ``test-common-ram-macros`` checks each shape of the design on
+the macro models, with a few more shapes that reach every form of tiling.
 
 The ring sets ``WRITE_STAGE`` on its ``ftd_ram_1r1w``, which registers the
 write enable, word address, slot selects and data beside each macro row and
-each tail. Each
-slot select then drives the 48 mask pins of one row instead of 1,296 pins
-across the array, and no write address bit reaches more than three macros.
-A write reaches the array one cycle later, so a read in the cycle after the
-write still returns the old word, and the flop model is delayed the same way.
-The row registers are cleared in a cycle without a write to their row,
-because synthesis would otherwise merge them into one. In a synthesis of
-``ftd_ring`` alone as ``syn/synth.tcl`` does, they add 1,620 flops and about
-730 um2 of cells. Every other instance leaves ``WRITE_STAGE`` at 0, and its
-netlist, synthesized alone as ``syn/synth.tcl`` does and also elaborated on
-flops, was identical before and after the parameter was added.
+each tail. Each slot select then drives the 48 mask pins of one row instead
+of 1,296 pins across the array, and no write address bit reaches more than
+the three macros of a row or the four macros of the tail. A write reaches
+the array one cycle later, so a read in the cycle after the write still
+returns the old word, and the flop model is delayed the same way. The row
+registers are cleared in a cycle without a write to their row, because
+synthesis would otherwise merge them into one. In a synthesis of
+``ftd_ring`` alone as ``syn/synth.tcl`` does, on the earlier form of 81
+macros without a tail, they added 1,620 flops and about 730 um2 of cells.
+Every other instance leaves ``WRITE_STAGE`` at 0, and its netlist,
+synthesized alone as ``syn/synth.tcl`` does and also elaborated on flops,
+was identical before and after the parameter was added.
 
-The table gives the mapping of each array and the next best candidate. The
-footprint is computed from the LEF sizes, in um2 for one instance. The two decision banks and the six
+The table gives the mapping of each array shape of the large build, and the
+small build has the same shapes. Tiles counts the macros of the outer rows,
+and the ring's 81 include its row of three ``fakeregfile_64x64``. The tails
+on ``fakeregfile_32x46`` are unfolded and keep their last bits in a width
+tail, and the extrinsic RAM's tail packs 8 words into each macro word. The
+flop bits are those of the width and depth tails together. The footprint
+adds the LEF size of each macro with the 2 um halo and 0.76 um2 per flop
+bit, in um2 for one instance. The two decision banks and the six
 input-buffer banks are separate instances, because each has its own ports.
 
-=================  =============  ======================  ====  =====  =========  ==============================
-Array              Words x bits   Macro                   Fold  Tiles  Footprint  Next best
-=================  =============  ======================  ====  =====  =========  ==============================
-Ring               13,690 x 48    ``fakeregfile_128x64``     4     81     37,644  49,727 (fold 1, 107 tiles)
-Channel RAM        6,690 x 48     ``fakeregfile_128x64``     4     42     19,519  25,734 (``fakeram_256x64``)
-Permutation RAM    1,115 x 120    ``fakeregfile_128x64``     1     18      8,365  9,117 (``fakeram_256x128``)
-Extrinsic RAM      8,920 x 7      ``fakeregfile_128x64``     8      9      4,183  7,119 (``fakeregfile_64x64``)
-Seed store         278 x 64       ``fakeregfile_128x64``     1      3      1,394  1,978 (``fakeregfile_64x64``)
-Alpha buffer       64 x 192       ``fakeregfile_64x64``      1      3      1,187  1,394 (``fakeregfile_128x64``)
-Decision bank      279 x 32       ``fakeregfile_128x64``     2      2        929  1,187 (``fakeregfile_64x64``)
-Input buffer bank  64 x 39        ``fakeregfile_64x64``      1      1        396  419 (``fakeregfile_32x46``)
-Reorder buffer     128 x 5        ``fakeregfile_32x46``      4      1        210  486 (flops)
-=================  =============  ======================  ====  =====  =========  ==============================
+=================  ============  ======================  ====  =====  ==================================================  =========  =========
+Array              Words x bits  Macro                   Fold  Tiles  Depth tail                                          Flop bits  Footprint
+=================  ============  ======================  ====  =====  ==================================================  =========  =========
+Ring               13,690 x 48   ``fakeregfile_128x64``     4     81  122 words on 4 ``fakeregfile_32x46``                      244     38,460
+Channel RAM        6,690 x 48    ``fakeregfile_128x64``     4     39  34 words on 1 ``fakeregfile_32x46``, 2 in flops           160     18,456
+Permutation RAM    1,115 x 120   ``fakeregfile_128x64``     8     15  91 words on 6 ``fakeregfile_32x46``                     2,548     10,166
+Extrinsic RAM      8,920 x 7     ``fakeregfile_128x64``    64      7  728 words on 1 ``fakeregfile_64x64``, 216 in flops      1,512      4,798
+Seed store         278 x 64      ``fakeregfile_128x64``     1      2  22 words in flops                                       1,408      2,000
+Alpha buffer       64 x 192      ``fakeregfile_64x64``      1      3  none                                                        0      1,187
+Decision bank      279 x 32      ``fakeregfile_128x64``     2      1  23 words in flops                                         736      1,024
+Input buffer bank  64 x 39       ``fakeregfile_32x46``      1      2  none                                                        0        419
+Reorder buffer     128 x 5       flops alone                       0  none                                                      640        486
+=================  ============  ======================  ====  =====  ==================================================  =========  =========
 
-In flops, an input-buffer bank takes about 1,907 um2 of cells, so the six
-macros save about 9,000 um2 per engine. The synthesis step of
-``make pnr-ftd_ring`` gives 3,295 um2 of cells beside the 81 folded macros
-and 3,179 um2 beside 107 macros of one word per row, so the fold adds
-116 um2 of cells and saves 12,083 um2 of footprint.
+In flops, an input-buffer bank takes about 1,907 um2 of cells, so the
+macros of the six banks save about 8,900 um2 per engine. When the ring was
+81 folded macros, the synthesis step of ``make pnr-ftd_ring`` gave 3,295 um2
+of cells beside them and 3,179 um2 beside 107 macros of one word per row, so
+the fold added 116 um2 of cells and saved 12,083 um2 of footprint.
 
 Results
 -------

@@ -141,11 +141,11 @@ after `make harness-large`.
 | Throughput at N = 8,920 with a random and with the stride table | reported | random 2.116 (large-r4) and 8.468 (small-r4), stride 3.132 and 12.533, with the stall counts in the verification chapter | `make harness-perf-table` |
 | Cells, area and slow-corner slack at 3.0 ns before placement, large-r4 | reported, slack 0 or more | 1,000,095 cells, 235,867 um2 (siso 601,809, llr 196,526, sync 46,520 cells), worst slack +290 ps (into `ftd_sync`, `ftd_siso` +718 ps, `ftd_llr` +1,640 ps), on the RTL of 51021e1 | `make synth-large-r4` |
 | Cells, area and slow-corner slack at 3.0 ns before placement, small-r4 | reported, slack 0 or more | 284,334 cells, 85,804 um2 (siso 121,022, llr 41,758, sync 33,187 cells), worst slack +521 ps (into `ftd_in`, `ftd_siso` +926 ps), on the RTL of 06fa018 before the radix-4 copies were merged | `make synth-small-r4` |
-| SRAM bits of the netlist, large-r4 | 2.6 Mbit or less | met: 2,590,152 bits (2,501,120 in 496 macros and 89,032 in macro tails and flop arrays of 512 bits or more), 9,848 under; the arrays hold 2,584,008 logical bits | `make memory-large-r4` |
-| SRAM bits of the netlist, small-r4 | 1.25 Mbit or less | met: 1,243,088 bits (1,205,888 in 196 macros and 37,200 in macro tails and flop arrays), 6,912 under; 1,241,552 logical bits | `make memory-small-r4` |
+| SRAM bits of the netlist, large-r4 | 2.6 Mbit or less | met: 2,590,888 bits (2,515,840 in 506 macros and 75,048 in macro tails and flop arrays of 512 bits or more), 9,112 under; the arrays hold 2,584,008 logical bits | `make memory-large-r4` |
+| SRAM bits of the netlist, small-r4 | 1.25 Mbit or less | met: 1,243,824 bits (1,220,608 in 206 macros and 23,216 in macro tails and flop arrays), 6,176 under; 1,241,552 logical bits | `make memory-small-r4` |
 | Radix-4 frames against the model | every frame bit for bit | 18 CI runs and the 52 runs of the full set pass (the two `eccchange` runs again after the model's fix for table errors across a profile change, the other 50 before it); 273 random and reset sweep runs (4,536 frame records, 867 resets) match in every record, and the three that failed the end-of-run counter check through that model fault pass when run again | `make test`, `make harness-r4-full`, `make harness-sweep-large-r4` and the other radix-4 sweeps |
-| SRAM bits of the netlist, large build | 2.6 Mbit or less | met: 2,594,760 bits (2,532,352 in 356 macros and 62,408 in macro tails and flop arrays of 512 bits or more), 5,240 under. The arrays hold 2,584,008 logical bits, and the 1,536-bit ingress line is a shift register outside the count | `make memory-large` |
-| SRAM bits of the netlist, small build | 1.25 Mbit or less | met: 1,244,240 bits (1,213,696 in 161 macros and 30,544 in macro tails and flop arrays), 5,760 under; 1,241,552 logical bits | `make memory-small` |
+| SRAM bits of the netlist, large build | 2.6 Mbit or less | met: 2,597,544 bits (2,569,344 in 374 macros and 28,200 in macro tails and flop arrays of 512 bits or more), 2,456 under. The arrays hold 2,584,008 logical bits, and the 1,536-bit ingress line is a shift register outside the count | `make memory-large` |
+| SRAM bits of the netlist, small build | 1.25 Mbit or less | met: 1,245,488 bits (1,233,984 in 173 macros and 11,504 in macro tails and flop arrays), 4,512 under; 1,241,552 logical bits | `make memory-small` |
 | Worst slack at 3.0 ns before placement, slow corner, large build | 0 or more | +521 ps (into `ftd_in`, `ftd_sync` +655 ps, `ftd_csr` +720 ps), on the RTL of 53d0529 with the code slots | `make sta-large` |
 | Same, small build | 0 or more | +101.9 ps (into `ftd_out`, `ftd_in` +521 ps, `ftd_csr` +675 ps), on the RTL of 510170b | `make sta-small` (in `make synth-small`) |
 | Cells and area (cells plus macros), large build | reported | 531,970 cells and 58,640 flops, 172,312 um2 (siso 252,858, llr 100,960, sync 55,402 cells), on the RTL of 53d0529 with the code slots | `make synth-large` |
@@ -175,8 +175,9 @@ after `make harness-large`.
 | Sweep at N = 8,920, large build | no mismatch, loss or hang | 18 runs, 171 frame records (5 to 14 per run), no failure | `make harness-sweep-large SWEEP_N=8920 SWEEP_SCALE=3 SWEEP_MAX_FRAMES=12 SWEEP_FIRST=1001` |
 
 The synthesis figures of the small build come from `make synth-small` on the RTL of 510170b and those of the large build from `make synth-large` on the RTL of 53d0529, with the `RADIX` parameter at 2 and the RAM mapping of the sign-off chapter. The SRAM rows count the bits of the macros that the netlist instantiates
-(macros times their depth and width), the flop tails that the RAM wrappers
-keep beside their macros, whatever their size, and the other arrays of 512
+(macros times their depth and width), the flops that a RAM wrapper and the
+smaller wrappers of its depth tail keep beside their macros, whatever their
+size, and the other arrays of 512
 bits or more that stay in flops, on the RTL of this release. `make memory-BUILD` reads them from
 an elaboration with the macros in seconds, and `make synth-BUILD` checks the
 same count on its netlist, failing on a build over its limit. The logical
