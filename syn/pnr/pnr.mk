@@ -41,8 +41,11 @@ PNR_RELEASE_BLOCKS := $(PNR_BLOCKS) $(PNR_SMALL_BLOCKS)
 # unless set), because most steps of the flow use one thread. Detailed routing
 # is the step that needs the memory, so every block routes in one of two
 # slots (syn/pnr/route_slot.sh), and the heavy blocks, whose routes need
-# about 15 GB, take both. The heavy blocks come first in the order.
+# about 15 GB, take both. The heavy blocks come first in the order. Detailed
+# routing takes most of a layout's time and scales with threads, so the
+# steps from it on run on PNR_ROUTE_CORES threads.
 PNR_JOBS ?= 3
+PNR_ROUTE_CORES ?= 4
 PNR_HEAVY_BLOCKS ?= ftd_ring_reduced ftd_ring_reduced_small
 
 PNR_ALL_BLOCKS := $(PNR_BLOCKS) $(PNR_RADIX4_BLOCKS) $(PNR_WHOLE_BLOCKS) $(PNR_SMALL_BLOCKS)
@@ -174,7 +177,7 @@ $(addprefix pnr-,$(PNR_ALL_BLOCKS)): pnr-%:
 	syn/pnr/route_slot.sh $(abspath $(BUILD))/pnr/route_slots \
 	  $(if $(filter $(PNR_HEAVY_BLOCKS),$*),heavy,shared) \
 	  $(MAKE) -C $$FLOW_HOME DESIGN_CONFIG=$(PNR_CONFIG) BLOCK=$* \
-	  WORK_HOME=$(abspath $(BUILD))/pnr/$* \
+	  WORK_HOME=$(abspath $(BUILD))/pnr/$* NUM_CORES=$(PNR_ROUTE_CORES) \
 	  $(if $(call pnr_setting,UTILIZATION,$*),CORE_UTILIZATION=$(call pnr_setting,UTILIZATION,$*)) \
 	  $(if $(call pnr_setting,HALO,$*),'MACRO_PLACE_HALO=$(call pnr_setting,HALO,$*)') \
 	  $(call pnr_setting,FLOW,$*) \
