@@ -95,7 +95,10 @@ level.
      - Every RAM shape of the design, on behavioral arrays and on the ASAP7
        macro models, read-during-write and held read data, reads of a word in
        the cycle of its write and the two cycles after, and the registered
-       write port of the ring on six shapes
+       write port of the ring on 15 shapes. Directed writes, reads and held
+       reads meet both sides of every macro row and of every nested depth
+       tail, down to four levels, and a watcher bound into each nested
+       wrapper checks its size and that its edge words were read and written
    * - ``test-common-rst-sync``
      - ``ftd_rst_sync``, ``tb_ftd_rst_sync.sv``
      - Assertion between edges, release after two edges, a pulse shorter

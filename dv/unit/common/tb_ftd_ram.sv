@@ -2,11 +2,11 @@
 
 module tb_ftd_ram;
 
-  localparam int SP_LANES = 8;
-  localparam int TP_LANES = 27;
+  localparam int SP_LANES = 9;
+  localparam int TP_LANES = 35;
   localparam int RAW_MIN = 100;
   localparam int WATCHDOG_CYCLES = 100000;
-  localparam int REACH_BITS = 7;
+  localparam int REACH_BITS = 11;
   localparam string REACH_NAMES[REACH_BITS] = '{
       "fold 64",
       "extra row",
@@ -14,7 +14,11 @@ module tb_ftd_ram;
       "split depth tail",
       "width tail",
       "flops only",
-      "single-port macro"
+      "single-port macro",
+      "nested tail on macros",
+      "three levels",
+      "four levels",
+      "registered write over a nested tail"
   };
 
 `ifdef FTD_ASAP7_MACROS
@@ -148,6 +152,20 @@ module tb_ftd_ram;
       .reads_checked(sp_reads[7]),
       .holds_checked(sp_holds[7]),
       .reached(sp_reached[7])
+  );
+
+  // Radix-4 channel bank
+  tb_ram_sp_lane #(
+      .WIDTH(48),
+      .DEPTH(3345),
+      .ADDR_WIDTH(12)
+  ) u_sp8 (
+      .clk(clk),
+      .done(sp_done[8]),
+      .errors(sp_errors[8]),
+      .reads_checked(sp_reads[8]),
+      .holds_checked(sp_holds[8]),
+      .reached(sp_reached[8])
   );
 
   // Ring
@@ -592,6 +610,139 @@ module tb_ftd_ram;
       .reached(tp_reached[26])
   );
 
+  // Channel RAM shape on both ports
+  tb_ram_1r1w_lane #(
+      .WIDTH(48),
+      .DEPTH(6690),
+      .ADDR_WIDTH(13)
+  ) u_tp27 (
+      .clk(clk),
+      .done(tp_done[27]),
+      .errors(tp_errors[27]),
+      .reads_checked(tp_reads[27]),
+      .holds_checked(tp_holds[27]),
+      .collisions(tp_collisions[27]),
+      .raw_checked(tp_raw[27]),
+      .reached(tp_reached[27])
+  );
+
+  // Channel RAM shape, registered write
+  tb_ram_1r1w_lane #(
+      .WIDTH(48),
+      .DEPTH(6690),
+      .ADDR_WIDTH(13),
+      .WRITE_STAGE(1)
+  ) u_tp28 (
+      .clk(clk),
+      .done(tp_done[28]),
+      .errors(tp_errors[28]),
+      .reads_checked(tp_reads[28]),
+      .holds_checked(tp_holds[28]),
+      .collisions(tp_collisions[28]),
+      .raw_checked(tp_raw[28]),
+      .reached(tp_reached[28])
+  );
+
+  // Permutation RAM shape on both ports
+  tb_ram_1r1w_lane #(
+      .WIDTH(120),
+      .DEPTH(1115),
+      .ADDR_WIDTH(11)
+  ) u_tp29 (
+      .clk(clk),
+      .done(tp_done[29]),
+      .errors(tp_errors[29]),
+      .reads_checked(tp_reads[29]),
+      .holds_checked(tp_holds[29]),
+      .collisions(tp_collisions[29]),
+      .raw_checked(tp_raw[29]),
+      .reached(tp_reached[29])
+  );
+
+  // Permutation RAM shape, registered write
+  tb_ram_1r1w_lane #(
+      .WIDTH(120),
+      .DEPTH(1115),
+      .ADDR_WIDTH(11),
+      .WRITE_STAGE(1)
+  ) u_tp30 (
+      .clk(clk),
+      .done(tp_done[30]),
+      .errors(tp_errors[30]),
+      .reads_checked(tp_reads[30]),
+      .holds_checked(tp_holds[30]),
+      .collisions(tp_collisions[30]),
+      .raw_checked(tp_raw[30]),
+      .reached(tp_reached[30])
+  );
+
+  // Three levels with width tails and a one-word last level, registered write
+  tb_ram_1r1w_lane #(
+      .WIDTH(65),
+      .DEPTH(289),
+      .ADDR_WIDTH(9),
+      .WRITE_STAGE(1)
+  ) u_tp31 (
+      .clk(clk),
+      .done(tp_done[31]),
+      .errors(tp_errors[31]),
+      .reads_checked(tp_reads[31]),
+      .holds_checked(tp_holds[31]),
+      .collisions(tp_collisions[31]),
+      .raw_checked(tp_raw[31]),
+      .reached(tp_reached[31])
+  );
+
+  // Four levels with width tails
+  tb_ram_1r1w_lane #(
+      .WIDTH(65),
+      .DEPTH(4451),
+      .ADDR_WIDTH(13)
+  ) u_tp32 (
+      .clk(clk),
+      .done(tp_done[32]),
+      .errors(tp_errors[32]),
+      .reads_checked(tp_reads[32]),
+      .holds_checked(tp_holds[32]),
+      .collisions(tp_collisions[32]),
+      .raw_checked(tp_raw[32]),
+      .reached(tp_reached[32])
+  );
+
+  // Four levels from fold 32, registered write
+  tb_ram_1r1w_lane #(
+      .WIDTH(78),
+      .DEPTH(2224),
+      .ADDR_WIDTH(12),
+      .WRITE_STAGE(1)
+  ) u_tp33 (
+      .clk(clk),
+      .done(tp_done[33]),
+      .errors(tp_errors[33]),
+      .reads_checked(tp_reads[33]),
+      .holds_checked(tp_holds[33]),
+      .collisions(tp_collisions[33]),
+      .raw_checked(tp_raw[33]),
+      .reached(tp_reached[33])
+  );
+
+  // Four levels with a one-word last level, registered write
+  tb_ram_1r1w_lane #(
+      .WIDTH(39),
+      .DEPTH(4417),
+      .ADDR_WIDTH(13),
+      .WRITE_STAGE(1)
+  ) u_tp34 (
+      .clk(clk),
+      .done(tp_done[34]),
+      .errors(tp_errors[34]),
+      .reads_checked(tp_reads[34]),
+      .holds_checked(tp_holds[34]),
+      .collisions(tp_collisions[34]),
+      .raw_checked(tp_raw[34]),
+      .reached(tp_reached[34])
+  );
+
   // Clock
   initial begin
     clk = 1'b0;
@@ -640,6 +791,12 @@ module tb_ftd_ram;
       $display("tb_ftd_ram: cycle %0d, %0d of %0d lanes finished", cycle, finished,
                SP_LANES + TP_LANES);
     end
+
+    // Collect the level watchers, then let each lane check its own
+    tb_ram_watch_pkg::collect = 1'b1;
+    #1;
+    tb_ram_watch_pkg::collected = 1'b1;
+    #1;
 
     failed = 0;
     for (int lane = 0; lane < SP_LANES; lane++) begin

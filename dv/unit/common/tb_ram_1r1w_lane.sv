@@ -15,7 +15,7 @@ module tb_ram_1r1w_lane #(
     output int unsigned holds_checked,
     output int unsigned collisions,
     output int unsigned raw_checked[3],
-    output logic [6:0] reached
+    output logic [10:0] reached
 );
 
   logic re;
@@ -27,6 +27,7 @@ module tb_ram_1r1w_lane #(
   logic [WIDTH-1:0] model[DEPTH];
   bit written[DEPTH];
   logic [WIDTH-1:0] expected;
+  logic [ADDR_WIDTH-1:0] expected_addr;
   bit expected_known;
   bit read_last_cycle;
   int raw_distance;
@@ -55,13 +56,24 @@ module tb_ram_1r1w_lane #(
       .wdata(wdata)
   );
 
+  localparam bit SINGLE_PORT = 1'b0;
+
   `include "tb_ram_lane.svh"
+  `include "tb_ram_levels.svh"
 
   // Report the tiling the wrapper chose
   // The bits of reached are fold 64, extra row, depth tail, split depth tail,
-  // width tail, flops only and single-port macro.
+  // width tail, flops only, single-port macro, a nested tail on macros, three
+  // levels, four levels and a registered write over a nested tail. The last
+  // four count only once every level has seen its edge words.
 `ifdef FTD_ASAP7_MACROS
+  int levels_seen;
+
   assign reached = {
+    WRITE_STAGE != 0 && CHAIN_LEVELS >= 2 && levels_seen >= 2,
+    CHAIN_LEVELS >= 4 && levels_seen >= 4,
+    CHAIN_LEVELS >= 3 && levels_seen >= 3,
+    CHAIN_LEVELS >= 2 && LEVEL_MACROS[1] && levels_seen >= 2,
     1'b0,
     u_dut.USE_MACRO == 0,
     u_dut.USE_MACRO != 0 && u_dut.WIDTH_TAIL_BITS > 0,
@@ -79,6 +91,17 @@ module tb_ram_1r1w_lane #(
           u_dut.DEPTH_TAIL_WORDS, u_dut.WIDTH_TAIL_BITS);
     end else begin
       $display("%m: %0dx%0d in flops", DEPTH, WIDTH);
+    end
+  end
+
+  // Check every level once all lanes have finished
+  initial begin : levels
+    string lane_path;
+    levels_seen = 0;
+    lane_path = $sformatf("%m");
+    wait (tb_ram_watch_pkg::collected);
+    if (CHAIN_LEVELS > 0) begin
+      check_levels({lane_path.substr(0, lane_path.len() - 8), ".u_dut"}, levels_seen);
     end
   end
 `else
@@ -108,8 +131,10 @@ module tb_ram_1r1w_lane #(
   task automatic check_and_apply();
     if (expected_known) begin
       if (rdata !== expected) begin
-        fail($sformatf(
-             "rdata %h, expected %h, last write %0d cycles before", rdata, expected, raw_distance));
+        fail($sformatf("%s word %0d in range %0d: rdata %h, expected %h, %s %0d cycles before",
+                       read_last_cycle ? "read of" : "held", expected_addr,
+                       range_of(int'(expected_addr)), rdata, expected, "last write",
+                       raw_distance));
       end else if (read_last_cycle) begin
         reads_checked++;
         if (raw_distance >= 0) begin
@@ -124,6 +149,7 @@ module tb_ram_1r1w_lane #(
     if (re) begin
       expected_known = written[raddr];
       expected = model[raddr];
+      expected_addr = raddr;
       raw_distance = -1;
       if (we && waddr == raddr) begin
         raw_distance = 0;
@@ -174,7 +200,33 @@ module tb_ram_1r1w_lane #(
     wdata <= data;
   endtask
 
-  initial begin
+  // Advance one cycle and drive a read and a write of a fresh word
+  task automatic step(input bit read, input logic [ADDR_WIDTH-1:0] read_at, input bit write,
+                      input logic [ADDR_WIDTH-1:0] write_at);
+    @(posedge clk);
+    check_and_apply();
+    drive_word(read, read_at, write, write_at, fresh_word(write_at));
+  endtask
+
+  // Write, read and hold two words on either side of a boundary
+  // Each step gives the read enable, a read of the second word, the write
+  // enable and a write of the second word, from the first step in the low
+  // bits. The fifth and sixth steps do not read, so the second word read in
+  // the fourth is held, first while it is written.
+  localparam logic [31:0] CROSS_STEPS = 32'h0_e_0_7_c_b_a_e;
+
+  task automatic cross_pair(input logic [ADDR_WIDTH-1:0] first,
+                            input logic [ADDR_WIDTH-1:0] second);
+    for (int index = 0; index < 8; index++) begin
+      logic [3:0] code;
+      code = CROSS_STEPS[4*index+:4];
+      step(code[3], code[2] ? second : first, code[1], code[0] ? second : first);
+    end
+  endtask
+
+  initial begin : traffic
+    int unsigned boundary_reads;
+
     done = 1'b0;
     errors = 0;
     reads_checked = 0;
@@ -182,6 +234,7 @@ module tb_ram_1r1w_lane #(
     collisions = 0;
     raw_checked = '{default: 0};
     expected_known = 1'b0;
+    expected_addr = '0;
     read_last_cycle = 1'b0;
     raw_distance = -1;
     history_write = '{default: 1'b0};
@@ -194,6 +247,7 @@ module tb_ram_1r1w_lane #(
     we = 1'b0;
     waddr = '0;
     wdata = '0;
+    $display("%m: %0dx%0d write stage %0d, ranges%s", DEPTH, WIDTH, WRITE_STAGE, ranges_text());
 
     // Fill every word while reading behind the writer
     for (int word = 0; word < DEPTH;) begin
@@ -206,6 +260,29 @@ module tb_ram_1r1w_lane #(
               ADDR_WIDTH'(word));
         word++;
       end
+    end
+
+    // Meet every row and level boundary from both sides
+    if (int'(BOUNDARIES[31:0]) >= BOUNDARIES_MAX) begin
+      fail("more boundaries than the lane follows");
+    end
+    boundary_reads = reads_checked;
+    for (int index = 0; index < int'(BOUNDARIES[31:0]); index++) begin
+      for (int pass = 0; pass < 4; pass++) begin
+        int first;
+        int second;
+        boundary_pair(int'(BOUNDARIES[32*(index+1)+:32]), 1 + pass / 2, first, second);
+        if (pass % 2 == 1) begin
+          {first, second} = {second, first};
+        end
+        if (first != second) begin
+          cross_pair(ADDR_WIDTH'(first), ADDR_WIDTH'(second));
+        end
+      end
+    end
+    boundary_reads = reads_checked - boundary_reads;
+    if (boundary_reads == 0) begin
+      fail("no read checked at the boundaries");
     end
 
     // Read an address in the cycle of its write and in the two cycles after

@@ -11,7 +11,7 @@ module tb_ram_sp_lane #(
     output int unsigned errors,
     output int unsigned reads_checked,
     output int unsigned holds_checked,
-    output logic [6:0] reached
+    output logic [10:0] reached
 );
 
   logic en;
@@ -22,6 +22,7 @@ module tb_ram_sp_lane #(
   logic [WIDTH-1:0] model[DEPTH];
   bit written[DEPTH];
   logic [WIDTH-1:0] expected;
+  logic [ADDR_WIDTH-1:0] expected_addr;
   bit expected_known;
   bit read_last_cycle;
 
@@ -38,13 +39,22 @@ module tb_ram_sp_lane #(
       .rdata(rdata)
   );
 
+  localparam bit SINGLE_PORT = 1'b1;
+
   `include "tb_ram_lane.svh"
+  `include "tb_ram_levels.svh"
 
   // Report the tiling the wrapper chose
   // The bits of reached are as in the one-read one-write lane. A register
-  // file tiling is reported by that wrapper, so it sets none here.
+  // file tiling is reported by that wrapper, so only its levels are set here.
 `ifdef FTD_ASAP7_MACROS
+  int levels_seen;
+
   assign reached = {
+    1'b0,
+    CHAIN_LEVELS >= 4 && levels_seen >= 4,
+    CHAIN_LEVELS >= 3 && levels_seen >= 3,
+    CHAIN_LEVELS >= 2 && LEVEL_MACROS[1] && levels_seen >= 2,
     u_dut.USE_MACRO != 0,
     u_dut.USE_MACRO == 0 && u_dut.USE_REGFILE == 0,
     1'b0,
@@ -63,6 +73,18 @@ module tb_ram_sp_lane #(
       $display("%m: %0dx%0d in flops", DEPTH, WIDTH);
     end
   end
+
+  // Check every level once all lanes have finished
+  initial begin : levels
+    string lane_path;
+    levels_seen = 0;
+    lane_path = $sformatf("%m");
+    wait (tb_ram_watch_pkg::collected);
+    if (CHAIN_LEVELS > 0) begin
+      check_levels({lane_path.substr(0, lane_path.len() - 8), ".u_dut.g_regfile.u_ram"},
+                   levels_seen);
+    end
+  end
 `else
   assign reached = '0;
 `endif
@@ -71,7 +93,9 @@ module tb_ram_sp_lane #(
   task automatic check_and_apply();
     if (expected_known) begin
       if (rdata !== expected) begin
-        fail($sformatf("rdata %h, expected %h", rdata, expected));
+        fail($sformatf("%s word %0d in range %0d: rdata %h, expected %h",
+                       read_last_cycle ? "read of" : "held", expected_addr,
+                       range_of(int'(expected_addr)), rdata, expected));
       end else if (read_last_cycle) begin
         reads_checked++;
       end else begin
@@ -83,6 +107,7 @@ module tb_ram_sp_lane #(
     if (en && !we) begin
       expected_known = written[addr];
       expected = model[addr];
+      expected_addr = addr;
     end
     if (en && we) begin
       model[addr]   = wdata;
@@ -98,17 +123,50 @@ module tb_ram_sp_lane #(
     wdata <= random_word();
   endtask
 
-  initial begin
+  // Advance one cycle and drive an access, writing a word unlike the one held
+  task automatic step(input bit enable, input bit write, input logic [ADDR_WIDTH-1:0] where);
+    logic [WIDTH-1:0] word;
+    @(posedge clk);
+    check_and_apply();
+    do begin
+      word = random_word();
+    end while (word === model[where]);
+    en <= enable;
+    we <= write;
+    addr <= where;
+    wdata <= word;
+  endtask
+
+  // Write, read and hold two words on either side of a boundary
+  // Each step gives the enable, the write enable and an access to the second
+  // word, from the first step in the low bits. The read of the second step
+  // is held through writes to the other word and to itself.
+  localparam logic [23:0] CROSS_STEPS = {3'o3, 3'o4, 3'o5, 3'o0, 3'o6, 3'o7, 3'o4, 3'o6};
+
+  task automatic cross_pair(input logic [ADDR_WIDTH-1:0] first,
+                            input logic [ADDR_WIDTH-1:0] second);
+    for (int index = 0; index < 8; index++) begin
+      logic [2:0] code;
+      code = CROSS_STEPS[3*index+:3];
+      step(code[2], code[1], code[0] ? second : first);
+    end
+  endtask
+
+  initial begin : traffic
+    int unsigned boundary_reads;
+
     done = 1'b0;
     errors = 0;
     reads_checked = 0;
     holds_checked = 0;
     expected_known = 1'b0;
+    expected_addr = '0;
     read_last_cycle = 1'b0;
     en = 1'b0;
     we = 1'b0;
     addr = '0;
     wdata = '0;
+    $display("%m: %0dx%0d single port, ranges%s", DEPTH, WIDTH, ranges_text());
 
     // Fill every word, with idle cycles
     for (int word = 0; word < DEPTH;) begin
@@ -120,6 +178,29 @@ module tb_ram_sp_lane #(
         drive(1'b1, 1'b1, ADDR_WIDTH'(word));
         word++;
       end
+    end
+
+    // Meet every row and level boundary from both sides
+    if (int'(BOUNDARIES[31:0]) >= BOUNDARIES_MAX) begin
+      fail("more boundaries than the lane follows");
+    end
+    boundary_reads = reads_checked;
+    for (int index = 0; index < int'(BOUNDARIES[31:0]); index++) begin
+      for (int pass = 0; pass < 4; pass++) begin
+        int first;
+        int second;
+        boundary_pair(int'(BOUNDARIES[32*(index+1)+:32]), 1 + pass / 2, first, second);
+        if (pass % 2 == 1) begin
+          {first, second} = {second, first};
+        end
+        if (first != second) begin
+          cross_pair(ADDR_WIDTH'(first), ADDR_WIDTH'(second));
+        end
+      end
+    end
+    boundary_reads = reads_checked - boundary_reads;
+    if (boundary_reads == 0) begin
+      fail("no read checked at the boundaries");
     end
 
     // Mix reads, writes and idle cycles

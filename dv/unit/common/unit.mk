@@ -3,8 +3,8 @@
 COMMON_BUILD := $(BUILD)/unit/common
 COMMON_SVA := rtl/sva/ftd_fifo_sva.sv rtl/sva/ftd_ram_sva.sv rtl/sva/ftd_bind.sv
 COMMON_RAM_RTL := rtl/common/ftd_ram_sp.v rtl/common/ftd_ram_1r1w.v
-COMMON_RAM_TB := dv/unit/common/tb_ram_sp_lane.sv dv/unit/common/tb_ram_1r1w_lane.sv \
-  dv/unit/common/tb_ftd_ram.sv
+COMMON_RAM_TB := dv/unit/common/tb_ram_watch_pkg.sv dv/unit/common/tb_ram_watch.sv \
+  dv/unit/common/tb_ram_sp_lane.sv dv/unit/common/tb_ram_1r1w_lane.sv dv/unit/common/tb_ftd_ram.sv
 
 UNIT_TESTS += test-common-fifo test-common-ram test-common-ram-macros test-common-rst-sync
 
