@@ -289,6 +289,8 @@ module ftd_ram_1r1w #(
       if (DEPTH_TAIL_WORDS > 0) begin : g_depth_tail
         localparam [FULL_ADDR_WIDTH-1:0] BASE = DEPTH_TAIL_BASE[FULL_ADDR_WIDTH-1:0];
         localparam INDEX_WIDTH = (DEPTH_TAIL_WORDS > 1) ? $clog2(DEPTH_TAIL_WORDS) : 1;
+        localparam LAST_WORD = DEPTH_TAIL_WORDS - 1;
+        localparam [INDEX_WIDTH-1:0] LAST_INDEX = LAST_WORD[INDEX_WIDTH-1:0];
         wire read_tail;
         wire write_tail;
         wire [INDEX_WIDTH-1:0] read_index;
@@ -316,7 +318,15 @@ module ftd_ram_1r1w #(
             data_s1  <= wdata;
           end
 
-          assign tail_write = write_s1;
+          // Drop a write past the tail's last word
+          // The stage holds no reset, so in the first cycle after power-up it
+          // can hold a write to any index, and the tail wrapper must only see
+          // its own words.
+          if (DEPTH_TAIL_WORDS < (1 << INDEX_WIDTH)) begin : g_guard
+            assign tail_write = write_s1 && (index_s1 <= LAST_INDEX);
+          end else begin : g_full
+            assign tail_write = write_s1;
+          end
           assign tail_index = index_s1;
           assign tail_wdata = data_s1;
         end else begin : g_direct
