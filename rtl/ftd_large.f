@@ -22,6 +22,7 @@ rtl/ctl/ftd_ctl_sched.v
 rtl/ctl/ftd_ctl_seq.v
 rtl/engine/ftd_engine.v
 rtl/engine/ftd_engine_join.v
+rtl/engine/ftd_engine_slot.v
 rtl/in/ftd_in.v
 rtl/in/ftd_in_gain.v
 rtl/in/ftd_in_quant.v

@@ -16,7 +16,7 @@ ENGINE_CC_FLAGS := --cc --exe --build -j 0 --assert --x-assign unique --x-initia
 BM_RTL := $(wildcard rtl/bm/*.v) rtl/common/ftd_ram_sp.v rtl/common/ftd_ram_1r1w.v
 BM_TB := rtl/sva/ftd_bm_radix4_sva.sv dv/unit/engine/tb_bm_top.sv dv/unit/engine/tb_bm.cpp
 
-ENGINE_RTL := rtl/engine/ftd_engine.v rtl/engine/ftd_engine_join.v rtl/ctl/ftd_ctl_seq.v $(wildcard rtl/bm/*.v) \
+ENGINE_RTL := rtl/engine/ftd_engine.v rtl/engine/ftd_engine_join.v rtl/engine/ftd_engine_slot.v rtl/ctl/ftd_ctl_seq.v $(wildcard rtl/bm/*.v) \
   $(wildcard rtl/pi/*.v) $(wildcard rtl/siso/*.v) $(wildcard rtl/llr/*.v) \
   rtl/common/ftd_ram_sp.v rtl/common/ftd_ram_1r1w.v rtl/common/ftd_fifo.v
 ENGINE_SVA := rtl/sva/ftd_eng_sva.sv $(wildcard rtl/sva/ftd_pi*.sv rtl/sva/ftd_bm*.sv) \
