@@ -50,10 +50,17 @@ ifeq ($(BLOCK),ftd_siso_join_alpha)
 export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_siso_alpha.v $(FTD_ROOT)/syn/pnr/ftd_siso_join_alpha.v
 endif
 
+# Sequencer with the engine's decode slot select
+# The select is the only logic at the engine's own level. It is combinational
+# from the profile registers to the sub-units, so it is laid out with the
+# sequencer that drives its select.
+ifeq ($(BLOCK),ftd_engine_seq_slot)
+export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_engine_seq_slot.v
+endif
+
 # Engine channel RAM at reduced depth
-# The full channel RAM did not finish its detailed route beside the other
-# layouts, so it is also laid out with 5 of its 13 macro rows, in the same
-# macro shape and columns, and the same 34-word flop tail.
+# A smaller run of the channel RAM with 5 of its 13 macro rows, in the same
+# macro shape and columns, and the same 34-word depth tail.
 ifeq ($(BLOCK),ftd_engine_channel_reduced)
 export DESIGN_NAME = ftd_engine_channel
 export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_engine_channel.v
@@ -61,8 +68,8 @@ export VERILOG_TOP_PARAMS = WORDS 2594
 endif
 
 # Ring at reduced depth
-# The full ring ran out of memory or routing resources on this machine, so
-# it is also laid out at a third of its depth through this wrapper.
+# A smaller run of the ring at about a third of its depth, through this
+# wrapper.
 ifeq ($(BLOCK),ftd_ring_reduced)
 export VERILOG_FILES += $(FTD_ROOT)/syn/pnr/ftd_ring_reduced.v
 endif
@@ -133,6 +140,8 @@ FTD_SMALL_PARAMS_ftd_sync_decide = LANES 1
 FTD_SMALL_PARAMS_ftd_sync_frame = LANES 1
 FTD_SMALL_PARAMS_ftd_sync_corr_reduced = LANES 1
 FTD_SMALL_PARAMS_ftd_ring_reduced = ENGINES 1 LANES 1
+FTD_SMALL_PARAMS_ftd_ring = ENGINES 1 LANES 1
+FTD_SMALL_PARAMS_ftd_sync = LANES 1
 FTD_SMALL_BASE := $(patsubst %_small,%,$(BLOCK))
 ifneq ($(FTD_SMALL_PARAMS_$(FTD_SMALL_BASE)),)
 ifneq ($(FTD_SMALL_BASE),$(BLOCK))

@@ -73,10 +73,10 @@ module ftd_ring_reduced #(
   output wire [FTD_FILL_W-1:0] ftd_ring_fill;
   output wire ftd_ring_idle;
 
-  // Eight full macro rows, the half row and the flop tail
-  // The full ring did not route on this machine, so it is laid out at about a
-  // third of its depth with the same macro shapes, columns, half row of
-  // fakeregfile_64x64 and 122-word flop tail as the full ring. Its logic is
+  // Eight full macro rows, the half row and the depth tail
+  // The ring is laid out at about a third of its depth with the same macro
+  // shapes, columns, half row of fakeregfile_64x64 and 122-word depth tail
+  // as the full ring. Its logic is
   // the radix-2 ring of the build that ENGINES and LANES select, at that
   // depth.
   ftd_ring #(

@@ -3,15 +3,16 @@
 PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
 
 # Release blocks of the shipped builds, in layout order
-# ftd_ring, ftd_sync, ftd_siso, the engine level and the engine channel RAM
-# are past 40,000 cells or did not fit this machine whole, so they are laid out
-# at reduced size (ftd_ring_reduced, ftd_engine_channel_reduced,
-# ftd_sync_corr_reduced) or unit by unit (the ftd_sync, ftd_siso and engine
-# sub-units and own levels).
-PNR_BLOCKS ?= ftd_ctl_sched ftd_ctl_seq ftd_out ftd_bm ftd_sync_boundary ftd_in ftd_pi ftd_csr \
-  ftd_siso_sched ftd_siso_seed ftd_siso_inbuf ftd_siso_unit ftd_siso_unit_backward \
-  ftd_siso_term ftd_siso_join_alpha ftd_engine_join ftd_pi_xram ftd_ring_reduced ftd_llr \
-  ftd_engine_channel_reduced ftd_sync_corr_reduced ftd_sync_prep ftd_sync_decide ftd_sync_frame
+# ftd_sync, ftd_siso and the engine level are past 40,000 cells, so they are
+# laid out unit by unit (the ftd_sync, ftd_siso and engine sub-units and own
+# levels), and the correlator at reduced size (ftd_sync_corr_reduced). The
+# engine's own level, its decode slot select, is laid out with the sequencer
+# that drives it (ftd_engine_seq_slot), and the reset synchronizer of the top
+# level alone.
+PNR_BLOCKS ?= ftd_ring ftd_ctl_sched ftd_engine_seq_slot ftd_out ftd_bm ftd_sync_boundary ftd_in \
+  ftd_pi ftd_csr ftd_siso_sched ftd_siso_seed ftd_siso_inbuf ftd_siso_unit ftd_siso_unit_backward \
+  ftd_siso_term ftd_siso_join_alpha ftd_engine_join ftd_pi_xram ftd_llr ftd_engine_channel \
+  ftd_sync_corr_reduced ftd_sync_prep ftd_sync_decide ftd_sync_frame ftd_rst_sync
 
 # Blocks of the radix-4 configurations
 # ftd_llr at RADIX = 4 is past 40,000 cells and is laid out unit by unit.
@@ -19,17 +20,26 @@ PNR_RADIX4_BLOCKS ?= ftd_siso_unit_radix4_capture ftd_siso_unit_radix4_backward 
   ftd_llr_lambda ftd_llr_ext ftd_llr_dec ftd_llr_reorder_radix4 ftd_llr_check_radix4
 
 # Whole units at full size, outside make pnr
-# These are the full-size attempts that the reduced and unit-by-unit blocks
-# replace in the sign-off.
-PNR_WHOLE_BLOCKS ?= ftd_ring ftd_sync ftd_siso ftd_engine_channel ftd_sync_corr ftd_llr_radix4
+# These are the full-size attempts of units past 40,000 cells that the
+# reduced and unit-by-unit blocks replace in the sign-off.
+PNR_WHOLE_BLOCKS ?= ftd_sync ftd_siso ftd_sync_corr ftd_llr_radix4
 
 # Blocks of the small build
 # These are the units whose netlist the small build's parameters change,
 # laid out at those parameters (see the config). A small block takes the
-# floorplan, halo and repair settings of its large-build block.
-PNR_SMALL_BLOCKS ?= ftd_ctl_sched_small ftd_in_small ftd_csr_small ftd_out_small ftd_siso_unit_small \
-  ftd_siso_unit_backward_small ftd_pi_small ftd_llr_small ftd_sync_prep_small ftd_sync_frame_small \
-  ftd_sync_decide_small ftd_sync_boundary_small ftd_sync_corr_reduced_small ftd_ring_reduced_small
+# floorplan, halo and repair settings of its large-build block. The small
+# build's ftd_sync is under 40,000 cells, so it is laid out whole.
+PNR_SMALL_BLOCKS ?= ftd_ring_small ftd_sync_small ftd_ctl_sched_small ftd_in_small ftd_csr_small \
+  ftd_out_small ftd_siso_unit_small ftd_siso_unit_backward_small ftd_pi_small ftd_llr_small
+
+# Reduced and unit-by-unit layouts outside make pnr
+# The ring and the channel RAM are under 40,000 cells and are signed off
+# whole. Their layouts at reduced depth, the ctl_seq alone, and the small
+# build's synchronizer unit by unit are kept as smaller runs of the same
+# logic.
+PNR_REFERENCE_BLOCKS ?= ftd_ring_reduced ftd_ring_reduced_small ftd_engine_channel_reduced ftd_ctl_seq \
+  ftd_sync_prep_small ftd_sync_frame_small ftd_sync_decide_small ftd_sync_boundary_small \
+  ftd_sync_corr_reduced_small
 
 # Blocks of make pnr
 # make pnr lays out every block of both shipped builds and fails unless each
@@ -41,14 +51,15 @@ PNR_RELEASE_BLOCKS := $(PNR_BLOCKS) $(PNR_SMALL_BLOCKS)
 # unless set), because most steps of the flow use one thread. Detailed routing
 # is the step that needs the memory, so every block routes in one of two
 # slots (syn/pnr/route_slot.sh), and the heavy blocks, whose routes need
-# about 15 GB, take both. The heavy blocks come first in the order. Detailed
+# 15 GB or more, take both. The heavy blocks come first in the order. Detailed
 # routing takes most of a layout's time and scales with threads, so the
 # steps from it on run on PNR_ROUTE_CORES threads.
 PNR_JOBS ?= 3
 PNR_ROUTE_CORES ?= 4
-PNR_HEAVY_BLOCKS ?= ftd_ring_reduced ftd_ring_reduced_small
+PNR_HEAVY_BLOCKS ?= ftd_ring ftd_ring_small ftd_sync_small ftd_ring_reduced ftd_ring_reduced_small
 
-PNR_ALL_BLOCKS := $(PNR_BLOCKS) $(PNR_RADIX4_BLOCKS) $(PNR_WHOLE_BLOCKS) $(PNR_SMALL_BLOCKS)
+PNR_ALL_BLOCKS := $(PNR_BLOCKS) $(PNR_RADIX4_BLOCKS) $(PNR_WHOLE_BLOCKS) $(PNR_SMALL_BLOCKS) \
+  $(PNR_REFERENCE_BLOCKS)
 
 # Setting of a block, or of its large-build block
 pnr_setting = $(or $(PNR_$(1)_$(2)),$(PNR_$(1)_$(patsubst %_small,%,$(2))))
