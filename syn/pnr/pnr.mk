@@ -84,6 +84,12 @@ PNR_UTILIZATION_ftd_engine_channel_reduced := 25
 PNR_UTILIZATION_ftd_sync_boundary := 8
 PNR_UTILIZATION_ftd_siso_join_alpha := 15
 
+# ftd_engine_seq_slot has about 1,300 ports on some 160 um2 of cells, and
+# ftd_rst_sync two flops, whose die at the default density is narrower than
+# a flop.
+PNR_UTILIZATION_ftd_engine_seq_slot := 12
+PNR_UTILIZATION_ftd_rst_sync := 2
+
 # Hold repair of ftd_sync_boundary with more buffers
 # Almost every one of its 2,000 or so flops takes its D input straight from a port
 # and needs two to three hold buffers, past the resizer's default limit of
