@@ -73,13 +73,13 @@ PNR_UTILIZATION_ftd_in := 40
 PNR_UTILIZATION_ftd_siso_seed := 35
 PNR_UTILIZATION_ftd_siso_inbuf := 35
 PNR_UTILIZATION_ftd_siso := 35
-PNR_UTILIZATION_ftd_engine_channel := 35
+PNR_UTILIZATION_ftd_engine_channel := 25
 PNR_UTILIZATION_ftd_engine_channel_reduced := 25
 
 # Floorplans set by the pin count
 # ftd_sync_boundary has about 3,800 ports and 720 um2 of cells, and
 # ftd_siso_join_alpha about 4,100 ports, so their dies are sized for their
-# pins. The reduced channel RAM has 15 macros in a die that the macro placer
+# pins. The channel RAM, whole or reduced, has macros in a die that the macro placer
 # could not tile at 35 percent.
 PNR_UTILIZATION_ftd_sync_boundary := 8
 PNR_UTILIZATION_ftd_siso_join_alpha := 15
