@@ -34,23 +34,23 @@ from the netlists of ``make synth``, both on the RTL of 53d0529 with the
 code slots. The engine units are the worst of all engines, and ``top``
 holds the engine registers outside its units.
 
-==========  ========  ========
-Unit           Large     Small
-==========  ========  ========
-``in``          +521      +521
-``sync``        +655      +821
-``ring``      +1,789    +1,805
-``ctl``       +1,787    +1,690
-``bm``        +1,841    +1,858
-``siso``      +1,047      +880
-``llr``       +1,608    +1,747
-``pi``        +1,800    +1,743
-``out``         +969    +1,083
-``csr``         +720      +720
-``top``       +2,393    +2,364
-outputs       +1,796    +1,796
-worst           +521      +521
-==========  ========  ========
+========  ======  ======
+Unit      Large   Small
+========  ======  ======
+``in``    +521    +521
+``sync``  +655    +821
+``ring``  +1,789  +1,805
+``ctl``   +1,787  +1,690
+``bm``    +1,841  +1,858
+``siso``  +1,047  +880
+``llr``   +1,608  +1,747
+``pi``    +1,800  +1,743
+``out``   +969    +1,083
+``csr``   +720    +720
+``top``   +2,393  +2,364
+outputs   +1,796  +1,796
+worst     +521    +521
+========  ======  ======
 
 The worst path of both builds ends in the gain divider of ``ftd_in``. On
 the first code slot RTL (a48cde0) two units failed here: ``ftd_csr`` by
@@ -74,16 +74,34 @@ have +1,692 ps.
 Unit layouts
 ------------
 
-``make pnr`` lays out every block listed in ``PNR_BLOCKS`` and then prints the
-sign-off table. These are the blocks of the shipped builds, and together
-they hold every cell of both. ``make pnr-radix4`` does the same for the
-blocks of the radix-4 configurations (``PNR_RADIX4_BLOCKS``). ``make
-pnr-UNIT`` (for example ``make pnr-ftd_bm``) lays out one, and ``make
-pnr-report`` prints the table of the layouts that exist. The whole units
-that did not fit this machine (``PNR_WHOLE_BLOCKS``: ``ftd_ring``,
-``ftd_sync``, ``ftd_siso``, ``ftd_engine_channel``, ``ftd_sync_corr`` and
-``ftd_llr_radix4``) keep their targets but are not part of the sign-off.
-Each unit is elaborated alone from ``rtl/`` with its large-build parameters,
+``make pnr`` lays out every block of ``PNR_BLOCKS`` (the large build) and
+of ``PNR_SMALL_BLOCKS`` (the units whose netlist the small build's
+parameters change, at those parameters), and then prints the sign-off table
+of all of them. It fails unless every one passes. Together these blocks
+hold every cell of both builds. A unit is laid out whole unless it is past
+40,000 cells, and ``ftd_sync``, ``ftd_siso`` and the engine level of the
+large build are split as described below. ``make pnr-radix4`` does the
+same for the blocks of the radix-4 configurations
+(``PNR_RADIX4_BLOCKS``). ``make pnr-UNIT`` (for example ``make
+pnr-ftd_bm``) lays out one, and ``make pnr-report`` prints the table of the
+release blocks. The full-size attempts of units past 40,000 cells
+(``PNR_WHOLE_BLOCKS``: ``ftd_sync``, ``ftd_siso``, ``ftd_sync_corr`` and
+``ftd_llr_radix4``) and the smaller runs of whole units
+(``PNR_REFERENCE_BLOCKS``: the ring and the channel RAM at reduced depth,
+``ftd_ctl_seq`` alone, and the small build's synchronizer unit by unit)
+keep their targets but are not part of the sign-off.
+
+``make pnr`` runs ``PNR_JOBS`` layouts at once (3 unless set), heavy blocks
+first. Detailed routing takes most of a layout's time and memory, so each
+block runs the flow to global routing freely and then takes one of two
+route slots (``syn/pnr/route_slot.sh``) for the rest, on
+``PNR_ROUTE_CORES`` threads (4 unless set). The blocks of
+``PNR_HEAVY_BLOCKS`` (the whole rings and the small build's
+synchronizer), whose routes need 15 GB or more, take both slots. On an
+8-core machine with 24 GB this keeps two routes of up to about 10 GB, or one
+heavy route, in memory at once.
+
+Each unit is elaborated alone from ``rtl/`` with the parameters of its build,
 synthesized by the flow with ``-D FTD_ASAP7_MACROS`` so that the RAM wrappers
 select the fake macros, and placed and routed in its own folder
 ``$(BUILD)/pnr/UNIT``. The settings are in ``syn/pnr/config.mk`` and the
@@ -101,10 +119,9 @@ Clock uncertainty           50 ps for setup, 20 ps for hold
 Synthesis and repair        WC (slow) corner
 Sign-off corners            WC and BC, extracted parasitics
 Core utilization            50 % (40 % for ``ftd_in`` and ``ftd_sync``,
-                            25 % for ``ftd_pi`` and
-                            ``ftd_engine_channel_reduced``, 35 % for
-                            ``ftd_ring``, ``ftd_siso``, ``ftd_siso_seed``,
-                            ``ftd_siso_inbuf``, ``ftd_engine_channel``,
+                            25 % for ``ftd_pi`` and the channel RAM,
+                            35 % for ``ftd_ring``, ``ftd_siso``,
+                            ``ftd_siso_seed``, ``ftd_siso_inbuf``,
                             ``ftd_pi_xram`` and ``ftd_pi_xbank``, 20 % for
                             ``ftd_llr_dec``, and 8 %, 15 % and 15 % for
                             ``ftd_sync_boundary``,
@@ -117,9 +134,9 @@ Timing repair               flow defaults, with a 10 ps hold margin (35 ps
                             for ``ftd_llr``, and a 50 ps setup margin and
                             the last pass for ``ftd_sync``,
                             ``ftd_sync_corr``, ``ftd_sync_corr_reduced``
-                            and ``ftd_sync_decide``). ``ftd_sync_boundary``
-                            is run to the clock tree with a 4 ps hold
-                            margin and on from there with 10 ps
+                            and ``ftd_sync_decide``). The hold repair of
+                            ``ftd_sync_boundary`` may add more buffers
+                            than the resizer's default limit
 ==========================  ================================================
 
 The port delays are taken from the clock pin of one flop of the unit rather
@@ -162,8 +179,8 @@ following:
 The slack is the worst over both path groups, the data paths of ``clk`` and
 the recovery and removal checks of the asynchronous reset.
 
-The units larger than about 40,000 cells (``ftd_sync``, ``ftd_llr`` and
-``ftd_siso``) are split where the hierarchy allows. Every cell of
+The units past 40,000 cells (``ftd_sync`` of the large build, ``ftd_siso``
+and the engine level) are split where the hierarchy allows. Every cell of
 ``ftd_siso`` sits in one of the following blocks:
 
 - the recursion units ``ftd_siso_unit`` (forward) and
@@ -189,27 +206,33 @@ laid out with their capture flops (see below), and ``ftd_siso_join`` takes
 their combinational outputs, so its radix-4 form is in no layout.
 
 The engine level is too large for one layout, and it is split in the same
-way. At radix-2 its own level holds the sequencer, ``ftd_bm``, ``ftd_siso``,
-``ftd_llr``, the channel RAM, the extrinsic RAM and the step join. The
-channel RAM is laid out as ``ftd_engine_channel_reduced``, a wrapper in
-``syn/pnr`` that holds the same RAM wrapper instance as the engine at 2,560
-of its 6,690 words (15 of its 39 ``fakeregfile_128x64``, in the same three
-columns), and the
-extrinsic RAM as ``ftd_pi_xram``. The step join (address pairing, a-priori
-read, the abandoned-frame flag and the join FIFO) is the module
-``ftd_engine_join``, laid out on its own. At radix-4 the banked extrinsic
-access ``ftd_pi_xbank`` takes the place of the join and the two RAMs, and
-it is laid out as a block of its own. What remains in ``ftd_engine`` is
-wiring and constant ties.
+way. At radix-2 its own level holds the sequencer, the decode slot select,
+``ftd_bm``, ``ftd_siso``, ``ftd_llr``, the channel RAM, the extrinsic RAM
+and the step join. The channel RAM is laid out whole as
+``ftd_engine_channel``, a wrapper in ``syn/pnr`` that holds the same RAM
+wrapper instance as the engine, and the extrinsic RAM as ``ftd_pi_xram``.
+The decode slot select (``ftd_engine_slot``) is combinational from the
+profile registers of ``ftd_csr`` to the sub-units, so it is laid out with
+the sequencer whose register drives its select, as
+``ftd_engine_seq_slot``, a wrapper in ``syn/pnr`` that connects the two as
+the engine does. The step join (address pairing, a-priori read, the
+abandoned-frame flag and the join FIFO) is the module ``ftd_engine_join``,
+laid out on its own. At radix-4 the banked extrinsic access
+``ftd_pi_xbank`` takes the place of the join and the two RAMs, and it is
+laid out as a block of its own. What remains in ``ftd_engine`` is wiring
+and constant ties. The reset synchronizer of the top level
+(``ftd_rst_sync``) is laid out alone.
 
-``ftd_sync`` is signed off unit by unit (see below). Because
-the correlator ``ftd_sync_corr`` alone is past 40,000 cells, it is also laid
-out at a reduced size as ``ftd_sync_corr_reduced``, a wrapper in ``syn/pnr``
-that sets the largest marker to 128 symbols instead of the specification's
-192. The correlator adds its taps in groups of eight and its groups in
-blocks of 64 taps, so 128 keeps two of its three blocks and every stage of
-its pipeline. Its parameter defaults to the specification's value, so the
-netlist of both builds is unchanged.
+``ftd_sync`` of the large build is signed off unit by unit (see below).
+Because the correlator ``ftd_sync_corr`` alone is past 40,000 cells, it is
+laid out at a reduced size as ``ftd_sync_corr_reduced``, a wrapper in
+``syn/pnr`` that sets the largest marker to 128 symbols instead of the
+specification's 192. The correlator adds its taps in groups of eight and
+its groups in blocks of 64 taps, so 128 keeps two of its three blocks and
+every stage of its pipeline. Its parameter defaults to the specification's
+value, so the netlist of both builds is unchanged. The small build's
+``ftd_sync`` (39,315 cells in ``make synth-small``) is under 40,000 cells
+and is laid out whole as ``ftd_sync_small``.
 
 The ring floorplan
 ------------------
@@ -429,18 +452,18 @@ a48cde0 and at the last commit, ``ftd_csr``, ``ftd_ctl_sched``,
 ``ftd_ctl_seq`` and ``ftd_engine_join`` at aacce0c, and ``ftd_sync_decide``
 is of the last RTL of the synchronizer (53d0529).
 
-================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
-Unit                               Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result  RTL
-================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
-``ftd_ctl_sched``                  1,430       363        160       0      +650    +45.3      +912     +9.8  pass    aacce0c
-``ftd_ctl_seq``                      826       269         97       0    +1,657    +26.6    +1,865     +9.1  pass    aacce0c
-``ftd_csr``                       24,212     5,439      3,006       0      +180    +29.2      +495     +1.8  pass    aacce0c
-``ftd_engine_join``                1,144       421        156       0      +870    +21.4    +1,013     +9.4  pass    aacce0c
-``ftd_in``                        24,350     7,761      3,122       0      +446    +16.3    +1,279     +2.9  pass    a48cde0
-``ftd_out``                       16,855     5,035      2,395       0    +1,242    +29.1    +1,673     +8.1  pass    a48cde0
-``ftd_sync_frame``                 6,642     1,774        836       0      +331    +31.9    +1,232     +5.9  pass    a48cde0
-``ftd_sync_decide``               16,455     4,170      1,981       0     +85.1    +25.7    +1,087     +8.4  pass    53d0529
-================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
+===================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
+Unit                  Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result  RTL
+===================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
+``ftd_ctl_sched``     1,430       363        160       0      +650    +45.3      +912     +9.8  pass    aacce0c
+``ftd_ctl_seq``         826       269         97       0    +1,657    +26.6    +1,865     +9.1  pass    aacce0c
+``ftd_csr``          24,212     5,439      3,006       0      +180    +29.2      +495     +1.8  pass    aacce0c
+``ftd_engine_join``   1,144       421        156       0      +870    +21.4    +1,013     +9.4  pass    aacce0c
+``ftd_in``           24,350     7,761      3,122       0      +446    +16.3    +1,279     +2.9  pass    a48cde0
+``ftd_out``          16,855     5,035      2,395       0    +1,242    +29.1    +1,673     +8.1  pass    a48cde0
+``ftd_sync_frame``    6,642     1,774        836       0      +331    +31.9    +1,232     +5.9  pass    a48cde0
+``ftd_sync_decide``  16,455     4,170      1,981       0     +85.1    +25.7    +1,087     +8.4  pass    53d0529
+===================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 
 ``ftd_sync_boundary`` did not pass in its first two runs on this RTL. The
 code slots add the slot and stream bits to the registers at the boundary,
@@ -456,31 +479,31 @@ third run the repair after clock tree synthesis fixed 1,966 endpoints with
 was ended once by the kernel for lack of memory beside the other layouts
 and resumed from the global route.
 
-Layouts of the present RTL
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+Layouts before the RAM retiling
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The blocks whose RTL differs from their last passing layout in the table
-above are laid out on the present RTL: ``ftd_sync_decide``,
-``ftd_sync_frame``, ``ftd_out`` and ``ftd_pi``, ``ftd_bm``,
-``ftd_sync_prep``, ``ftd_sync_boundary`` and the ring. Every one of them
-passes, so every block of ``PNR_BLOCKS`` passes on the present RTL. The
-table gives the runs, with the commit of the RTL laid out. The block's
-sources are the same at that commit and at the last one, except that the
-shared include of the synchronizer at 08828ef holds one more localparam,
-which no block reads.
+The blocks whose RTL had changed since their layout in the table above were
+laid out again on the code slot RTL before the RAM wrappers were retiled
+to meet the SRAM limits: ``ftd_sync_decide``, ``ftd_sync_frame``,
+``ftd_out`` and ``ftd_pi``, ``ftd_bm``, ``ftd_sync_prep``,
+``ftd_sync_boundary`` and the ring at reduced depth. Every one passed. The
+table gives the runs, with the commit of the RTL laid out. The sources of
+the blocks without a RAM macro are the same at that commit and at the
+present one, except that the shared include of the synchronizer at 08828ef
+holds one more localparam, which no block reads.
 
-================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
-Unit                               Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result  RTL
-================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
-``ftd_bm``                         9,107     2,390      1,143       0      +523    +22.0      +852    +10.1  pass    08828ef
-``ftd_sync_prep``                  3,703       935        437       0    +1,253    +27.0    +1,674     +8.4  pass    d9015c5
-``ftd_sync_decide``               15,277     3,933      1,855       0     +89.6    +27.6    +1,100     +7.3  pass    1b1236f
-``ftd_sync_boundary``             13,371    10,097      1,600       0    +1,021    +12.2    +1,088     +8.4  pass    08828ef
-``ftd_out``                       17,314     5,118      2,442       0    +1,083    +30.9    +1,592    +10.1  pass    d9015c5
-``ftd_pi``                        12,952    27,068      6,794      18    +1,180    +28.8    +1,628    +10.7  pass    d9015c5
-``ftd_sync_frame``                 7,565     1,989        954       0      +358    +22.8    +1,245     +8.4  pass    b553339
-``ftd_ring_reduced``               31,455    33,732     11,954      27      +697    +50.3    +1,420     +0.8  pass    172238f
-================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
+=====================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
+Unit                    Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result  RTL
+=====================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
+``ftd_bm``              9,107     2,390      1,143       0      +523    +22.0      +852    +10.1  pass    08828ef
+``ftd_sync_prep``       3,703       935        437       0    +1,253    +27.0    +1,674     +8.4  pass    d9015c5
+``ftd_sync_decide``    15,277     3,933      1,855       0     +89.6    +27.6    +1,100     +7.3  pass    1b1236f
+``ftd_sync_boundary``  13,371    10,097      1,600       0    +1,021    +12.2    +1,088     +8.4  pass    08828ef
+``ftd_out``            17,314     5,118      2,442       0    +1,083    +30.9    +1,592    +10.1  pass    d9015c5
+``ftd_pi``             12,952    27,068      6,794      18    +1,180    +28.8    +1,628    +10.7  pass    d9015c5
+``ftd_sync_frame``      7,565     1,989        954       0      +358    +22.8    +1,245     +8.4  pass    b553339
+``ftd_ring_reduced``   31,455    33,732     11,954      27      +697    +50.3    +1,420     +0.8  pass    172238f
+=====================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 
 The ring passes hold at BC by only 0.8 ps, although its hold was repaired
 with the shared 10 ps margin. Its detailed route took 1 hour 38 minutes and
@@ -497,12 +520,11 @@ ACS), and of the ring. Each of these blocks is therefore also a block of
 ``PNR_SMALL_BLOCKS`` (``make pnr-small``), named with the suffix
 ``_small`` and elaborated at the small build's parameters through
 ``VERILOG_TOP_PARAMS`` in ``syn/pnr/config.mk``, with the floorplan, halo
-and repair settings of its large-build block. The ring is laid out as
-``ftd_ring_reduced_small``, the reduced ring of the large build at
-``ENGINES`` 1 and ``LANES`` 1. Its word is 48 bits in both builds, so the
-third of its depth is held in the same 27 ``fakeregfile_128x64`` in the
-same three columns, and its synthesis gives 26,893 cells beside them. The
-table gives the runs that finished, with the commit of the RTL laid out.
+and repair settings of its large-build block. The ring was to be laid out
+as ``ftd_ring_reduced_small``, the reduced ring of the large build at
+``ENGINES`` 1 and ``LANES`` 1, and is now laid out whole as
+``ftd_ring_small``. The table gives the runs that finished, with the
+commit of the RTL laid out.
 The block's sources are the same at that commit and at the last one.
 
 ================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
@@ -516,17 +538,74 @@ Unit                               Cells  Die area  Cell area  Macros  WC setup 
 ``ftd_sync_decide_small``         10,679     2,864      1,354       0      +327    +35.4    +1,223     +4.0  pass    1b1236f
 ``ftd_sync_frame_small``           7,755     2,040        972       0      +371    +23.2    +1,252     +6.5  pass    b553339
 ``ftd_pi_small``                   8,755    24,657      6,182      18    +1,130    +48.9    +1,602     +5.5  pass    08828ef
-``ftd_sync_boundary_small``         9,642    10,060      1,328       0    +1,030    +12.3    +1,093     +2.9  pass    172238f
-``ftd_in_small``                   24,293     7,426      3,069       0      +512    +26.3    +1,307     +5.6  pass    172238f
-``ftd_csr_small``                  24,450     5,439      3,020       0      +305    +19.2      +613     +7.4  pass    172238f
-``ftd_llr_small``                  22,936     8,904      4,440       5    +1,017    +55.1    +1,087    +29.8  pass    172238f
+``ftd_sync_boundary_small``        9,642    10,060      1,328       0    +1,030    +12.3    +1,093     +2.9  pass    172238f
+``ftd_in_small``                  24,293     7,426      3,069       0      +512    +26.3    +1,307     +5.6  pass    172238f
+``ftd_csr_small``                 24,450     5,439      3,020       0      +305    +19.2      +613     +7.4  pass    172238f
+``ftd_llr_small``                 22,936     8,904      4,440       5    +1,017    +55.1    +1,087    +29.8  pass    172238f
 ================================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
 
-Twelve of the 14 blocks pass. ``ftd_ring_reduced_small`` and
-``ftd_sync_corr_reduced_small`` have not been laid out, because their
-detailed routes need about 15 and up to 20 GB, which did not fit beside the
-other layouts and the test runs. Neither has been attempted, so the
-sign-off of the small build is not complete.
+These were the 14 small blocks of the sign-off before the ring and the
+small build's synchronizer were taken whole. ``ftd_ring_reduced_small`` has
+not been laid out. ``ftd_sync_corr_reduced_small`` was laid out on c3a33db
+and passes (27,100 cells, +87.2 ps setup at WC, +6.8 ps hold at BC), and
+``ftd_in_small``, ``ftd_csr_small``, ``ftd_out_small``,
+``ftd_sync_frame_small`` and ``ftd_sync_decide_small`` were laid out again
+on c3a33db with the same figures as above.
+
+Layouts of the present RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The RAM wrappers were then retiled to meet the SRAM limits, first with
+depth tails in flops and then with each depth tail tiled again into
+macros (see the RAM mapping). With tails in flops, ``ftd_pi`` grew to
+67,022 cells and ``ftd_ring_reduced`` to 60,686, and the kernel ended both
+in their first pass of detailed routing, at 23.5 and 18 GB. With the tails
+tiled again they have 24,786 and 29,109 cells. The blocks that hold a RAM
+macro, and the new blocks of the engine's slot select and the reset
+synchronizer, were laid out on the present RTL. The table gives the runs
+that finished, with the commit of the RTL laid out. The RAM wrapper's
+netlist is the same at those commits and at the present one for every
+instance in these blocks, because the later changes touch only the staged
+write of the ring's depth tail and the hierarchy of the engine.
+
+==============================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
+Unit                             Cells  Die area  Cell area  Macros  WC setup  WC hold  BC setup  BC hold  Result  RTL
+==============================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
+``ftd_siso_inbuf``               3,878     5,025      1,693      12    +1,509    +55.0    +1,665    +16.3  pass    d2b77bd
+``ftd_siso_join_alpha``          8,715    10,354      1,717       3      +561    +37.8      +838     +0.7  pass    d2b77bd
+``ftd_pi_xram``                 10,455    10,696      3,631       8    +1,147    +44.0    +1,568    +13.1  pass    69975d5
+``ftd_engine_seq_slot``          2,889     1,586        261       0      +971    +36.3    +1,065     +7.3  pass    e693606
+``ftd_rst_sync``                    14       118          2       0    +1,865    +23.1    +1,965    +12.6  pass    e693606
+``ftd_engine_channel_reduced``   3,110    19,523      4,800      16     +75.2    +83.2    +1,067    +10.1  pass    ff191c6
+==============================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
+
+The other release blocks hold no RAM macro, and their sources are the same
+as at the commits of the tables above, where they pass: ``ftd_ctl_sched``,
+``ftd_out``, ``ftd_bm``, ``ftd_sync_boundary``, ``ftd_in``, ``ftd_csr``,
+``ftd_siso_sched``, ``ftd_siso_unit``, ``ftd_siso_unit_backward``,
+``ftd_siso_term``, ``ftd_engine_join``, ``ftd_sync_corr_reduced``,
+``ftd_sync_prep``, ``ftd_sync_decide`` and ``ftd_sync_frame`` of the large
+build, and ``ftd_ctl_sched_small``, ``ftd_in_small``, ``ftd_csr_small``,
+``ftd_out_small``, ``ftd_siso_unit_small`` and
+``ftd_siso_unit_backward_small`` of the small build.
+
+The macros are 12 ``fakeregfile_32x46`` in ``ftd_siso_inbuf``, three
+``fakeregfile_64x64`` in ``ftd_siso_join_alpha``, seven
+``fakeregfile_128x64`` and one ``fakeregfile_64x64`` in ``ftd_pi_xram``,
+and 15 ``fakeregfile_128x64`` and one ``fakeregfile_32x46`` in
+``ftd_engine_channel_reduced``, which is outside the sign-off. The hold of
+``ftd_siso_join_alpha`` at BC passes by only 0.7 ps.
+
+``ftd_ring_reduced`` on the present tiling (4d850ef, 29,109 cells, 31
+macros) ended its first pass of detailed routing with 8,237 violations at
+15.5 GB, and was stopped in its second pass at 80 % (3,629 violations,
+16.8 GB) to give the release blocks memory. ``ftd_pi`` (24,786 cells),
+``ftd_siso_seed`` and ``ftd_llr`` reached global routing on the present
+RTL, and their detailed routes were stopped for memory or time beside the
+other layouts and the syntheses. ``ftd_ring``, ``ftd_ring_small``,
+``ftd_sync_small``, ``ftd_engine_channel``, ``ftd_pi_small`` and
+``ftd_llr_small`` have not been laid out on the present RTL, so ``make
+pnr`` does not pass on it yet.
 
 Full-size layouts
 ~~~~~~~~~~~~~~~~~
@@ -555,7 +634,9 @@ and the layout was stopped at the 18th of 30 to give ``ftd_sync`` the
 memory it needed. After these attempts the ring was laid out at a third of
 its depth with the same macro shapes and columns, and that layout passes
 (``ftd_ring_reduced`` in the table). Its detailed route still needed about
-15 GB and four passes to clear 9,867 violations.
+15 GB and four passes to clear 9,867 violations. The whole ring is under
+40,000 cells, so it is now a release block whole (85 macros on the present
+tiling), and it has not been laid out whole on the present RTL.
 
 ``ftd_sync``. The first
 layout, under the former constraints, ended global routing 15 ps short of
@@ -623,14 +704,17 @@ memory in detailed routing, and the second passes (``ftd_llr`` in the
 table, 1,624 hold buffers inserted after clock tree synthesis).
 
 ``ftd_engine_channel`` is the channel RAM of one engine (the wrapper
-instance the engine holds, 42 ``fakeregfile_128x64``), laid out as a block
-of its own because the engine level is too large for one layout. Its first
+instance the engine holds, then 42 ``fakeregfile_128x64``). Its first
 layout was -1,058 ps short of setup after clock tree synthesis, repair after
 global routing reached +14.5 ps (5,536 cells), and it was stopped in the
 first pass of detailed routing, at 8.6 GB, to give ``ftd_ring`` memory. It
-is signed off at 2,560 of its 6,690 words instead
+was then laid out at 2,560 of its 6,690 words
 (``ftd_engine_channel_reduced``), which needed a core utilization of 25 %,
-because the macro placer found no tiling of its 15 macros at 35 %.
+because the macro placer found no tiling of its 15 macros at 35 %. The
+whole channel RAM is under 40,000 cells and is now a release block, laid
+out at 25 %. On the present RTL (40 macros) its layout was stopped twice
+for memory beside the other layouts, the second time in detailed routing
+at 5.7 GB.
 
 ``ftd_siso`` was laid out whole and flat, macros included, so that its glue
 (branch metrics, alpha buffer, termination) was timed. Its first layout had

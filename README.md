@@ -94,9 +94,9 @@ make synth       # ASAP7 synthesis of both builds and both radix-4 configuration
 make memory-large # SRAM bits of the macros and flop arrays of one build from its elaboration, in seconds
 make synth-acs   # synthesis and slow-corner timing of one recursion unit and its ACS loop
                  # (ACS_TOP=ftd_siso_unit_radix4 for the radix-4 unit, ACS_LOGMAP=0 for max-log)
-make pnr         # layouts of the shipped builds' blocks with the OpenROAD flow, timed at both corners
-                 # (pnr-UNIT for one, pnr-radix4 for the radix-4 blocks, pnr-small for the
-                 # small build's blocks at its own parameters)
+make pnr         # layouts of every block of both shipped builds with the OpenROAD flow, timed at
+                 # both corners, PNR_JOBS at once (pnr-UNIT for one, pnr-radix4 for the radix-4
+                 # blocks, pnr-small for the small build's blocks alone)
 make gates       # gate-level tests of the small-build netlist: reset from X, one harness case
 make harness-sweep-large # seeded random harness runs, SWEEP_FIRST and SWEEP_RUNS (long)
 make harness-resets-large # seeded runs with resets at random points of the traffic (long)
@@ -150,8 +150,7 @@ after `make harness-large`.
 | Same, small build | 0 or more | +101.9 ps (into `ftd_out`, `ftd_in` +521 ps, `ftd_csr` +675 ps), on the RTL of 510170b | `make sta-small` (in `make synth-small`) |
 | Cells and area (cells plus macros), large build | reported | 531,970 cells and 58,640 flops, 172,312 um2 (siso 252,858, llr 100,960, sync 55,402 cells), on the RTL of 53d0529 with the code slots | `make synth-large` |
 | Cells and area (cells plus macros), small build | reported | 199,577 cells and 28,292 flops, 73,865 um2 (siso 58,339, sync 39,444 cells), on the RTL of 510170b | `make synth-small` |
-| Layouts of the shipped builds' blocks at 3.0 ns with 50 ps setup and 20 ps hold uncertainty, routed and timed at the WC and BC corners | every block of `PNR_BLOCKS` passes | 24 of 24 pass on the present RTL (worst +82.8 ps setup at WC in `ftd_sync_corr_reduced`, +0.8 ps hold at BC in `ftd_ring_reduced`), each run on the commit that the sign-off chapter gives, whose sources of the block are those of the present RTL. `ftd_llr` passes with a hold margin of 35 ps of its own | `make pnr` |
-| Layouts of the small build's blocks at its own parameters, the same way | every block of `PNR_SMALL_BLOCKS` passes | 12 of 14 pass on the present RTL (worst +305 ps setup at WC in `ftd_csr_small`, +2.9 ps hold at BC in `ftd_sync_boundary_small`). `ftd_ring_reduced_small` and `ftd_sync_corr_reduced_small` have not been laid out | `make pnr-small` |
+| Layouts of both shipped builds' blocks at 3.0 ns with 50 ps setup and 20 ps hold uncertainty, routed and timed at the WC and BC corners | every block of `PNR_BLOCKS` and `PNR_SMALL_BLOCKS` passes | 26 of 35 pass on the present RTL (worst +82.8 ps setup at WC in `ftd_sync_corr_reduced`, +0.7 ps hold at BC in `ftd_siso_join_alpha`), each run on the commit that the sign-off chapter gives, whose sources of the block are those of the present RTL. Nine have not been laid out on it, see the known issues. `ftd_llr` passed with a hold margin of 35 ps of its own | `make pnr` (run block by block as `make pnr-BLOCK`) |
 | Layouts of the radix-4 blocks, the same way | reported | 4 of 9 pass: `ftd_siso_unit_radix4_capture` (+7.1 ps setup), `ftd_llr_ext`, `ftd_llr_reorder_radix4` and `ftd_llr_check_radix4`. `ftd_pi_radix4` (+875 ps setup after global routing) was ended by the kernel for lack of memory in detailed routing twice, `ftd_llr_lambda` and `ftd_llr_dec` were stopped for memory, and `ftd_siso_unit_radix4_backward` and `ftd_pi_xbank` have not been run | `make pnr-radix4` |
 | Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass, on the netlist of the RTL of 510170b | `make gates-reset` |
 | Small-build netlist in the top-level harness (rate 1/3, N = 256, 3 frames) | matches the model | 3 frame records that match the model, the 2 after the first frame of the acquisition decoded as sent, no gap inside a record, 8 register reads at their lag bound, on the netlist of the RTL of 510170b | `make gates-harness` |
@@ -198,26 +197,31 @@ one RTL when every block of `PNR_BLOCKS` (the large build) and of
 `make pnr` at both corners under the unit constraints (50 ps of setup and
 20 ps of hold uncertainty), the gate-level tests pass on the small-build
 netlist, the SRAM limits are met, and no data corruption or hang is
-known. Units past 40,000 cells, or whose detailed route did not fit this
-24 GB machine, are laid out at reduced size or unit by unit from the one
-config and SDC, as the requirements allow:
+known. Every unit is laid out whole, except the units past 40,000 cells,
+which are laid out at reduced size or unit by unit from the one config and
+SDC, as the requirements allow:
 
 | Unit | Laid out as |
 |---|---|
-| `ftd_ring` | `ftd_ring_reduced`, a third of its depth (36,864 symbols, 27 of its 81 macros in the same three columns), and `ftd_ring_reduced_small`, the same at the small build's parameters |
-| `ftd_sync` | unit by unit: `ftd_sync_boundary`, `ftd_sync_prep`, `ftd_sync_decide`, `ftd_sync_frame`, and the correlator at reduced size (`ftd_sync_corr_reduced`, a largest marker of 128 symbols instead of 192) |
+| `ftd_sync`, large build (54,512 cells in `make synth-large`) | unit by unit: `ftd_sync_boundary`, `ftd_sync_prep`, `ftd_sync_decide`, `ftd_sync_frame`, and the correlator, past 40,000 cells alone, at reduced size (`ftd_sync_corr_reduced`, a largest marker of 128 symbols instead of 192) |
 | `ftd_siso` | unit by unit: `ftd_siso_sched`, `ftd_siso_seed`, `ftd_siso_inbuf`, `ftd_siso_unit`, `ftd_siso_unit_backward`, `ftd_siso_term` and `ftd_siso_join_alpha` |
-| Engine level | `ftd_engine_join`, `ftd_pi_xram` and the channel RAM at reduced depth (`ftd_engine_channel_reduced`, 2,560 of 6,690 words, 15 of its 39 macros in the same three columns), beside `ftd_bm`, `ftd_ctl_seq`, `ftd_llr` and the `ftd_siso` blocks |
+| Engine level | unit by unit: `ftd_engine_seq_slot` (the sequencer with the decode slot select it drives), `ftd_engine_join`, `ftd_pi_xram`, `ftd_engine_channel` (the channel RAM), `ftd_bm`, `ftd_llr` and the `ftd_siso` blocks |
+
+The ring (`ftd_ring`, `ftd_ring_small`), the channel RAM and the small
+build's `ftd_sync` (`ftd_sync_small`, 39,315 cells) are under 40,000 cells
+and are laid out whole. The reset synchronizer of the top level is the
+block `ftd_rst_sync`. The smaller runs of the ring and the channel RAM at
+reduced depth, and of the small build's synchronizer unit by unit, are
+kept outside `make pnr` (`PNR_REFERENCE_BLOCKS`).
 
 Release 1.0 is withheld. The RTL of 33f5168, whose 24 blocks passed their
 layouts and whose small netlist passed `make gates`, is not released,
 because a first frame after acquisition can be misframed there and
 `OUT_SEQ` can step before a record has left, and its netlist misses the
 SRAM limits (see the known issues). The present RTL is the release
-candidate. Every block of `PNR_BLOCKS` passed on it before the RAM
-wrappers were retiled to meet the SRAM limits. Its sign-off still needs
-the blocks with retiled arrays laid out again, and `ftd_ring_reduced_small`
-and `ftd_sync_corr_reduced_small` laid out.
+candidate. It meets the SRAM limits, and `make pnr` does not pass on it
+yet, because some of its blocks have not been laid out on it (see the
+known issues).
 
 ### Layouts of the present RTL
 
@@ -226,18 +230,28 @@ RTL:
 
 | Blocks | State | Make target |
 |---|---|---|
-| `ftd_ctl_sched`, `ftd_ctl_seq`, `ftd_csr`, `ftd_engine_join`, `ftd_in`, and the blocks the code slots did not change (`ftd_siso_*`, `ftd_llr`, `ftd_pi_xram`, `ftd_engine_channel_reduced`, `ftd_sync_corr_reduced`) | pass at both corners (worst +82.8 ps setup at WC in `ftd_sync_corr_reduced`, +1.8 ps hold at BC in `ftd_csr`) | `make pnr-BLOCK` |
-| `ftd_bm`, `ftd_sync_prep`, `ftd_sync_decide`, `ftd_sync_frame`, `ftd_sync_boundary`, `ftd_out`, `ftd_pi`, `ftd_ring_reduced` | pass at both corners (worst +89.6 ps setup at WC in `ftd_sync_decide`, +0.8 ps hold at BC in `ftd_ring_reduced`) | `make pnr-BLOCK` |
-| `PNR_SMALL_BLOCKS` | 12 of 14 pass at both corners (worst +305 ps setup at WC in `ftd_csr_small`, +2.9 ps hold at BC in `ftd_sync_boundary_small`). `ftd_ring_reduced_small` and `ftd_sync_corr_reduced_small` have not been laid out, because their detailed routes need about 15 and up to 20 GB | `make pnr-small` |
-| `make gates` | pass on the small netlist of the present RTL (reset from X, and 3 frame records that match the model), from `make synth-small` on 510170b | `make gates` |
+| `ftd_siso_inbuf`, `ftd_siso_join_alpha`, `ftd_pi_xram`, `ftd_engine_seq_slot`, `ftd_rst_sync` | pass at both corners on the present RAM tiling (worst +561 ps setup at WC in `ftd_siso_join_alpha`, +0.7 ps hold at BC in `ftd_siso_join_alpha`) | `make pnr-BLOCK` |
+| The 15 large-build blocks and 6 small-build blocks without a RAM macro (`ftd_ctl_sched`, `ftd_out`, `ftd_bm`, `ftd_in`, `ftd_csr`, the `ftd_sync` units, the `ftd_siso` units without macros, `ftd_engine_join` and their small-build forms) | pass at both corners on earlier commits whose sources of the block are those of the present RTL (worst +82.8 ps setup at WC in `ftd_sync_corr_reduced`, +1.8 ps hold at BC in `ftd_csr`) | `make pnr-BLOCK` |
+| `ftd_ring`, `ftd_ring_small`, `ftd_sync_small`, `ftd_engine_channel`, `ftd_pi`, `ftd_pi_small`, `ftd_llr`, `ftd_llr_small`, `ftd_siso_seed` | not laid out on the present RTL (see the known issues) | `make pnr-BLOCK` |
+| `make gates` | pass on the small netlist of 510170b (reset from X, and 3 frame records that match the model); not run on the present netlist | `make gates` |
 
 ## Known issues
 
-- The RAM wrappers now tile within the SRAM limits, but only the elaborated
-  count (`make memory-BUILD`) has been run on this RTL. The builds have not
-  been synthesized on it, and the blocks whose arrays changed tiling (the
-  ring, channel, permutation, extrinsic, decision, seed, alpha and input
-  buffer RAMs) have not been laid out again.
+- `make pnr` does not pass on the present RTL, because these release
+  blocks have not been laid out on it: `ftd_ring` and `ftd_ring_small`
+  (whole), `ftd_sync_small` (whole), `ftd_engine_channel` (whole),
+  `ftd_pi`, `ftd_pi_small`, `ftd_llr`, `ftd_llr_small` and
+  `ftd_siso_seed`. Every other release block passes on it, as the sign-off
+  chapter lists. The ring and the small build's synchronizer are under
+  40,000 cells, so they are signed off whole. The ring at a third of its
+  depth (`ftd_ring_reduced`, 29,109 cells, 31 macros) needed 15.5 GB to
+  end its first pass of detailed routing (8,237 violations) and 16.8 GB in
+  its second, where it was stopped to give the release blocks memory, so
+  the whole ring (85 macros) may not route in 24 GB. Earlier whole-ring
+  attempts, on the former tiling, are in the sign-off chapter. `make pnr`
+  has not been run end to end. Its blocks were run one by one with
+  `make pnr-BLOCK`, each on the commit the sign-off chapter gives, so the
+  run time of the whole set with its route slots has not been measured.
 - The radix-4 configurations have not been synthesized on the code slot
   RTL, because their syntheses (on a48cde0 and b48924b) did not fit in
   memory beside the layouts. The small-r4 figures above are of 06fa018 and
@@ -287,12 +301,6 @@ RTL:
   600 lines of logic at which a module is split. About half of `ftd_csr.v`
   is ports and declarations, and `ftd_top.v` (692 lines) is instances and
   wires.
-- The layout sign-off of the small build is not complete.
-  `ftd_ring_reduced_small` and `ftd_sync_corr_reduced_small` have not been
-  laid out, because their detailed routes need about 15 and up to 20 GB,
-  as `ftd_ring_reduced` and `ftd_sync_corr_reduced` did, and did not fit
-  beside the other layouts and the test runs. The large build's blocks
-  all pass.
 - A frame refused by an apply of its slot alone has its trailing window
   placed with either length, as the interface chapter allows. When the
   stream still carries the old code and the tracking threshold is low
@@ -351,21 +359,21 @@ RTL:
   of 24 to 40 frames sent.
 - Detailed routing needs over 16 GB for `ftd_llr` at `RADIX = 4`, about
   15 GB for the radix-4 recursion unit with its capture flops, about 15 GB
-  for `ftd_sync` and for the ring at a third of its depth, and 8 to 9 GB
-  for `ftd_llr`, `ftd_pi` and `ftd_engine_channel`, so on this 23 GB
-  machine only one or two of them fit at once, and none beside a full set
-  of test builds. `ftd_pi` at `RADIX = 4` was ended by the kernel twice in
-  its first pass, at 10.7 and 11.5 GB. Several layouts were stopped to give
-  another layout memory or for time. Runs stopped for memory are not
-  counted as attempts.
+  for `ftd_sync`, 16.8 GB for the ring at a third of its depth (its second
+  pass, when it was stopped), and 8 to 11 GB for `ftd_llr`, `ftd_pi` and
+  `ftd_siso_join_alpha`, so on this 23 GB machine only one or two of them
+  fit at once, and none beside a full set of test builds. `make pnr` routes
+  at most two blocks at once, and a heavy block alone, for this reason.
+  Several layouts were stopped to give another layout memory or for time.
+  Runs stopped for memory are not counted as attempts.
 - `ftd_llr` passes only with a hold margin of 35 ps of its own
   (`PNR_FLOW_ftd_llr`), because its decision-bank macros take their clock
   about 27 ps after the flops that drive their write enables. With the
   shared 10 ps margin it failed hold at BC by 2.4 ps.
-- The full ring, `ftd_sync`, the correlator, the flat `ftd_siso` and the full
-  channel RAM have no passing layout at full size. They are signed off at
-  reduced size or unit by unit as the release status states, and their
-  full-size attempts are in the sign-off chapter.
+- `ftd_sync` of the large build, the correlator and the flat `ftd_siso`
+  have no passing layout at full size. They are past 40,000 cells and are
+  signed off at reduced size or unit by unit as the release status
+  states, and their full-size attempts are in the sign-off chapter.
 - The clock uncertainty (50 ps setup, 20 ps hold) is the budget for skew
   between units on the subsystem's tree. That tree has not been built, so
   the budget is assumed, not measured.
@@ -373,14 +381,17 @@ RTL:
   placement or wires, so it is an estimate. The asynchronous reset is not
   timed there.
 - The own levels of `ftd_siso` and `ftd_engine` are laid out as the blocks
-  `ftd_siso_term`, `ftd_siso_join_alpha`, `ftd_engine_join` and
-  `ftd_pi_xram`, which pass. At radix-4, `ftd_pi_xbank` has not been laid
-  out, and `ftd_siso_join` takes the units' combinational outputs, so it is
-  in no radix-4 layout. The blocks are laid out one by one, not as
-  hard blocks of one layout. A layout of `ftd_siso` with its sub-units as
-  hard blocks did not land, because the abstracts block M7 over the
-  sub-units' M6 supply pins and the block inputs needed 230 to 270 ps of
-  hold repair.
+  `ftd_siso_term`, `ftd_siso_join_alpha`, `ftd_engine_join`,
+  `ftd_engine_seq_slot` and `ftd_pi_xram`. The decode slot select is
+  combinational from the profile registers to the sub-units, so it is
+  timed with the sequencer that drives its select and with port budgets on
+  its other inputs and outputs, not with the units it feeds. At radix-4,
+  `ftd_pi_xbank` has not been laid out, and `ftd_siso_join` takes the
+  units' combinational outputs, so it is in no radix-4 layout. The blocks
+  are laid out one by one, not as hard blocks of one layout. A layout of
+  `ftd_siso` with its sub-units as hard blocks did not land, because the
+  abstracts block M7 over the sub-units' M6 supply pins and the block
+  inputs needed 230 to 270 ps of hold repair.
 - The flop area of 0.76 um2 per bit that decides between flops and a macro
   for small arrays was measured on one array (the input-buffer bank) and is
   compared with the macro footprint including its halo, not with die area
