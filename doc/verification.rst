@@ -1984,7 +1984,7 @@ Macro path
 Every other top-level test builds the RAM wrappers as flop arrays. The
 macro-path builds define ``FTD_ASAP7_MACROS``, as synthesis and layout do,
 and compile the macro models of ``syn/models``, so every array is tiled from
-macros and flop tails as given under RAM mapping in the sign-off chapter.
+macros, depth tails and flops as given under RAM mapping in the sign-off chapter.
 ``make harness-macros-CONFIG`` builds one of them in
 ``$(BUILD)/harness_macros_CONFIG``, CONFIG being ``large``, ``small``,
 ``large-r4`` or ``small-r4``. The cases below run on these builds as
@@ -2008,7 +2008,7 @@ word of its extrinsic RAM, decision bank and seed store, and at rate 1/6 it
 also fills the channel RAM, so ``fill`` and ``line`` reach the depth tail of
 each of those arrays. Both cases send 3,000 symbols of noise ahead of the
 first marker (``--prefix 3000``), which places the codeword of a decoded
-frame across the end of the ring and so in the ring's flop tail. They
+frame across the end of the ring and so in the ring's depth tail. They
 run with ``--check ringwrap``, which fails the run unless such a frame
 record leaves. ``r16`` is the ordinary rate 1/6 case at N = 1,784, which reaches no
 depth tail and stays clear of the end of the ring.
