@@ -30,29 +30,31 @@ no buffer without placement and leaves nets with a fanout near 2,000 on the
 worst paths. There are no wires yet, so the figures are an estimate.
 
 The table gives the worst slack into each unit at the slow corner, in ps,
-from the netlists of ``make synth``, both on the RTL of 53d0529 with the
-code slots. The engine units are the worst of all engines, and ``top``
-holds the engine registers outside its units.
+from the netlists of ``make synth-large`` and ``make synth-small``, both on
+the present RTL (a92daf1). The engine units are the worst of all engines,
+and ``top`` holds the engine registers outside its units.
 
 ========  ======  ======
 Unit      Large   Small
 ========  ======  ======
 ``in``    +521    +521
-``sync``  +655    +821
-``ring``  +1,789  +1,805
-``ctl``   +1,787  +1,690
-``bm``    +1,841  +1,858
-``siso``  +1,047  +880
-``llr``   +1,608  +1,747
-``pi``    +1,800  +1,743
-``out``   +969    +1,083
-``csr``   +720    +720
-``top``   +2,393  +2,364
+``sync``  +432    +728
+``ring``  +1,753  +1,803
+``ctl``   +1,719  +1,744
+``bm``    +1,873  +1,841
+``siso``  +956    +1,018
+``llr``   +1,608  +1,636
+``pi``    +1,812  +1,812
+``out``   +40.7   +64.4
+``csr``   +728    +675
+``top``   +2,060  +2,064
 outputs   +1,796  +1,796
-worst     +521    +521
+worst     +40.7   +64.4
 ========  ======  ======
 
-The worst path of both builds ends in the gain divider of ``ftd_in``. On
+The worst path of both builds now ends in ``ftd_out`` (``u_out``), with
+the gain divider of ``ftd_in`` next at +521 ps. On the RTL of 53d0529 the
+worst path of both ended in that divider. On
 the first code slot RTL (a48cde0) two units failed here: ``ftd_csr`` by
 262 ps (small) and 274 ps (large), on a path from the write address through
 the table region check and the write accept into the apply's region
@@ -231,7 +233,7 @@ specification's 192. The correlator adds its taps in groups of eight and
 its groups in blocks of 64 taps, so 128 keeps two of its three blocks and
 every stage of its pipeline. Its parameter defaults to the specification's
 value, so the netlist of both builds is unchanged. The small build's
-``ftd_sync`` (39,315 cells in ``make synth-small``) is under 40,000 cells
+``ftd_sync`` (39,269 cells in ``make synth-small``) is under 40,000 cells
 and is laid out whole as ``ftd_sync_small``.
 
 The ring floorplan
@@ -599,10 +601,11 @@ and 15 ``fakeregfile_128x64`` and one ``fakeregfile_32x46`` in
 ``ftd_ring_reduced`` on the present tiling (4d850ef, 29,109 cells, 31
 macros) ended its first pass of detailed routing with 8,237 violations at
 15.5 GB, and was stopped in its second pass at 80 % (3,629 violations,
-16.8 GB) to give the release blocks memory. ``ftd_pi`` (24,786 cells),
-``ftd_siso_seed`` and ``ftd_llr`` reached global routing on the present
-RTL, and their detailed routes were stopped for memory or time beside the
-other layouts and the syntheses. ``ftd_ring``, ``ftd_ring_small``,
+16.8 GB) to give the release blocks memory. ``ftd_pi`` (24,786 cells, 21
+macros) ended its first pass with 10,342 violations and was stopped in its
+second at 60 % (7,148 violations, 13.6 GB) for time. ``ftd_siso_seed`` was
+stopped for memory three times in its detailed route beside the other
+layouts and the syntheses, and ``ftd_llr`` reached global routing. ``ftd_ring``, ``ftd_ring_small``,
 ``ftd_sync_small``, ``ftd_engine_channel``, ``ftd_pi_small`` and
 ``ftd_llr_small`` have not been laid out on the present RTL, so ``make
 pnr`` does not pass on it yet.

@@ -140,16 +140,16 @@ after `make harness-large`.
 | Slot switching with own tables (N = 1,784 and 7,136 at rate 1/3, 8 fixed iterations) | within 1 % of each slot's frames alone | small 17.8991 against 17.8991 (+0.000 %), small-r4 8.6679 against 8.6679 (+0.000 %); missed in the four-engine builds: large 5.1475 against 4.3937 (+17.156 %), large-r4 2.4400 against 2.1894 (+11.447 %), see the known issues | `harness-perf-slots-own-large`, `-small`, `-large-r4` and `-small-r4` (`make harness-perf`) |
 | Throughput at N = 8,920 with a random and with the stride table | reported | random 2.116 (large-r4) and 8.468 (small-r4), stride 3.132 and 12.533, with the stall counts in the verification chapter | `make harness-perf-table` |
 | Cells, area and slow-corner slack at 3.0 ns before placement, large-r4 | reported, slack 0 or more | 1,000,095 cells, 235,867 um2 (siso 601,809, llr 196,526, sync 46,520 cells), worst slack +290 ps (into `ftd_sync`, `ftd_siso` +718 ps, `ftd_llr` +1,640 ps), on the RTL of 51021e1 | `make synth-large-r4` |
-| Cells, area and slow-corner slack at 3.0 ns before placement, small-r4 | reported, slack 0 or more | 284,334 cells, 85,804 um2 (siso 121,022, llr 41,758, sync 33,187 cells), worst slack +521 ps (into `ftd_in`, `ftd_siso` +926 ps), on the RTL of 06fa018 before the radix-4 copies were merged | `make synth-small-r4` |
+| Cells, area and slow-corner slack at 3.0 ns before placement, small-r4 | reported, slack 0 or more | 392,756 cells, 100,426 um2 (siso 158,594, llr 51,270, sync 39,838 cells), worst slack +64.4 ps (into `ftd_out`, `ftd_in` +521 ps), on the present RTL (a92daf1) | `make synth-small-r4` |
 | SRAM bits of the netlist, large-r4 | 2.6 Mbit or less | met: 2,590,888 bits (2,515,840 in 506 macros and 75,048 in macro tails and flop arrays of 512 bits or more), 9,112 under; the arrays hold 2,584,008 logical bits | `make memory-large-r4` |
 | SRAM bits of the netlist, small-r4 | 1.25 Mbit or less | met: 1,243,824 bits (1,220,608 in 206 macros and 23,216 in macro tails and flop arrays), 6,176 under; 1,241,552 logical bits | `make memory-small-r4` |
 | Radix-4 frames against the model | every frame bit for bit | 18 CI runs and the 52 runs of the full set pass (the two `eccchange` runs again after the model's fix for table errors across a profile change, the other 50 before it); 273 random and reset sweep runs (4,536 frame records, 867 resets) match in every record, and the three that failed the end-of-run counter check through that model fault pass when run again | `make test`, `make harness-r4-full`, `make harness-sweep-large-r4` and the other radix-4 sweeps |
 | SRAM bits of the netlist, large build | 2.6 Mbit or less | met: 2,597,544 bits (2,569,344 in 374 macros and 28,200 in macro tails and flop arrays of 512 bits or more), 2,456 under. The arrays hold 2,584,008 logical bits, and the 1,536-bit ingress line is a shift register outside the count | `make memory-large` |
 | SRAM bits of the netlist, small build | 1.25 Mbit or less | met: 1,245,488 bits (1,233,984 in 173 macros and 11,504 in macro tails and flop arrays), 4,512 under; 1,241,552 logical bits | `make memory-small` |
-| Worst slack at 3.0 ns before placement, slow corner, large build | 0 or more | +521 ps (into `ftd_in`, `ftd_sync` +655 ps, `ftd_csr` +720 ps), on the RTL of 53d0529 with the code slots | `make sta-large` |
-| Same, small build | 0 or more | +101.9 ps (into `ftd_out`, `ftd_in` +521 ps, `ftd_csr` +675 ps), on the RTL of 510170b | `make sta-small` (in `make synth-small`) |
-| Cells and area (cells plus macros), large build | reported | 531,970 cells and 58,640 flops, 172,312 um2 (siso 252,858, llr 100,960, sync 55,402 cells), on the RTL of 53d0529 with the code slots | `make synth-large` |
-| Cells and area (cells plus macros), small build | reported | 199,577 cells and 28,292 flops, 73,865 um2 (siso 58,339, sync 39,444 cells), on the RTL of 510170b | `make synth-small` |
+| Worst slack at 3.0 ns before placement, slow corner, large build | 0 or more | +40.7 ps (into `ftd_out`, `ftd_sync` +431 ps, `ftd_in` +521 ps), on the present RTL (a92daf1) | `make sta-large` |
+| Same, small build | 0 or more | +64.4 ps (into `ftd_out`, `ftd_in` +521 ps, `ftd_csr` +675 ps), on the present RTL (a92daf1) | `make sta-small` (in `make synth-small`) |
+| Cells and area (cells plus macros), large build | reported | 646,913 cells and 83,555 flops, 180,107 um2 (siso 280,406, llr 139,902, sync 54,490 cells), on the present RTL (a92daf1) | `make synth-large` |
+| Cells and area (cells plus macros), small build | reported | 239,225 cells and 36,789 flops, 77,313 um2 (siso 65,094, sync 39,269 cells), on the present RTL (a92daf1) | `make synth-small` |
 | Layouts of both shipped builds' blocks at 3.0 ns with 50 ps setup and 20 ps hold uncertainty, routed and timed at the WC and BC corners | every block of `PNR_BLOCKS` and `PNR_SMALL_BLOCKS` passes | 26 of 35 pass on the present RTL (worst +82.8 ps setup at WC in `ftd_sync_corr_reduced`, +0.7 ps hold at BC in `ftd_siso_join_alpha`), each run on the commit that the sign-off chapter gives, whose sources of the block are those of the present RTL. Nine have not been laid out on it, see the known issues. `ftd_llr` passed with a hold margin of 35 ps of its own | `make pnr` (run block by block as `make pnr-BLOCK`) |
 | Layouts of the radix-4 blocks, the same way | reported | 4 of 9 pass: `ftd_siso_unit_radix4_capture` (+7.1 ps setup), `ftd_llr_ext`, `ftd_llr_reorder_radix4` and `ftd_llr_check_radix4`. `ftd_pi_radix4` (+875 ps setup after global routing) was ended by the kernel for lack of memory in detailed routing twice, `ftd_llr_lambda` and `ftd_llr_dec` were stopped for memory, and `ftd_siso_unit_radix4_backward` and `ftd_pi_xbank` have not been run | `make pnr-radix4` |
 | Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass, on the netlist of the RTL of 510170b | `make gates-reset` |
@@ -173,7 +173,7 @@ after `make harness-large`.
 | Resets at random points of the traffic | no mismatch, loss or hang, reset values after every reset | 33 runs with 337 resets and 455 frame records in the large build, 30 runs with 338 resets and 454 frame records in the small build, no failure | `make harness-resets-large`, `make harness-resets-small` |
 | Sweep at N = 8,920, large build | no mismatch, loss or hang | 18 runs, 171 frame records (5 to 14 per run), no failure | `make harness-sweep-large SWEEP_N=8920 SWEEP_SCALE=3 SWEEP_MAX_FRAMES=12 SWEEP_FIRST=1001` |
 
-The synthesis figures of the small build come from `make synth-small` on the RTL of 510170b and those of the large build from `make synth-large` on the RTL of 53d0529, with the `RADIX` parameter at 2 and the RAM mapping of the sign-off chapter. The SRAM rows count the bits of the macros that the netlist instantiates
+The synthesis figures of both builds and of small-r4 come from `make synth-large`, `make synth-small` and `make synth-small-r4` on the present RTL (a92daf1), with the RAM mapping of the sign-off chapter. In `make synth-large` the synthesis and the SRAM check passed, and its timing step was ended by the kernel for memory beside the layouts and run again alone as `make sta-large`, which passes. The SRAM rows count the bits of the macros that the netlist instantiates
 (macros times their depth and width), the flops that a RAM wrapper and the
 smaller wrappers of its depth tail keep beside their macros, whatever their
 size, and the other arrays of 512
@@ -208,7 +208,7 @@ SDC, as the requirements allow:
 | Engine level | unit by unit: `ftd_engine_seq_slot` (the sequencer with the decode slot select it drives), `ftd_engine_join`, `ftd_pi_xram`, `ftd_engine_channel` (the channel RAM), `ftd_bm`, `ftd_llr` and the `ftd_siso` blocks |
 
 The ring (`ftd_ring`, `ftd_ring_small`), the channel RAM and the small
-build's `ftd_sync` (`ftd_sync_small`, 39,315 cells) are under 40,000 cells
+build's `ftd_sync` (`ftd_sync_small`, 39,269 cells) are under 40,000 cells
 and are laid out whole. The reset synchronizer of the top level is the
 block `ftd_rst_sync`. The smaller runs of the ring and the channel RAM at
 reduced depth, and of the small build's synchronizer unit by unit, are
@@ -252,10 +252,14 @@ RTL:
   has not been run end to end. Its blocks were run one by one with
   `make pnr-BLOCK`, each on the commit the sign-off chapter gives, so the
   run time of the whole set with its route slots has not been measured.
-- The radix-4 configurations have not been synthesized on the code slot
-  RTL, because their syntheses (on a48cde0 and b48924b) did not fit in
-  memory beside the layouts. The small-r4 figures above are of 06fa018 and
-  the large-r4 ones of 51021e1.
+- `make synth-large-r4` has not been run on the present RTL, because its
+  synthesis (about a million cells) did not fit in the time and memory
+  left beside the layouts, so `make synth` as a whole has not been run on
+  it. The large-r4 figures above are of 51021e1. `make memory-large-r4`
+  passes on the present RTL, and `make synth-small` and `synth-small-r4`
+  pass on it. `make synth-large` passed its synthesis and SRAM check, and
+  its timing step, ended by the kernel for memory beside the layouts,
+  passes when run again as `make sta-large`.
 - The radix-4 recursion unit is laid out only with the select and flop
   that each of its combinational next-metric outputs feeds in `ftd_siso`
   (`ftd_siso_unit_radix4_capture` and `_backward`), because those outputs
@@ -360,8 +364,8 @@ RTL:
 - Detailed routing needs over 16 GB for `ftd_llr` at `RADIX = 4`, about
   15 GB for the radix-4 recursion unit with its capture flops, about 15 GB
   for `ftd_sync`, 16.8 GB for the ring at a third of its depth (its second
-  pass, when it was stopped), and 8 to 11 GB for `ftd_llr`, `ftd_pi` and
-  `ftd_siso_join_alpha`, so on this 23 GB machine only one or two of them
+  pass, when it was stopped), 13.6 GB for `ftd_pi` (its second pass), and
+  8 to 11 GB for `ftd_llr` and `ftd_siso_join_alpha`, so on this 23 GB machine only one or two of them
   fit at once, and none beside a full set of test builds. `make pnr` routes
   at most two blocks at once, and a heavy block alone, for this reason.
   Several layouts were stopped to give another layout memory or for time.
