@@ -808,13 +808,12 @@ in ``syn/models``.
   Verilator and runs a rate 1/3 case of 3 frames against the model.
 
 Both tests pass on the small-build netlist of ``make synth-small`` on the
-RTL of 510170b, the present RTL (199,577 cells, ``RADIX`` at 2). The harness
-case runs with the update-lag and record-gap checks and ends with 3 frame
-records that match the model, in 73,536 cycles, of which the 2 after the
-first frame of the acquisition decode as sent, with no
+present RTL (a92daf1, 239,225 cells, ``RADIX`` at 2). The harness case runs
+with the update-lag and record-gap checks and ends with 3 frame records
+that match the model, in 73,536 cycles, all 3 decoded as sent, with no
 gap inside a record and every register read at its lag bound matching. No netlist of a radix-4
 configuration has been simulated. The Verilator build of the netlist
-takes most of the 17 minutes (4.9 GB) of ``make gates`` on a loaded machine,
+takes most of the 41 minutes (6.3 GB) of ``make gates`` on a loaded machine,
 so it stays outside CI. The netlist build
 passes the harness compiler flags without ``-O2``, because that flag would
 override Verilator's ``OPT_SLOW`` and compile the cold code at full

@@ -152,8 +152,8 @@ after `make harness-large`.
 | Cells and area (cells plus macros), small build | reported | 239,225 cells and 36,789 flops, 77,313 um2 (siso 65,094, sync 39,269 cells), on the present RTL (a92daf1) | `make synth-small` |
 | Layouts of both shipped builds' blocks at 3.0 ns with 50 ps setup and 20 ps hold uncertainty, routed and timed at the WC and BC corners | every block of `PNR_BLOCKS` and `PNR_SMALL_BLOCKS` passes | 26 of 35 pass on the present RTL (worst +82.8 ps setup at WC in `ftd_sync_corr_reduced`, +0.7 ps hold at BC in `ftd_siso_join_alpha`), each run on the commit that the sign-off chapter gives, whose sources of the block are those of the present RTL. Nine have not been laid out on it, see the known issues. `ftd_llr` passed with a hold margin of 35 ps of its own | `make pnr` (run block by block as `make pnr-BLOCK`) |
 | Layouts of the radix-4 blocks, the same way | reported | 4 of 9 pass: `ftd_siso_unit_radix4_capture` (+7.1 ps setup), `ftd_llr_ext`, `ftd_llr_reorder_radix4` and `ftd_llr_check_radix4`. `ftd_pi_radix4` (+875 ps setup after global routing) was ended by the kernel for lack of memory in detailed routing twice, `ftd_llr_lambda` and `ftd_llr_dec` were stopped for memory, and `ftd_siso_unit_radix4_backward` and `ftd_pi_xbank` have not been run | `make pnr-radix4` |
-| Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass, on the netlist of the RTL of 510170b | `make gates-reset` |
-| Small-build netlist in the top-level harness (rate 1/3, N = 256, 3 frames) | matches the model | 3 frame records that match the model, the 2 after the first frame of the acquisition decoded as sent, no gap inside a record, 8 register reads at their lag bound, on the netlist of the RTL of 510170b | `make gates-harness` |
+| Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass, on the netlist of the present RTL (a92daf1) | `make gates-reset` |
+| Small-build netlist in the top-level harness (rate 1/3, N = 256, 3 frames) | matches the model | 3 frame records that match the model, all 3 decoded as sent, no gap inside a record, 8 register reads at their lag bound, on the netlist of the present RTL (a92daf1) | `make gates-harness` |
 | Wrong acquisition, single marker, N = 1,784, F = 96, B = 5,460, at Eb/N0 = -0.634 dB where the union bound is 1e-2 | bound plus two standard errors | 7.50e-3 small (limit 1.158e-2), 8.25e-3 large (limit 1.165e-2), 12,000 trials each, RTL and model agree in every trial | `make sync-target` |
 | Gap to the floating-point decoder at FER 1e-2, N = 1,784, rate 1/2 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.16 dB small (2,000 frames per point) | `make model_accuracy` |
 | Same at rate 1/6 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.25 dB small (2,000 frames per point) | `make model_accuracy` |
@@ -233,7 +233,7 @@ RTL:
 | `ftd_siso_inbuf`, `ftd_siso_join_alpha`, `ftd_pi_xram`, `ftd_engine_seq_slot`, `ftd_rst_sync` | pass at both corners on the present RAM tiling (worst +561 ps setup at WC in `ftd_siso_join_alpha`, +0.7 ps hold at BC in `ftd_siso_join_alpha`) | `make pnr-BLOCK` |
 | The 15 large-build blocks and 6 small-build blocks without a RAM macro (`ftd_ctl_sched`, `ftd_out`, `ftd_bm`, `ftd_in`, `ftd_csr`, the `ftd_sync` units, the `ftd_siso` units without macros, `ftd_engine_join` and their small-build forms) | pass at both corners on earlier commits whose sources of the block are those of the present RTL (worst +82.8 ps setup at WC in `ftd_sync_corr_reduced`, +1.8 ps hold at BC in `ftd_csr`) | `make pnr-BLOCK` |
 | `ftd_ring`, `ftd_ring_small`, `ftd_sync_small`, `ftd_engine_channel`, `ftd_pi`, `ftd_pi_small`, `ftd_llr`, `ftd_llr_small`, `ftd_siso_seed` | not laid out on the present RTL (see the known issues) | `make pnr-BLOCK` |
-| `make gates` | pass on the small netlist of 510170b (reset from X, and 3 frame records that match the model); not run on the present netlist | `make gates` |
+| `make gates` | pass on the small netlist of the present RTL (reset from X, and 3 frame records that match the model), from `make synth-small` on a92daf1 | `make gates` |
 
 ## Known issues
 
