@@ -577,6 +577,7 @@ Unit                             Cells  Die area  Cell area  Macros  WC setup  W
 ``ftd_siso_join_alpha``          8,715    10,354      1,717       3      +561    +37.8      +838     +0.7  pass    d2b77bd
 ``ftd_pi_xram``                 10,455    10,696      3,631       8    +1,147    +44.0    +1,568    +13.1  pass    69975d5
 ``ftd_engine_seq_slot``          2,889     1,586        261       0      +971    +36.3    +1,065     +7.3  pass    e693606
+``ftd_engine_channel``           6,099    47,707     12,015      40      +143    +84.6    +1,125    +25.2  pass    d9f15de
 ``ftd_rst_sync``                    14       118          2       0    +1,865    +23.1    +1,965    +12.6  pass    e693606
 ``ftd_engine_channel_reduced``   3,110    19,523      4,800      16     +75.2    +83.2    +1,067    +10.1  pass    ff191c6
 ==============================  ======  ========  =========  ======  ========  =======  ========  =======  ======  =======
@@ -591,7 +592,9 @@ build, and ``ftd_ctl_sched_small``, ``ftd_in_small``, ``ftd_csr_small``,
 ``ftd_out_small``, ``ftd_siso_unit_small`` and
 ``ftd_siso_unit_backward_small`` of the small build.
 
-The macros are 12 ``fakeregfile_32x46`` in ``ftd_siso_inbuf``, three
+The macros are 12 ``fakeregfile_32x46`` in ``ftd_siso_inbuf``, 39
+``fakeregfile_128x64`` and one ``fakeregfile_32x46`` in the whole channel
+RAM ``ftd_engine_channel`` (laid out at 25 % utilization), three
 ``fakeregfile_64x64`` in ``ftd_siso_join_alpha``, seven
 ``fakeregfile_128x64`` and one ``fakeregfile_64x64`` in ``ftd_pi_xram``,
 and 15 ``fakeregfile_128x64`` and one ``fakeregfile_32x46`` in
@@ -605,8 +608,8 @@ macros) ended its first pass of detailed routing with 8,237 violations at
 macros) ended its first pass with 10,342 violations and was stopped in its
 second at 60 % (7,148 violations, 13.6 GB) for time. ``ftd_siso_seed`` was
 stopped for memory three times in its detailed route beside the other
-layouts and the syntheses, and ``ftd_llr`` reached global routing. ``ftd_ring``, ``ftd_ring_small``,
-``ftd_sync_small``, ``ftd_engine_channel``, ``ftd_pi_small`` and
+layouts and the syntheses, and ``ftd_llr`` reached global routing.
+``ftd_ring``, ``ftd_ring_small``, ``ftd_sync_small``, ``ftd_pi_small`` and
 ``ftd_llr_small`` have not been laid out on the present RTL, so ``make
 pnr`` does not pass on it yet.
 
@@ -715,9 +718,8 @@ was then laid out at 2,560 of its 6,690 words
 (``ftd_engine_channel_reduced``), which needed a core utilization of 25 %,
 because the macro placer found no tiling of its 15 macros at 35 %. The
 whole channel RAM is under 40,000 cells and is now a release block, laid
-out at 25 %. On the present RTL (40 macros) its layout was stopped twice
-for memory beside the other layouts, the second time in detailed routing
-at 5.7 GB.
+out at 25 %. On the present RTL (40 macros) it passes (see Layouts of the
+present RTL), after two runs stopped for memory beside the other layouts.
 
 ``ftd_siso`` was laid out whole and flat, macros included, so that its glue
 (branch metrics, alpha buffer, termination) was timed. Its first layout had

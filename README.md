@@ -150,7 +150,7 @@ after `make harness-large`.
 | Same, small build | 0 or more | +64.4 ps (into `ftd_out`, `ftd_in` +521 ps, `ftd_csr` +675 ps), on the present RTL (a92daf1) | `make sta-small` (in `make synth-small`) |
 | Cells and area (cells plus macros), large build | reported | 646,913 cells and 83,555 flops, 180,107 um2 (siso 280,406, llr 139,902, sync 54,490 cells), on the present RTL (a92daf1) | `make synth-large` |
 | Cells and area (cells plus macros), small build | reported | 239,225 cells and 36,789 flops, 77,313 um2 (siso 65,094, sync 39,269 cells), on the present RTL (a92daf1) | `make synth-small` |
-| Layouts of both shipped builds' blocks at 3.0 ns with 50 ps setup and 20 ps hold uncertainty, routed and timed at the WC and BC corners | every block of `PNR_BLOCKS` and `PNR_SMALL_BLOCKS` passes | 26 of 35 pass on the present RTL (worst +82.8 ps setup at WC in `ftd_sync_corr_reduced`, +0.7 ps hold at BC in `ftd_siso_join_alpha`), each run on the commit that the sign-off chapter gives, whose sources of the block are those of the present RTL. Nine have not been laid out on it, see the known issues. `ftd_llr` passed with a hold margin of 35 ps of its own | `make pnr` (run block by block as `make pnr-BLOCK`) |
+| Layouts of both shipped builds' blocks at 3.0 ns with 50 ps setup and 20 ps hold uncertainty, routed and timed at the WC and BC corners | every block of `PNR_BLOCKS` and `PNR_SMALL_BLOCKS` passes | 27 of 35 pass on the present RTL (worst +82.8 ps setup at WC in `ftd_sync_corr_reduced`, +0.7 ps hold at BC in `ftd_siso_join_alpha`), each run on the commit that the sign-off chapter gives, whose sources of the block are those of the present RTL. Eight have not been laid out on it, see the known issues. `ftd_llr` passed with a hold margin of 35 ps of its own | `make pnr` (run block by block as `make pnr-BLOCK`) |
 | Layouts of the radix-4 blocks, the same way | reported | 4 of 9 pass: `ftd_siso_unit_radix4_capture` (+7.1 ps setup), `ftd_llr_ext`, `ftd_llr_reorder_radix4` and `ftd_llr_check_radix4`. `ftd_pi_radix4` (+875 ps setup after global routing) was ended by the kernel for lack of memory in detailed routing twice, `ftd_llr_lambda` and `ftd_llr_dec` were stopped for memory, and `ftd_siso_unit_radix4_backward` and `ftd_pi_xbank` have not been run | `make pnr-radix4` |
 | Small-build netlist from X in Icarus: control outputs known after reset, ID read | pass | pass, on the netlist of the present RTL (a92daf1) | `make gates-reset` |
 | Small-build netlist in the top-level harness (rate 1/3, N = 256, 3 frames) | matches the model | 3 frame records that match the model, all 3 decoded as sent, no gap inside a record, 8 register reads at their lag bound, on the netlist of the present RTL (a92daf1) | `make gates-harness` |
@@ -230,18 +230,17 @@ RTL:
 
 | Blocks | State | Make target |
 |---|---|---|
-| `ftd_siso_inbuf`, `ftd_siso_join_alpha`, `ftd_pi_xram`, `ftd_engine_seq_slot`, `ftd_rst_sync` | pass at both corners on the present RAM tiling (worst +561 ps setup at WC in `ftd_siso_join_alpha`, +0.7 ps hold at BC in `ftd_siso_join_alpha`) | `make pnr-BLOCK` |
+| `ftd_siso_inbuf`, `ftd_siso_join_alpha`, `ftd_pi_xram`, `ftd_engine_channel` (whole), `ftd_engine_seq_slot`, `ftd_rst_sync` | pass at both corners on the present RAM tiling (worst +143 ps setup at WC in `ftd_engine_channel`, +0.7 ps hold at BC in `ftd_siso_join_alpha`) | `make pnr-BLOCK` |
 | The 15 large-build blocks and 6 small-build blocks without a RAM macro (`ftd_ctl_sched`, `ftd_out`, `ftd_bm`, `ftd_in`, `ftd_csr`, the `ftd_sync` units, the `ftd_siso` units without macros, `ftd_engine_join` and their small-build forms) | pass at both corners on earlier commits whose sources of the block are those of the present RTL (worst +82.8 ps setup at WC in `ftd_sync_corr_reduced`, +1.8 ps hold at BC in `ftd_csr`) | `make pnr-BLOCK` |
-| `ftd_ring`, `ftd_ring_small`, `ftd_sync_small`, `ftd_engine_channel`, `ftd_pi`, `ftd_pi_small`, `ftd_llr`, `ftd_llr_small`, `ftd_siso_seed` | not laid out on the present RTL (see the known issues) | `make pnr-BLOCK` |
+| `ftd_ring`, `ftd_ring_small`, `ftd_sync_small`, `ftd_pi`, `ftd_pi_small`, `ftd_llr`, `ftd_llr_small`, `ftd_siso_seed` | not laid out on the present RTL (see the known issues) | `make pnr-BLOCK` |
 | `make gates` | pass on the small netlist of the present RTL (reset from X, and 3 frame records that match the model), from `make synth-small` on a92daf1 | `make gates` |
 
 ## Known issues
 
 - `make pnr` does not pass on the present RTL, because these release
   blocks have not been laid out on it: `ftd_ring` and `ftd_ring_small`
-  (whole), `ftd_sync_small` (whole), `ftd_engine_channel` (whole),
-  `ftd_pi`, `ftd_pi_small`, `ftd_llr`, `ftd_llr_small` and
-  `ftd_siso_seed`. Every other release block passes on it, as the sign-off
+  (whole), `ftd_sync_small` (whole), `ftd_pi`, `ftd_pi_small`, `ftd_llr`,
+  `ftd_llr_small` and `ftd_siso_seed`. Every other release block passes on it, as the sign-off
   chapter lists. The ring and the small build's synchronizer are under
   40,000 cells, so they are signed off whole. The ring at a third of its
   depth (`ftd_ring_reduced`, 29,109 cells, 31 macros) needed 15.5 GB to
