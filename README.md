@@ -157,13 +157,13 @@ after `make harness-large`.
 | Wrong acquisition, single marker, N = 1,784, F = 96, B = 5,460, at Eb/N0 = -0.634 dB where the union bound is 1e-2 | bound plus two standard errors | 7.50e-3 small (limit 1.158e-2), 8.25e-3 large (limit 1.165e-2), 12,000 trials each, RTL and model agree in every trial | `make sync-target` |
 | Gap to the floating-point decoder at FER 1e-2, N = 1,784, rate 1/2 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.16 dB small (2,000 frames per point) | `make model_accuracy` |
 | Same at rate 1/6 | 0.2 dB (large), 0.35 dB (small) | 0.03 dB large, 0.25 dB small (2,000 frames per point) | `make model_accuracy` |
-| Line coverage of the RTL, both builds and both radix-4 configurations | 90 % or more | 100.0 % (696 of 696 line points), on 510170b | `make coverage` |
-| Branch coverage of the RTL, both builds and both radix-4 configurations | 90 % or more | 100.0 % (1,384 of 1,384 branch points), on 510170b | `make coverage` |
+| Line coverage of the RTL, both builds and both radix-4 configurations | 90 % or more | 100.0 % (702 of 702 line points), on dec34fd | `make coverage` |
+| Branch coverage of the RTL, both builds and both radix-4 configurations | 90 % or more | 100.0 % (1,392 of 1,392 branch points), on dec34fd | `make coverage` |
 | Cover points of the test plan hit | all 88 | all 88, on 510170b. The scheduler's set-up hold cannot be reached from the ports and is not in the list (see the known issues) | `make coverage` |
 | Formal proofs | pass, full where possible | 11 full: `ftd_fifo`, `ftd_ctl` and `ftd_csr` handshakes, `ftd_ctl_radix4` and the first level of `ftd_siso_acs_radix4` against a radix-2 step (abc pdr), `ftd_ring` and `ftd_ring_r4` (induction, bitwuzla), `ftd_pi_llr` at N = 20 (induction, yices), `ftd_out_full` with runs of up to 31 drops, `ftd_pi_xbank` and `ftd_pi_xbank_progress` at N = 12 to 20 (induction, bitwuzla). 1 bounded: `ftd_out` to 18 cycles. 5 cover runs reach their targets | `make formal` |
 | Radix-4 ACS second level (`next_metrics`) against two radix-2 steps, all four parameter sets | pass | pass on the RTL with the total carry select (a48cde0): four facts proofs of 269 to 643 s (abc pdr) and the second-level proof of 1,300 s (bitwuzla, depth 1, full because the wrapper has no state), 36 minutes at `-j2` on a loaded machine | `make formal-long` |
 | Mutants | killed, or proved equivalent, at most two waived | 52 rows (10 drawn on the radix-4 RTL, 13 on the code slot RTL and M059 written by hand): 46 killed, 4 proved equivalent, 2 waived, in the CI run of 510170b | `make mutants`, `make mutants-equiv` |
-| `.ci/run` on this 8-core machine | about 30 minutes | 45 minutes (2,683 s) on 510170b, passed, from a clean clone with an empty HOME, held to six cores beside three layouts and a synthesis: lint 48 s, elab 25 s, test 1,406 s (233 targets), coverage 231 s, formal 121 s, mutants 805 s, mutants-equiv 47 s, at most 15.2 GB in use on the machine. The later commits change documents only | `.ci/run` under `taskset -c 0-5` |
+| `.ci/run` on this 8-core machine | about 30 minutes | 42 minutes (2,540 s) on dec34fd, passed, from a clean clone with an empty HOME: lint 43 s, elab 28 s, test 1,345 s (235 targets), coverage 366 s, formal 96 s, mutants 623 s, mutants-equiv 38 s, at most 10.5 GB in use on the machine. The later commits change documents only | `.ci/run` |
 | `.ci/run` held to two cores | well inside 2 hours | 1 hour 50 minutes (6,612 s) on fc66ce2, passed, with every other process held to the other six cores, which were loaded throughout (lint 85 s, elab 41 s, test 4,033 s, coverage 202 s, formal 203 s, mutants 1,975 s, mutants-equiv 73 s). Inside 2 hours, but not well inside, see the known issues | `.ci/run` under `taskset -c 6,7` |
 | Release sweep: seeded random harness runs | no mismatch, loss or hang | 131 runs (86 small, 45 large), 2,580 frame records and 24 drop records, no failure | `make harness-sweep-large`, `make harness-sweep-small` |
 | Drop run split over records, small build | records split as the interface chapter states, every frame covered once | 65,766 dropped frames in one held run, left as two drop records of 65,535 and 231 frames with the time of the first, 34 frame records matching the model, 19.5 million cycles in 5.5 minutes | `make harness-droprun-small` |
